@@ -1,0 +1,782 @@
+Interface specification
+=======================
+
+alabama-prf renames the registers of a RISC-V core with up to two hardware
+threads and holds its integer and floating-point physical register files.
+Decode hands it groups of micro-ops on the rename bus, and it returns them with
+physical tags on the renamed-group bus. The issue queues ask it for operands at
+issue time. The execution units hand it results on the writeback bus, and the
+reorder buffer releases registers on the release bus and restores state on the
+redirect bus. An APB4 port holds the policy enables, thresholds, status and
+counters.
+
+This document is the contract at the ports of ``alp_top``. It gives every port
+of both builds, the timing of every transfer, and the outcome wherever two
+requests meet on one register, tag, bank port, checkpoint or queue entry. The
+register map of the APB4 port is in ``doc/registers.rst``.
+
+Builds
+------
+
+One RTL serves both builds. The widths below are the localparams of the build's
+include file (``rtl/large/alp_cfg.vh`` or ``rtl/small/alp_cfg.vh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Meaning
+     - Large
+     - Small
+   * - ``NUM_THREADS``
+     - Hardware threads
+     - 2
+     - 1
+   * - ``THREAD_W``
+     - Width of a thread field
+     - 1
+     - 1
+   * - ``RN_WIDTH``
+     - Slots per rename group
+     - 8
+     - 4
+   * - ``NUM_SRCS``
+     - Sources per slot
+     - 3
+     - 3
+   * - ``LREG_W``
+     - Logical register number
+     - 5
+     - 5
+   * - ``TAG_W``
+     - Physical tag
+     - 9
+     - 8
+   * - ``BANK_W``, ``ENTRY_W``
+     - Bank and entry fields of a tag
+     - 3, 6
+     - 2, 6
+   * - ``NUM_BANKS``
+     - Banks per file
+     - 8
+     - 4
+   * - Integer registers
+     - Banks x registers per bank
+     - 8 x 36 = 288
+     - 4 x 40 = 160
+   * - FP registers
+     - Banks x registers per bank
+     - 8 x 32 = 256
+     - 4 x 32 = 128
+   * - ``INT_RD_SLOTS`` x ``INT_RD_OPS``
+     - Integer operand requests
+     - 6 x 2
+     - 3 x 2
+   * - ``FP_RD_SLOTS`` x ``FP_RD_OPS``
+     - FP operand requests
+     - 2 x 3
+     - 1 x 3
+   * - ``INT_WB_PORTS``, ``FP_WB_PORTS``
+     - Writeback ports
+     - 6, 3
+     - 3, 2
+   * - ``RL_SLOTS``
+     - Release bus slots
+     - 8
+     - 4
+   * - ``NUM_CKPTS``, ``CKPT_W``
+     - Branch checkpoints, id width
+     - 16, 4
+     - 8, 3
+   * - ``CKPT_RESERVE``
+     - Checkpoints kept available to each thread
+     - 2
+     - 0
+   * - ``WALK_RATE``
+     - Map entries restored per cycle in a walk
+     - 8
+     - 4
+   * - ``BR_RESOLVE``
+     - Branch resolutions per cycle
+     - 2
+     - 2
+   * - ``RN_CREDIT_MAX``
+     - Largest output credit count held
+     - 15
+     - 15
+   * - ``DATA_W``
+     - Register width
+     - 64
+     - 64
+
+Vectors carry one field per slot, source, operand or port. Element ``i`` of a
+field of width ``W`` sits at bits ``[i*W +: W]``. A per-source field of slot
+``s`` and source ``k`` has index ``s*NUM_SRCS + k``, and a per-operand field of
+issue slot ``s`` and operand ``k`` has index ``s*OPS + k``, where ``OPS`` is 2
+for integer and 3 for FP. Slot 0 is the oldest micro-op of a group.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``.
+The APB4 port runs on the core clock, so ``PCLK`` is ``clk`` and ``PRESETn`` is
+``rst_n``. The block has no other reset and no other clock domain.
+
+While ``rst_n`` is low every ready, credit and ``PREADY`` output is low and no
+port accepts a transfer. Inputs are ignored. Release, redirect, resolution and
+operand request inputs presented during reset have no effect.
+
+After reset every logical register of every thread maps to the zero register of
+its class, every physical register is free with a count of zero, both commit
+maps equal the speculative maps, every checkpoint is free, the register caches
+and the delayed-write queues are empty, the output credit count is zero and the
+error status is clear. Architectural values are therefore zero after reset.
+
+In the first cycle after ``rst_n`` rises (the cycle that ends with the first
+rising clock edge with ``rst_n`` high) the registered ready outputs are still
+low. ``rn_in_ready`` and ``wb_*_ready`` are high from the second cycle on.
+Operand requests, release slots, redirects, resolutions and credits are taken
+from the first cycle after reset. The APB4 port answers from the first cycle
+after reset.
+
+Tags
+----
+
+A physical tag is ``{bank, entry}``, with the bank in the upper ``BANK_W`` bits
+and the entry in the lower ``ENTRY_W`` bits. The entry is below the number of
+registers per bank. The all-ones tag (``ZERO_TAG``) is the hardwired zero
+register of each class. It reads as zero, has no reference count, lives in no
+bank, and is never allocated, released or written. Tags with an entry at or
+above the registers per bank, other than ``ZERO_TAG``, are never produced by the
+block and must never be presented to it.
+
+Integer ``x0`` reads as ``ZERO_TAG`` and is never a destination. FP ``f0`` is an
+ordinary register.
+
+Rename bus
+----------
+
+Decode presents one group per cycle. A group belongs to one thread and carries
+up to ``RN_WIDTH`` slots in program order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rn_in_valid``
+     - in
+     - 1
+     - A group is presented
+   * - ``rn_in_tid``
+     - in
+     - ``THREAD_W``
+     - Thread of the group (0 in the small build)
+   * - ``rn_in_slot_valid``
+     - in
+     - ``RN_WIDTH``
+     - Slot holds a micro-op
+   * - ``rn_in_dst_valid``
+     - in
+     - ``RN_WIDTH``
+     - Slot writes a destination register
+   * - ``rn_in_dst_fp``
+     - in
+     - ``RN_WIDTH``
+     - Destination is an FP register
+   * - ``rn_in_dst_lreg``
+     - in
+     - ``RN_WIDTH*LREG_W``
+     - Destination logical register
+   * - ``rn_in_src_valid``
+     - in
+     - ``RN_WIDTH*NUM_SRCS``
+     - Source is used
+   * - ``rn_in_src_fp``
+     - in
+     - ``RN_WIDTH*NUM_SRCS``
+     - Source is an FP register
+   * - ``rn_in_src_lreg``
+     - in
+     - ``RN_WIDTH*NUM_SRCS*LREG_W``
+     - Source logical register
+   * - ``rn_in_move``
+     - in
+     - ``RN_WIDTH``
+     - Move candidate, the slot copies source 0 to its destination
+   * - ``rn_in_zero``
+     - in
+     - ``RN_WIDTH``
+     - Zero idiom, the slot writes zero whatever its sources
+   * - ``rn_in_branch``
+     - in
+     - ``RN_WIDTH``
+     - Branch that needs a checkpoint
+   * - ``rn_in_ready``
+     - out
+     - ``NUM_THREADS``
+     - Registered ready, one per thread
+
+A group is accepted in a cycle in which ``rn_in_valid`` is high and
+``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread is
+presented in that cycle, in which case the group is taken and discarded. A
+group that is not accepted must be presented again, unchanged or replaced by
+another group; the block has no memory of it. ``rn_in_ready`` is the output of
+a register and does not depend on the inputs of the same cycle.
+
+The rules for a group are:
+
+- A group has at most ``CKPT_PER_GROUP`` (2) branch slots. A further branch
+  sets the rename error bit and gets no checkpoint.
+- ``rn_in_dst_valid`` with an integer destination of ``x0`` is not allowed. It
+  sets the rename error bit and the slot is renamed without a destination.
+- Fields of slots without ``rn_in_slot_valid`` are ignored. Sources without
+  ``rn_in_src_valid`` are ignored.
+- A move candidate that is eliminated maps its destination to the tag of
+  source 0. It is eliminated when move elimination is enabled, the
+  destination and source 0 have the same class, and the source's reference
+  count, with every increment not yet applied to it and the earlier
+  eliminations onto it in the same group, stays at or below 7. A move of
+  source ``x0`` is eliminated onto ``ZERO_TAG`` and takes no reference.
+  Otherwise it is renamed as an ordinary micro-op.
+- A zero idiom maps its destination to ``ZERO_TAG`` when zero idioms are
+  enabled. Otherwise it is an ordinary micro-op.
+- A change of a policy enable applies from the first group that enters the
+  second rename stage after the register write.
+
+A thread's ready falls when its rename stages are full, and stays low for the
+whole commit-map walk of an exception or flush of that thread. A group of one
+thread that waits for a checkpoint or for its walk never holds back the other
+thread. The block keeps ``CKPT_RESERVE`` checkpoints available to each thread,
+so a thread that holds all the checkpoints it may take cannot take the last
+ones from the other.
+
+Rename sustains one group per cycle. A single thread reaches ``RN_WIDTH``
+micro-ops per cycle while physical registers, checkpoints and output credit
+allow.
+
+Renamed groups
+--------------
+
+A group accepted in cycle C appears on the output in cycle C+3 at the earliest
+and stays there for one cycle. Groups leave in the order they were accepted
+within a thread. Groups of the two threads can leave in any interleaving.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rn_out_valid``
+     - out
+     - 1
+     - A renamed group is shown in this cycle
+   * - ``rn_out_tid``
+     - out
+     - ``THREAD_W``
+     - Thread of the group
+   * - ``rn_out_slot_valid``
+     - out
+     - ``RN_WIDTH``
+     - Slot holds a micro-op, as presented
+   * - ``rn_out_src_tag``
+     - out
+     - ``RN_WIDTH*NUM_SRCS*TAG_W``
+     - Physical tag of each source (``ZERO_TAG`` for an unused source)
+   * - ``rn_out_src_ready``
+     - out
+     - ``RN_WIDTH*NUM_SRCS``
+     - Source value is available (1 for an unused source)
+   * - ``rn_out_dst_valid``
+     - out
+     - ``RN_WIDTH``
+     - Slot has a destination
+   * - ``rn_out_dst_tag``
+     - out
+     - ``RN_WIDTH*TAG_W``
+     - Destination tag
+   * - ``rn_out_prev_tag``
+     - out
+     - ``RN_WIDTH*TAG_W``
+     - Mapping of the destination before this slot
+   * - ``rn_out_elim``
+     - out
+     - ``RN_WIDTH``
+     - Eliminated move or zero idiom, needs no execution
+   * - ``rn_out_ckpt_valid``
+     - out
+     - ``RN_WIDTH``
+     - Branch slot holds a checkpoint
+   * - ``rn_out_ckpt_id``
+     - out
+     - ``RN_WIDTH*CKPT_W``
+     - Checkpoint id of the branch
+   * - ``rn_out_credit``
+     - in
+     - 1
+     - Returns one output credit
+
+The destination tag is a newly allocated register for an ordinary micro-op,
+the tag of source 0 for an eliminated move, and ``ZERO_TAG`` for an eliminated
+zero idiom. A source that names a logical register written by an earlier slot
+of the same group gets that slot's destination tag. The previous mapping of a
+destination is resolved the same way, so two slots of one group that write the
+same register release each other's tags in order.
+
+A newly allocated register holds one reference. An eliminated move adds one
+reference to its tag. An eliminated zero idiom holds none. The reorder buffer
+drops each reference once, on the release bus.
+
+A source is ready when the result of its register was accepted on the
+writeback bus in any cycle up to and including the cycle before the group
+appears on the output. A result accepted in the output cycle itself is seen by
+the issue side on the bus, so no wakeup is lost. A source mapped to
+``ZERO_TAG`` is ready. A source produced by an earlier ordinary slot of the
+same group is not ready.
+
+Output flow control is a credit per group. The credit count is zero after
+reset. Each cycle with ``rn_out_credit`` high adds one credit, and the issue
+side grants its capacity after reset this way. A group takes a credit when it
+enters the second rename stage, so a group never appears on the output without
+one. A credit beyond ``RN_CREDIT_MAX`` is dropped and sets the credit error
+bit.
+
+Operand requests
+----------------
+
+Each file has its own operand request port. The integer port has
+``INT_RD_SLOTS`` issue slots of two operands, the FP port ``FP_RD_SLOTS``
+slots of three. ``F`` below is ``int`` or ``fp``. There is no ready on this
+port. A request that cannot be served is replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``op_F_valid``
+     - in
+     - slots
+     - Issue slot holds a micro-op (cycle R0)
+   * - ``op_F_tid``
+     - in
+     - slots x ``THREAD_W``
+     - Thread of the micro-op
+   * - ``op_F_retry``
+     - in
+     - slots
+     - The micro-op was replayed before
+   * - ``op_F_opnd_valid``
+     - in
+     - slots x OPS
+     - Operand is requested
+   * - ``op_F_tag``
+     - in
+     - slots x OPS x ``TAG_W``
+     - Tag of the operand
+   * - ``op_F_hint``
+     - in
+     - slots x OPS x 2
+     - Bypass hint, 0 none, 1 bus, 2 execution (3 is reserved)
+   * - ``op_F_replay``
+     - out
+     - slots
+     - The slot is replayed (cycle R1)
+   * - ``op_F_data_valid``
+     - out
+     - slots x OPS
+     - Operand data is delivered (cycle R2)
+   * - ``op_F_data``
+     - out
+     - slots x OPS x ``DATA_W``
+     - Operand data (cycle R2)
+
+A micro-op issued in cycle R0 gets its replay decision in R0+1 (R1) and its
+operand data in R0+2 (R2). A slot is either replayed in R1 or has every
+requested operand other than execution-hinted ones delivered in R2, with
+``op_F_data_valid`` high for each of them. A replayed slot delivers nothing in
+R2. The issue side presents a replayed micro-op again in a later cycle with
+``op_F_retry`` high.
+
+The hints mean:
+
+- None. The producer's result was accepted on the writeback bus in the cycle
+  before R0 or earlier. The block finds the value in the writeback stage, the
+  register cache, the delayed-write queue or a bank.
+- Bus. The producer's result is presented on the writeback bus in R0. If it is
+  accepted in R0 the value is delivered in R2. If it is not accepted (writeback
+  ready low, or not presented) the slot is replayed, so backpressure never
+  delivers a wrong value.
+- Execution. The execution units bypass the value. The block delivers nothing
+  for the operand (``op_F_data_valid`` low) and makes no lookup.
+
+An operand with tag ``ZERO_TAG`` is delivered as zero whatever its hint other
+than execution. A request without a hint for a register whose result has not
+been accepted sets the no-value error bit of the file. The data delivered for
+it is undefined, and the slot is neither replayed on that account nor stalled.
+
+A slot is replayed when an operand finds no read port in its bank, when an
+operand names a bank that is not powered, or when a bus hint does not match.
+Reads of one tag in one cycle share a port. Retried slots have priority over
+first attempts, and the rest are ordered by a rotating priority. An FP slot
+whose three sources sit in one bank and need three ports gets two of them and
+is replayed, and the values read are kept in the FP register cache until its
+retry, which then needs one port. Every micro-op presented again promptly
+after each replay is granted within a bounded number of attempts.
+
+The value chosen in R0 is the value delivered, even if the cache entry or
+queue entry that held it is replaced or drained at the end of R0.
+
+Writeback bus
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``wb_F_valid``
+     - in
+     - ports
+     - A result is presented on the port
+   * - ``wb_F_tag``
+     - in
+     - ports x ``TAG_W``
+     - Destination tag of the result
+   * - ``wb_F_data``
+     - in
+     - ports x ``DATA_W``
+     - Result value
+   * - ``wb_F_ready``
+     - out
+     - 1
+     - Registered ready for every port of the file
+
+A result is accepted in a cycle in which its ``wb_F_valid`` bit and
+``wb_F_ready`` are high. A result that is not accepted stays with the
+producer and must be presented again, on any port. Every accepted result is
+kept; none is ever dropped, whatever banks the results of a cycle address.
+
+Each allocated register is written exactly once per allocation. A result must
+not be presented earlier than three cycles after its group appears on the
+rename output, and not after the register has been released to a count of
+zero. A result for a free register sets the write-to-free error bit of the
+file and is dropped. The execution side drops the results of squashed
+micro-ops before the reorder buffer releases their registers.
+
+Release bus
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rl_valid``
+     - in
+     - ``RL_SLOTS``
+     - The slot releases a micro-op's register
+   * - ``rl_commit``
+     - in
+     - ``RL_SLOTS``
+     - 1 commit, 0 squash
+   * - ``rl_tid``
+     - in
+     - ``RL_SLOTS*THREAD_W``
+     - Thread of the micro-op
+   * - ``rl_fp``
+     - in
+     - ``RL_SLOTS``
+     - Class of the destination
+   * - ``rl_lreg``
+     - in
+     - ``RL_SLOTS*LREG_W``
+     - Logical destination register (commit)
+   * - ``rl_tag``
+     - in
+     - ``RL_SLOTS*TAG_W``
+     - Destination tag of the micro-op
+   * - ``rl_prev_tag``
+     - in
+     - ``RL_SLOTS*TAG_W``
+     - Previous mapping of the destination (commit)
+
+Only micro-ops with a destination are released. A commit slot writes
+``rl_tag`` into the thread's commit map at ``{rl_fp, rl_lreg}`` and drops one
+reference on ``rl_prev_tag``. A squash slot drops one reference on ``rl_tag``.
+Releases of ``ZERO_TAG`` are ignored. Slots are in program order, slot 0 the
+oldest. Commits of one thread are presented in program order across cycles,
+and a squashed micro-op is released once, after the redirect that squashed it.
+
+The reference count of a register moves by the net of every allocation,
+elimination and release of one cycle, one cycle later. A register whose count
+reaches zero is free from the following cycle and can be allocated again
+from the cycle after that. A release that would take a count below zero
+leaves it at zero and sets the underflow error bit of the file.
+
+Redirect and branch resolution
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``redir_valid``
+     - in
+     - ``NUM_THREADS``
+     - Redirect of the thread
+   * - ``redir_kind``
+     - in
+     - ``NUM_THREADS*2``
+     - 0 mispredict, 1 exception, 2 flush (3 is reserved and ignored)
+   * - ``redir_ckpt``
+     - in
+     - ``NUM_THREADS*CKPT_W``
+     - Checkpoint of the mispredicted branch
+   * - ``br_valid``
+     - in
+     - ``BR_RESOLVE``
+     - A correctly predicted branch is resolved
+   * - ``br_ckpt``
+     - in
+     - ``BR_RESOLVE*CKPT_W``
+     - Its checkpoint, which is freed
+   * - ``lm_stall``
+     - in
+     - ``NUM_THREADS``
+     - The thread is stalled on a long miss (level)
+
+A mispredict of thread t in cycle C kills t's groups inside the block and a
+group of t presented at the input in C. At the end of C the block restores
+t's speculative map from the checkpoint and frees it and every younger
+checkpoint of t. Thread t can present a group from C+1 on, subject to its
+ready. A group already shown on the rename output, in C or earlier, is not
+killed, and the reorder buffer squashes it.
+
+An exception or a flush of thread t kills t's groups as above, frees all of
+t's checkpoints, and copies t's commit map into its speculative map over the
+following cycles, ``WALK_RATE`` entries per cycle (8 cycles large, 16 small).
+Commits of C are applied to the commit map before the copy. ``rn_in_ready[t]``
+is low from C+1 until the copy is complete. The other thread renames at full
+width meanwhile. A second exception or flush during the copy restarts it.
+
+The reorder buffer sends squash releases for every micro-op of t that left the
+rename output and did not commit.
+
+A resolution names a live checkpoint and frees it. A resolution or mispredict
+naming a checkpoint that is not live (for the mispredict, not live for that
+thread) sets the checkpoint error bit and has no other effect.
+
+``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
+retention only.
+
+Bank power
+----------
+
+Each bank of each file has a power switch outside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``pw_F_switch_en``
+     - out
+     - ``NUM_BANKS``
+     - Power switch on
+   * - ``pw_F_switch_ack``
+     - in
+     - ``NUM_BANKS``
+     - Power switch acknowledge, asynchronous
+   * - ``pw_F_iso``
+     - out
+     - ``NUM_BANKS``
+     - Isolate the bank's outputs
+   * - ``pw_F_ret``
+     - out
+     - ``NUM_BANKS``
+     - Retention mode
+
+In this release the bank power manager is not yet built. Every bank is held
+on: ``pw_F_switch_en`` is high, ``pw_F_iso`` and ``pw_F_ret`` are low, and
+``lm_stall`` has no effect. The acknowledge is used by the simulation model of
+the arrays only, which scrambles a bank's contents while its acknowledge is
+low, so the testbench must hold the acknowledge high while the enable is
+high.
+
+The power manager will synchronize each acknowledge through two flops. A
+switch that raises its acknowledge within one cycle of the enable gives a
+four-cycle wake. A later acknowledge lengthens the wake, and results for the
+bank wait in the delayed-write queue meanwhile.
+
+APB4 port
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``PSEL``
+     - in
+     - 1
+     - Select
+   * - ``PENABLE``
+     - in
+     - 1
+     - Access phase
+   * - ``PWRITE``
+     - in
+     - 1
+     - Write
+   * - ``PADDR``
+     - in
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - ``PWDATA``
+     - in
+     - 32
+     - Write data
+   * - ``PSTRB``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``PPROT``
+     - in
+     - 3
+     - Protection, ignored
+   * - ``PRDATA``
+     - out
+     - 32
+     - Read data, valid with ``PREADY`` in the access phase
+   * - ``PREADY``
+     - out
+     - 1
+     - Ready, high in every access phase after reset (zero wait states)
+   * - ``PSLVERR``
+     - out
+     - 1
+     - Error: unmapped address or write to a read-only register
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, an enabled error status bit is set
+
+An access with ``PSLVERR`` has no effect. The register map is in
+``doc/registers.rst``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - Several releases, eliminations and an allocation name one tag
+     - The count moves by the net amount one cycle later. The register is
+       freed only if the count ends at zero
+   * - A count reaches zero and a result for that tag is in the writeback
+       stage
+     - The register is freed, and no cache or queue entry for it remains
+   * - A register is freed and an operand request names it
+     - Protocol error of the issue side. A register cache lookup never hits a
+       freed tag
+   * - A register is freed, allocated again and read through the cache
+     - The new value or a replay, never the old value
+   * - Mispredict of thread t and a move elimination of t in the second rename
+       stage
+     - The group is killed with every count increment it would have made
+   * - Mispredict of thread t and rename activity of the other thread
+     - The other thread proceeds. Checkpoints freed by the mispredict are
+       offered from the next cycle
+   * - Two groups back to back want the last free checkpoints or the last
+       credit
+     - The first takes them on entering the second rename stage, and the
+       second waits
+   * - Flush or exception of thread t and commits of t
+     - Commits are applied first, then the walk copies the commit map
+   * - Two redirects of different threads
+     - Each acts on its own thread
+   * - Resolution and mispredict free the same checkpoint
+     - The checkpoint is freed, with no error
+   * - Two resolutions name the same checkpoint
+     - It is freed once, with no error
+   * - Several commits of one cycle write one commit map entry
+     - The highest slot (youngest) wins
+   * - Results of one cycle for one bank beyond its two write ports
+     - The rest wait in the delayed-write queue. None is dropped
+   * - A queued result and a new result for one bank
+     - They never name the same register, so their order is free
+   * - Read requests for one tag in one cycle
+     - They share one bank port
+   * - More reads for one bank than its two ports
+     - Retried slots first, then a rotating priority. The rest are replayed
+   * - Bus hint and a result held back by writeback ready
+     - No match, so the slot is replayed
+   * - Cache insertion and a hit on the victim entry
+     - The hit is delivered, then the entry is replaced
+   * - Queue drain and a read of the draining entry
+     - The value read in R0 is delivered
+   * - APB write and a hardware update of one register
+     - As ``doc/registers.rst`` gives for each register
+
+Errors
+------
+
+Errors of the parties around the block set a sticky bit in the error status
+register and raise ``irq`` if enabled. The block then carries on as stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Status bit
+     - Outcome
+   * - Release of an integer register with a count of zero
+     - ``UNDERFLOW_INT``
+     - Count stays zero
+   * - Release of an FP register with a count of zero
+     - ``UNDERFLOW_FP``
+     - Count stays zero
+   * - Result for a free integer register
+     - ``WFREE_INT``
+     - Result dropped
+   * - Result for a free FP register
+     - ``WFREE_FP``
+     - Result dropped
+   * - Unhinted integer read of a register with no value
+     - ``NOVALUE_INT``
+     - Data undefined
+   * - Unhinted FP read of a register with no value
+     - ``NOVALUE_FP``
+     - Data undefined
+   * - Resolution or mispredict of a checkpoint that is not live
+     - ``CKPT``
+     - Ignored
+   * - Credit beyond ``RN_CREDIT_MAX``
+     - ``CREDIT``
+     - Credit dropped
+   * - More than two branches in a group, or integer ``x0`` as a destination
+     - ``RENAME``
+     - As given under the rename bus
+
+A group presented while its thread's ready is low, or a result presented while
+writeback ready is low, is not an error. It is simply not accepted.
