@@ -1,0 +1,454 @@
+// Branch checkpoints, commit maps and the commit-map walk
+module alp_ckpt (
+    clk,
+    rst_n,
+    rn_ck_tid,
+    ck_avail_valid,
+    ck_avail_id,
+    rn_ck_reserve,
+    rn_ck_write,
+    rn_ck_write_id,
+    rn_ck_write_tid,
+    rn_ck_write_map,
+    redir_valid,
+    redir_kind,
+    redir_ckpt,
+    br_valid,
+    br_ckpt,
+    rl_valid,
+    rl_commit,
+    rl_tid,
+    rl_fp,
+    rl_lreg,
+    rl_tag,
+    ck_restore_valid,
+    ck_restore_map,
+    ck_walk_busy,
+    ck_walk_valid,
+    ck_walk_step,
+    ck_walk_tag,
+    ck_free_count,
+    ck_err
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam MAP_BITS = MAP_ENTRIES * TAG_W;
+  localparam CNT_W = CKPT_W + 1;
+  localparam [CNT_W-1:0] ALL_CKPTS = NUM_CKPTS;
+  localparam [CNT_W-1:0] RESERVE = CKPT_RESERVE;
+  localparam [CNT_W-1:0] GROUP_CKPTS = CKPT_PER_GROUP;
+  localparam WALK_RATE_W = MAP_IDX_W - WALK_STEP_W;
+  localparam integer LAST_STEP_NUM = WALK_STEPS - 1;
+  localparam [WALK_STEP_W-1:0] LAST_STEP = LAST_STEP_NUM[WALK_STEP_W-1:0];
+  localparam [MAP_IDX_W-1:0] X0_INDEX = 0;
+
+  // Offer after reset, with every other thread still owed its reserve
+  localparam RESET_SPARE = NUM_CKPTS - (NUM_THREADS - 1) * CKPT_RESERVE;
+  localparam RESET_OFFER = (RESET_SPARE < CKPT_PER_GROUP) ? RESET_SPARE : CKPT_PER_GROUP;
+  localparam [CKPT_PER_GROUP-1:0] RESET_AVAIL = (1 << RESET_OFFER) - 1;
+
+  input clk;
+  input rst_n;
+
+  // RESERVATION
+  input [THREAD_W-1:0] rn_ck_tid;
+  output [CKPT_PER_GROUP-1:0] ck_avail_valid;
+  output [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
+  input [CKPT_PER_GROUP-1:0] rn_ck_reserve;
+
+  // CHECKPOINT WRITE
+  input [CKPT_PER_GROUP-1:0] rn_ck_write;
+  input [CKPT_PER_GROUP*CKPT_W-1:0] rn_ck_write_id;
+  input [THREAD_W-1:0] rn_ck_write_tid;
+  input [CKPT_PER_GROUP*MAP_BITS-1:0] rn_ck_write_map;
+
+  // REDIRECT AND RESOLUTION
+  input [NUM_THREADS-1:0] redir_valid;
+  input [NUM_THREADS*2-1:0] redir_kind;
+  input [NUM_THREADS*CKPT_W-1:0] redir_ckpt;
+  input [BR_RESOLVE-1:0] br_valid;
+  input [BR_RESOLVE*CKPT_W-1:0] br_ckpt;
+
+  // COMMITS
+  input [RL_SLOTS-1:0] rl_valid;
+  input [RL_SLOTS-1:0] rl_commit;
+  input [RL_SLOTS*THREAD_W-1:0] rl_tid;
+  input [RL_SLOTS-1:0] rl_fp;
+  input [RL_SLOTS*LREG_W-1:0] rl_lreg;
+  input [RL_SLOTS*TAG_W-1:0] rl_tag;
+
+  // RESTORE AND WALK
+  output [NUM_THREADS-1:0] ck_restore_valid;
+  output [NUM_THREADS*MAP_BITS-1:0] ck_restore_map;
+  output [NUM_THREADS-1:0] ck_walk_busy;
+  output [NUM_THREADS-1:0] ck_walk_valid;
+  output [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
+  output [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag;
+
+  // STATUS
+  output [CNT_W-1:0] ck_free_count;
+  output ck_err;
+
+  // CHECKPOINT STATE
+  reg [NUM_CKPTS-1:0] ck_live_q;  // reserved or written
+  reg [NUM_CKPTS*THREAD_W-1:0] ck_owner_q;
+  reg [NUM_CKPTS*NUM_CKPTS-1:0] ck_older_q;  // bit c*N+d: c older than d
+  reg [NUM_CKPTS*MAP_BITS-1:0] ck_map_q;
+
+  // Offer state, registered from the next live vector
+  reg [CNT_W-1:0] ck_free_q;
+  reg [CKPT_PER_GROUP*CKPT_W-1:0] ck_offer_id_q;
+  reg [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_offer_ok_q;
+
+  // COMMIT MAPS AND WALK STATE
+  reg [NUM_THREADS*MAP_BITS-1:0] ck_commit_q;
+  reg [NUM_THREADS-1:0] ck_walk_active_q;
+  reg [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step_q;
+
+  // NEXT STATE
+  reg [CKPT_PER_GROUP-1:0] avail_valid;
+  reg tid_redirect;
+  reg [CKPT_PER_GROUP-1:0] res_take;
+  reg [NUM_CKPTS-1:0] res_mask;
+  reg [NUM_CKPTS-1:0] owner_match;
+  reg [NUM_CKPTS-1:0] free_mask;
+  reg [NUM_CKPTS-1:0] br_free;
+  reg br_bad;
+  reg mis_bad;
+  reg [NUM_THREADS-1:0] restore_valid;
+  reg [NUM_THREADS-1:0] walk_start;
+  reg [NUM_CKPTS-1:0] live_next;
+  reg [NUM_CKPTS*THREAD_W-1:0] owner_next;
+  reg [NUM_CKPTS*NUM_CKPTS-1:0] older_next;
+  reg [CNT_W-1:0] free_next;
+  reg [NUM_THREADS*CNT_W-1:0] held_next;
+  reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id_next;
+  reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok_next;
+  reg [NUM_CKPTS*CKPT_PER_GROUP-1:0] store_slot;
+  reg [NUM_CKPTS-1:0] store_we;
+  reg [NUM_THREADS*MAP_BITS-1:0] commit_next;
+  reg [NUM_THREADS*WALK_RATE*TAG_W-1:0] walk_tag;
+
+  // OFFER SELECT
+  always @* begin : b_offer_select
+    integer t;
+    avail_valid  = {CKPT_PER_GROUP{1'b0}};
+    tid_redirect = 1'b0;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      if (rn_ck_tid == t[THREAD_W-1:0]) begin
+        avail_valid  = ck_offer_ok_q[t*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+        tid_redirect = redir_valid[t];
+      end
+    end
+  end
+
+  // RESERVATION
+  // A thread redirected in this cycle has its group in RN1 killed, so its
+  // reservation is dropped rather than left behind as a leak.
+  always @* begin : b_reserve
+    integer s;
+    res_take = rn_ck_reserve & avail_valid & {CKPT_PER_GROUP{~tid_redirect}};
+    res_mask = {NUM_CKPTS{1'b0}};
+    for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+      if (res_take[s]) begin
+        res_mask[ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
+      end
+    end
+  end
+
+  // RESOLUTION
+  always @* begin : b_resolve
+    integer s;
+    reg [CKPT_W-1:0] id;
+    br_free = {NUM_CKPTS{1'b0}};
+    br_bad  = 1'b0;
+    for (s = 0; s < BR_RESOLVE; s = s + 1) begin
+      id = br_ckpt[s*CKPT_W+:CKPT_W];
+      if (br_valid[s]) begin
+        if (!ck_live_q[id] || br_free[id]) begin
+          br_bad = 1'b1;
+        end else begin
+          br_free[id] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // REDIRECTS
+  always @* begin : b_redirect
+    integer t;
+    integer c;
+    reg [CKPT_W-1:0] id;
+    free_mask = br_free;
+    mis_bad = 1'b0;
+    restore_valid = {NUM_THREADS{1'b0}};
+    walk_start = {NUM_THREADS{1'b0}};
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        owner_match[c] = ck_live_q[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
+      end
+      id = redir_ckpt[t*CKPT_W+:CKPT_W];
+
+      // mispredict
+      if (redir_valid[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
+        if (owner_match[id]) begin
+          restore_valid[t] = 1'b1;
+          free_mask[id] = 1'b1;
+          free_mask = free_mask | (ck_older_q[id*NUM_CKPTS+:NUM_CKPTS] & owner_match);
+        end else begin
+          mis_bad = 1'b1;
+        end
+      end
+
+      // exception or flush
+      if (redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
+        walk_start[t] = 1'b1;
+        free_mask = free_mask | owner_match;
+      end
+    end
+  end
+
+  // LIVE, OWNER AND AGE
+  always @* begin : b_age
+    integer c;
+    integer d;
+    integer s;
+    integer k;
+    live_next  = (ck_live_q & ~free_mask) | res_mask;
+    owner_next = ck_owner_q;
+    older_next = ck_older_q;
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      if (res_mask[c]) begin
+        owner_next[c*THREAD_W+:THREAD_W] = rn_ck_tid;
+      end
+    end
+
+    // A new checkpoint is younger than every live one of its thread and than
+    // an earlier slot reserved at the same edge.
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      for (d = 0; d < NUM_CKPTS; d = d + 1) begin
+        if (res_mask[d]) begin
+          older_next[c*NUM_CKPTS+d] = ck_live_q[c] &&
+              (ck_owner_q[c*THREAD_W+:THREAD_W] == rn_ck_tid);
+        end else if (res_mask[c]) begin
+          older_next[c*NUM_CKPTS+d] = 1'b0;
+        end
+      end
+    end
+    for (s = 1; s < CKPT_PER_GROUP; s = s + 1) begin
+      for (k = 0; k < s; k = k + 1) begin
+        if (res_take[s] && res_take[k]) begin
+          older_next[ck_offer_id_q[k*CKPT_W+:CKPT_W]*NUM_CKPTS+ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // OFFER FOR THE NEXT CYCLE
+  always @* begin : b_offer
+    integer t;
+    integer u;
+    integer c;
+    integer s;
+    reg [CNT_W-1:0] count;
+    reg [CNT_W:0] shortfall;
+    reg [CNT_W-1:0] owed;
+    reg [CNT_W-1:0] spare;
+    free_next = {CNT_W{1'b0}};
+    held_next = {(NUM_THREADS * CNT_W) {1'b0}};
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      if (!live_next[c]) begin
+        free_next = free_next + 1'b1;
+      end
+    end
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        if (live_next[c] && (owner_next[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])) begin
+          held_next[t*CNT_W+:CNT_W] = held_next[t*CNT_W+:CNT_W] + 1'b1;
+        end
+      end
+    end
+
+    // lowest free ids
+    offer_id_next = {(CKPT_PER_GROUP * CKPT_W) {1'b0}};
+    count = {CNT_W{1'b0}};
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      if (!live_next[c] && (count < GROUP_CKPTS)) begin
+        offer_id_next[count*CKPT_W+:CKPT_W] = c[CKPT_W-1:0];
+        count = count + 1'b1;
+      end
+    end
+
+    // Thread t may take a checkpoint only while the free count after taking
+    // it covers the reserve still owed to every other thread.
+    offer_ok_next = {(NUM_THREADS * CKPT_PER_GROUP) {1'b0}};
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      owed = {CNT_W{1'b0}};
+      for (u = 0; u < NUM_THREADS; u = u + 1) begin
+        shortfall = {1'b0, RESERVE} - {1'b0, held_next[u*CNT_W+:CNT_W]};
+        if ((u != t) && !shortfall[CNT_W]) begin
+          owed = owed + shortfall[CNT_W-1:0];
+        end
+      end
+      spare = (free_next > owed) ? (free_next - owed) : {CNT_W{1'b0}};
+      for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+        offer_ok_next[t*CKPT_PER_GROUP+s] = (spare > s[CNT_W-1:0]);
+      end
+    end
+  end
+
+  // CHECKPOINT STORE WRITE
+  // Only a checkpoint that its writer's thread holds is written.
+  always @* begin : b_store_write
+    integer s;
+    reg [CKPT_W-1:0] id;
+    store_we   = {NUM_CKPTS{1'b0}};
+    store_slot = {(NUM_CKPTS * CKPT_PER_GROUP) {1'b0}};
+    for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+      id = rn_ck_write_id[s*CKPT_W+:CKPT_W];
+      if (rn_ck_write[s] && ck_live_q[id] &&
+          (ck_owner_q[id*THREAD_W+:THREAD_W] == rn_ck_write_tid)) begin
+        store_we[id] = 1'b1;
+        store_slot[id*CKPT_PER_GROUP+:CKPT_PER_GROUP] = {CKPT_PER_GROUP{1'b0}};
+        store_slot[id*CKPT_PER_GROUP+s] = 1'b1;
+      end
+    end
+  end
+
+  // COMMIT MAP UPDATE
+  // Slots are taken in order, so the youngest commit to an entry wins.
+  // Integer x0 stays on the zero register.
+  always @* begin : b_commit
+    integer t;
+    integer s;
+    reg [MAP_IDX_W-1:0] map_index;
+    commit_next = ck_commit_q;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (s = 0; s < RL_SLOTS; s = s + 1) begin
+        map_index = {rl_fp[s], rl_lreg[s*LREG_W+:LREG_W]};
+        if (rl_valid[s] && rl_commit[s] && (rl_tid[s*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) &&
+            (map_index != X0_INDEX)) begin
+          commit_next[t*MAP_BITS+map_index*TAG_W+:TAG_W] = rl_tag[s*TAG_W+:TAG_W];
+        end
+      end
+    end
+  end
+
+  // WALK READ
+  always @* begin : b_walk_read
+    integer t;
+    integer k;
+    reg [MAP_IDX_W-1:0] walk_index;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (k = 0; k < WALK_RATE; k = k + 1) begin
+        walk_index = {ck_walk_step_q[t*WALK_STEP_W+:WALK_STEP_W], k[WALK_RATE_W-1:0]};
+        walk_tag[(t*WALK_RATE+k)*TAG_W+:TAG_W] = ck_commit_q[t*MAP_BITS+walk_index*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  // CONTROL REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_live_q <= {NUM_CKPTS{1'b0}};
+      ck_owner_q <= {(NUM_CKPTS * THREAD_W) {1'b0}};
+      ck_older_q <= {(NUM_CKPTS * NUM_CKPTS) {1'b0}};
+      ck_free_q <= ALL_CKPTS;
+      ck_offer_ok_q <= {NUM_THREADS{RESET_AVAIL}};
+    end else begin
+      ck_live_q <= live_next;
+      ck_owner_q <= owner_next;
+      ck_older_q <= older_next;
+      ck_free_q <= free_next;
+      ck_offer_ok_q <= offer_ok_next;
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < CKPT_PER_GROUP; gs = gs + 1) begin : g_offer_id
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_offer_id_q[gs*CKPT_W+:CKPT_W] <= gs[CKPT_W-1:0];
+        end else begin
+          ck_offer_id_q[gs*CKPT_W+:CKPT_W] <= offer_id_next[gs*CKPT_W+:CKPT_W];
+        end
+      end
+    end
+  endgenerate
+
+  // CHECKPOINT STORE
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CKPTS; gc = gc + 1) begin : g_store
+      reg [MAP_BITS-1:0] store_data;
+      integer gk;
+      always @* begin
+        store_data = rn_ck_write_map[0+:MAP_BITS];
+        for (gk = 0; gk < CKPT_PER_GROUP; gk = gk + 1) begin
+          if (store_slot[gc*CKPT_PER_GROUP+gk]) begin
+            store_data = rn_ck_write_map[gk*MAP_BITS+:MAP_BITS];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (store_we[gc]) begin
+          ck_map_q[gc*MAP_BITS+:MAP_BITS] <= store_data;
+        end
+      end
+    end
+  endgenerate
+
+  // COMMIT MAPS AND WALK
+  genvar gt;
+  generate
+    for (gt = 0; gt < NUM_THREADS; gt = gt + 1) begin : g_thread
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_commit_q[gt*MAP_BITS+:MAP_BITS] <= {MAP_ENTRIES{ZERO_TAG}};
+        end else begin
+          ck_commit_q[gt*MAP_BITS+:MAP_BITS] <= commit_next[gt*MAP_BITS+:MAP_BITS];
+        end
+      end
+
+      // A flush during a walk starts it again from step 0
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_walk_active_q[gt] <= 1'b0;
+          ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
+        end else if (walk_start[gt]) begin
+          ck_walk_active_q[gt] <= 1'b1;
+          ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
+        end else if (ck_walk_active_q[gt]) begin
+          if (ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] == LAST_STEP) begin
+            ck_walk_active_q[gt] <= 1'b0;
+            ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
+          end else begin
+            ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <=
+                ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] + 1'b1;
+          end
+        end
+      end
+
+      assign ck_restore_map[gt*MAP_BITS+:MAP_BITS] =
+          ck_map_q[redir_ckpt[gt*CKPT_W+:CKPT_W]*MAP_BITS+:MAP_BITS];
+    end
+  endgenerate
+
+  // OUTPUTS
+  assign ck_avail_valid = avail_valid;
+  assign ck_avail_id = ck_offer_id_q;
+  assign ck_restore_valid = restore_valid;
+  assign ck_walk_busy = ck_walk_active_q | walk_start;
+  assign ck_walk_valid = ck_walk_active_q & ~walk_start;
+  assign ck_walk_step = ck_walk_step_q;
+  assign ck_walk_tag = walk_tag;
+  assign ck_free_count = ck_free_q;
+  assign ck_err = br_bad | mis_bad;
+
+endmodule
