@@ -1,0 +1,81 @@
+// Banked physical register array of one register class.
+module alp_regfile (
+    clk,
+    rst_n,
+    wb_wr_en,
+    wb_wr_entry,
+    wb_wr_data,
+    ra_rd_en,
+    ra_rd_entry,
+    rf_rd_data,
+    pm_bank_on,
+    pm_switch_ack,
+    pm_iso
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+
+  input clk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The arrays hold data only; reset reaches just the bound checker.
+  input rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // WRITE PORTS
+  input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
+  input [NUM_BANKS*WR_PORTS*ENTRY_W-1:0] wb_wr_entry;
+  input [NUM_BANKS*WR_PORTS*DATA_W-1:0] wb_wr_data;
+
+  // READ PORTS
+  input [NUM_BANKS*RD_PORTS-1:0] ra_rd_en;
+  input [NUM_BANKS*RD_PORTS*ENTRY_W-1:0] ra_rd_entry;
+  output [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_rd_data;
+
+  // BANK POWER
+  input [NUM_BANKS-1:0] pm_bank_on;
+  input [NUM_BANKS-1:0] pm_switch_ack;
+  input [NUM_BANKS-1:0] pm_iso;
+
+  wire [NUM_BANKS-1:0] rf_bank_clk_en;
+  wire [NUM_BANKS-1:0] rf_bank_clk;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
+      // BANK CLOCK
+      assign rf_bank_clk_en[bank] = pm_bank_on[bank] & (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+
+      alp_clkgate u_clkgate (
+          .clk      (clk),
+          .en       (rf_bank_clk_en[bank]),
+          .test_en  (1'b0),
+          .clk_gated(rf_bank_clk[bank])
+      );
+
+      // BANK ARRAY
+      alp_ram_2r2w #(
+          .DEPTH (BANK_REGS),
+          .WIDTH (DATA_W),
+          .ADDR_W(ENTRY_W)
+      ) u_ram (
+          .clk    (rf_bank_clk[bank]),
+          .wr_en  (wb_wr_en[bank*WR_PORTS+:WR_PORTS]),
+          .wr_addr(wb_wr_entry[bank*WR_PORTS*ENTRY_W+:WR_PORTS*ENTRY_W]),
+          .wr_data(wb_wr_data[bank*WR_PORTS*DATA_W+:WR_PORTS*DATA_W]),
+          .rd_en  (ra_rd_en[bank*RD_PORTS+:RD_PORTS]),
+          .rd_addr(ra_rd_entry[bank*RD_PORTS*ENTRY_W+:RD_PORTS*ENTRY_W]),
+          .rd_data(rf_rd_data[bank*RD_PORTS*DATA_W+:RD_PORTS*DATA_W]),
+          .pwr_ack(pm_switch_ack[bank]),
+          .iso    (pm_iso[bank])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,320 @@
+// Writeback buffer of one register class.
+module alp_wbuf (
+    clk,
+    rst_n,
+    wb_valid,
+    wb_tag,
+    wb_data,
+    wb_ready,
+    wb_wb1_valid,
+    wb_wb1_tag,
+    wb_wb1_data,
+    wb_wr_en,
+    wb_wr_entry,
+    wb_wr_data,
+    ra_wq_tag,
+    wb_wq_hit,
+    wb_wq_data,
+    al_free_valid,
+    al_free_tag,
+    al_bank_awaiting,
+    pm_bank_wr_ok,
+    pm_bank_closing,
+    wb_bank_req
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam RANK_W = $clog2(WB_PORTS + 1);  // results of one batch
+  localparam SLOT_W = $clog2(WQ_ENTRIES);  // queue entries of one bank
+  localparam PORT_W = $clog2(WR_PORTS);
+  localparam AWAIT_W = OCC_W + BANK_W;  // sum over all banks
+  localparam NEED_W = WQ_CNT_W + 2;  // queue plus two batches
+  localparam [RANK_W-1:0] PORT_LIMIT = WR_PORTS[RANK_W-1:0];
+  localparam [RANK_W-1:0] BATCH_OVER_MIN = WB_PORTS[RANK_W-1:0] - PORT_LIMIT;
+  localparam [AWAIT_W-1:0] AWAIT_MAX = WB_PORTS[AWAIT_W-1:0];
+  localparam [AWAIT_W-1:0] AWAIT_MIN = {{(AWAIT_W - RANK_W) {1'b0}}, BATCH_OVER_MIN};
+  localparam [NEED_W-1:0] QUEUE_SIZE = WQ_ENTRIES;
+
+  input clk;
+  input rst_n;
+
+  // WRITEBACK BUS
+  input [WB_PORTS-1:0] wb_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_tag;
+  input [WB_PORTS*DATA_W-1:0] wb_data;
+  output reg wb_ready;
+
+  // WB1 STAGE
+  output reg [WB_PORTS-1:0] wb_wb1_valid;
+  output reg [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
+  output reg [WB_PORTS*DATA_W-1:0] wb_wb1_data;
+
+  // BANK WRITE PORTS
+  output reg [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
+  output reg [NUM_BANKS*WR_PORTS*ENTRY_W-1:0] wb_wr_entry;
+  output reg [NUM_BANKS*WR_PORTS*DATA_W-1:0] wb_wr_data;
+
+  // QUEUE READ LOOKUP
+  input [OPNDS*TAG_W-1:0] ra_wq_tag;
+  output [OPNDS-1:0] wb_wq_hit;
+  output [OPNDS*DATA_W-1:0] wb_wq_data;
+
+  // ALLOCATOR AND POWER
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
+  input [NUM_BANKS-1:0] pm_bank_wr_ok;
+  input [NUM_BANKS-1:0] pm_bank_closing;
+  output reg [NUM_BANKS-1:0] wb_bank_req;
+
+  integer result;
+  integer other;
+  integer entry;
+  integer bank;
+  integer port;
+  integer slot;
+
+  // ACCEPT
+  // The zero register has no bank, so a result for it is taken off the bus
+  // and dropped.
+  reg [WB_PORTS-1:0] acc_valid;
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      acc_valid[result] = wb_valid[result] && wb_ready && wb_tag[result*TAG_W+:TAG_W] != ZERO_TAG;
+    end
+  end
+
+  // WB1 REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_wb1_valid <= {WB_PORTS{1'b0}};
+    end else begin
+      wb_wb1_valid <= acc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      if (acc_valid[result]) begin
+        wb_wb1_tag[result*TAG_W+:TAG_W] <= wb_tag[result*TAG_W+:TAG_W];
+        wb_wb1_data[result*DATA_W+:DATA_W] <= wb_data[result*DATA_W+:DATA_W];
+      end
+    end
+  end
+
+  // WB1 FREE CHECK
+  reg [WB_PORTS-1:0] live_wb1;
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      live_wb1[result] = wb_wb1_valid[result];
+      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
+        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_wb1_tag[result*TAG_W+:TAG_W]) begin
+          live_wb1[result] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // WB1 PORT ASSIGNMENT
+  // New results take the write ports of their bank in port order, and queue
+  // drains take what is left. A batch then overflows by the same amount
+  // whatever the queue holds, which the ready rule relies on.
+  reg [WB_PORTS*BANK_W-1:0] bank_wb1;
+  reg [WB_PORTS*RANK_W-1:0] rank_wb1;
+  reg [WB_PORTS-1:0] write_wb1;
+  reg [WB_PORTS-1:0] enq_wb1;
+  reg [NUM_BANKS*RANK_W-1:0] used_wb1;  // ports taken by new results
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      bank_wb1[result*BANK_W+:BANK_W] = wb_wb1_tag[result*TAG_W+ENTRY_W+:BANK_W];
+    end
+
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      rank_wb1[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      for (other = 0; other < result; other = other + 1) begin
+        if (live_wb1[other] && bank_wb1[other*BANK_W+:BANK_W] == bank_wb1[result*BANK_W+:BANK_W]) begin
+          rank_wb1[result*RANK_W+:RANK_W] = rank_wb1[result*RANK_W+:RANK_W] + 1'b1;
+        end
+      end
+      write_wb1[result] = live_wb1[result] && pm_bank_wr_ok[bank_wb1[result*BANK_W+:BANK_W]] &&
+          rank_wb1[result*RANK_W+:RANK_W] < PORT_LIMIT;
+      enq_wb1[result] = live_wb1[result] && !write_wb1[result];
+    end
+
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      used_wb1[bank*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      for (result = 0; result < WB_PORTS; result = result + 1) begin
+        if (write_wb1[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
+          used_wb1[bank*RANK_W+:RANK_W] = used_wb1[bank*RANK_W+:RANK_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // QUEUE
+  wire [WQ_ENTRIES-1:0] q_valid;
+  wire [WQ_ENTRIES*TAG_W-1:0] q_tag;
+  wire [WQ_ENTRIES*DATA_W-1:0] q_data;
+  wire [WQ_ENTRIES-1:0] q_drop;
+  wire [WQ_CNT_W-1:0] q_count_next;
+  reg [WQ_ENTRIES-1:0] q_drain;
+
+  alp_wbuf_queue #(
+      .IS_FP(IS_FP)
+  ) u_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wb_new_valid   (live_wb1),
+      .wb_new_tag     (wb_wb1_tag),
+      .wb_new_data    (wb_wb1_data),
+      .wb_enq         (enq_wb1),
+      .wb_drain       (q_drain),
+      .al_free_valid  (al_free_valid),
+      .al_free_tag    (al_free_tag),
+      .ra_wq_tag      (ra_wq_tag),
+      .wb_wq_hit      (wb_wq_hit),
+      .wb_wq_data     (wb_wq_data),
+      .wb_q_valid     (q_valid),
+      .wb_q_tag       (q_tag),
+      .wb_q_data      (q_data),
+      .wb_q_drop      (q_drop),
+      .wb_q_count_next(q_count_next)
+  );
+
+  // QUEUE DRAIN
+  reg [WQ_ENTRIES*BANK_W-1:0] q_bank;
+  reg [WQ_ENTRIES-1:0] q_ready;  // may drain this cycle
+  reg [WQ_ENTRIES*SLOT_W-1:0] q_rank;
+  reg [WQ_ENTRIES*(SLOT_W+1)-1:0] q_slot;
+  reg [WQ_ENTRIES*PORT_W-1:0] q_port;
+
+  always @* begin
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      q_bank[entry*BANK_W+:BANK_W] = q_tag[entry*TAG_W+ENTRY_W+:BANK_W];
+      q_ready[entry] = q_valid[entry] && !q_drop[entry] && pm_bank_wr_ok[q_bank[entry*BANK_W+:BANK_W]];
+    end
+
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      q_rank[entry*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      for (other = 0; other < entry; other = other + 1) begin
+        if (q_ready[other] && q_bank[other*BANK_W+:BANK_W] == q_bank[entry*BANK_W+:BANK_W]) begin
+          q_rank[entry*SLOT_W+:SLOT_W] = q_rank[entry*SLOT_W+:SLOT_W] + 1'b1;
+        end
+      end
+      q_slot[entry*(SLOT_W+1)+:SLOT_W+1] = {1'b0, q_rank[entry*SLOT_W+:SLOT_W]} +
+          {{(SLOT_W + 1 - RANK_W) {1'b0}}, used_wb1[q_bank[entry*BANK_W+:BANK_W]*RANK_W+:RANK_W]};
+      q_drain[entry] = q_ready[entry] && q_slot[entry*(SLOT_W+1)+:SLOT_W+1] < WR_PORTS;
+      q_port[entry*PORT_W+:PORT_W] = q_slot[entry*(SLOT_W+1)+:PORT_W];
+    end
+  end
+
+  // BANK WRITE PORTS
+  always @* begin
+    wb_wr_en = {NUM_BANKS * WR_PORTS{1'b0}};
+    wb_wr_entry = {NUM_BANKS * WR_PORTS * ENTRY_W{1'b0}};
+    wb_wr_data = {NUM_BANKS * WR_PORTS * DATA_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      for (port = 0; port < WR_PORTS; port = port + 1) begin
+        for (result = 0; result < WB_PORTS; result = result + 1) begin
+          if (write_wb1[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
+              rank_wb1[result*RANK_W+:RANK_W] == port[RANK_W-1:0]) begin
+            wb_wr_en[bank*WR_PORTS+port] = 1'b1;
+            wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] =
+                wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] |
+                wb_wb1_tag[result*TAG_W+:ENTRY_W];
+            wb_wr_data[(bank*WR_PORTS+port)*DATA_W+:DATA_W] =
+                wb_wr_data[(bank*WR_PORTS+port)*DATA_W+:DATA_W] |
+                wb_wb1_data[result*DATA_W+:DATA_W];
+          end
+        end
+        for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+          if (q_drain[entry] && q_bank[entry*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
+              q_port[entry*PORT_W+:PORT_W] == port[PORT_W-1:0]) begin
+            wb_wr_en[bank*WR_PORTS+port] = 1'b1;
+            wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] =
+                wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] |
+                q_tag[entry*TAG_W+:ENTRY_W];
+            wb_wr_data[(bank*WR_PORTS+port)*DATA_W+:DATA_W] =
+                wb_wr_data[(bank*WR_PORTS+port)*DATA_W+:DATA_W] |
+                q_data[entry*DATA_W+:DATA_W];
+          end
+        end
+      end
+    end
+  end
+
+  // BANK REQUESTS
+  always @* begin
+    wb_bank_req = {NUM_BANKS{1'b0}};
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      if (q_valid[entry]) begin
+        wb_bank_req[q_bank[entry*BANK_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // READY RULE
+  // A bank that is closing may stop taking writes before the batches now in
+  // flight reach WB1, so it counts as unwritable here.
+  wire [NUM_BANKS-1:0] bank_safe = pm_bank_wr_ok & ~pm_bank_closing;
+  reg [WB_PORTS*RANK_W-1:0] acc_rank;
+  reg [RANK_W-1:0] acc_over;  // exact overflow of this batch
+  reg [AWAIT_W-1:0] await_unsafe;
+  reg [RANK_W-1:0] next_over;  // worst overflow of a full batch
+  reg [NEED_W-1:0] queue_need;
+
+  always @* begin
+    acc_over = {RANK_W{1'b0}};
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      acc_rank[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      for (other = 0; other < result; other = other + 1) begin
+        if (acc_valid[other] &&
+            wb_tag[other*TAG_W+ENTRY_W+:BANK_W] == wb_tag[result*TAG_W+ENTRY_W+:BANK_W]) begin
+          acc_rank[result*RANK_W+:RANK_W] = acc_rank[result*RANK_W+:RANK_W] + 1'b1;
+        end
+      end
+      if (acc_valid[result] && (!bank_safe[wb_tag[result*TAG_W+ENTRY_W+:BANK_W]] ||
+                                acc_rank[result*RANK_W+:RANK_W] >= PORT_LIMIT)) begin
+        acc_over = acc_over + 1'b1;
+      end
+    end
+
+    await_unsafe = {AWAIT_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (!bank_safe[bank]) begin
+        await_unsafe = await_unsafe + {{(AWAIT_W - OCC_W) {1'b0}}, al_bank_awaiting[bank*OCC_W+:OCC_W]};
+      end
+    end
+
+    if (await_unsafe > AWAIT_MAX) begin
+      next_over = AWAIT_MAX[RANK_W-1:0];
+    end else if (await_unsafe > AWAIT_MIN) begin
+      next_over = await_unsafe[RANK_W-1:0];
+    end else begin
+      next_over = BATCH_OVER_MIN;
+    end
+
+    queue_need = {{(NEED_W - WQ_CNT_W) {1'b0}}, q_count_next} + {{(NEED_W - RANK_W) {1'b0}}, acc_over} +
+        {{(NEED_W - RANK_W) {1'b0}}, next_over};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_ready <= 1'b0;
+    end else begin
+      wb_ready <= queue_need <= QUEUE_SIZE;
+    end
+  end
+
+endmodule

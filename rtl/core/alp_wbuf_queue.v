@@ -1,0 +1,168 @@
+// Delayed-write queue of the writeback buffer.
+module alp_wbuf_queue (
+    clk,
+    rst_n,
+    wb_new_valid,
+    wb_new_tag,
+    wb_new_data,
+    wb_enq,
+    wb_drain,
+    al_free_valid,
+    al_free_tag,
+    ra_wq_tag,
+    wb_wq_hit,
+    wb_wq_data,
+    wb_q_valid,
+    wb_q_tag,
+    wb_q_data,
+    wb_q_drop,
+    wb_q_count_next
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam SLOT_W = $clog2(WQ_ENTRIES);  // free-entry and result ranks
+
+  input clk;
+  input rst_n;
+
+  // WB1 RESULTS
+  input [WB_PORTS-1:0] wb_new_valid;  // live results, freed ones removed
+  input [WB_PORTS*TAG_W-1:0] wb_new_tag;
+  input [WB_PORTS*DATA_W-1:0] wb_new_data;
+  input [WB_PORTS-1:0] wb_enq;  // results without a write port
+  input [WQ_ENTRIES-1:0] wb_drain;  // entries written to a bank
+
+  // FREES
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+
+  // READ LOOKUP
+  input [OPNDS*TAG_W-1:0] ra_wq_tag;
+  output reg [OPNDS-1:0] wb_wq_hit;
+  output reg [OPNDS*DATA_W-1:0] wb_wq_data;
+
+  // QUEUE STATE
+  output reg [WQ_ENTRIES-1:0] wb_q_valid;
+  output reg [WQ_ENTRIES*TAG_W-1:0] wb_q_tag;
+  output reg [WQ_ENTRIES*DATA_W-1:0] wb_q_data;
+  output reg [WQ_ENTRIES-1:0] wb_q_drop;
+  output reg [WQ_CNT_W-1:0] wb_q_count_next;
+
+  integer entry;
+  integer other;
+  integer result;
+  integer slot;
+  integer operand;
+
+  // DROP ON FREE OR NEWER RESULT
+  // A newer result for a queued tag only follows a protocol error, but the
+  // queue then keeps the newer value and still holds one entry per tag.
+  always @* begin
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      wb_q_drop[entry] = 1'b0;
+      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
+        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_q_tag[entry*TAG_W+:TAG_W]) begin
+          wb_q_drop[entry] = 1'b1;
+        end
+      end
+      for (result = 0; result < WB_PORTS; result = result + 1) begin
+        if (wb_new_valid[result] && wb_new_tag[result*TAG_W+:TAG_W] == wb_q_tag[entry*TAG_W+:TAG_W]) begin
+          wb_q_drop[entry] = 1'b1;
+        end
+      end
+      wb_q_drop[entry] = wb_q_drop[entry] & wb_q_valid[entry];
+    end
+  end
+
+  // FREE ENTRY MATCH
+  // The n-th enqueued result goes to the n-th entry that was empty at the
+  // start of the cycle, so every pairing is decided in parallel.
+  reg [WB_PORTS*SLOT_W-1:0] enq_rank;
+  reg [WQ_ENTRIES*SLOT_W-1:0] free_rank;
+  reg [WQ_ENTRIES-1:0] wq_load;
+  reg [WQ_ENTRIES*TAG_W-1:0] wq_load_tag;
+  reg [WQ_ENTRIES*DATA_W-1:0] wq_load_data;
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      enq_rank[result*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      for (other = 0; other < result; other = other + 1) begin
+        enq_rank[result*SLOT_W+:SLOT_W] = enq_rank[result*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, wb_enq[other]};
+      end
+    end
+
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      free_rank[entry*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      for (other = 0; other < entry; other = other + 1) begin
+        free_rank[entry*SLOT_W+:SLOT_W] = free_rank[entry*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, !wb_q_valid[other]};
+      end
+    end
+
+    wq_load = {WQ_ENTRIES{1'b0}};
+    wq_load_tag = {WQ_ENTRIES * TAG_W{1'b0}};
+    wq_load_data = {WQ_ENTRIES * DATA_W{1'b0}};
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      for (result = 0; result < WB_PORTS; result = result + 1) begin
+        if (!wb_q_valid[entry] && wb_enq[result] &&
+            enq_rank[result*SLOT_W+:SLOT_W] == free_rank[entry*SLOT_W+:SLOT_W]) begin
+          wq_load[entry] = 1'b1;
+          wq_load_tag[entry*TAG_W+:TAG_W] = wq_load_tag[entry*TAG_W+:TAG_W] | wb_new_tag[result*TAG_W+:TAG_W];
+          wq_load_data[entry*DATA_W+:DATA_W] = wq_load_data[entry*DATA_W+:DATA_W] |
+              wb_new_data[result*DATA_W+:DATA_W];
+        end
+      end
+    end
+  end
+
+  // NEXT STATE
+  wire [WQ_ENTRIES-1:0] wq_valid_next = (wb_q_valid & ~wb_drain & ~wb_q_drop) | wq_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_q_valid <= {WQ_ENTRIES{1'b0}};
+    end else begin
+      wb_q_valid <= wq_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      if (wq_load[entry]) begin
+        wb_q_tag[entry*TAG_W+:TAG_W] <= wq_load_tag[entry*TAG_W+:TAG_W];
+        wb_q_data[entry*DATA_W+:DATA_W] <= wq_load_data[entry*DATA_W+:DATA_W];
+      end
+    end
+  end
+
+  // OCCUPANCY AFTER THIS CYCLE
+  always @* begin
+    wb_q_count_next = {WQ_CNT_W{1'b0}};
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      wb_q_count_next = wb_q_count_next + {{(WQ_CNT_W - 1) {1'b0}}, wq_valid_next[entry]};
+    end
+  end
+
+  // READ LOOKUP
+  always @* begin
+    wb_wq_hit  = {OPNDS{1'b0}};
+    wb_wq_data = {OPNDS * DATA_W{1'b0}};
+    for (operand = 0; operand < OPNDS; operand = operand + 1) begin
+      for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+        if (wb_q_valid[entry] && wb_q_tag[entry*TAG_W+:TAG_W] == ra_wq_tag[operand*TAG_W+:TAG_W]) begin
+          wb_wq_hit[operand] = 1'b1;
+          wb_wq_data[operand*DATA_W+:DATA_W] = wb_wq_data[operand*DATA_W+:DATA_W] |
+              wb_q_data[entry*DATA_W+:DATA_W];
+        end
+      end
+    end
+  end
+
+endmodule
