@@ -1,0 +1,333 @@
+// Reference-counted register allocator of one class
+module alp_alloc (
+    clk,
+    rst_n,
+    rn_pick_valid,
+    rn_pick_tid,
+    rn_pick_need,
+    rn_pick_take,
+    al_cand_valid,
+    al_cand_tag,
+    rn_alloc_tid,
+    rn_alloc_valid,
+    rn_alloc_tag,
+    rn_share_valid,
+    rn_share_tag,
+    rn_cnt_tag,
+    al_cnt,
+    rl_valid,
+    rl_commit,
+    rl_fp,
+    rl_tag,
+    rl_prev_tag,
+    wb_acc_valid,
+    wb_acc_tag,
+    pm_bank_on,
+    pm_bank_waking,
+    al_free_valid,
+    al_free_tag,
+    al_written,
+    al_wake_req,
+    al_bank_live,
+    al_bank_awaiting,
+    al_offer_bank,
+    al_err_underflow,
+    al_err_wfree
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam BANK_STRIDE = 1 << ENTRY_W;
+
+  input clk;
+  input rst_n;
+
+  // PICK
+  input rn_pick_valid;
+  input [THREAD_W-1:0] rn_pick_tid;
+  input [RN_CNT_W-1:0] rn_pick_need;
+  input rn_pick_take;
+  output [RN_WIDTH-1:0] al_cand_valid;
+  output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
+
+  // RN2 COUNT EVENTS
+  input [THREAD_W-1:0] rn_alloc_tid;
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
+  input [RN_WIDTH-1:0] rn_share_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+
+  // COUNT READS
+  input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
+  output [RN_WIDTH*COUNT_W-1:0] al_cnt;
+
+  // RELEASE BUS
+  input [RL_SLOTS-1:0] rl_valid;
+  input [RL_SLOTS-1:0] rl_commit;
+  input [RL_SLOTS-1:0] rl_fp;
+  input [RL_SLOTS*TAG_W-1:0] rl_tag;
+  input [RL_SLOTS*TAG_W-1:0] rl_prev_tag;
+
+  // ACCEPTED RESULTS
+  input [WB_PORTS-1:0] wb_acc_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_acc_tag;
+
+  // BANK POWER
+  input [NUM_BANKS-1:0] pm_bank_on;
+  input [NUM_BANKS-1:0] pm_bank_waking;
+
+  // STATUS
+  output [RL_SLOTS-1:0] al_free_valid;
+  output [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  output [TAG_SPACE-1:0] al_written;
+  output al_wake_req;
+  output [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
+  output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
+  output [NUM_BANKS-1:0] al_offer_bank;
+  output al_err_underflow;
+  output al_err_wfree;
+
+  // RELEASES OF THIS CLASS
+  reg [RL_SLOTS-1:0] rel_valid;
+  reg [RL_SLOTS*TAG_W-1:0] rel_tag;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < RL_SLOTS; s = s + 1) begin
+      rel_tag[s*TAG_W+:TAG_W] = rl_commit[s] ? rl_prev_tag[s*TAG_W+:TAG_W] : rl_tag[s*TAG_W+:TAG_W];
+      rel_valid[s] = rl_valid[s] && (rl_fp[s] == IS_FP[0]) && (rel_tag[s*TAG_W+:TAG_W] != ZERO_TAG);
+    end
+  end
+
+  // COUNTS
+  // Stored counts are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_SPACE*COUNT_W-1:0] al_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAG_SPACE*COUNT_W-1:0] al_count_eff;
+  wire [TAG_SPACE-1:0] al_live;
+  wire al_underflow;
+
+  alp_alloc_count #(
+      .IS_FP(IS_FP)
+  ) u_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .al_inc_valid ({rn_share_valid, rn_alloc_valid}),
+      .al_inc_tag   ({rn_share_tag, rn_alloc_tag}),
+      .al_dec_valid (rel_valid),
+      .al_dec_tag   (rel_tag),
+      .al_count     (al_count),
+      .al_count_eff (al_count_eff),
+      .al_live      (al_live),
+      .al_free_valid(al_free_valid),
+      .al_free_tag  (al_free_tag),
+      .al_underflow (al_underflow)
+  );
+
+  // COUNT READ PORT
+  wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
+  reg [RN_WIDTH*COUNT_W-1:0] cnt_read;
+  integer r;
+
+  always @* begin
+    for (r = 0; r < RN_WIDTH; r = r + 1) begin
+      cnt_read[r*COUNT_W+:COUNT_W] = eff_word[rn_cnt_tag[r*TAG_W+:TAG_W]];
+    end
+  end
+
+  assign al_cnt = cnt_read;
+
+  // OWNER AND WRITTEN BITS
+  // Both change at the end of the RN2 cycle, a cycle ahead of the count, so
+  // occupancy and awaiting counts see the new register as soon as it is live.
+  wire [TAG_SPACE*THREAD_W-1:0] al_owner;
+  wire [TAG_SPACE-1:0] written;
+  wire [TAG_SPACE-1:0] reg_valid;
+
+  genvar b;
+  genvar e;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      for (e = 0; e < BANK_STRIDE; e = e + 1) begin : g_entry
+        localparam [TAG_W-1:0] TAG = b * BANK_STRIDE + e;
+
+        assign eff_word[TAG] = al_count_eff[TAG*COUNT_W+:COUNT_W];
+
+        if (e < BANK_REGS) begin : g_reg
+          reg [THREAD_W-1:0] owner_q;
+          reg written_q;
+          reg alloc_hit;
+          reg result_hit;
+          integer i;
+
+          always @* begin
+            alloc_hit = 1'b0;
+            for (i = 0; i < RN_WIDTH; i = i + 1) begin
+              alloc_hit = alloc_hit || (rn_alloc_valid[i] && (rn_alloc_tag[i*TAG_W+:TAG_W] == TAG));
+            end
+            result_hit = 1'b0;
+            for (i = 0; i < WB_PORTS; i = i + 1) begin
+              result_hit = result_hit || (wb_acc_valid[i] && (wb_acc_tag[i*TAG_W+:TAG_W] == TAG));
+            end
+          end
+
+          always @(posedge clk) begin
+            if (alloc_hit) begin
+              owner_q <= rn_alloc_tid;
+            end
+          end
+
+          // Allocation wins over a result in the same cycle, which can only be
+          // a result for a free register.
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              written_q <= 1'b0;
+            end else if (alloc_hit) begin
+              written_q <= 1'b0;
+            end else if (result_hit) begin
+              written_q <= 1'b1;
+            end
+          end
+
+          assign al_owner[TAG*THREAD_W+:THREAD_W] = owner_q;
+          assign written[TAG] = written_q;
+          assign reg_valid[TAG] = 1'b1;
+        end else begin : g_hole
+          assign al_owner[TAG*THREAD_W+:THREAD_W] = {THREAD_W{1'b0}};
+          assign written[TAG] = 1'b0;
+          assign reg_valid[TAG] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  assign al_written = written;
+
+  // OCCUPANCY
+  wire [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
+  wire [  NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
+
+  alp_alloc_occ #(
+      .IS_FP(IS_FP)
+  ) u_occ (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .al_live         (al_live),
+      .al_owner        (al_owner),
+      .al_written      (written),
+      .al_bank_live    (al_bank_live),
+      .al_bank_awaiting(al_bank_awaiting),
+      .al_occ_owned    (al_occ_owned),
+      .al_occ_before   (al_occ_before)
+  );
+
+  // HELD CANDIDATES
+  // The offer taken by RN1 is held for one cycle while RN2 allocates from
+  // it. After that cycle the allocations are pending and the count covers them.
+  reg [RN_WIDTH-1:0] al_held_valid_q;
+  reg [RN_WIDTH*TAG_W-1:0] al_held_tag_q;
+  wire [RN_WIDTH-1:0] cand_valid;
+  wire [RN_WIDTH*TAG_W-1:0] cand_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_held_valid_q <= {RN_WIDTH{1'b0}};
+    end else if (rn_pick_valid && rn_pick_take) begin
+      al_held_valid_q <= cand_valid;
+    end else begin
+      al_held_valid_q <= {RN_WIDTH{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    al_held_tag_q <= cand_tag;
+  end
+
+  reg [TAG_SPACE-1:0] held;
+  reg [NUM_BANKS-1:0] held_bank;
+  integer h;
+
+  always @* begin
+    held      = {TAG_SPACE{1'b0}};
+    held_bank = {NUM_BANKS{1'b0}};
+    for (h = 0; h < RN_WIDTH; h = h + 1) begin
+      if (al_held_valid_q[h]) begin
+        held[al_held_tag_q[h*TAG_W+:TAG_W]] = 1'b1;
+        held_bank[al_held_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // PICKER
+  wire [TAG_SPACE-1:0] pick_free;
+  wire [NUM_BANKS-1:0] pick_bank;
+
+  assign pick_free = reg_valid & ~al_live & ~held;
+
+  alp_alloc_pick u_pick (
+      .rn_pick_valid (rn_pick_valid),
+      .rn_pick_tid   (rn_pick_tid),
+      .al_pick_free  (pick_free),
+      .pm_bank_on    (pm_bank_on),
+      .pm_bank_waking(pm_bank_waking),
+      .al_occ_owned  (al_occ_owned),
+      .al_occ_before (al_occ_before),
+      .al_cand_valid (cand_valid),
+      .al_cand_tag   (cand_tag),
+      .al_pick_bank  (pick_bank)
+  );
+
+  assign al_cand_valid = cand_valid;
+  assign al_cand_tag   = cand_tag;
+  assign al_offer_bank = pick_bank | held_bank;
+
+  // WAKE REQUEST
+  reg [RN_CNT_W-1:0] cand_count;
+  integer c;
+
+  always @* begin
+    cand_count = {RN_CNT_W{1'b0}};
+    for (c = 0; c < RN_WIDTH; c = c + 1) begin
+      cand_count = cand_count + {{(RN_CNT_W - 1) {1'b0}}, cand_valid[c]};
+    end
+  end
+
+  assign al_wake_req = rn_pick_valid && (cand_count < rn_pick_need);
+
+  // ERRORS
+  reg wfree;
+  integer w;
+
+  always @* begin
+    wfree = 1'b0;
+    for (w = 0; w < WB_PORTS; w = w + 1) begin
+      wfree = wfree || (wb_acc_valid[w] && (wb_acc_tag[w*TAG_W+:TAG_W] != ZERO_TAG) &&
+                        (eff_word[wb_acc_tag[w*TAG_W+:TAG_W]] == {COUNT_W{1'b0}}));
+    end
+  end
+
+  reg al_err_underflow_q;
+  reg al_err_wfree_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_err_underflow_q <= 1'b0;
+      al_err_wfree_q <= 1'b0;
+    end else begin
+      al_err_underflow_q <= al_underflow;
+      al_err_wfree_q <= wfree;
+    end
+  end
+
+  assign al_err_underflow = al_err_underflow_q;
+  assign al_err_wfree = al_err_wfree_q;
+
+endmodule

@@ -1,0 +1,174 @@
+// Reference counts of one register class with the one-cycle-late update
+module alp_alloc_count (
+    clk,
+    rst_n,
+    al_inc_valid,
+    al_inc_tag,
+    al_dec_valid,
+    al_dec_tag,
+    al_count,
+    al_count_eff,
+    al_live,
+    al_free_valid,
+    al_free_tag,
+    al_underflow
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam BANK_STRIDE = 1 << ENTRY_W;
+  localparam INC_EVENTS = 2 * RN_WIDTH;  // allocations, then shares
+  localparam SUM_W = COUNT_W + RN_CNT_W;  // stored count plus every increment
+
+  input clk;
+  input rst_n;
+
+  // COUNT EVENTS
+  input [INC_EVENTS-1:0] al_inc_valid;
+  input [INC_EVENTS*TAG_W-1:0] al_inc_tag;
+  input [RL_SLOTS-1:0] al_dec_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_dec_tag;
+
+  // COUNT STATE
+  output [TAG_SPACE*COUNT_W-1:0] al_count;
+  output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
+  output [TAG_SPACE-1:0] al_live;
+
+  // FREES AND ERRORS
+  output [RL_SLOTS-1:0] al_free_valid;
+  output [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  output al_underflow;
+
+  // PENDING UPDATE
+  reg [INC_EVENTS-1:0] al_pend_inc_valid_q;
+  reg [INC_EVENTS*TAG_W-1:0] al_pend_inc_tag_q;
+  reg [RL_SLOTS-1:0] al_pend_dec_valid_q;
+  reg [RL_SLOTS*TAG_W-1:0] al_pend_dec_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_pend_inc_valid_q <= {INC_EVENTS{1'b0}};
+      al_pend_dec_valid_q <= {RL_SLOTS{1'b0}};
+    end else begin
+      al_pend_inc_valid_q <= al_inc_valid;
+      al_pend_dec_valid_q <= al_dec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_pend_inc_tag_q <= al_inc_tag;
+    al_pend_dec_tag_q <= al_dec_tag;
+  end
+
+  // PER-REGISTER COUNTS
+  wire [COUNT_W-1:0] count_word[0:TAG_SPACE-1];
+
+  genvar b;
+  genvar e;
+  generate
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
+      for (e = 0; e < BANK_STRIDE; e = e + 1) begin : g_entry
+        localparam [TAG_W-1:0] TAG = b * BANK_STRIDE + e;
+
+        if (e < BANK_REGS) begin : g_reg
+          reg [COUNT_W-1:0] count_q;
+          reg [SUM_W-1:0] inc;
+          reg [SUM_W-1:0] dec;
+          reg [SUM_W-1:0] total;
+          reg [COUNT_W-1:0] eff;
+          integer i;
+
+          // Net of every event of the cycle
+          always @* begin
+            inc = {SUM_W{1'b0}};
+            for (i = 0; i < INC_EVENTS; i = i + 1) begin
+              inc = inc + {{(SUM_W - 1) {1'b0}},
+                           al_pend_inc_valid_q[i] && (al_pend_inc_tag_q[i*TAG_W+:TAG_W] == TAG)};
+            end
+            dec = {SUM_W{1'b0}};
+            for (i = 0; i < RL_SLOTS; i = i + 1) begin
+              dec = dec + {{(SUM_W - 1) {1'b0}},
+                           al_pend_dec_valid_q[i] && (al_pend_dec_tag_q[i*TAG_W+:TAG_W] == TAG)};
+            end
+            total = {{(SUM_W - COUNT_W) {1'b0}}, count_q} + inc;
+            if (total < dec) begin
+              eff = {COUNT_W{1'b0}};
+            end else if (total - dec > {{(SUM_W - COUNT_W) {1'b0}}, COUNT_MAX}) begin
+              eff = COUNT_MAX;
+            end else begin
+              eff = total[COUNT_W-1:0] - dec[COUNT_W-1:0];
+            end
+          end
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              count_q <= {COUNT_W{1'b0}};
+            end else begin
+              count_q <= eff;
+            end
+          end
+
+          assign count_word[TAG] = count_q;
+          assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
+          assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
+          assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (inc != {SUM_W{1'b0}});
+        end else begin : g_hole
+          assign count_word[TAG] = {COUNT_W{1'b0}};
+          assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+          assign al_count_eff[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+          assign al_live[TAG] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // FREE BROADCAST
+  // Each release slot checks its own tag, so the broadcast needs no search of
+  // the count array. A tag named by several slots is sent by the lowest one.
+  reg [RL_SLOTS-1:0] free_valid;
+  reg [RL_SLOTS-1:0] slot_under;
+  reg [COUNT_W-1:0] slot_count;
+  reg [SUM_W-1:0] slot_total;
+  reg [SUM_W-1:0] slot_dec;
+  reg slot_first;
+  integer s;
+  integer j;
+
+  always @* begin
+    for (s = 0; s < RL_SLOTS; s = s + 1) begin
+      slot_count = count_word[al_pend_dec_tag_q[s*TAG_W+:TAG_W]];
+      slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count};
+      for (j = 0; j < INC_EVENTS; j = j + 1) begin
+        slot_total = slot_total + {{(SUM_W - 1) {1'b0}},
+                                   al_pend_inc_valid_q[j] &&
+                                   (al_pend_inc_tag_q[j*TAG_W+:TAG_W] ==
+                                    al_pend_dec_tag_q[s*TAG_W+:TAG_W])};
+      end
+      slot_dec   = {SUM_W{1'b0}};
+      slot_first = 1'b1;
+      for (j = 0; j < RL_SLOTS; j = j + 1) begin
+        if (al_pend_dec_valid_q[j] &&
+            (al_pend_dec_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W])) begin
+          slot_dec = slot_dec + {{(SUM_W - 1) {1'b0}}, 1'b1};
+          if (j < s) begin
+            slot_first = 1'b0;
+          end
+        end
+      end
+      slot_under[s] = al_pend_dec_valid_q[s] && (slot_total < slot_dec);
+      free_valid[s] = al_pend_dec_valid_q[s] && slot_first &&
+                      (slot_count != {COUNT_W{1'b0}}) && (slot_total <= slot_dec);
+    end
+  end
+
+  assign al_free_valid = free_valid;
+  assign al_free_tag   = al_pend_dec_tag_q;
+  assign al_underflow  = |slot_under;
+
+endmodule

@@ -1,0 +1,127 @@
+// Bank occupancy per thread and the registered bank order of the picker
+module alp_alloc_occ (
+    clk,
+    rst_n,
+    al_live,
+    al_owner,
+    al_written,
+    al_bank_live,
+    al_bank_awaiting,
+    al_occ_owned,
+    al_occ_before
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam BANK_STRIDE = 1 << ENTRY_W;
+  localparam TOTAL_W = OCC_W + 1;  // live registers of a bank, both threads
+
+  input clk;
+  input rst_n;
+
+  // REGISTER STATE
+  input [TAG_SPACE-1:0] al_live;
+  input [TAG_SPACE*THREAD_W-1:0] al_owner;
+  input [TAG_SPACE-1:0] al_written;
+
+  // OCCUPANCY
+  output [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
+  output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
+
+  // REGISTERED ORDER
+  output [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
+  output [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
+
+  // LIVE COUNTS
+  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] bank_live;
+  reg [NUM_BANKS*OCC_W-1:0] bank_awaiting;
+  reg [TOTAL_W-1:0] bank_total[0:NUM_BANKS-1];
+  reg [NUM_BANKS*NUM_THREADS-1:0] bank_owned;
+  reg [OCC_W-1:0] live_count;
+  reg [OCC_W-1:0] await_count;
+  integer b;
+  integer t;
+  integer e;
+
+  always @* begin
+    bank_live     = {(NUM_BANKS * NUM_THREADS * OCC_W) {1'b0}};
+    bank_awaiting = {(NUM_BANKS * OCC_W) {1'b0}};
+    bank_owned    = {(NUM_BANKS * NUM_THREADS) {1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      bank_total[b] = {TOTAL_W{1'b0}};
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        live_count = {OCC_W{1'b0}};
+        for (e = 0; e < BANK_REGS; e = e + 1) begin
+          live_count = live_count + {{(OCC_W - 1) {1'b0}},
+                                     al_live[b*BANK_STRIDE+e] &&
+                                     (al_owner[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])};
+        end
+        bank_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = live_count;
+        bank_owned[b*NUM_THREADS+t] = (live_count != {OCC_W{1'b0}});
+        bank_total[b] = bank_total[b] + {1'b0, live_count};
+      end
+      await_count = {OCC_W{1'b0}};
+      for (e = 0; e < BANK_REGS; e = e + 1) begin
+        await_count = await_count + {{(OCC_W - 1) {1'b0}}, al_live[b*BANK_STRIDE+e] && !al_written[b*BANK_STRIDE+e]};
+      end
+      bank_awaiting[b*OCC_W+:OCC_W] = await_count;
+    end
+  end
+
+  assign al_bank_live = bank_live;
+  assign al_bank_awaiting = bank_awaiting;
+
+  // ORDER FOR THE NEXT CYCLE
+  // The picker ranks banks by the occupancy of the cycle before, which takes
+  // the population counts off its path. Ties go to the lower bank.
+  reg [NUM_BANKS*NUM_BANKS-1:0] rank_ahead;
+  integer a;
+
+  always @* begin
+    for (a = 0; a < NUM_BANKS; a = a + 1) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        rank_ahead[a*NUM_BANKS+b] = (bank_total[a] > bank_total[b]) ||
+                                ((bank_total[a] == bank_total[b]) && (a < b));
+      end
+    end
+  end
+
+  // Reset order is plain bank index, as every bank is empty
+  function [NUM_BANKS*NUM_BANKS-1:0] index_order;
+    input integer banks;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < banks; i = i + 1) begin
+        for (j = 0; j < banks; j = j + 1) begin
+          index_order[i*banks+j] = (i < j);
+        end
+      end
+    end
+  endfunction
+
+  localparam [NUM_BANKS*NUM_BANKS-1:0] INDEX_ORDER = index_order(NUM_BANKS);
+
+  reg [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned_q;
+  reg [  NUM_BANKS*NUM_BANKS-1:0] al_occ_before_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_occ_owned_q  <= {(NUM_BANKS * NUM_THREADS) {1'b0}};
+      al_occ_before_q <= INDEX_ORDER;
+    end else begin
+      al_occ_owned_q  <= bank_owned;
+      al_occ_before_q <= rank_ahead;
+    end
+  end
+
+  assign al_occ_owned  = al_occ_owned_q;
+  assign al_occ_before = al_occ_before_q;
+
+endmodule
