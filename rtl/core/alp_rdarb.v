@@ -70,7 +70,10 @@ module alp_rdarb (
   localparam [SLOTS-1:0] ROT_LAST = (ROT_STEPS == SLOTS) ? ROT_FIRST << (SLOTS - 1) : {SLOTS{1'b0}};
 
   input clk;
+  /* verilator lint_off SYNCASYNCNET */
+  // The bound checker also samples the reset, in its disable clauses.
   input rst_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   // OPERAND REQUESTS
   input [SLOTS-1:0] op_valid;
