@@ -1,0 +1,450 @@
+// Register cache of one register file, fully associative and keyed by tag
+module alp_rcache (
+    clk,
+    rst_n,
+    cs_rc_en,
+    ra_rc_tag,
+    rc_hit,
+    rc_data,
+    ra_served_valid,
+    ra_served_tag,
+    ra_served_cache,
+    wb_wb1_valid,
+    wb_wb1_tag,
+    wb_wb1_data,
+    rn_use_valid,
+    rn_use_tag,
+    rn_alloc_valid,
+    rn_alloc_tag,
+    al_free_valid,
+    al_free_tag,
+    ra_fill_valid,
+    ra_fill_tag,
+    ra_fill_data,
+    ra_fill_tid,
+    redir_valid
+);
+
+  // Build constants are shared by every unit, so not all are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
+  localparam FP_FILLS = FP_RD_SLOTS * 2;
+  localparam NUM_FILLS = IS_FP ? FP_FILLS : 0;
+  localparam NUM_CANDS = NUM_FILLS + WB_PORTS;
+  localparam LIST_LEN = 2 * NUM_CANDS;
+  localparam HOLD_MAX = RC_ENTRIES - 2;
+  localparam SUM_W = 6;  // holds 0..RC_ENTRIES and 0..LIST_LEN
+  localparam USES = RN_WIDTH * NUM_SRCS;
+  localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
+
+  input clk;
+  input rst_n;
+  input cs_rc_en;
+
+  // LOOKUP
+  input [OPNDS*TAG_W-1:0] ra_rc_tag;
+  output [OPNDS-1:0] rc_hit;
+  output [OPNDS*DATA_W-1:0] rc_data;
+
+  // SERVED REQUESTS
+  input [OPNDS-1:0] ra_served_valid;
+  input [OPNDS*TAG_W-1:0] ra_served_tag;
+  input [OPNDS-1:0] ra_served_cache;
+
+  // WRITEBACK
+  input [WB_PORTS-1:0] wb_wb1_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
+  input [WB_PORTS*DATA_W-1:0] wb_wb1_data;
+
+  // RENAME
+  input [USES-1:0] rn_use_valid;
+  input [USES*TAG_W-1:0] rn_use_tag;
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
+
+  // FREES
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+
+  // REPLAY FILLS
+  // The integer instance takes no fills and has no held entries.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [FP_FILLS-1:0] ra_fill_valid;
+  input [FP_FILLS*TAG_W-1:0] ra_fill_tag;
+  input [FP_FILLS*DATA_W-1:0] ra_fill_data;
+  input [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
+  input [NUM_THREADS-1:0] redir_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer i;
+  integer o;
+  integer f;
+  integer c;
+  integer d;
+  integer s;
+  integer t;
+
+  // ENTRY STATE
+  reg [RC_ENTRIES-1:0] rc_valid_q;
+  reg [RC_ENTRIES-1:0] rc_held_q;
+  reg [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
+  reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
+  reg [RC_ENTRIES*THREAD_W-1:0] rc_tid_q;
+  reg [RC_ENTRIES-1:0] rc_wrote_q;  // written in the previous cycle
+
+  // LOOKUP R0
+  // A request for a tag freed in this cycle misses, whatever the entries hold.
+  reg [OPNDS-1:0] rc_hit_r0;
+  reg [OPNDS*DATA_W-1:0] rc_data_r0;
+  reg [DATA_W-1:0] rc_lookup_data;
+  reg rc_lookup_hit;
+  reg rc_lookup_freed;
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_lookup_freed = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+          rc_lookup_freed = 1'b1;
+        end
+      end
+
+      rc_lookup_hit  = 1'b0;
+      rc_lookup_data = {DATA_W{1'b0}};
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        if (rc_valid_q[i] && (cs_rc_en || rc_held_q[i]) &&
+            rc_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+          rc_lookup_hit  = 1'b1;
+          rc_lookup_data = rc_lookup_data | rc_data_q[i*DATA_W+:DATA_W];
+        end
+      end
+
+      rc_hit_r0[o] = rc_lookup_hit && !rc_lookup_freed;
+      rc_data_r0[o*DATA_W+:DATA_W] = rc_lookup_data;
+    end
+  end
+
+  assign rc_hit  = rc_hit_r0;
+  assign rc_data = rc_data_r0;
+
+  // INSERT REQUESTS WB1
+  // Replay fills come first, so they win victims over use-based inserts.
+  reg [NUM_CANDS-1:0] rc_cand_valid_wb1;
+  reg [NUM_CANDS-1:0] rc_cand_fill_wb1;
+  reg [NUM_CANDS*TAG_W-1:0] rc_cand_tag_wb1;
+  reg [NUM_CANDS*DATA_W-1:0] rc_cand_data_wb1;
+  reg [NUM_CANDS*THREAD_W-1:0] rc_cand_tid_wb1;
+
+  always @* begin
+    rc_cand_valid_wb1 = {NUM_CANDS{1'b0}};
+    rc_cand_fill_wb1  = {NUM_CANDS{1'b0}};
+    rc_cand_tag_wb1   = {NUM_CANDS * TAG_W{1'b0}};
+    rc_cand_data_wb1  = {NUM_CANDS * DATA_W{1'b0}};
+    rc_cand_tid_wb1   = {NUM_CANDS * THREAD_W{1'b0}};
+    for (c = 0; c < NUM_FILLS; c = c + 1) begin
+      rc_cand_valid_wb1[c] = ra_fill_valid[c];
+      rc_cand_fill_wb1[c] = 1'b1;
+      rc_cand_tag_wb1[c*TAG_W+:TAG_W] = ra_fill_tag[c*TAG_W+:TAG_W];
+      rc_cand_data_wb1[c*DATA_W+:DATA_W] = ra_fill_data[c*DATA_W+:DATA_W];
+      rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] = ra_fill_tid[c*THREAD_W+:THREAD_W];
+    end
+    for (c = 0; c < WB_PORTS; c = c + 1) begin
+      rc_cand_valid_wb1[NUM_FILLS+c] = wb_wb1_valid[c];
+      rc_cand_tag_wb1[(NUM_FILLS+c)*TAG_W+:TAG_W] = wb_wb1_tag[c*TAG_W+:TAG_W];
+      rc_cand_data_wb1[(NUM_FILLS+c)*DATA_W+:DATA_W] = wb_wb1_data[c*DATA_W+:DATA_W];
+    end
+  end
+
+  // USE TABLE
+  wire [NUM_CANDS*USE_W-1:0] rc_cand_count_wb1;
+
+  alp_rcache_use #(
+      .IS_FP    (IS_FP),
+      .NUM_READS(NUM_CANDS)
+  ) u_use (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rn_use_valid   (rn_use_valid),
+      .rn_use_tag     (rn_use_tag),
+      .rn_alloc_valid (rn_alloc_valid),
+      .rn_alloc_tag   (rn_alloc_tag),
+      .ra_served_valid(ra_served_valid),
+      .ra_served_tag  (ra_served_tag),
+      .rc_rd_tag      (rc_cand_tag_wb1),
+      .rc_rd_count    (rc_cand_count_wb1)
+  );
+
+  // HELD ENTRY COUNT
+  reg [SUM_W-1:0] rc_held_count;
+
+  always @* begin
+    rc_held_count = {SUM_W{1'b0}};
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_held_count = rc_held_count + {{(SUM_W - 1) {1'b0}}, rc_held_q[i]};
+    end
+  end
+
+  // INSERT QUALIFY WB1
+  // A request is dropped for a repeated tag, a tag freed in this cycle or
+  // the zero tag. A fill is held unless its thread is redirected in this
+  // cycle, and is dropped once the held entries would pass HOLD_MAX.
+  reg [NUM_CANDS-1:0] rc_take_wb1;
+  reg [NUM_CANDS-1:0] rc_hold_wb1;
+  reg [NUM_CANDS-1:0] rc_inplace_wb1;
+  reg [NUM_CANDS-1:0] rc_need_wb1;
+  reg [NUM_CANDS*RC_ENTRIES-1:0] rc_match_wb1;
+  reg [NUM_CANDS*SUM_W-1:0] rc_need_rank_wb1;
+  reg [RC_ENTRIES-1:0] rc_inplace_mask_wb1;
+  reg [SUM_W-1:0] rc_hold_seen;
+  reg [SUM_W-1:0] rc_need_seen;
+  reg rc_cand_ok;
+  reg rc_cand_redir;
+  reg rc_cand_useful;
+
+  always @* begin
+    rc_hold_seen = rc_held_count;
+    rc_need_seen = {SUM_W{1'b0}};
+    rc_inplace_mask_wb1 = {RC_ENTRIES{1'b0}};
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_cand_ok = rc_cand_valid_wb1[c] && rc_cand_tag_wb1[c*TAG_W+:TAG_W] != ZERO_TAG;
+      for (d = 0; d < NUM_CANDS; d = d + 1) begin
+        if (d < c && rc_cand_valid_wb1[d] &&
+            rc_cand_tag_wb1[d*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W]) begin
+          rc_cand_ok = 1'b0;
+        end
+      end
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W]) begin
+          rc_cand_ok = 1'b0;
+        end
+      end
+
+      rc_cand_redir = 1'b0;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (redir_valid[t] && rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
+          rc_cand_redir = 1'b1;
+        end
+      end
+
+      rc_cand_useful = cs_rc_en && rc_cand_count_wb1[c*USE_W+:USE_W] != {USE_W{1'b0}};
+
+      if (rc_cand_fill_wb1[c] && !rc_cand_redir) begin
+        rc_take_wb1[c] = rc_cand_ok && rc_hold_seen < HOLD_MAX;
+        rc_hold_wb1[c] = rc_take_wb1[c];
+        if (rc_cand_ok) begin
+          rc_hold_seen = rc_hold_seen + 1'b1;
+        end
+      end else begin
+        rc_take_wb1[c] = rc_cand_ok && rc_cand_useful;
+        rc_hold_wb1[c] = 1'b0;
+      end
+
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] &&
+            rc_tag_q[i*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W];
+      end
+      rc_inplace_wb1[c] = |rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
+      if (rc_cand_valid_wb1[c]) begin
+        rc_inplace_mask_wb1 = rc_inplace_mask_wb1 | rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
+      end
+
+      rc_need_wb1[c] = rc_take_wb1[c] && !rc_inplace_wb1[c];
+      rc_need_rank_wb1[c*SUM_W+:SUM_W] = rc_need_seen;
+      if (rc_need_wb1[c]) begin
+        rc_need_seen = rc_need_seen + 1'b1;
+      end
+    end
+  end
+
+  // VICTIM ASSIGN WB1
+  // The list was ranked from the previous cycle's state. Entries written in
+  // that cycle, and entries that an insert request of this cycle names, are
+  // skipped, and the remaining slots go to the new tags in request order.
+  wire [LIST_LEN-1:0] rc_list_valid;
+  wire [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry;
+  reg [LIST_LEN-1:0] rc_list_good;
+  reg [LIST_LEN*SUM_W-1:0] rc_list_rank;
+  reg [SUM_W-1:0] rc_good_seen;
+  reg [NUM_CANDS-1:0] rc_write_wb1;
+  reg [NUM_CANDS*RC_ENTRIES-1:0] rc_target_wb1;
+  reg rc_victim_found;
+  reg [RC_ENTRIES-1:0] rc_victim_entry;
+
+  always @* begin
+    rc_good_seen = {SUM_W{1'b0}};
+    for (s = 0; s < LIST_LEN; s = s + 1) begin
+      rc_list_good[s] = rc_list_valid[s] &&
+          !(|(rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES] & (rc_wrote_q | rc_inplace_mask_wb1)));
+      rc_list_rank[s*SUM_W+:SUM_W] = rc_good_seen;
+      if (rc_list_good[s]) begin
+        rc_good_seen = rc_good_seen + 1'b1;
+      end
+    end
+
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_victim_found = 1'b0;
+      rc_victim_entry = {RC_ENTRIES{1'b0}};
+      for (s = 0; s < LIST_LEN; s = s + 1) begin
+        if (rc_list_good[s] &&
+            rc_list_rank[s*SUM_W+:SUM_W] == rc_need_rank_wb1[c*SUM_W+:SUM_W]) begin
+          rc_victim_found = 1'b1;
+          rc_victim_entry = rc_victim_entry | rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES];
+        end
+      end
+      rc_write_wb1[c] = rc_take_wb1[c] && (rc_inplace_wb1[c] || rc_victim_found);
+      if (rc_inplace_wb1[c]) begin
+        rc_target_wb1[c*RC_ENTRIES+:RC_ENTRIES] = rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
+      end else begin
+        rc_target_wb1[c*RC_ENTRIES+:RC_ENTRIES] = rc_victim_entry;
+      end
+    end
+  end
+
+  // SERVED HITS
+  reg [RC_ENTRIES-1:0] rc_served_hit;
+  reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_served_hit[i] = 1'b0;
+      rc_served_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
+      for (o = 0; o < OPNDS; o = o + 1) begin
+        if (ra_served_valid[o] && ra_served_cache[o] && rc_valid_q[i] &&
+            rc_tag_q[i*TAG_W+:TAG_W] == ra_served_tag[o*TAG_W+:TAG_W]) begin
+          rc_served_hit[i] = 1'b1;
+          if (rc_served_count[i*USE_W+:USE_W] != USE_MAX) begin
+            rc_served_count[i*USE_W+:USE_W] = rc_served_count[i*USE_W+:USE_W] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ENTRY UPDATE
+  reg [RC_ENTRIES-1:0] rc_write;
+  reg [RC_ENTRIES-1:0] rc_kill;
+  reg [RC_ENTRIES-1:0] rc_hold_clear;
+  reg [RC_ENTRIES-1:0] rc_valid_d;
+  reg [RC_ENTRIES-1:0] rc_held_d;
+  reg [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
+  reg [RC_ENTRIES*DATA_W-1:0] rc_data_d;
+  reg [RC_ENTRIES*USE_W-1:0] rc_rem_d;
+  reg [RC_ENTRIES*THREAD_W-1:0] rc_tid_d;
+  reg [TAG_W-1:0] rc_new_tag;
+  reg [DATA_W-1:0] rc_new_data;
+  reg [USE_W-1:0] rc_new_rem;
+  reg [THREAD_W-1:0] rc_new_tid;
+  reg rc_new_hold;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_write[i] = 1'b0;
+      rc_new_tag  = {TAG_W{1'b0}};
+      rc_new_data = {DATA_W{1'b0}};
+      rc_new_rem  = {USE_W{1'b0}};
+      rc_new_tid  = {THREAD_W{1'b0}};
+      rc_new_hold = 1'b0;
+      for (c = 0; c < NUM_CANDS; c = c + 1) begin
+        if (rc_write_wb1[c] && rc_target_wb1[c*RC_ENTRIES+i]) begin
+          rc_write[i] = 1'b1;
+          rc_new_tag  = rc_new_tag | rc_cand_tag_wb1[c*TAG_W+:TAG_W];
+          rc_new_data = rc_new_data | rc_cand_data_wb1[c*DATA_W+:DATA_W];
+          rc_new_rem  = rc_new_rem | rc_cand_count_wb1[c*USE_W+:USE_W];
+          rc_new_tid  = rc_new_tid | rc_cand_tid_wb1[c*THREAD_W+:THREAD_W];
+          rc_new_hold = rc_new_hold | rc_hold_wb1[c];
+        end
+      end
+
+      rc_kill[i] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
+          rc_kill[i] = 1'b1;
+        end
+      end
+
+      rc_hold_clear[i] = rc_served_hit[i];
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (redir_valid[t] && rc_tid_q[i*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
+          rc_hold_clear[i] = 1'b1;
+        end
+      end
+
+      // An insert overwrites whatever the entry held, the kill and the
+      // served decrement of its old tag included.
+      if (rc_write[i]) begin
+        rc_held_d[i] = (IS_FP != 0) && (rc_new_hold || (rc_held_q[i] && !rc_hold_clear[i]));
+        rc_valid_d[i] = 1'b1;
+        rc_tag_d[i*TAG_W+:TAG_W] = rc_new_tag;
+        rc_data_d[i*DATA_W+:DATA_W] = rc_new_data;
+        rc_rem_d[i*USE_W+:USE_W] = rc_new_rem;
+        rc_tid_d[i*THREAD_W+:THREAD_W] = rc_new_hold ? rc_new_tid : rc_tid_q[i*THREAD_W+:THREAD_W];
+      end else begin
+        rc_held_d[i] = (IS_FP != 0) && rc_held_q[i] && !rc_hold_clear[i] && !rc_kill[i];
+        rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && (cs_rc_en || rc_held_d[i]);
+        rc_tag_d[i*TAG_W+:TAG_W] = rc_tag_q[i*TAG_W+:TAG_W];
+        rc_data_d[i*DATA_W+:DATA_W] = rc_data_q[i*DATA_W+:DATA_W];
+        if (rc_rem_q[i*USE_W+:USE_W] > rc_served_count[i*USE_W+:USE_W]) begin
+          rc_rem_d[i*USE_W+:USE_W] = rc_rem_q[i*USE_W+:USE_W] - rc_served_count[i*USE_W+:USE_W];
+        end else begin
+          rc_rem_d[i*USE_W+:USE_W] = {USE_W{1'b0}};
+        end
+        rc_tid_d[i*THREAD_W+:THREAD_W] = rc_tid_q[i*THREAD_W+:THREAD_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_valid_q <= {RC_ENTRIES{1'b0}};
+      rc_held_q  <= {RC_ENTRIES{1'b0}};
+      rc_rem_q   <= {RC_ENTRIES * USE_W{1'b0}};
+      rc_tid_q   <= {RC_ENTRIES * THREAD_W{1'b0}};
+      rc_wrote_q <= {RC_ENTRIES{1'b0}};
+    end else begin
+      rc_valid_q <= rc_valid_d;
+      rc_held_q  <= rc_held_d;
+      rc_rem_q   <= rc_rem_d;
+      rc_tid_q   <= rc_tid_d;
+      rc_wrote_q <= rc_write;
+    end
+  end
+
+  // Tags and values are qualified by rc_valid_q and need no reset.
+  always @(posedge clk) begin
+    rc_tag_q  <= rc_tag_d;
+    rc_data_q <= rc_data_d;
+  end
+
+  // VICTIM LIST
+  wire [RC_ENTRIES-1:0] rc_touch = rc_write | rc_served_hit;
+  reg  [RC_ENTRIES-1:0] rc_rem_zero;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_rem_zero[i] = rc_rem_q[i*USE_W+:USE_W] == {USE_W{1'b0}};
+    end
+  end
+
+  alp_rcache_victim #(
+      .IS_FP   (IS_FP),
+      .LIST_LEN(LIST_LEN)
+  ) u_victim (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rc_valid     (rc_valid_q),
+      .rc_held      (rc_held_q),
+      .rc_rem_zero  (rc_rem_zero),
+      .rc_touch     (rc_touch),
+      .rc_list_valid(rc_list_valid),
+      .rc_list_entry(rc_list_entry)
+  );
+
+endmodule

@@ -1,0 +1,147 @@
+// Use table of the register cache, a saturating count of unserved sources per register
+module alp_rcache_use (
+    clk,
+    rst_n,
+    rn_use_valid,
+    rn_use_tag,
+    rn_alloc_valid,
+    rn_alloc_tag,
+    ra_served_valid,
+    ra_served_tag,
+    rc_rd_tag,
+    rc_rd_count
+);
+
+  // Build constants are shared by every unit, so not all are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+  parameter NUM_READS = 1;
+
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam USES = RN_WIDTH * NUM_SRCS;
+  localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
+
+  input clk;
+  input rst_n;
+
+  // COUNT EVENTS
+  input [USES-1:0] rn_use_valid;
+  input [USES*TAG_W-1:0] rn_use_tag;
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
+  input [OPNDS-1:0] ra_served_valid;
+  input [OPNDS*TAG_W-1:0] ra_served_tag;
+
+  // COUNT READS
+  input [NUM_READS*TAG_W-1:0] rc_rd_tag;
+  output [NUM_READS*USE_W-1:0] rc_rd_count;
+
+  // EVENT STAGE
+  // Events are applied one cycle after they arrive, so the wide decode has a
+  // cycle of its own. The count only steers insertion, which allows the delay.
+  reg [USES-1:0] rc_use_valid_q;
+  reg [USES*TAG_W-1:0] rc_use_tag_q;
+  reg [RN_WIDTH-1:0] rc_alloc_valid_q;
+  reg [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
+  reg [OPNDS-1:0] rc_served_valid_q;
+  reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_use_valid_q <= {USES{1'b0}};
+      rc_alloc_valid_q <= {RN_WIDTH{1'b0}};
+      rc_served_valid_q <= {OPNDS{1'b0}};
+    end else begin
+      rc_use_valid_q <= rn_use_valid;
+      rc_alloc_valid_q <= rn_alloc_valid;
+      rc_served_valid_q <= ra_served_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rc_use_tag_q <= rn_use_tag;
+    rc_alloc_tag_q <= rn_alloc_tag;
+    rc_served_tag_q <= ra_served_tag;
+  end
+
+  // COUNT TABLE
+  wire [TAG_SPACE*USE_W-1:0] rc_count;
+
+  genvar t;
+  generate
+    for (t = 0; t < TAG_SPACE; t = t + 1) begin : g_tag
+      if ((t & ((1 << ENTRY_W) - 1)) < BANK_REGS) begin : g_reg
+        reg [USE_W-1:0] count_q;
+        reg [USE_W-1:0] count_inc;
+        reg [USE_W-1:0] count_dec;
+        reg count_clear;
+        reg [USE_W:0] count_sum;
+        integer k;
+
+        // Increments saturate first, then decrements floor at zero. An
+        // allocation clears the count and drops decrements of the same
+        // cycle, which belong to the register's previous life, while
+        // increments of that cycle come from sources of the new value.
+        always @* begin
+          count_inc = {USE_W{1'b0}};
+          for (k = 0; k < USES; k = k + 1) begin
+            if (rc_use_valid_q[k] && rc_use_tag_q[k*TAG_W+:TAG_W] == t && count_inc != USE_MAX) begin
+              count_inc = count_inc + 1'b1;
+            end
+          end
+
+          count_dec = {USE_W{1'b0}};
+          for (k = 0; k < OPNDS; k = k + 1) begin
+            if (rc_served_valid_q[k] && rc_served_tag_q[k*TAG_W+:TAG_W] == t && count_dec != USE_MAX) begin
+              count_dec = count_dec + 1'b1;
+            end
+          end
+
+          count_clear = 1'b0;
+          for (k = 0; k < RN_WIDTH; k = k + 1) begin
+            if (rc_alloc_valid_q[k] && rc_alloc_tag_q[k*TAG_W+:TAG_W] == t) begin
+              count_clear = 1'b1;
+            end
+          end
+
+          count_sum = {1'b0, count_q} + {1'b0, count_inc};
+          if (count_sum > {1'b0, USE_MAX}) begin
+            count_sum = {1'b0, USE_MAX};
+          end
+          if (count_sum > {1'b0, count_dec}) begin
+            count_sum = count_sum - {1'b0, count_dec};
+          end else begin
+            count_sum = {(USE_W + 1) {1'b0}};
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            count_q <= {USE_W{1'b0}};
+          end else if (count_clear) begin
+            count_q <= count_inc;
+          end else begin
+            count_q <= count_sum[USE_W-1:0];
+          end
+        end
+
+        assign rc_count[t*USE_W+:USE_W] = count_q;
+      end else begin : g_hole
+        assign rc_count[t*USE_W+:USE_W] = {USE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // COUNT READS
+  genvar r;
+  generate
+    for (r = 0; r < NUM_READS; r = r + 1) begin : g_read
+      assign rc_rd_count[r*USE_W+:USE_W] = rc_count[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
+    end
+  endgenerate
+
+endmodule
