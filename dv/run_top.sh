@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Usage: dv/run_top.sh BUILD SIM OUTDIR [TESTLIST]
+#   BUILD    large or small
+#   SIM      verilator, or the team simulator through its make include in tools/
+#   OUTDIR   build and log folder
+#   TESTLIST defaults to dv/tests/top/tests.list
+# Set COVERAGE=1 for a Verilator build with line and branch coverage.
+set -u
+
+if [ $# -lt 3 ]; then
+  echo "usage: $0 BUILD SIM OUTDIR [TESTLIST]" >&2
+  exit 2
+fi
+BUILD=$1
+SIM=$2
+OUT=$3
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+LIST=${4:-$ROOT/dv/tests/top/tests.list}
+TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
+
+# SOURCES
+if [ -f "$ROOT/rtl/alp_$BUILD.f" ]; then
+  RTL=(-F "$ROOT/rtl/alp_$BUILD.f")
+else
+  RTL=(+incdir+"$ROOT/rtl/$BUILD" "$ROOT"/rtl/core/*.v)
+fi
+if [ -f "$ROOT/rtl/alp_sva.f" ]; then
+  SVA=(-F "$ROOT/rtl/alp_sva.f")
+else
+  SVA=("$ROOT"/rtl/sva/*.sv)
+fi
+HARNESS=("$ROOT"/dv/tb/*.cpp)
+
+ARGS=(--cc --exe --build -j 2 --assert --top-module alp_top
+  -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique
+  -CFLAGS "-O1 -std=c++17 -I$ROOT/dv/tb"
+  --Mdir "$OUT/obj" -o alp_tb
+  "${RTL[@]}" "${SVA[@]}" "${HARNESS[@]}")
+if [ "${COVERAGE:-0}" = 1 ]; then
+  ARGS+=(--coverage-line --coverage-branch)
+fi
+
+# BUILD
+echo "building $BUILD with $SIM"
+if [ "$SIM" = verilator ]; then
+  verilator "${ARGS[@]}" > "$OUT/build.log" 2>&1
+  status=$?
+elif [ -f "$ROOT/tools/$SIM.mk" ]; then
+  make --no-print-directory -s -f "$ROOT/tools/$SIM.mk" harness \
+    HARNESS_DIR="$OUT/obj" HARNESS_ARGS="$(printf '%q ' "${ARGS[@]}")" > "$OUT/build.log" 2>&1
+  status=$?
+else
+  echo "FAIL build: no simulator named $SIM"
+  exit 1
+fi
+BIN=$OUT/obj/alp_tb
+if [ $status -ne 0 ] || [ ! -x "$BIN" ]; then
+  tail -30 "$OUT/build.log"
+  echo "FAIL build-$BUILD-$SIM"
+  exit 1
+fi
+
+# TESTS
+if [ ! -f "$LIST" ]; then
+  echo "FAIL test list $LIST missing"
+  exit 1
+fi
+fails=0
+runs=0
+while read -r name build seed options; do
+  case "$name" in ''|'#'*) continue ;; esac
+  [ "$build" = "$BUILD" ] || continue
+  runs=$((runs + 1))
+  extra=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    extra=(--coverage "$OUT/$name.cov.dat")
+  fi
+  # shellcheck disable=SC2086
+  timeout "$TEST_TIMEOUT" "$BIN" --name "$name" --cfg "$ROOT/rtl/$BUILD/alp_cfg.vh" --seed "$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 $options "${extra[@]}" \
+    > "$OUT/$name.log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS $name" "$OUT/$name.log"; then
+    echo "PASS $name"
+  else
+    [ $status -eq 124 ] && echo "time-out after $TEST_TIMEOUT s" >> "$OUT/$name.log"
+    echo "FAIL $name"
+    fails=$((fails + 1))
+  fi
+  grep -h '^MEASURE\|^TARGET' "$OUT/$name.log" || true
+done < "$LIST"
+
+if [ $runs -eq 0 ]; then
+  echo "FAIL no test of build $BUILD in $LIST"
+  exit 1
+fi
+[ $fails -eq 0 ]

@@ -1,0 +1,80 @@
+#include "alp_cfg.h"
+
+#include <fstream>
+#include <regex>
+#include <sstream>
+
+bool AlpCfg::load(const std::string& path, std::string& err) {
+  std::ifstream in(path);
+  if (!in) {
+    err = "cannot open build constants " + path;
+    return false;
+  }
+
+  // localparam [range] NAME = VALUE;
+  const std::regex line_re("^\\s*localparam\\s+(\\[[^\\]]*\\]\\s*)?([A-Z_0-9]+)\\s*=\\s*([^;]+);");
+  const std::regex sized_re("^\\s*[0-9]*'[dD]([0-9]+)\\s*$");
+  const std::regex dec_re("^\\s*([0-9]+)\\s*$");
+  std::string text;
+  while (std::getline(in, text)) {
+    std::smatch m;
+    if (!std::regex_search(text, m, line_re)) continue;
+    const std::string name = m[2];
+    const std::string value = m[3];
+    std::smatch v;
+    if (std::regex_match(value, v, dec_re) || std::regex_match(value, v, sized_re))
+      raw[name] = std::stol(v[1]);
+  }
+
+  const char* needed[] = {"NUM_THREADS", "RN_WIDTH",     "NUM_SRCS",      "LREG_W",       "TAG_W",
+                          "BANK_W",      "ENTRY_W",      "NUM_BANKS",     "INT_BANK_REGS", "FP_BANK_REGS",
+                          "INT_RD_SLOTS", "INT_RD_OPS",  "FP_RD_SLOTS",   "FP_RD_OPS",    "INT_WB_PORTS",
+                          "FP_WB_PORTS", "RL_SLOTS",     "NUM_CKPTS",     "CKPT_W",       "CKPT_PER_GROUP",
+                          "CKPT_RESERVE", "WALK_RATE",   "WALK_STEPS",    "BR_RESOLVE",   "RN_CREDIT_MAX",
+                          "WQ_ENTRIES",  "INT_RC_ENTRIES", "FP_RC_ENTRIES", "CFG_LARGE"};
+  for (const char* name : needed) {
+    if (!raw.count(name)) {
+      err = std::string("build constant ") + name + " missing in " + path;
+      return false;
+    }
+  }
+
+  num_threads = raw["NUM_THREADS"];
+  rn_width = raw["RN_WIDTH"];
+  num_srcs = raw["NUM_SRCS"];
+  lreg_w = raw["LREG_W"];
+  tag_w = raw["TAG_W"];
+  bank_w = raw["BANK_W"];
+  entry_w = raw["ENTRY_W"];
+  num_banks = raw["NUM_BANKS"];
+  bank_regs[0] = raw["INT_BANK_REGS"];
+  bank_regs[1] = raw["FP_BANK_REGS"];
+  zero_tag = (1 << tag_w) - 1;
+  rd_slots[0] = raw["INT_RD_SLOTS"];
+  rd_ops[0] = raw["INT_RD_OPS"];
+  rd_slots[1] = raw["FP_RD_SLOTS"];
+  rd_ops[1] = raw["FP_RD_OPS"];
+  wb_ports[0] = raw["INT_WB_PORTS"];
+  wb_ports[1] = raw["FP_WB_PORTS"];
+  rl_slots = raw["RL_SLOTS"];
+  num_ckpts = raw["NUM_CKPTS"];
+  ckpt_w = raw["CKPT_W"];
+  ckpt_per_group = raw["CKPT_PER_GROUP"];
+  ckpt_reserve = raw["CKPT_RESERVE"];
+  walk_rate = raw["WALK_RATE"];
+  walk_steps = raw["WALK_STEPS"];
+  br_resolve = raw["BR_RESOLVE"];
+  credit_max = raw["RN_CREDIT_MAX"];
+  wq_entries = raw["WQ_ENTRIES"];
+  rc_entries[0] = raw["INT_RC_ENTRIES"];
+  rc_entries[1] = raw["FP_RC_ENTRIES"];
+  large = raw["CFG_LARGE"] != 0;
+  if (raw.count("COUNT_W")) count_max = (1 << raw["COUNT_W"]) - 1;
+  return true;
+}
+
+long AlpCfg::get(const std::string& name, bool& ok) const {
+  auto it = raw.find(name);
+  ok = it != raw.end();
+  return ok ? it->second : 0;
+}

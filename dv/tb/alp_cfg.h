@@ -1,0 +1,101 @@
+#ifndef ALP_CFG_H
+#define ALP_CFG_H
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <type_traits>
+
+#include "verilated.h"
+
+// BUILD CONSTANTS
+struct AlpCfg {
+  int num_threads = 0;
+  int rn_width = 0;
+  int num_srcs = 3;
+  int lreg_w = 5;
+  int tag_w = 0;
+  int bank_w = 0;
+  int entry_w = 0;
+  int num_banks = 0;
+  int bank_regs[2] = {0, 0};  // integer, FP
+  int zero_tag = 0;
+  int rd_slots[2] = {0, 0};
+  int rd_ops[2] = {0, 0};
+  int wb_ports[2] = {0, 0};
+  int rl_slots = 0;
+  int num_ckpts = 0;
+  int ckpt_w = 0;
+  int ckpt_per_group = 2;
+  int ckpt_reserve = 0;
+  int walk_rate = 0;
+  int walk_steps = 0;
+  int br_resolve = 0;
+  int credit_max = 0;
+  int count_max = 7;
+  int wq_entries = 0;
+  int rc_entries[2] = {0, 0};
+  bool large = false;
+  std::map<std::string, long> raw;
+
+  bool load(const std::string& path, std::string& err);
+  long get(const std::string& name, bool& ok) const;
+
+  int bank_of(int tag) const { return tag >> entry_w; }
+  int entry_of(int tag) const { return tag & ((1 << entry_w) - 1); }
+  bool tag_in_range(int cls, int tag) const {
+    return tag != zero_tag && bank_of(tag) < num_banks && entry_of(tag) < bank_regs[cls];
+  }
+  int tag_space() const { return 1 << tag_w; }
+};
+
+// PORT FIELD ACCESS
+template <class T>
+inline typename std::enable_if<std::is_integral<T>::value>::type put_field(T& sig, int lsb, int width,
+                                                                             uint64_t value) {
+  const uint64_t mask = width >= 64 ? ~0ULL : ((1ULL << width) - 1);
+  uint64_t word = static_cast<uint64_t>(sig);
+  word = (word & ~(mask << lsb)) | ((value & mask) << lsb);
+  sig = static_cast<T>(word);
+}
+
+template <class T>
+inline typename std::enable_if<std::is_integral<T>::value, uint64_t>::type get_field(const T& sig, int lsb,
+                                                                                   int width) {
+  const uint64_t mask = width >= 64 ? ~0ULL : ((1ULL << width) - 1);
+  return (static_cast<uint64_t>(sig) >> lsb) & mask;
+}
+
+template <std::size_t N>
+inline void put_field(VlWide<N>& sig, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    const EData one = 1U << (bit & 31);
+    if ((value >> i) & 1)
+      sig[bit >> 5] |= one;
+    else
+      sig[bit >> 5] &= ~one;
+  }
+}
+
+template <std::size_t N>
+inline uint64_t get_field(const VlWide<N>& sig, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    const int bit = lsb + i;
+    if ((sig[bit >> 5] >> (bit & 31)) & 1) value |= 1ULL << i;
+  }
+  return value;
+}
+
+template <class T>
+inline void clear_port(T& sig) {
+  sig = 0;
+}
+
+template <std::size_t N>
+inline void clear_port(VlWide<N>& sig) {
+  for (std::size_t i = 0; i < N; i++) sig[i] = 0;
+}
+
+#endif

@@ -1,0 +1,1179 @@
+#include "alp_env.h"
+
+#include <algorithm>
+#include <cstdio>
+
+AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed)
+    : ctx_(ctx), top_(top), cfg_(cfg), k_(knobs), rng_(seed) {
+  model_.init(cfg);
+  if (k_.threads > cfg->num_threads) k_.threads = cfg->num_threads;
+  for (int c = 0; c < 2; c++) {
+    ack_due_[c].assign(cfg->num_banks, -1);
+    ack_[c].assign(cfg->num_banks, 0);
+    last_read_alloc_[c].assign(cfg->tag_space(), -1);
+    alloc_cycle_[c].assign(cfg->tag_space(), -1);
+  }
+}
+
+// CLOCK
+void AlpEnv::eval_low() {
+  top_->clk = 0;
+  top_->eval();
+}
+
+void AlpEnv::eval_high() {
+  top_->clk = 1;
+  top_->eval();
+  ctx_->timeInc(1);
+  if (ctx_->gotError() || ctx_->gotFinish()) {
+    fail("simulation stopped by an assertion or $finish");
+    stopped_ = true;
+  }
+}
+
+void AlpEnv::clear_inputs() {
+  top_->rn_in_valid = 0;
+  top_->rn_in_tid = 0;
+  clear_port(top_->rn_in_slot_valid);
+  clear_port(top_->rn_in_dst_valid);
+  clear_port(top_->rn_in_dst_fp);
+  clear_port(top_->rn_in_dst_lreg);
+  clear_port(top_->rn_in_src_valid);
+  clear_port(top_->rn_in_src_fp);
+  clear_port(top_->rn_in_src_lreg);
+  clear_port(top_->rn_in_move);
+  clear_port(top_->rn_in_zero);
+  clear_port(top_->rn_in_branch);
+  top_->rn_out_credit = 0;
+  clear_port(top_->op_int_valid);
+  clear_port(top_->op_int_tid);
+  clear_port(top_->op_int_retry);
+  clear_port(top_->op_int_opnd_valid);
+  clear_port(top_->op_int_tag);
+  clear_port(top_->op_int_hint);
+  clear_port(top_->op_fp_valid);
+  clear_port(top_->op_fp_tid);
+  clear_port(top_->op_fp_retry);
+  clear_port(top_->op_fp_opnd_valid);
+  clear_port(top_->op_fp_tag);
+  clear_port(top_->op_fp_hint);
+  clear_port(top_->wb_int_valid);
+  clear_port(top_->wb_int_tag);
+  clear_port(top_->wb_int_data);
+  clear_port(top_->wb_fp_valid);
+  clear_port(top_->wb_fp_tag);
+  clear_port(top_->wb_fp_data);
+  clear_port(top_->rl_valid);
+  clear_port(top_->rl_commit);
+  clear_port(top_->rl_tid);
+  clear_port(top_->rl_fp);
+  clear_port(top_->rl_lreg);
+  clear_port(top_->rl_tag);
+  clear_port(top_->rl_prev_tag);
+  clear_port(top_->redir_valid);
+  clear_port(top_->redir_kind);
+  clear_port(top_->redir_ckpt);
+  clear_port(top_->br_valid);
+  clear_port(top_->br_ckpt);
+  clear_port(top_->lm_stall);
+  top_->PSEL = 0;
+  top_->PENABLE = 0;
+  top_->PWRITE = 0;
+  top_->PADDR = 0;
+  top_->PWDATA = 0;
+  top_->PSTRB = 0;
+  top_->PPROT = 0;
+}
+
+// RESET
+void AlpEnv::do_reset(int cycles, bool garbage) {
+  stats_.resets++;
+  model_.reset();
+  for (int t = 0; t < 2; t++) {
+    Thread& th = threads_[t];
+    UopStream* s = th.stream;
+    th = Thread();
+    th.stream = s;
+  }
+  pool_.clear();
+  exec_.clear();
+  issued_.clear();
+  credit_granted_ = 0;
+  groups_since_reset_ = 0;
+  credit_to_grant_ = k_.credit;
+  credit_returns_.clear();
+  apb_phase_ = 0;
+  for (int c = 0; c < 2; c++) {
+    std::fill(last_read_alloc_[c].begin(), last_read_alloc_[c].end(), -1);
+    std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
+  }
+
+  for (int i = 0; i < cycles; i++) {
+    clear_inputs();
+    if (garbage) {
+      // Inputs are ignored in reset
+      top_->rn_in_valid = rng_() & 1;
+      put_field(top_->rn_in_slot_valid, 0, cfg_->rn_width, rng_());
+      put_field(top_->rn_in_dst_valid, 0, cfg_->rn_width, rng_());
+      put_field(top_->rl_valid, 0, cfg_->rl_slots, rng_());
+      put_field(top_->rl_tag, 0, cfg_->tag_w, rng_() % cfg_->bank_regs[0]);
+      put_field(top_->op_int_valid, 0, cfg_->rd_slots[0], rng_());
+      put_field(top_->wb_int_valid, 0, cfg_->wb_ports[0], rng_());
+      put_field(top_->redir_valid, 0, cfg_->num_threads, rng_());
+      put_field(top_->br_valid, 0, cfg_->br_resolve, rng_());
+      top_->rn_out_credit = rng_() & 1;
+      top_->PSEL = rng_() & 1;
+      top_->PENABLE = rng_() & 1;
+    }
+    top_->rst_n = 0;
+    drive_power();
+    eval_low();
+    check_reset_outputs();
+    eval_high();
+    cycle_++;
+  }
+  top_->rst_n = 1;
+  in_reset_ = false;
+  since_reset_ = 0;
+  reset_cycle_ = cycle_;
+  last_progress_ = cycle_;
+}
+
+void AlpEnv::check_reset_outputs() {
+  bool ok = true;
+  for (int t = 0; t < cfg_->num_threads; t++) ok &= get_field(top_->rn_in_ready, t, 1) == 0;
+  ok &= top_->wb_int_ready == 0 && top_->wb_fp_ready == 0 && top_->PREADY == 0;
+  if (!ok) fail("ready or PREADY high in reset");
+}
+
+// SAMPLING
+void AlpEnv::sample_outputs() {
+  for (int t = 0; t < 2; t++) rdy_[t] = t < cfg_->num_threads ? get_field(top_->rn_in_ready, t, 1) : 0;
+  wb_rdy_[0] = top_->wb_int_ready;
+  wb_rdy_[1] = top_->wb_fp_ready;
+
+  if (since_reset_ == 1) {
+    for (int t = 0; t < cfg_->num_threads; t++)
+      if (rdy_[t]) fail("rename ready high in the first cycle after reset");
+    if (wb_rdy_[0] || wb_rdy_[1]) fail("writeback ready high in the first cycle after reset");
+  }
+  if (since_reset_ == 2) {
+    for (int t = 0; t < cfg_->num_threads; t++)
+      if (!rdy_[t]) fail("rename ready low in the second cycle after reset");
+    if (!wb_rdy_[0] || !wb_rdy_[1]) fail("writeback ready low in the second cycle after reset");
+  }
+}
+
+// RENAME OUTPUT
+void AlpEnv::observe_rename() {
+  if (!top_->rn_out_valid) return;
+  const int tid = top_->rn_out_tid;
+  Thread& th = threads_[tid];
+  stats_.groups_out++;
+  last_progress_ = cycle_;
+  if (tid >= k_.threads || th.accepted.empty()) {
+    fail("renamed group of thread " + std::to_string(tid) + " that was never accepted or was killed");
+    return;
+  }
+  Thread::Group g = th.accepted.front();
+  th.accepted.pop_front();
+  if (cycle_ - g.accept_cycle < 3)
+    fail("group accepted in cycle " + std::to_string(g.accept_cycle) + " shown after fewer than three cycles");
+
+  // credit
+  groups_since_reset_++;
+  if (groups_since_reset_ > credit_granted_) fail("renamed group shown without an output credit");
+  credit_returns_.push_back(cycle_ + rnd(1, k_.credit_delay_max));
+
+  const int W = cfg_->rn_width;
+  for (int s = 0; s < W; s++) {
+    const bool sv = get_field(top_->rn_out_slot_valid, s, 1);
+    if (sv != static_cast<bool>(g.slots[s])) {
+      fail("slot valid of slot " + std::to_string(s) + " differs from the accepted group");
+      return;
+    }
+    if (!g.slots[s]) continue;
+    Uop& u = *g.slots[s];
+    const bool dv = get_field(top_->rn_out_dst_valid, s, 1);
+    if (dv != u.d.dst.valid) fail("destination valid of slot " + std::to_string(s) + " differs from the input");
+    u.dst_tag = static_cast<int>(get_field(top_->rn_out_dst_tag, s * cfg_->tag_w, cfg_->tag_w));
+    u.prev_tag = static_cast<int>(get_field(top_->rn_out_prev_tag, s * cfg_->tag_w, cfg_->tag_w));
+    u.elim = get_field(top_->rn_out_elim, s, 1);
+    u.ckpt_valid = get_field(top_->rn_out_ckpt_valid, s, 1);
+    u.ckpt_id = static_cast<int>(get_field(top_->rn_out_ckpt_id, s * cfg_->ckpt_w, cfg_->ckpt_w));
+    for (int k = 0; k < 3; k++) {
+      const int idx = s * 3 + k;
+      u.src_tag[k] = static_cast<int>(get_field(top_->rn_out_src_tag, idx * cfg_->tag_w, cfg_->tag_w));
+      u.src_ready[k] = get_field(top_->rn_out_src_ready, idx, 1);
+    }
+    u.out_cycle = cycle_;
+  }
+  const long sat_before = model_.saturated_moves;
+  model_.rename_group(cycle_, tid, g.slots);
+  if (model_.saturated_moves != sat_before) {
+    last_sat_cycle_ = cycle_;
+    // the saturating group was in the second rename stage while a mispredict was presented
+    if (last_mispredict_cycle_ == cycle_ - 1) stats_.mispredict_sat++;
+  }
+
+  int n = 0;
+  for (auto& p : g.slots) {
+    if (!p) continue;
+    n++;
+    Uop& u = *p;
+    th.rob.push_back(p);
+    if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag))
+      alloc_cycle_[u.d.dst.fp][u.dst_tag] = cycle_;
+    if (u.elim) {
+      u.executed = true;
+      u.done_cycle = cycle_;
+    } else {
+      u.needs_issue = true;
+      pool_.push_back(p);
+    }
+  }
+  stats_.uops_out += n;
+  if (traffic_ && decode_on_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_uops += n;
+}
+
+// OPERAND REPLAY (R1)
+void AlpEnv::observe_replays() {
+  if (issued_.empty() || issued_.front().cycle != cycle_ - 1) {
+    if (get_field(top_->op_int_replay, 0, cfg_->rd_slots[0]) || get_field(top_->op_fp_replay, 0, cfg_->rd_slots[1]))
+      fail("replay for a slot that was not issued");
+    return;
+  }
+  IssueRec& rec = issued_.front();
+  uint64_t replay[2] = {get_field(top_->op_int_replay, 0, cfg_->rd_slots[0]),
+                        get_field(top_->op_fp_replay, 0, cfg_->rd_slots[1])};
+  uint64_t used[2] = {0, 0};
+  std::vector<UopP> uops;
+  for (auto& sr : rec.slots) {
+    used[sr.cls] |= 1ULL << sr.slot;
+    if (std::find(uops.begin(), uops.end(), sr.u) == uops.end()) uops.push_back(sr.u);
+  }
+  for (int c = 0; c < 2; c++)
+    if (replay[c] & ~used[c]) fail("replay for a slot that was not issued");
+
+  for (auto& p : uops) {
+    bool replayed = false;
+    bool conflict = false;
+    bool miss = false;
+    for (auto& sr : rec.slots) {
+      if (sr.u != p) continue;
+      const bool r = (replay[sr.cls] >> sr.slot) & 1;
+      bool slot_miss = false;
+      for (auto& op : sr.ops) slot_miss |= op.bus_miss;
+      if (slot_miss && !r)
+        fail("slot " + std::to_string(sr.slot) + " with an unmatched bus hint not replayed (seq " +
+             std::to_string(p->seq) + ")");
+      sr.replayed = r;
+      replayed |= r;
+      conflict |= r && !slot_miss;
+      miss |= slot_miss;
+    }
+    Uop& u = *p;
+    if (replayed) {
+      stats_.replays++;
+      if (conflict) stats_.conflict_replays++;
+      if (miss) stats_.hint_replays++;
+      u.attempts++;
+      u.issue_cycle = -1;
+      if (u.attempts >= k_.max_attempts)
+        fail("micro-op seq " + std::to_string(u.seq) + " replayed " + std::to_string(u.attempts) + " times");
+      continue;
+    }
+    // granted: execute
+    u.needs_issue = false;
+    if (u.squashed) continue;
+    const int lat = chance(k_.short_lat) ? k_.lat_min : rnd(k_.lat_min, k_.lat_max);
+    u.exec_ready = std::max(cycle_ + 1 + lat, u.out_cycle + 3);
+    if (u.d.dst.valid)
+      exec_.push_back(p);
+    else {
+      u.executed = true;
+      u.done_cycle = u.exec_ready;
+    }
+    if (u.d.branch) u.resolve_cycle = u.exec_ready + rnd(k_.branch_delay_min, k_.branch_delay_max);
+  }
+}
+
+// OPERAND DATA (R2)
+void AlpEnv::observe_data() {
+  IssueRec* rec = nullptr;
+  for (auto& r : issued_)
+    if (r.cycle == cycle_ - 2) rec = &r;
+  uint64_t want_valid[2] = {0, 0};
+  if (rec) {
+    for (auto& sr : rec->slots) {
+      const int ops = cfg_->rd_ops[sr.cls];
+      // a micro-op replayed on any of its slots delivers nothing on the others either
+      bool replayed = false;
+      for (auto& other : rec->slots)
+        if (other.u == sr.u) replayed |= other.replayed;
+      if (replayed) continue;
+      for (std::size_t i = 0; i < sr.ops.size(); i++) {
+        const Operand& op = sr.ops[i];
+        const int idx = sr.slot * ops + static_cast<int>(i);
+        if (op.hint == 2) continue;
+        want_valid[sr.cls] |= 1ULL << idx;
+        const uint64_t data = sr.cls ? get_field(top_->op_fp_data, idx * 64, 64) : get_field(top_->op_int_data, idx * 64, 64);
+        const bool dv = sr.cls ? get_field(top_->op_fp_data_valid, idx, 1) : get_field(top_->op_int_data_valid, idx, 1);
+        const uint64_t expect = op.tag == cfg_->zero_tag ? 0 : sr.u->src_value[op.k];
+        stats_.operands_checked++;
+        if (!dv) {
+          fail(std::string(sr.cls ? "FP" : "integer") + " operand " + std::to_string(idx) + " of seq " +
+               std::to_string(sr.u->seq) + " not delivered");
+          continue;
+        }
+        if (data != expect) {
+          char buf[256];
+          std::snprintf(buf, sizeof buf,
+                        "%s operand %d of seq %lu (%s, tag %d, hint %d, producer accepted %ld) data %016lx, "
+                        "model %016lx",
+                        sr.cls ? "FP" : "integer", idx, static_cast<unsigned long>(sr.u->seq),
+                        lreg_name(sr.u->d.src[op.k]).c_str(), op.tag, op.hint, op.producer_wb,
+                        static_cast<unsigned long>(data), static_cast<unsigned long>(expect));
+          fail(buf);
+        }
+      }
+    }
+  }
+  // nothing else may be delivered
+  const uint64_t got[2] = {get_field(top_->op_int_data_valid, 0, cfg_->rd_slots[0] * cfg_->rd_ops[0]),
+                           get_field(top_->op_fp_data_valid, 0, cfg_->rd_slots[1] * cfg_->rd_ops[1])};
+  for (int c = 0; c < 2; c++)
+    if (got[c] & ~want_valid[c])
+      fail(std::string(c ? "FP" : "integer") + " operand data valid without a granted request");
+  while (!issued_.empty() && issued_.front().cycle <= cycle_ - 2) issued_.pop_front();
+}
+
+// WRITEBACK
+void AlpEnv::drive_writeback() {
+  accepted_now_.clear();
+  accepted_results_.clear();
+  presented_wb_.clear();
+  std::vector<UopP> ready[2];
+  for (auto& p : exec_)
+    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_) ready[p->d.dst.fp].push_back(p);
+
+  // focus bank changes every 16 cycles
+  const int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
+  for (int c = 0; c < 2; c++) {
+    auto& list = ready[c];
+    std::sort(list.begin(), list.end(), [](const UopP& a, const UopP& b) {
+      return a->exec_ready != b->exec_ready ? a->exec_ready < b->exec_ready : a->seq < b->seq;
+    });
+    int port = 0;
+    for (auto& p : list) {
+      if (port >= cfg_->wb_ports[c]) break;
+      if (chance(k_.wb_hold)) continue;
+      if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
+      if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
+      if (c)
+        put_field(top_->wb_fp_valid, port, 1, 1);
+      else
+        put_field(top_->wb_int_valid, port, 1, 1);
+      if (c) {
+        put_field(top_->wb_fp_tag, port * cfg_->tag_w, cfg_->tag_w, p->dst_tag);
+        put_field(top_->wb_fp_data, port * 64, 64, p->d.value);
+      } else {
+        put_field(top_->wb_int_tag, port * cfg_->tag_w, cfg_->tag_w, p->dst_tag);
+        put_field(top_->wb_int_data, port * 64, 64, p->d.value);
+      }
+      port++;
+      if (wb_rdy_[c]) {
+        accepted_now_.insert({c, p->dst_tag});
+        accepted_results_.push_back(p);
+      }
+    }
+    // write to a free register
+    if (inject_write_free_ && c == inject_cls_ && port < cfg_->wb_ports[c] && wb_rdy_[c]) {
+      if (c) {
+        put_field(top_->wb_fp_valid, port, 1, 1);
+        put_field(top_->wb_fp_tag, port * cfg_->tag_w, cfg_->tag_w, inject_tag_);
+        put_field(top_->wb_fp_data, port * 64, 64, 0xdeadbeefULL);
+      } else {
+        put_field(top_->wb_int_valid, port, 1, 1);
+        put_field(top_->wb_int_tag, port * cfg_->tag_w, cfg_->tag_w, inject_tag_);
+        put_field(top_->wb_int_data, port * 64, 64, 0xdeadbeefULL);
+      }
+      inject_write_free_ = false;
+      std::printf("INFO cycle %ld: result for free %s tag %d\n", cycle_, c ? "FP" : "integer", inject_tag_);
+    }
+  }
+}
+
+// REORDER BUFFER
+bool AlpEnv::committable(const UopP& u) const {
+  if (u->squashed || !u->executed || u->done_cycle >= cycle_) return false;
+  if (u->d.branch && !u->resolved) return false;
+  return true;
+}
+
+void AlpEnv::squash_thread(int tid, uint64_t from_seq, bool inclusive) {
+  Thread& th = threads_[tid];
+  std::deque<UopP> keep;
+  for (auto& p : th.rob) {
+    const bool gone = inclusive ? p->seq >= from_seq : p->seq > from_seq;
+    if (!gone) {
+      keep.push_back(p);
+      continue;
+    }
+    p->squashed = true;
+    if (p->d.dst.valid) th.squashq.push_back({cycle_ + rnd(1, k_.squash_delay_max), p});
+  }
+  th.rob.swap(keep);
+  // killed inside the block
+  th.accepted.clear();
+  th.has_pending = false;
+  th.pending.clear();
+}
+
+void AlpEnv::drive_redirects_and_commits() {
+  commits_now_.clear();
+  squashes_now_.clear();
+  redirect_[0] = redirect_[1] = false;
+  const int zero = cfg_->zero_tag;
+
+  // MISPREDICTS
+  for (int t = 0; t < k_.threads; t++) {
+    Thread& th = threads_[t];
+    UopP b = th.wbranch;
+    if (!b || b->squashed || b->resolved || b->resolve_cycle < 0 || b->resolve_cycle > cycle_) continue;
+    if (!b->ckpt_valid) {
+      fail("mispredicted branch seq " + std::to_string(b->seq) + " holds no checkpoint");
+      th.wbranch.reset();
+      continue;
+    }
+    redirect_[t] = true;
+    redirect_kind_[t] = 0;
+    redirect_ckpt_[t] = b->ckpt_id;
+    b->resolved = true;
+    stats_.mispredicts++;
+    last_mispredict_cycle_ = cycle_;
+    squash_thread(t, b->seq, false);
+    th.pos = b->pos + 1;
+    for (int i = 0; i < 64; i++) th.lval[i] = th.snap[i];
+    th.wrong = false;
+    th.wbranch.reset();
+  }
+
+  // COMMITS
+  int slots = cfg_->rl_slots;
+  int order[2] = {0, 1};
+  if (rng_() & 1) std::swap(order[0], order[1]);
+  if (commit_on_) {
+    for (int i = 0; i < 2; i++) {
+      const int t = order[i];
+      if (t >= k_.threads) continue;
+      Thread& th = threads_[t];
+      if (chance(k_.commit_stall)) continue;
+      int n = 0;
+      while (!th.rob.empty() && n < k_.commit_rate) {
+        UopP u = th.rob.front();
+        if (!committable(u)) break;
+        if (u->d.dst.valid) {
+          if (slots == 0) break;
+          slots--;
+        }
+        th.rob.pop_front();
+        u->committed = true;
+        commits_now_.push_back(u);
+        if (u->d.dst.valid) th.arch[u->d.dst.index()] = u->d.value;
+        n++;
+      }
+    }
+  }
+  if (!commits_now_.empty()) last_progress_ = cycle_;
+
+  // EXCEPTIONS AND FLUSHES
+  for (int t = 0; t < k_.threads; t++) {
+    if (redirect_[t] || !chance(k_.exception)) continue;
+    Thread& th = threads_[t];
+    const bool empty = th.rob.empty();
+    if (empty && !chance(k_.flush_empty)) continue;
+    // restart point: oldest micro-op not committed
+    long restart = th.pos;
+    UopP oldest;
+    if (!th.rob.empty()) oldest = th.rob.front();
+    if (!oldest && !th.accepted.empty())
+      for (auto& p : th.accepted.front().slots)
+        if (p) {
+          oldest = p;
+          break;
+        }
+    if (!oldest && th.has_pending)
+      for (auto& p : th.pending)
+        if (p) {
+          oldest = p;
+          break;
+        }
+    if (oldest) {
+      if (oldest->wrong) continue;
+      restart = oldest->pos;
+    } else if (th.wrong && th.wbranch) {
+      restart = th.wbranch->pos + 1;
+    }
+    redirect_[t] = true;
+    redirect_kind_[t] = rng_() & 1 ? 1 : 2;
+    redirect_ckpt_[t] = 0;
+    stats_.exceptions++;
+    squash_thread(t, 0, true);
+    th.pos = restart;
+    for (int i = 0; i < 64; i++) th.lval[i] = th.arch[i];
+    th.wrong = false;
+    th.wbranch.reset();
+    th.walk_until = cycle_ + cfg_->walk_steps + 1;
+  }
+
+  // SQUASH RELEASES
+  for (int i = 0; i < 2 && slots > 0; i++) {
+    const int t = order[i];
+    Thread& th = threads_[t];
+    while (slots > 0 && !th.squashq.empty() && th.squashq.front().first <= cycle_ && !redirect_[t]) {
+      UopP u = th.squashq.front().second;
+      th.squashq.pop_front();
+      if (u->dst_tag == zero && chance(0.5)) continue;  // a ZERO_TAG release may be left out
+      squashes_now_.push_back(u);
+      slots--;
+    }
+  }
+
+  // DRIVE THE RELEASE BUS
+  int s = 0;
+  auto put_slot = [&](bool commit, const Uop& u) {
+    put_field(top_->rl_valid, s, 1, 1);
+    put_field(top_->rl_commit, s, 1, commit);
+    put_field(top_->rl_tid, s, 1, u.tid);
+    put_field(top_->rl_fp, s, 1, u.d.dst.fp);
+    put_field(top_->rl_lreg, s * 5, 5, commit ? u.d.dst.num : rng_() & 31);
+    put_field(top_->rl_tag, s * cfg_->tag_w, cfg_->tag_w, u.dst_tag);
+    put_field(top_->rl_prev_tag, s * cfg_->tag_w, cfg_->tag_w, commit ? u.prev_tag : rng_() % cfg_->bank_regs[0]);
+    s++;
+  };
+  for (auto& u : commits_now_)
+    if (u->d.dst.valid) put_slot(true, *u);
+  for (auto& u : squashes_now_) put_slot(false, *u);
+  if (inject_release_free_ && s < cfg_->rl_slots) {
+    put_field(top_->rl_valid, s, 1, 1);
+    put_field(top_->rl_commit, s, 1, 0);
+    put_field(top_->rl_fp, s, 1, inject_cls_);
+    put_field(top_->rl_tag, s * cfg_->tag_w, cfg_->tag_w, inject_tag_);
+    std::printf("INFO cycle %ld: release of free %s tag %d\n", cycle_, inject_cls_ ? "FP" : "integer", inject_tag_);
+    inject_release_free_ = false;
+    s++;
+  }
+
+  for (int t = 0; t < k_.threads; t++) {
+    if (!redirect_[t]) continue;
+    put_field(top_->redir_valid, t, 1, 1);
+    put_field(top_->redir_kind, t * 2, 2, redirect_kind_[t]);
+    put_field(top_->redir_ckpt, t * cfg_->ckpt_w, cfg_->ckpt_w, redirect_ckpt_[t]);
+  }
+}
+
+void AlpEnv::drive_resolutions() {
+  resolves_now_.clear();
+  for (int t = 0; t < k_.threads; t++) {
+    for (auto& p : threads_[t].rob) {
+      if (static_cast<int>(resolves_now_.size()) >= cfg_->br_resolve) break;
+      Uop& u = *p;
+      if (!u.d.branch || u.resolved || u.mispredict || u.squashed) continue;
+      if (u.resolve_cycle < 0 || u.resolve_cycle > cycle_) continue;
+      if (!u.ckpt_valid) {
+        u.resolved = true;
+        continue;
+      }
+      u.resolved = true;
+      resolves_now_.push_back(u.ckpt_id);
+    }
+  }
+  for (std::size_t i = 0; i < resolves_now_.size(); i++) {
+    put_field(top_->br_valid, i, 1, 1);
+    put_field(top_->br_ckpt, i * cfg_->ckpt_w, cfg_->ckpt_w, resolves_now_[i]);
+  }
+}
+
+// DECODE
+UopP AlpEnv::next_uop(int tid) {
+  Thread& th = threads_[tid];
+  auto u = std::make_shared<Uop>();
+  if (th.wrong) {
+    if (th.wrong_len >= k_.wrong_path_max) return nullptr;
+    wrong_mix_.fp = 0.25;
+    u->d = wrong_path_uop(rng_, wrong_mix_, th.lval);
+    if (k_.wrong_moves && rng_() % 4) {
+      // wrong paths of the move loop pile more references on x5
+      UopDesc m;
+      m.move = true;
+      m.dst.valid = true;
+      m.dst.num = 6 + static_cast<int>(rng_() % 20);
+      m.src[0].valid = true;
+      m.src[0].num = 5;
+      m.value = th.lval[5];
+      u->d = m;
+    }
+    u->wrong = true;
+    th.wrong_len++;
+  } else {
+    if (!th.stream || !th.stream->at(th.pos, u->d)) {
+      th.ended = true;
+      return nullptr;
+    }
+    u->pos = th.pos;
+  }
+  u->seq = ++seq_;
+  u->tid = tid;
+  for (int k = 0; k < 3; k++) {
+    const Lreg& r = u->d.src[k];
+    u->src_value[k] = (r.valid && (r.fp || r.num)) ? th.lval[r.index()] : 0;
+  }
+  if (!u->wrong && u->d.dst.valid) {
+    if (u->d.move && u->d.value != u->src_value[0])
+      fail("stream: move at position " + std::to_string(u->pos) + " writes a value other than its source");
+    if (u->d.zero && u->d.value != 0)
+      fail("stream: zero idiom at position " + std::to_string(u->pos) + " writes a nonzero value");
+  }
+  return u;
+}
+
+bool AlpEnv::form_group(int tid) {
+  Thread& th = threads_[tid];
+  const int W = cfg_->rn_width;
+  th.pending.assign(W, nullptr);
+  const int want = std::min(k_.group_max, chance(k_.group_full) ? W : rnd(1, W));
+  int got = 0;
+  int branches = 0;
+  for (int s = 0; s < W && got < want; s++) {
+    if (s > 0 && chance(k_.slot_hole)) continue;
+    const long save_pos = th.pos;
+    const long save_len = th.wrong_len;
+    uint64_t save_lval[64];
+    std::copy(th.lval, th.lval + 64, save_lval);
+    UopP u = next_uop(tid);
+    if (!u) break;
+    if (u->d.branch && branches == cfg_->ckpt_per_group) {
+      // put it back for the next group
+      th.pos = save_pos;
+      th.wrong_len = save_len;
+      seq_--;
+      break;
+    }
+    (void)save_lval;
+    branches += u->d.branch;
+    if (!u->wrong) th.pos++;
+    if (u->d.dst.valid) th.lval[u->d.dst.index()] = u->d.value;
+    if (u->d.branch && !u->wrong && !th.wrong && chance(k_.mispredict)) {
+      u->mispredict = true;
+      th.wrong = true;
+      th.wrong_len = 0;
+      std::copy(th.lval, th.lval + 64, th.snap);
+      th.wbranch = u;
+    }
+    th.pending[s] = u;
+    got++;
+  }
+  th.has_pending = got > 0;
+  return th.has_pending;
+}
+
+void AlpEnv::drive_decode() {
+  presented_tid_ = -1;
+  if (!decode_on_ || chance(k_.decode_idle)) return;
+  std::vector<int> order;
+  for (int t = 0; t < k_.threads; t++) order.push_back(t);
+  if (order.size() == 2 && (rng_() & 1)) std::swap(order[0], order[1]);
+  int pick = -1;
+  for (int t : order)
+    if (rdy_[t]) {
+      pick = t;
+      break;
+    }
+  if (pick < 0) {
+    if (!chance(k_.present_not_ready)) return;
+    pick = order[0];
+  }
+  Thread& th = threads_[pick];
+  if (!th.has_pending && !form_group(pick)) return;
+
+  presented_tid_ = pick;
+  top_->rn_in_valid = 1;
+  top_->rn_in_tid = pick;
+  for (int s = 0; s < cfg_->rn_width; s++) {
+    UopP& p = th.pending[s];
+    if (!p) {
+      // idle slot fields are ignored
+      put_field(top_->rn_in_dst_lreg, s * 5, 5, rng_() & 31);
+      continue;
+    }
+    const UopDesc& d = p->d;
+    put_field(top_->rn_in_slot_valid, s, 1, 1);
+    put_field(top_->rn_in_dst_valid, s, 1, d.dst.valid);
+    put_field(top_->rn_in_dst_fp, s, 1, d.dst.fp);
+    put_field(top_->rn_in_dst_lreg, s * 5, 5, d.dst.num);
+    put_field(top_->rn_in_move, s, 1, d.move);
+    put_field(top_->rn_in_zero, s, 1, d.zero);
+    put_field(top_->rn_in_branch, s, 1, d.branch);
+    for (int k = 0; k < 3; k++) {
+      const int idx = s * 3 + k;
+      put_field(top_->rn_in_src_valid, idx, 1, d.src[k].valid);
+      put_field(top_->rn_in_src_fp, idx, 1, d.src[k].fp);
+      put_field(top_->rn_in_src_lreg, idx * 5, 5, d.src[k].num);
+    }
+  }
+}
+
+// ISSUE
+void AlpEnv::drive_issue() {
+  IssueRec rec;
+  rec.cycle = cycle_;
+  int free_slots[2] = {std::min(cfg_->rd_slots[0], k_.int_issue_limit), std::min(cfg_->rd_slots[1], k_.fp_issue_limit)};
+  int next_slot[2] = {0, 0};
+
+  // drop finished and squashed entries
+  pool_.erase(std::remove_if(pool_.begin(), pool_.end(),
+                             [](const UopP& p) { return p->squashed || !p->needs_issue; }),
+              pool_.end());
+  std::vector<UopP> order(pool_.begin(), pool_.end());
+  std::stable_sort(order.begin(), order.end(), [](const UopP& a, const UopP& b) {
+    if ((a->attempts > 0) != (b->attempts > 0)) return a->attempts > 0;
+    return a->seq < b->seq;
+  });
+
+  for (auto& p : order) {
+    Uop& u = *p;
+    if (u.issue_cycle >= 0 || u.out_cycle >= cycle_) continue;
+    if (u.attempts == 0 && chance(k_.issue_skip)) continue;
+    std::vector<Operand> ops[2];
+    bool ok = true;
+    for (int k = 0; k < 3 && ok; k++) {
+      const Lreg& r = u.d.src[k];
+      if (!r.valid) continue;
+      const int cls = r.fp;
+      const int tag = u.src_tag[k];
+      Operand op{k, tag, 0, false, -1};
+      if (tag == cfg_->zero_tag) {
+        if (!chance(k_.zero_request)) continue;
+        op.hint = static_cast<int>(rng_() % 2);
+        ops[cls].push_back(op);
+        continue;
+      }
+      const AlpModel::Reg& reg = model_.reg(cls, tag);
+      const UopP& prod = reg.producer;
+      op.producer_wb = reg.written;
+      if (reg.written >= 0 && reg.written <= cycle_ - 1) {
+        if (prod && prod->exec_ready >= cycle_ - 1 && chance(k_.exec_hint)) op.hint = 2;
+      } else if (accepted_now_.count({cls, tag})) {
+        if (chance(k_.bus_hint))
+          op.hint = 1;
+        else
+          ok = false;
+      } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
+        op.hint = 1;
+        op.bus_miss = true;
+      } else if (prod && prod->exec_ready >= cycle_ + 1 && prod->exec_ready <= cycle_ + 2 && chance(k_.exec_hint)) {
+        op.hint = 2;
+      } else {
+        ok = false;
+      }
+      if (ok) ops[cls].push_back(op);
+    }
+    if (!ok) continue;
+    int need[2];
+    for (int c = 0; c < 2; c++) need[c] = (static_cast<int>(ops[c].size()) + cfg_->rd_ops[c] - 1) / cfg_->rd_ops[c];
+    if (need[0] > free_slots[0] || need[1] > free_slots[1]) continue;
+
+    if (need[0] + need[1] == 0) {
+      // nothing to read
+      u.needs_issue = false;
+      const int lat = chance(k_.short_lat) ? k_.lat_min : rnd(k_.lat_min, k_.lat_max);
+      u.exec_ready = std::max(cycle_ + 2 + lat, u.out_cycle + 3);
+      if (u.d.dst.valid)
+        exec_.push_back(p);
+      else {
+        u.executed = true;
+        u.done_cycle = u.exec_ready;
+      }
+      if (u.d.branch) u.resolve_cycle = u.exec_ready + rnd(k_.branch_delay_min, k_.branch_delay_max);
+      continue;
+    }
+
+    if (u.attempts == 0) stats_.issued_uops++;
+    stats_.attempts++;
+    u.issue_cycle = cycle_;
+    for (int c = 0; c < 2; c++) {
+      const int per = cfg_->rd_ops[c];
+      for (std::size_t i = 0; i < ops[c].size(); i += per) {
+        SlotRec sr;
+        sr.cls = c;
+        sr.slot = next_slot[c]++;
+        sr.u = p;
+        for (std::size_t j = i; j < ops[c].size() && j < i + per; j++) sr.ops.push_back(ops[c][j]);
+        free_slots[c]--;
+        rec.slots.push_back(sr);
+      }
+    }
+  }
+
+  // drive the ports and collect figures
+  for (auto& sr : rec.slots) {
+    const int c = sr.cls;
+    const int per = cfg_->rd_ops[c];
+    const Uop& u = *sr.u;
+    if (c) {
+      put_field(top_->op_fp_valid, sr.slot, 1, 1);
+      put_field(top_->op_fp_tid, sr.slot, 1, u.tid);
+      put_field(top_->op_fp_retry, sr.slot, 1, u.attempts > 0);
+    } else {
+      put_field(top_->op_int_valid, sr.slot, 1, 1);
+      put_field(top_->op_int_tid, sr.slot, 1, u.tid);
+      put_field(top_->op_int_retry, sr.slot, 1, u.attempts > 0);
+    }
+    for (std::size_t i = 0; i < sr.ops.size(); i++) {
+      const Operand& op = sr.ops[i];
+      const int idx = sr.slot * per + static_cast<int>(i);
+      if (c) {
+        put_field(top_->op_fp_opnd_valid, idx, 1, 1);
+        put_field(top_->op_fp_tag, idx * cfg_->tag_w, cfg_->tag_w, op.tag);
+        put_field(top_->op_fp_hint, idx * 2, 2, op.hint);
+      } else {
+        put_field(top_->op_int_opnd_valid, idx, 1, 1);
+        put_field(top_->op_int_tag, idx * cfg_->tag_w, cfg_->tag_w, op.tag);
+        put_field(top_->op_int_hint, idx * 2, 2, op.hint);
+      }
+      if (op.tag == cfg_->zero_tag) {
+        stats_.operands_zero++;
+        continue;
+      }
+      if (op.hint == 2) {
+        stats_.operands_exec++;
+        continue;
+      }
+      stats_.operands++;
+      if (op.hint == 1 && !op.bus_miss) stats_.operands_bus++;
+      const long age = op.hint == 1 ? 0 : cycle_ - op.producer_wb;
+      if (op.hint == 0 && age == 1) stats_.operands_wb1++;
+      if (age <= 3) stats_.operands_near++;
+      // stale-tag cover: a read of a tag reallocated since an earlier read of it
+      long& seen = last_read_alloc_[c][op.tag];
+      if (seen >= 0 && seen != alloc_cycle_[c][op.tag]) stats_.stale_reads++;
+      seen = alloc_cycle_[c][op.tag];
+    }
+  }
+  if (!rec.slots.empty()) issued_.push_back(rec);
+}
+
+// CREDIT
+void AlpEnv::drive_credit() {
+  credit_now_ = false;
+  if (credit_to_grant_ > 0) {
+    credit_now_ = true;
+    credit_to_grant_--;
+  } else if (!credit_returns_.empty() && credit_returns_.front() <= cycle_) {
+    credit_now_ = true;
+    credit_returns_.pop_front();
+  }
+  top_->rn_out_credit = credit_now_;
+}
+
+// APB MASTER
+void AlpEnv::drive_apb() {
+  if (apb_phase_ == 0) {
+    if (apb_queue_.empty()) return;
+    const ApbOp& op = apb_queue_.front();
+    top_->PSEL = 1;
+    top_->PENABLE = 0;
+    top_->PWRITE = op.write;
+    top_->PADDR = op.addr;
+    top_->PWDATA = op.write ? op.data : static_cast<uint32_t>(rng_());
+    top_->PSTRB = op.write ? 0xf : 0;
+    top_->PPROT = rng_() & 7;
+    apb_phase_ = 1;
+    return;
+  }
+  const ApbOp& op = apb_queue_.front();
+  top_->PSEL = 1;
+  top_->PENABLE = 1;
+  top_->PWRITE = op.write;
+  top_->PADDR = op.addr;
+  top_->PWDATA = op.write ? op.data : 0;
+  top_->PSTRB = op.write ? 0xf : 0;
+  apb_phase_ = 2;
+}
+
+// POWER SWITCHES
+void AlpEnv::drive_power() {
+  for (int c = 0; c < 2; c++) {
+    uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                    : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      const int e = (en >> b) & 1;
+      if (!e) {
+        ack_[c][b] = 0;
+        ack_due_[c][b] = -1;
+      } else if (!ack_[c][b]) {
+        if (ack_due_[c][b] < 0) ack_due_[c][b] = cycle_ + rnd(0, k_.ack_delay_max);
+        if (ack_due_[c][b] <= cycle_) ack_[c][b] = 1;
+      }
+      if (c)
+        put_field(top_->pw_fp_switch_ack, b, 1, ack_[c][b]);
+      else
+        put_field(top_->pw_int_switch_ack, b, 1, ack_[c][b]);
+    }
+  }
+}
+
+bool AlpEnv::work_left() const {
+  for (int t = 0; t < k_.threads; t++) {
+    const Thread& th = threads_[t];
+    if (!th.rob.empty() || !th.accepted.empty() || !th.squashq.empty() || th.has_pending) return true;
+  }
+  return false;
+}
+
+// ONE CYCLE
+bool AlpEnv::step() {
+  if (stopped_) return false;
+  // mid-traffic reset
+  for (long at : k_.reset_at)
+    if (at == cycle_) {
+      std::printf("INFO cycle %ld: reset in traffic\n", cycle_);
+      do_reset(rnd(1, 4), true);
+      last_progress_ = cycle_;
+      return !failed();
+    }
+
+  since_reset_++;
+  sample_outputs();
+  observe_rename();
+  observe_replays();
+  observe_data();
+
+  // error injection
+  if (cycle_ == k_.release_free_at || cycle_ == k_.write_free_at) {
+    inject_cls_ = rng_() & 1;
+    inject_tag_ = -1;
+    for (int tries = 0; tries < 1000 && inject_tag_ < 0; tries++) {
+      const int tag = rng_() % cfg_->tag_space();
+      if (cfg_->tag_in_range(inject_cls_, tag) && model_.reg(inject_cls_, tag).count == 0) inject_tag_ = tag;
+    }
+    if (inject_tag_ < 0) fail("no free register found for error injection");
+    else if (cycle_ == k_.release_free_at)
+      inject_release_free_ = true;
+    else
+      inject_write_free_ = true;
+  }
+
+  clear_inputs();
+  top_->rst_n = 1;
+  if (on_cycle) on_cycle(*this);
+  if (traffic_) {
+    drive_writeback();
+    drive_redirects_and_commits();
+    drive_resolutions();
+    drive_decode();
+    drive_issue();
+  } else {
+    accepted_now_.clear();
+    accepted_results_.clear();
+    commits_now_.clear();
+    squashes_now_.clear();
+    resolves_now_.clear();
+    redirect_[0] = redirect_[1] = false;
+    presented_tid_ = -1;
+  }
+  drive_credit();
+  drive_apb();
+  drive_power();
+  if (k_.lm_stall_toggle) put_field(top_->lm_stall, 0, cfg_->num_threads, (cycle_ / 97) & 3);
+
+  eval_low();
+  // ready outputs are registered
+  for (int t = 0; t < cfg_->num_threads; t++)
+    if (static_cast<int>(get_field(top_->rn_in_ready, t, 1)) != rdy_[t])
+      fail("rename ready changed with the inputs of its own cycle");
+  if (top_->wb_int_ready != wb_rdy_[0] || top_->wb_fp_ready != wb_rdy_[1])
+    fail("writeback ready changed with the inputs of its own cycle");
+
+  // APB access phase completes here
+  if (apb_phase_ == 2) {
+    ApbOp op = apb_queue_.front();
+    apb_queue_.pop_front();
+    apb_phase_ = 0;
+    if (!top_->PREADY) fail("PREADY low in an access phase");
+    const bool err = top_->PSLVERR;
+    if (err != op.expect_error)
+      fail("APB " + std::string(op.write ? "write" : "read") + " of address " + std::to_string(op.addr) +
+           (err ? " answered with PSLVERR" : " answered without PSLVERR"));
+    if (op.done) op.done(top_->PRDATA, err);
+  } else if (top_->PSLVERR && top_->PSEL && top_->PENABLE) {
+    fail("PSLVERR outside an access phase");
+  }
+
+  // TRANSFERS AT THE EDGE
+  for (auto& p : accepted_results_) {
+    p->wb_cycle = cycle_;
+    p->executed = true;
+    p->done_cycle = cycle_;
+    model_.result(cycle_, p->d.dst.fp, p->dst_tag, p->d.value);
+    stats_.results++;
+    last_progress_ = cycle_;
+  }
+  if (!accepted_results_.empty())
+    exec_.erase(std::remove_if(exec_.begin(), exec_.end(), [](const UopP& p) { return p->wb_cycle >= 0 || p->squashed; }),
+                exec_.end());
+  for (auto& u : commits_now_) {
+    stats_.commits++;
+    if (u->d.dst.valid) model_.commit(cycle_, u->tid, *u);
+  }
+  for (auto& u : squashes_now_) {
+    stats_.squashes++;
+    model_.squash(cycle_, *u);
+  }
+  for (int t = 0; t < k_.threads; t++) {
+    if (!redirect_[t]) continue;
+    if (redirect_kind_[t] == 0)
+      model_.mispredict(cycle_, t, redirect_ckpt_[t]);
+    else
+      model_.flush(cycle_, t);
+  }
+  for (int id : resolves_now_) model_.resolve(id);
+  if (credit_now_) credit_granted_++;
+
+  if (presented_tid_ >= 0) {
+    Thread& th = threads_[presented_tid_];
+    if (redirect_[presented_tid_]) {
+      // taken and discarded, so decode presents it again
+    } else if (rdy_[presented_tid_]) {
+      Thread::Group g;
+      g.slots = th.pending;
+      g.accept_cycle = cycle_;
+      th.accepted.push_back(g);
+      th.has_pending = false;
+      th.pending.clear();
+      last_progress_ = cycle_;
+      // walk cover: a full group of one thread while the other walks
+      const int other = 1 - presented_tid_;
+      if (k_.threads == 2 && threads_[other].walk_until > cycle_) {
+        int n = 0;
+        for (auto& p : g.slots) n += static_cast<bool>(p);
+        if (n == cfg_->rn_width) stats_.walk_other_full++;
+      }
+    }
+  }
+  for (int t = 0; t < k_.threads; t++)
+    if (threads_[t].walk_until > cycle_) stats_.walk_cycles++;
+
+  // gated bank holds no live value
+  for (int c = 0; c < 2; c++) {
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks) : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      if (((en >> b) & 1) || ((ret >> b) & 1)) continue;
+      for (int e = 0; e < cfg_->bank_regs[c]; e++)
+        if (model_.reg(c, (b << cfg_->entry_w) | e).count > 0)
+          fail("bank " + std::to_string(b) + " switched off while tag " + std::to_string((b << cfg_->entry_w) | e) +
+               " is live");
+    }
+  }
+
+  if (traffic_ && decode_on_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
+  eval_high();
+  cycle_++;
+  stats_.cycles++;
+
+  if (work_left() && cycle_ - last_progress_ > k_.watchdog) {
+    fail("no progress for " + std::to_string(k_.watchdog) + " cycles");
+    stopped_ = true;
+  }
+  if (model_.errors >= model_.max_errors) stopped_ = true;
+  return !stopped_;
+}
+
+bool AlpEnv::apb_flush(long limit) {
+  for (long i = 0; i < limit && !apb_idle(); i++)
+    if (!step()) return false;
+  if (!apb_idle()) fail("APB access did not complete");
+  return !failed();
+}
+
+// LEAK CHECK: with commits off, every register the model holds free must be offered
+bool AlpEnv::leak_check() {
+  commit_on_ = false;
+  k_.mispredict = 0;
+  k_.exception = 0;
+  k_.decode_idle = 0;
+  k_.present_not_ready = 0;
+  k_.group_max = 1;
+  for (int cls = 0; cls < 2; cls++) {
+    UopStream fill;
+    MixKnobs mk;
+    mk.fp = cls;
+    mk.move = mk.zero = mk.branch = mk.no_dst = 0;
+    mk.near = 0;
+    fill.set_random(rng_(), mk, UopStream::RANDOM);
+    for (int t = 0; t < k_.threads; t++) {
+      threads_[t].stream = &fill;
+      threads_[t].pos = 0;
+      threads_[t].ended = false;
+      for (int i = 0; i < 64; i++) threads_[t].lval[i] = 0;
+    }
+    // values of this phase are never read back through architectural state
+    const long start = cycle_;
+    long last_accept = cycle_;
+    long last_groups = stats_.groups_out;
+    while (cycle_ - last_accept < 60 && cycle_ - start < 5000) {
+      if (!step()) return false;
+      if (stats_.groups_out != last_groups) {
+        last_groups = stats_.groups_out;
+        last_accept = cycle_;
+      }
+    }
+    const int left = model_.free_regs(cls);
+    std::printf("LEAK %s free registers never offered: %d\n", cls ? "fp" : "int", left);
+    if (left > 0) fail(std::string("leak check: ") + std::to_string(left) + " free " + (cls ? "FP" : "integer") + " registers never offered");
+  }
+  return !failed();
+}
+
+bool AlpEnv::run(long cycles) {
+  do_reset(rnd(2, 5), true);
+  const long end = cycle_ + cycles;
+  while (cycle_ < end)
+    if (!step()) return false;
+
+  // DRAIN
+  decode_on_ = false;
+  k_.mispredict = 0;
+  for (int t = 0; t < 2; t++) {
+    threads_[t].has_pending = false;
+    threads_[t].pending.clear();
+    if (threads_[t].wrong) {
+      // the open wrong path still resolves through its branch
+    }
+  }
+  const long drain_start = cycle_;
+  while (work_left() && cycle_ - drain_start < 20000)
+    if (!step()) return false;
+  if (work_left()) fail("drain did not finish");
+  std::printf("INFO drained at cycle %ld\n", cycle_);
+  if (failed()) return false;
+
+  // every register is free or mapped by a commit map
+  for (int cls = 0; cls < 2; cls++) {
+    std::vector<int> refs(cfg_->tag_space(), 0);
+    for (int t = 0; t < k_.threads; t++)
+      for (int i = cls * 32; i < cls * 32 + 32; i++) {
+        const int tag = model_.commit_map(t, i);
+        if (tag != cfg_->zero_tag) refs[tag]++;
+      }
+    for (int tag = 0; tag < cfg_->tag_space(); tag++)
+      if (model_.count_of(cls, tag) != refs[tag])
+        fail("model count of tag " + std::to_string(tag) + " is " + std::to_string(model_.count_of(cls, tag)) +
+             " with " + std::to_string(refs[tag]) + " commit-map references");
+  }
+  if (k_.leak_check && !failed()) leak_check();
+  return !failed();
+}

@@ -1,0 +1,256 @@
+#ifndef ALP_ENV_H
+#define ALP_ENV_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Valp_top.h"
+#include "alp_cfg.h"
+#include "alp_model.h"
+#include "alp_stream.h"
+#include "alp_uop.h"
+
+// TESTBENCH KNOBS
+struct EnvKnobs {
+  int threads = 2;
+  double group_full = 0.8;       // share of full-width groups
+  double slot_hole = 0.0;        // empty slot inside a group
+  double decode_idle = 0.05;
+  double present_not_ready = 0.1;
+  double mispredict = 0.05;      // share of branches mispredicted
+  int wrong_path_max = 40;
+  double exception = 0.0;        // per cycle
+  double flush_empty = 0.2;      // share of flushes on an empty thread
+  int credit = 15;
+  int credit_delay_max = 3;
+  int lat_min = 1;
+  int lat_max = 6;
+  double short_lat = 0.6;        // share of single-cycle latencies
+  double wb_hold = 0.05;         // producer held back by writeback arbitration
+  bool bank_focus = false;
+  bool wb_present_not_ready = true;
+  double bus_hint = 0.7;
+  double spec_bus_hint = 0.5;    // bus hint for a producer due but held
+  double exec_hint = 0.1;
+  double zero_request = 0.3;
+  int int_issue_limit = 99;
+  int fp_issue_limit = 99;
+  double issue_skip = 0.05;
+  int commit_rate = 99;
+  double commit_stall = 0.05;
+  int branch_delay_min = 1;
+  int branch_delay_max = 8;
+  int squash_delay_max = 3;
+  int ack_delay_max = 2;
+  int max_attempts = 12;
+  long watchdog = 3000;
+  std::vector<long> reset_at;
+  long release_free_at = -1;     // error injection cycles
+  long write_free_at = -1;
+  bool leak_check = true;
+  bool lm_stall_toggle = false;
+  bool wrong_moves = false;
+  int group_max = 99;
+  long warmup = 50;
+};
+
+struct EnvStats {
+  long cycles = 0;
+  long groups_out = 0;
+  long uops_out = 0;
+  long rename_cycles = 0;        // cycles counted for the rename rate
+  long rename_uops = 0;
+  long issued_uops = 0;          // micro-ops that presented operand requests, first attempts
+  long attempts = 0;
+  long replays = 0;
+  long conflict_replays = 0;     // replays with no unmatched bus hint
+  long hint_replays = 0;
+  long operands = 0;             // requested, excluding execution hints
+  long operands_exec = 0;
+  long operands_zero = 0;
+  long operands_bus = 0;
+  long operands_wb1 = 0;         // producer accepted the cycle before R0
+  long operands_near = 0;        // producer accepted three cycles or less before R0
+  long operands_checked = 0;
+  long mispredicts = 0;
+  long exceptions = 0;
+  long commits = 0;
+  long squashes = 0;
+  long results = 0;
+  long walk_cycles = 0;          // cycles with a walk on one thread
+  long walk_other_full = 0;      // full groups of the other thread accepted meanwhile
+  long stale_reads = 0;          // reads of a tag freed and reallocated since its last read
+  long mispredict_sat = 0;       // mispredict cycles next to a saturated move
+  long ckpt_stalls = 0;
+  long resets = 0;
+  long window_cycles = 0;        // traffic cycles after the warm-up
+  long window_uops = 0;          // micro-ops renamed in them
+};
+
+class AlpEnv {
+ public:
+  AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed);
+  void set_stream(int tid, UopStream* stream) { threads_[tid].stream = stream; }
+  // Runs the traffic phase, the drain and the leak check. True when nothing failed.
+  bool run(long cycles);
+  const EnvStats& stats() const { return stats_; }
+  AlpModel& model() { return model_; }
+
+  // APB master
+  struct ApbOp {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    bool expect_error = false;
+    std::function<void(uint32_t, bool)> done;
+  };
+  void apb(const ApbOp& op) { apb_queue_.push_back(op); }
+  bool apb_idle() const { return apb_queue_.empty() && apb_phase_ == 0; }
+  // Runs plain cycles, with traffic off, until the APB queue is empty
+  bool apb_flush(long limit = 200);
+  void set_traffic(bool on) { traffic_ = on; }
+  bool step();  // one clock cycle, false on a failure that stops the run
+  long cycle() const { return cycle_; }
+  void fail(const std::string& what) { model_.error(cycle_, what); }
+  bool failed() const { return model_.errors > 0 || stopped_; }
+  std::function<void(AlpEnv&)> on_cycle;  // test hook, called before inputs are driven
+
+ private:
+  struct Thread {
+    UopStream* stream = nullptr;
+    long pos = 0;
+    uint64_t lval[64] = {};
+    uint64_t arch[64] = {};
+    bool wrong = false;
+    long wrong_len = 0;
+    uint64_t snap[64] = {};
+    UopP wbranch;
+    std::vector<UopP> pending;
+    bool has_pending = false;
+    struct Group {
+      std::vector<UopP> slots;
+      long accept_cycle;
+    };
+    std::deque<Group> accepted;
+    std::deque<UopP> rob;
+    std::deque<std::pair<long, UopP>> squashq;
+    bool ended = false;
+    long walk_until = -1;
+  };
+  struct Operand {
+    int k;
+    int tag;
+    int hint;
+    bool bus_miss;
+    long producer_wb;
+  };
+  struct SlotRec {
+    int cls;
+    int slot;
+    UopP u;
+    std::vector<Operand> ops;
+    bool replayed = false;
+  };
+  struct IssueRec {
+    long cycle;
+    std::vector<SlotRec> slots;
+  };
+
+  void do_reset(int cycles, bool garbage);
+  void clear_inputs();
+  void sample_outputs();
+  void check_reset_outputs();
+  void observe_rename();
+  void observe_replays();
+  void observe_data();
+  void drive_writeback();
+  void drive_redirects_and_commits();
+  void drive_resolutions();
+  void drive_decode();
+  void drive_issue();
+  void drive_credit();
+  void drive_apb();
+  void drive_power();
+  void squash_thread(int tid, uint64_t from_seq, bool inclusive);
+  bool form_group(int tid);
+  UopP next_uop(int tid);
+  bool committable(const UopP& u) const;
+  void eval_low();
+  void eval_high();
+  bool chance(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int rnd(int lo, int hi) { return lo >= hi ? lo : lo + static_cast<int>(rng_() % (hi - lo + 1)); }
+  bool work_left() const;
+  bool leak_check();
+
+  VerilatedContext* ctx_;
+  Valp_top* top_;
+  const AlpCfg* cfg_;
+  EnvKnobs k_;
+  std::mt19937_64 rng_;
+  AlpModel model_;
+  EnvStats stats_;
+  MixKnobs wrong_mix_;
+
+  long cycle_ = 0;
+  long since_reset_ = 0;
+  long reset_cycle_ = 0;
+  bool in_reset_ = false;
+  bool traffic_ = true;
+  bool decode_on_ = true;
+  bool commit_on_ = true;
+  bool stopped_ = false;
+  long last_progress_ = 0;
+  uint64_t seq_ = 0;
+  Thread threads_[2];
+  std::vector<UopP> pool_;
+  std::vector<UopP> exec_;
+  std::deque<IssueRec> issued_;
+  std::set<std::pair<int, int>> accepted_now_;
+  std::vector<std::pair<int, int>> presented_wb_;
+
+  // sampled outputs
+  int rdy_[2] = {0, 0};
+  int wb_rdy_[2] = {0, 0};
+
+  // drive state of this cycle
+  int presented_tid_ = -1;
+  bool redirect_[2] = {false, false};
+  std::vector<UopP> commits_now_;
+  std::vector<UopP> squashes_now_;
+  std::vector<int> resolves_now_;
+  std::vector<UopP> accepted_results_;
+  int redirect_kind_[2] = {0, 0};
+  int redirect_ckpt_[2] = {0, 0};
+  bool inject_release_free_ = false;
+  bool inject_write_free_ = false;
+  int inject_cls_ = 0;
+  int inject_tag_ = 0;
+
+  // credit
+  long credit_granted_ = 0;
+  long groups_since_reset_ = 0;
+  long credit_to_grant_ = 0;
+  std::deque<long> credit_returns_;
+  bool credit_now_ = false;
+
+  // power
+  std::vector<long> ack_due_[2];
+  std::vector<int> ack_[2];
+
+  // APB
+  std::deque<ApbOp> apb_queue_;
+  int apb_phase_ = 0;
+
+  // read history for the stale-tag cover: last allocation cycle seen by a read
+  std::vector<long> last_read_alloc_[2];
+  std::vector<long> alloc_cycle_[2];
+  long last_sat_cycle_ = -100;
+  long last_mispredict_cycle_ = -100;
+};
+
+#endif

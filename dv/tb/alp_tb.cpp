@@ -1,0 +1,233 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Valp_top.h"
+#include "alp_cfg.h"
+#include "alp_env.h"
+#include "alp_options.h"
+#include "alp_regs.h"
+#include "alp_stream.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+static Options parse_options(int argc, char** argv) {
+  Options o;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a[0] == '+') continue;  // simulator plusargs
+    if (a.rfind("--", 0) != 0) {
+      o.bad.push_back(a);
+      continue;
+    }
+    a = a.substr(2);
+    const auto eq = a.find('=');
+    if (eq != std::string::npos)
+      o.values[a.substr(0, eq)] = a.substr(eq + 1);
+    else if (i + 1 < argc && argv[i + 1][0] != '-' && argv[i + 1][0] != '+')
+      o.values[a] = argv[++i];
+    else
+      o.values[a] = "1";
+  }
+  return o;
+}
+
+static void apply_knobs(const Options& o, EnvKnobs& k) {
+  k.threads = static_cast<int>(o.num("threads", k.threads));
+  k.group_full = o.num("group-full", k.group_full);
+  k.slot_hole = o.num("slot-hole", k.slot_hole);
+  k.decode_idle = o.num("decode-idle", k.decode_idle);
+  k.present_not_ready = o.num("present-not-ready", k.present_not_ready);
+  k.mispredict = o.num("mispredict", k.mispredict);
+  k.wrong_path_max = static_cast<int>(o.num("wrong-path-max", k.wrong_path_max));
+  k.exception = o.num("exception", k.exception);
+  k.flush_empty = o.num("flush-empty", k.flush_empty);
+  k.credit = static_cast<int>(o.num("credit", k.credit));
+  k.credit_delay_max = static_cast<int>(o.num("credit-delay", k.credit_delay_max));
+  k.lat_min = static_cast<int>(o.num("lat-min", k.lat_min));
+  k.lat_max = static_cast<int>(o.num("lat-max", k.lat_max));
+  k.short_lat = o.num("short-lat", k.short_lat);
+  k.wb_hold = o.num("wb-hold", k.wb_hold);
+  k.bank_focus = o.num("bank-focus", k.bank_focus) != 0;
+  k.wb_present_not_ready = o.num("wb-present-not-ready", k.wb_present_not_ready) != 0;
+  k.bus_hint = o.num("bus-hint", k.bus_hint);
+  k.spec_bus_hint = o.num("spec-bus-hint", k.spec_bus_hint);
+  k.exec_hint = o.num("exec-hint", k.exec_hint);
+  k.zero_request = o.num("zero-request", k.zero_request);
+  k.int_issue_limit = static_cast<int>(o.num("int-issue", k.int_issue_limit));
+  k.fp_issue_limit = static_cast<int>(o.num("fp-issue", k.fp_issue_limit));
+  k.issue_skip = o.num("issue-skip", k.issue_skip);
+  k.commit_rate = static_cast<int>(o.num("commit-rate", k.commit_rate));
+  k.commit_stall = o.num("commit-stall", k.commit_stall);
+  k.branch_delay_min = static_cast<int>(o.num("branch-delay-min", k.branch_delay_min));
+  k.branch_delay_max = static_cast<int>(o.num("branch-delay-max", k.branch_delay_max));
+  k.squash_delay_max = static_cast<int>(o.num("squash-delay", k.squash_delay_max));
+  k.ack_delay_max = static_cast<int>(o.num("ack-delay", k.ack_delay_max));
+  k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
+  k.watchdog = static_cast<long>(o.num("watchdog", k.watchdog));
+  k.release_free_at = static_cast<long>(o.num("release-free-at", k.release_free_at));
+  k.write_free_at = static_cast<long>(o.num("write-free-at", k.write_free_at));
+  k.leak_check = o.num("leak-check", k.leak_check) != 0;
+  k.lm_stall_toggle = o.num("lm-stall", k.lm_stall_toggle) != 0;
+  k.wrong_moves = o.num("wrong-moves", k.wrong_moves) != 0;
+  k.group_max = static_cast<int>(o.num("group-max", k.group_max));
+  k.warmup = static_cast<long>(o.num("warmup", k.warmup));
+  if (o.has("reset-at")) {
+    std::string list = o.str("reset-at", "");
+    size_t p = 0;
+    while (p < list.size()) {
+      size_t q = list.find(',', p);
+      if (q == std::string::npos) q = list.size();
+      k.reset_at.push_back(std::atol(list.substr(p, q - p).c_str()));
+      p = q + 1;
+    }
+  }
+}
+
+static UopStream::Kind stream_kind(const std::string& name) {
+  if (name == "move-loop") return UopStream::MOVE_LOOP;
+  if (name == "boundary") return UopStream::BOUNDARY;
+  if (name == "fp3") return UopStream::FP3;
+  if (name == "branchy") return UopStream::BRANCHY;
+  return UopStream::RANDOM;
+}
+
+static void measure(const char* name, const std::string& build, double value, const char* unit = "") {
+  std::printf("MEASURE %s %s %.4f%s\n", name, build.c_str(), value, unit);
+}
+
+static bool target(const char* name, const std::string& build, double value, double bound, bool at_least) {
+  const bool ok = at_least ? value >= bound : value < bound;
+  std::printf("TARGET %s %s %s %.4f %s %.4f\n", ok ? "PASS" : "FAIL", name, build.c_str(), value,
+              at_least ? ">=" : "<", bound);
+  return ok;
+}
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+  Options o = parse_options(argc, argv);
+  if (!o.bad.empty()) {
+    std::printf("FAIL bad argument %s\n", o.bad[0].c_str());
+    return 2;
+  }
+  const std::string name = o.str("name", "test");
+  AlpCfg cfg;
+  std::string err;
+  if (!cfg.load(o.str("cfg", ""), err)) {
+    std::printf("FAIL %s: %s\n", name.c_str(), err.c_str());
+    return 2;
+  }
+  const std::string build = cfg.large ? "large" : "small";
+  const uint64_t seed = static_cast<uint64_t>(o.num("seed", 1));
+  const long cycles = static_cast<long>(o.num("cycles", 5000));
+
+  auto top = std::make_unique<Valp_top>(ctx.get());
+  EnvKnobs knobs;
+  apply_knobs(o, knobs);
+  AlpEnv env(ctx.get(), top.get(), &cfg, knobs, seed);
+  env.model().move_en = o.num("move-en", 1) != 0;
+  env.model().zero_en = o.num("zero-en", 1) != 0;
+
+  // STREAMS
+  UopStream streams[2];
+  MixKnobs mix;
+  mix.fp = o.num("mix-fp", mix.fp);
+  mix.move = o.num("mix-move", mix.move);
+  mix.zero = o.num("mix-zero", mix.zero);
+  mix.branch = o.num("mix-branch", mix.branch);
+  mix.near = o.num("mix-near", mix.near);
+  mix.near_window = static_cast<int>(o.num("mix-window", mix.near_window));
+  mix.regs = static_cast<int>(o.num("mix-regs", mix.regs));
+  for (int t = 0; t < 2; t++) {
+    const std::string file = o.str("stream" + std::to_string(t), "");
+    if (!file.empty()) {
+      if (!streams[t].open_file(file, err)) {
+        std::printf("FAIL %s: %s\n", name.c_str(), err.c_str());
+        return 2;
+      }
+    } else {
+      const std::string kind = o.str("gen" + std::to_string(t), o.str("gen", "random"));
+      streams[t].set_random(seed * 7919 + t, mix, stream_kind(kind));
+    }
+    env.set_stream(t, &streams[t]);
+  }
+
+  // REGISTER ACCESS PLAN
+  AlpRegs regs(env, cfg);
+  bool ok = regs.setup(o);
+  if (ok) ok = env.run(cycles);
+  if (ok) ok = regs.finish(o);
+  if (!ok && !env.failed()) env.fail("test step failed");
+
+  // FIGURES
+  const EnvStats& s = env.stats();
+  const AlpModel& m = env.model();
+  std::printf("STATS cycles %ld groups %ld uops %ld commits %ld squashes %ld results %ld mispredicts %ld "
+              "exceptions %ld resets %ld\n",
+              s.cycles, s.groups_out, s.uops_out, s.commits, s.squashes, s.results, s.mispredicts, s.exceptions,
+              s.resets);
+  std::printf("STATS eliminated %ld saturated %ld zero_idioms %ld reallocations %ld operands_checked %ld "
+              "replays %ld conflict_replays %ld hint_replays %ld\n",
+              m.eliminated_moves, m.saturated_moves, m.zero_idioms, m.reallocations, s.operands_checked, s.replays,
+              s.conflict_replays, s.hint_replays);
+  std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
+              s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
+
+  // covers that a test names must be hit
+  auto need_cover = [&](const char* opt, long value, const char* what) {
+    if (o.num(opt, 0) != 0 && value <= 0) {
+      env.fail(std::string("cover point not hit: ") + what);
+      ok = false;
+    }
+  };
+  need_cover("need-mispredict-sat", s.mispredict_sat, "mispredict next to a saturated move");
+  need_cover("need-stale", s.stale_reads, "read of a freed and reallocated tag");
+  need_cover("need-walk-other", s.walk_other_full, "full group of one thread during the other's walk");
+  need_cover("need-saturation", m.saturated_moves, "move count saturation");
+  need_cover("need-mispredict", s.mispredicts, "mispredict");
+  need_cover("need-exception", s.exceptions, "exception or flush");
+  need_cover("need-replay", s.replays, "replay");
+  need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
+
+  if (o.num("measure-rename", 0) != 0) {
+    const double rate = s.window_cycles ? static_cast<double>(s.window_uops) / s.window_cycles : 0;
+    measure("rename_uops_per_cycle", build, rate);
+    target("rename_uops_per_cycle", build, rate, cfg.rn_width, true);
+  }
+  if (o.num("measure-read", 0) != 0) {
+    const std::string mix_name = knobs.threads == 2 ? "two_thread" : "single_thread";
+    const double near = s.operands ? static_cast<double>(s.operands_near) / s.operands : 0;
+    const double replay = s.issued_uops ? static_cast<double>(s.conflict_replays) / s.issued_uops : 1;
+    const double issue = s.window_cycles ? static_cast<double>(s.attempts) / s.window_cycles : 0;
+    std::printf("MEASURE issues_per_cycle_%s %s %.4f\n", mix_name.c_str(), build.c_str(), issue);
+    std::printf("MEASURE operands_within_3_cycles_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near);
+    std::printf("MEASURE replays_per_uop_%s %s %.4f\n", mix_name.c_str(), build.c_str(), replay);
+    const bool replay_ok = target(("replays_per_uop_" + mix_name).c_str(), build, replay, 0.02, false);
+    double share = -1;
+    const bool share_ok = regs.read_share(share);
+    if (share_ok) {
+      std::printf("MEASURE bypass_cache_queue_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), share);
+      target(("bypass_cache_queue_share_" + mix_name).c_str(), build, share, 0.60, true);
+    } else {
+      std::printf("TARGET FAIL bypass_cache_queue_share_%s %s not measured: %s\n", mix_name.c_str(), build.c_str(),
+                  regs.why().c_str());
+    }
+    (void)replay_ok;
+  }
+
+#if VM_COVERAGE
+  if (o.has("coverage")) ctx->coveragep()->write(o.str("coverage", "coverage.dat").c_str());
+#endif
+  top->final();
+  const bool pass = ok && !env.failed();
+  std::printf("%s %s (%d errors)\n", pass ? "PASS" : "FAIL", name.c_str(), env.model().errors);
+  return pass ? 0 : 1;
+}

@@ -1,0 +1,68 @@
+#ifndef ALP_UOP_H
+#define ALP_UOP_H
+
+#include <cstdint>
+#include <memory>
+#include <string>
+
+// One register operand: class and logical number
+struct Lreg {
+  bool valid = false;
+  int fp = 0;
+  int num = 0;
+  int index() const { return fp * 32 + num; }
+};
+
+// STREAM RECORD
+struct UopDesc {
+  bool move = false;
+  bool zero = false;
+  bool branch = false;
+  Lreg dst;
+  Lreg src[3];
+  uint64_t value = 0;
+};
+
+// IN-FLIGHT MICRO-OP
+struct Uop {
+  UopDesc d;
+  uint64_t seq = 0;
+  int tid = 0;
+  long pos = -1;  // stream index, -1 on a wrong path
+  bool wrong = false;
+  uint64_t src_value[3] = {0, 0, 0};
+
+  // rename result
+  long out_cycle = -1;
+  int dst_tag = -1;
+  int prev_tag = -1;
+  int src_tag[3] = {-1, -1, -1};
+  bool src_ready[3] = {false, false, false};
+  bool elim = false;
+  bool ckpt_valid = false;
+  int ckpt_id = -1;
+
+  // issue and execution
+  bool needs_issue = false;
+  int attempts = 0;
+  long issue_cycle = -1;
+  long exec_ready = -1;   // result due on the bus
+  bool presented = false;
+  long wb_cycle = -1;
+  bool executed = false;
+  long done_cycle = -1;
+
+  // branch outcome
+  bool mispredict = false;
+  bool resolved = false;
+  long resolve_cycle = -1;
+
+  bool squashed = false;
+  bool committed = false;
+};
+
+typedef std::shared_ptr<Uop> UopP;
+
+std::string lreg_name(const Lreg& r);
+
+#endif
