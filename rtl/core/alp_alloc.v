@@ -267,12 +267,28 @@ module alp_alloc (
   end
 
   // PICKER
+  // The next-cycle free set leaves out this cycle's held offer, because its
+  // allocations only become pending at the end of this cycle. An unused
+  // candidate therefore returns one cycle later than a freed register.
   wire [TAG_SPACE-1:0] pick_free;
+  wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
+  reg [TAG_SPACE-1:0] eff_zero;
+  integer z;
+
+  always @* begin
+    for (z = 0; z < TAG_SPACE; z = z + 1) begin
+      eff_zero[z] = (eff_word[z] == {COUNT_W{1'b0}});
+    end
+  end
 
   assign pick_free = reg_valid & ~al_live & ~held;
+  assign next_free = reg_valid & eff_zero & ~held;
 
   alp_alloc_pick u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .al_next_free  (next_free),
       .rn_pick_valid (rn_pick_valid),
       .rn_pick_tid   (rn_pick_tid),
       .al_pick_free  (pick_free),

@@ -1,5 +1,8 @@
 // Candidate picker, two free registers per bank taken in bank order
 module alp_alloc_pick (
+    clk,
+    rst_n,
+    al_next_free,
     rn_pick_valid,
     rn_pick_tid,
     al_pick_free,
@@ -19,6 +22,8 @@ module alp_alloc_pick (
 
   localparam BANK_STRIDE = 1 << ENTRY_W;
   localparam NODES = 2 * BANK_STRIDE - 1;  // merge tree over one bank
+  localparam KEEP = 4;  // entries kept per bank
+  localparam NODE_NUM_W = 3;  // entries found under a node, 0 to KEEP
   localparam START_W = BANK_W + 2;  // first slot of a bank, up to 2 * (NUM_BANKS - 1)
   localparam NUM_W = 2;  // free registers found in a bank, 0 to 2
 
@@ -28,6 +33,9 @@ module alp_alloc_pick (
   localparam [1:0] CAT_WAKING = 2'd2;
   localparam [1:0] CAT_OTHER = 2'd3;  // owned by the other thread
 
+  input clk;
+  input rst_n;
+  input [TAG_SPACE-1:0] al_next_free;
   input rn_pick_valid;
   input [THREAD_W-1:0] rn_pick_tid;
   input [TAG_SPACE-1:0] al_pick_free;
@@ -43,43 +51,98 @@ module alp_alloc_pick (
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   output [NUM_BANKS-1:0] al_pick_bank;
 
-  // FIRST TWO FREE PER BANK
-  // A balanced tree of merge nodes keeps the search at log depth. The lower
-  // half wins, so entries are taken in index order.
-  reg [NUM_W-1:0] node_num[0:NODES-1];
-  reg [ENTRY_W-1:0] node_first[0:NODES-1];
-  reg [ENTRY_W-1:0] node_second[0:NODES-1];
-  reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];
-  reg [ENTRY_W-1:0] bank_first[0:NUM_BANKS-1];
-  reg [ENTRY_W-1:0] bank_second[0:NUM_BANKS-1];
+  // KEPT ENTRIES PER BANK
+  // The search over a bank runs a cycle ahead on the counts as they will be
+  // stored, and keeps the first four entries. Two of them may be held by RN2
+  // in the pick cycle, which leaves two to offer.
+  reg [NODE_NUM_W-1:0] node_num[0:NODES-1];
+  reg [ENTRY_W-1:0] node_idx[0:NODES*KEEP-1];
+  reg [NODE_NUM_W-1:0] keep_num[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] keep_idx[0:NUM_BANKS*KEEP-1];
+  reg [NODE_NUM_W:0] node_sum;
+  reg [ENTRY_W-1:0] node_pick;
   integer b;
   integer n;
+  integer p;
+  integer q;
+  reg [NODE_NUM_W-1:0] node_gap;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (n = 0; n < BANK_STRIDE; n = n + 1) begin
-        node_num[BANK_STRIDE-1+n]    = {1'b0, al_pick_free[b*BANK_STRIDE+n]};
-        node_first[BANK_STRIDE-1+n]  = n[ENTRY_W-1:0];
-        node_second[BANK_STRIDE-1+n] = n[ENTRY_W-1:0];
-      end
-      for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
-        if (node_num[2*n+1] == 2'd2) begin
-          node_num[n]    = node_num[2*n+1];
-          node_first[n]  = node_first[2*n+1];
-          node_second[n] = node_second[2*n+1];
-        end else if (node_num[2*n+1] == 2'd1) begin
-          node_num[n]    = (node_num[2*n+2] == 2'd0) ? 2'd1 : 2'd2;
-          node_first[n]  = node_first[2*n+1];
-          node_second[n] = node_first[2*n+2];
-        end else begin
-          node_num[n]    = node_num[2*n+2];
-          node_first[n]  = node_first[2*n+2];
-          node_second[n] = node_second[2*n+2];
+        node_num[BANK_STRIDE-1+n] = {{(NODE_NUM_W - 1) {1'b0}}, al_next_free[b*BANK_STRIDE+n]};
+        for (p = 0; p < KEEP; p = p + 1) begin
+          node_idx[(BANK_STRIDE-1+n)*KEEP+p] = n[ENTRY_W-1:0];
         end
       end
-      bank_num[b]    = node_num[0];
-      bank_first[b]  = node_first[0];
-      bank_second[b] = node_second[0];
+      for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
+        node_sum = {1'b0, node_num[2*n+1]} + {1'b0, node_num[2*n+2]};
+        node_num[n] = (node_sum > KEEP) ? KEEP[NODE_NUM_W-1:0] : node_sum[NODE_NUM_W-1:0];
+        for (p = 0; p < KEEP; p = p + 1) begin
+          node_pick = node_idx[(2*n+2)*KEEP];
+          for (q = 0; q <= p; q = q + 1) begin
+            node_gap = p[NODE_NUM_W-1:0] - q[NODE_NUM_W-1:0];
+            if (node_num[2*n+1] == node_gap) begin
+              node_pick = node_idx[(2*n+2)*KEEP+q];
+            end
+          end
+          if (node_num[2*n+1] > p[NODE_NUM_W-1:0]) begin
+            node_pick = node_idx[(2*n+1)*KEEP+p];
+          end
+          node_idx[n*KEEP+p] = node_pick;
+        end
+      end
+      keep_num[b] = node_num[0];
+      for (p = 0; p < KEEP; p = p + 1) begin
+        keep_idx[b*KEEP+p] = node_idx[p];
+      end
+    end
+  end
+
+  // After reset every register is free, so the kept entries are the first four
+  reg [NODE_NUM_W-1:0] al_keep_num_q[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] al_keep_idx_q[0:NUM_BANKS*KEEP-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        al_keep_num_q[b] <= KEEP[NODE_NUM_W-1:0];
+        for (p = 0; p < KEEP; p = p + 1) begin
+          al_keep_idx_q[b*KEEP+p] <= p[ENTRY_W-1:0];
+        end
+      end
+    end else begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        al_keep_num_q[b] <= keep_num[b];
+        for (p = 0; p < KEEP; p = p + 1) begin
+          al_keep_idx_q[b*KEEP+p] <= keep_idx[b*KEEP+p];
+        end
+      end
+    end
+  end
+
+  // FIRST TWO FREE PER BANK
+  reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] bank_first[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] bank_second[0:NUM_BANKS-1];
+  reg kept_free;
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      bank_num[b]    = 2'd0;
+      bank_first[b]  = al_keep_idx_q[b*KEEP];
+      bank_second[b] = al_keep_idx_q[b*KEEP+1];
+      for (p = 0; p < KEEP; p = p + 1) begin
+        kept_free = (al_keep_num_q[b] > p[NODE_NUM_W-1:0]) &&
+                    al_pick_free[{b[BANK_W-1:0], al_keep_idx_q[b*KEEP+p]}];
+        if (kept_free && (bank_num[b] == 2'd0)) begin
+          bank_first[b] = al_keep_idx_q[b*KEEP+p];
+          bank_num[b]   = 2'd1;
+        end else if (kept_free && (bank_num[b] == 2'd1)) begin
+          bank_second[b] = al_keep_idx_q[b*KEEP+p];
+          bank_num[b]    = 2'd2;
+        end
+      end
     end
   end
 

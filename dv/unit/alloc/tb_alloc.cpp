@@ -1,0 +1,724 @@
+// Unit testbench of alp_alloc with a reference model of counts and picks
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+#include <algorithm>
+
+#include "Valp_alloc.h"
+#include "verilated.h"
+#include "alloc_cfg.h"
+
+#ifndef IS_FP
+#error "IS_FP must be defined"
+#endif
+
+// BUILD CONSTANTS
+static const int NB = CFG_NUM_BANKS;
+static const int NT = CFG_NUM_THREADS;
+static const int RW = CFG_RN_WIDTH;
+static const int TW = CFG_TAG_W;
+static const int EW = CFG_ENTRY_W;
+static const int RL = CFG_RL_SLOTS;
+static const int TS = CFG_TAG_SPACE;
+static const int CW = CFG_COUNT_W;
+static const int OW = CFG_OCC_W;
+static const int NEED_W = CFG_RN_CNT_W;
+static const int BANK_REGS = IS_FP ? CFG_FP_BANK_REGS : CFG_INT_BANK_REGS;
+static const int WBP = IS_FP ? CFG_FP_WB_PORTS : CFG_INT_WB_PORTS;
+static const int ZERO_TAG = TS - 1;
+static const int COUNT_MAX = (1 << CW) - 1;
+static const int REGS = NB * BANK_REGS;
+
+// PORT ACCESS
+template <typename T>
+static void bit_put(T& sig, int pos, bool val) {
+  if (val) {
+    sig |= (T(1) << pos);
+  } else {
+    sig &= ~(T(1) << pos);
+  }
+}
+template <std::size_t N>
+static void bit_put(VlWide<N>& sig, int pos, bool val) {
+  if (val) {
+    sig[pos >> 5] |= (1u << (pos & 31));
+  } else {
+    sig[pos >> 5] &= ~(1u << (pos & 31));
+  }
+}
+template <typename T>
+static bool bit_get(const T& sig, int pos) {
+  return (sig >> pos) & 1;
+}
+template <std::size_t N>
+static bool bit_get(const VlWide<N>& sig, int pos) {
+  return (sig[pos >> 5] >> (pos & 31)) & 1;
+}
+template <typename T>
+static void field_put(T& sig, int lsb, int width, uint64_t val) {
+  for (int i = 0; i < width; i++) bit_put(sig, lsb + i, (val >> i) & 1);
+}
+template <typename T>
+static uint64_t field_get(const T& sig, int lsb, int width) {
+  uint64_t val = 0;
+  for (int i = 0; i < width; i++) val |= uint64_t(bit_get(sig, lsb + i)) << i;
+  return val;
+}
+
+static int bank_of(int tag) { return tag >> EW; }
+static int entry_of(int tag) { return tag & ((1 << EW) - 1); }
+static bool is_reg(int tag) { return tag != ZERO_TAG && entry_of(tag) < BANK_REGS; }
+static int tag_of(int bank, int entry) { return (bank << EW) | entry; }
+
+// CYCLE INPUTS
+struct Inputs {
+  bool pick_valid = false;
+  int tid = 0;
+  int need = 0;
+  bool take = false;
+  int alloc_tid = 0;
+  bool alloc_v[RW] = {};
+  int alloc_tag[RW] = {};
+  bool share_v[RW] = {};
+  int share_tag[RW] = {};
+  int cnt_tag[RW] = {};
+  bool rl_v[RL] = {};
+  bool rl_commit[RL] = {};
+  bool rl_fp[RL] = {};
+  int rl_tag[RL] = {};
+  int rl_prev[RL] = {};
+  bool wb_v[WBP] = {};
+  int wb_tag[WBP] = {};
+  bool on[NB] = {};
+  bool waking[NB] = {};
+};
+
+// REFERENCE MODEL
+// Written from the allocator contract: counts move by the net of a cycle's
+// events one cycle late, and readers see stored plus pending.
+struct Model {
+  int cnt[TS];
+  int pend_inc[TS];
+  int pend_dec[TS];
+  int owner[TS];
+  bool written[TS];
+  std::vector<int> held;       // taken in the cycle before
+  std::vector<int> held_prev;  // taken two cycles before
+  int held_tid = 0;
+  int occ_live[NB][NT];  // registered a cycle before
+  bool err_under = false;
+  bool err_wfree = false;
+
+  void reset() {
+    for (int t = 0; t < TS; t++) {
+      cnt[t] = 0;
+      pend_inc[t] = 0;
+      pend_dec[t] = 0;
+      written[t] = false;
+    }
+    held.clear();
+    held_prev.clear();
+    held_tid = 0;
+    for (int b = 0; b < NB; b++)
+      for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
+    err_under = false;
+    err_wfree = false;
+  }
+
+  int raw(int t) const { return cnt[t] + pend_inc[t] - pend_dec[t]; }
+  int eff(int t) const {
+    if (!is_reg(t)) return 0;
+    int sum = raw(t);
+    return sum < 0 ? 0 : (sum > COUNT_MAX ? COUNT_MAX : sum);
+  }
+  bool live(int t) const { return is_reg(t) && (cnt[t] != 0 || pend_inc[t] > 0); }
+  // A taken offer stays out of the next two offers
+  bool is_held(int t) const {
+    return std::find(held.begin(), held.end(), t) != held.end() ||
+           std::find(held_prev.begin(), held_prev.end(), t) != held_prev.end();
+  }
+  bool offerable(int t) const { return is_reg(t) && !live(t) && !is_held(t); }
+
+  // Banks of the expected offer, one entry per candidate
+  std::vector<int> offer_banks(const Inputs& in) const {
+    struct Rank {
+      int cat, occ, bank;
+    };
+    std::vector<Rank> ranks;
+    for (int b = 0; b < NB; b++) {
+      int cat;
+      if (in.on[b]) {
+        bool self = occ_live[b][in.tid] > 0;
+        bool other = false;
+        for (int h = 0; h < NT; h++)
+          if (h != in.tid && occ_live[b][h] > 0) other = true;
+        cat = self ? 0 : (other ? 3 : 1);
+      } else if (in.waking[b]) {
+        cat = 2;
+      } else {
+        continue;
+      }
+      int occ = 0;
+      for (int h = 0; h < NT; h++) occ += occ_live[b][h];
+      ranks.push_back({cat, occ, b});
+    }
+    std::sort(ranks.begin(), ranks.end(), [](const Rank& x, const Rank& y) {
+      if (x.cat != y.cat) return x.cat < y.cat;
+      if (x.occ != y.occ) return x.occ > y.occ;
+      return x.bank < y.bank;
+    });
+    std::vector<int> seq;
+    if (!in.pick_valid) return seq;
+    for (const Rank& r : ranks) {
+      int n = 0;
+      for (int e = 0; e < BANK_REGS && n < 2; e++)
+        if (offerable(tag_of(r.bank, e))) n++;
+      for (int i = 0; i < n && (int)seq.size() < RW; i++) seq.push_back(r.bank);
+    }
+    return seq;
+  }
+
+  // End of cycle
+  void clock(const Inputs& in, const std::vector<int>& cands) {
+    bool under = false;
+    for (int t = 0; t < TS; t++)
+      if (raw(t) < 0) under = true;
+    bool wfree = false;
+    for (int p = 0; p < WBP; p++)
+      if (in.wb_v[p] && in.wb_tag[p] != ZERO_TAG && eff(in.wb_tag[p]) == 0) wfree = true;
+
+    int live_now[NB][NT];
+    for (int b = 0; b < NB; b++)
+      for (int h = 0; h < NT; h++) live_now[b][h] = 0;
+    for (int t = 0; t < TS; t++)
+      if (live(t)) live_now[bank_of(t)][owner[t]]++;
+
+    int next[TS];
+    for (int t = 0; t < TS; t++) next[t] = eff(t);
+    for (int t = 0; t < TS; t++) {
+      cnt[t] = next[t];
+      pend_inc[t] = 0;
+      pend_dec[t] = 0;
+    }
+    for (int s = 0; s < RW; s++) {
+      if (in.alloc_v[s]) pend_inc[in.alloc_tag[s]]++;
+      if (in.share_v[s]) pend_inc[in.share_tag[s]]++;
+    }
+    for (int s = 0; s < RL; s++) {
+      int drop = in.rl_commit[s] ? in.rl_prev[s] : in.rl_tag[s];
+      if (in.rl_v[s] && in.rl_fp[s] == (IS_FP != 0) && drop != ZERO_TAG) pend_dec[drop]++;
+    }
+    for (int p = 0; p < WBP; p++)
+      if (in.wb_v[p] && is_reg(in.wb_tag[p])) written[in.wb_tag[p]] = true;
+    for (int s = 0; s < RW; s++) {
+      if (in.alloc_v[s]) {
+        owner[in.alloc_tag[s]] = in.alloc_tid;
+        written[in.alloc_tag[s]] = false;
+      }
+    }
+    held_prev = held;
+    held.clear();
+    if (in.pick_valid && in.take) {
+      held = cands;
+      held_tid = in.tid;
+    }
+    for (int b = 0; b < NB; b++)
+      for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
+    err_under = under;
+    err_wfree = wfree;
+  }
+};
+
+// CASE SETTINGS
+struct Knobs {
+  int cycles = 3000;
+  double p_pick = 0.85;
+  double p_take = 0.85;
+  double p_kill = 0.1;
+  double p_share = 0.3;
+  double p_rel = 0.5;
+  double p_wb = 0.4;
+  double p_bank = 0.0;  // per bank per cycle
+  double p_reset = 0.0;
+  double p_underflow = 0.0;
+  double p_wfree = 0.0;
+  double p_other_class = 0.15;
+  double target_live = 0.5;
+  bool full_need = false;
+  bool hot = false;
+  bool saturate = false;
+  bool fill = false;
+};
+
+static bool pick_case(const std::string& name, Knobs& k) {
+  if (name == "random") {
+    k.p_bank = 0.01;
+  } else if (name == "fullrate") {
+    k.p_pick = 1.0;
+    k.p_take = 1.0;
+    k.p_kill = 0.0;
+    k.p_share = 0.6;
+    k.p_rel = 1.0;
+    k.p_wb = 1.0;
+    k.full_need = true;
+    k.target_live = 0.6;
+  } else if (name == "collide") {
+    k.hot = true;
+    k.p_rel = 0.8;
+    k.p_share = 0.8;
+  } else if (name == "saturate") {
+    k.saturate = true;
+    k.p_share = 1.0;
+  } else if (name == "underflow") {
+    k.p_underflow = 0.05;
+  } else if (name == "wfree") {
+    k.p_wfree = 0.05;
+  } else if (name == "held") {
+    k.p_pick = 1.0;
+    k.p_take = 1.0;
+    k.p_kill = 0.3;
+    k.full_need = true;
+    k.target_live = 0.9;
+  } else if (name == "banks") {
+    k.p_bank = 0.15;
+    k.target_live = 0.4;
+  } else if (name == "reset") {
+    k.p_reset = 0.01;
+    k.p_bank = 0.02;
+  } else if (name == "fill") {
+    k.fill = true;
+    k.p_take = 1.0;
+    k.full_need = true;
+    k.cycles = 2000;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+// HARNESS
+enum BankState { BANK_OFF, BANK_WAKING, BANK_ON };
+
+struct Bench {
+  Valp_alloc* dut;
+  Model model;
+  Knobs knobs;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  int errors = 0;
+  BankState bank[NB];
+  int hot_tags[3] = {-1, -1, -1};
+  int sat_tag = -1;
+
+  Bench(Valp_alloc* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
+    for (int b = 0; b < NB; b++) bank[b] = BANK_ON;
+  }
+
+  double uni() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+  int below(int n) { return n <= 0 ? 0 : int(rng() % uint64_t(n)); }
+  bool chance(double p) { return uni() < p; }
+
+  void fail(const char* what, int a = 0, int b = 0, int c = 0) {
+    errors++;
+    if (errors <= 12)
+      std::printf("  mismatch at cycle %llu: %s (%d %d %d)\n", (unsigned long long)cycle, what, a, b,
+                  c);
+  }
+
+  // Drive every input of the cycle
+  void apply(const Inputs& in) {
+    dut->rn_pick_valid = in.pick_valid;
+    dut->rn_pick_tid = in.tid;
+    dut->rn_pick_need = in.need;
+    dut->rn_pick_take = in.take;
+    dut->rn_alloc_tid = in.alloc_tid;
+    for (int s = 0; s < RW; s++) {
+      bit_put(dut->rn_alloc_valid, s, in.alloc_v[s]);
+      field_put(dut->rn_alloc_tag, s * TW, TW, in.alloc_tag[s]);
+      bit_put(dut->rn_share_valid, s, in.share_v[s]);
+      field_put(dut->rn_share_tag, s * TW, TW, in.share_tag[s]);
+      field_put(dut->rn_cnt_tag, s * TW, TW, in.cnt_tag[s]);
+    }
+    for (int s = 0; s < RL; s++) {
+      bit_put(dut->rl_valid, s, in.rl_v[s]);
+      bit_put(dut->rl_commit, s, in.rl_commit[s]);
+      bit_put(dut->rl_fp, s, in.rl_fp[s]);
+      field_put(dut->rl_tag, s * TW, TW, in.rl_tag[s]);
+      field_put(dut->rl_prev_tag, s * TW, TW, in.rl_prev[s]);
+    }
+    for (int p = 0; p < WBP; p++) {
+      bit_put(dut->wb_acc_valid, p, in.wb_v[p]);
+      field_put(dut->wb_acc_tag, p * TW, TW, in.wb_tag[p]);
+    }
+    for (int b = 0; b < NB; b++) {
+      bit_put(dut->pm_bank_on, b, in.on[b]);
+      bit_put(dut->pm_bank_waking, b, in.waking[b]);
+    }
+  }
+
+  void step_banks() {
+    int on = 0;
+    for (int b = 0; b < NB; b++) {
+      if (chance(knobs.p_bank)) bank[b] = BankState(below(3));
+      if (bank[b] == BANK_ON) on++;
+    }
+    if (on == 0) bank[below(NB)] = BANK_ON;
+  }
+
+  int random_live(const int* proj, int floor) {
+    std::vector<int> pool;
+    for (int t = 0; t < TS; t++)
+      if (is_reg(t) && proj[t] > floor) pool.push_back(t);
+    if (pool.empty()) return -1;
+    return pool[below(pool.size())];
+  }
+
+  int random_counted() {
+    std::vector<int> pool;
+    for (int t = 0; t < TS; t++)
+      if (is_reg(t) && model.eff(t) > 0) pool.push_back(t);
+    if (pool.empty()) return -1;
+    return pool[below(pool.size())];
+  }
+
+  int random_free() {
+    std::vector<int> pool;
+    for (int t = 0; t < TS; t++)
+      if (is_reg(t) && model.eff(t) == 0 && model.pend_inc[t] == 0) pool.push_back(t);
+    if (pool.empty()) return -1;
+    return pool[below(pool.size())];
+  }
+
+  int random_tag() {
+    int b = below(NB);
+    return tag_of(b, below(1 << EW));
+  }
+
+  // Stimulus of one cycle, legal unless a case injects an error
+  void generate(Inputs& in) {
+    step_banks();
+    for (int b = 0; b < NB; b++) {
+      in.on[b] = bank[b] == BANK_ON;
+      in.waking[b] = bank[b] == BANK_WAKING;
+    }
+
+    in.pick_valid = chance(knobs.p_pick);
+    in.tid = below(NT);
+    in.need = knobs.full_need ? RW : below(RW + 1);
+
+    // Count at the end of the next cycle, before this cycle's events
+    int proj[TS];
+    int live = 0;
+    for (int t = 0; t < TS; t++) {
+      proj[t] = model.eff(t);
+      if (model.live(t)) live++;
+    }
+    double live_frac = double(live) / REGS;
+
+    // RN2 allocations from the held offer
+    in.alloc_tid = model.held_tid;
+    bool used[RW] = {};
+    if (!model.held.empty() && !chance(knobs.p_kill)) {
+      int take = chance(0.7) ? (int)model.held.size() : below(model.held.size() + 1);
+      std::vector<int> slots;
+      for (int s = 0; s < RW; s++) slots.push_back(s);
+      std::shuffle(slots.begin(), slots.end(), rng);
+      slots.resize(take);
+      std::sort(slots.begin(), slots.end());
+      for (int i = 0; i < take; i++) {
+        in.alloc_v[slots[i]] = true;
+        in.alloc_tag[slots[i]] = model.held[i];
+        used[slots[i]] = true;
+        proj[model.held[i]] += 1;
+      }
+    }
+    for (int s = 0; s < RW; s++)
+      if (!in.alloc_v[s]) in.alloc_tag[s] = random_tag();
+
+    // Releases
+    double p_rel = knobs.p_rel;
+    if (knobs.fill) {
+      p_rel = (cycle % 1000) < 600 ? 0.0 : 1.0;
+    } else if (live_frac < knobs.target_live) {
+      p_rel *= 0.4;
+    }
+    for (int s = 0; s < RL; s++) {
+      in.rl_tag[s] = random_tag();
+      in.rl_prev[s] = random_tag();
+      in.rl_commit[s] = chance(0.5);
+      in.rl_fp[s] = IS_FP != 0;
+      if (!chance(p_rel)) continue;
+      in.rl_v[s] = true;
+      if (chance(knobs.p_other_class)) {
+        in.rl_fp[s] = IS_FP == 0;
+        continue;
+      }
+      int tag;
+      if (chance(0.03)) {
+        tag = ZERO_TAG;
+      } else if (chance(knobs.p_underflow)) {
+        tag = random_free();
+        if (tag < 0) tag = random_tag();
+      } else if (knobs.hot && hot_tags[s % 3] >= 0 && proj[hot_tags[s % 3]] > 0 && chance(0.6)) {
+        tag = hot_tags[s % 3];
+      } else if (knobs.saturate && sat_tag >= 0 && proj[sat_tag] > 0) {
+        // Drain the hot tag only once it has sat at the limit
+        if (model.eff(sat_tag) == COUNT_MAX && chance(0.3)) {
+          tag = sat_tag;
+        } else {
+          tag = random_live(proj, 0);
+          if (tag == sat_tag) tag = -1;
+        }
+      } else {
+        tag = random_live(proj, 0);
+      }
+      if (tag < 0) {
+        in.rl_v[s] = false;
+        continue;
+      }
+      if (tag != ZERO_TAG) proj[tag] -= 1;
+      if (in.rl_commit[s]) {
+        in.rl_prev[s] = tag;
+      } else {
+        in.rl_tag[s] = tag;
+      }
+    }
+
+    // Shares onto live registers
+    if (knobs.saturate && (sat_tag < 0 || proj[sat_tag] <= 0)) sat_tag = random_live(proj, 0);
+    if (knobs.hot) {
+      for (int h = 0; h < 3; h++)
+        if (hot_tags[h] < 0 || proj[hot_tags[h]] <= 0 || chance(0.02)) hot_tags[h] = random_live(proj, 0);
+    }
+    for (int s = 0; s < RW; s++) {
+      in.share_tag[s] = random_tag();
+      if (used[s] || !chance(knobs.p_share)) continue;
+      int tag;
+      if (knobs.saturate && sat_tag >= 0 && chance(0.8)) {
+        tag = sat_tag;
+      } else if (knobs.hot && hot_tags[s % 3] >= 0 && chance(0.7)) {
+        tag = hot_tags[s % 3];
+      } else {
+        tag = random_live(proj, 0);
+      }
+      if (tag < 0 || proj[tag] <= 0 || proj[tag] >= COUNT_MAX) continue;
+      in.share_v[s] = true;
+      in.share_tag[s] = tag;
+      proj[tag] += 1;
+    }
+
+    // Results on the writeback bus
+    for (int p = 0; p < WBP; p++) {
+      in.wb_tag[p] = random_tag();
+      if (!chance(knobs.p_wb)) continue;
+      int tag;
+      if (chance(knobs.p_wfree)) {
+        tag = random_free();
+      } else if (chance(0.02)) {
+        tag = ZERO_TAG;
+      } else {
+        tag = random_counted();
+      }
+      if (tag < 0) continue;
+      in.wb_v[p] = true;
+      in.wb_tag[p] = tag;
+    }
+
+    // Count reads, half of them sweeping the whole tag space
+    for (int s = 0; s < RW; s++) {
+      if (s < RW / 2) {
+        in.cnt_tag[s] = int((cycle * (RW / 2) + s) % TS);
+      } else if (knobs.saturate && sat_tag >= 0) {
+        in.cnt_tag[s] = sat_tag;
+      } else if (chance(0.1)) {
+        in.cnt_tag[s] = ZERO_TAG;
+      } else {
+        int tag = random_live(proj, -100);
+        in.cnt_tag[s] = tag >= 0 ? tag : random_tag();
+      }
+    }
+  }
+
+  // Compare every output with the model
+  std::vector<int> check(const Inputs& in) {
+    std::vector<int> cands;
+    std::vector<int> seq = model.offer_banks(in);
+    int count = 0;
+    bool therm = true;
+    for (int k = 0; k < RW; k++) {
+      bool v = bit_get(dut->al_cand_valid, k);
+      if (v) {
+        if (k != count) therm = false;
+        count++;
+      }
+    }
+    if (!therm) fail("candidates not thermometer");
+    if (count != (int)seq.size()) fail("candidate count", count, (int)seq.size());
+    for (int k = 0; k < count && k < RW; k++) {
+      int tag = (int)field_get(dut->al_cand_tag, k * TW, TW);
+      if (!model.offerable(tag)) fail("candidate not free", k, tag, model.eff(tag));
+      if (k < (int)seq.size() && bank_of(tag) != seq[k]) fail("candidate bank order", k, bank_of(tag), seq[k]);
+      if (std::find(cands.begin(), cands.end(), tag) != cands.end()) fail("candidate twice", k, tag);
+      cands.push_back(tag);
+    }
+
+    // Offered banks include the banks held by RN2
+    for (int b = 0; b < NB; b++) {
+      bool exp = std::find(seq.begin(), seq.end(), b) != seq.end();
+      for (int t : model.held)
+        if (bank_of(t) == b) exp = true;
+      if (bit_get(dut->al_offer_bank, b) != exp) fail("offer bank", b, bit_get(dut->al_offer_bank, b), exp);
+    }
+    bool wake = in.pick_valid && (int)seq.size() < in.need;
+    if (bool(dut->al_wake_req) != wake) fail("wake request", dut->al_wake_req, wake, in.need);
+
+    // Count read ports
+    for (int s = 0; s < RW; s++) {
+      int got = (int)field_get(dut->al_cnt, s * CW, CW);
+      int exp = model.eff(in.cnt_tag[s]);
+      if (got != exp) fail("count read", in.cnt_tag[s], got, exp);
+    }
+
+    // Free broadcast
+    std::vector<int> freed;
+    for (int s = 0; s < RL; s++) {
+      if (!bit_get(dut->al_free_valid, s)) continue;
+      int tag = (int)field_get(dut->al_free_tag, s * TW, TW);
+      if (std::find(freed.begin(), freed.end(), tag) != freed.end()) fail("free twice", tag);
+      freed.push_back(tag);
+    }
+    for (int t = 0; t < TS; t++) {
+      bool exp = is_reg(t) && model.cnt[t] != 0 && model.eff(t) == 0;
+      bool got = std::find(freed.begin(), freed.end(), t) != freed.end();
+      if (exp != got) fail("free broadcast", t, got, exp);
+    }
+
+    // Written bits and occupancy
+    for (int t = 0; t < TS; t++)
+      if (bit_get(dut->al_written, t) != model.written[t]) fail("written bit", t, bit_get(dut->al_written, t));
+    for (int b = 0; b < NB; b++) {
+      int await = 0;
+      int live[NT] = {};
+      for (int e = 0; e < BANK_REGS; e++) {
+        int t = tag_of(b, e);
+        if (!model.live(t)) continue;
+        live[model.owner[t]]++;
+        if (!model.written[t]) await++;
+      }
+      for (int h = 0; h < NT; h++) {
+        int got = (int)field_get(dut->al_bank_live, (b * NT + h) * OW, OW);
+        if (got != live[h]) fail("bank live", b, got, live[h]);
+      }
+      int got = (int)field_get(dut->al_bank_awaiting, b * OW, OW);
+      if (got != await) fail("bank awaiting", b, got, await);
+    }
+
+    if (bool(dut->al_err_underflow) != model.err_under) fail("underflow error", dut->al_err_underflow);
+    if (bool(dut->al_err_wfree) != model.err_wfree) fail("write-to-free error", dut->al_err_wfree);
+    return cands;
+  }
+
+  void tick() {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    cycle++;
+  }
+
+  void idle_inputs() {
+    Inputs in;
+    for (int b = 0; b < NB; b++) {
+      in.on[b] = bank[b] == BANK_ON;
+      in.waking[b] = bank[b] == BANK_WAKING;
+    }
+    apply(in);
+  }
+
+  int run() {
+    for (int t = 0; t < TS; t++) model.owner[t] = 0;
+    // Reset from a random start state
+    dut->clk = 0;
+    dut->rst_n = 0;
+    idle_inputs();
+    dut->eval();
+    for (int i = 0; i < 3; i++) tick();
+    dut->rst_n = 1;
+    model.reset();
+    bool first_after_reset = true;
+    int reset_left = 0;
+
+    while (cycle < (uint64_t)knobs.cycles && !Verilated::gotFinish()) {
+      if (reset_left == 0 && chance(knobs.p_reset)) reset_left = 1 + below(3);
+      if (reset_left > 0) {
+        // Reset in the middle of traffic, inputs left as they were
+        dut->rst_n = 0;
+        dut->eval();
+        tick();
+        model.reset();
+        reset_left--;
+        if (reset_left == 0) {
+          dut->rst_n = 1;
+          first_after_reset = true;
+        }
+        continue;
+      }
+
+      Inputs in;
+      generate(in);
+      if (first_after_reset) {
+        in.pick_valid = true;
+        first_after_reset = false;
+      }
+      apply(in);
+      dut->eval();
+      int offered = 0;
+      for (int k = 0; k < RW; k++) offered += bit_get(dut->al_cand_valid, k);
+      in.take = in.pick_valid && offered >= in.need && chance(knobs.p_take);
+      dut->rn_pick_take = in.take;
+      dut->eval();
+
+      std::vector<int> cands = check(in);
+      model.clock(in, cands);
+      tick();
+    }
+    if (Verilated::gotFinish() && cycle < (uint64_t)knobs.cycles) {
+      std::printf("  simulation stopped at cycle %llu (assertion)\n", (unsigned long long)cycle);
+      errors++;
+    }
+    return errors;
+  }
+};
+
+int main(int argc, char** argv) {
+  std::string name = "random";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--case") && i + 1 < argc) name = argv[++i];
+    if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[++i], nullptr, 0);
+  }
+  Knobs knobs;
+  if (!pick_case(name, knobs)) {
+    std::printf("unknown case %s\n", name.c_str());
+    return 2;
+  }
+
+  VerilatedContext* ctx = new VerilatedContext;
+  ctx->randReset(2);
+  ctx->randSeed(int(seed));
+  const char* vargs[] = {"tb", "+verilator+error+limit+1"};
+  ctx->commandArgs(2, vargs);
+  Valp_alloc* dut = new Valp_alloc{ctx};
+  Bench bench(dut, knobs, seed * 7919 + (IS_FP ? 1 : 0));
+  int errors = bench.run();
+  dut->final();
+  std::printf("%s seed %llu: %llu cycles, %d mismatches\n", name.c_str(), (unsigned long long)seed,
+              (unsigned long long)bench.cycle, errors);
+  delete dut;
+  delete ctx;
+  return errors == 0 ? 0 : 1;
+}

@@ -1,0 +1,262 @@
+// Checker for the register allocator, bound into alp_alloc
+module alp_alloc_sva (
+    clk,
+    rst_n,
+    rn_pick_valid,
+    rn_pick_take,
+    al_cand_valid,
+    al_cand_tag,
+    rn_alloc_valid,
+    rn_alloc_tag,
+    rn_share_valid,
+    rn_share_tag,
+    rl_valid,
+    rl_commit,
+    rl_fp,
+    rl_tag,
+    rl_prev_tag,
+    wb_acc_valid,
+    wb_acc_tag,
+    pm_bank_on,
+    pm_bank_waking,
+    al_free_valid,
+    al_free_tag,
+    al_err_underflow,
+    al_err_wfree,
+    al_count
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  parameter IS_FP = 0;
+
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+
+  input clk;
+  input rst_n;
+  input rn_pick_valid;
+  input rn_pick_take;
+  input [RN_WIDTH-1:0] al_cand_valid;
+  input [RN_WIDTH*TAG_W-1:0] al_cand_tag;
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
+  input [RN_WIDTH-1:0] rn_share_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+  input [RL_SLOTS-1:0] rl_valid;
+  input [RL_SLOTS-1:0] rl_commit;
+  input [RL_SLOTS-1:0] rl_fp;
+  input [RL_SLOTS*TAG_W-1:0] rl_tag;
+  input [RL_SLOTS*TAG_W-1:0] rl_prev_tag;
+  input [WB_PORTS-1:0] wb_acc_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_acc_tag;
+  input [NUM_BANKS-1:0] pm_bank_on;
+  input [NUM_BANKS-1:0] pm_bank_waking;
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  input al_err_underflow;
+  input al_err_wfree;
+  input [TAG_SPACE*COUNT_W-1:0] al_count;
+
+  // SHADOW OF THE PENDING UPDATE
+  // Kept here from the ports, so the checks do not lean on the unit's own copy.
+  logic [TAG_SPACE-1:0][4:0] inc_now;
+  logic [TAG_SPACE-1:0][4:0] dec_now;
+  logic [TAG_SPACE-1:0][4:0] inc_q;
+  logic [TAG_SPACE-1:0][4:0] dec_q;
+  logic [RN_WIDTH-1:0] held_valid_q;
+  logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
+
+  always_comb begin
+    logic [TAG_W-1:0] drop;
+    inc_now = '0;
+    dec_now = '0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      if (rn_alloc_valid[i]) inc_now[rn_alloc_tag[i*TAG_W+:TAG_W]]++;
+      if (rn_share_valid[i]) inc_now[rn_share_tag[i*TAG_W+:TAG_W]]++;
+    end
+    for (int i = 0; i < RL_SLOTS; i++) begin
+      drop = rl_commit[i] ? rl_prev_tag[i*TAG_W+:TAG_W] : rl_tag[i*TAG_W+:TAG_W];
+      if (rl_valid[i] && (rl_fp[i] == IS_FP[0]) && (drop != ZERO_TAG)) dec_now[drop]++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_q <= '0;
+      dec_q <= '0;
+      held_valid_q <= '0;
+      held_tag_q <= '0;
+    end else begin
+      inc_q <= inc_now;
+      dec_q <= dec_now;
+      held_valid_q <= (rn_pick_valid && rn_pick_take) ? al_cand_valid : '0;
+      held_tag_q <= al_cand_tag;
+    end
+  end
+
+  function automatic logic [COUNT_W-1:0] stored(input logic [TAG_W-1:0] tag);
+    return al_count[tag*COUNT_W+:COUNT_W];
+  endfunction
+
+  function automatic logic is_reg(input logic [TAG_W-1:0] tag);
+    return (tag[ENTRY_W-1:0] < BANK_REGS) && (tag != ZERO_TAG);
+  endfunction
+
+  // CANDIDATES
+  logic cand_bad_tag;
+  logic cand_busy;
+  logic cand_twice;
+  logic cand_crowded;
+  logic cand_bank_off;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic [BANK_W-1:0] bank;
+    int per_bank[NUM_BANKS];
+    cand_bad_tag = 1'b0;
+    cand_busy = 1'b0;
+    cand_twice = 1'b0;
+    cand_crowded = 1'b0;
+    cand_bank_off = 1'b0;
+    tag = '0;
+    bank = '0;
+    for (int b = 0; b < NUM_BANKS; b++) per_bank[b] = 0;
+    for (int k = 0; k < RN_WIDTH; k++) begin
+      if (al_cand_valid[k]) begin
+        tag  = al_cand_tag[k*TAG_W+:TAG_W];
+        bank = tag[TAG_W-1-:BANK_W];
+        per_bank[bank]++;
+        if (!is_reg(tag)) cand_bad_tag = 1'b1;
+        if ((stored(tag) != '0) || (inc_q[tag] != '0)) cand_busy = 1'b1;
+        if (!pm_bank_on[bank] && !pm_bank_waking[bank]) cand_bank_off = 1'b1;
+        for (int m = 0; m < k; m++) begin
+          if (al_cand_valid[m] && (al_cand_tag[m*TAG_W+:TAG_W] == tag)) cand_twice = 1'b1;
+        end
+        for (int h = 0; h < RN_WIDTH; h++) begin
+          if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) cand_twice = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (per_bank[b] > 2) cand_crowded = 1'b1;
+    end
+  end
+
+  a_cand_therm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((al_cand_valid & (al_cand_valid + 1'b1)) == '0));
+
+  a_cand_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_bad_tag);
+
+  a_cand_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_busy);
+
+  a_cand_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_twice);
+
+  a_cand_two_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_crowded);
+
+  a_cand_bank_powered :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_bank_off);
+
+  // ALLOCATIONS
+  logic alloc_busy;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    alloc_busy = 1'b0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      tag = rn_alloc_tag[i*TAG_W+:TAG_W];
+      if (rn_alloc_valid[i] && (!is_reg(tag) || (stored(tag) != '0) || (inc_q[tag] != '0)))
+        alloc_busy = 1'b1;
+    end
+  end
+
+  a_alloc_was_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_busy);
+
+  // COUNTS
+  // The net change of a cycle must keep every count inside three bits. An
+  // underflow is the one overrun the unit takes, by holding zero.
+  logic any_over;
+  logic any_under;
+  logic [TAG_SPACE-1:0] went_zero;
+  logic [TAG_SPACE-1:0][COUNT_W-1:0] next_count;
+
+  always_comb begin
+    int sum;
+    any_over  = 1'b0;
+    any_under = 1'b0;
+    went_zero = '0;
+    for (int t = 0; t < TAG_SPACE; t++) begin
+      sum = int'(stored(t[TAG_W-1:0])) + int'(inc_q[t]) - int'(dec_q[t]);
+      if (sum > int'(COUNT_MAX)) any_over = 1'b1;
+      if (sum < 0) any_under = 1'b1;
+      next_count[t] = (sum < 0) ? '0 : (sum > int'(COUNT_MAX)) ? COUNT_MAX : sum[COUNT_W-1:0];
+      went_zero[t]  = (stored(t[TAG_W-1:0]) != '0) && (sum <= 0);
+    end
+  end
+
+  a_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) !any_over);
+
+  a_count_update :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (al_count == $past(next_count)));
+
+  a_underflow_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) any_under |=> al_err_underflow);
+
+  a_underflow_real :
+  assert property (@(posedge clk) disable iff (!rst_n) !any_under |=> !al_err_underflow);
+
+  // FREE BROADCAST
+  logic [TAG_SPACE-1:0] sent;
+  logic free_twice;
+
+  always_comb begin
+    sent = '0;
+    free_twice = 1'b0;
+    for (int i = 0; i < RL_SLOTS; i++) begin
+      if (al_free_valid[i]) begin
+        if (sent[al_free_tag[i*TAG_W+:TAG_W]]) free_twice = 1'b1;
+        sent[al_free_tag[i*TAG_W+:TAG_W]] = 1'b1;
+      end
+    end
+  end
+
+  a_free_only_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ((sent & ~went_zero) == '0));
+
+  a_free_every_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ((went_zero & ~sent) == '0));
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_twice);
+
+  // RESULTS FOR FREE REGISTERS
+  logic write_free;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    write_free = 1'b0;
+    for (int w = 0; w < WB_PORTS; w++) begin
+      tag = wb_acc_tag[w*TAG_W+:TAG_W];
+      if (wb_acc_valid[w] && (tag != ZERO_TAG) && (next_count[tag] == '0)) write_free = 1'b1;
+    end
+  end
+
+  a_wfree_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) write_free |=> al_err_wfree);
+
+  a_wfree_real :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_free |=> !al_err_wfree);
+
+endmodule
