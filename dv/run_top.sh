@@ -19,15 +19,17 @@ LIST=${4:-$ROOT/dv/tests/top/tests.list}
 TEST_TIMEOUT=${TEST_TIMEOUT:-900}
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
+# file lists name paths from the repository root
+cd "$ROOT" || exit 1
 
 # SOURCES
 if [ -f "$ROOT/rtl/alp_$BUILD.f" ]; then
-  RTL=(-F "$ROOT/rtl/alp_$BUILD.f")
+  RTL=(-f "rtl/alp_$BUILD.f")
 else
   RTL=(+incdir+"$ROOT/rtl/$BUILD" "$ROOT"/rtl/core/*.v)
 fi
 if [ -f "$ROOT/rtl/alp_sva.f" ]; then
-  SVA=(-F "$ROOT/rtl/alp_sva.f")
+  SVA=(-f rtl/alp_sva.f)
 else
   SVA=("$ROOT"/rtl/sva/*.sv)
 fi
