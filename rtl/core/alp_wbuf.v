@@ -93,18 +93,34 @@ module alp_wbuf (
     end
   end
 
+  // BUS FREE CHECK
+  // A result accepted in the cycle its tag is freed would reach WB1 for a
+  // free register, so it is dropped here too. The ready rule still counts it.
+  reg [WB_PORTS-1:0] keep_valid;
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      keep_valid[result] = acc_valid[result];
+      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
+        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_tag[result*TAG_W+:TAG_W]) begin
+          keep_valid[result] = 1'b0;
+        end
+      end
+    end
+  end
+
   // WB1 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_wb1_valid <= {WB_PORTS{1'b0}};
     end else begin
-      wb_wb1_valid <= acc_valid;
+      wb_wb1_valid <= keep_valid;
     end
   end
 
   always @(posedge clk) begin
     for (result = 0; result < WB_PORTS; result = result + 1) begin
-      if (acc_valid[result]) begin
+      if (keep_valid[result]) begin
         wb_wb1_tag[result*TAG_W+:TAG_W] <= wb_tag[result*TAG_W+:TAG_W];
         wb_wb1_data[result*DATA_W+:DATA_W] <= wb_data[result*DATA_W+:DATA_W];
       end
