@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed)
     : ctx_(ctx), top_(top), cfg_(cfg), k_(knobs), rng_(seed) {
@@ -452,6 +453,18 @@ void AlpEnv::drive_redirects_and_commits() {
     b->resolved = true;
     stats_.mispredicts++;
     last_mispredict_cycle_ = cycle_;
+    // cover: a killed group whose moves would saturate a count
+    for (auto& g : th.accepted) {
+      std::map<int, int> extra;
+      bool sat = false;
+      for (auto& p : g.slots) {
+        if (!p || !p->d.move || !p->d.src[0].valid || p->d.src[0].fp != p->d.dst.fp) continue;
+        const int tag = model_.spec_map(t, p->d.src[0].index());
+        if (tag == cfg_->zero_tag || (!p->d.src[0].fp && p->d.src[0].num == 0)) continue;
+        if (model_.count_of(p->d.src[0].fp, tag) + ++extra[tag] > cfg_->count_max) sat = true;
+      }
+      if (sat) stats_.mispredict_sat++;
+    }
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;
     for (int i = 0; i < 64; i++) th.lval[i] = th.snap[i];

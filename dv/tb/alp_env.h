@@ -85,7 +85,7 @@ struct EnvStats {
   long walk_cycles = 0;          // cycles with a walk on one thread
   long walk_other_full = 0;      // full groups of the other thread accepted meanwhile
   long stale_reads = 0;          // reads of a tag freed and reallocated since its last read
-  long mispredict_sat = 0;       // mispredict cycles next to a saturated move
+  long mispredict_sat = 0;       // mispredict beside a move that saturates a count
   long ckpt_stalls = 0;
   long resets = 0;
   long window_cycles = 0;        // traffic cycles after the warm-up
