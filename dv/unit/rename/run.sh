@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Builds the rename unit testbench for one build and runs every case.
+set -u
+build=${1:?build (large or small)}
+out=${2:?output folder}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+case "$build" in
+    large) define="" ;;
+    small) define="-DALP_SMALL" ;;
+    *) echo "FAIL build-$build"; exit 1 ;;
+esac
+
+# BUILD
+# UNUSEDSIGNAL and UNUSEDPARAM are waived for the wrapper only, which passes
+# a subset of the checkpoint ports through. -Wno-fatal is not used.
+if ! verilator --cc --exe --build --assert -j 2 \
+    -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+    +incdir+"$root/rtl/$build" --top-module tb_rename \
+    -Mdir "$out/obj" -o "$out/tb_rename" \
+    -CFLAGS "-O1 -std=c++17 $define" \
+    "$here/tb_rename.v" \
+    "$root"/rtl/core/alp_rename*.v "$root/rtl/core/alp_share.v" "$root/rtl/core/alp_ckpt.v" \
+    "$root"/rtl/sva/alp_rename_sva.sv "$root"/rtl/sva/alp_rename_bind.sv \
+    "$here/tb_rename.cpp" > "$out/build.log" 2>&1; then
+    tail -30 "$out/build.log"
+    echo "FAIL build-$build"
+    exit 1
+fi
+
+# RUN
+cases="dr1_back_to_back dr2_ckpt_credit dr5_move_saturate dr5_move_saturate_mispredict
+walk_other_thread long_miss_ckpt_hold credit_backpressure reset_mid_traffic
+throughput_one_thread throughput_two_threads"
+failed=0
+run_one() {
+    name=$1
+    seed=$2
+    label=$3
+    if timeout 600 "$out/tb_rename" --case "$name" --seed "$seed" > "$out/$label.log" 2>&1; then
+        echo "PASS $label"
+    else
+        echo "FAIL $label"
+        failed=1
+    fi
+}
+for c in $cases; do
+    run_one "$c" 1 "$c"
+done
+for s in 1 2 3 4; do
+    run_one random "$s" "random_seed$s"
+done
+exit $failed

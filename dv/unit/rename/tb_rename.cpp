@@ -1,0 +1,1114 @@
+// Unit testbench of rename with checkpoints: reference model, allocator,
+// execution, reorder buffer and issue-credit models at the ports.
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_rename.h"
+#include "verilated.h"
+
+// BUILD CONSTANTS
+#ifdef ALP_SMALL
+static const int W = 4, T = 1, TAG_W = 8, NBANK = 4, INT_BR = 40, FP_BR = 32;
+static const int NCKPT = 8, CKPT_W = 3, RESERVE = 0, WALK_STEPS = 16;
+static const int INT_WB = 3, FP_WB = 2, RL = 4;
+#else
+static const int W = 8, T = 2, TAG_W = 9, NBANK = 8, INT_BR = 36, FP_BR = 32;
+static const int NCKPT = 16, CKPT_W = 4, RESERVE = 2, WALK_STEPS = 8;
+static const int INT_WB = 6, FP_WB = 3, RL = 8;
+#endif
+static const int NSRC = 3, LREG_W = 5, ENTRY_W = 6, CPG = 2, BRR = 2;
+static const int COUNT_MAX = 7, CREDIT_MAX = 15, MAP_N = 64;
+static const int ZERO = (1 << TAG_W) - 1;
+static const int TAGS = 1 << TAG_W;
+
+// BIT ACCESS
+template <typename V>
+static uint64_t gb(const V &v, int lo, int w) {
+    uint64_t x = (uint64_t)v >> lo;
+    return w >= 64 ? x : (x & ((1ull << w) - 1));
+}
+template <std::size_t N>
+static uint64_t gb(const VlWide<N> &v, int lo, int w) {
+    uint64_t r = 0;
+    for (int i = 0; i < w; i++) {
+        int b = lo + i;
+        if ((v[b / 32] >> (b % 32)) & 1) r |= 1ull << i;
+    }
+    return r;
+}
+template <typename V>
+static void sb(V &v, int lo, int w, uint64_t x) {
+    for (int i = 0; i < w; i++) {
+        V m = (V)((V)1 << (lo + i));
+        if ((x >> i) & 1)
+            v = (V)(v | m);
+        else
+            v = (V)(v & ~m);
+    }
+}
+template <std::size_t N>
+static void sb(VlWide<N> &v, int lo, int w, uint64_t x) {
+    for (int i = 0; i < w; i++) {
+        int b = lo + i;
+        uint32_t m = 1u << (b % 32);
+        if ((x >> i) & 1)
+            v[b / 32] |= m;
+        else
+            v[b / 32] &= ~m;
+    }
+}
+template <std::size_t N>
+static void clr(VlWide<N> &v) {
+    for (std::size_t i = 0; i < N; i++) v[i] = 0;
+}
+template <typename V>
+static void clr(V &v) {
+    v = 0;
+}
+
+// STIMULUS TYPES
+struct Slot {
+    bool v = false, dv = false, dfp = false;
+    int dl = 0;
+    bool sv[NSRC] = {}, sfp[NSRC] = {};
+    int sl[NSRC] = {};
+    bool mv = false, zr = false, br = false;
+};
+struct Group {
+    uint64_t id = 0;
+    int tid = 0;
+    Slot s[W];
+    bool move_en = true, zero_en = true;
+};
+struct OutSlot {
+    bool v = false;
+    int stag[NSRC];
+    bool srdy[NSRC];
+    bool dv = false;
+    int dtag = ZERO, prev = ZERO;
+    bool elim = false, ckv = false;
+    int ckid = 0;
+};
+struct Expect {
+    int tid = 0;
+    OutSlot s[W];
+    bool alloc_v[2][W] = {}, share_v[2][W] = {};
+    int alloc_t[2][W] = {}, share_t[2][W] = {};
+    bool use_v[2][W * NSRC] = {};
+    int use_t[W * NSRC] = {};
+    bool saturated = false;  // a move fell back to a copy on the count
+    Group g;
+};
+
+static int failures = 0;
+static uint64_t cyc = 0;
+#define CHECK(c, ...)                                                 \
+    do {                                                              \
+        if (!(c)) {                                                   \
+            if (failures < 20) {                                      \
+                printf("  cycle %llu: ", (unsigned long long)cyc);    \
+                printf(__VA_ARGS__);                                  \
+                printf("\n");                                         \
+            }                                                         \
+            failures++;                                               \
+        }                                                             \
+    } while (0)
+
+// ALLOCATOR MODEL
+// Counts are stored plus a pending update applied one cycle late, as at the
+// allocator ports. Candidates exclude the offer held by RN2 and tags freed in
+// the current cycle.
+struct Alloc {
+    int fp, bank_regs;
+    int stored[TAGS], pend[TAGS], delta[TAGS];
+    bool written[TAGS], held[TAGS], block[TAGS], valid_tag[TAGS];
+    std::vector<int> offer;
+    int rot = 0;
+    void reset(int is_fp) {
+        fp = is_fp;
+        bank_regs = is_fp ? FP_BR : INT_BR;
+        for (int t = 0; t < TAGS; t++) {
+            stored[t] = pend[t] = delta[t] = 0;
+            written[t] = held[t] = block[t] = false;
+            valid_tag[t] = (t != ZERO) && ((t >> ENTRY_W) < NBANK) &&
+                           ((t & ((1 << ENTRY_W) - 1)) < bank_regs);
+        }
+        offer.clear();
+    }
+    int cnt(int t) const {
+        if (t == ZERO) return 0;
+        int c = stored[t] + pend[t];
+        return c < 0 ? 0 : (c > 7 ? 7 : c);
+    }
+    void make_offer(int limit) {
+        offer.clear();
+        rot = (rot + 1) % NBANK;
+        for (int bi = 0; bi < NBANK && (int)offer.size() < limit; bi++) {
+            int b = (bi + rot) % NBANK, per = 0;
+            for (int e = 0; e < bank_regs && per < 2 && (int)offer.size() < limit; e++) {
+                int t = (b << ENTRY_W) | e;
+                if (stored[t] + pend[t] == 0 && !held[t] && !block[t]) {
+                    offer.push_back(t);
+                    per++;
+                }
+            }
+        }
+    }
+    int free_count() const {
+        int n = 0;
+        for (int t = 0; t < TAGS; t++)
+            if (valid_tag[t] && stored[t] + pend[t] == 0) n++;
+        return n;
+    }
+    // end of cycle
+    void edge(bool took, const std::vector<int> &offered) {
+        for (int t = 0; t < TAGS; t++) {
+            int before = stored[t] + pend[t];
+            stored[t] += pend[t];
+            pend[t] = delta[t];
+            delta[t] = 0;
+            int after = stored[t] + pend[t];
+            if (t != ZERO) {
+                CHECK(after >= 0, "%s tag %d count below zero", fp ? "fp" : "int", t);
+                CHECK(after <= COUNT_MAX, "%s tag %d count %d past the maximum", fp ? "fp" : "int", t,
+                      after);
+            }
+            block[t] = (before > 0 && after == 0);
+            held[t] = false;
+        }
+        if (took)
+            for (int t : offered) held[t] = true;
+    }
+};
+
+// REORDER BUFFER ENTRY
+struct Uop {
+    uint64_t uid;
+    int tid;
+    bool dv, fp;
+    int lreg, tag, prev;
+    bool alloc, done, br, ck_live;
+    int ckid;
+};
+
+// SCENARIO KNOBS
+struct Knobs {
+    int cycles = 4000;
+    int threads_mask = (1 << T) - 1;
+    double p_slot = 0.95, p_dst = 0.8, p_fp = 0.25, p_src = 0.7, p_move = 0.15, p_zero = 0.05,
+           p_branch = 0.08;
+    int lregs = 10;
+    double p_mispredict = 0.01, p_flush = 0.002;
+    double p_commit = 0.9;
+    double p_short_offer = 0.05;
+    double p_toggle_en = 0.0;
+    int credit_init = CREDIT_MAX, credit_delay_max = 2;
+    int exec_min = 3, exec_span = 4;
+    int reset_at = -1;
+    bool hold_commit[2] = {false, false};
+    bool sat_mispredict = false;  // mispredict whenever RN2 saturates
+    bool full_groups = false;
+    int flush_tid = 0;
+    int measure_from = 200;
+    int flush_every = 0;
+    double p_branch_t[2] = {-1, -1};
+};
+
+struct Bench {
+    std::unique_ptr<Vtb_rename> top;
+    std::mt19937_64 rng;
+    Knobs k;
+    std::vector<std::vector<Group>> directed;
+    uint64_t next_gid = 1, next_uid = 1;
+
+    // model state
+    int map[2][MAP_N], commit_map[2][MAP_N], ckmap[1 << 5][MAP_N];
+    Alloc al[2];
+    std::deque<Group> accepted[2];
+    bool rn2_valid = false;
+    Group rn2_group;
+    std::vector<int> rn2_offer[2];
+    int rn2_ck[CPG];
+    bool exp_valid = false;
+    Expect exp;
+    std::deque<Uop> rob[2];
+    std::deque<std::pair<int, int>> squash_q;  // class, tag
+    struct Result {
+        uint64_t due, uid;
+        int fp, tag, tid;
+    };
+    std::vector<Result> results;
+    std::set<uint64_t> dead_uids;
+    struct Live {
+        int tid;
+        uint64_t seq;
+    };
+    std::map<int, Live> live_ck;
+    uint64_t ck_seq = 0;
+    int credits_issue = 0, credits_dut = 0, grants_left = 0;
+    std::deque<uint64_t> credit_returns;
+    bool move_en = true, zero_en = true;
+    bool proto_expect = false;
+
+    // measurements
+    uint64_t uops_out = 0, groups_out[2] = {0, 0}, measure_cycles = 0, out_in_window[2] = {0, 0};
+    uint64_t walk_cycles = 0, walk_other_out = 0, saturations = 0, sat_kills = 0, mispredicts = 0,
+             flushes = 0, takes = 0;
+    int walk_tid = -1;
+
+    explicit Bench(uint64_t seed) : top(new Vtb_rename), rng(seed) {}
+
+    bool coin(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+    int rnd(int n) { return (int)(rng() % (uint64_t)n); }
+
+    void model_reset() {
+        for (int t = 0; t < 2; t++)
+            for (int e = 0; e < MAP_N; e++) map[t][e] = commit_map[t][e] = ZERO;
+        al[0].reset(0);
+        al[1].reset(1);
+        for (int t = 0; t < 2; t++) {
+            accepted[t].clear();
+            rob[t].clear();
+        }
+        rn2_valid = exp_valid = false;
+        squash_q.clear();
+        results.clear();
+        live_ck.clear();
+        credits_issue = 0;
+        credits_dut = 0;
+        grants_left = k.credit_init;
+        credit_returns.clear();
+        move_en = zero_en = true;
+        proto_expect = false;
+    }
+
+    Group random_group(int tid) {
+        Group g;
+        g.tid = tid;
+        g.id = next_gid++;
+        for (int i = 0; i < W; i++) {
+            Slot &s = g.s[i];
+            s.v = k.full_groups || coin(k.p_slot);
+            if (!s.v) continue;
+            s.dv = coin(k.p_dst);
+            s.dfp = coin(k.p_fp);
+            s.dl = s.dfp ? rnd(k.lregs) : 1 + rnd(k.lregs);
+            for (int j = 0; j < NSRC; j++) {
+                s.sv[j] = coin(k.p_src);
+                s.sfp[j] = coin(k.p_fp);
+                s.sl[j] = s.sfp[j] ? rnd(k.lregs) : rnd(k.lregs + 1);
+            }
+            if (s.dv && coin(k.p_move)) {
+                s.mv = true;
+                s.sv[0] = true;
+                if (coin(0.9)) s.sfp[0] = s.dfp;
+                s.sl[0] = s.sfp[0] ? rnd(k.lregs) : rnd(k.lregs + 1);
+            }
+            s.zr = s.dv && !s.mv && coin(k.p_zero);
+            s.br = coin(k.p_branch_t[tid] >= 0 ? k.p_branch_t[tid] : k.p_branch);
+        }
+        return g;
+    }
+
+    // REFERENCE RENAME
+    // Slot by slot on the thread map, so in-group order, chained moves and
+    // the count check follow directly from the rules.
+    bool ready_of(int fp, int tag, const std::set<int> &fresh, const std::vector<int> wb[2]) {
+        if (tag == ZERO) return true;
+        if (fresh.count(tag | (fp << 16))) return false;
+        if (al[fp].written[tag]) return true;
+        for (int t : wb[fp])
+            if (t == tag) return true;
+        return false;
+    }
+    Expect rename(const Group &g, const std::vector<int> offer[2], const int ck[CPG],
+                  const std::vector<int> wb[2], bool commit) {
+        Expect e;
+        e.tid = g.tid;
+        e.g = g;
+        int m[MAP_N];
+        memcpy(m, map[g.tid], sizeof(m));
+        std::map<int, int> inc;
+        std::set<int> fresh;
+        size_t next[2] = {0, 0};
+        int nbr = 0;
+        for (int i = 0; i < W; i++) {
+            const Slot &s = g.s[i];
+            OutSlot &o = e.s[i];
+            for (int j = 0; j < NSRC; j++) {
+                o.stag[j] = ZERO;
+                o.srdy[j] = true;
+            }
+            o.v = s.v;
+            if (!s.v) continue;
+            for (int j = 0; j < NSRC; j++) {
+                if (!s.sv[j]) continue;
+                int idx = (s.sfp[j] << 5) | s.sl[j];
+                o.stag[j] = m[idx];
+                o.srdy[j] = ready_of(s.sfp[j], m[idx], fresh, wb);
+                if (m[idx] != ZERO) {
+                    e.use_v[s.sfp[j]][i * NSRC + j] = true;
+                    e.use_t[i * NSRC + j] = m[idx];
+                }
+            }
+            bool dv = s.dv && !(!s.dfp && s.dl == 0);
+            if (dv) {
+                int idx = (s.dfp << 5) | s.dl, c = s.dfp;
+                o.dv = true;
+                o.prev = m[idx];
+                bool zero = s.zr && g.zero_en;
+                bool move = !zero && s.mv && g.move_en && s.sv[0] && s.sfp[0] == s.dfp;
+                int tag;
+                if (zero) {
+                    tag = ZERO;
+                    o.elim = true;
+                } else if (move && o.stag[0] == ZERO) {
+                    tag = ZERO;
+                    o.elim = true;
+                } else if (move &&
+                           al[c].cnt(o.stag[0]) + inc[o.stag[0] | (c << 16)] + 1 <= COUNT_MAX) {
+                    tag = o.stag[0];
+                    inc[tag | (c << 16)]++;
+                    o.elim = true;
+                    e.share_v[c][i] = true;
+                    e.share_t[c][i] = tag;
+                } else {
+                    if (move) e.saturated = true;
+                    if (next[c] >= offer[c].size()) {
+                        CHECK(false, "group %llu needs more candidates than the offer held",
+                              (unsigned long long)g.id);
+                        tag = ZERO;
+                    } else {
+                        tag = offer[c][next[c]++];
+                    }
+                    inc[tag | (c << 16)] = 1;
+                    fresh.insert(tag | (c << 16));
+                    e.alloc_v[c][i] = true;
+                    e.alloc_t[c][i] = tag;
+                }
+                o.dtag = tag;
+                m[idx] = tag;
+            }
+            if (s.br && nbr < CPG) {
+                o.ckv = true;
+                o.ckid = ck[nbr];
+                if (commit) memcpy(ckmap[ck[nbr]], m, sizeof(m));
+                nbr++;
+            }
+        }
+        if (commit) memcpy(map[g.tid], m, sizeof(m));
+        return e;
+    }
+
+    // DUT PORT ACCESS
+    void set_group(const Group &g) {
+        auto &d = *top;
+        clr(d.rn_in_slot_valid);
+        clr(d.rn_in_dst_valid);
+        clr(d.rn_in_dst_fp);
+        clr(d.rn_in_dst_lreg);
+        clr(d.rn_in_src_valid);
+        clr(d.rn_in_src_fp);
+        clr(d.rn_in_src_lreg);
+        clr(d.rn_in_move);
+        clr(d.rn_in_zero);
+        clr(d.rn_in_branch);
+        d.rn_in_tid = g.tid;
+        for (int i = 0; i < W; i++) {
+            const Slot &s = g.s[i];
+            sb(d.rn_in_slot_valid, i, 1, s.v);
+            sb(d.rn_in_dst_valid, i, 1, s.dv);
+            sb(d.rn_in_dst_fp, i, 1, s.dfp);
+            sb(d.rn_in_dst_lreg, i * LREG_W, LREG_W, s.dl);
+            for (int j = 0; j < NSRC; j++) {
+                sb(d.rn_in_src_valid, i * NSRC + j, 1, s.sv[j]);
+                sb(d.rn_in_src_fp, i * NSRC + j, 1, s.sfp[j]);
+                sb(d.rn_in_src_lreg, (i * NSRC + j) * LREG_W, LREG_W, s.sl[j]);
+            }
+            sb(d.rn_in_move, i, 1, s.mv);
+            sb(d.rn_in_zero, i, 1, s.zr);
+            sb(d.rn_in_branch, i, 1, s.br);
+        }
+    }
+
+    void tick() {
+        top->clk = 1;
+        top->eval();
+        top->clk = 0;
+        top->eval();
+    }
+
+    void do_reset(int n) {
+        top->rst_n = 0;
+        for (int i = 0; i < n; i++) {
+            clear_inputs();
+            top->eval();
+            CHECK(top->rn_in_ready == 0, "ready high in reset");
+            CHECK(top->rn_out_valid == 0, "output valid in reset");
+            tick();
+        }
+        model_reset();
+        top->rst_n = 1;
+    }
+
+    void clear_inputs() {
+        auto &d = *top;
+        d.rn_in_valid = 0;
+        d.rn_out_credit = 0;
+        d.redir_valid = 0;
+        d.redir_kind = 0;
+        d.redir_ckpt = 0;
+        d.br_valid = 0;
+        d.br_ckpt = 0;
+        d.rl_valid = 0;
+        d.rl_commit = 0;
+        d.rl_tid = 0;
+        d.rl_fp = 0;
+        clr(d.rl_lreg);
+        clr(d.rl_tag);
+        d.wb_int_acc_valid = 0;
+        d.wb_fp_acc_valid = 0;
+        clr(d.wb_int_acc_tag);
+        clr(d.wb_fp_acc_tag);
+        clr(d.al_int_cand_valid);
+        clr(d.al_fp_cand_valid);
+        clr(d.al_int_cand_tag);
+        clr(d.al_fp_cand_tag);
+        clr(d.al_int_cnt);
+        clr(d.al_fp_cnt);
+        clr(d.al_int_written);
+        clr(d.al_fp_written);
+        d.cs_move_en = move_en;
+        d.cs_zero_en = zero_en;
+    }
+
+    // ONE CYCLE
+    void cycle() {
+        auto &d = *top;
+        clear_inputs();
+        if (k.p_toggle_en > 0 && coin(k.p_toggle_en)) move_en = !move_en;
+        if (k.p_toggle_en > 0 && coin(k.p_toggle_en)) zero_en = !zero_en;
+        d.cs_move_en = move_en;
+        d.cs_zero_en = zero_en;
+
+        // issue credits
+        bool credit = false;
+        if (grants_left > 0) {
+            credit = true;
+            grants_left--;
+        } else if (!credit_returns.empty() && credit_returns.front() <= cyc) {
+            credit = true;
+            credit_returns.pop_front();
+        }
+        d.rn_out_credit = credit;
+
+        // results on the writeback bus
+        std::vector<int> wb[2];
+        std::vector<Result> keep;
+        for (auto &r : results) {
+            bool dead = dead_uids.count(r.uid);
+            if (dead) continue;
+            int ports = r.fp ? FP_WB : INT_WB;
+            if (r.due <= cyc && (int)wb[r.fp].size() < ports) {
+                wb[r.fp].push_back(r.tag);
+                for (auto &u : rob[r.tid])
+                    if (u.uid == r.uid) u.done = true;
+            } else {
+                keep.push_back(r);
+            }
+        }
+        results.swap(keep);
+        for (size_t i = 0; i < wb[0].size(); i++) {
+            sb(d.wb_int_acc_valid, i, 1, 1);
+            sb(d.wb_int_acc_tag, i * TAG_W, TAG_W, wb[0][i]);
+        }
+        for (size_t i = 0; i < wb[1].size(); i++) {
+            sb(d.wb_fp_acc_valid, i, 1, 1);
+            sb(d.wb_fp_acc_tag, i * TAG_W, TAG_W, wb[1][i]);
+        }
+        for (int t = 0; t < TAGS; t++) {
+            if (al[0].written[t]) sb(d.al_int_written, t, 1, 1);
+            if (al[1].written[t]) sb(d.al_fp_written, t, 1, 1);
+        }
+
+        // RN2 group seen by the model before redirects are chosen
+        Expect pre;
+        bool pre_sat = false;
+        if (rn2_valid) {
+            pre = rename(rn2_group, rn2_offer, rn2_ck, wb, false);
+            pre_sat = pre.saturated;
+        }
+
+        // redirects
+        int redir_kind[2] = {-1, -1}, redir_ck[2] = {0, 0};
+        for (int t = 0; t < T; t++) {
+            if (!((k.threads_mask >> t) & 1)) continue;
+            bool want_mis = coin(k.p_mispredict) ||
+                            (k.sat_mispredict && pre_sat && rn2_valid && rn2_group.tid == t);
+            bool want_flush = coin(k.p_flush) || (k.flush_every > 0 && cyc > 0 &&
+                                                        cyc % k.flush_every == 0 && k.flush_tid == t);
+            if (want_flush) {
+                redir_kind[t] = 1 + rnd(2);
+            } else if (want_mis) {
+                std::vector<int> cands;
+                for (size_t i = 0; i < rob[t].size(); i++)
+                    if (rob[t][i].br && rob[t][i].ck_live) cands.push_back((int)i);
+                if (!cands.empty()) {
+                    int i = cands[rnd((int)cands.size())];
+                    redir_kind[t] = 0;
+                    redir_ck[t] = rob[t][i].ckid;
+                }
+            }
+            if (redir_kind[t] >= 0) {
+                sb(d.redir_valid, t, 1, 1);
+                sb(d.redir_kind, t * 2, 2, redir_kind[t]);
+                sb(d.redir_ckpt, t * CKPT_W, CKPT_W, redir_ck[t]);
+            }
+        }
+
+        // release bus: squashes first, then commits in order
+        int rl = 0, brs = 0;
+        while (rl < RL && !squash_q.empty()) {
+            auto sq = squash_q.front();
+            squash_q.pop_front();
+            sb(d.rl_valid, rl, 1, 1);
+            sb(d.rl_fp, rl, 1, sq.first);
+            sb(d.rl_tag, rl * TAG_W, TAG_W, sq.second);
+            if (sq.second != ZERO) al[sq.first].delta[sq.second]--;
+            rl++;
+        }
+        for (int t = 0; t < T; t++) {
+            if (redir_kind[t] >= 0 || k.hold_commit[t] || !coin(k.p_commit)) continue;
+            while (!rob[t].empty() && rl < RL) {
+                Uop &u = rob[t].front();
+                if (!u.done) break;
+                if (u.br && u.ck_live && brs >= BRR) break;
+                if (u.br && u.ck_live) {
+                    sb(d.br_valid, brs, 1, 1);
+                    sb(d.br_ckpt, brs * CKPT_W, CKPT_W, u.ckid);
+                    live_ck.erase(u.ckid);
+                    brs++;
+                }
+                if (u.dv) {
+                    sb(d.rl_valid, rl, 1, 1);
+                    sb(d.rl_commit, rl, 1, 1);
+                    sb(d.rl_tid, rl, 1, t);
+                    sb(d.rl_fp, rl, 1, u.fp);
+                    sb(d.rl_lreg, rl * LREG_W, LREG_W, u.lreg);
+                    sb(d.rl_tag, rl * TAG_W, TAG_W, u.tag);
+                    commit_map[t][(u.fp << 5) | u.lreg] = u.tag;
+                    if (u.prev != ZERO) al[u.fp].delta[u.prev]--;
+                    rl++;
+                }
+                rob[t].pop_front();
+            }
+        }
+
+        // decode presents a group for a thread that is ready
+        Group in_g;
+        bool in_v = false;
+        {
+            std::vector<int> ts;
+            for (int t = 0; t < T; t++)
+                if (((k.threads_mask >> t) & 1) && ((d.rn_in_ready >> t) & 1)) ts.push_back(t);
+            if (!ts.empty()) {
+                int t = ts[rnd((int)ts.size())];
+                if (!directed[t].empty()) {
+                    in_g = directed[t].front();
+                    in_g.tid = t;
+                    in_g.id = next_gid++;
+                } else {
+                    in_g = random_group(t);
+                }
+                in_v = true;
+            } else if (coin(0.3)) {
+                // a group for a thread that is not ready must not be taken
+                int t = rnd(T);
+                in_g = random_group(t);
+                in_v = true;
+            }
+            if (in_v) {
+                set_group(in_g);
+                d.rn_in_valid = 1;
+            }
+        }
+
+        // first evaluation for pick and count read
+        d.eval();
+        CHECK((bool)d.rn_err_proto == proto_expect, "protocol error flag %d, expected %d", (int)d.rn_err_proto,
+              proto_expect);
+        proto_expect = false;
+        int pick_tid = d.rn_pick_tid;
+        int need[2] = {(int)d.rn_pick_int_need, (int)d.rn_pick_fp_need};
+        for (int c = 0; c < 2; c++) {
+            int limit = W;
+            if (coin(k.p_short_offer)) limit = rnd(W + 1);
+            al[c].make_offer(limit);
+        }
+        for (int c = 0; c < 2; c++) {
+            for (size_t i = 0; i < al[c].offer.size(); i++) {
+                if (c == 0) {
+                    sb(d.al_int_cand_valid, i, 1, 1);
+                    sb(d.al_int_cand_tag, i * TAG_W, TAG_W, al[c].offer[i]);
+                } else {
+                    sb(d.al_fp_cand_valid, i, 1, 1);
+                    sb(d.al_fp_cand_tag, i * TAG_W, TAG_W, al[c].offer[i]);
+                }
+            }
+        }
+        for (int i = 0; i < W; i++) {
+            sb(d.al_int_cnt, i * 3, 3, al[0].cnt((int)gb(d.rn_int_cnt_tag, i * TAG_W, TAG_W)));
+            sb(d.al_fp_cnt, i * 3, 3, al[1].cnt((int)gb(d.rn_fp_cnt_tag, i * TAG_W, TAG_W)));
+        }
+        d.eval();
+
+        // output of the group renamed last cycle
+        if (d.rn_out_valid) {
+            CHECK(exp_valid, "output with no group expected");
+            if (exp_valid) compare_out(), push_rob();
+            groups_out[d.rn_out_tid]++;
+            int n = 0;
+            for (int i = 0; i < W; i++) n += (int)gb(d.rn_out_slot_valid, i, 1);
+            uops_out += n;
+            CHECK((int)d.rn_ev_uops == n, "micro-op event %d, slots %d", (int)d.rn_ev_uops, n);
+            if (cyc >= (uint64_t)k.measure_from) out_in_window[d.rn_out_tid] += n;
+            credit_returns.push_back(cyc + 1 + rnd(k.credit_delay_max + 1));
+        } else {
+            CHECK(!exp_valid, "expected group %d missing at the output", exp.tid);
+        }
+        exp_valid = false;
+        if (cyc >= (uint64_t)k.measure_from) measure_cycles++;
+
+        // group in RN2
+        bool rn2_killed = rn2_valid && redir_kind[rn2_group.tid] >= 0;
+        if (rn2_valid && pre_sat) saturations++;
+        if (rn2_valid && !rn2_killed) {
+            exp = rename(rn2_group, rn2_offer, rn2_ck, wb, true);
+            exp_valid = true;
+            compare_rn2();
+            for (int c = 0; c < 2; c++)
+                for (int i = 0; i < W; i++) {
+                    if (exp.alloc_v[c][i]) al[c].delta[exp.alloc_t[c][i]]++;
+                    if (exp.share_v[c][i]) al[c].delta[exp.share_t[c][i]]++;
+                }
+        } else {
+            if (rn2_killed && pre_sat) sat_kills++;
+            if (rn2_killed) credits_dut++;
+            CHECK(d.rn_int_alloc_valid == 0 && d.rn_fp_alloc_valid == 0, "allocation from a killed or empty RN2");
+            CHECK(d.rn_int_share_valid == 0 && d.rn_fp_share_valid == 0, "share from a killed or empty RN2");
+            CHECK(gb(d.rn_int_use_valid, 0, W * NSRC) == 0 && gb(d.rn_fp_use_valid, 0, W * NSRC) == 0,
+                  "use increment from a killed or empty RN2");
+        }
+        rn2_valid = false;
+
+        // take from RN1
+        bool took = d.rn_pick_take;
+        bool other_held = walk_tid >= 0 && T > 1 && !accepted[1 - walk_tid].empty();
+        if (took) {
+            takes++;
+            int t = pick_tid;
+            CHECK(redir_kind[t] < 0, "thread %d taken in its redirect cycle", t);
+            CHECK(!accepted[t].empty(), "take with no group held for thread %d", t);
+            CHECK(credits_dut > 0, "take without an output credit");
+            credits_dut--;
+            for (int c = 0; c < 2; c++)
+                CHECK(need[c] <= (int)al[c].offer.size(), "take with class %d need %d over offer %d", c,
+                      need[c], (int)al[c].offer.size());
+            if (!accepted[t].empty()) {
+                rn2_group = accepted[t].front();
+                accepted[t].pop_front();
+                rn2_valid = true;
+                for (int c = 0; c < 2; c++) rn2_offer[c] = al[c].offer;
+                int nbr = 0;
+                for (int i = 0; i < W; i++)
+                    if (rn2_group.s[i].v && rn2_group.s[i].br) nbr++;
+                if (nbr > CPG) nbr = CPG;
+                for (int c = 0; c < CPG; c++) {
+                    bool res = gb(d.rn_ck_reserve, c, 1);
+                    int id = (int)gb(d.ck_avail_id, c * CKPT_W, CKPT_W);
+                    CHECK(res == (c < nbr), "reserve %d is %d for %d branches", c, res, nbr);
+                    CHECK(!res || gb(d.ck_avail_valid, c, 1), "reserve of an id not offered");
+                    rn2_ck[c] = id;
+                    if (res) {
+                        CHECK(!live_ck.count(id), "checkpoint %d reserved while live", id);
+                        live_ck[id] = Live{t, ++ck_seq};
+                    }
+                }
+            }
+        }
+        if (credit) credits_dut++;
+
+        // the other thread during a walk, in cycles where it holds a group
+        if (walk_tid >= 0 && ((d.ck_walk_busy >> walk_tid) & 1) && redir_kind[walk_tid] < 0 &&
+            other_held) {
+            walk_cycles++;
+            if (took && pick_tid != walk_tid) walk_other_out++;
+        }
+
+        // accept at the input
+        if (in_v) {
+            int t = in_g.tid;
+            bool acc = ((d.rn_in_ready >> t) & 1) && redir_kind[t] < 0;
+            proto_expect = false;
+            if (acc) {
+                int nb = 0;
+                for (int i = 0; i < W; i++) {
+                    const Slot &s = in_g.s[i];
+                    if (s.v && s.dv && !s.dfp && s.dl == 0) proto_expect = true;
+                    if (s.v && s.br) nb++;
+                }
+                if (nb > CPG) proto_expect = true;
+                CHECK(!((d.ck_walk_busy >> t) & 1), "thread %d accepted during its walk", t);
+                in_g.move_en = move_en;
+                in_g.zero_en = zero_en;
+                accepted[t].push_back(in_g);
+                if (!directed[t].empty()) directed[t].erase(directed[t].begin());
+            }
+        }
+
+        // redirect effects on the model
+        for (int t = 0; t < T; t++) {
+            if (redir_kind[t] < 0) continue;
+            accepted[t].clear();
+            if (redir_kind[t] == 0) {
+                mispredicts++;
+                int c = redir_ck[t];
+                memcpy(map[t], ckmap[c], sizeof(map[t]));
+                size_t pos = 0;
+                while (pos < rob[t].size() && !(rob[t][pos].br && rob[t][pos].ck_live && rob[t][pos].ckid == c))
+                    pos++;
+                rob[t][pos].ck_live = false;
+                uint64_t seq = live_ck[c].seq;
+                for (auto it = live_ck.begin(); it != live_ck.end();)
+                    if (it->second.tid == t && it->second.seq >= seq)
+                        it = live_ck.erase(it);
+                    else
+                        ++it;
+                squash_from(t, pos + 1);
+            } else {
+                flushes++;
+                memcpy(map[t], commit_map[t], sizeof(map[t]));
+                for (auto it = live_ck.begin(); it != live_ck.end();)
+                    if (it->second.tid == t)
+                        it = live_ck.erase(it);
+                    else
+                        ++it;
+                squash_from(t, 0);
+                if (k.flush_every > 0) walk_tid = t;
+            }
+        }
+
+        CHECK(!d.ck_err, "checkpoint unit error");
+        CHECK(!d.rn_err_credit, "credit error");
+
+        // clock edge
+        tick();
+        for (int c = 0; c < 2; c++) {
+            for (int tg : wb[c]) al[c].written[tg] = true;
+        }
+        for (int c = 0; c < 2; c++)
+            for (int i = 0; i < W; i++)
+                if (exp_valid && exp.alloc_v[c][i]) al[c].written[exp.alloc_t[c][i]] = false;
+        al[0].edge(took, rn2_valid ? rn2_offer[0] : std::vector<int>());
+        al[1].edge(took, rn2_valid ? rn2_offer[1] : std::vector<int>());
+        cyc++;
+    }
+
+    void squash_from(int t, size_t pos) {
+        while (rob[t].size() > pos) {
+            Uop u = rob[t].back();
+            rob[t].pop_back();
+            dead_uids.insert(u.uid);
+            if (u.dv) squash_q.emplace_front(u.fp, u.tag);
+        }
+    }
+
+    void compare_rn2() {
+        auto &d = *top;
+        CHECK((int)d.rn_alloc_tid == exp.tid, "allocation thread");
+        for (int i = 0; i < W; i++) {
+            CHECK(gb(d.rn_int_alloc_valid, i, 1) == exp.alloc_v[0][i], "int alloc valid slot %d", i);
+            CHECK(gb(d.rn_fp_alloc_valid, i, 1) == exp.alloc_v[1][i], "fp alloc valid slot %d", i);
+            if (exp.alloc_v[0][i])
+                CHECK((int)gb(d.rn_int_alloc_tag, i * TAG_W, TAG_W) == exp.alloc_t[0][i], "int alloc tag slot %d", i);
+            if (exp.alloc_v[1][i])
+                CHECK((int)gb(d.rn_fp_alloc_tag, i * TAG_W, TAG_W) == exp.alloc_t[1][i], "fp alloc tag slot %d", i);
+            CHECK(gb(d.rn_int_share_valid, i, 1) == exp.share_v[0][i], "int share valid slot %d", i);
+            CHECK(gb(d.rn_fp_share_valid, i, 1) == exp.share_v[1][i], "fp share valid slot %d", i);
+            if (exp.share_v[0][i])
+                CHECK((int)gb(d.rn_int_share_tag, i * TAG_W, TAG_W) == exp.share_t[0][i], "int share tag slot %d", i);
+            if (exp.share_v[1][i])
+                CHECK((int)gb(d.rn_fp_share_tag, i * TAG_W, TAG_W) == exp.share_t[1][i], "fp share tag slot %d", i);
+        }
+        for (int s = 0; s < W * NSRC; s++) {
+            CHECK(gb(d.rn_int_use_valid, s, 1) == exp.use_v[0][s], "int use valid source %d", s);
+            CHECK(gb(d.rn_fp_use_valid, s, 1) == exp.use_v[1][s], "fp use valid source %d", s);
+            if (exp.use_v[0][s]) CHECK((int)gb(d.rn_int_use_tag, s * TAG_W, TAG_W) == exp.use_t[s], "int use tag %d", s);
+            if (exp.use_v[1][s]) CHECK((int)gb(d.rn_fp_use_tag, s * TAG_W, TAG_W) == exp.use_t[s], "fp use tag %d", s);
+        }
+    }
+
+    void compare_out() {
+        auto &d = *top;
+        CHECK((int)d.rn_out_tid == exp.tid, "output thread %d, expected %d", (int)d.rn_out_tid, exp.tid);
+        for (int i = 0; i < W; i++) {
+            const OutSlot &o = exp.s[i];
+            CHECK(gb(d.rn_out_slot_valid, i, 1) == o.v, "slot %d valid", i);
+            for (int j = 0; j < NSRC; j++) {
+                int s = i * NSRC + j;
+                int tag = (int)gb(d.rn_out_src_tag, s * TAG_W, TAG_W);
+                CHECK(tag == o.stag[j], "slot %d source %d tag %d, expected %d", i, j, tag, o.stag[j]);
+                CHECK(gb(d.rn_out_src_ready, s, 1) == o.srdy[j], "slot %d source %d ready %d, expected %d", i, j,
+                      (int)gb(d.rn_out_src_ready, s, 1), o.srdy[j]);
+            }
+            CHECK(gb(d.rn_out_dst_valid, i, 1) == o.dv, "slot %d dst valid", i);
+            int dt = (int)gb(d.rn_out_dst_tag, i * TAG_W, TAG_W), pt = (int)gb(d.rn_out_prev_tag, i * TAG_W, TAG_W);
+            CHECK(dt == o.dtag, "slot %d dst tag %d, expected %d", i, dt, o.dtag);
+            CHECK(pt == o.prev, "slot %d prev tag %d, expected %d", i, pt, o.prev);
+            CHECK(gb(d.rn_out_elim, i, 1) == o.elim, "slot %d elim %d, expected %d", i, (int)gb(d.rn_out_elim, i, 1),
+                  o.elim);
+            CHECK(gb(d.rn_out_ckpt_valid, i, 1) == o.ckv, "slot %d checkpoint valid", i);
+            if (o.ckv) CHECK((int)gb(d.rn_out_ckpt_id, i * CKPT_W, CKPT_W) == o.ckid, "slot %d checkpoint id", i);
+        }
+    }
+
+    void push_rob() {
+        for (int i = 0; i < W; i++) {
+            const OutSlot &o = exp.s[i];
+            if (!o.v) continue;
+            Uop u;
+            u.uid = next_uid++;
+            u.tid = exp.tid;
+            u.dv = o.dv;
+            u.fp = exp.g.s[i].dfp;
+            u.lreg = exp.g.s[i].dl;
+            u.tag = o.dtag;
+            u.prev = o.prev;
+            u.alloc = exp.alloc_v[0][i] || exp.alloc_v[1][i];
+            u.done = !u.alloc;
+            u.br = o.ckv;
+            u.ck_live = o.ckv;
+            u.ckid = o.ckid;
+            rob[exp.tid].push_back(u);
+            if (u.alloc)
+                results.push_back(Result{cyc + (uint64_t)(k.exec_min + rnd(k.exec_span)), u.uid, u.fp, u.tag, u.tid});
+        }
+    }
+};
+
+// DIRECTED GROUPS
+static Slot op(int dfp, int dl, std::vector<std::pair<int, int>> srcs) {
+    Slot s;
+    s.v = true;
+    s.dv = dl >= 0;
+    s.dfp = dfp;
+    s.dl = dl < 0 ? 0 : dl;
+    for (size_t j = 0; j < srcs.size() && j < NSRC; j++) {
+        s.sv[j] = true;
+        s.sfp[j] = srcs[j].first;
+        s.sl[j] = srcs[j].second;
+    }
+    return s;
+}
+static Slot mv(int fp, int dl, int sl) {
+    Slot s = op(fp, dl, {{fp, sl}});
+    s.mv = true;
+    return s;
+}
+static Slot branch(int sl) {
+    Slot s = op(0, -1, {{0, sl}});
+    s.br = true;
+    return s;
+}
+static Group group(std::vector<Slot> slots) {
+    Group g;
+    for (size_t i = 0; i < slots.size() && i < (size_t)W; i++) g.s[i] = slots[i];
+    return g;
+}
+
+// CASES
+struct Outcome {
+    bool ok;
+    std::string note;
+};
+
+static Outcome run_case(const std::string &name, uint64_t seed) {
+    Bench b(seed);
+    b.directed.resize(2);
+    Knobs &k = b.k;
+    bool two = T > 1;
+    double min_rate = -1, min_walk = -1;
+    int rate_tid = -1;
+    bool want_sat = false, want_sat_kill = false;
+
+    if (name == "dr1_back_to_back") {
+        k.threads_mask = 1;
+        k.lregs = 3;
+        k.p_move = 0.3;
+        k.p_branch = 0.1;
+        k.p_mispredict = 0.02;
+        k.full_groups = true;
+        auto &d = b.directed[0];
+        d.push_back(group({op(0, 5, {{0, 5}}), mv(0, 6, 5), branch(6), op(1, 2, {{1, 2}})}));
+        d.push_back(group({op(0, 7, {{0, 5}, {0, 6}}), mv(0, 8, 6), op(0, 5, {{0, 5}}), mv(0, 9, 8)}));
+        d.push_back(group({op(0, 3, {{0, 5}, {0, 7}, {0, 9}}), mv(1, 3, 2), branch(5), op(0, 0, {{0, 1}})}));
+        d.push_back(group({mv(0, 4, 3), mv(0, 5, 4), mv(0, 6, 5), op(0, 6, {{0, 6}, {0, 4}})}));
+    } else if (name == "dr2_ckpt_credit") {
+        k.cycles = 3000;
+        k.credit_init = 1;
+        k.credit_delay_max = 0;
+        k.hold_commit[0] = k.hold_commit[1] = true;
+        k.p_branch = 0.3;
+        k.p_mispredict = 0.0;
+    } else if (name == "dr5_move_saturate" || name == "dr5_move_saturate_mispredict") {
+        k.threads_mask = 1;
+        k.p_commit = 0.05;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.sat_mispredict = (name == "dr5_move_saturate_mispredict");
+        want_sat = true;
+        want_sat_kill = k.sat_mispredict;
+        auto &d = b.directed[0];
+        d.push_back(group({op(0, 1, {}), branch(1)}));
+        for (int n = 0; n < 40; n++) {
+            std::vector<Slot> s;
+            for (int i = 0; i < W - 1; i++) s.push_back(mv(0, 2 + ((n * W + i) % 8), 1));
+            s.push_back(branch(1));
+            d.push_back(group(s));
+        }
+        k.cycles = 1500;
+    } else if (name == "walk_other_thread") {
+        k.cycles = 3000;
+        k.full_groups = true;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.p_branch = 0.01;
+        k.flush_every = 250;
+        k.flush_tid = 0;
+        k.credit_delay_max = 0;
+        k.p_commit = 1.0;
+        if (two) min_walk = 0.95;
+    } else if (name == "long_miss_ckpt_hold") {
+        k.cycles = 4000;
+        k.full_groups = true;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.hold_commit[0] = true;
+        k.p_branch_t[0] = 0.2;
+        k.p_branch_t[1] = 0.01;
+        k.credit_delay_max = 0;
+        k.p_commit = 1.0;
+        k.measure_from = 1000;
+        if (two) {
+            min_rate = 0.8 * W;
+            rate_tid = 1;
+        }
+    } else if (name == "credit_backpressure") {
+        k.credit_init = 2;
+        k.credit_delay_max = 12;
+    } else if (name == "reset_mid_traffic") {
+        k.reset_at = 1500;
+    } else if (name == "random") {
+        k.p_toggle_en = 0.01;
+        k.p_short_offer = 0.1;
+        k.p_commit = 0.7;
+        k.credit_delay_max = 4;
+    } else if (name == "throughput_one_thread" || name == "throughput_two_threads") {
+        k.threads_mask = name == "throughput_one_thread" ? 1 : (1 << T) - 1;
+        k.full_groups = true;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.p_branch = 0.02;
+        k.credit_delay_max = 0;
+        k.p_commit = 1.0;
+        k.exec_span = 2;
+        min_rate = 0.99 * W;
+    } else {
+        return Outcome{false, "unknown case"};
+    }
+
+    b.top->clk = 0;
+    b.do_reset(3);
+    for (int c = 0; c < k.cycles; c++) {
+        if (k.reset_at >= 0 && c == k.reset_at) {
+            b.do_reset(3);
+            // the first cycle after reset offers a group, which must wait
+            b.clear_inputs();
+            b.top->eval();
+            CHECK(b.top->rn_in_ready == 0, "ready high in the first cycle after reset");
+        }
+        if (name == "long_miss_ckpt_hold" && !two && c == 2000) {
+            k.hold_commit[0] = false;
+        }
+        if (name == "dr2_ckpt_credit" && c == 600) {
+            k.p_mispredict = 0.2;
+        }
+        if (name == "dr2_ckpt_credit" && c == 1500) {
+            k.hold_commit[0] = k.hold_commit[1] = false;
+            k.p_mispredict = 0.02;
+            k.credit_init = 4;
+            b.grants_left += 3;
+        }
+        b.cycle();
+    }
+
+    char buf[400];
+    double rate = b.measure_cycles ? (double)(rate_tid >= 0 ? b.out_in_window[rate_tid]
+                                                           : b.out_in_window[0] + b.out_in_window[1]) /
+                                         b.measure_cycles
+                                   : 0;
+    double walk = b.walk_cycles ? (double)b.walk_other_out / b.walk_cycles : 0;
+    snprintf(buf, sizeof(buf),
+             "takes %llu, micro-ops %llu, rate %.3f per cycle, mispredicts %llu, flushes %llu, saturations %llu "
+             "(%llu killed), walk cycles %llu with other-thread takes %.2f",
+             (unsigned long long)b.takes, (unsigned long long)b.uops_out, rate, (unsigned long long)b.mispredicts,
+             (unsigned long long)b.flushes, (unsigned long long)b.saturations, (unsigned long long)b.sat_kills,
+             (unsigned long long)b.walk_cycles, walk);
+    std::string note = buf;
+    if (b.takes < 50) {
+        failures++;
+        note += "; too little traffic";
+    }
+    if (min_rate >= 0 && rate < min_rate) {
+        failures++;
+        note += "; rate under target";
+    }
+    if (min_walk >= 0 && (b.walk_cycles == 0 || walk < min_walk)) {
+        failures++;
+        note += "; other thread starved during walk";
+    }
+    if (want_sat && b.saturations == 0) {
+        failures++;
+        note += "; no saturation reached";
+    }
+    if (want_sat_kill && b.sat_kills == 0) {
+        failures++;
+        note += "; no saturating group killed";
+    }
+    return Outcome{failures == 0, note};
+}
+
+int main(int argc, char **argv) {
+    Verilated::commandArgs(argc, argv);
+    std::string name;
+    uint64_t seed = 1;
+    for (int i = 1; i < argc; i++) {
+        if (!strcmp(argv[i], "--case") && i + 1 < argc) name = argv[++i];
+        if (!strcmp(argv[i], "--seed") && i + 1 < argc) seed = strtoull(argv[++i], nullptr, 0);
+    }
+    Outcome o = run_case(name, seed);
+    printf("%s seed %llu: %s\n", name.c_str(), (unsigned long long)seed, o.note.c_str());
+    return o.ok ? 0 : 1;
+}

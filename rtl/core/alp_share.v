@@ -1,0 +1,126 @@
+// Move elimination with the reference count check, decided in RN2
+module alp_share (
+    sh_move,
+    sh_root_ext,
+    sh_root_zero,
+    sh_root_alloc,
+    sh_root_sel,
+    sh_anc,
+    sh_imm_move,
+    sh_root_tag,
+    sh_count,
+    sh_elim,
+    sh_on_root,
+    sh_on_zero,
+    sh_fail_sel,
+    sh_share
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam W = RN_WIDTH;
+  localparam POS_W = COUNT_W + 1;  // holds RN_WIDTH and COUNT_MAX
+  localparam [POS_W-1:0] ONE = 1;
+  localparam [POS_W-1:0] LIMIT = {1'b0, COUNT_MAX};
+
+  input [W-1:0] sh_move;  // eligible move
+  input [W-1:0] sh_root_ext;
+  input [W-1:0] sh_root_zero;
+  input [W-1:0] sh_root_alloc;
+  input [W*W-1:0] sh_root_sel;
+  input [W*W-1:0] sh_anc;
+  input [W*W-1:0] sh_imm_move;
+  input [W*TAG_W-1:0] sh_root_tag;  // tag of an outside root
+  input [W*COUNT_W-1:0] sh_count;  // stored plus pending count of the root
+
+  output reg [W-1:0] sh_elim;
+  output reg [W-1:0] sh_on_root;  // takes the root tag
+  output reg [W-1:0] sh_on_zero;  // takes the zero register
+  output reg [W*W-1:0] sh_fail_sel;  // takes the new tag of this slot
+  output reg [W-1:0] sh_share;
+
+  integer i;
+  integer m;
+
+  // ROOT CLASSES
+  reg [W-1:0] zero_root;
+  reg [W-1:0] counted;
+
+  always @* begin
+    for (i = 0; i < W; i = i + 1) begin
+      zero_root[i] = sh_root_zero[i] | (sh_root_ext[i] & (sh_root_tag[i*TAG_W+:TAG_W] == ZERO_TAG));
+      counted[i] = sh_move[i] & ~zero_root[i];
+    end
+  end
+
+  // SAME ROOT
+  reg [W*W-1:0] same;
+
+  always @* begin
+    same = {W * W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      for (m = 0; m < W; m = m + 1) begin
+        if ((m <= i) && counted[i] && counted[m]) begin
+          same[i*W+m] = (sh_root_ext[i] & sh_root_ext[m] &
+                         (sh_root_tag[i*TAG_W+:TAG_W] == sh_root_tag[m*TAG_W+:TAG_W])) |
+                        (sh_root_alloc[i] & sh_root_alloc[m] &
+                         (sh_root_sel[i*W+:W] == sh_root_sel[m*W+:W]));
+        end
+      end
+    end
+  end
+
+  // COUNT CHECK
+  // Elimination number n onto a root succeeds while base + n stays within
+  // COUNT_MAX. A failed move does not add, so every later attempt on the same
+  // root fails as well, and only the first COUNT_MAX - base attempts pass.
+  reg [POS_W-1:0] position;
+  reg [POS_W-1:0] base;
+  reg [W-1:0] beyond;
+
+  always @* begin
+    beyond = {W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      position = {POS_W{1'b0}};
+      for (m = 0; m < W; m = m + 1) begin
+        position = position + {{(POS_W - 1) {1'b0}}, same[i*W+m]};
+      end
+      base = sh_root_ext[i] ? {1'b0, sh_count[i*COUNT_W+:COUNT_W]} : ONE;
+      beyond[i] = counted[i] & ({1'b0, position} + {1'b0, base} > {1'b0, LIMIT});
+    end
+  end
+
+  // DECISION
+  // A move past the limit whose own producer also went past it sits on the
+  // new register of the first failed move of its chain, which starts at one.
+  reg [W-1:0] ok;
+  reg [W-1:0] failed_anc;
+  reg found;
+
+  always @* begin
+    sh_elim = {W{1'b0}};
+    sh_on_root = {W{1'b0}};
+    sh_on_zero = {W{1'b0}};
+    sh_fail_sel = {W * W{1'b0}};
+    sh_share = {W{1'b0}};
+    ok = {W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      ok[i] = ~beyond[i] | (|(sh_imm_move[i*W+:W] & beyond));
+      sh_elim[i] = sh_move[i] & (zero_root[i] | ok[i]);
+      sh_on_zero[i] = sh_move[i] & zero_root[i];
+      sh_on_root[i] = counted[i] & ~beyond[i];
+      sh_share[i] = counted[i] & ok[i];
+      failed_anc = sh_anc[i*W+:W] & beyond;
+      found = 1'b0;
+      for (m = 0; m < W; m = m + 1) begin
+        if (failed_anc[m] && !found && beyond[i] && ok[i]) begin
+          sh_fail_sel[i*W+m] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+// Binds the rename checker
+bind alp_rename alp_rename_sva u_rename_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .take              (take),
+    .credit_q          (credit_q),
+    .rn_out_credit     (rn_out_credit),
+    .rn_out_valid      (rn_out_valid),
+    .rn_out_tid        (rn_out_tid),
+    .redir_valid       (redir_valid),
+    .rn_in_ready       (rn_in_ready),
+    .ck_walk_busy      (ck_walk_busy),
+    .rn_pick_valid     (rn_pick_valid),
+    .rn_pick_take      (rn_pick_take),
+    .al_int_cand_valid (al_int_cand_valid),
+    .al_int_cand_tag   (al_int_cand_tag),
+    .al_fp_cand_valid  (al_fp_cand_valid),
+    .al_fp_cand_tag    (al_fp_cand_tag),
+    .rn_int_alloc_valid(rn_int_alloc_valid),
+    .rn_int_alloc_tag  (rn_int_alloc_tag),
+    .rn_fp_alloc_valid (rn_fp_alloc_valid),
+    .rn_fp_alloc_tag   (rn_fp_alloc_tag),
+    .rn_ck_reserve     (rn_ck_reserve),
+    .ck_avail_id       (ck_avail_id),
+    .rn2_live          (rn2_live),
+    .rn2_branches_q    (rn2_branches_q),
+    .rn2_ckpt_id_q     (rn2_ckpt_id_q)
+);

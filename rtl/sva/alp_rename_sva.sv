@@ -1,0 +1,174 @@
+// Checker bound into the rename unit
+module alp_rename_sva (
+    clk,
+    rst_n,
+    take,
+    credit_q,
+    rn_out_credit,
+    rn_out_valid,
+    rn_out_tid,
+    redir_valid,
+    rn_in_ready,
+    ck_walk_busy,
+    rn_pick_valid,
+    rn_pick_take,
+    al_int_cand_valid,
+    al_int_cand_tag,
+    al_fp_cand_valid,
+    al_fp_cand_tag,
+    rn_int_alloc_valid,
+    rn_int_alloc_tag,
+    rn_fp_alloc_valid,
+    rn_fp_alloc_tag,
+    rn_ck_reserve,
+    ck_avail_id,
+    rn2_live,
+    rn2_branches_q,
+    rn2_ckpt_id_q
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam W = RN_WIDTH;
+  localparam SHADOW_W = 8;
+
+  input clk;
+  input rst_n;
+  input take;
+  input [RN_CREDIT_W-1:0] credit_q;
+  input rn_out_credit;
+  input rn_out_valid;
+  input [THREAD_W-1:0] rn_out_tid;
+  input [NUM_THREADS-1:0] redir_valid;
+  input [NUM_THREADS-1:0] rn_in_ready;
+  input [NUM_THREADS-1:0] ck_walk_busy;
+  input rn_pick_valid;
+  input rn_pick_take;
+  input [W-1:0] al_int_cand_valid;
+  input [W*TAG_W-1:0] al_int_cand_tag;
+  input [W-1:0] al_fp_cand_valid;
+  input [W*TAG_W-1:0] al_fp_cand_tag;
+  input [W-1:0] rn_int_alloc_valid;
+  input [W*TAG_W-1:0] rn_int_alloc_tag;
+  input [W-1:0] rn_fp_alloc_valid;
+  input [W*TAG_W-1:0] rn_fp_alloc_tag;
+  input [CKPT_PER_GROUP-1:0] rn_ck_reserve;
+  input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
+  input rn2_live;
+  input [1:0] rn2_branches_q;
+  input [CKPT_PER_GROUP*CKPT_W-1:0] rn2_ckpt_id_q;
+
+  // HELD OFFER
+  logic [W-1:0] held_int_valid;
+  logic [W*TAG_W-1:0] held_int_tag;
+  logic [W-1:0] held_fp_valid;
+  logic [W*TAG_W-1:0] held_fp_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_int_valid <= '0;
+      held_fp_valid  <= '0;
+    end else if (take) begin
+      held_int_valid <= al_int_cand_valid;
+      held_int_tag   <= al_int_cand_tag;
+      held_fp_valid  <= al_fp_cand_valid;
+      held_fp_tag    <= al_fp_cand_tag;
+    end
+  end
+
+  // ALLOCATION CHECKS
+  logic dup_alloc;
+  logic foreign_alloc;
+
+  always_comb begin
+    dup_alloc = 1'b0;
+    foreign_alloc = 1'b0;
+    for (int i = 0; i < W; i++) begin
+      logic int_found;
+      logic fp_found;
+      int_found = 1'b0;
+      fp_found  = 1'b0;
+      for (int j = 0; j < W; j++) begin
+        if (j > i && rn_int_alloc_valid[i] && rn_int_alloc_valid[j] &&
+            rn_int_alloc_tag[i*TAG_W+:TAG_W] == rn_int_alloc_tag[j*TAG_W+:TAG_W])
+          dup_alloc = 1'b1;
+        if (j > i && rn_fp_alloc_valid[i] && rn_fp_alloc_valid[j] &&
+            rn_fp_alloc_tag[i*TAG_W+:TAG_W] == rn_fp_alloc_tag[j*TAG_W+:TAG_W])
+          dup_alloc = 1'b1;
+        if (held_int_valid[j] && held_int_tag[j*TAG_W+:TAG_W] == rn_int_alloc_tag[i*TAG_W+:TAG_W])
+          int_found = 1'b1;
+        if (held_fp_valid[j] && held_fp_tag[j*TAG_W+:TAG_W] == rn_fp_alloc_tag[i*TAG_W+:TAG_W])
+          fp_found = 1'b1;
+      end
+      if (rn_int_alloc_valid[i] && !int_found) foreign_alloc = 1'b1;
+      if (rn_fp_alloc_valid[i] && !fp_found) foreign_alloc = 1'b1;
+    end
+  end
+
+  // CHECKPOINT RESERVATION
+  logic ckpt_twice;
+
+  always_comb begin
+    ckpt_twice = 1'b0;
+    for (int c = 0; c < CKPT_PER_GROUP; c++) begin
+      for (int d = 0; d < CKPT_PER_GROUP; d++) begin
+        if (d > c && rn_ck_reserve[c] && rn_ck_reserve[d] &&
+            ck_avail_id[c*CKPT_W+:CKPT_W] == ck_avail_id[d*CKPT_W+:CKPT_W])
+          ckpt_twice = 1'b1;
+        if (rn_ck_reserve[c] && rn2_live && (rn2_branches_q > 2'(d)) &&
+            ck_avail_id[c*CKPT_W+:CKPT_W] == rn2_ckpt_id_q[d*CKPT_W+:CKPT_W])
+          ckpt_twice = 1'b1;
+      end
+    end
+  end
+
+  // CREDIT SHADOW
+  // Credits granted less groups sent, kept apart from the unit's own counter.
+  logic [SHADOW_W-1:0] shadow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shadow <= '0;
+    else shadow <= shadow + SHADOW_W'(rn_out_credit) - SHADOW_W'(rn_out_valid);
+  end
+
+  // REDIRECT HISTORY
+  logic [NUM_THREADS-1:0] redir_1;
+  logic [NUM_THREADS-1:0] redir_2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redir_1 <= '0;
+      redir_2 <= '0;
+    end else begin
+      redir_1 <= redir_valid;
+      redir_2 <= redir_1;
+    end
+  end
+
+  // PROPERTIES
+  a_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_alloc);
+  a_alloc_from_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) !foreign_alloc);
+  a_ckpt_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !ckpt_twice);
+  a_credit_max :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= RN_CREDIT_MAX);
+  a_credit_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> credit_q != '0);
+  a_output_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rn_out_valid |-> shadow != '0);
+  a_killed_no_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rn_out_valid |-> !(redir_1[rn_out_tid] | redir_2[rn_out_tid]));
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rn_pick_take |-> rn_pick_valid);
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    a_walk_not_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) ck_walk_busy[t] && !redir_valid[t] |-> !rn_in_ready[t]);
+  end
+
+endmodule
