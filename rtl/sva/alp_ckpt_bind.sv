@@ -1,0 +1,25 @@
+// Binds the checkpoint checker into every alp_ckpt
+bind alp_ckpt alp_ckpt_sva u_ckpt_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rn_ck_tid       (rn_ck_tid),
+    .ck_avail_valid  (ck_avail_valid),
+    .ck_avail_id     (ck_avail_id),
+    .rn_ck_reserve   (rn_ck_reserve),
+    .rn_ck_write     (rn_ck_write),
+    .rn_ck_write_id  (rn_ck_write_id),
+    .rn_ck_write_tid (rn_ck_write_tid),
+    .redir_valid     (redir_valid),
+    .redir_kind      (redir_kind),
+    .redir_ckpt      (redir_ckpt),
+    .rl_valid        (rl_valid),
+    .rl_commit       (rl_commit),
+    .rl_tid          (rl_tid),
+    .ck_restore_valid(ck_restore_valid),
+    .ck_walk_busy    (ck_walk_busy),
+    .ck_walk_valid   (ck_walk_valid),
+    .ck_walk_step    (ck_walk_step),
+    .ck_free_count   (ck_free_count),
+    .ck_live_q       (ck_live_q),
+    .ck_owner_q      (ck_owner_q)
+);
