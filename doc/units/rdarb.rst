@@ -1,0 +1,360 @@
+Read-port arbiter
+=================
+
+The read-port arbiter (``alp_rdarb``, prefix ``ra_``) turns the operand
+requests of one register class into bank reads, replays and operand data.
+There is one instance per class, ``u_rdarb_int`` with ``IS_FP=0`` and
+``u_rdarb_fp`` with ``IS_FP=1``. Each bank has two read ports, and the
+requests of one cycle are mapped onto them by a single combinational grant,
+so every slot gets its answer in the cycle after issue.
+
+We keep the arbiter in three files:
+
+- ``alp_rdarb.v`` holds the source lookups, the replay decision, the pipeline
+  registers, the events and the FP fills.
+- ``alp_rdarb_grant.v`` holds the port grant of R0.
+- ``alp_rdarb_select.v`` holds the operand data select of R1.
+
+Pipeline
+--------
+
+A request is presented in R0. The slot's replay is registered at the end of
+R0 and shown in R1, and the operand data is registered at the end of R1 and
+shown in R2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - R0
+     - Source lookup of every operand, port grant, replay decision. Bank port
+       addresses and the values found in WB1, the cache or the queue are
+       registered.
+   * - R1
+     - Bank read (``rf_rd_data`` is combinational from ``ra_rd_en`` and
+       ``ra_rd_entry``), operand select, served report, fills, bank requests,
+       no-value error.
+   * - R2
+     - ``op_data_valid`` and ``op_data``, event counts.
+
+The value found in WB1, the register cache or the delayed-write queue is
+captured in R0. A cache entry replaced or a queue entry drained at the end of
+R0 therefore does not change what is delivered.
+
+Source order
+------------
+
+Each requested operand (``op_valid`` of its slot and its ``op_opnd_valid``)
+takes the first source that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Source
+     - Condition
+     - Delivered in R2
+   * - 1
+     - Execution bypass
+     - ``op_hint`` is 2
+     - Nothing (``op_data_valid`` low), no lookup, no port
+   * - 2
+     - Zero register
+     - tag is ``ZERO_TAG``
+     - Zero
+   * - 3
+     - Writeback bus
+     - ``op_hint`` is 1
+     - The result accepted on the bus in R0 (``wb_acc_valid``), read from WB1
+       in R1. With no accepted result the slot is replayed.
+   * - 4
+     - WB1
+     - ``wb_wb1_valid`` with the tag
+     - The WB1 value of R0
+   * - 5
+     - Register cache
+     - ``rc_hit``
+     - The cache value of R0
+   * - 6
+     - Delayed-write queue
+     - ``wb_wq_hit``
+     - The queue value of R0
+   * - 7
+     - Bank
+     - a port is granted and ``pm_bank_rd_ok`` is high
+     - The bank value read in R1
+
+A hint value of 3 is reserved and is read as no hint. Every operand tag is
+driven on ``ra_rc_tag`` and ``ra_wq_tag``. The answer is used only for
+operands that reach that step, so a hinted or zero request never depends on
+it.
+
+Port grant
+----------
+
+Only operands that reach step 7 in a readable bank request a port. Requests
+for one tag share a port. The requesters are ordered by these keys, first key
+first:
+
+1. Slots with ``op_retry`` high come first.
+2. Slots at or after the rotation pointer come before the slots below it.
+3. Lower slot index first.
+4. Lower operand index first within a slot.
+
+The first requester of a tag in this order leads the tag's group. In every
+bank the first leader takes port 0, the second leader takes port 1, and the
+other leaders get no port. Every member of a group reads on its leader's
+port, or gets nothing with it.
+
+The rotation pointer has ``SLOTS | 1`` positions (7, 3, 3 and 1 for the large
+integer, small integer, large FP and small FP arbiters). It is at position 0
+in the first cycle after reset and advances by one position every cycle,
+wrapping to 0. Slot ``s`` is at or after the pointer when ``s`` is not below
+the position. The count of positions is odd so that a micro-op retried every
+second cycle in one slot finds the pointer at its own slot within that many
+attempts.
+
+A slot is replayed when one of its operands needs a port and gets none, names
+a bank with ``pm_bank_rd_ok`` low, or has a bus hint with no accepted result.
+A replayed slot delivers no data in R2. Its ports are still read, and they
+count as array reads. A bank named by an operand that needs a port while
+``pm_bank_rd_ok`` is low is flagged on ``ra_bank_req`` in R1, so that the
+power manager starts its wake or its exit from retention.
+
+Split FP slots
+--------------
+
+An FP slot is split when its three operands all request ports of one bank
+with three different tags. It can never be granted whole, so the values that
+its granted operands read in R1 are sent to the FP register cache on the fill
+port, and the slot is replayed. The retry then finds those values in the
+cache and needs one port.
+
+Each FP slot ``s`` has two fill lanes, ``2s`` and ``2s+1``. The granted
+operands of a split slot go to them in operand order. A fill carries the tag,
+the value read in R1 and the slot's thread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - A free (``al_free_valid``) names the fill's tag in R0
+     - The arbiter drops the fill
+   * - A free names the fill's tag in R1
+     - The fill is presented, and the cache drops it
+   * - A redirect of the fill's thread
+     - The cache clears the hold of that thread's fills
+
+The integer arbiter never fills, and its fill outputs are tied low.
+
+Bounded retry
+-------------
+
+The top slot in the order above is granted whole, with one exception. A
+split FP slot at the top gets its first two operands and fills them. Take a
+micro-op that the issue side presents again in the same slot two cycles after
+each attempt, with no bus hint, with its banks readable and with no free of
+its registers. Its second and later attempts are retries. The pointer moves
+by two positions between attempts, and the number of positions is odd, so
+within ``SLOTS | 1`` retries it is at the micro-op's slot. That attempt is
+the top slot. A split FP slot needs one more such turn after its fill, which
+assumes that the fills are kept until the retry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arbiter
+     - Attempts at most
+   * - Large integer
+     - 8
+   * - Small integer
+     - 4
+   * - Large FP
+     - 7
+   * - Small FP
+     - 3
+
+The integer bound is ``(SLOTS | 1) + 1`` and the FP bound is
+``2 (SLOTS | 1) + 1``.
+
+Served report, events and errors
+--------------------------------
+
+In R1, ``ra_served_valid`` marks every operand of a slot that was not replayed
+whose tag is not ``ZERO_TAG``, execution-hinted operands included, because
+the use table counts every source renamed to a register. ``ra_served_cache``
+marks those served from the cache. Hits of a replayed slot are not served, so
+a fill stays held until the retry that uses it is granted.
+
+The event outputs are per-cycle counts that appear in R2 for the requests of
+R0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Counts
+   * - ``ra_ev_req``
+     - Requested operands, hinted and replayed ones included
+   * - ``ra_ev_array``
+     - Enabled bank read ports (a shared read counts once)
+   * - ``ra_ev_bypass``
+     - Delivered operands with an execution hint, a bus hint or a WB1 value
+   * - ``ra_ev_cache``
+     - Delivered operands from the cache
+   * - ``ra_ev_queue``
+     - Delivered operands from the queue
+   * - ``ra_ev_replay``
+     - Replayed slots
+
+Delivered means an operand of a slot that was not replayed. Zero-register
+operands count only as requests.
+
+``ra_err_novalue`` pulses in R1 when an operand with no hint names a register
+other than ``ZERO_TAG`` that is neither written (``al_written``) nor in WB1.
+The slot is not replayed on that account.
+
+Ports
+-----
+
+The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
+``WB_PORTS`` take the values of the class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Stage
+     - Meaning
+   * - ``op_valid``, ``op_tid``, ``op_retry``
+     - in
+     - R0
+     - Issue slots
+   * - ``op_opnd_valid``, ``op_tag``, ``op_hint``
+     - in
+     - R0
+     - Operands, index ``s*OPS + k``
+   * - ``op_replay``
+     - out
+     - R1
+     - Slot replayed
+   * - ``op_data_valid``, ``op_data``
+     - out
+     - R2
+     - Operand data
+   * - ``wb_acc_valid``, ``wb_acc_tag``
+     - in
+     - R0
+     - Results accepted on the bus
+   * - ``wb_wb1_valid``, ``wb_wb1_tag``, ``wb_wb1_data``
+     - in
+     - R0, R1
+     - WB1 stage
+   * - ``ra_rc_tag``, ``rc_hit``, ``rc_data``
+     - out, in, in
+     - R0
+     - Cache lookup
+   * - ``ra_wq_tag``, ``wb_wq_hit``, ``wb_wq_data``
+     - out, in, in
+     - R0
+     - Queue lookup
+   * - ``ra_served_valid``, ``ra_served_tag``, ``ra_served_cache``
+     - out
+     - R1
+     - Served operands
+   * - ``ra_rd_en``, ``ra_rd_entry``
+     - out
+     - R1
+     - Bank read ports, index ``bank*2 + port``
+   * - ``rf_rd_data``
+     - in
+     - R1
+     - Bank read data
+   * - ``pm_bank_rd_ok``
+     - in
+     - R0
+     - Bank can be read
+   * - ``ra_bank_req``
+     - out
+     - R1
+     - Read wanted from a bank that cannot be read
+   * - ``ra_fill_valid``, ``ra_fill_tag``, ``ra_fill_data``, ``ra_fill_tid``
+     - out
+     - R1
+     - FP cache fills
+   * - ``al_free_valid``, ``al_free_tag``
+     - in
+     - R0
+     - Frees, which cancel fills
+   * - ``al_written``
+     - in
+     - R0
+     - Written registers, for the no-value error
+   * - ``ra_ev_*``
+     - out
+     - R2
+     - Event counts, ``EV_W`` bits
+   * - ``ra_err_novalue``
+     - out
+     - R1
+     - No-value error pulse
+
+Every control register is reset, so all outputs but ``op_data`` and
+``ra_fill_data`` are low during reset and in the first cycle after it.
+
+Timing
+------
+
+The R0 path runs from the operand tags through the WB1, cache and queue
+lookups to the port requests, then through the grant to the slot replay
+register. To keep it short we compute the tag and bank match matrices and the
+priority matrix from the inputs alone, in parallel with the lookups, so that
+the lookups feed only the leader and grant terms. Both are flat AND-OR forms,
+and the "two leaders ahead" test is an OR over pairs rather than a count.
+Bank port addresses, the replay and the captured values are registered at the
+end of R0, and the R1 select sees only registered controls.
+
+We synthesized the large integer arbiter alone for ASAP7 at the slow corner,
+with the unit constraints (2,500 ps clock, 500 ps on every unit input and
+output). It met timing with 126 ps of setup slack. The worst path ran from
+``op_tag`` through the WB1 match to an R1 event register.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/rdarb`` runs the arbiter under Verilator with
+assertions on, for both builds and both classes. It has its own models of the
+grant rules, of the cache (with held fills), of the queue, of WB1 and of the
+banks, and checks every output of every cycle. Cache and queue entries change
+at the end of R0 in some cases, bank entries are rewritten between R0 and R1,
+and unused bank ports return random data. ``run.sh BUILD OUTDIR`` prints
+``PASS`` or ``FAIL`` per case.
+
+The bound checker ``alp_rdarb_sva`` holds these properties:
+
+- at most two tags are read per bank, the two ports of a bank read different
+  entries, and every enabled port serves an operand that needed it (so no
+  port goes to a hinted, zero or otherwise served request)
+- every valid slot is either replayed in R1 or has all its delivered operands
+  valid in R2, and a replayed slot has no valid data
+- a bus hint with no accepted result and a read of a bank that cannot be read
+  both replay the slot
+- under the prompt retry assumption above, no micro-op takes more attempts
+  than the bound
+- a fill is never presented for a tag freed in R0, and always comes from a
+  port read, and the integer arbiter never fills
+
+Limits
+------
+
+- A fill still in flight when its thread is redirected reaches the cache in
+  the cycle after the redirect, so the cache's redirect clear misses it. The
+  arbiter has no redirect input. The entry stays held until a read hits it or
+  its register is freed.
+- The bound assumes that the cache keeps a fill until the retry. Another
+  micro-op served from the filled entry releases the hold, and a cache full
+  of held fills cannot take a new one. Either can cost a split slot more
+  attempts.
