@@ -105,7 +105,7 @@ struct CaseCfg {
 
 static const CaseCfg CASES[] = {
     {"random_mix", 4000, 60, -1, 2, 2, 30, 20, 3, 0, 1},
-    {"one_bank_flood", 3000, 100, 0, 0, 0, 60, 0, 0, 0, 0},
+    {"one_bank_flood", 3000, 100, 0, 0, 0, 100, 0, 0, 0, 0},
     {"closed_bank_then_open", 3000, 90, 1, 0, 0, 25, 0, 40, 0, 0},
     {"waking_bank", 3000, 70, -1, 0, 8, 30, 10, 2, 0, 0},
     {"free_queued", 3000, 80, -1, 6, 0, 60, 80, 12, 0, 0},
@@ -131,6 +131,7 @@ struct Bank {
     int timer;
     bool to_gate;
     long exit_at;  // retained bank leaves at this cycle, -1 if not asked
+    bool draining; // emptied by frees so that it can be gated
 };
 
 struct Lane {
@@ -191,7 +192,7 @@ class Bench {
     }
     bool iso(int b) const { return !wr_ok(b); }
     bool allocatable(int b) const {
-        return banks_[b].state == PW_ON || banks_[b].state == PW_WAKING;
+        return !banks_[b].draining && (banks_[b].state == PW_ON || banks_[b].state == PW_WAKING);
     }
 
     void tick();
@@ -241,6 +242,7 @@ void Bench::model_reset() {
         bank.timer = 1 + rand_int(3);
         bank.to_gate = false;
         bank.exit_at = -1;
+        bank.draining = false;
     }
     exp_ready_ = false;
     exp_wb1_.clear();
@@ -272,14 +274,24 @@ void Bench::apply_reset(int cycles) {
 
 void Bench::choose_inputs() {
     // ALLOCATION
-    int allocs = rand_int(RL_SLOTS + 1);
-    for (int i = 0; i < allocs; i++) {
-        int bank = cfg_.target_bank >= 0 && chance(90) ? cfg_.target_bank : rand_int(NUM_BANKS);
-        if (!allocatable(bank)) continue;
-        int entry = rand_int(BANK_REGS);
-        Reg& reg = regs_[make_tag(bank, entry)];
-        if (reg.state == REG_HELD && reg.reuse_cycle <= cycle_) reg.state = REG_FREE;
-        if (reg.state != REG_FREE) continue;
+    std::vector<int> free_tags;
+    int awaiting_total = 0;
+    for (int b = 0; b < NUM_BANKS; b++) {
+        for (int e = 0; e < BANK_REGS; e++) {
+            Reg& reg = regs_[make_tag(b, e)];
+            if (reg.state == REG_HELD && reg.reuse_cycle <= cycle_) reg.state = REG_FREE;
+            if (reg.state == REG_AWAITING) awaiting_total++;
+            if (reg.state != REG_FREE || !allocatable(b)) continue;
+            if (cfg_.target_bank >= 0 && b != cfg_.target_bank) continue;
+            free_tags.push_back(make_tag(b, e));
+        }
+    }
+    int allocs = awaiting_total < 3 * WB_PORTS ? RL_SLOTS : rand_int(RL_SLOTS + 1);
+    for (int i = 0; i < allocs && !free_tags.empty(); i++) {
+        int index = rand_int((int)free_tags.size());
+        Reg& reg = regs_[free_tags[index]];
+        free_tags[index] = free_tags.back();
+        free_tags.pop_back();
         reg.state = REG_AWAITING;
         reg.alloc_cycle = cycle_;
     }
@@ -314,6 +326,16 @@ void Bench::choose_inputs() {
 
     // FREES
     frees_.clear();
+    std::vector<int> done_tags;
+    std::vector<int> drain_tags;
+    for (int tag = 0; tag < (1 << TAG_W); tag++) {
+        if (tag == ZERO_TAG || bank_of(tag) >= NUM_BANKS) continue;
+        RegState state = regs_[tag].state;
+        if (state == REG_DONE) done_tags.push_back(tag);
+        if (banks_[bank_of(tag)].draining && (state == REG_DONE || state == REG_AWAITING)) {
+            drain_tags.push_back(tag);
+        }
+    }
     if (chance(cfg_.free_pct)) {
         int count = 1 + rand_int(RL_SLOTS);
         for (int i = 0; i < count; i++) {
@@ -324,16 +346,17 @@ void Bench::choose_inputs() {
                 for (int b = 0; b < NUM_BANKS; b++)
                     for (int q : queued_[b]) queued.push_back(q);
                 if (!queued.empty()) tag = queued[rand_int((int)queued.size())];
-            } else if (kind < cfg_.free_queued_pct + 15 && !exp_wb1_.empty()) {
+            } else if (kind < cfg_.free_queued_pct + 10 && !exp_wb1_.empty()) {
                 tag = exp_wb1_[rand_int((int)exp_wb1_.size())].tag;
-            } else if (kind < cfg_.free_queued_pct + 20 && !bus_.empty()) {
+            } else if (kind < cfg_.free_queued_pct + 15 && !bus_.empty()) {
                 tag = bus_[rand_int((int)bus_.size())].tag;
+            } else if (kind < cfg_.free_queued_pct + 40 && !drain_tags.empty()) {
+                tag = drain_tags[rand_int((int)drain_tags.size())];
+            } else if (kind < 97 && !done_tags.empty()) {
+                tag = done_tags[rand_int((int)done_tags.size())];
             } else {
                 int candidate = make_tag(rand_int(NUM_BANKS), rand_int(BANK_REGS));
-                if (regs_[candidate].state == REG_DONE ||
-                    (regs_[candidate].state == REG_AWAITING && chance(20))) {
-                    tag = candidate;
-                }
+                if (regs_[candidate].state == REG_AWAITING) tag = candidate;
             }
             if (tag < 0 || tag == ZERO_TAG) continue;
             if (regs_[tag].state != REG_DONE && regs_[tag].state != REG_AWAITING) continue;
@@ -588,7 +611,17 @@ void Bench::step_power() {
                 }
                 for (const Lane& lane : exp_wb1_) idle &= bank_of(lane.tag) != b;
                 idle &= queued_[b].empty();
-                if (idle && b != cfg_.target_bank && chance(cfg_.gate_pct)) {
+                if (!bank.draining && b != cfg_.target_bank && chance(cfg_.gate_pct)) {
+                    bool other = false;
+                    for (const Bank& any : banks_) other |= any.draining || any.state != PW_ON;
+                    bank.draining = !other;
+                }
+                if (idle && bank.draining) {
+                    bank.draining = false;
+                    bank.state = PW_CLOSING;
+                    bank.to_gate = true;
+                    bank.timer = 2 + rand_int(2);
+                } else if (idle && b != cfg_.target_bank && chance(cfg_.gate_pct)) {
                     bank.state = PW_CLOSING;
                     bank.to_gate = true;
                     bank.timer = 2 + rand_int(2);
@@ -621,9 +654,9 @@ void Bench::step_power() {
                 bank.state = PW_GATED;
                 break;
             case PW_GATED:
-                if (chance(5)) {
+                if (chance(10)) {
                     bank.state = PW_WAKING;
-                    bank.timer = 1 + rand_int(4);
+                    bank.timer = 2 + rand_int(6);
                 }
                 break;
             case PW_WAKING:
