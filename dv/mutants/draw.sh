@@ -14,6 +14,9 @@ files=$(git ls-files 'rtl/core/alp_*.v' | grep -v -E '/alp_(top|ram_2r2w|clkgate
 [ -n "$files" ] || { echo "FAIL: no unit RTL committed" >&2; exit 1; }
 python3 dv/mutants/mutate.py candidates $files > "$work/all.tsv"
 awk -F'\t' '$3 == "control"' "$work/all.tsv" > "$work/control.tsv"
+# rows name the unit testbench where one is committed, else the top level
+UNIT_TESTS=$(git ls-files 'dv/unit/*/run.sh' | cut -d/ -f3 | tr '\n' ' ')
+export UNIT_TESTS
 awk -F'\t' '$3 == "data"' "$work/all.tsv" > "$work/data.tsv"
 
 if [ ! -f "$table" ]; then

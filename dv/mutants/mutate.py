@@ -39,7 +39,8 @@ CONTROL_RE = re.compile(
     r"valid|ready|state|sel|count|cnt|busy|_en$|_en_|enable|req|ack|grant|gnt|"
     r"hit|stall|free|take|need|avail|kill|full|empty|ptr|err|replay|reserve|"
     r"live|first|under|wake|gate|iso|credit|walk|step|pick|prio|lru|use|inc|"
-    r"dec|total|eff|hold|pend|ok|win|match|flag|mask|order|rank|elim|written")
+    r"dec|total|eff|hold|pend|ok|win|match|flag|mask|order|rank|elim|written|"
+    r"branch|open")
 ASSIGN_RE = re.compile(r"([A-Za-z_]\w*)\s*(?:\[[^\]=]*\]\s*)*(?<![<>!=])<?=(?!=)")
 SKIP_RE = re.compile(
     r"^\s*(reg|wire|integer|genvar|localparam|parameter|input|output|for\s*\(|"
@@ -219,7 +220,7 @@ def main(argv):
             operator, new = found[seed[(row_id * 7) % len(seed)] % len(found)]
             unit = unit_of(path)
             test = "dv/unit/%s/run.sh" % unit
-            if not os.path.isdir("dv/unit/%s" % unit):
+            if unit not in os.environ.get("UNIT_TESTS", "").split():
                 test = "dv/run_top.sh"
             print("\t".join(["M%02d" % row_id, path, line_no, code, new,
                              unit, klass, test, operator]))
