@@ -317,10 +317,36 @@ and the "two leaders ahead" test is an OR over pairs rather than a count.
 Bank port addresses, the replay and the captured values are registered at the
 end of R0, and the R1 select sees only registered controls.
 
-We synthesized the large integer arbiter alone for ASAP7 at the slow corner,
-with the unit constraints (2,500 ps clock, 500 ps on every unit input and
-output). It met timing with 126 ps of setup slack. The worst path ran from
-``op_tag`` through the WB1 match to an R1 event register.
+The fill cancel compares every free with every FP operand tag beside the
+grant, and the grant only picks which of those results a fill lane takes.
+
+We synthesized the arbiter alone for ASAP7 at the slow corner, with the unit
+constraints (2,500 ps clock, 500 ps on every unit input and output).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Setup slack
+     - Cells
+     - Worst path
+   * - Large integer
+     - 126 ps
+     - 24,873
+     - ``op_tag`` through the WB1 match to an R1 event register
+   * - Large FP
+     - 105 ps
+     - 12,505
+     - ``op_tag`` through the grant to a fill valid register
+   * - Small integer
+     - 463 ps
+     - 7,315
+     - ``op_tag`` through the lookups to an R1 event register
+
+Most of the large integer cells are the R1
+operand select (twelve 64-bit selects over sixteen bank ports, the WB1
+lanes and the R0 value) and the written-vector lookups of the no-value
+check.
 
 Verification
 ------------

@@ -432,7 +432,7 @@ module alp_rdarb (
   generate
     if (IS_FP != 0) begin : g_fill
       reg [FP_FILLS-1:0] fill_valid;
-      reg [FP_FILLS-1:0] fill_freed;
+      reg [OPNDS-1:0] opnd_freed;
       reg [FP_FILLS*TAG_W-1:0] fill_tag;
       reg [FP_FILLS*PORT_SEL_W-1:0] fill_sel;
       reg [FP_FILLS*THREAD_W-1:0] fill_tid;
@@ -464,7 +464,6 @@ module alp_rdarb (
 
           // first fill: lowest granted source
           f = s * FILLS_PER_SLOT;
-          fill_valid[f] = |granted;
           if (granted[0]) begin
             k = 0;
           end else if (granted[1]) begin
@@ -472,18 +471,19 @@ module alp_rdarb (
           end else begin
             k = 2;
           end
+          fill_valid[f] = (|granted) & ~opnd_freed[s*FP_RD_OPS+k];
           fill_tag[f*TAG_W+:TAG_W] = op_tag[(s*FP_RD_OPS+k)*TAG_W+:TAG_W];
           fill_sel[f*PORT_SEL_W+:PORT_SEL_W] = port_sel[(s*FP_RD_OPS+k)*PORT_SEL_W+:PORT_SEL_W];
 
           // second fill: the other granted source
           f = s * FILLS_PER_SLOT + 1;
-          fill_valid[f] = (granted[0] & granted[1]) | (granted[0] & granted[2]) |
-              (granted[1] & granted[2]);
           if (granted[0] && granted[1]) begin
             k = 1;
           end else begin
             k = 2;
           end
+          fill_valid[f] = ((granted[0] & granted[1]) | (granted[0] & granted[2]) |
+              (granted[1] & granted[2])) & ~opnd_freed[s*FP_RD_OPS+k];
           fill_tag[f*TAG_W+:TAG_W] = op_tag[(s*FP_RD_OPS+k)*TAG_W+:TAG_W];
           fill_sel[f*PORT_SEL_W+:PORT_SEL_W] = port_sel[(s*FP_RD_OPS+k)*PORT_SEL_W+:PORT_SEL_W];
 
@@ -493,15 +493,16 @@ module alp_rdarb (
       end
 
       // Drop a fill whose register is freed in R0; the cache drops one freed
-      // in R1 itself, so a fill never brings back a freed tag.
+      // in R1 itself, so a fill never brings back a freed tag. Every source
+      // is compared, so the compare runs beside the grant rather than after it.
       always @* begin : b_fill_free
-        integer f;
+        integer i;
         integer r;
-        for (f = 0; f < FP_FILLS; f = f + 1) begin
-          fill_freed[f] = 1'b0;
+        for (i = 0; i < OPNDS; i = i + 1) begin
+          opnd_freed[i] = 1'b0;
           for (r = 0; r < RL_SLOTS; r = r + 1) begin
-            if (al_free_valid[r] && (al_free_tag[r*TAG_W+:TAG_W] == fill_tag[f*TAG_W+:TAG_W])) begin
-              fill_freed[f] = 1'b1;
+            if (al_free_valid[r] && (al_free_tag[r*TAG_W+:TAG_W] == op_tag[i*TAG_W+:TAG_W])) begin
+              opnd_freed[i] = 1'b1;
             end
           end
         end
@@ -514,7 +515,7 @@ module alp_rdarb (
           ra_fill_sel_r1_q   <= {(FP_FILLS * PORT_SEL_W) {1'b0}};
           ra_fill_tid_r1_q   <= {(FP_FILLS * THREAD_W) {1'b0}};
         end else begin
-          ra_fill_valid_r1_q <= fill_valid & ~fill_freed;
+          ra_fill_valid_r1_q <= fill_valid;
           ra_fill_tag_r1_q   <= fill_tag;
           ra_fill_sel_r1_q   <= fill_sel;
           ra_fill_tid_r1_q   <= fill_tid;

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Builds the read-port arbiter testbench for one build and runs every case.
 set -u
 build=${1:?usage: run.sh BUILD OUTDIR}
 out=${2:?usage: run.sh BUILD OUTDIR}

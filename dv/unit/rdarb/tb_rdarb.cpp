@@ -1,6 +1,3 @@
-// Unit testbench of the read-port arbiter, with its own models of the grant
-// rules, the register cache, the delayed-write queue, WB1 and the banks.
-
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
