@@ -99,16 +99,19 @@ module alp_ckpt_sva (
     end
   end
 
+  // verilog_format: off
+  // The formatter breaks sampled-value calls and local variables apart, so
+  // the properties below are laid out by hand.
+
   // FREE COUNT
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(ck_free_count) == NUM_CKPTS - $countones(
-      ck_live_q
-  ));
+      int'(ck_free_count) == NUM_CKPTS - $countones(ck_live_q));
 
   // Every thread can still reach its reserve
   a_reserve_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ck_free_count) >= owed_total);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ck_free_count) >= owed_total);
 
   // PROPERTIES WITH SAVED VALUES
   // Local variables carry the values of the first cycle, because Verilator
@@ -118,42 +121,40 @@ module alp_ckpt_sva (
   endfunction
 
   property p_reserve_taken(int slot);
-    logic [CKPT_W-1:0] id
-    ;
+    logic [CKPT_W-1:0] id;
     logic [THREAD_W-1:0] tid;
     @(posedge clk) disable iff (!rst_n)
-    (rn_ck_reserve[slot] && ck_avail_valid[slot] && !tid_redirect,
-    id = ck_avail_id[slot*CKPT_W+:CKPT_W]
-    ,
-    tid = rn_ck_tid
-    ) |=> ck_live_q[id] && (owner_of(
-        id
-    ) == tid);
+        (rn_ck_reserve[slot] && ck_avail_valid[slot] && !tid_redirect,
+         id = ck_avail_id[slot*CKPT_W+:CKPT_W], tid = rn_ck_tid)
+        |=> ck_live_q[id] && (owner_of(id) == tid);
   endproperty
 
   property p_restore_frees(int thread);
     logic [CKPT_W-1:0] id;
-    @(posedge clk) disable iff (!rst_n) (ck_restore_valid[thread],
-    id = redir_ckpt[thread*CKPT_W+:CKPT_W]
-    ) |=> !ck_live_q[id];
+    @(posedge clk) disable iff (!rst_n)
+        (ck_restore_valid[thread], id = redir_ckpt[thread*CKPT_W+:CKPT_W])
+        |=> !ck_live_q[id];
   endproperty
 
   property p_walk_next(int thread);
     logic [WALK_STEP_W-1:0] step;
     @(posedge clk) disable iff (!rst_n)
-    (ck_walk_valid[thread] && (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] != LAST_STEP),
-    step = ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W]
-    ) |=> ck_walk_busy[thread] &&
-        (walk_starts[thread] ||
-         (ck_walk_valid[thread] && (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == step + 1'b1)));
+        (ck_walk_valid[thread] &&
+         (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] != LAST_STEP),
+         step = ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W])
+        |=> ck_walk_busy[thread] &&
+            (walk_starts[thread] ||
+             (ck_walk_valid[thread] &&
+              (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == step + 1'b1)));
   endproperty
 
   property p_walk_frees_all(int thread);
     logic [NUM_CKPTS-1:0] mask;
-    @(posedge clk) disable iff (!rst_n) (walk_starts[thread],
-    mask = thread_masks[thread*NUM_CKPTS+:NUM_CKPTS]
-    ) |=> (ck_live_q & mask) == '0;
+    @(posedge clk) disable iff (!rst_n)
+        (walk_starts[thread], mask = thread_masks[thread*NUM_CKPTS+:NUM_CKPTS])
+        |=> (ck_live_q & mask) == '0;
   endproperty
+  // verilog_format: on
 
   // OFFER AND RESERVATION
   genvar gs;
