@@ -552,6 +552,31 @@ module alp_rename (
       .dep_imm_move       (rn1_imm_move)
   );
 
+  // COUNT READ ADDRESS
+  // The root tag of each move is settled here and registered, so the count
+  // read in RN2 starts from a flop. A root written by the group in RN2 takes
+  // that group's final tag on its way into the register.
+  wire [W*TAG_W-1:0] rn2_dst_tag;
+  reg [W*TAG_W-1:0] rn1_root_tag;
+  reg [TAG_W-1:0] head_tag;
+  integer m;
+
+  always @* begin
+    rn1_root_tag = {W * TAG_W{1'b0}};
+    head_tag = ZERO_TAG;
+    for (i = 0; i < W; i = i + 1) begin
+      for (k = 0; k < W; k = k + 1) begin
+        if (rn1_root_ext[i] && rn1_root_sel[i*W+k]) begin
+          head_tag = rn1_map_tag[(k*NUM_SRCS)*TAG_W+:TAG_W];
+          for (m = 0; m < W; m = m + 1) begin
+            if (rn1_src_fwd[(k*NUM_SRCS)*W+m]) head_tag = rn2_dst_tag[m*TAG_W+:TAG_W];
+          end
+          rn1_root_tag[i*TAG_W+:TAG_W] = head_tag;
+        end
+      end
+    end
+  end
+
   // BRANCH ORDER
   reg [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;  // slots up to each branch
   reg [W*CKPT_W-1:0] rn1_slot_ckpt;
@@ -591,6 +616,7 @@ module alp_rename (
   reg [W*W-1:0] rn2_anc_q;
   reg [W*W-1:0] rn2_imm_move_q;
   reg [READS*TAG_W-1:0] rn2_map_tag_q;
+  reg [W*TAG_W-1:0] rn2_root_tag_q;
   reg [W*TAG_W-1:0] rn2_int_cand_q;
   reg [W*TAG_W-1:0] rn2_fp_cand_q;
   reg [CKPT_PER_GROUP*W-1:0] rn2_branch_mask_q;
@@ -632,6 +658,7 @@ module alp_rename (
       rn2_anc_q         <= rn1_anc;
       rn2_imm_move_q    <= rn1_imm_move;
       rn2_map_tag_q     <= rn1_map_tag;
+      rn2_root_tag_q    <= rn1_root_tag;
       rn2_int_cand_q    <= al_int_cand_tag;
       rn2_fp_cand_q     <= al_fp_cand_tag;
       rn2_branch_mask_q <= rn1_branch_mask;
@@ -646,7 +673,6 @@ module alp_rename (
   wire [SRCS*TAG_W-1:0] rn2_src_ext_tag;
   wire [SRCS-1:0] rn2_src_ext_ready;
   wire [W*TAG_W-1:0] rn2_dst_ext_tag;
-  wire [W*TAG_W-1:0] rn2_root_tag;
   wire [W-1:0] rn2_root_ready;
 
   alp_rename_ext u_ext (
@@ -667,7 +693,6 @@ module alp_rename (
       .ex_src_ext_tag  (rn2_src_ext_tag),
       .ex_src_ext_ready(rn2_src_ext_ready),
       .ex_dst_ext_tag  (rn2_dst_ext_tag),
-      .ex_root_tag     (rn2_root_tag),
       .ex_root_ready   (rn2_root_ready)
   );
 
@@ -681,8 +706,8 @@ module alp_rename (
     end
   end
 
-  assign rn_int_cnt_tag = rn2_root_tag;
-  assign rn_fp_cnt_tag  = rn2_root_tag;
+  assign rn_int_cnt_tag = rn2_root_tag_q;
+  assign rn_fp_cnt_tag  = rn2_root_tag_q;
 
   // RN2 SHARING AND ASSIGNMENT
   wire [  W-1:0] sh_elim;
@@ -699,7 +724,7 @@ module alp_rename (
       .sh_root_sel  (rn2_root_sel_q),
       .sh_anc       (rn2_anc_q),
       .sh_imm_move  (rn2_imm_move_q),
-      .sh_root_tag  (rn2_root_tag),
+      .sh_root_tag  (rn2_root_tag_q),
       .sh_count     (rn2_count),
       .sh_elim      (sh_elim),
       .sh_on_root   (sh_on_root),
@@ -708,7 +733,6 @@ module alp_rename (
       .sh_share     (sh_share)
   );
 
-  wire [W*TAG_W-1:0] rn2_dst_tag;
   wire [SRCS*TAG_W-1:0] rn2_src_tag;
   wire [SRCS-1:0] rn2_src_ready;
   wire [W*TAG_W-1:0] rn2_prev_tag;
@@ -729,7 +753,7 @@ module alp_rename (
       .as_dst_ext_tag    (rn2_dst_ext_tag),
       .as_root_ext       (rn2_root_ext_q),
       .as_root_sel       (rn2_root_sel_q),
-      .as_root_tag       (rn2_root_tag),
+      .as_root_tag       (rn2_root_tag_q),
       .as_root_ready     (rn2_root_ready),
       .sh_elim           (sh_elim),
       .sh_on_root        (sh_on_root),

@@ -17,7 +17,6 @@ module alp_rename_ext (
     ex_src_ext_tag,
     ex_src_ext_ready,
     ex_dst_ext_tag,
-    ex_root_tag,
     ex_root_ready
 );
 
@@ -46,7 +45,6 @@ module alp_rename_ext (
   output reg [SRCS*TAG_W-1:0] ex_src_ext_tag;
   output reg [SRCS-1:0] ex_src_ext_ready;
   output reg [W*TAG_W-1:0] ex_dst_ext_tag;
-  output reg [W*TAG_W-1:0] ex_root_tag;
   output reg [W-1:0] ex_root_ready;
 
   integer s;
@@ -102,14 +100,10 @@ module alp_rename_ext (
 
   // MOVE ROOTS
   always @* begin
-    ex_root_tag   = {W * TAG_W{1'b0}};
     ex_root_ready = {W{1'b0}};
     for (s = 0; s < W; s = s + 1) begin
       for (j = 0; j < W; j = j + 1) begin
-        if (ex_root_sel[s*W+j]) begin
-          ex_root_tag[s*TAG_W+:TAG_W] = ex_src_ext_tag[(j*NUM_SRCS)*TAG_W+:TAG_W];
-          ex_root_ready[s] = ex_src_ext_ready[j*NUM_SRCS];
-        end
+        if (ex_root_sel[s*W+j]) ex_root_ready[s] = ex_src_ext_ready[j*NUM_SRCS];
       end
     end
   end
