@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Builds the rename unit testbench for one build and runs every case.
 set -u
 build=${1:?build (large or small)}
 out=${2:?output folder}
@@ -15,10 +14,7 @@ case "$build" in
 esac
 
 # BUILD
-# UNUSEDSIGNAL and UNUSEDPARAM are waived for the wrapper only, which passes
-# a subset of the checkpoint ports through. -Wno-fatal is not used.
 if ! verilator --cc --exe --build --assert -j 2 \
-    -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
     +incdir+"$root/rtl/$build" --top-module tb_rename \
     -Mdir "$out/obj" -o "$out/tb_rename" \
     -CFLAGS "-O1 -std=c++17 $define" \

@@ -1,5 +1,3 @@
-// Unit testbench of rename with checkpoints: reference model, allocator,
-// execution, reorder buffer and issue-credit models at the ports.
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
