@@ -1,0 +1,229 @@
+Register map
+============
+
+The block has one APB4 slave on the core clock (``PCLK`` is ``clk``,
+``PRESETn`` is ``rst_n``). It takes 32-bit accesses with zero wait states.
+The C header ``include/alp_regs.h`` carries the offsets, fields and reset
+values below as macros.
+
+Access rules
+------------
+
+- ``PREADY`` is low while ``rst_n`` is low and in the first cycle after reset.
+  It is high in every later cycle, so a transfer whose setup phase falls in
+  the first cycle after reset completes without a wait state.
+- Address bits 1:0 are ignored. ``PPROT`` is ignored.
+- A read returns the register as it stands in the setup phase. ``PRDATA`` is
+  zero outside the access phase of a read.
+- A write takes effect at the clock edge that ends the access phase. Byte
+  lanes whose ``PSTRB`` bit is low keep their old value. Reserved bits read as
+  zero and ignore writes.
+- An unmapped address, or a write to a read-only register whatever its
+  strobes, completes with ``PSLVERR`` high and has no effect. A read of an
+  unmapped address returns zero.
+- Control outputs (enables and thresholds) change at the edge of the write and
+  are seen by the units from the next cycle.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x414C5001
+     - 31:0 constant identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - build
+     - 3:0 THREADS, 7:4 WIDTH (micro-ops per group), 11:8 BANKS (per file),
+       21:12 INT_REGS, 31:22 FP_REGS. Large build 0x40120882, small build
+       0x200A0441.
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x3F
+     - 0 MOVE_EN, 1 ZERO_EN, 2 RC_INT_EN, 3 RC_FP_EN, 4 GATE_EN, 5 RET_EN
+   * - 0x00C
+     - GATE_HEADROOM
+     - RW
+     - 16
+     - 9:0 HEADROOM, free registers in powered banks below which a gated bank
+       is woken (bits 8:0 in the small build)
+   * - 0x010
+     - GATE_DELAY
+     - RW
+     - 64
+     - 15:0 DELAY, cycles a bank stays empty before it is gated
+   * - 0x014
+     - RET_IDLE
+     - RW
+     - 256
+     - 15:0 IDLE, cycles without a read or write before a bank is retained
+   * - 0x018
+     - ERR_STATUS
+     - W1C
+     - 0
+     - Sticky error bits, see the table below
+   * - 0x01C
+     - ERR_ENABLE
+     - RW
+     - 0
+     - Interrupt enable, one bit per ERR_STATUS bit
+   * - 0x020
+     - BANK_STATE_INT
+     - RO
+     - 0
+     - 3 bits per integer bank, bank b at 3b+2:3b
+   * - 0x024
+     - BANK_STATE_FP
+     - RO
+     - 0
+     - 3 bits per FP bank, bank b at 3b+2:3b
+   * - 0x028
+     - CKPT_FREE
+     - RO
+     - 16 (8)
+     - 4:0 free checkpoints (3:0 in the small build)
+   * - 0x02C
+     - CNT_CTRL
+     - RW
+     - 0
+     - 0 FREEZE, 1 CLEAR (write 1 to clear every counter, reads as 0)
+   * - 0x100 + 4n
+     - COUNTER n
+     - RO
+     - 0
+     - 31:0 count of event n, n from 0 to 18
+
+Bank states read as 0 on, 1 gating, 2 gated, 3 waking, 4 retained and
+5 exiting retention. Bits above the last bank read as zero.
+
+Error status
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - UNDERFLOW_INT
+     - An integer release that would take a count below zero
+   * - 1
+     - UNDERFLOW_FP
+     - An FP release that would take a count below zero
+   * - 2
+     - WFREE_INT
+     - An integer result for a free register
+   * - 3
+     - WFREE_FP
+     - An FP result for a free register
+   * - 4
+     - NOVALUE_INT
+     - An integer operand request for a register with no value
+   * - 5
+     - NOVALUE_FP
+     - An FP operand request for a register with no value
+   * - 6
+     - CKPT
+     - A resolution or mispredict naming a checkpoint that is not live
+   * - 7
+     - CREDIT
+     - An output credit above the maximum
+   * - 8
+     - RENAME
+     - A rename protocol error (x0 destination, too many branches)
+
+A bit is set at the end of any cycle in which its unit reports the error. It
+stays set until software writes a one to it. ``irq`` is high in the cycle after
+a cycle in which ERR_STATUS and ERR_ENABLE have a common bit set.
+
+Event counters
+--------------
+
+Each counter adds the per-cycle count its unit reports, wraps at 2^32, and can
+only be cleared, never written. The count of cycle X is added at the end of
+cycle X+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Counter
+     - n
+     - Counter
+   * - 0
+     - Renamed micro-ops
+     - 10
+     - Integer queue deliveries
+   * - 1
+     - Rename stall cycles
+     - 11
+     - FP queue deliveries
+   * - 2
+     - Integer operand requests
+     - 12
+     - Integer replays (slots)
+   * - 3
+     - FP operand requests
+     - 13
+     - FP replays (slots)
+   * - 4
+     - Integer array reads
+     - 14
+     - Gated integer bank-cycles
+   * - 5
+     - FP array reads
+     - 15
+     - Gated FP bank-cycles
+   * - 6
+     - Integer bypass deliveries
+     - 16
+     - Retained integer bank-cycles
+   * - 7
+     - FP bypass deliveries
+     - 17
+     - Retained FP bank-cycles
+   * - 8
+     - Integer cache deliveries
+     - 18
+     - Bank wakes
+   * - 9
+     - FP cache deliveries
+     -
+     -
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - W1C write of an ERR_STATUS bit and a new error of that bit
+     - The bit stays set
+   * - CLEAR written and an event count due to be added
+     - The counter is zero after the edge and that count is lost
+   * - FREEZE written and an event count due to be added
+     - The count is added, because FREEZE acts from the next cycle on
+   * - Read of a counter, status or bank state while it changes
+     - The value of the setup phase is returned
+   * - Write of CTRL or a threshold while a unit uses it
+     - The unit sees the new value from the next cycle
+   * - Write of ERR_ENABLE while a status bit is set
+     - ``irq`` follows one cycle later
+
+Reset in the middle of a transfer ends it. Every register returns to its
+reset value and counters, events in flight and error bits are cleared.
