@@ -45,6 +45,7 @@ module alp_alloc (
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam BANK_STRIDE = 1 << ENTRY_W;
+  localparam START_W = BANK_W + 2;  // offer size before the slot limit
 
   input clk;
   input rst_n;
@@ -273,6 +274,7 @@ module alp_alloc (
   wire [TAG_SPACE-1:0] pick_free;
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
+  wire [START_W-1:0] pick_total;
   reg [TAG_SPACE-1:0] eff_zero;
   integer z;
 
@@ -298,25 +300,16 @@ module alp_alloc (
       .al_occ_before (al_occ_before),
       .al_cand_valid (cand_valid),
       .al_cand_tag   (cand_tag),
-      .al_pick_bank  (pick_bank)
+      .al_pick_bank  (pick_bank),
+      .al_pick_total (pick_total)
   );
 
   assign al_cand_valid = cand_valid;
-  assign al_cand_tag   = cand_tag;
+  assign al_cand_tag = cand_tag;
   assign al_offer_bank = pick_bank | held_bank;
 
   // WAKE REQUEST
-  reg [RN_CNT_W-1:0] cand_count;
-  integer c;
-
-  always @* begin
-    cand_count = {RN_CNT_W{1'b0}};
-    for (c = 0; c < RN_WIDTH; c = c + 1) begin
-      cand_count = cand_count + {{(RN_CNT_W - 1) {1'b0}}, cand_valid[c]};
-    end
-  end
-
-  assign al_wake_req = rn_pick_valid && (cand_count < rn_pick_need);
+  assign al_wake_req = rn_pick_valid && (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});
 
   // ERRORS
   reg wfree;

@@ -45,6 +45,27 @@ module alp_alloc_count (
   output [RL_SLOTS*TAG_W-1:0] al_free_tag;
   output al_underflow;
 
+  // Balanced population count, so the count update is not a ripple of adders
+  function [4:0] ones16;
+    input [15:0] bits;
+    reg [15:0] pair;
+    reg [11:0] quad;
+    reg [7:0] oct;
+    integer i;
+    begin
+      for (i = 0; i < 8; i = i + 1) begin
+        pair[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        quad[3*i+:3] = {1'b0, pair[4*i+:2]} + {1'b0, pair[4*i+2+:2]};
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        oct[4*i+:4] = {1'b0, quad[6*i+:3]} + {1'b0, quad[6*i+3+:3]};
+      end
+      ones16 = {1'b0, oct[3:0]} + {1'b0, oct[7:4]};
+    end
+  endfunction
+
   // PENDING UPDATE
   reg [INC_EVENTS-1:0] al_pend_inc_valid_q;
   reg [INC_EVENTS*TAG_W-1:0] al_pend_inc_tag_q;
@@ -78,6 +99,10 @@ module alp_alloc_count (
 
         if (e < BANK_REGS) begin : g_reg
           reg [COUNT_W-1:0] count_q;
+          reg [INC_EVENTS-1:0] inc_hit;
+          reg [RL_SLOTS-1:0] dec_hit;
+          reg [15:0] inc_bits;
+          reg [15:0] dec_bits;
           reg [SUM_W-1:0] inc;
           reg [SUM_W-1:0] dec;
           reg [SUM_W-1:0] total;
@@ -86,16 +111,18 @@ module alp_alloc_count (
 
           // Net of every event of the cycle
           always @* begin
-            inc = {SUM_W{1'b0}};
             for (i = 0; i < INC_EVENTS; i = i + 1) begin
-              inc = inc + {{(SUM_W - 1) {1'b0}},
-                           al_pend_inc_valid_q[i] && (al_pend_inc_tag_q[i*TAG_W+:TAG_W] == TAG)};
+              inc_hit[i] = al_pend_inc_valid_q[i] && (al_pend_inc_tag_q[i*TAG_W+:TAG_W] == TAG);
             end
-            dec = {SUM_W{1'b0}};
             for (i = 0; i < RL_SLOTS; i = i + 1) begin
-              dec = dec + {{(SUM_W - 1) {1'b0}},
-                           al_pend_dec_valid_q[i] && (al_pend_dec_tag_q[i*TAG_W+:TAG_W] == TAG)};
+              dec_hit[i] = al_pend_dec_valid_q[i] && (al_pend_dec_tag_q[i*TAG_W+:TAG_W] == TAG);
             end
+            inc_bits = 16'd0;
+            inc_bits[INC_EVENTS-1:0] = inc_hit;
+            dec_bits = 16'd0;
+            dec_bits[RL_SLOTS-1:0] = dec_hit;
+            inc = {{(SUM_W - 5) {1'b0}}, ones16(inc_bits)};
+            dec = {{(SUM_W - 5) {1'b0}}, ones16(dec_bits)};
             total = {{(SUM_W - COUNT_W) {1'b0}}, count_q} + inc;
             if (total < dec) begin
               eff = {COUNT_W{1'b0}};
@@ -117,7 +144,7 @@ module alp_alloc_count (
           assign count_word[TAG] = count_q;
           assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
-          assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (inc != {SUM_W{1'b0}});
+          assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (|inc_hit);
         end else begin : g_hole
           assign count_word[TAG] = {COUNT_W{1'b0}};
           assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};

@@ -12,7 +12,8 @@ module alp_alloc_pick (
     al_occ_before,
     al_cand_valid,
     al_cand_tag,
-    al_pick_bank
+    al_pick_bank,
+    al_pick_total
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -50,6 +51,7 @@ module alp_alloc_pick (
   output [RN_WIDTH-1:0] al_cand_valid;
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   output [NUM_BANKS-1:0] al_pick_bank;
+  output [START_W-1:0] al_pick_total;
 
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
@@ -190,6 +192,21 @@ module alp_alloc_pick (
       end
     end
   end
+
+  // OFFER SIZE
+  // Summed apart from the slot select, so the wake request skips that path
+  reg [START_W-1:0] pick_total;
+
+  always @* begin
+    pick_total = {START_W{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (bank_ok[b]) begin
+        pick_total = pick_total + {{(START_W - NUM_W) {1'b0}}, bank_num[b]};
+      end
+    end
+  end
+
+  assign al_pick_total = pick_total;
 
   // SLOT SELECT
   reg [RN_WIDTH-1:0] cand_valid;

@@ -261,7 +261,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_pick = 1.0;
     k.p_take = 1.0;
     k.p_kill = 0.0;
-    k.p_share = 0.6;
+    k.p_share = 0.05;
     k.p_rel = 1.0;
     k.p_wb = 1.0;
     k.full_need = true;
@@ -281,8 +281,9 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_pick = 1.0;
     k.p_take = 1.0;
     k.p_kill = 0.3;
+    k.p_share = 0.1;
     k.full_need = true;
-    k.target_live = 0.9;
+    k.target_live = 0.75;
   } else if (name == "banks") {
     k.p_bank = 0.15;
     k.target_live = 0.4;
@@ -300,6 +301,14 @@ static bool pick_case(const std::string& name, Knobs& k) {
   return true;
 }
 
+// COVERAGE OF THE CASE
+struct Stats {
+  long allocs = 0, shares = 0, releases = 0, frees = 0, takes = 0, back_to_back = 0;
+  long multi_release = 0, release_share = 0, alloc_release = 0, reads_at_max = 0;
+  long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
+  long resets = 0, picks_after_reset = 0;
+};
+
 // HARNESS
 enum BankState { BANK_OFF, BANK_WAKING, BANK_ON };
 
@@ -311,6 +320,8 @@ struct Bench {
   uint64_t cycle = 0;
   int errors = 0;
   BankState bank[NB];
+  Stats stats;
+  bool took_last = false;
   int hot_tags[3] = {-1, -1, -1};
   int sat_tag = -1;
 
@@ -617,9 +628,104 @@ struct Bench {
       if (got != await) fail("bank awaiting", b, got, await);
     }
 
+    // Coverage
+    for (int tag : cands)
+      if (!in.on[bank_of(tag)]) stats.waking_offers++;
+    for (int b = 0; b < NB; b++)
+      if (!in.on[b]) {
+        stats.banks_off++;
+        break;
+      }
+    for (int s = 0; s < RW; s++)
+      if (is_reg(in.cnt_tag[s]) && model.eff(in.cnt_tag[s]) == COUNT_MAX) stats.reads_at_max++;
+    stats.frees += freed.size();
+    stats.wakes += dut->al_wake_req;
+    stats.underflows += dut->al_err_underflow;
+    stats.wfrees += dut->al_err_wfree;
+
     if (bool(dut->al_err_underflow) != model.err_under) fail("underflow error", dut->al_err_underflow);
     if (bool(dut->al_err_wfree) != model.err_wfree) fail("write-to-free error", dut->al_err_wfree);
     return cands;
+  }
+
+  void count_events(const Inputs& in, const std::vector<int>& cands) {
+    int dec[TS] = {};
+    int inc[TS] = {};
+    bool any_alloc = false;
+    for (int s = 0; s < RW; s++) {
+      if (in.alloc_v[s]) {
+        stats.allocs++;
+        any_alloc = true;
+        inc[in.alloc_tag[s]]++;
+      }
+      if (in.share_v[s]) {
+        stats.shares++;
+        inc[in.share_tag[s]]++;
+      }
+    }
+    for (int s = 0; s < RL; s++) {
+      int drop = in.rl_commit[s] ? in.rl_prev[s] : in.rl_tag[s];
+      if (in.rl_v[s] && in.rl_fp[s] == (IS_FP != 0) && drop != ZERO_TAG) {
+        stats.releases++;
+        dec[drop]++;
+      }
+    }
+    bool release_other = false;
+    for (int t = 0; t < TS; t++) {
+      if (dec[t] > 1) stats.multi_release++;
+      if (dec[t] > 0 && inc[t] > 0) stats.release_share++;
+      if (dec[t] > 0 && inc[t] == 0) release_other = true;
+    }
+    if (any_alloc && release_other) stats.alloc_release++;
+    bool take = in.pick_valid && in.take && !cands.empty();
+    if (take) stats.takes++;
+    if (take && took_last) stats.back_to_back++;
+    took_last = take;
+  }
+
+  // A case that never reached its events has not tested them
+  void require(const char* what, long got, long floor) {
+    if (got < floor) {
+      std::printf("  coverage: %s %ld, below %ld\n", what, got, floor);
+      errors++;
+    }
+  }
+
+  void coverage(const std::string& name) {
+    const Stats& c = stats;
+    std::printf("  allocs %ld shares %ld releases %ld frees %ld takes %ld back-to-back %ld\n", c.allocs,
+                c.shares, c.releases, c.frees, c.takes, c.back_to_back);
+    std::printf("  multi-release %ld release+share %ld alloc+release %ld reads-at-max %ld\n",
+                c.multi_release, c.release_share, c.alloc_release, c.reads_at_max);
+    std::printf("  underflows %ld wfrees %ld wakes %ld waking-offers %ld banks-off %ld resets %ld picks-after-reset %ld\n",
+                c.underflows, c.wfrees, c.wakes, c.waking_offers, c.banks_off, c.resets, c.picks_after_reset);
+    long cyc = knobs.cycles;
+    require("allocations", c.allocs, cyc / 2);
+    require("frees", c.frees, cyc / 4);
+    require("takes", c.takes, cyc / 10);
+    if (name == "fullrate") {
+      require("allocations at full rate", c.allocs, cyc * RW / 2);
+      require("releases at full rate", c.releases, cyc * RL / 2);
+      require("back-to-back takes", c.back_to_back, cyc / 2);
+    }
+    if (name == "collide") {
+      require("several releases of one tag", c.multi_release, 50);
+      require("release and share of one tag", c.release_share, 50);
+      require("allocation with other releases", c.alloc_release, 50);
+    }
+    if (name == "saturate") require("count reads at the limit", c.reads_at_max, 50);
+    if (name == "underflow") require("underflow errors", c.underflows, 5);
+    if (name == "wfree") require("write-to-free errors", c.wfrees, 5);
+    if (name == "held") require("back-to-back takes", c.back_to_back, cyc / 4);
+    if (name == "banks") {
+      require("offers from waking banks", c.waking_offers, 50);
+      require("cycles with a bank off", c.banks_off, cyc / 4);
+    }
+    if (name == "reset") {
+      require("resets", c.resets, 3);
+      require("picks right after reset", c.picks_after_reset, 3);
+    }
+    if (name == "fill") require("wake requests", c.wakes, 20);
   }
 
   void tick() {
@@ -660,6 +766,8 @@ struct Bench {
         dut->eval();
         tick();
         model.reset();
+        took_last = false;
+        if (reset_left == 1) stats.resets++;
         reset_left--;
         if (reset_left == 0) {
           dut->rst_n = 1;
@@ -670,6 +778,7 @@ struct Bench {
 
       Inputs in;
       generate(in);
+      bool after_reset = first_after_reset;
       if (first_after_reset) {
         in.pick_valid = true;
         first_after_reset = false;
@@ -681,8 +790,10 @@ struct Bench {
       in.take = in.pick_valid && offered >= in.need && chance(knobs.p_take);
       dut->rn_pick_take = in.take;
       dut->eval();
+      if (after_reset && offered > 0) stats.picks_after_reset++;
 
       std::vector<int> cands = check(in);
+      count_events(in, cands);
       model.clock(in, cands);
       tick();
     }
@@ -715,6 +826,8 @@ int main(int argc, char** argv) {
   Valp_alloc* dut = new Valp_alloc{ctx};
   Bench bench(dut, knobs, seed * 7919 + (IS_FP ? 1 : 0));
   int errors = bench.run();
+  bench.coverage(name);
+  errors = bench.errors;
   dut->final();
   std::printf("%s seed %llu: %llu cycles, %d mismatches\n", name.c_str(), (unsigned long long)seed,
               (unsigned long long)bench.cycle, errors);

@@ -1,0 +1,167 @@
+Register allocator
+==================
+
+The allocator (``alp_alloc``, prefix ``al_``) keeps a 3-bit reference count,
+an owner thread and a written bit for every physical register of one class,
+and offers free registers to rename. There is one instance per class, chosen
+by ``IS_FP``. The unit is split into the count array (``alp_alloc_count``),
+the occupancy counts (``alp_alloc_occ``) and the candidate picker
+(``alp_alloc_pick``).
+
+=========================  ==========  ==========  =======================
+Parameter                  Large       Small       Notes
+=========================  ==========  ==========  =======================
+Registers (int / FP)       288 / 256   160 / 128   8 or 4 banks
+Candidates per pick        8           4           at most 2 per bank
+Allocations per cycle      8           4           from RN2
+Shares per cycle           8           4           eliminated moves
+Releases per cycle         8           4           release bus slots
+Count width                3           3           saturates at 7
+=========================  ==========  ==========  =======================
+
+Counts
+------
+
+Allocations and shares from RN2, and the releases of this class on the
+release bus, arrive in cycle X. They are registered as the pending update and
+applied at the end of X+1. A commit slot drops its previous tag, a squash slot
+drops its own tag, and releases of the zero tag or of the other class are
+ignored. Every reader in X+1 sees the stored count plus the pending update:
+the count read port ``al_cnt``, the free test of the picker, the written-free
+check and the free broadcast.
+
+The pending update is the net of all events of the cycle, so several
+releases of one tag, a release and a share of one tag, and an allocation
+beside releases of other tags all combine. An allocation counts as one
+increment. The result is clamped to 0 to 7.
+
+* A register is freed in X+1 when its stored count is nonzero and the count
+  with the pending update is zero. Its tag goes out on ``al_free_valid`` and
+  ``al_free_tag`` in that cycle, in the slot of the lowest release that named
+  it, so a tag is sent once.
+* A release that would take a count below zero leaves it at zero and pulses
+  ``al_err_underflow`` in X+2. A release of a tag that is not a register is
+  treated the same way.
+* A result accepted on the writeback bus for a tag whose count (stored plus
+  pending) is zero pulses ``al_err_wfree`` in the next cycle. Results for the
+  zero tag are ignored.
+* A count above 7 is a protocol error of rename (its saturation check must
+  prevent it). The count holds 7 and the bound checker fires.
+
+The owner thread and the written bit change at the end of the RN2 cycle, one
+cycle ahead of the count. An allocation clears the written bit and wins over
+a result for the same tag in that cycle. A result sets the bit at the end of
+the cycle in which it is accepted.
+
+Occupancy
+---------
+
+A register is live while its stored count is nonzero or an increment for it
+is pending. ``al_bank_live`` counts the live registers of each bank by owner
+thread, and ``al_bank_awaiting`` counts the live registers of each bank whose
+written bit is clear. Both are built from registered state in the same cycle.
+A bank is owned by a thread while only that thread has live registers in it,
+mixed while both do, and empty otherwise.
+
+The picker ranks banks by the ownership and occupancy of the cycle before,
+which keeps the population counts off its path. Ties in occupancy go to the
+lower bank index. After reset the order is the bank index.
+
+Candidate picker
+----------------
+
+For a pick in cycle Y (``rn_pick_valid``, thread ``rn_pick_tid``) the picker
+offers up to eight candidates, at most two per bank, thermometer coded from
+bit 0 in preference order. Banks are taken in this order, most occupied first
+within each step:
+
+1. Banks with ``pm_bank_on`` that the thread owns, or that are mixed.
+2. Banks with ``pm_bank_on`` that are empty.
+3. Banks with ``pm_bank_waking`` (and ``pm_bank_on`` low).
+4. Banks with ``pm_bank_on`` owned by the other thread.
+
+A bank with neither signal is never offered. A register is offered only if
+its stored count is zero, no increment for it is pending, and it was not
+offered in a cycle with ``rn_pick_take`` in either of the two cycles before.
+The offer therefore never holds the zero tag, a live register, a register
+freed in cycle Y, or a register held by RN2. The offer is maximal under these
+rules: each bank in order gives the smaller of two and its offerable registers
+until eight candidates are found.
+
+The search for free entries is pipelined. At the end of each cycle the picker
+keeps the first four entries of every bank whose count will be zero in the
+next cycle, leaving out the candidates RN2 holds at that time. In the pick
+cycle the kept entries are checked again against the current free test, and
+the first two that pass are offered. Two of the four can be held by RN2, so
+two remain whenever the bank has them.
+
+We exclude a taken offer for two cycles, not one, because the kept entries
+are computed before RN2 says which candidates it used. A candidate that RN2
+did not allocate is offered again in the third cycle after the take. A freed
+register is offered from the cycle after its free.
+
+``al_offer_bank`` marks the banks of this cycle's offer and the banks of the
+candidates RN2 holds, so the power manager sees a bank as in use from the
+offer until the allocation makes it live. ``al_wake_req`` is raised while a
+pick is valid and the offer is smaller than ``rn_pick_need``.
+
+Reset
+-----
+
+Counts, pending valid bits, written bits, the held offer, the bank order and
+the kept entries are reset. After reset every register is free with a count
+of zero, and a pick in the first cycle after reset gets a full offer from the
+powered banks. Owner bits and the tags of pending events and held candidates
+are data and are not reset.
+
+Checks
+------
+
+The bound checker ``alp_alloc_sva`` keeps its own copy of the pending update
+from the ports and asserts that:
+
+* no count passes 7 and every count follows the net update,
+* an underflow pulses the error and nothing else does, and likewise for a
+  result to a free register,
+* every offered candidate is a register with zero stored count, no pending
+  increment, in a bank that is on or waking, and not held,
+* the offer is thermometer coded, has no tag twice and at most two per bank,
+* every allocated tag was free,
+* every free broadcast names a tag whose count went to zero, once, and every
+  such tag is broadcast.
+
+Testbench
+---------
+
+``dv/unit/alloc/run.sh BUILD OUTDIR`` builds the unit for both classes with
+assertions on and runs every case on three seeds. The C++ harness holds a
+reference model of counts, pending update, frees, owner, written bits,
+occupancy and the pick rules, and checks every output in every cycle. The
+offer is checked for legality and for the exact bank sequence that the rules
+give. The data flops start from random values.
+
+============  ============================================================
+Case          Stimulus
+============  ============================================================
+random        Mixed traffic with occasional bank state changes
+fullrate      A pick and take every cycle, all release slots busy
+collide       Releases and shares focused on three tags per cycle
+saturate      Shares drive one tag to 7, reads of it while pending
+underflow     Releases of free registers among legal traffic
+wfree         Results for free registers among legal traffic
+held          Back-to-back picks with take and a nearly full file
+banks         Frequent changes of on, waking and off banks
+reset         Resets in mid-traffic and a pick right after each
+fill          Allocation without release until the file is full, then drain
+============  ============================================================
+
+Each case also checks that its events happened often enough, and fails
+otherwise.
+
+Timing
+------
+
+The paths that set the clock are the count update through the kept-entry
+search into the kept registers, and the pick from registered state through
+the bank order to the candidate outputs. The population counts of the update
+are balanced trees for this reason.
