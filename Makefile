@@ -16,12 +16,12 @@ lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(OUT)/lint/$*
-	$(VERILATOR) --lint-only -Wall --timing --top-module alp_top \
+	@$(VERILATOR) --lint-only -Wall --timing --top-module alp_top rtl/alp_lint.vlt \
 	    -f rtl/alp_$*.f -f rtl/alp_sva.f \
 	    > $(OUT)/lint/$*/verilator.log 2>&1 \
 	    || { cat $(OUT)/lint/$*/verilator.log; echo "FAIL lint-verilator-$*"; exit 1; }
 	@echo "PASS lint-verilator-$*"
-	$(SLANG) --top alp_top -f rtl/alp_$*.f -f rtl/alp_sva.f \
+	@$(SLANG) --top alp_top -f rtl/alp_$*.f -f rtl/alp_sva.f \
 	    > $(OUT)/lint/$*/slang.log 2>&1 \
 	    || { cat $(OUT)/lint/$*/slang.log; echo "FAIL lint-slang-$*"; exit 1; }
 	@echo "PASS lint-slang-$*"

@@ -87,7 +87,10 @@ module alp_top (
     irq
 );
 
-`include "alp_cfg.vh"
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam INT_OPNDS = INT_RD_SLOTS * INT_RD_OPS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
