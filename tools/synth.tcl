@@ -32,7 +32,7 @@ foreach line [split [read $list_handle] "\n"] {
 }
 close $list_handle
 
-set read_words [list -top $top]
+set read_words [list -top $top -define ALP_CLKGATE_CELL]
 foreach include $includes {
     lappend read_words -include $include
 }
