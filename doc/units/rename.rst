@@ -33,12 +33,15 @@ Pipeline
 
 A group is accepted in cycle C when ``rn_in_valid`` is high and the
 registered ``rn_in_ready`` of its thread is high, unless a redirect of that
-thread arrives in the same cycle. The group is decoded on the way in: slots
-with an integer x0 destination lose their destination, moves and zero idioms
-are qualified with the policy enables, branches past the second get no
-checkpoint, and the candidate need per class is counted. The enables are
-therefore sampled in the cycle a group is accepted, and a change applies to
-every group accepted afterwards.
+thread arrives in the same cycle. The group is decoded on the way in. Slots
+with an integer x0 destination lose their destination, moves are marked
+eligible when source 0 is of the destination's class, and branches past the
+second get no checkpoint.
+
+The policy enables (``cs_move_en``, ``cs_zero_en``) are applied in the cycle
+a group leaves RN1, and the candidate need is counted in that cycle from the
+same values. A change therefore reaches the first group that enters RN2 after
+it, and the need always matches the classification made in RN2.
 
 In RN1 (C+1 at the earliest) the picked thread's group reads its map for
 every source and destination, compares each source and destination with the
@@ -103,14 +106,15 @@ table in RN2, which already holds the group ahead.
 Count check
 -----------
 
-A move is eliminated when move elimination was enabled at acceptance, its
+A move is eliminated when move elimination was enabled as it left RN1, its
 source 0 is of the destination's class and the count check passes. A move
 whose source is ZERO_TAG maps to ZERO_TAG with no count. Otherwise the move
 adds one reference to its root tag, and the elimination must leave the count
-at COUNT_MAX or below. The count is the stored count plus the pending update
-as read on ``al_*_cnt`` in the RN2 cycle, which includes every increment of
-the group ahead, plus the earlier eliminations of the same group onto the same
-tag. A register allocated in the group starts at one.
+at COUNT_MAX or below. The count is the stored count plus the net pending
+update as read on ``al_*_cnt`` in the RN2 cycle, plus the earlier
+eliminations of the same group onto the same tag. The pending update holds
+every increment of the group ahead, so nothing needs adding for it. A register
+allocated in the group starts at one.
 
 Because a failed move adds nothing, the first COUNT_MAX minus count
 eliminations onto a root succeed and every later one fails. A failed move
@@ -195,6 +199,6 @@ thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
 Synthesis of alp_rename alone at the large build, slow corner, 2,500 ps
-with the unit port budget of syn/alp_unit.sdc, met timing with 62 ps of
+with the unit port budget of syn/alp_unit.sdc, met timing with 78 ps of
 slack. The worst path runs from the count input through the elimination
 decision and the candidate assignment to the checkpoint map output.

@@ -108,9 +108,7 @@ module alp_rename (
   localparam F_MOVE = F_SRCL + SRCS * LREG_W;
   localparam F_ZERO = F_MOVE + W;
   localparam F_BR = F_ZERO + W;
-  localparam F_NINT = F_BR + W;
-  localparam F_NFP = F_NINT + RN_CNT_W;
-  localparam F_NBR = F_NFP + RN_CNT_W;
+  localparam F_NBR = F_BR + W;
   localparam GROUP_BITS = F_NBR + BR_CNT_W;
 
   input clk;
@@ -221,15 +219,11 @@ module alp_rename (
   reg [W-1:0] in_zero;
   reg [W-1:0] in_move;
   reg [W-1:0] in_branch;
-  reg [RN_CNT_W-1:0] in_need_int;
-  reg [RN_CNT_W-1:0] in_need_fp;
   reg [BR_CNT_W-1:0] in_branches;
   reg in_proto_err;
   reg [SRCS-1:0] in_src_valid;
 
   always @* begin
-    in_need_int  = {RN_CNT_W{1'b0}};
-    in_need_fp   = {RN_CNT_W{1'b0}};
     in_branches  = {BR_CNT_W{1'b0}};
     in_proto_err = 1'b0;
     in_branch    = {W{1'b0}};
@@ -242,11 +236,9 @@ module alp_rename (
       in_dst_valid[i] = rn_in_slot_valid[i] & rn_in_dst_valid[i] &
                         ~(~rn_in_dst_fp[i] & (rn_in_dst_lreg[i*LREG_W+:LREG_W] == X0));
       if (rn_in_slot_valid[i] && rn_in_dst_valid[i] && !in_dst_valid[i]) in_proto_err = 1'b1;
-      in_zero[i] = in_dst_valid[i] & rn_in_zero[i] & cs_zero_en;
-      in_move[i] = in_dst_valid[i] & rn_in_move[i] & cs_move_en & ~in_zero[i] &
-                   in_src_valid[i*NUM_SRCS] & (rn_in_src_fp[i*NUM_SRCS] == rn_in_dst_fp[i]);
-      if (in_dst_valid[i] && !in_zero[i] && !rn_in_dst_fp[i]) in_need_int = in_need_int + 1'b1;
-      if (in_dst_valid[i] && !in_zero[i] && rn_in_dst_fp[i]) in_need_fp = in_need_fp + 1'b1;
+      in_zero[i] = in_dst_valid[i] & rn_in_zero[i];
+      in_move[i] = in_dst_valid[i] & rn_in_move[i] & in_src_valid[i*NUM_SRCS] &
+                   (rn_in_src_fp[i*NUM_SRCS] == rn_in_dst_fp[i]);
       if (rn_in_slot_valid[i] && rn_in_branch[i]) begin
         if (in_branches == CKPT_PER_GROUP[BR_CNT_W-1:0]) begin
           in_proto_err = 1'b1;
@@ -260,8 +252,6 @@ module alp_rename (
 
   wire [GROUP_BITS-1:0] in_group = {
     in_branches,
-    in_need_fp,
-    in_need_int,
     in_branch,
     in_zero,
     in_move,
@@ -335,12 +325,26 @@ module alp_rename (
   wire [SRCS-1:0] rn1_src_valid = pick_group[F_SRCV+:SRCS];
   wire [SRCS-1:0] rn1_src_fp = pick_group[F_SRCFP+:SRCS];
   wire [SRCS*LREG_W-1:0] rn1_src_lreg = pick_group[F_SRCL+:SRCS*LREG_W];
-  wire [W-1:0] rn1_move = pick_group[F_MOVE+:W];
-  wire [W-1:0] rn1_zero = pick_group[F_ZERO+:W];
   wire [W-1:0] rn1_branch = pick_group[F_BR+:W];
-  wire [RN_CNT_W-1:0] rn1_need_int = pick_group[F_NINT+:RN_CNT_W];
-  wire [RN_CNT_W-1:0] rn1_need_fp = pick_group[F_NFP+:RN_CNT_W];
   wire [BR_CNT_W-1:0] rn1_branches = pick_group[F_NBR+:BR_CNT_W];
+
+  // POLICY AT RN1
+  // The enables are applied in the cycle a group leaves RN1, so a change
+  // reaches the first group that enters RN2 after it, and the need below
+  // always matches the classification made in RN2.
+  wire [W-1:0] rn1_zero = pick_group[F_ZERO+:W] & {W{cs_zero_en}};
+  wire [W-1:0] rn1_move = pick_group[F_MOVE+:W] & {W{cs_move_en}} & ~rn1_zero;
+  reg [RN_CNT_W-1:0] rn1_need_int;
+  reg [RN_CNT_W-1:0] rn1_need_fp;
+
+  always @* begin
+    rn1_need_int = {RN_CNT_W{1'b0}};
+    rn1_need_fp  = {RN_CNT_W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      if (rn1_dst_valid[i] && !rn1_zero[i] && !rn1_dst_fp[i]) rn1_need_int = rn1_need_int + 1'b1;
+      if (rn1_dst_valid[i] && !rn1_zero[i] && rn1_dst_fp[i]) rn1_need_fp = rn1_need_fp + 1'b1;
+    end
+  end
 
   // STALL CHECK
   // The candidate need is an upper bound, so no map or count read is on

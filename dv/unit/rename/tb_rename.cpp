@@ -724,6 +724,8 @@ struct Bench {
             if (!accepted[t].empty()) {
                 rn2_group = accepted[t].front();
                 accepted[t].pop_front();
+                rn2_group.move_en = move_en;
+                rn2_group.zero_en = zero_en;
                 rn2_valid = true;
                 for (int c = 0; c < 2; c++) rn2_offer[c] = al[c].offer;
                 int nbr = 0;
@@ -766,8 +768,6 @@ struct Bench {
                 }
                 if (nb > CPG) proto_expect = true;
                 CHECK(!((d.ck_walk_busy >> t) & 1), "thread %d accepted during its walk", t);
-                in_g.move_en = move_en;
-                in_g.zero_en = zero_en;
                 accepted[t].push_back(in_g);
                 if (!directed[t].empty()) directed[t].erase(directed[t].begin());
             }
