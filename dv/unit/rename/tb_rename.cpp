@@ -262,6 +262,7 @@ struct Bench {
     uint64_t walk_cycles = 0, walk_other_out = 0, saturations = 0, sat_kills = 0, mispredicts = 0,
              flushes = 0, takes = 0;
     int walk_tid = -1;
+    int min_free = NCKPT;
 
     explicit Bench(uint64_t seed) : top(new Vtb_rename), rng(seed) {}
 
@@ -806,6 +807,7 @@ struct Bench {
         }
 
         CHECK(!d.ck_err, "checkpoint unit error");
+        if ((int)d.ck_free_count < min_free) min_free = (int)d.ck_free_count;
         CHECK(!d.rn_err_credit, "credit error");
 
         // clock edge
@@ -947,6 +949,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     double min_rate = -1, min_walk = -1;
     int rate_tid = -1;
     bool want_sat = false, want_sat_kill = false;
+    int max_free = -1;  // the case must bring the free checkpoints this low
 
     if (name == "dr1_back_to_back") {
         k.threads_mask = 1;
@@ -967,6 +970,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         k.hold_commit[0] = k.hold_commit[1] = true;
         k.p_branch = 0.3;
         k.p_mispredict = 0.0;
+        max_free = 2;
     } else if (name == "dr5_move_saturate" || name == "dr5_move_saturate_mispredict") {
         k.threads_mask = 1;
         k.p_commit = 0.05;
@@ -1008,6 +1012,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         k.credit_delay_max = 0;
         k.p_commit = 1.0;
         k.measure_from = 1000;
+        max_free = RESERVE;
         if (two) {
             min_rate = 0.8 * W;
             rate_tid = 1;
@@ -1070,10 +1075,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     double walk = b.walk_cycles ? (double)b.walk_other_out / b.walk_cycles : 0;
     snprintf(buf, sizeof(buf),
              "takes %llu, micro-ops %llu, rate %.3f per cycle, mispredicts %llu, flushes %llu, saturations %llu "
-             "(%llu killed), walk cycles %llu with other-thread takes %.2f",
+             "(%llu killed), walk cycles %llu with other-thread takes %.2f, fewest free checkpoints %d",
              (unsigned long long)b.takes, (unsigned long long)b.uops_out, rate, (unsigned long long)b.mispredicts,
              (unsigned long long)b.flushes, (unsigned long long)b.saturations, (unsigned long long)b.sat_kills,
-             (unsigned long long)b.walk_cycles, walk);
+             (unsigned long long)b.walk_cycles, walk, b.min_free);
     std::string note = buf;
     if (b.takes < 50) {
         failures++;
@@ -1086,6 +1091,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (min_walk >= 0 && (b.walk_cycles == 0 || walk < min_walk)) {
         failures++;
         note += "; other thread starved during walk";
+    }
+    if (max_free >= 0 && b.min_free > max_free) {
+        failures++;
+        note += "; checkpoints never ran short";
     }
     if (want_sat && b.saturations == 0) {
         failures++;
