@@ -1,0 +1,111 @@
+Control and counters
+====================
+
+The control unit (``alp_csr``, prefix ``cs_``) is the APB4 slave of the block.
+It holds the policy enables, the gating and retention thresholds, the sticky
+error status with its interrupt, and one 32-bit counter per event. The
+register map and every collision rule are in ``doc/registers.rst``, and the C
+header is ``include/alp_regs.h``.
+
+Transfers
+---------
+
+The slave answers with zero wait states. The address is decoded in the setup
+phase, and the read value, the error flag and a write select per writable
+register are registered at the end of it. The access phase then only drives
+these flops out and, for a write, merges ``PWDATA`` under ``PSTRB`` into the
+selected register. ``PADDR`` therefore never reaches ``PRDATA`` in one cycle,
+and a read returns the value of the setup phase.
+
+``PREADY`` is a flop that is cleared by reset and set by the first clock edge
+after it. A transfer whose setup phase falls in the first cycle after reset
+completes in the second cycle with no wait state. ``PRDATA`` and ``PSLVERR``
+are held at zero outside an access phase.
+
+Writes to reserved bits are dropped. No writable field reaches above bit 15,
+so byte lanes 2 and 3 only matter for read-only registers, where any write is
+an error.
+
+Counters
+--------
+
+Each event input (``cs_ev_count``, ``EV_W`` bits per event) is registered once
+and then added to its counter, because the counts arrive late in the cycle
+from the arbiters and the power manager. A count reported in cycle X is
+therefore added at the end of X+1. ``FREEZE`` stops the add in every cycle in
+which the bit is set. Writing 1 to ``CLEAR`` zeroes every counter at the edge
+of the write, and the count that would have been added at that edge is lost.
+The staged counts are kept, so the events of the clear cycle itself still
+count.
+
+Errors and interrupt
+--------------------
+
+``ERR_STATUS`` takes ``cs_err_set`` at every edge. A write of ones clears bits
+at the edge of the write, but a bit set by ``cs_err_set`` in the same cycle
+stays set. ``irq`` is registered from ``ERR_STATUS`` and ``ERR_ENABLE`` and
+follows them by one cycle.
+
+Checks
+------
+
+The bound checker ``alp_csr_sva`` holds the APB4 rules for the master (an
+access phase follows a setup phase, ``PENABLE`` only with ``PSEL``, address,
+direction, protection, and for writes data and strobes stable through the
+transfer, ``PENABLE`` drops after a completed access) and for the slave
+(``PREADY`` low in reset, no wait state after reset, ``PSLVERR`` only in an
+access phase, ``PRDATA`` zero outside a read access). It also checks that a
+set from the block is never lost to a clear in the same cycle.
+
+Testbench
+---------
+
+``dv/unit/csr/run.sh BUILD OUTDIR`` builds the unit with its checker in
+Verilator and runs each case below with seeds 1, 2 and 3. An APB4 master
+drives the port, and a C++ model written from the register map predicts
+``PREADY``, ``PRDATA``, ``PSLVERR``, the enables, the thresholds and ``irq`` in
+every cycle. Several cases also compare reads with values worked out in the
+case itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - reset_values
+     - Every register after reset
+   * - read_write
+     - Full writes of the writable registers, read back against their fields
+   * - strobes
+     - All 16 strobe patterns on every writable register
+   * - read_only
+     - Writes to read-only registers and counters give ``PSLVERR`` and change
+       nothing
+   * - unmapped
+     - Reads and writes of unmapped addresses
+   * - status
+     - Bank states and free checkpoints read through
+   * - errors
+     - Sticky bits, write-one-to-clear, a set and a clear of every bit in one
+       cycle, interrupt, random error pulses under traffic
+   * - counters
+     - Random event counts and counter reads
+   * - freeze
+     - Counters held while frozen, the freeze write's own cycle counted
+   * - clear
+     - Clear against a count due in the same cycle, freeze and clear together,
+       a clear without lane 0
+   * - wrap
+     - Counters loaded near 2^32 through the simulator and run past it
+   * - reset_traffic
+     - Reset in the middle of random traffic with events and errors, then an
+       access in the first cycle after reset
+   * - back_to_back
+     - Transfers with no idle cycle between them
+   * - random
+     - Random reads and writes of every address with events and errors
+
+The wrap case loads the counters through the simulator because counting to
+2^32 at 31 per cycle takes about 1.4 x 10^8 cycles, over four minutes per
+build. In this release all 42 runs pass in each build, in about 30 seconds
+per build.
