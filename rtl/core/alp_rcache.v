@@ -42,6 +42,7 @@ module alp_rcache (
   localparam HOLD_MAX = RC_ENTRIES - 2;
   localparam SUM_W = 6;  // holds 0..RC_ENTRIES and 0..LIST_LEN
   localparam USES = RN_WIDTH * NUM_SRCS;
+  localparam REDIR_WINDOW = 2;  // cycles a redirect still releases fills
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
 
   input clk;
@@ -165,21 +166,25 @@ module alp_rcache (
 
   // USE TABLE
   wire [NUM_CANDS*USE_W-1:0] rc_cand_count_wb1;
+  wire [RN_WIDTH-1:0] rc_alloc_valid_q;
+  wire [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
 
   alp_rcache_use #(
       .IS_FP    (IS_FP),
       .NUM_READS(NUM_CANDS)
   ) u_use (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .rn_use_valid   (rn_use_valid),
-      .rn_use_tag     (rn_use_tag),
-      .rn_alloc_valid (rn_alloc_valid),
-      .rn_alloc_tag   (rn_alloc_tag),
-      .ra_served_valid(ra_served_valid),
-      .ra_served_tag  (ra_served_tag),
-      .rc_rd_tag      (rc_cand_tag_wb1),
-      .rc_rd_count    (rc_cand_count_wb1)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rn_use_valid    (rn_use_valid),
+      .rn_use_tag      (rn_use_tag),
+      .rn_alloc_valid  (rn_alloc_valid),
+      .rn_alloc_tag    (rn_alloc_tag),
+      .ra_served_valid (ra_served_valid),
+      .ra_served_tag   (ra_served_tag),
+      .rc_rd_tag       (rc_cand_tag_wb1),
+      .rc_rd_count     (rc_cand_count_wb1),
+      .rc_alloc_valid_q(rc_alloc_valid_q),
+      .rc_alloc_tag_q  (rc_alloc_tag_q)
   );
 
   // HELD ENTRY COUNT
@@ -192,10 +197,72 @@ module alp_rcache (
     end
   end
 
+  // REDIRECT WINDOW
+  // A fill reaches the cache a cycle after its grant, and the issue side may
+  // still issue in the cycle after a redirect. Fills of a thread redirected
+  // in this cycle or the REDIR_WINDOW cycles before are therefore not held,
+  // because their micro-ops may never retry.
+  reg [REDIR_WINDOW*NUM_THREADS-1:0] rc_redir_q;
+  reg [NUM_THREADS-1:0] rc_redir_recent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_redir_q <= {REDIR_WINDOW * NUM_THREADS{1'b0}};
+    end else if (IS_FP != 0) begin
+      rc_redir_q <= {rc_redir_q[(REDIR_WINDOW-1)*NUM_THREADS-1:0], redir_valid};
+    end
+  end
+
+  always @* begin
+    rc_redir_recent = redir_valid;
+    for (s = 0; s < REDIR_WINDOW; s = s + 1) begin
+      rc_redir_recent = rc_redir_recent | rc_redir_q[s*NUM_THREADS+:NUM_THREADS];
+    end
+  end
+
+  // STALE TAGS
+  // A tag freed in this cycle or allocated in the previous cycle must not be
+  // inserted, and its entry is invalidated. Allocation only finds an entry
+  // after a result was written for a free register, a protocol error, and
+  // the new value is read no earlier than three cycles later.
+  reg [ NUM_CANDS-1:0] rc_cand_stale_wb1;
+  reg [RC_ENTRIES-1:0] rc_kill;
+
+  always @* begin
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_cand_stale_wb1[c] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W]) begin
+          rc_cand_stale_wb1[c] = 1'b1;
+        end
+      end
+      for (f = 0; f < RN_WIDTH; f = f + 1) begin
+        if (rc_alloc_valid_q[f] &&
+            rc_alloc_tag_q[f*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W]) begin
+          rc_cand_stale_wb1[c] = 1'b1;
+        end
+      end
+    end
+
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_kill[i] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
+          rc_kill[i] = 1'b1;
+        end
+      end
+      for (f = 0; f < RN_WIDTH; f = f + 1) begin
+        if (rc_alloc_valid_q[f] && rc_alloc_tag_q[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
+          rc_kill[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // INSERT QUALIFY WB1
-  // A request is dropped for a repeated tag, a tag freed in this cycle or
-  // the zero tag. A fill is held unless its thread is redirected in this
-  // cycle, and is dropped once the held entries would pass HOLD_MAX.
+  // A request is dropped for a repeated tag, a stale tag or the zero tag. A
+  // fill is held unless its thread was redirected lately, and is dropped once
+  // the held entries would pass HOLD_MAX.
   reg [NUM_CANDS-1:0] rc_take_wb1;
   reg [NUM_CANDS-1:0] rc_hold_wb1;
   reg [NUM_CANDS-1:0] rc_inplace_wb1;
@@ -221,15 +288,13 @@ module alp_rcache (
           rc_cand_ok = 1'b0;
         end
       end
-      for (f = 0; f < RL_SLOTS; f = f + 1) begin
-        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W]) begin
-          rc_cand_ok = 1'b0;
-        end
+      if (rc_cand_stale_wb1[c]) begin
+        rc_cand_ok = 1'b0;
       end
 
       rc_cand_redir = 1'b0;
       for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        if (redir_valid[t] && rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
+        if (rc_redir_recent[t] && rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
           rc_cand_redir = 1'b1;
         end
       end
@@ -330,7 +395,6 @@ module alp_rcache (
 
   // ENTRY UPDATE
   reg [RC_ENTRIES-1:0] rc_write;
-  reg [RC_ENTRIES-1:0] rc_kill;
   reg [RC_ENTRIES-1:0] rc_hold_clear;
   reg [RC_ENTRIES-1:0] rc_valid_d;
   reg [RC_ENTRIES-1:0] rc_held_d;
@@ -360,13 +424,6 @@ module alp_rcache (
           rc_new_rem  = rc_new_rem | rc_cand_count_wb1[c*USE_W+:USE_W];
           rc_new_tid  = rc_new_tid | rc_cand_tid_wb1[c*THREAD_W+:THREAD_W];
           rc_new_hold = rc_new_hold | rc_hold_wb1[c];
-        end
-      end
-
-      rc_kill[i] = 1'b0;
-      for (f = 0; f < RL_SLOTS; f = f + 1) begin
-        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
-          rc_kill[i] = 1'b1;
         end
       end
 

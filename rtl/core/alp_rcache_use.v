@@ -9,7 +9,9 @@ module alp_rcache_use (
     ra_served_valid,
     ra_served_tag,
     rc_rd_tag,
-    rc_rd_count
+    rc_rd_count,
+    rc_alloc_valid_q,
+    rc_alloc_tag_q
 );
 
   // Build constants are shared by every unit, so not all are used here.
@@ -40,13 +42,15 @@ module alp_rcache_use (
   input [NUM_READS*TAG_W-1:0] rc_rd_tag;
   output [NUM_READS*USE_W-1:0] rc_rd_count;
 
+  // ALLOCATIONS OF THE PREVIOUS CYCLE
+  output reg [RN_WIDTH-1:0] rc_alloc_valid_q;
+  output reg [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
+
   // EVENT STAGE
   // Events are applied one cycle after they arrive, so the wide decode has a
   // cycle of its own. The count only steers insertion, which allows the delay.
   reg [USES-1:0] rc_use_valid_q;
   reg [USES*TAG_W-1:0] rc_use_tag_q;
-  reg [RN_WIDTH-1:0] rc_alloc_valid_q;
-  reg [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
   reg [OPNDS-1:0] rc_served_valid_q;
   reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
 

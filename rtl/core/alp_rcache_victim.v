@@ -133,10 +133,26 @@ module alp_rcache_victim (
     end
   end
 
+  // The reset list is the ranking of the reset state, so inserts work in
+  // the first cycle after reset.
+  reg [LIST_LEN-1:0] rc_list_valid_init;
+  reg [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry_init;
+
+  always @* begin
+    rc_list_valid_init = {LIST_LEN{1'b0}};
+    rc_list_entry_init = {LIST_LEN * RC_ENTRIES{1'b0}};
+    for (s = 0; s < LIST_LEN; s = s + 1) begin
+      if (s < RC_ENTRIES) begin
+        rc_list_valid_init[s] = 1'b1;
+        rc_list_entry_init[s*RC_ENTRIES+s] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rc_list_valid <= {LIST_LEN{1'b0}};
-      rc_list_entry <= {LIST_LEN * RC_ENTRIES{1'b0}};
+      rc_list_valid <= rc_list_valid_init;
+      rc_list_entry <= rc_list_entry_init;
     end else begin
       rc_list_valid <= rc_list_valid_d;
       rc_list_entry <= rc_list_entry_d;

@@ -1,0 +1,121 @@
+// Checker for the register cache, bound into alp_rcache
+module alp_rcache_sva (
+    clk,
+    rst_n,
+    ra_rc_tag,
+    rc_hit,
+    al_free_valid,
+    al_free_tag,
+    rc_valid_q,
+    rc_held_q,
+    rc_tag_q,
+    rc_rem_q,
+    rc_write,
+    rc_tag_d,
+    rc_rem_d
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  parameter IS_FP = 0;
+
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
+  localparam HOLD_MAX = RC_ENTRIES - 2;
+
+  input clk;
+  input rst_n;
+  input [OPNDS*TAG_W-1:0] ra_rc_tag;
+  input [OPNDS-1:0] rc_hit;
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  input [RC_ENTRIES-1:0] rc_valid_q;
+  input [RC_ENTRIES-1:0] rc_held_q;
+  input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  input [RC_ENTRIES*USE_W-1:0] rc_rem_q;
+  input [RC_ENTRIES-1:0] rc_write;
+  input [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
+  input [RC_ENTRIES*USE_W-1:0] rc_rem_d;
+
+  // STALE TAGS
+  // A tag is stale from its free until an entry is written with it again.
+  logic [TAG_SPACE-1:0] freed_now;
+  logic [TAG_SPACE-1:0] written_now;
+  logic [TAG_SPACE-1:0] stale_q;
+
+  always_comb begin
+    freed_now   = '0;
+    written_now = '0;
+    for (int f = 0; f < RL_SLOTS; f++) begin
+      if (al_free_valid[f]) freed_now[al_free_tag[f*TAG_W+:TAG_W]] = 1'b1;
+    end
+    for (int i = 0; i < RC_ENTRIES; i++) begin
+      if (rc_write[i]) written_now[rc_tag_d[i*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= freed_now | (stale_q & ~written_now);
+    end
+  end
+
+  genvar o;
+  generate
+    for (o = 0; o < OPNDS; o++) begin : g_opnd
+      a_no_stale_hit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_hit[o] |-> !stale_q[ra_rc_tag[o*TAG_W+:TAG_W]] && !freed_now[ra_rc_tag[o*TAG_W+:TAG_W]])
+      else $error("rcache: hit on a freed tag");
+    end
+  endgenerate
+
+  a_no_freed_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) (freed_now & written_now) == '0)
+  else $error("rcache: insert of a tag freed in the same cycle");
+
+  // ENTRIES
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < RC_ENTRIES; i++) begin : g_entry
+      for (j = i + 1; j < RC_ENTRIES; j++) begin : g_pair
+        a_unique_tag :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(rc_valid_q[i] && rc_valid_q[j] && rc_tag_q[i*TAG_W+:TAG_W] == rc_tag_q[j*TAG_W+:TAG_W]))
+        else $error("rcache: two valid entries with one tag");
+      end
+
+      a_held_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_held_q[i] && rc_write[i] |-> rc_tag_d[i*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W])
+      else $error("rcache: held entry replaced");
+
+      a_held_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) rc_held_q[i] |-> rc_valid_q[i])
+      else $error("rcache: held entry not valid");
+
+      a_rem_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !rc_write[i] |-> rc_rem_d[i*USE_W+:USE_W] <= rc_rem_q[i*USE_W+:USE_W])
+      else $error("rcache: remaining uses wrapped");
+    end
+  endgenerate
+
+  // HELD BOUND
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(rc_held_q) <= HOLD_MAX)
+  else $error("rcache: too many held entries");
+
+  a_held_fp_only :
+  assert property (@(posedge clk) disable iff (!rst_n) IS_FP != 0 || rc_held_q == '0)
+  else $error("rcache: held entry in the integer cache");
+
+endmodule
