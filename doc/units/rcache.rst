@@ -1,0 +1,388 @@
+Register cache
+==============
+
+The register cache (``alp_rcache``, prefix ``rc_``) keeps recent results of
+one register class in a small fully associative store keyed by tag, so that
+operand reads can skip the banks. There is one instance per class,
+``u_rcache_int`` with ``IS_FP=0`` and ``u_rcache_fp`` with ``IS_FP=1``.
+Entries are flops. Every lookup compares its tag with every entry, which is a
+CAM of a few dozen entries and not a RAM search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Integer entries
+     - FP entries
+     - Held FP entries at most
+   * - Large
+     - 32
+     - 16
+     - 14
+   * - Small
+     - 16
+     - 8
+     - 6
+
+We keep the cache in three files:
+
+- ``alp_rcache.v`` holds the entries, the lookups, insertion, invalidation and
+  the held fills.
+- ``alp_rcache_use.v`` holds the use table.
+- ``alp_rcache_victim.v`` holds the age order and the victim list.
+
+An entry holds a valid bit, the tag, the 64-bit value, a two-bit count of
+remaining uses, and in the FP cache a held bit with the thread of the fill.
+
+Lookup
+------
+
+Every operand request of R0 (``ra_rc_tag``) is looked up combinationally, and
+``rc_hit`` and ``rc_data`` answer in the same cycle. A request hits when a
+valid entry holds its tag and either the cache is enabled or the entry is
+held. A request whose tag is freed in the same cycle (``al_free_valid``,
+``al_free_tag``) misses, because the free tags are compared with the request
+tags beside the entry compare. ``rc_data`` is zero on a miss.
+
+Use table
+---------
+
+The use table keeps a two-bit saturating count per register of the sources
+renamed to it and not yet served. It has one counter per tag of the class.
+Tags whose entry field is at or above the bank size, ``ZERO_TAG`` among them,
+have no counter and read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Port
+     - Effect
+   * - Source renamed to the register (RN2)
+     - ``rn_use_valid``, ``rn_use_tag``
+     - +1 each
+   * - Request served, from any source (R1)
+     - ``ra_served_valid``, ``ra_served_tag``
+     - -1 each
+   * - Register allocated (RN2)
+     - ``rn_alloc_valid``, ``rn_alloc_tag``
+     - Clear
+
+The events of a cycle are registered and applied at the end of the next
+cycle, so a count read in cycle N holds the events of cycles up to N-2. The
+count only steers insertion, which allows the delay, and it gives the decode
+of up to 44 events into 512 counters a cycle of its own. Several events on one
+tag in one cycle combine as follows:
+
+- Without an allocation the increments are added first, saturating at 3, and
+  the decrements are then taken off, stopping at 0.
+- With an allocation the count becomes the number of increments of that
+  cycle, saturating at 3, and the decrements of that cycle are dropped.
+
+The second rule is right because a source renamed in the allocation cycle can
+only name the new register (an earlier slot of the same group produces it).
+A served request in that cycle can only belong to the register's previous
+life.
+
+Insertion
+---------
+
+Insert requests come from the WB1 stage (``wb_wb1_valid``, up to
+``WB_PORTS``) and, in the FP cache, from replay fills (``ra_fill_valid``, two
+lanes per FP slot). They are taken in a fixed order, fills first and then the
+WB1 ports, each in index order. A request is dropped when:
+
+- an earlier request of the same cycle names the same tag,
+- its tag is freed in the same cycle, or was allocated in the cycle before
+  (see "Invalidation and enable"),
+- its tag is ``ZERO_TAG``.
+
+A WB1 result is then inserted when the cache is enabled (``cs_rc_en``) and the
+use count of its tag is above zero. The entry's remaining uses start at that
+count. A fill is inserted held, with the use count as its remaining uses, as
+described under "Held fills" below.
+
+A request whose tag is already in a valid entry updates that entry in place,
+so one tag never has two entries. Otherwise it takes a victim. A request
+that finds no victim is dropped. The entry written becomes the most recently
+used.
+
+Replacement
+-----------
+
+Recency is kept in an age matrix, one bit per pair of entries. A touched entry
+(written, or hit by a served cache read) becomes younger than every untouched
+entry, and entries touched in the same cycle keep their order among
+themselves. After reset the order is by index, entry 0 oldest.
+
+Held entries are never victims. The others are ranked in three classes, and
+by age, oldest first, within each class:
+
+1. Invalid entries.
+2. Valid entries with no remaining uses.
+3. Valid entries with remaining uses.
+
+Each cycle the first ``2 x (fill lanes + WB_PORTS)`` entries of this ranking
+are registered as the victim list, so the insert of cycle N uses the ranking
+of the state at the start of cycle N-1. This keeps the rank counts out of the
+insert path. In cycle N the list is filtered before use, and these entries
+are skipped:
+
+- entries written in cycle N-1,
+- entries whose tag equals the tag of any insert request of cycle N.
+
+The requests that need a victim take the remaining list entries in list
+order, in request order. The list has twice the entries one cycle can take,
+so the skipped entries never shorten it below what the requests need, as long
+as enough replaceable entries exist. The reset value of the list is the
+ranking of the reset state (entries in index order), so an insert in the
+first cycle after reset finds victims.
+
+Served reads
+------------
+
+In R1, every request with ``ra_served_valid`` and ``ra_served_cache`` whose
+tag is in a valid entry takes one from that entry's remaining uses, stopping at
+zero, and makes the entry the most recently used. A served read of a held
+entry releases its hold.
+
+Held fills
+----------
+
+A three-source FP micro-op whose sources need three ports of one bank is
+granted two of them. Its two values are filled into the FP cache, where they
+stay until the retry reads them, and the retry then needs one port. The cache
+holds such a fill: a held entry is never chosen as a victim. It keeps the
+thread of the fill (``ra_fill_tid``).
+
+A hold is released in three ways:
+
+- A served read from the cache hits the entry.
+- A redirect of the entry's thread (``redir_valid``, any kind) releases every
+  held entry of that thread.
+- A free of the tag, or an allocation of it, invalidates the entry.
+
+A fill of a thread that was redirected in the fill cycle or in one of the two
+cycles before is not held, and is treated like a WB1 result (inserted only
+with the cache enabled and a nonzero use count). A fill reaches the cache in
+R1, a cycle after its grant, and the issue side may still issue a squashed
+micro-op in the cycle after the redirect. Such fills would otherwise be held
+for micro-ops that never retry. The cost of the window is a second split of a
+live micro-op that issued just after a redirect.
+Without the redirect release, the fills of squashed micro-ops that are never
+retried would stay held. Enough of them fill the cache with held entries,
+after which no fill finds a victim and a later split micro-op is replayed
+forever.
+
+The number of held entries is bounded by ``HOLD_MAX``, two less than the
+entries. The held count at the start of the cycle plus the fills of the cycle
+that ask for a hold, counted in request order, must stay within ``HOLD_MAX``,
+and a fill beyond that is dropped. A dropped fill, for the bound or for want
+of a victim, costs a replay only: the retry reads the banks again and is split
+and filled again. At least two entries are always replaceable, so ordinary
+inserts keep working, and every held entry is released by its retry, by a
+redirect of its thread or by a free. The held entries therefore drain, and a
+split micro-op that keeps being retried gets its fills in.
+
+Note that a served read of another micro-op on the same tag also releases the
+hold, and the entry can then be replaced before the retry comes. The retry is
+then split again. The read-port arbiter's bound on attempts assumes that fills
+are kept until the retry, so it does not hold in that case, nor when a fill is
+dropped at the bound.
+
+Invalidation and enable
+-----------------------
+
+A free (``al_free_valid``, up to ``RL_SLOTS`` per cycle) invalidates the entry
+of its tag at the end of the cycle. Together with the lookup rule and the
+insert rule above, a stale tag never hits: not in the free cycle, not after
+it, and not after the tag is allocated again, until a new value is inserted.
+
+An allocation (``rn_alloc_valid``) also invalidates the entry of its tag, one
+cycle late, at the end of the cycle after the allocation, and an insert of the
+tag in that cycle is dropped. In normal operation the free has already
+removed the entry. The allocation only finds one when a result was written for
+a free register, a protocol error that the allocator flags, and the use count
+of the register's previous life let it in. Without this rule a new value with
+no uses would not be inserted and the old one would keep hitting. The new
+value is read no earlier than three cycles after the allocation, so the cycle
+of delay is safe, and the allocation is taken from the registered event stage
+of the use table rather than from the RN2 logic.
+
+While ``cs_rc_en`` is low, only held entries hit, no WB1 result is inserted,
+and every entry that is not held is invalidated at the end of each cycle. The
+FP cache then holds replay fills only, which still work. A fill released
+while the cache is disabled is invalidated in the same cycle.
+
+Where events meet
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - Lookup and free of one tag
+     - Miss
+   * - Insert or fill and free of one tag
+     - Request dropped. The entry of the tag, if any, is invalidated
+   * - Insert into a victim and a lookup hit on that victim
+     - The hit is delivered with the old value, then the entry is replaced
+   * - Insert into a victim and a served read of the victim's old tag
+     - The insert wins, the served read changes nothing
+   * - Two insert requests with one tag
+     - The first in request order is taken, the other dropped
+   * - Insert of a tag already cached
+     - Update in place, value and remaining uses replaced, hold kept unless
+       released in the same cycle
+   * - Fill and redirect of its thread, in that cycle or one of the two
+       before
+     - Fill not held
+   * - Insert or fill of a tag allocated in the cycle before
+     - Request dropped. The entry of the tag, if any, is invalidated
+   * - Allocation and uses of one tag
+     - Count set to the uses of that cycle
+   * - Allocation and served requests of one tag
+     - Served requests dropped
+   * - Disable and a held fill served
+     - Hold released and entry invalidated
+
+Ports
+-----
+
+The ports are those of the instances in ``alp_top``. ``OPNDS``, ``WB_PORTS``
+and the entry count take the values of the class. The fill ports are present
+in both classes, and the integer cache ignores them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Stage
+     - Meaning
+   * - ``cs_rc_en``
+     - in
+     - any
+     - Use-based insertion enabled
+   * - ``ra_rc_tag``
+     - in
+     - R0
+     - Lookup tags, ``OPNDS``
+   * - ``rc_hit``, ``rc_data``
+     - out
+     - R0
+     - Lookup result, combinational
+   * - ``ra_served_valid``, ``ra_served_tag``, ``ra_served_cache``
+     - in
+     - R1
+     - Served requests, from the cache or elsewhere
+   * - ``wb_wb1_valid``, ``wb_wb1_tag``, ``wb_wb1_data``
+     - in
+     - WB1
+     - Results to insert
+   * - ``rn_use_valid``, ``rn_use_tag``
+     - in
+     - RN2
+     - Use increments, ``RN_WIDTH x NUM_SRCS``
+   * - ``rn_alloc_valid``, ``rn_alloc_tag``
+     - in
+     - RN2
+     - Allocations
+   * - ``al_free_valid``, ``al_free_tag``
+     - in
+     - any
+     - Frees
+   * - ``ra_fill_valid``, ``ra_fill_tag``, ``ra_fill_data``, ``ra_fill_tid``
+     - in
+     - R1
+     - Replay fills (FP only)
+   * - ``redir_valid``
+     - in
+     - any
+     - Redirect per thread, releases holds (FP only)
+
+Reset clears every valid and held bit, the remaining-use counts, the use
+table, the event stage, the redirect history and the age order. Tags and values have no reset,
+because they are read only under a valid bit. In the first cycle after reset
+every lookup misses, and inserts work.
+
+Assertions
+----------
+
+The bound checker ``alp_rcache_sva`` holds these properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_unique_tag``
+     - No two valid entries hold one tag
+   * - ``a_no_stale_hit``
+     - No hit on a tag freed in this cycle, or freed earlier and not written
+       into an entry since
+   * - ``a_no_freed_insert``
+     - No entry is written with a tag freed in the same cycle
+   * - ``a_held_kept``
+     - A held entry is written only in place, never replaced
+   * - ``a_held_valid``
+     - A held entry is valid
+   * - ``a_held_bound``
+     - At most ``HOLD_MAX`` held entries
+   * - ``a_held_fp_only``
+     - The integer cache holds nothing
+   * - ``a_rem_no_wrap``
+     - Remaining uses never grow except by a write, so they never wrap
+
+Timing
+------
+
+The lookup path runs from ``ra_rc_tag`` through a tag compare per entry to an
+AND-OR select of 64 bits, with the free compare beside it. The insert path
+runs from the WB1 tags through the use-table read, the free and duplicate
+compares and the in-place compare to the victim choice, which only counts the
+usable list slots. The ranking (a population count of the older replaceable
+entries for each entry) and the use-table update each sit behind registers of
+their own. No synthesis run of the cache has been made yet.
+
+Verification
+------------
+
+The unit testbench is in ``dv/unit/rcache`` and runs with
+``dv/unit/rcache/run.sh BUILD OUTDIR`` under Verilator with assertions on. It
+builds both classes of the build and compares every lookup of every cycle
+with a transaction-level model written from this note (``rc_model.h``). The
+model keeps the age order as a list and ranks the victims by sorting, so it
+shares no structure with the RTL. The directed cases add expectations of
+their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Covers
+   * - ``free_realloc``
+     - Lookup in the free cycle and after, insert and fill of a tag freed in
+       that cycle, reallocation with and without uses
+   * - ``insert_by_use``
+     - Insertion by count, saturation, uses served before writeback, clear at
+       allocation, insert while disabled, one tag on two ports
+   * - ``victim_order``
+     - Spent entries before live ones, age order, invalid entries first, hit
+       on the victim in the insert cycle, back-to-back inserts
+   * - ``enable_toggle``
+     - Disable and enable, fills while disabled, random traffic with toggling
+   * - ``alloc_invalidate``
+     - Entry left by a result written for a free register, invalidated by the
+       allocation, with an insert dropped in the cycle after the allocation
+   * - ``fill_redirect_window``
+     - FP only. Fills zero, one, two and three cycles after a redirect
+   * - ``fill_hold``
+     - FP only. The bound, held entries under insert pressure, release by a
+       served read and by a redirect (with a fill in the redirect cycle),
+       another thread's holds, fills of squashed micro-ops
+   * - ``reset_mid``
+     - Reset under random traffic, lookups in the first cycle after reset
+   * - ``random_base``, ``random_heavy``, ``random_churn``
+     - Random traffic on fixed seeds, 5,000 cycles each

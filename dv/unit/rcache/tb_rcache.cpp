@@ -1,0 +1,892 @@
+// Unit testbench of the register cache. Every cycle the lookup results are
+// compared with RcModel, and directed cases add expectations of their own.
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Valp_rcache.h"
+#include "rc_model.h"
+#include "verilated.h"
+
+// BUILD CONSTANTS (interface specification, build parameters)
+#if TB_LARGE
+static const int RN_WIDTH = 8, TAG_W = 9, NUM_THREADS = 2, RL_SLOTS = 8;
+static const int INT_OPNDS = 12, FP_OPNDS = 6, INT_WB = 6, FP_WB = 3;
+static const int INT_BANK_REGS = 36, FP_BANK_REGS = 32, INT_RC = 32, FP_RC = 16;
+#else
+static const int RN_WIDTH = 4, TAG_W = 8, NUM_THREADS = 1, RL_SLOTS = 4;
+static const int INT_OPNDS = 6, FP_OPNDS = 3, INT_WB = 3, FP_WB = 2;
+static const int INT_BANK_REGS = 40, FP_BANK_REGS = 32, INT_RC = 16, FP_RC = 8;
+#endif
+static const int NUM_SRCS = 3, ENTRY_W = 6, DATA_W = 64, THREAD_W = 1;
+static const int FP_FILLS = (FP_OPNDS / 3) * 2;
+#if TB_FP
+static const bool IS_FP = true;
+static const char* CLASS_NAME = "fp";
+#else
+static const bool IS_FP = false;
+static const char* CLASS_NAME = "int";
+#endif
+#if TB_LARGE
+static const char* BUILD_NAME = "large";
+#else
+static const char* BUILD_NAME = "small";
+#endif
+
+static RcConfig make_config() {
+  RcConfig c;
+  c.rn_width = RN_WIDTH;
+  c.num_srcs = NUM_SRCS;
+  c.tag_w = TAG_W;
+  c.entry_w = ENTRY_W;
+  c.bank_regs = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  c.num_threads = NUM_THREADS;
+  c.opnds = IS_FP ? FP_OPNDS : INT_OPNDS;
+  c.wb_ports = IS_FP ? FP_WB : INT_WB;
+  c.fills = IS_FP ? FP_FILLS : 0;
+  c.fill_ports = FP_FILLS;
+  c.rl_slots = RL_SLOTS;
+  c.entries = IS_FP ? FP_RC : INT_RC;
+  c.is_fp = IS_FP;
+  return c;
+}
+
+// PORT ACCESS
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+static void setf(T& port, int lsb, int width, uint64_t value) {
+  for (int k = 0; k < width; k++) {
+    T bit = (T)((T)1 << (lsb + k));
+    port = ((value >> k) & 1) ? (T)(port | bit) : (T)(port & ~bit);
+  }
+}
+template <std::size_t N>
+static void setf(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int k = 0; k < width; k++) {
+    int b = lsb + k;
+    uint32_t bit = 1u << (b % 32);
+    if ((value >> k) & 1)
+      port[b / 32] |= bit;
+    else
+      port[b / 32] &= ~bit;
+  }
+}
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+static uint64_t getf(const T& port, int lsb, int width) {
+  uint64_t v = 0;
+  for (int k = 0; k < width; k++) v |= (uint64_t)((port >> (lsb + k)) & 1) << k;
+  return v;
+}
+template <std::size_t N>
+static uint64_t getf(const VlWide<N>& port, int lsb, int width) {
+  uint64_t v = 0;
+  for (int k = 0; k < width; k++) {
+    int b = lsb + k;
+    v |= (uint64_t)((port[b / 32] >> (b % 32)) & 1) << k;
+  }
+  return v;
+}
+
+// HARNESS
+class Bench {
+ public:
+  Bench(VerilatedContext* ctx) : ctx_(ctx), cfg(make_config()), model(cfg) {
+    dut = new Valp_rcache(ctx_);
+    in.clear(cfg);
+  }
+  ~Bench() {
+    dut->final();
+    delete dut;
+  }
+
+  void start(const std::string& name) {
+    case_name = name;
+    errors = 0;
+    cycle = 0;
+    ctx_->errorCount(0);
+    in.clear(cfg);
+    reset(3);
+    in.clear(cfg);
+  }
+
+  bool finish() {
+    int sva = ctx_->errorCount();
+    if (sva) std::printf("  %s: %d assertion failures\n", case_name.c_str(), sva);
+    bool ok = errors == 0 && sva == 0;
+    std::printf("%s %s_%s_%s\n", ok ? "PASS" : "FAIL", BUILD_NAME, CLASS_NAME, case_name.c_str());
+    std::fflush(stdout);
+    return ok;
+  }
+
+  void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
+    errors++;
+    if (errors > 10) return;
+    char buf[512];
+    va_list ap;
+    va_start(ap, fmt);
+    std::vsnprintf(buf, sizeof buf, fmt, ap);
+    va_end(ap);
+    std::printf("  %s cycle %d: %s\n", case_name.c_str(), cycle, buf);
+  }
+
+  // Reset in the middle of whatever the inputs hold; the model starts over.
+  void reset(int cycles) {
+    drive();
+    dut->rst_n = 0;
+    dut->clk = 0;
+    dut->eval();
+    for (int k = 0; k < cycles; k++) {
+      dut->clk = 1;
+      dut->eval();
+      dut->clk = 0;
+      dut->eval();
+    }
+    dut->rst_n = 1;
+    dut->eval();
+    model.reset();
+    bool en = in.en;
+    in.clear(cfg);
+    in.en = en;
+    prev_look.assign(cfg.opnds, cfg.zero_tag());
+    prev_hit.assign(cfg.opnds, false);
+  }
+
+  void drive() {
+    dut->cs_rc_en = in.en;
+    for (int o = 0; o < cfg.opnds; o++) {
+      setf(dut->ra_rc_tag, o * TAG_W, TAG_W, in.look_tag[o]);
+      setf(dut->ra_served_valid, o, 1, in.served_valid[o]);
+      setf(dut->ra_served_tag, o * TAG_W, TAG_W, in.served_tag[o]);
+      setf(dut->ra_served_cache, o, 1, in.served_cache[o]);
+    }
+    for (int p = 0; p < cfg.wb_ports; p++) {
+      setf(dut->wb_wb1_valid, p, 1, in.wb_valid[p]);
+      setf(dut->wb_wb1_tag, p * TAG_W, TAG_W, in.wb_tag[p]);
+      setf(dut->wb_wb1_data, p * DATA_W, DATA_W, in.wb_data[p]);
+    }
+    for (int k = 0; k < cfg.uses(); k++) {
+      setf(dut->rn_use_valid, k, 1, in.use_valid[k]);
+      setf(dut->rn_use_tag, k * TAG_W, TAG_W, in.use_tag[k]);
+    }
+    for (int k = 0; k < RN_WIDTH; k++) {
+      setf(dut->rn_alloc_valid, k, 1, in.alloc_valid[k]);
+      setf(dut->rn_alloc_tag, k * TAG_W, TAG_W, in.alloc_tag[k]);
+    }
+    for (int k = 0; k < RL_SLOTS; k++) {
+      setf(dut->al_free_valid, k, 1, in.free_valid[k]);
+      setf(dut->al_free_tag, k * TAG_W, TAG_W, in.free_tag[k]);
+    }
+    for (int k = 0; k < FP_FILLS; k++) {
+      setf(dut->ra_fill_valid, k, 1, in.fill_valid[k]);
+      setf(dut->ra_fill_tag, k * TAG_W, TAG_W, in.fill_tag[k]);
+      setf(dut->ra_fill_data, k * DATA_W, DATA_W, in.fill_data[k]);
+      setf(dut->ra_fill_tid, k * THREAD_W, THREAD_W, in.fill_tid[k]);
+    }
+    for (int t = 0; t < NUM_THREADS; t++) setf(dut->redir_valid, t, 1, in.redir[t]);
+  }
+
+  bool dut_hit(int o) const { return getf(dut->rc_hit, o, 1) != 0; }
+  uint64_t dut_data(int o) const { return getf(dut->rc_data, o * DATA_W, DATA_W); }
+
+  // One cycle: drive, compare every lookup with the model, clock.
+  void tick() {
+    drive();
+    dut->eval();
+    for (int o = 0; o < cfg.opnds; o++) {
+      uint64_t want_data = 0;
+      bool want = model.lookup(in, in.look_tag[o], &want_data);
+      bool got = dut_hit(o);
+      if (got != want) {
+        fail("op %d tag 0x%x hit %d, model %d", o, in.look_tag[o], got, want);
+      } else if (got && dut_data(o) != want_data) {
+        fail("op %d tag 0x%x data %016llx, model %016llx", o, in.look_tag[o],
+             (unsigned long long)dut_data(o), (unsigned long long)want_data);
+      }
+      prev_look[o] = in.look_tag[o];
+      prev_hit[o] = want;
+    }
+    for (auto& check : checks) check();
+    checks.clear();
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    model.step(in);
+    bool en = in.en;
+    in.clear(cfg);
+    in.en = en;
+    cycle++;
+  }
+
+  void idle(int n) {
+    for (int k = 0; k < n; k++) tick();
+  }
+
+  // STIMULUS HELPERS
+  void use(uint32_t tag, int n) {
+    for (int k = 0; k < cfg.uses() && n > 0; k++) {
+      if (!in.use_valid[k]) {
+        in.use_valid[k] = true;
+        in.use_tag[k] = tag;
+        n--;
+      }
+    }
+  }
+  void alloc(uint32_t tag) { put(in.alloc_valid, in.alloc_tag, tag); }
+  void free_tag(uint32_t tag) { put(in.free_valid, in.free_tag, tag); }
+  void wb(uint32_t tag, uint64_t data) {
+    int p = put(in.wb_valid, in.wb_tag, tag);
+    in.wb_data[p] = data;
+  }
+  void fill(uint32_t tag, uint64_t data, int tid) {
+    int p = put(in.fill_valid, in.fill_tag, tag);
+    in.fill_data[p] = data;
+    in.fill_tid[p] = tid;
+  }
+  void serve(uint32_t tag, bool cache) {
+    int p = put(in.served_valid, in.served_tag, tag);
+    in.served_cache[p] = cache;
+  }
+  void look(int o, uint32_t tag) { in.look_tag[o] = tag; }
+
+  // Hand-written expectation on the lookup of operand o in this cycle.
+  void expect(int o, uint32_t tag, bool hit, uint64_t data, const char* what) {
+    look(o, tag);
+    std::string label = what;
+    checks.push_back([this, o, tag, hit, data, label]() {
+      if (dut_hit(o) != hit)
+        fail("%s: tag 0x%x expected %s", label.c_str(), tag, hit ? "hit" : "miss");
+      else if (hit && dut_data(o) != data)
+        fail("%s: tag 0x%x wrong data", label.c_str(), tag);
+    });
+  }
+
+  // Insert a value through the use table: allocate with uses, then WB1.
+  void produce(uint32_t tag, int uses, uint64_t data) {
+    alloc(tag);
+    use(tag, uses);
+    tick();
+    tick();
+    wb(tag, data);
+    tick();
+  }
+
+  uint32_t tag_of(int bank, int entry) const { return (uint32_t)(bank << ENTRY_W | entry); }
+  std::vector<uint32_t> legal_tags() const {
+    std::vector<uint32_t> v;
+    for (int t = 0; t < cfg.tag_space(); t++)
+      if (cfg.legal(t)) v.push_back(t);
+    return v;
+  }
+
+  VerilatedContext* ctx_;
+  Valp_rcache* dut;
+  RcConfig cfg;
+  RcModel model;
+  RcInputs in;
+  std::string case_name;
+  int errors = 0;
+  int cycle = 0;
+  std::vector<uint32_t> prev_look;
+  std::vector<bool> prev_hit;
+  std::vector<std::function<void()>> checks;
+
+ private:
+  template <typename V>
+  int put(std::vector<bool>& valid, V& tags, uint32_t tag) {
+    for (size_t k = 0; k < valid.size(); k++) {
+      if (!valid[k]) {
+        valid[k] = true;
+        tags[k] = tag;
+        return (int)k;
+      }
+    }
+    std::printf("  %s cycle %d: testbench has no free input slot\n", case_name.c_str(), cycle);
+    std::printf("FAIL %s_%s_%s\n", BUILD_NAME, CLASS_NAME, case_name.c_str());
+    std::exit(2);
+  }
+};
+
+// RANDOM TRAFFIC
+struct Knobs {
+  double alloc = 0.15;
+  double use = 0.25;
+  double wb = 0.35;
+  double fill = 0.12;
+  double free = 0.05;
+  double redir = 0.02;
+  double serve = 0.6;
+  double en_toggle = 0.0;
+  double recent = 0.7;
+  int pool = 0;  // zero: twice the entries plus eight
+};
+
+struct Traffic {
+  std::vector<uint32_t> pool;
+  std::deque<uint32_t> recent;
+};
+
+static Traffic make_traffic(Bench& b, std::mt19937_64& rng, const Knobs& kn) {
+  Traffic tr;
+  std::vector<uint32_t> legal = b.legal_tags();
+  std::shuffle(legal.begin(), legal.end(), rng);
+  int pool_n = kn.pool ? kn.pool : 2 * b.cfg.entries + 8;
+  tr.pool.assign(legal.begin(), legal.begin() + pool_n);
+  return tr;
+}
+
+// Fills the inputs of one cycle.
+static void random_inputs(Bench& b, std::mt19937_64& rng, const Knobs& kn, Traffic& tr) {
+  std::uniform_real_distribution<double> u(0.0, 1.0);
+  auto pick = [&]() { return tr.pool[rng() % tr.pool.size()]; };
+  auto chance = [&](double p) { return u(rng) < p; };
+  RcInputs& in = b.in;
+  if (chance(kn.en_toggle)) in.en = !in.en;
+  for (int s = 0; s < 2 && s < RN_WIDTH; s++)
+    if (chance(kn.alloc)) b.alloc(pick());
+  for (int s = 0; s < b.cfg.uses(); s++)
+    if (chance(kn.use)) b.use(pick(), 1);
+  for (int p = 0; p < b.cfg.wb_ports; p++) {
+    if (chance(kn.wb)) {
+      uint32_t t = pick();
+      b.wb(t, rng());
+      tr.recent.push_back(t);
+    }
+  }
+  for (int f = 0; f < b.cfg.fills; f++) {
+    if (chance(kn.fill)) {
+      uint32_t t = pick();
+      b.fill(t, rng(), (int)(rng() % NUM_THREADS));
+      tr.recent.push_back(t);
+    }
+  }
+  while (tr.recent.size() > 24) tr.recent.pop_front();
+  for (int s = 0; s < RL_SLOTS; s++)
+    if (chance(kn.free)) b.free_tag(pick());
+  for (int t = 0; t < NUM_THREADS; t++)
+    if (chance(kn.redir)) in.redir[t] = true;
+  for (int o = 0; o < b.cfg.opnds; o++) {
+    if (!tr.recent.empty() && chance(kn.recent))
+      b.look(o, tr.recent[rng() % tr.recent.size()]);
+    else
+      b.look(o, pick());
+    if (chance(kn.serve)) {
+      if (chance(0.85))
+        b.serve(b.prev_look[o], b.prev_hit[o] && chance(0.9));
+      else
+        b.serve(pick(), false);
+    }
+  }
+}
+
+static void random_traffic(Bench& b, std::mt19937_64& rng, const Knobs& kn, int cycles) {
+  Traffic tr = make_traffic(b, rng, kn);
+  for (int k = 0; k < cycles; k++) {
+    random_inputs(b, rng, kn, tr);
+    b.tick();
+  }
+}
+
+// DIRECTED CASES
+
+// A stale tag never hits: a lookup in the free cycle, after it, and after
+// reallocation with a new value.
+static bool case_free_realloc(Bench& b) {
+  b.start("free_realloc");
+  const uint32_t t = b.tag_of(1, 3);
+  const uint32_t u = b.tag_of(2, 5);
+  const uint32_t v = b.tag_of(0, 7);
+  b.produce(t, 2, 0x1111);
+  b.produce(u, 1, 0x2222);
+  b.expect(0, t, true, 0x1111, "cached value");
+  b.expect(1, u, true, 0x2222, "cached value");
+  b.tick();
+
+  // free with a lookup in the same cycle
+  b.free_tag(t);
+  b.expect(0, t, false, 0, "lookup in free cycle");
+  b.expect(1, u, true, 0x2222, "other tag");
+  b.tick();
+  b.expect(0, t, false, 0, "lookup after free");
+  b.tick();
+
+  // insert of a tag freed in the same cycle is dropped
+  b.alloc(v);
+  b.use(v, 1);
+  b.idle(2);
+  b.wb(v, 0x3333);
+  b.free_tag(v);
+  b.tick();
+  b.expect(0, v, false, 0, "insert in free cycle");
+  b.tick();
+
+  // reallocation with a new value
+  b.produce(t, 1, 0x4444);
+  b.expect(0, t, true, 0x4444, "reallocated value");
+  b.tick();
+
+  // reallocation without a use: the old value never returns
+  b.free_tag(t);
+  b.tick();
+  b.alloc(t);
+  b.idle(2);
+  b.wb(t, 0x5555);
+  b.tick();
+  b.expect(0, t, false, 0, "reallocated without use");
+  b.tick();
+
+  if (IS_FP) {
+    b.fill(u, 0x6666, 0);
+    b.free_tag(u);
+    b.tick();
+    b.expect(0, u, false, 0, "fill in free cycle");
+    b.tick();
+  }
+
+  // free of a tag never cached and of the zero tag change nothing
+  b.free_tag(b.tag_of(3, 1));
+  b.expect(0, b.cfg.zero_tag(), false, 0, "zero tag");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// Insertion by use count, saturation of the count, and the clear at
+// allocation.
+static bool case_insert_by_use(Bench& b) {
+  b.start("insert_by_use");
+  const uint32_t a = b.tag_of(0, 1), c = b.tag_of(0, 2), d = b.tag_of(1, 2), e = b.tag_of(1, 4);
+  b.alloc(a);
+  b.alloc(c);
+  b.alloc(d);
+  b.use(c, 1);
+  b.use(d, 5);
+  b.tick();
+  b.tick();
+  b.wb(a, 0xa);
+  b.wb(c, 0xc);
+  b.tick();
+  b.wb(d, 0xd);
+  b.tick();
+  b.expect(0, a, false, 0, "no uses");
+  b.expect(1, c, true, 0xc, "one use");
+  b.expect(2, d, true, 0xd, "saturated uses");
+  b.tick();
+
+  // uses served before writeback leave nothing to insert
+  b.alloc(e);
+  b.use(e, 2);
+  b.tick();
+  b.serve(e, false);
+  b.serve(e, false);
+  b.tick();
+  b.tick();
+  b.wb(e, 0xe);
+  b.tick();
+  b.expect(0, e, false, 0, "uses served before writeback");
+  b.tick();
+
+  // a use in the allocation cycle counts, the old count does not
+  const uint32_t f = b.tag_of(2, 9);
+  b.alloc(f);
+  b.use(f, 3);
+  b.tick();
+  b.free_tag(f);
+  b.tick();
+  b.alloc(f);
+  b.tick();
+  b.tick();
+  b.wb(f, 0xf);
+  b.tick();
+  b.expect(0, f, false, 0, "count cleared at allocation");
+  b.tick();
+
+  // writeback while disabled
+  const uint32_t g = b.tag_of(3, 3);
+  b.alloc(g);
+  b.use(g, 1);
+  b.tick();
+  b.tick();
+  b.in.en = false;
+  b.wb(g, 0x9);
+  b.tick();
+  b.in.en = true;
+  b.expect(0, g, false, 0, "insert while disabled");
+  b.tick();
+
+  // the same tag on two writeback ports makes one entry
+  if (b.cfg.wb_ports >= 2) {
+    const uint32_t h = b.tag_of(2, 11);
+    b.alloc(h);
+    b.use(h, 1);
+    b.tick();
+    b.tick();
+    b.wb(h, 0x77);
+    b.wb(h, 0x88);
+    b.tick();
+    b.expect(0, h, true, 0x77, "first port wins");
+    b.tick();
+  }
+  b.idle(2);
+  return b.finish();
+}
+
+// Victim order: invalid, then least recent with no uses left, then least
+// recent; a hit on the victim in the insert cycle is still delivered.
+static bool case_victim_order(Bench& b) {
+  b.start("victim_order");
+  const int n = b.cfg.entries;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + 4; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + 4; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], 1);
+  }
+  b.tick();
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], 0x100 + k);
+    b.tick();
+  }
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.expect(0, tags[k], true, 0x100 + k, "filled");
+    b.tick();
+  }
+
+  // spend entries 2 and 4, in that order
+  b.serve(tags[2], true);
+  b.tick();
+  b.serve(tags[4], true);
+  b.tick();
+  b.idle(1);
+
+  // first new tag replaces entry 2, and a hit on it in that cycle is delivered
+  b.wb(tags[n], 0x200);
+  b.expect(0, tags[2], true, 0x102, "hit on victim in insert cycle");
+  b.tick();
+  b.expect(0, tags[2], false, 0, "least recent spent replaced");
+  b.expect(1, tags[4], true, 0x104, "later spent kept");
+  b.tick();
+  b.wb(tags[n + 1], 0x201);
+  b.tick();
+  b.expect(0, tags[4], false, 0, "second spent replaced");
+  b.expect(1, tags[0], true, 0x100, "live entry kept");
+  b.tick();
+
+  // no spent entry left: the least recent live entry goes
+  b.wb(tags[n + 2], 0x202);
+  b.tick();
+  b.expect(0, tags[0], false, 0, "least recent live replaced");
+  b.expect(1, tags[1], true, 0x101, "next live kept");
+  b.tick();
+
+  // an invalid entry goes before any valid one
+  b.free_tag(tags[5]);
+  b.tick();
+  b.idle(1);
+  b.wb(tags[n + 3], 0x203);
+  b.tick();
+  b.expect(0, tags[1], true, 0x101, "invalid entry taken first");
+  b.expect(1, tags[n + 3], true, 0x203, "new value");
+  b.tick();
+
+  // back-to-back inserts never reuse last cycle's victim
+  std::vector<uint32_t> more;
+  for (int k = 0; k < 2 * b.cfg.wb_ports; k++) more.push_back(b.tag_of(k % 4, 20 + k / 4));
+  for (size_t k = 0; k < more.size(); k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(more[k]);
+    b.use(more[k], 2);
+  }
+  b.idle(3);
+  for (int k = 0; k < b.cfg.wb_ports; k++) b.wb(more[k], 0x300 + k);
+  b.tick();
+  for (int k = 0; k < b.cfg.wb_ports; k++) b.wb(more[b.cfg.wb_ports + k], 0x400 + k);
+  b.tick();
+  for (int k = 0; k < b.cfg.wb_ports && k < b.cfg.opnds; k++)
+    b.expect(k, more[k], true, 0x300 + k, "first batch kept");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// Disabling the cache invalidates every entry in the cycle it drops; fills
+// still work in the FP cache.
+static bool case_enable_toggle(Bench& b) {
+  b.start("enable_toggle");
+  const uint32_t a = b.tag_of(0, 4), c = b.tag_of(1, 4);
+  b.produce(a, 2, 0xaa);
+  b.expect(0, a, true, 0xaa, "enabled");
+  b.tick();
+  b.in.en = false;
+  b.expect(0, a, false, 0, "disable cycle");
+  b.tick();
+  b.in.en = true;
+  b.expect(0, a, false, 0, "entry gone after enable");
+  b.tick();
+  b.produce(c, 1, 0xcc);
+  b.expect(0, c, true, 0xcc, "insert after enable");
+  b.tick();
+
+  if (IS_FP) {
+    const uint32_t f = b.tag_of(2, 6);
+    b.in.en = false;
+    b.tick();
+    b.fill(f, 0xf0, 0);
+    b.tick();
+    b.expect(0, f, true, 0xf0, "fill while disabled");
+    b.tick();
+    b.serve(f, true);
+    b.expect(0, f, true, 0xf0, "held fill served");
+    b.tick();
+    b.expect(0, f, false, 0, "released fill invalid while disabled");
+    b.tick();
+    b.in.en = true;
+  }
+
+  std::mt19937_64 rng(11);
+  Knobs kn;
+  kn.en_toggle = 0.08;
+  random_traffic(b, rng, kn, 1500);
+  return b.finish();
+}
+
+// FP replay fills: held until served, released by a redirect of their
+// thread, bounded in number, never chosen as victims.
+static bool case_fill_hold(Bench& b) {
+  b.start("fill_hold");
+  const int n = b.cfg.entries;
+  const int hold_max = b.cfg.hold_max();
+  std::vector<uint32_t> fills;
+  for (int k = 0; k < hold_max + 2; k++) fills.push_back(b.tag_of(k % 4, 24 + k / 4));
+
+  // fill to the bound, the fills beyond it are dropped
+  for (int k = 0; k < hold_max + 1; k++) {
+    b.fill(fills[k], 0x500 + k, 0);
+    b.tick();
+  }
+  for (int k = 0; k < hold_max + 1; k++) {
+    b.expect(0, fills[k], k < hold_max, 0x500 + k, "held up to the bound");
+    b.tick();
+  }
+  if (b.model.held_count() != hold_max) b.fail("model holds %d, bound %d", b.model.held_count(), hold_max);
+
+  // insert pressure never replaces a held entry
+  std::vector<uint32_t> vals;
+  for (int k = 0; k < 3 * n; k++) vals.push_back(b.tag_of(k % 4, 1 + (k / 4) % 20));
+  for (int k = 0; k < 3 * n; k++) {
+    if (k % RN_WIDTH == 0) {
+      b.tick();
+      for (int j = k; j < k + RN_WIDTH && j < 3 * n; j++) {
+        b.alloc(vals[j]);
+        b.use(vals[j], 1);
+      }
+    }
+  }
+  b.idle(3);
+  for (int k = 0; k < 3 * n; k++) {
+    b.wb(vals[k], 0x600 + k);
+    if (k % b.cfg.wb_ports == b.cfg.wb_ports - 1) b.tick();
+  }
+  b.tick();
+  for (int k = 0; k < hold_max; k++) {
+    b.expect(0, fills[k], true, 0x500 + k, "held under pressure");
+    b.tick();
+  }
+
+  // a served hit releases one hold, which lets one more fill in
+  b.serve(fills[0], true);
+  b.tick();
+  b.fill(fills[hold_max + 1], 0x5ff, 0);
+  b.tick();
+  b.expect(0, fills[hold_max + 1], true, 0x5ff, "fill after release");
+  b.tick();
+
+  // a redirect of thread 0 clears every hold of thread 0, including a fill
+  // of that cycle; a fill of thread 1 stays held
+  const uint32_t late = b.tag_of(3, 29);
+  b.fill(late, 0x5ee, 0);
+  b.in.redir[0] = true;
+  b.tick();
+  b.expect(0, late, false, 0, "redirected fill without uses");
+  b.tick();
+  if (b.model.held_count() != 0) b.fail("model still holds %d after redirect", b.model.held_count());
+  if (NUM_THREADS > 1) {
+    const uint32_t other = b.tag_of(2, 29);
+    b.fill(other, 0x5dd, 1);
+    b.tick();
+    b.in.redir[0] = true;
+    b.tick();
+    b.expect(0, other, true, 0x5dd, "other thread held");
+    b.tick();
+  }
+
+  // released fills become ordinary entries and are replaced under pressure
+  for (int k = 0; k < 2 * n; k++) {
+    if (k % RN_WIDTH == 0) {
+      b.tick();
+      for (int j = k; j < k + RN_WIDTH && j < 2 * n; j++) {
+        b.alloc(vals[j]);
+        b.use(vals[j], 1);
+      }
+    }
+  }
+  b.idle(3);
+  for (int k = 0; k < 2 * n; k++) {
+    b.wb(vals[k], 0x700 + k);
+    if (k % b.cfg.wb_ports == b.cfg.wb_ports - 1) b.tick();
+  }
+  b.tick();
+  b.expect(0, fills[1], false, 0, "released fill replaced");
+  b.tick();
+
+  // squashed three-source micro-ops: fills that are never served, then a
+  // redirect, then new fills must still find room
+  for (int k = 0; k < hold_max; k++) {
+    b.fill(fills[k], 0x800 + k, 0);
+    b.tick();
+  }
+  b.in.redir[0] = true;
+  b.tick();
+  b.idle(2);
+  b.fill(fills[hold_max], 0x8ff, 0);
+  b.tick();
+  b.expect(0, fills[hold_max], true, 0x8ff, "fill after squash");
+  b.tick();
+
+  std::mt19937_64 rng(23);
+  Knobs kn;
+  kn.fill = 0.4;
+  kn.redir = 0.01;
+  random_traffic(b, rng, kn, 2000);
+  return b.finish();
+}
+
+// An allocation invalidates a leftover entry of its tag, which only a result
+// written for a free register can leave, and drops inserts of the next cycle.
+static bool case_alloc_invalidate(Bench& b) {
+  b.start("alloc_invalidate");
+  const uint32_t t = b.tag_of(1, 8);
+  b.produce(t, 2, 0xdead);
+  b.expect(0, t, true, 0xdead, "leftover entry");
+  b.tick();
+  b.alloc(t);
+  b.tick();
+  b.wb(t, 0xbad);
+  b.expect(0, t, true, 0xdead, "cycle after allocation");
+  b.tick();
+  b.expect(0, t, false, 0, "invalidated after allocation");
+  b.tick();
+  b.idle(1);
+  b.wb(t, 0x600d);
+  b.tick();
+  b.expect(0, t, false, 0, "new value without uses");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// Fills of a thread redirected in the fill cycle or the two cycles before are
+// not held; a fill three cycles after is.
+static bool case_fill_redirect_window(Bench& b) {
+  b.start("fill_redirect_window");
+  const uint32_t f0 = b.tag_of(0, 20), f1 = b.tag_of(1, 20), f2 = b.tag_of(2, 20), f3 = b.tag_of(3, 20);
+  b.in.redir[0] = true;
+  b.fill(f0, 0x10, 0);
+  b.tick();
+  b.fill(f1, 0x11, 0);
+  b.tick();
+  b.fill(f2, 0x12, 0);
+  b.tick();
+  b.fill(f3, 0x13, 0);
+  b.tick();
+  b.expect(0, f0, false, 0, "fill in redirect cycle");
+  b.expect(1, f1, false, 0, "fill one cycle after redirect");
+  b.expect(2, f2, false, 0, "fill two cycles after redirect");
+  b.tick();
+  b.expect(0, f3, true, 0x13, "fill three cycles after redirect");
+  b.tick();
+  if (b.model.held_count() != 1) b.fail("model holds %d, expected 1", b.model.held_count());
+  b.idle(2);
+  return b.finish();
+}
+
+// Reset in the middle of traffic, with a lookup in the first cycle after.
+static bool case_reset_mid(Bench& b) {
+  b.start("reset_mid");
+  std::mt19937_64 rng(5);
+  Knobs kn;
+  Traffic tr = make_traffic(b, rng, kn);
+  for (int round = 0; round < 4; round++) {
+    for (int k = 0; k < 300; k++) {
+      random_inputs(b, rng, kn, tr);
+      b.tick();
+    }
+    // traffic stays on the inputs while reset is asserted
+    std::vector<uint32_t> seen(tr.recent.begin(), tr.recent.end());
+    random_inputs(b, rng, kn, tr);
+    b.reset(1 + round);
+    for (int o = 0; o < b.cfg.opnds && o < (int)seen.size(); o++)
+      b.expect(o, seen[o], false, 0, "first cycle after reset");
+    b.tick();
+  }
+  random_traffic(b, rng, kn, 300);
+  return b.finish();
+}
+
+static bool case_random(Bench& b, const char* name, uint64_t seed, const Knobs& kn, int cycles) {
+  b.start(name);
+  std::mt19937_64 rng(seed);
+  random_traffic(b, rng, kn, cycles);
+  return b.finish();
+}
+
+int main(int argc, char** argv) {
+  VerilatedContext* ctx = new VerilatedContext;
+  ctx->commandArgs(argc, argv);
+  ctx->fatalOnError(false);
+  ctx->errorLimit(1000000);
+  int failed = 0;
+  {
+    Bench b(ctx);
+
+  failed += !case_free_realloc(b);
+  failed += !case_insert_by_use(b);
+  failed += !case_victim_order(b);
+  failed += !case_enable_toggle(b);
+  failed += !case_alloc_invalidate(b);
+  if (IS_FP) failed += !case_fill_hold(b);
+  if (IS_FP) failed += !case_fill_redirect_window(b);
+  failed += !case_reset_mid(b);
+
+  Knobs base;
+  failed += !case_random(b, "random_base", 1, base, 5000);
+  Knobs heavy;
+  heavy.wb = 0.8;
+  heavy.use = 0.5;
+  heavy.fill = 0.5;
+  heavy.free = 0.15;
+  heavy.pool = b.cfg.entries + 4;
+  failed += !case_random(b, "random_heavy", 2, heavy, 5000);
+  Knobs sparse;
+  sparse.alloc = 0.3;
+  sparse.free = 0.2;
+  sparse.redir = 0.1;
+  sparse.en_toggle = 0.02;
+  sparse.pool = 4 * b.cfg.entries;
+  failed += !case_random(b, "random_churn", 3, sparse, 5000);
+  }
+  delete ctx;
+  return failed ? 1 : 0;
+}
