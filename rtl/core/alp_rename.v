@@ -722,6 +722,7 @@ module alp_rename (
 
   alp_share u_share (
       .sh_move      (rn2_move_q),
+      .sh_fp        (rn2_dst_fp_q),
       .sh_root_ext  (rn2_root_ext_q),
       .sh_root_zero (rn2_root_zero_q),
       .sh_root_alloc(rn2_root_alloc_q),

@@ -1,6 +1,7 @@
 // Move elimination with the reference count check, decided in RN2
 module alp_share (
     sh_move,
+    sh_fp,
     sh_root_ext,
     sh_root_zero,
     sh_root_alloc,
@@ -26,6 +27,7 @@ module alp_share (
   localparam [POS_W-1:0] LIMIT = {1'b0, COUNT_MAX};
 
   input [W-1:0] sh_move;  // eligible move
+  input [W-1:0] sh_fp;  // class of the move
   input [W-1:0] sh_root_ext;
   input [W-1:0] sh_root_zero;
   input [W-1:0] sh_root_alloc;
@@ -56,13 +58,14 @@ module alp_share (
   end
 
   // SAME ROOT
+  // Both files use the same tag numbers, so a root is a tag and a class.
   reg [W*W-1:0] same;
 
   always @* begin
     same = {W * W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
       for (m = 0; m < W; m = m + 1) begin
-        if ((m <= i) && counted[i] && counted[m]) begin
+        if ((m <= i) && counted[i] && counted[m] && (sh_fp[i] == sh_fp[m])) begin
           same[i*W+m] = (sh_root_ext[i] & sh_root_ext[m] &
                          (sh_root_tag[i*TAG_W+:TAG_W] == sh_root_tag[m*TAG_W+:TAG_W])) |
                         (sh_root_alloc[i] & sh_root_alloc[m] &

@@ -46,6 +46,8 @@ run_one() {
 for c in $cases; do
     run_one "$c" 1 "$c"
 done
+run_one moves_both_classes 1 moves_both_classes
+run_one dr1_back_to_back 6 dr1_back_to_back_seed6
 for s in 1 2 3 4; do
     run_one random "$s" "random_seed$s"
 done

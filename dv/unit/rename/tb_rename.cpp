@@ -691,6 +691,9 @@ struct Bench {
         bool rn2_killed = rn2_valid && redir_kind[rn2_group.tid] >= 0;
         if (rn2_valid && pre_sat) saturations++;
         if (rn2_valid && !rn2_killed) {
+            if (getenv("RN_DEBUG") && cyc + 2 >= (uint64_t)atoi(getenv("RN_DEBUG")) &&
+                cyc <= (uint64_t)atoi(getenv("RN_DEBUG")))
+                dump(rn2_group);
             exp = rename(rn2_group, rn2_offer, rn2_ck, wb, true);
             exp_valid = true;
             compare_rn2();
@@ -821,6 +824,22 @@ struct Bench {
         al[0].edge(took, rn2_valid ? rn2_offer[0] : std::vector<int>());
         al[1].edge(took, rn2_valid ? rn2_offer[1] : std::vector<int>());
         cyc++;
+    }
+
+    void dump(const Group &g) {
+        printf("cycle %llu RN2 thread %d move_en %d zero_en %d\n", (unsigned long long)cyc, g.tid, g.move_en,
+               g.zero_en);
+        for (int i = 0; i < W; i++) {
+            const Slot &s = g.s[i];
+            if (!s.v) continue;
+            printf("  slot %d dst %d fp %d l %d mv %d zr %d br %d src", i, s.dv, s.dfp, s.dl, s.mv, s.zr, s.br);
+            for (int j = 0; j < NSRC; j++)
+                if (s.sv[j]) {
+                    int tag = map[g.tid][(s.sfp[j] << 5) | s.sl[j]];
+                    printf(" %s%d=%d(c%d)", s.sfp[j] ? "f" : "x", s.sl[j], tag, al[s.sfp[j]].cnt(tag));
+                }
+            printf("\n");
+        }
     }
 
     void squash_from(int t, size_t pos) {
@@ -963,6 +982,26 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         d.push_back(group({op(0, 7, {{0, 5}, {0, 6}}), mv(0, 8, 6), op(0, 5, {{0, 5}}), mv(0, 9, 8)}));
         d.push_back(group({op(0, 3, {{0, 5}, {0, 7}, {0, 9}}), mv(1, 3, 2), branch(5), op(0, 0, {{0, 1}})}));
         d.push_back(group({mv(0, 4, 3), mv(0, 5, 4), mv(0, 6, 5), op(0, 6, {{0, 6}, {0, 4}})}));
+    } else if (name == "moves_both_classes") {
+        // Integer and FP tags share numbers, so dense moves of both classes
+        // put equal tag numbers of the two files in one group.
+        k.threads_mask = 1;
+        k.lregs = 3;
+        k.p_fp = 0.5;
+        k.p_move = 0.5;
+        k.p_commit = 0.3;
+        k.full_groups = true;
+        want_sat = true;
+        // After reset both allocators offer the same tag numbers, so x1 and
+        // f1 share a number, and moves onto each must be counted apart.
+        auto &d = b.directed[0];
+        d.push_back(group({op(0, 1, {}), op(1, 1, {})}));
+        for (int n = 0; n < 3; n++) {
+            std::vector<Slot> s;
+            for (int i = 0; i < W / 2; i++) s.push_back(mv(0, 2 + i, 1));
+            for (int i = 0; i < W / 2; i++) s.push_back(mv(1, 2 + i, 1));
+            d.push_back(group(s));
+        }
     } else if (name == "dr2_ckpt_credit") {
         k.cycles = 3000;
         k.credit_init = 1;
