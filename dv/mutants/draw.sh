@@ -9,10 +9,12 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # ELIGIBLE LINES
-# Committed unit files only, without the top level and the wrappers.
+# Unit files as committed, without the top level and the wrappers.
 files=$(git ls-files 'rtl/core/alp_*.v' | grep -v -E '/alp_(top|ram_2r2w|clkgate|sync)\.v$')
 [ -n "$files" ] || { echo "FAIL: no unit RTL committed" >&2; exit 1; }
-python3 dv/mutants/mutate.py candidates $files > "$work/all.tsv"
+mkdir "$work/tree"
+git archive HEAD rtl/core | tar -x -C "$work/tree"
+(cd "$work/tree" && python3 "$root/dv/mutants/mutate.py" candidates $files) > "$work/all.tsv"
 awk -F'\t' '$3 == "control"' "$work/all.tsv" > "$work/control.tsv"
 # rows name the unit testbench where one is committed, else the top level
 UNIT_TESTS=$(git ls-files 'dv/unit/*/run.sh' | cut -d/ -f3 | tr '\n' ' ')

@@ -231,9 +231,15 @@ def main(argv):
         full = "%s/%s" % (tree, path)
         lines = open(full).read().split("\n")
         index = int(line_no) - 1
-        if index >= len(lines) or code_part(lines[index].strip()) != old:
+
+        # a line that moved is still the same line
+        matches = [i for i, text in enumerate(lines) if code_part(text.strip()) == old]
+        if not matches:
             print("line gone: %s:%s" % (path, line_no))
             return 3
+        if index not in matches:
+            index = min(matches, key=lambda i: abs(i - index))
+            print("moved to line %d" % (index + 1))
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + new
         open(full, "w").write("\n".join(lines))

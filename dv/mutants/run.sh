@@ -29,7 +29,8 @@ out=$(cd "$out" && pwd)
 # Mutants are applied to copies of the committed tree.
 rm -rf "$out/base"
 mkdir -p "$out/base"
-git -C "$root" archive HEAD | tar -x -C "$out/base" || { echo "FAIL mutants: cannot copy the tree"; exit 1; }
+commit=$(git -C "$root" rev-parse --short HEAD)
+git -C "$root" archive "$commit" | tar -x -C "$out/base" || { echo "FAIL mutants: cannot copy the tree"; exit 1; }
 
 grep -v -e '^#' -e '^id' "$table" > "$out/rows.tsv"
 if [ $# -gt 0 ]; then
@@ -74,7 +75,7 @@ done
 
 # ONE MUTANT
 judge() {
-    local number=$1 id file line old new test name dir tree module code failed
+    local number=$1 id file line old new test name dir tree module code failed moved
     IFS=$'\t' read -r id file line old new _ _ test _ < <(sed -n "${number}p" "$out/rows.tsv")
     name=$(echo "$test" | tr '/' '_')
     dir=$out/$id
@@ -90,6 +91,7 @@ judge() {
         printf '%s\tline-gone\t%s:%s no longer holds the old text\n' "$id" "$file" "$line" > "$dir/verdict"
         return
     fi
+    moved=$(grep -o 'moved to line [0-9]*' "$dir/apply.log")
 
     # the mutated unit must still compile
     module=$(basename "$file" .v)
@@ -106,9 +108,9 @@ judge() {
     if [ $code -eq 124 ]; then
         printf '%s\ttimeout\tno result within %ss\n' "$id" "$limit" > "$dir/verdict"
     elif [ -n "$failed" ]; then
-        printf '%s\tkilled\t%s\n' "$id" "$failed" > "$dir/verdict"
+        printf '%s\tkilled\t%s%s\n' "$id" "$failed" "${moved:+($moved)}" > "$dir/verdict"
     elif [ $code -eq 0 ] && cases "$dir/test/test.log" | grep -q '^PASS'; then
-        printf '%s\tsurvived\tevery case passed\n' "$id" > "$dir/verdict"
+        printf '%s\tsurvived\tevery case passed %s\n' "$id" "${moved:+($moved)}" > "$dir/verdict"
     else
         printf '%s\terror\texit %s without a failing case (see %s)\n' "$id" "$code" "$dir/test/test.log" > "$dir/verdict"
     fi
@@ -121,7 +123,7 @@ rows=$(wc -l < "$out/rows.tsv")
 seq 1 "$rows" | xargs -P "$jobs" -n 1 bash -c 'judge "$1"' _
 
 # RESULTS
-printf '# Written by dv/mutants/run.sh from dv/mutants/table.tsv on the committed tree (%s build)\n' "$build" > "$out/results.tsv"
+printf '# Written by dv/mutants/run.sh from dv/mutants/table.tsv on commit %s (%s build)\n' "$commit" "$build" > "$out/results.tsv"
 printf 'id\tunit\tclass\ttest\tverdict\tdetail\n' >> "$out/results.tsv"
 fail=0
 while IFS=$'\t' read -r id file line old new unit class test operator; do
