@@ -52,5 +52,12 @@ for path in sys.argv[1:]: print(mutate.unit_of(path))' $files | sort -u); do
     if [ -s "$work/drawn.tsv" ]; then
         python3 dv/mutants/mutate.py rows "$seed" "$next" < "$work/drawn.tsv" >> "$table"
     fi
+
+    # rows of a unit whose testbench has landed since name it
+    awk -F'\t' -v OFS='\t' -v units=" $UNIT_TESTS " '
+        !/^#/ && $1 != "id" && $8 == "dv/run_top.sh" && index(units, " " $6 " ") {
+            $8 = "dv/unit/" $6 "/run.sh" }
+        { print }' "$table" > "$work/table.tsv"
+    cat "$work/table.tsv" > "$table"
 fi
 grep -c -v -e '^#' -e '^id' "$table" | xargs echo "rows in $table:"
