@@ -199,6 +199,8 @@ thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
 Synthesis of alp_rename alone at the large build, slow corner, 2,500 ps
-with the unit port budget of syn/alp_unit.sdc, met timing with 78 ps of
-slack. The worst path runs from the count input through the elimination
-decision and the candidate assignment to the checkpoint map output.
+with the unit port budget of syn/alp_unit.sdc, met timing with 139 ps of
+slack. The worst path runs from the thread pick state through the RN1 group
+select, the compares and the root select into the registered move root tag.
+The path from the count input through the elimination decision and the
+candidate assignment to the checkpoint map output has 178 ps.
