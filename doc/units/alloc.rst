@@ -165,3 +165,16 @@ The paths that set the clock are the count update through the kept-entry
 search into the kept registers, and the pick from registered state through
 the bank order to the candidate outputs. The population counts of the update
 are balanced trees for this reason.
+
+==============================  ==========================================
+Run                             Result
+==============================  ==========================================
+Unit synthesis, large build,    Worst setup slack +14 ps, on the kept-entry
+integer class, ASAP7 slow       search (count update to the kept entries);
+corner, 2,500 ps, ports at      about 58,600 cells
+500 ps
+==============================  ==========================================
+
+The margin is small. If it is lost after placement, the kept-entry search is
+the path to split, for example by computing the zero test of the count
+update from the population counts without the clamp.

@@ -700,7 +700,7 @@ struct Bench {
     std::printf("  underflows %ld wfrees %ld wakes %ld waking-offers %ld banks-off %ld resets %ld picks-after-reset %ld\n",
                 c.underflows, c.wfrees, c.wakes, c.waking_offers, c.banks_off, c.resets, c.picks_after_reset);
     long cyc = knobs.cycles;
-    require("allocations", c.allocs, cyc / 2);
+    require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
     require("takes", c.takes, cyc / 10);
     if (name == "fullrate") {
