@@ -183,8 +183,8 @@ reorder buffer with commits, squashes and branch resolution, and the issue
 credits. The bound checker alp_rename_sva holds the candidate, checkpoint,
 credit, kill and walk properties.
 
-We ran every case of both builds on seed 1 and the random case on seeds 1
-to 4, and all passed. Rename throughput with registers and credit
+We ran every case of run.sh on both builds, the random case on seeds 1 to 4,
+and all passed. Rename throughput with registers and credit
 available was measured as follows:
 
 ============== =================== ==================
