@@ -109,6 +109,11 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
   }
 
+  // assert the reset with a falling edge, as the flops reset asynchronously
+  top_->rst_n = 1;
+  eval_low();
+  top_->rst_n = 0;
+  eval_low();
   for (int i = 0; i < cycles; i++) {
     clear_inputs();
     if (garbage) {
@@ -239,14 +244,20 @@ void AlpEnv::observe_rename() {
 
 // OPERAND REPLAY (R1)
 void AlpEnv::observe_replays() {
-  if (issued_.empty() || issued_.front().cycle != cycle_ - 1) {
+  IssueRec* found = nullptr;
+  for (auto& r : issued_)
+    if (r.cycle == cycle_ - 1) found = &r;
+  if (!found) {
     if (get_field(top_->op_int_replay, 0, cfg_->rd_slots[0]) || get_field(top_->op_fp_replay, 0, cfg_->rd_slots[1]))
       fail("replay for a slot that was not issued");
     return;
   }
-  IssueRec& rec = issued_.front();
+  IssueRec& rec = *found;
   uint64_t replay[2] = {get_field(top_->op_int_replay, 0, cfg_->rd_slots[0]),
                         get_field(top_->op_fp_replay, 0, cfg_->rd_slots[1])};
+  if (k_.trace)
+    std::printf("TRACE %ld replay int %lx fp %lx\n", cycle_, static_cast<unsigned long>(replay[0]),
+                static_cast<unsigned long>(replay[1]));
   uint64_t used[2] = {0, 0};
   std::vector<UopP> uops;
   for (auto& sr : rec.slots) {
@@ -308,11 +319,7 @@ void AlpEnv::observe_data() {
   if (rec) {
     for (auto& sr : rec->slots) {
       const int ops = cfg_->rd_ops[sr.cls];
-      // a micro-op replayed on any of its slots delivers nothing on the others either
-      bool replayed = false;
-      for (auto& other : rec->slots)
-        if (other.u == sr.u) replayed |= other.replayed;
-      if (replayed) continue;
+      if (sr.replayed) continue;
       for (std::size_t i = 0; i < sr.ops.size(); i++) {
         const Operand& op = sr.ops[i];
         const int idx = sr.slot * ops + static_cast<int>(i);
@@ -343,6 +350,10 @@ void AlpEnv::observe_data() {
   // nothing else may be delivered
   const uint64_t got[2] = {get_field(top_->op_int_data_valid, 0, cfg_->rd_slots[0] * cfg_->rd_ops[0]),
                            get_field(top_->op_fp_data_valid, 0, cfg_->rd_slots[1] * cfg_->rd_ops[1])};
+  if (k_.trace && (got[0] || got[1] || want_valid[0] || want_valid[1]))
+    std::printf("TRACE %ld data valid int %lx fp %lx, expected int %lx fp %lx\n", cycle_,
+                static_cast<unsigned long>(got[0]), static_cast<unsigned long>(got[1]),
+                static_cast<unsigned long>(want_valid[0]), static_cast<unsigned long>(want_valid[1]));
   for (int c = 0; c < 2; c++)
     if (got[c] & ~want_valid[c])
       fail(std::string(c ? "FP" : "integer") + " operand data valid without a granted request");
@@ -874,6 +885,13 @@ void AlpEnv::drive_issue() {
       seen = alloc_cycle_[c][op.tag];
     }
   }
+  if (k_.trace)
+    for (auto& sr : rec.slots) {
+      std::printf("TRACE %ld issue %s slot %d seq %lu retry %d", cycle_, sr.cls ? "fp" : "int", sr.slot,
+                  static_cast<unsigned long>(sr.u->seq), sr.u->attempts > 0);
+      for (auto& op : sr.ops) std::printf(" [src%d tag %d hint %d]", op.k, op.tag, op.hint);
+      std::printf("\n");
+    }
   if (!rec.slots.empty()) issued_.push_back(rec);
 }
 
@@ -1115,6 +1133,7 @@ bool AlpEnv::apb_flush(long limit) {
 // LEAK CHECK: with commits off, every register the model holds free must be offered
 bool AlpEnv::leak_check() {
   commit_on_ = false;
+  decode_on_ = true;
   k_.mispredict = 0;
   k_.exception = 0;
   k_.decode_idle = 0;
@@ -1131,9 +1150,10 @@ bool AlpEnv::leak_check() {
       threads_[t].stream = &fill;
       threads_[t].pos = 0;
       threads_[t].ended = false;
-      for (int i = 0; i < 64; i++) threads_[t].lval[i] = 0;
+      threads_[t].wrong = false;
+      threads_[t].wbranch.reset();
+      for (int i = 0; i < 64; i++) threads_[t].lval[i] = threads_[t].arch[i];
     }
-    // values of this phase are never read back through architectural state
     const long start = cycle_;
     long last_accept = cycle_;
     long last_groups = stats_.groups_out;
@@ -1146,6 +1166,22 @@ bool AlpEnv::leak_check() {
     }
     const int left = model_.free_regs(cls);
     std::printf("LEAK %s free registers never offered: %d\n", cls ? "fp" : "int", left);
+
+    // a flush of every thread kills the group left waiting in rename and squashes the phase
+    decode_on_ = false;
+    for (int t = 0; t < k_.threads; t++) {
+      threads_[t].has_pending = false;
+      threads_[t].pending.clear();
+    }
+    k_.exception = 1;
+    k_.flush_empty = 1;
+    if (!step()) return false;
+    k_.exception = 0;
+    const long drain_start = cycle_;
+    while (work_left() && cycle_ - drain_start < 5000)
+      if (!step()) return false;
+    if (work_left()) fail("leak check: squash of the fill phase did not finish");
+    decode_on_ = true;
     if (left > 0) fail(std::string("leak check: ") + std::to_string(left) + " free " + (cls ? "FP" : "integer") + " registers never offered");
   }
   return !failed();

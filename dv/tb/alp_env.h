@@ -57,6 +57,7 @@ struct EnvKnobs {
   bool wrong_moves = false;
   int group_max = 99;
   long warmup = 50;
+  bool trace = false;
 };
 
 struct EnvStats {

@@ -78,6 +78,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.wrong_moves = o.num("wrong-moves", k.wrong_moves) != 0;
   k.group_max = static_cast<int>(o.num("group-max", k.group_max));
   k.warmup = static_cast<long>(o.num("warmup", k.warmup));
+  k.trace = o.num("trace", 0) != 0;
   if (o.has("reset-at")) {
     std::string list = o.str("reset-at", "");
     size_t p = 0;
@@ -210,6 +211,9 @@ int main(int argc, char** argv) {
     std::printf("MEASURE issues_per_cycle_%s %s %.4f\n", mix_name.c_str(), build.c_str(), issue);
     std::printf("MEASURE operands_within_3_cycles_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near);
     std::printf("MEASURE replays_per_uop_%s %s %.4f\n", mix_name.c_str(), build.c_str(), replay);
+    // bus and writeback-stage deliveries seen from the issue side, a floor on the block's share
+    const double floor_share = s.operands ? static_cast<double>(s.operands_bus + s.operands_wb1) / s.operands : 0;
+    std::printf("MEASURE bus_and_wb_stage_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), floor_share);
     const bool replay_ok = target(("replays_per_uop_" + mix_name).c_str(), build, replay, 0.02, false);
     double share = -1;
     const bool share_ok = regs.read_share(share);

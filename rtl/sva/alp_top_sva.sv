@@ -132,54 +132,52 @@ module alp_top_sva (
   endgenerate
 
   // OPERAND REPLAY AND DATA TIMING
-  genvar i;
-  generate
-    for (i = 0; i < INT_RD_SLOTS; i = i + 1) begin : g_int_slot
-      a_replay_after_issue :
-      assert property (@(posedge clk) disable iff (!rst_n) op_int_replay[i] |-> settled && $past(
-          op_int_valid[i]
-      ));
-    end
-    for (i = 0; i < INT_OPNDS; i = i + 1) begin : g_int_opnd
-      wire asked = op_int_valid[i/INT_RD_OPS] && op_int_opnd_valid[i]
-          && op_int_hint[2*i+:2] != HINT_EXEC;
-      a_data_only_when_asked :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          op_int_data_valid[i] |-> settled && $past(
-          asked, 2
-      ) && !$past(
-          op_int_replay[i/INT_RD_OPS]
-      ));
-      a_data_when_granted :
-      assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
-          asked, 2
-      ) && !$past(
-          op_int_replay[i/INT_RD_OPS]
-      ) |-> op_int_data_valid[i]);
-    end
-    for (i = 0; i < FP_RD_SLOTS; i = i + 1) begin : g_fp_slot
-      a_replay_after_issue :
-      assert property (@(posedge clk) disable iff (!rst_n) op_fp_replay[i] |-> settled && $past(
-          op_fp_valid[i]
-      ));
-    end
-    for (i = 0; i < FP_OPNDS; i = i + 1) begin : g_fp_opnd
-      wire asked = op_fp_valid[i/FP_RD_OPS] && op_fp_opnd_valid[i]
-          && op_fp_hint[2*i+:2] != HINT_EXEC;
-      a_data_only_when_asked :
-      assert property (@(posedge clk) disable iff (!rst_n) op_fp_data_valid[i] |-> settled && $past(
-          asked, 2
-      ) && !$past(
-          op_fp_replay[i/FP_RD_OPS]
-      ));
-      a_data_when_granted :
-      assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
-          asked, 2
-      ) && !$past(
-          op_fp_replay[i/FP_RD_OPS]
-      ) |-> op_fp_data_valid[i]);
-    end
-  endgenerate
+  logic [INT_OPNDS-1:0] int_asked;
+  logic [FP_OPNDS-1:0] fp_asked;
+  logic [INT_OPNDS-1:0] int_asked_r1;
+  logic [INT_OPNDS-1:0] int_asked_r2;
+  logic [FP_OPNDS-1:0] fp_asked_r1;
+  logic [FP_OPNDS-1:0] fp_asked_r2;
+  logic [INT_RD_SLOTS-1:0] int_valid_r1;
+  logic [FP_RD_SLOTS-1:0] fp_valid_r1;
+  logic [INT_OPNDS-1:0] int_replay_r2;
+  logic [FP_OPNDS-1:0] fp_replay_r2;
+
+  // Requests that expect data two cycles later unless their slot is replayed
+  always_comb begin
+    for (int n = 0; n < INT_OPNDS; n++)
+    int_asked[n] = op_int_valid[n/INT_RD_OPS] && op_int_opnd_valid[n]
+          && op_int_hint[2*n+:2] != HINT_EXEC;
+    for (int n = 0; n < FP_OPNDS; n++)
+    fp_asked[n] = op_fp_valid[n/FP_RD_OPS] && op_fp_opnd_valid[n] && op_fp_hint[2*n+:2] != HINT_EXEC;
+  end
+
+  always_ff @(posedge clk) begin
+    int_asked_r1 <= int_asked;
+    int_asked_r2 <= int_asked_r1;
+    fp_asked_r1  <= fp_asked;
+    fp_asked_r2  <= fp_asked_r1;
+    int_valid_r1 <= op_int_valid;
+    fp_valid_r1  <= op_fp_valid;
+    for (int n = 0; n < INT_OPNDS; n++) int_replay_r2[n] <= op_int_replay[n/INT_RD_OPS];
+    for (int n = 0; n < FP_OPNDS; n++) fp_replay_r2[n] <= op_fp_replay[n/FP_RD_OPS];
+  end
+
+  a_int_replay_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_int_replay & ~int_valid_r1) == '0 || !settled);
+
+  a_fp_replay_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_fp_replay & ~fp_valid_r1) == '0 || !settled);
+
+  a_int_data_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled |-> op_int_data_valid == (int_asked_r2 & ~int_replay_r2));
+
+  a_fp_data_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled |-> op_fp_data_valid == (fp_asked_r2 & ~fp_replay_r2));
 
   // APB4
   a_apb_zero_wait :
