@@ -1017,16 +1017,26 @@ static bool case_both_redirect(Bench& b) {
 static bool case_reset_mid(Bench& b) {
   Knobs kn;
   Traffic tr(b, kn);
-  for (int round = 0; round < 4; round++) {
-    tr.run(400 + 100 * round);
-    std::vector<int> held = b.model.held_by_age(0);
-    b.reset(1 + round, true);
+  for (int round = 0; round < 6; round++) {
+    int t = round % NUM_THREADS;
+    int access = round % 3;
+    tr.run(300 + 50 * round);
+
+    // reset in the middle of a walk
+    if (access != 0) {
+      b.flush(t, KIND_FLUSH);
+      b.idle(3);
+    }
+    std::vector<int> held;
+    for (int c = 0; c < NUM_CKPTS; c++)
+      if (b.model.live(c)) held.push_back(c);
+    b.reset(1 + round % 3, true);
     tr.restart();
 
     // first cycle after reset
-    int t = round % NUM_THREADS;
     b.expect_int("free count after reset", b.dut_free(), NUM_CKPTS);
-    if (round % 2 == 0) {
+    for (int u = 0; u < NUM_THREADS; u++) b.expect_walk(u, false, false, 0, "no walk after reset");
+    if (access == 0) {
       b.expect_offer(t, {0, 1}, "offer in the first cycle");
       std::vector<int> ids = b.reserve(t, 2);
       // a checkpoint held before reset, now free and not being reserved
@@ -1043,7 +1053,7 @@ static bool case_reset_mid(Bench& b) {
       b.mispredict(t, ids[0]);
       b.expect_restore(t, ids[0], "restore after reset");
       b.tick();
-    } else {
+    } else if (access == 1) {
       b.commit(0, t, 1, 2, 0xa5);
       b.flush(t, KIND_EXCEPTION);
       b.expect_walk(t, true, false, 0, "flush in the first cycle");
@@ -1057,10 +1067,28 @@ static bool case_reset_mid(Bench& b) {
         }
         b.tick();
       }
+    } else {
+      // a mispredict and a resolution of checkpoints that reset freed
+      b.mispredict(t, held.empty() ? 0 : held.back());
+      b.resolve(1, held.empty() ? 1 : held.front());
+      if (!b.dut_err()) b.fail("no ck_err on a mispredict after reset");
+      if (b.dut_restore_valid(t)) b.fail("restore of a checkpoint freed by reset");
+      b.commit(RL_SLOTS - 1, t, 0, 3, 0x3c);
+      b.tick();
+      b.expect_int("nothing held", b.dut_free(), NUM_CKPTS);
+      b.expect_offer(t, {0, 1}, "offer in the second cycle");
     }
   }
   tr.run(500);
   tr.report();
+
+  // random resets under traffic
+  Knobs noisy = kn;
+  noisy.reset = 0.01;
+  Traffic tr2(b, noisy);
+  tr2.run(4000);
+  tr2.report();
+  tr2.require(tr2.st.resets > 10, "resets");
   return b.finish("reset_mid");
 }
 
