@@ -93,8 +93,7 @@ Every commit slot (``rl_valid`` and ``rl_commit``) writes entry
 applied in order, so the highest slot wins on one entry. Entry 0 (integer x0)
 is never written and stays ``ZERO_TAG``.
 
-An exception or flush of thread ``t`` (``redir_kind`` 1 or 2, and 3 is taken
-as a flush) frees every checkpoint of ``t`` and starts the walk.
+An exception or flush of thread ``t`` (``redir_kind`` 1 or 2) frees every checkpoint of ``t`` and starts the walk.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +126,7 @@ Errors
 ------
 
 ``ck_err`` is high in the cycle of a resolution that names a free checkpoint
-or the same checkpoint as a lower resolution slot, or of a mispredict that
+or of a mispredict that
 names a checkpoint its thread does not hold. The bad request has no effect.
 
 Events in one cycle
@@ -146,7 +145,9 @@ Events in one cycle
    * - Resolution of a checkpoint that a mispredict frees as younger
      - Both free it, no error
    * - Two resolution slots naming one checkpoint
-     - The first frees it, the second sets ``ck_err``
+     - It is freed once, with no error
+   * - A redirect of kind 3
+     - Ignored, as if no redirect were presented
    * - Flush of ``t`` and commits of ``t``
      - Commits are in the map before the first walk read
    * - Flush of ``t`` during its walk

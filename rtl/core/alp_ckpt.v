@@ -93,6 +93,16 @@ module alp_ckpt (
   output [CNT_W-1:0] ck_free_count;
   output ck_err;
 
+  // Kind 3 is reserved, and such a redirect is ignored
+  reg [NUM_THREADS-1:0] redir_act;
+
+  always @* begin : b_redirect_kind
+    integer t;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      redir_act[t] = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
+    end
+  end
+
   // CHECKPOINT STATE
   reg [NUM_CKPTS-1:0] ck_live_q;  // reserved or written
   reg [NUM_CKPTS*THREAD_W-1:0] ck_owner_q;
@@ -141,7 +151,7 @@ module alp_ckpt (
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       if (rn_ck_tid == t[THREAD_W-1:0]) begin
         avail_valid  = ck_offer_ok_q[t*CKPT_PER_GROUP+:CKPT_PER_GROUP];
-        tid_redirect = redir_valid[t];
+        tid_redirect = redir_act[t];
       end
     end
   end
@@ -169,7 +179,7 @@ module alp_ckpt (
     for (s = 0; s < BR_RESOLVE; s = s + 1) begin
       id = br_ckpt[s*CKPT_W+:CKPT_W];
       if (br_valid[s]) begin
-        if (!ck_live_q[id] || br_free[id]) begin
+        if (!ck_live_q[id]) begin
           br_bad = 1'b1;
         end else begin
           br_free[id] = 1'b1;
@@ -194,7 +204,7 @@ module alp_ckpt (
       id = redir_ckpt[t*CKPT_W+:CKPT_W];
 
       // mispredict
-      if (redir_valid[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
+      if (redir_act[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
         if (owner_match[id]) begin
           restore_valid[t] = 1'b1;
           free_mask[id] = 1'b1;
@@ -205,7 +215,7 @@ module alp_ckpt (
       end
 
       // exception or flush
-      if (redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
+      if (redir_act[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
         walk_start[t] = 1'b1;
         free_mask = free_mask | owner_match;
       end

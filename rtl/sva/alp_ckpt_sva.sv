@@ -67,7 +67,8 @@ module alp_ckpt_sva (
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      walk_starts[t] = redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT);
+      walk_starts[t] = redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT) &&
+                       (redir_kind[t*2+:2] != 2'd3);
       for (int c = 0; c < NUM_CKPTS; c++) begin
         thread_masks[t*NUM_CKPTS+c] = ck_live_q[c] &&
             (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
@@ -94,7 +95,7 @@ module alp_ckpt_sva (
     tid_redirect = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rn_ck_tid == t[THREAD_W-1:0]) begin
-        tid_redirect = redir_valid[t];
+        tid_redirect = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
       end
     end
   end
@@ -206,7 +207,8 @@ module alp_ckpt_sva (
   generate
     for (gt = 0; gt < NUM_THREADS; gt++) begin : g_thread
       wire [CKPT_W-1:0] redir_id = redir_ckpt[gt*CKPT_W+:CKPT_W];
-      wire walk_start = redir_valid[gt] && (redir_kind[gt*2+:2] != REDIR_MISPREDICT);
+      wire walk_start = redir_valid[gt] && (redir_kind[gt*2+:2] != REDIR_MISPREDICT) &&
+                        (redir_kind[gt*2+:2] != 2'd3);
       wire [WALK_STEP_W-1:0] step = ck_walk_step[gt*WALK_STEP_W+:WALK_STEP_W];
       logic commit_seen;
 
