@@ -136,8 +136,9 @@ In the first cycle after ``rst_n`` rises (the cycle that ends with the first
 rising clock edge with ``rst_n`` high) the registered ready outputs are still
 low. ``rn_in_ready`` and ``wb_*_ready`` are high from the second cycle on.
 Operand requests, release slots, redirects, resolutions and credits are taken
-from the first cycle after reset. The APB4 port answers from the first cycle
-after reset.
+from the first cycle after reset. The APB4 port takes a setup phase in the
+first cycle after reset. ``PREADY`` is low in reset and in that first cycle,
+and high in every access phase after it.
 
 Tags
 ----
@@ -236,11 +237,16 @@ The rules for a group are:
   ``rn_in_src_valid`` are ignored.
 - A move candidate that is eliminated maps its destination to the tag of
   source 0. It is eliminated when move elimination is enabled, the
-  destination and source 0 have the same class, and the source's reference
-  count, with every increment not yet applied to it and the earlier
-  eliminations onto it in the same group, stays at or below 7. A move of
-  source ``x0`` is eliminated onto ``ZERO_TAG`` and takes no reference.
-  Otherwise it is renamed as an ordinary micro-op.
+  destination and source 0 have the same class, and the reference count of
+  source 0's tag stays at or below 7 after the elimination. The count checked
+  is the count after every update of the cycles before the group's second
+  rename stage (the eliminations of every earlier group and the releases
+  presented up to two cycles before the group appears on the output), plus the
+  earlier eliminations onto the same tag in the same group. Releases presented
+  in the cycle before the output are not credited. A move whose source 0 maps
+  to ``ZERO_TAG`` (``x0``, or a register last written by an eliminated zero
+  idiom) is eliminated onto ``ZERO_TAG`` and takes no reference. Otherwise the
+  move is renamed as an ordinary micro-op.
 - A zero idiom maps its destination to ``ZERO_TAG`` when zero idioms are
   enabled. Otherwise it is an ordinary micro-op.
 - A change of a policy enable applies from the first group that enters the
@@ -427,8 +433,15 @@ Reads of one tag in one cycle share a port. Retried slots have priority over
 first attempts, and the rest are ordered by a rotating priority. An FP slot
 whose three sources sit in one bank and need three ports gets two of them and
 is replayed, and the values read are kept in the FP register cache until its
-retry, which then needs one port. Every micro-op presented again promptly
-after each replay is granted within a bounded number of attempts.
+retry, which then needs one port.
+
+A micro-op that the issue side presents again in the same slot two cycles
+after each replay, with no bus hint and no bank closed to reads, is granted
+within a bounded number of attempts, the first included: 8 for the large
+integer port, 4 for the small integer port, 7 for the large FP port and 3 for
+the small FP port. The FP figures assume the FP cache keeps the fills of the
+micro-op until its retry. Retries at other times have no fixed bound, but
+retried slots keep their priority over first attempts.
 
 The value chosen in R0 is the value delivered, even if the cache entry or
 queue entry that held it is replaced or drained at the end of R0.
@@ -519,10 +532,11 @@ oldest. Commits of one thread are presented in program order across cycles,
 and a squashed micro-op is released once, after the redirect that squashed it.
 
 The reference count of a register moves by the net of every allocation,
-elimination and release of one cycle, one cycle later. A register whose count
-reaches zero is free from the following cycle and can be allocated again
-from the cycle after that. A release that would take a count below zero
-leaves it at zero and sets the underflow error bit of the file.
+elimination and release of one cycle, one cycle later. A register whose last
+reference is released in cycle X is freed in X+1, can be offered to the first
+rename stage from X+2, and appears as a new destination on the rename output
+no earlier than X+4. A release that would take a count below zero leaves it
+at zero and sets the underflow error bit of the file.
 
 Redirect and branch resolution
 ------------------------------
