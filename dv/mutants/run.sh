@@ -56,12 +56,13 @@ run_test() {
 export -f run_test cases
 export build limit
 
-for test in $(cut -f8 "$out/rows.tsv" | sort -u); do
+baseline() {
+    local test=$1 name dir code
     name=$(echo "$test" | tr '/' '_')
     dir=$out/baseline/$name
     if [ ! -f "$out/base/$test" ]; then
         echo "missing" > "$out/baseline.$name"
-        continue
+        return
     fi
     run_test "$out/base" "$test" "$dir"
     code=$?
@@ -71,7 +72,10 @@ for test in $(cut -f8 "$out/rows.tsv" | sort -u); do
     else
         echo "fails (exit $code, see $dir/test.log)" > "$out/baseline.$name"
     fi
-done
+}
+export -f baseline
+export out
+cut -f8 "$out/rows.tsv" | sort -u | xargs -P "$jobs" -n 1 bash -c 'baseline "$1"' _
 
 # ONE MUTANT
 judge() {
@@ -117,7 +121,7 @@ judge() {
     rm -rf "$tree"
 }
 export -f judge
-export out root
+export root
 
 rows=$(wc -l < "$out/rows.tsv")
 seq 1 "$rows" | xargs -P "$jobs" -n 1 bash -c 'judge "$1"' _
