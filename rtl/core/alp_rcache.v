@@ -40,7 +40,7 @@ module alp_rcache (
   localparam NUM_CANDS = NUM_FILLS + WB_PORTS;
   localparam LIST_LEN = 2 * NUM_CANDS;
   localparam HOLD_MAX = RC_ENTRIES - 2;
-  localparam SUM_W = 6;  // holds 0..RC_ENTRIES and 0..LIST_LEN
+  localparam SUM_W = 6;  // holds 0..RC_ENTRIES
   localparam USES = RN_WIDTH * NUM_SRCS;
   localparam REDIR_WINDOW = 2;  // cycles a redirect still releases fills
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
@@ -266,19 +266,19 @@ module alp_rcache (
   reg [NUM_CANDS-1:0] rc_take_wb1;
   reg [NUM_CANDS-1:0] rc_hold_wb1;
   reg [NUM_CANDS-1:0] rc_inplace_wb1;
-  reg [NUM_CANDS-1:0] rc_need_wb1;
+  reg [NUM_CANDS-1:0] rc_seek_wb1;
   reg [NUM_CANDS*RC_ENTRIES-1:0] rc_match_wb1;
-  reg [NUM_CANDS*SUM_W-1:0] rc_need_rank_wb1;
+  reg [NUM_CANDS*NUM_CANDS-1:0] rc_need_rank_wb1;  // one-hot
   reg [RC_ENTRIES-1:0] rc_inplace_mask_wb1;
   reg [SUM_W-1:0] rc_hold_seen;
-  reg [SUM_W-1:0] rc_need_seen;
+  reg [NUM_CANDS-1:0] rc_need_seen;
   reg rc_cand_ok;
   reg rc_cand_redir;
   reg rc_cand_useful;
 
   always @* begin
     rc_hold_seen = rc_held_count;
-    rc_need_seen = {SUM_W{1'b0}};
+    rc_need_seen = {{(NUM_CANDS - 1) {1'b0}}, 1'b1};
     rc_inplace_mask_wb1 = {RC_ENTRIES{1'b0}};
     for (c = 0; c < NUM_CANDS; c = c + 1) begin
       rc_cand_ok = rc_cand_valid_wb1[c] && rc_cand_tag_wb1[c*TAG_W+:TAG_W] != ZERO_TAG;
@@ -321,36 +321,40 @@ module alp_rcache (
         rc_inplace_mask_wb1 = rc_inplace_mask_wb1 | rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
       end
 
-      rc_need_wb1[c] = rc_take_wb1[c] && !rc_inplace_wb1[c];
-      rc_need_rank_wb1[c*SUM_W+:SUM_W] = rc_need_seen;
-      if (rc_need_wb1[c]) begin
-        rc_need_seen = rc_need_seen + 1'b1;
+      // Every valid request reserves a victim, before its use count and tag
+      // compares are known, which keeps the use-table read off the victim
+      // choice.
+      rc_seek_wb1[c] = rc_cand_valid_wb1[c];
+      rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS] = rc_need_seen;
+      if (rc_seek_wb1[c]) begin
+        rc_need_seen = rc_need_seen << 1;
       end
     end
   end
 
   // VICTIM ASSIGN WB1
   // The list was ranked from the previous cycle's state. Entries written in
-  // that cycle, and entries that an insert request of this cycle names, are
-  // skipped, and the remaining slots go to the new tags in request order.
+  // that cycle are skipped, and the remaining slots are reserved in request
+  // order. A victim that an insert request of this cycle names is not taken,
+  // because that request may update it in place, and its reserving request is
+  // dropped.
   wire [LIST_LEN-1:0] rc_list_valid;
   wire [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry;
   reg [LIST_LEN-1:0] rc_list_good;
-  reg [LIST_LEN*SUM_W-1:0] rc_list_rank;
-  reg [SUM_W-1:0] rc_good_seen;
+  reg [LIST_LEN*NUM_CANDS-1:0] rc_list_rank;  // one-hot, zero past the last request
+  reg [NUM_CANDS-1:0] rc_good_seen;
   reg [NUM_CANDS-1:0] rc_write_wb1;
   reg [NUM_CANDS*RC_ENTRIES-1:0] rc_target_wb1;
   reg rc_victim_found;
   reg [RC_ENTRIES-1:0] rc_victim_entry;
 
   always @* begin
-    rc_good_seen = {SUM_W{1'b0}};
+    rc_good_seen = {{(NUM_CANDS - 1) {1'b0}}, 1'b1};
     for (s = 0; s < LIST_LEN; s = s + 1) begin
-      rc_list_good[s] = rc_list_valid[s] &&
-          !(|(rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES] & (rc_wrote_q | rc_inplace_mask_wb1)));
-      rc_list_rank[s*SUM_W+:SUM_W] = rc_good_seen;
+      rc_list_good[s] = rc_list_valid[s] && !(|(rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES] & rc_wrote_q));
+      rc_list_rank[s*NUM_CANDS+:NUM_CANDS] = rc_good_seen;
       if (rc_list_good[s]) begin
-        rc_good_seen = rc_good_seen + 1'b1;
+        rc_good_seen = rc_good_seen << 1;
       end
     end
 
@@ -359,12 +363,13 @@ module alp_rcache (
       rc_victim_entry = {RC_ENTRIES{1'b0}};
       for (s = 0; s < LIST_LEN; s = s + 1) begin
         if (rc_list_good[s] &&
-            rc_list_rank[s*SUM_W+:SUM_W] == rc_need_rank_wb1[c*SUM_W+:SUM_W]) begin
+            |(rc_list_rank[s*NUM_CANDS+:NUM_CANDS] & rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS])) begin
           rc_victim_found = 1'b1;
           rc_victim_entry = rc_victim_entry | rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES];
         end
       end
-      rc_write_wb1[c] = rc_take_wb1[c] && (rc_inplace_wb1[c] || rc_victim_found);
+      rc_write_wb1[c] = rc_take_wb1[c] && (rc_inplace_wb1[c] ||
+          (rc_victim_found && !(|(rc_victim_entry & rc_inplace_mask_wb1))));
       if (rc_inplace_wb1[c]) begin
         rc_target_wb1[c*RC_ENTRIES+:RC_ENTRIES] = rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
       end else begin

@@ -26,6 +26,7 @@ module alp_rcache_use (
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
   localparam USES = RN_WIDTH * NUM_SRCS;
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
+  localparam EVENT_SLOTS = 32;  // power of two, at least USES and OPNDS
 
   input clk;
   input rst_n;
@@ -82,6 +83,8 @@ module alp_rcache_use (
         reg [USE_W-1:0] count_q;
         reg [USE_W-1:0] count_inc;
         reg [USE_W-1:0] count_dec;
+        reg [EVENT_SLOTS-1:0] use_hit;
+        reg [EVENT_SLOTS-1:0] served_hit;
         reg count_clear;
         reg [USE_W:0] count_sum;
         integer k;
@@ -91,19 +94,17 @@ module alp_rcache_use (
         // cycle, which belong to the register's previous life, while
         // increments of that cycle come from sources of the new value.
         always @* begin
-          count_inc = {USE_W{1'b0}};
+          use_hit = {EVENT_SLOTS{1'b0}};
           for (k = 0; k < USES; k = k + 1) begin
-            if (rc_use_valid_q[k] && rc_use_tag_q[k*TAG_W+:TAG_W] == t && count_inc != USE_MAX) begin
-              count_inc = count_inc + 1'b1;
-            end
+            use_hit[k] = rc_use_valid_q[k] && rc_use_tag_q[k*TAG_W+:TAG_W] == t;
           end
+          count_inc  = sat_count(use_hit);
 
-          count_dec = {USE_W{1'b0}};
+          served_hit = {EVENT_SLOTS{1'b0}};
           for (k = 0; k < OPNDS; k = k + 1) begin
-            if (rc_served_valid_q[k] && rc_served_tag_q[k*TAG_W+:TAG_W] == t && count_dec != USE_MAX) begin
-              count_dec = count_dec + 1'b1;
-            end
+            served_hit[k] = rc_served_valid_q[k] && rc_served_tag_q[k*TAG_W+:TAG_W] == t;
           end
+          count_dec   = sat_count(served_hit);
 
           count_clear = 1'b0;
           for (k = 0; k < RN_WIDTH; k = k + 1) begin
@@ -112,10 +113,7 @@ module alp_rcache_use (
             end
           end
 
-          count_sum = {1'b0, count_q} + {1'b0, count_inc};
-          if (count_sum > {1'b0, USE_MAX}) begin
-            count_sum = {1'b0, USE_MAX};
-          end
+          count_sum = {1'b0, sat_add(count_q, count_inc)};
           if (count_sum > {1'b0, count_dec}) begin
             count_sum = count_sum - {1'b0, count_dec};
           end else begin
@@ -147,5 +145,34 @@ module alp_rcache_use (
       assign rc_rd_count[r*USE_W+:USE_W] = rc_count[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
     end
   endgenerate
+
+  // SATURATING COUNT
+  function [USE_W-1:0] sat_add;
+    input [USE_W-1:0] left;
+    input [USE_W-1:0] right;
+    reg [USE_W:0] sum;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      sat_add = sum > {1'b0, USE_MAX} ? USE_MAX : sum[USE_W-1:0];
+    end
+  endfunction
+
+  // Adds the bits in a balanced tree of saturating adders, node n taking
+  // nodes 2n and 2n+1, so the depth grows with the log of the event count.
+  function [USE_W-1:0] sat_count;
+    input [EVENT_SLOTS-1:0] bits;
+    reg [2*EVENT_SLOTS*USE_W-1:0] node;
+    integer n;
+    begin
+      node = {2 * EVENT_SLOTS * USE_W{1'b0}};
+      for (n = 0; n < EVENT_SLOTS; n = n + 1) begin
+        node[(EVENT_SLOTS+n)*USE_W+:USE_W] = {{(USE_W - 1) {1'b0}}, bits[n]};
+      end
+      for (n = EVENT_SLOTS - 1; n >= 1; n = n - 1) begin
+        node[n*USE_W+:USE_W] = sat_add(node[2*n*USE_W+:USE_W], node[(2*n+1)*USE_W+:USE_W]);
+      end
+      sat_count = node[USE_W+:USE_W];
+    end
+  endfunction
 
 endmodule

@@ -39,28 +39,50 @@ module alp_rcache_victim (
 
   // AGE MATRIX
   // Bit i*RC_ENTRIES+j is set when entry i was used before entry j. Only
-  // i < j is stored, the lower half is its complement.
+  // i < j is stored, the lower half is its complement. The touches are
+  // registered first and folded in here, which keeps the insert decision
+  // away from the matrix without making the order late.
   wire [RC_ENTRIES*RC_ENTRIES-1:0] rc_older_q;
   reg [RC_ENTRIES*RC_ENTRIES-1:0] rc_older;
+  reg [RC_ENTRIES-1:0] rc_touch_q;
 
   integer i;
   integer j;
 
-  always @* begin
-    rc_older = {RC_ENTRIES * RC_ENTRIES{1'b0}};
-    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-      for (j = 0; j < RC_ENTRIES; j = j + 1) begin
-        if (i < j) begin
-          rc_older[i*RC_ENTRIES+j] = rc_older_q[i*RC_ENTRIES+j];
-        end else if (i > j) begin
-          rc_older[i*RC_ENTRIES+j] = !rc_older_q[j*RC_ENTRIES+i];
-        end
-      end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_touch_q <= {RC_ENTRIES{1'b0}};
+    end else begin
+      rc_touch_q <= rc_touch;
     end
   end
 
   // Touched entries move behind every untouched one and keep their order
   // among themselves, so the matrix stays a total order.
+  always @* begin
+    rc_older = {RC_ENTRIES * RC_ENTRIES{1'b0}};
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      for (j = 0; j < RC_ENTRIES; j = j + 1) begin
+        if (i < j) begin
+          if (rc_touch_q[i] && !rc_touch_q[j]) begin
+            rc_older[i*RC_ENTRIES+j] = 1'b0;
+          end else if (rc_touch_q[j] && !rc_touch_q[i]) begin
+            rc_older[i*RC_ENTRIES+j] = 1'b1;
+          end else begin
+            rc_older[i*RC_ENTRIES+j] = rc_older_q[i*RC_ENTRIES+j];
+          end
+        end
+      end
+    end
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      for (j = 0; j < RC_ENTRIES; j = j + 1) begin
+        if (i > j) begin
+          rc_older[i*RC_ENTRIES+j] = !rc_older[j*RC_ENTRIES+i];
+        end
+      end
+    end
+  end
+
   genvar gi;
   genvar gj;
   generate
@@ -72,10 +94,8 @@ module alp_rcache_victim (
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               older_q <= 1'b1;
-            end else if (rc_touch[gi] && !rc_touch[gj]) begin
-              older_q <= 1'b0;
-            end else if (rc_touch[gj] && !rc_touch[gi]) begin
-              older_q <= 1'b1;
+            end else begin
+              older_q <= rc_older[gi*RC_ENTRIES+gj];
             end
           end
 

@@ -2,17 +2,19 @@
 bind alp_rcache alp_rcache_sva #(
     .IS_FP(IS_FP)
 ) u_rcache_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ra_rc_tag    (ra_rc_tag),
-    .rc_hit       (rc_hit),
-    .al_free_valid(al_free_valid),
-    .al_free_tag  (al_free_tag),
-    .rc_valid_q   (rc_valid_q),
-    .rc_held_q    (rc_held_q),
-    .rc_tag_q     (rc_tag_q),
-    .rc_rem_q     (rc_rem_q),
-    .rc_write     (rc_write),
-    .rc_tag_d     (rc_tag_d),
-    .rc_rem_d     (rc_rem_d)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ra_rc_tag     (ra_rc_tag),
+    .rc_hit        (rc_hit),
+    .al_free_valid (al_free_valid),
+    .al_free_tag   (al_free_tag),
+    .rn_alloc_valid(rn_alloc_valid),
+    .rn_alloc_tag  (rn_alloc_tag),
+    .rc_valid_q    (rc_valid_q),
+    .rc_held_q     (rc_held_q),
+    .rc_tag_q      (rc_tag_q),
+    .rc_rem_q      (rc_rem_q),
+    .rc_write      (rc_write),
+    .rc_tag_d      (rc_tag_d),
+    .rc_rem_d      (rc_rem_d)
 );

@@ -6,6 +6,8 @@ module alp_rcache_sva (
     rc_hit,
     al_free_valid,
     al_free_tag,
+    rn_alloc_valid,
+    rn_alloc_tag,
     rc_valid_q,
     rc_held_q,
     rc_tag_q,
@@ -34,6 +36,8 @@ module alp_rcache_sva (
   input [OPNDS-1:0] rc_hit;
   input [RL_SLOTS-1:0] al_free_valid;
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RC_ENTRIES-1:0] rc_valid_q;
   input [RC_ENTRIES-1:0] rc_held_q;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
@@ -81,6 +85,27 @@ module alp_rcache_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (freed_now & written_now) == '0)
   else $error("rcache: insert of a tag freed in the same cycle");
 
+  // ALLOCATED TAGS
+  // An allocation removes a leftover entry of its tag by the end of the next
+  // cycle.
+  logic [TAG_SPACE-1:0] alloc_now;
+  logic [TAG_SPACE-1:0] alloc_q;
+
+  always_comb begin
+    alloc_now = '0;
+    for (int k = 0; k < RN_WIDTH; k++) begin
+      if (rn_alloc_valid[k]) alloc_now[rn_alloc_tag[k*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+    end else begin
+      alloc_q <= alloc_now;
+    end
+  end
+
   // ENTRIES
   genvar i;
   genvar j;
@@ -92,6 +117,13 @@ module alp_rcache_sva (
             !(rc_valid_q[i] && rc_valid_q[j] && rc_tag_q[i*TAG_W+:TAG_W] == rc_tag_q[j*TAG_W+:TAG_W]))
         else $error("rcache: two valid entries with one tag");
       end
+
+      a_alloc_kill :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_valid_q[i] && alloc_q[rc_tag_q[i*TAG_W+:TAG_W]] |=> !rc_valid_q[i] || $past(
+          rc_write[i]
+      ))
+      else $error("rcache: entry of an allocated tag kept");
 
       a_held_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
