@@ -103,8 +103,8 @@ count. A fill is inserted held, with the use count as its remaining uses, as
 described under "Held fills" below.
 
 A request whose tag is already in a valid entry updates that entry in place,
-so one tag never has two entries. Otherwise it takes a victim. A request
-that finds no victim is dropped. The entry written becomes the most recently
+so one tag never has two entries. Otherwise it takes the victim it reserved
+(see "Replacement"), and without one it is dropped. The entry written becomes the most recently
 used.
 
 Replacement
@@ -125,16 +125,22 @@ by age, oldest first, within each class:
 Each cycle the first ``2 x (fill lanes + WB_PORTS)`` entries of this ranking
 are registered as the victim list, so the insert of cycle N uses the ranking
 of the state at the start of cycle N-1. This keeps the rank counts out of the
-insert path. In cycle N the list is filtered before use, and these entries
-are skipped:
+insert path. In cycle N the entries written in cycle N-1 are skipped, and the
+remaining list entries are reserved in list order by the requests, in request
+order, by every valid request. Fills come first, so WB1 results never take
+a victim from a fill. The list has twice the entries
+one cycle can reserve, so the skipped entries never leave a reserving request
+without a victim, as long as enough replaceable entries exist.
 
-- entries written in cycle N-1,
-- entries whose tag equals the tag of any insert request of cycle N.
-
-The requests that need a victim take the remaining list entries in list
-order, in request order. The list has twice the entries one cycle can take,
-so the skipped entries never shorten it below what the requests need, as long
-as enough replaceable entries exist. The reset value of the list is the
+The reservation waits neither for the use count nor for the tag compares, so
+the use-table read stays off the victim choice. A request that then updates
+an entry in place, or is dropped (a zero use count or a disabled cache are the
+common cases), wastes
+its reservation, and a later request of the same cycle gets a younger victim.
+Invalid and spent entries rank first, so this costs little while the cache has
+a few of them. A request is also dropped when its
+victim holds the tag of any insert request of the cycle, because that entry
+may be updated in place in the same cycle. The reset value of the list is the
 ranking of the reset state (entries in index order), so an insert in the
 first cycle after reset finds victims.
 
@@ -232,6 +238,8 @@ Where events meet
      - The insert wins, the served read changes nothing
    * - Two insert requests with one tag
      - The first in request order is taken, the other dropped
+   * - Victim of one request holds the tag of another request
+     - The request that reserved the victim is dropped
    * - Insert of a tag already cached
      - Update in place, value and remaining uses replaced, hold kept unless
        released in the same cycle
@@ -324,6 +332,9 @@ The bound checker ``alp_rcache_sva`` holds these properties.
        into an entry since
    * - ``a_no_freed_insert``
      - No entry is written with a tag freed in the same cycle
+   * - ``a_alloc_kill``
+     - A valid entry whose tag was allocated in the cycle before is gone at
+       the end of the cycle, unless written in it
    * - ``a_held_kept``
      - A held entry is written only in place, never replaced
    * - ``a_held_valid``
@@ -339,12 +350,36 @@ Timing
 ------
 
 The lookup path runs from ``ra_rc_tag`` through a tag compare per entry to an
-AND-OR select of 64 bits, with the free compare beside it. The insert path
-runs from the WB1 tags through the use-table read, the free and duplicate
-compares and the in-place compare to the victim choice, which only counts the
-usable list slots. The ranking (a population count of the older replaceable
+AND-OR select of 64 bits, with the free compare beside it. The victim choice
+needs only the request valid bits and registered state. The use-table read
+and the tag compares (in place, duplicate, stale) run beside it and join at
+the entry write enables. The rank of each usable list slot is counted from flops, as a one-hot shift
+over the list.
+
+We synthesized the large integer cache alone for ASAP7 at the slow corner,
+with the unit constraints (2,500 ps clock, 500 ps on every unit input and
+output). The FP instance and the small build were not synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Setup slack, ideal clock
+     - Setup slack, layout estimate
+   * - Large integer
+     - 104,721
+     - -83 ps
+     - +12 ps
+
+The cache does not meet timing at the ideal-clock report. The worst paths run
+from the previous cycle's write vector (``rc_wrote_q``) through the usable
+list slots and the victim choice to the entry tag and value registers, and
+from the WB1 tags through the use-table read to the remaining-use registers.
+The fan-out of the per-entry write enable onto 64 value bits is a large part
+of both. The ranking (a population count of the older replaceable
 entries for each entry) and the use-table update each sit behind registers of
-their own. No synthesis run of the cache has been made yet.
+their own.
 
 Verification
 ------------

@@ -164,10 +164,10 @@ class RcModel {
       if (c.valid && i >= 0) named[i] = true;
     }
 
-    // the victim list of this cycle, skipping entries it must not take
+    // the victim list of this cycle, without the entries written last cycle
     std::vector<int> usable;
     for (int i : victims)
-      if (!wrote[i] && !named[i]) usable.push_back(i);
+      if (!wrote[i]) usable.push_back(i);
     size_t next_victim = 0;
 
     int held_seen = held_count();
@@ -197,6 +197,10 @@ class RcModel {
         if (cands[j].valid && cands[j].tag == c.tag) ok = false;
       bool take;
       bool hold = false;
+      // every valid request reserves a victim
+      bool seek = c.valid;
+      int victim = -1;
+      if (seek && next_victim < usable.size()) victim = usable[next_victim++];
       if (c.fill && !redirected(c.tid)) {
         take = ok && held_seen < cfg.hold_max();
         hold = take;
@@ -207,8 +211,9 @@ class RcModel {
       if (!take) continue;
       int target = find(c.tag);
       if (target < 0) {
-        if (next_victim >= usable.size()) continue;  // no victim, dropped
-        target = usable[next_victim++];
+        // no victim, or one that a request of this cycle names: dropped
+        if (victim < 0 || named[victim]) continue;
+        target = victim;
       }
       Entry& e = next[target];
       bool keep_hold = ent[target].held && !clear_hold[target];
