@@ -4,7 +4,8 @@
 #   SIM      verilator, or the team simulator through its make include in tools/
 #   OUTDIR   build and log folder
 #   TESTLIST defaults to dv/tests/top/tests.list
-# Set COVERAGE=1 for a Verilator build with line and branch coverage.
+# Set COVERAGE=1 for a Verilator build with line and branch coverage, and
+# REUSE=1 to run the tests on the binary already in OUTDIR.
 set -u
 
 if [ $# -lt 3 ]; then
@@ -47,7 +48,9 @@ fi
 
 # BUILD
 echo "building $BUILD with $SIM"
-if [ "$SIM" = verilator ]; then
+if [ "${REUSE:-0}" = 1 ] && [ -x "$OUT/obj/alp_tb" ]; then
+  status=0
+elif [ "$SIM" = verilator ]; then
   verilator "${ARGS[@]}" > "$OUT/build.log" 2>&1
   status=$?
 elif [ -f "$ROOT/tools/$SIM.mk" ]; then
@@ -70,6 +73,15 @@ if [ ! -f "$LIST" ]; then
   echo "FAIL test list $LIST missing"
   exit 1
 fi
+# Streams from the instruction-set simulator, for tests that name @STREAMS
+STREAMS=$OUT/streams
+if grep -v '^#' "$LIST" | grep -q "@STREAMS"; then
+  if ! dv/scripts/gen_streams.sh "$STREAMS" > "$OUT/streams.log" 2>&1; then
+    tail -5 "$OUT/streams.log"
+    echo "stream generation failed, the tests that use streams will fail"
+  fi
+fi
+
 fails=0
 runs=0
 while read -r name build seed options; do
@@ -80,6 +92,7 @@ while read -r name build seed options; do
   if [ "${COVERAGE:-0}" = 1 ]; then
     extra=(--coverage "$OUT/$name.cov.dat")
   fi
+  options=${options//@STREAMS/$STREAMS}
   # shellcheck disable=SC2086
   timeout "$TEST_TIMEOUT" "$BIN" --name "$name" --cfg "$ROOT/rtl/$BUILD/alp_cfg.vh" --seed "$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $options "${extra[@]}" \

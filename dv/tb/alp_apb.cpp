@@ -1,26 +1,173 @@
-#include "alp_regs.h"
+#include "alp_apb.h"
 
-// The register map is not yet specified, so every test step that needs it fails.
-bool AlpRegs::need_map(const char* what) {
-  why_ = std::string("register map not specified, cannot ") + what;
-  env_.fail(why_);
-  return false;
+#include <cstdio>
+
+// REGISTER MAP
+namespace {
+const uint32_t kId = 0x000;
+const uint32_t kConfig = 0x004;
+const uint32_t kCtrl = 0x008;
+const uint32_t kErrStatus = 0x018;
+const uint32_t kErrEnable = 0x01C;
+const uint32_t kCkptFree = 0x028;
+const uint32_t kCntCtrl = 0x02C;
+const uint32_t kUnmapped = 0x030;
+uint32_t counter(int n) { return 0x100 + 4 * n; }
+const uint32_t kIdValue = 0x414C5001;
+const uint32_t kCtrlReset = 0x3F;
+const uint32_t kErrAll = 0x1FF;
+const int kCounters = 19;
+}  // namespace
+
+void AlpRegs::read_expect(uint32_t addr, uint32_t value, const char* name) {
+  AlpEnv::ApbOp op;
+  op.addr = addr;
+  AlpEnv* env = &env_;
+  const std::string reg = name;
+  op.done = [env, value, reg](uint32_t data, bool) {
+    if (data != value) {
+      char buf[160];
+      std::snprintf(buf, sizeof buf, "%s reads 0x%08x, expected 0x%08x", reg.c_str(), data, value);
+      env->fail(buf);
+    }
+  };
+  env_.apb(op);
+}
+
+void AlpRegs::queue_identity() {
+  const int int_regs = cfg_.num_banks * cfg_.bank_regs[0];
+  const int fp_regs = cfg_.num_banks * cfg_.bank_regs[1];
+  const uint32_t config = cfg_.num_threads | (cfg_.rn_width << 4) | (cfg_.num_banks << 8) | (int_regs << 12) |
+                          (static_cast<uint32_t>(fp_regs) << 22);
+  read_expect(kId, kIdValue, "ID");
+  read_expect(kConfig, config, "CONFIG");
 }
 
 bool AlpRegs::setup(const Options& o) {
-  if (o.num("move-en", 1) == 0 || o.num("zero-en", 1) == 0) return need_map("change a policy enable");
-  if (o.has("cache-int") || o.has("cache-fp")) return need_map("set the register cache enables");
-  if (o.has("apb-after-reset")) return need_map("read a register after reset");
+  queue_identity();
+
+  // unmapped read and a write to a read-only register
+  AlpEnv::ApbOp bad;
+  bad.addr = kUnmapped;
+  bad.expect_error = true;
+  AlpEnv* env = &env_;
+  bad.done = [env](uint32_t data, bool) {
+    if (data != 0) env->fail("unmapped read returns nonzero data");
+  };
+  env_.apb(bad);
+  AlpEnv::ApbOp ro;
+  ro.write = true;
+  ro.addr = kId;
+  ro.data = 0;
+  ro.expect_error = true;
+  env_.apb(ro);
+  read_expect(kId, kIdValue, "ID after a refused write");
+
+  // policy enables
+  uint32_t ctrl = kCtrlReset;
+  if (o.num("move-en", 1) == 0) ctrl &= ~1u;
+  if (o.num("zero-en", 1) == 0) ctrl &= ~2u;
+  if (o.num("cache-int", 1) == 0) ctrl &= ~4u;
+  if (o.num("cache-fp", 1) == 0) ctrl &= ~8u;
+  if (ctrl != kCtrlReset) {
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = kCtrl;
+    w.data = ctrl;
+    env_.apb(w);
+  }
+  read_expect(kCtrl, ctrl, "CTRL");
+  if (o.has("expect-errors")) {
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = kErrEnable;
+    w.data = kErrAll;
+    env_.apb(w);
+  }
+  if (o.num("measure-read", 0) != 0) {
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = kCntCtrl;
+    w.data = 2;  // clear
+    env_.apb(w);
+    env_.on_traffic_end = [this](AlpEnv& e) {
+      AlpEnv::ApbOp f;
+      f.write = true;
+      f.addr = kCntCtrl;
+      f.data = 1;  // freeze
+      e.apb(f);
+      for (int n = 0; n < kCounters; n++) {
+        AlpEnv::ApbOp r;
+        r.addr = counter(n);
+        r.done = [this, n](uint32_t data, bool) { counters_[n] = data; };
+        e.apb(r);
+      }
+      AlpEnv::ApbOp last;
+      last.addr = kCntCtrl;
+      last.done = [this](uint32_t, bool) { counters_read_ = true; };
+      e.apb(last);
+    };
+  }
+  if (o.num("apb-after-reset", 0) != 0) {
+    // identity read whose setup phase is the first cycle after reset
+    env_.on_reset = [this](AlpEnv&) { queue_identity(); };
+  }
   return true;
 }
 
 bool AlpRegs::finish(const Options& o) {
-  if (o.has("expect-errors")) return need_map("read the error status");
-  return true;
+  (void)o;
+  env_.set_traffic(false);
+  if (!env_.apb_flush(2000)) return false;
+
+  // error status holds exactly the injected errors
+  const uint32_t expected = env_.expected_errors;
+  uint32_t status = 0;
+  AlpEnv::ApbOp r;
+  r.addr = kErrStatus;
+  r.done = [&status](uint32_t data, bool) { status = data; };
+  env_.apb(r);
+  read_expect(kCkptFree, cfg_.num_ckpts, "CKPT_FREE after the drain");
+  if (!env_.apb_flush()) return false;
+  if (status != expected) {
+    char buf[128];
+    std::snprintf(buf, sizeof buf, "ERR_STATUS 0x%03x, expected 0x%03x", status, expected);
+    env_.fail(buf);
+    return false;
+  }
+  std::printf("INFO ERR_STATUS 0x%03x as expected\n", status);
+  if (expected != 0) {
+    if (!env_.irq()) env_.fail("irq low with an enabled error bit set");
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = kErrStatus;
+    w.data = status;
+    env_.apb(w);
+    read_expect(kErrStatus, 0, "ERR_STATUS after clearing");
+    if (!env_.apb_flush()) return false;
+    env_.step();
+    if (env_.irq()) env_.fail("irq high after the error status was cleared");
+  }
+  return !env_.failed();
 }
 
 bool AlpRegs::read_share(double& share) {
   share = 0;
-  why_ = "register map not specified, counters unreadable";
-  return false;
+  if (!counters_read_) {
+    why_ = "counters were not read";
+    return false;
+  }
+  // counters 4..11: array reads, then bypass, cache and queue deliveries, integer and FP
+  const double array = static_cast<double>(counters_[4]) + counters_[5];
+  const double other = static_cast<double>(counters_[6]) + counters_[7] + counters_[8] + counters_[9] +
+                       counters_[10] + counters_[11];
+  std::printf("COUNTERS requests %u %u array %u %u bypass %u %u cache %u %u queue %u %u replays %u %u\n",
+              counters_[2], counters_[3], counters_[4], counters_[5], counters_[6], counters_[7], counters_[8],
+              counters_[9], counters_[10], counters_[11], counters_[12], counters_[13]);
+  if (array + other == 0) {
+    why_ = "no operand deliveries counted";
+    return false;
+  }
+  share = other / (array + other);
+  return true;
 }

@@ -1,5 +1,5 @@
-#ifndef ALP_REGS_H
-#define ALP_REGS_H
+#ifndef ALP_APB_H
+#define ALP_APB_H
 
 #include <cstdint>
 #include <string>
@@ -8,7 +8,7 @@
 #include "alp_env.h"
 #include "alp_options.h"
 
-// Register accesses of a test over APB: policy enables, error status, counters
+// Register accesses of a test over APB: identity, policy enables, error status, counters
 class AlpRegs {
  public:
   AlpRegs(AlpEnv& env, const AlpCfg& cfg) : env_(env), cfg_(cfg) {}
@@ -18,10 +18,13 @@ class AlpRegs {
   const std::string& why() const { return why_; }
 
  private:
-  bool need_map(const char* what);
+  void read_expect(uint32_t addr, uint32_t value, const char* name);
+  void queue_identity();
   AlpEnv& env_;
   const AlpCfg& cfg_;
   std::string why_;
+  bool counters_read_ = false;
+  uint32_t counters_[19] = {};
 };
 
 #endif

@@ -90,6 +90,7 @@ void AlpEnv::clear_inputs() {
 void AlpEnv::do_reset(int cycles, bool garbage) {
   stats_.resets++;
   model_.reset();
+  expected_errors = 0;
   for (int t = 0; t < 2; t++) {
     Thread& th = threads_[t];
     UopStream* s = th.stream;
@@ -143,6 +144,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   since_reset_ = 0;
   reset_cycle_ = cycle_;
   last_progress_ = cycle_;
+  if (on_reset) on_reset(*this);
 }
 
 void AlpEnv::check_reset_outputs() {
@@ -239,7 +241,7 @@ void AlpEnv::observe_rename() {
     }
   }
   stats_.uops_out += n;
-  if (traffic_ && decode_on_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_uops += n;
+  if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_uops += n;
 }
 
 // OPERAND REPLAY (R1)
@@ -478,6 +480,7 @@ void AlpEnv::drive_redirects_and_commits() {
     }
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;
+    th.ended = false;
     for (int i = 0; i < 64; i++) th.lval[i] = th.snap[i];
     th.wrong = false;
     th.wbranch.reset();
@@ -545,6 +548,7 @@ void AlpEnv::drive_redirects_and_commits() {
     stats_.exceptions++;
     squash_thread(t, 0, true);
     th.pos = restart;
+    th.ended = false;
     for (int i = 0; i < 64; i++) th.lval[i] = th.arch[i];
     th.wrong = false;
     th.wbranch.reset();
@@ -714,6 +718,23 @@ void AlpEnv::drive_decode() {
       pick = t;
       break;
     }
+  if (pick < 0 && measuring_) {
+    stats_.ready_low_cycles++;
+    if (model_.free_regs(0) >= 2 * cfg_->rn_width && model_.free_regs(1) >= 2 * cfg_->rn_width &&
+        model_.live_ckpts(0) + model_.live_ckpts(1) + 2 <= cfg_->num_ckpts &&
+        credit_granted_ - groups_since_reset_ >= 3)
+      stats_.ready_low_ample++;
+    if (k_.trace) {
+      std::printf("TRACE %ld no ready thread: credit %ld ckpts live %d free int by bank", cycle_,
+                  credit_granted_ - groups_since_reset_, model_.live_ckpts(0) + model_.live_ckpts(1));
+      for (int b = 0; b < cfg_->num_banks; b++) {
+        int n = 0;
+        for (int e = 0; e < cfg_->bank_regs[0]; e++) n += model_.reg(0, (b << cfg_->entry_w) | e).count == 0;
+        std::printf(" %d", n);
+      }
+      std::printf("\n");
+    }
+  }
   if (pick < 0) {
     if (!chance(k_.present_not_ready)) return;
     pick = order[0];
@@ -917,19 +938,23 @@ void AlpEnv::drive_apb() {
     top_->PENABLE = 0;
     top_->PWRITE = op.write;
     top_->PADDR = op.addr;
-    top_->PWDATA = op.write ? op.data : static_cast<uint32_t>(rng_());
+    apb_pwdata_ = op.write ? op.data : static_cast<uint32_t>(rng_());
+    apb_pprot_ = rng_() & 7;
+    top_->PWDATA = apb_pwdata_;
     top_->PSTRB = op.write ? 0xf : 0;
-    top_->PPROT = rng_() & 7;
+    top_->PPROT = apb_pprot_;
     apb_phase_ = 1;
     return;
   }
+  // every setup signal holds through the access phase
   const ApbOp& op = apb_queue_.front();
   top_->PSEL = 1;
   top_->PENABLE = 1;
   top_->PWRITE = op.write;
   top_->PADDR = op.addr;
-  top_->PWDATA = op.write ? op.data : 0;
+  top_->PWDATA = apb_pwdata_;
   top_->PSTRB = op.write ? 0xf : 0;
+  top_->PPROT = apb_pprot_;
   apb_phase_ = 2;
 }
 
@@ -990,10 +1015,13 @@ bool AlpEnv::step() {
       if (cfg_->tag_in_range(inject_cls_, tag) && model_.reg(inject_cls_, tag).count == 0) inject_tag_ = tag;
     }
     if (inject_tag_ < 0) fail("no free register found for error injection");
-    else if (cycle_ == k_.release_free_at)
+    else if (cycle_ == k_.release_free_at) {
       inject_release_free_ = true;
-    else
+      expected_errors |= inject_cls_ ? 0x2 : 0x1;
+    } else {
       inject_write_free_ = true;
+      expected_errors |= inject_cls_ ? 0x8 : 0x4;
+    }
   }
 
   clear_inputs();
@@ -1077,6 +1105,11 @@ bool AlpEnv::step() {
     if (redirect_[presented_tid_]) {
       // taken and discarded, so decode presents it again
     } else if (rdy_[presented_tid_]) {
+      if (k_.trace) {
+        int n = 0;
+        for (auto& p : th.pending) n += static_cast<bool>(p);
+        std::printf("TRACE %ld accept thread %d slots %d\n", cycle_, presented_tid_, n);
+      }
       Thread::Group g;
       g.slots = th.pending;
       g.accept_cycle = cycle_;
@@ -1110,7 +1143,7 @@ bool AlpEnv::step() {
     }
   }
 
-  if (traffic_ && decode_on_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
+  if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
   eval_high();
   cycle_++;
   stats_.cycles++;
@@ -1189,9 +1222,29 @@ bool AlpEnv::leak_check() {
 
 bool AlpEnv::run(long cycles) {
   do_reset(rnd(2, 5), true);
+
+  // register set-up before traffic
+  if (!apb_idle()) {
+    traffic_ = false;
+    if (!apb_flush()) return false;
+    traffic_ = true;
+    reset_cycle_ = cycle_;
+  }
+
   const long end = cycle_ + cycles;
-  while (cycle_ < end)
+  measuring_ = true;
+  while (cycle_ < end) {
     if (!step()) return false;
+    // file streams that have ended
+    bool ended = true;
+    for (int t = 0; t < k_.threads; t++) ended &= threads_[t].ended && !threads_[t].wrong;
+    if (ended && !work_left()) break;
+  }
+  measuring_ = false;
+  for (int t = 0; t < k_.threads; t++)
+    if (threads_[t].stream && threads_[t].stream->finite())
+      std::printf("INFO thread %d stream position %ld of %ld\n", t, threads_[t].pos, threads_[t].stream->length_known());
+  if (on_traffic_end) on_traffic_end(*this);
 
   // DRAIN
   decode_on_ = false;

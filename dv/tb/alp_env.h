@@ -89,6 +89,8 @@ struct EnvStats {
   long mispredict_sat = 0;       // mispredict beside a move that saturates a count
   long ckpt_stalls = 0;
   long resets = 0;
+  long ready_low_cycles = 0;     // decode had no ready thread
+  long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
   long window_uops = 0;          // micro-ops renamed in them
 };
@@ -120,6 +122,12 @@ class AlpEnv {
   void fail(const std::string& what) { model_.error(cycle_, what); }
   bool failed() const { return model_.errors > 0 || stopped_; }
   std::function<void(AlpEnv&)> on_cycle;  // test hook, called before inputs are driven
+  std::function<void(AlpEnv&)> on_reset;  // after every reset
+  std::function<void(AlpEnv&)> on_traffic_end;
+  bool stopped() const { return stopped_; }
+  uint32_t expected_errors = 0;  // error status bits the injected errors must set
+  bool irq() const { return top_->irq; }
+  int written_class() const { return inject_cls_; }
 
  private:
   struct Thread {
@@ -205,6 +213,7 @@ class AlpEnv {
   bool decode_on_ = true;
   bool commit_on_ = true;
   bool stopped_ = false;
+  bool measuring_ = false;
   long last_progress_ = 0;
   uint64_t seq_ = 0;
   Thread threads_[2];
@@ -246,6 +255,8 @@ class AlpEnv {
   // APB
   std::deque<ApbOp> apb_queue_;
   int apb_phase_ = 0;
+  uint32_t apb_pwdata_ = 0;
+  uint32_t apb_pprot_ = 0;
 
   // read history for the stale-tag cover: last allocation cycle seen by a read
   std::vector<long> last_read_alloc_[2];

@@ -165,12 +165,16 @@ Lreg UopStream::pick_src(int fp) {
   r.fp = fp;
   std::uniform_real_distribution<double> u(0, 1);
   const auto& recent = recent_[fp];
+  if (!fp && knobs_.x0 >= 1) {
+    r.num = 0;
+    return r;
+  }
   if (!recent.empty() && u(rng_) < knobs_.near) {
     r = recent[rng_() % recent.size()];
     return r;
   }
   // x0 now and then
-  if (!fp && rng_() % 16 == 0) {
+  if (!fp && u(rng_) < knobs_.x0) {
     r.num = 0;
     return r;
   }

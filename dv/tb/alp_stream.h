@@ -20,6 +20,7 @@ struct MixKnobs {
   int near_window = 4;      // recent destinations considered
   int regs = 31;            // logical registers used per class
   double three_src = 0.3;   // FP micro-ops with three sources
+  double x0 = 0.06;         // integer source x0
 };
 
 // Result of a micro-op from its sources, the team's toy ALU

@@ -10,7 +10,7 @@
 #include "alp_cfg.h"
 #include "alp_env.h"
 #include "alp_options.h"
-#include "alp_regs.h"
+#include "alp_apb.h"
 #include "alp_stream.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -147,6 +147,8 @@ int main(int argc, char** argv) {
   mix.near = o.num("mix-near", mix.near);
   mix.near_window = static_cast<int>(o.num("mix-window", mix.near_window));
   mix.regs = static_cast<int>(o.num("mix-regs", mix.regs));
+  mix.x0 = o.num("mix-x0", mix.x0);
+  mix.no_dst = o.num("mix-no-dst", mix.no_dst);
   for (int t = 0; t < 2; t++) {
     const std::string file = o.str("stream" + std::to_string(t), "");
     if (!file.empty()) {
@@ -161,11 +163,11 @@ int main(int argc, char** argv) {
     env.set_stream(t, &streams[t]);
   }
 
-  // REGISTER ACCESS PLAN
+  // REGISTER ACCESSES
   AlpRegs regs(env, cfg);
   bool ok = regs.setup(o);
   if (ok) ok = env.run(cycles);
-  if (ok) ok = regs.finish(o);
+  if (ok || !env.stopped()) ok = regs.finish(o) && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
 
   // FIGURES
@@ -179,6 +181,8 @@ int main(int argc, char** argv) {
               "replays %ld conflict_replays %ld hint_replays %ld\n",
               m.eliminated_moves, m.saturated_moves, m.zero_idioms, m.reallocations, s.operands_checked, s.replays,
               s.conflict_replays, s.hint_replays);
+  std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld\n", s.ready_low_cycles,
+              s.ready_low_ample);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 
