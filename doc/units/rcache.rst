@@ -421,3 +421,7 @@ their own.
      - Reset under random traffic, lookups in the first cycle after reset
    * - ``random_base``, ``random_heavy``, ``random_churn``
      - Random traffic on fixed seeds, 5,000 cycles each
+
+All 20 cases pass in both builds (9 integer and 11 FP per build), with no
+assertion failure. Poppy has not run this testbench, and no coverage was
+measured for it.
