@@ -165,6 +165,7 @@ void AlpEnv::sample_outputs() {
       if (rdy_[t]) fail("rename ready high in the first cycle after reset");
     if (wb_rdy_[0] || wb_rdy_[1]) fail("writeback ready high in the first cycle after reset");
   }
+  if (since_reset_ > 2 && (!wb_rdy_[0] || !wb_rdy_[1])) stats_.wb_ready_low++;
   if (since_reset_ == 2) {
     for (int t = 0; t < cfg_->num_threads; t++)
       if (!rdy_[t]) fail("rename ready low in the second cycle after reset");
@@ -677,8 +678,6 @@ bool AlpEnv::form_group(int tid) {
     if (s > 0 && chance(k_.slot_hole)) continue;
     const long save_pos = th.pos;
     const long save_len = th.wrong_len;
-    uint64_t save_lval[64];
-    std::copy(th.lval, th.lval + 64, save_lval);
     UopP u = next_uop(tid);
     if (!u) break;
     if (u->d.branch && branches == cfg_->ckpt_per_group) {
@@ -688,7 +687,6 @@ bool AlpEnv::form_group(int tid) {
       seq_--;
       break;
     }
-    (void)save_lval;
     branches += u->d.branch;
     if (!u->wrong) th.pos++;
     if (u->d.dst.valid) th.lval[u->d.dst.index()] = u->d.value;
@@ -1252,9 +1250,6 @@ bool AlpEnv::run(long cycles) {
   for (int t = 0; t < 2; t++) {
     threads_[t].has_pending = false;
     threads_[t].pending.clear();
-    if (threads_[t].wrong) {
-      // the open wrong path still resolves through its branch
-    }
   }
   const long drain_start = cycle_;
   while (work_left() && cycle_ - drain_start < 20000)

@@ -89,6 +89,7 @@ struct EnvStats {
   long mispredict_sat = 0;       // mispredict beside a move that saturates a count
   long ckpt_stalls = 0;
   long resets = 0;
+  long wb_ready_low = 0;         // cycles with writeback ready low
   long ready_low_cycles = 0;     // decode had no ready thread
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up

@@ -181,8 +181,8 @@ int main(int argc, char** argv) {
               "replays %ld conflict_replays %ld hint_replays %ld\n",
               m.eliminated_moves, m.saturated_moves, m.zero_idioms, m.reallocations, s.operands_checked, s.replays,
               s.conflict_replays, s.hint_replays);
-  std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld\n", s.ready_low_cycles,
-              s.ready_low_ample);
+  std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld wb_ready_low_cycles %ld\n",
+              s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 
@@ -200,6 +200,7 @@ int main(int argc, char** argv) {
   need_cover("need-mispredict", s.mispredicts, "mispredict");
   need_cover("need-exception", s.exceptions, "exception or flush");
   need_cover("need-replay", s.replays, "replay");
+  need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
 
   if (o.num("measure-rename", 0) != 0) {
