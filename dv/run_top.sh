@@ -42,8 +42,9 @@ ARGS=(--cc --exe --build -j 2 --assert --top-module alp_top
   -CFLAGS "-O1 -std=c++17 -I$ROOT/dv/tb"
   --Mdir "$OUT/obj" -o alp_tb
   "${RTL[@]}" "${SVA[@]}" "${HARNESS[@]}")
+# Line coverage also records both arms of every branch point
 if [ "${COVERAGE:-0}" = 1 ]; then
-  ARGS+=(--coverage-line --coverage-branch)
+  ARGS+=(--coverage-line --coverage-user)
 fi
 
 # BUILD
