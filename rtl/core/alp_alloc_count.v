@@ -88,7 +88,7 @@ module alp_alloc_count (
   end
 
   // PER-REGISTER COUNTS
-  wire [COUNT_W-1:0] count_word[0:TAG_SPACE-1];
+  wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
   genvar b;
   genvar e;
@@ -141,12 +141,12 @@ module alp_alloc_count (
             end
           end
 
-          assign count_word[TAG] = count_q;
+          assign eff_word[TAG] = eff;
           assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
           assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (|inc_hit);
         end else begin : g_hole
-          assign count_word[TAG] = {COUNT_W{1'b0}};
+          assign eff_word[TAG] = {COUNT_W{1'b0}};
           assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_live[TAG] = 1'b0;
@@ -158,18 +158,50 @@ module alp_alloc_count (
   // FREE BROADCAST
   // Each release slot checks its own tag, so the broadcast needs no search of
   // the count array. A tag named by several slots is sent by the lowest one.
-  reg [RL_SLOTS-1:0] free_valid;
-  reg [RL_SLOTS-1:0] slot_under;
-  reg [COUNT_W-1:0] slot_count;
-  reg [SUM_W-1:0] slot_total;
-  reg [SUM_W-1:0] slot_dec;
-  reg slot_first;
+  // The stored count of each released tag and the release totals are taken
+  // a cycle early, from the count being written and the release bus, so the
+  // free test starts from flops and only adds this cycle's increments.
+  reg [RL_SLOTS*COUNT_W-1:0] rel_count;
+  reg [RL_SLOTS*SUM_W-1:0] rel_dec;
+  reg [RL_SLOTS-1:0] rel_first;
   integer s;
   integer j;
 
   always @* begin
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
-      slot_count = count_word[al_pend_dec_tag_q[s*TAG_W+:TAG_W]];
+      rel_count[s*COUNT_W+:COUNT_W] = eff_word[al_dec_tag[s*TAG_W+:TAG_W]];
+      rel_dec[s*SUM_W+:SUM_W] = {SUM_W{1'b0}};
+      rel_first[s] = 1'b1;
+      for (j = 0; j < RL_SLOTS; j = j + 1) begin
+        if (al_dec_valid[j] && (al_dec_tag[j*TAG_W+:TAG_W] == al_dec_tag[s*TAG_W+:TAG_W])) begin
+          rel_dec[s*SUM_W+:SUM_W] = rel_dec[s*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, 1'b1};
+          if (j < s) begin
+            rel_first[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  reg [RL_SLOTS*COUNT_W-1:0] al_rel_count_q;
+  reg [RL_SLOTS*SUM_W-1:0] al_rel_dec_q;
+  reg [RL_SLOTS-1:0] al_rel_first_q;
+
+  always @(posedge clk) begin
+    al_rel_count_q <= rel_count;
+    al_rel_dec_q   <= rel_dec;
+    al_rel_first_q <= rel_first;
+  end
+
+  reg [RL_SLOTS-1:0] free_valid;
+  reg [RL_SLOTS-1:0] slot_under;
+  reg [COUNT_W-1:0] slot_count;
+  reg [SUM_W-1:0] slot_total;
+  reg [SUM_W-1:0] slot_dec;
+
+  always @* begin
+    for (s = 0; s < RL_SLOTS; s = s + 1) begin
+      slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
       slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count};
       for (j = 0; j < INC_EVENTS; j = j + 1) begin
         slot_total = slot_total + {{(SUM_W - 1) {1'b0}},
@@ -177,19 +209,9 @@ module alp_alloc_count (
                                    (al_pend_inc_tag_q[j*TAG_W+:TAG_W] ==
                                     al_pend_dec_tag_q[s*TAG_W+:TAG_W])};
       end
-      slot_dec   = {SUM_W{1'b0}};
-      slot_first = 1'b1;
-      for (j = 0; j < RL_SLOTS; j = j + 1) begin
-        if (al_pend_dec_valid_q[j] &&
-            (al_pend_dec_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W])) begin
-          slot_dec = slot_dec + {{(SUM_W - 1) {1'b0}}, 1'b1};
-          if (j < s) begin
-            slot_first = 1'b0;
-          end
-        end
-      end
+      slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
       slot_under[s] = al_pend_dec_valid_q[s] && (slot_total < slot_dec);
-      free_valid[s] = al_pend_dec_valid_q[s] && slot_first &&
+      free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] &&
                       (slot_count != {COUNT_W{1'b0}}) && (slot_total <= slot_dec);
     end
   end

@@ -209,6 +209,9 @@ module alp_alloc_pick (
   assign al_pick_total = pick_total;
 
   // SLOT SELECT
+  // Banks fill the slots from 0 in their strict order, so the valid bits
+  // follow from the offer size alone and rename's count check skips the
+  // slot select.
   reg [RN_WIDTH-1:0] cand_valid;
   reg [RN_WIDTH*TAG_W-1:0] cand_tag;
   reg [NUM_BANKS-1:0] pick_bank;
@@ -217,9 +220,14 @@ module alp_alloc_pick (
   integer k;
 
   always @* begin
-    cand_valid = {RN_WIDTH{1'b0}};
-    cand_tag   = {(RN_WIDTH * TAG_W) {1'b0}};
-    pick_bank  = {NUM_BANKS{1'b0}};
+    for (k = 0; k < RN_WIDTH; k = k + 1) begin
+      cand_valid[k] = rn_pick_valid && (pick_total > k[START_W-1:0]);
+    end
+  end
+
+  always @* begin
+    cand_tag  = {(RN_WIDTH * TAG_W) {1'b0}};
+    pick_bank = {NUM_BANKS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       pick_bank[b] = rn_pick_valid && bank_ok[b] && (bank_num[b] != 2'd0) &&
                      (bank_start[b] < RN_WIDTH);
@@ -228,7 +236,6 @@ module alp_alloc_pick (
                      (bank_start[b] == k[START_W-1:0]);
         take_second = rn_pick_valid && bank_ok[b] && (bank_num[b] == 2'd2) &&
                       (bank_start[b] + 1'b1 == k[START_W-1:0]);
-        cand_valid[k] = cand_valid[k] || take_first || take_second;
         cand_tag[k*TAG_W+:TAG_W] = cand_tag[k*TAG_W+:TAG_W] |
                                    ({TAG_W{take_first}} & {b[BANK_W-1:0], bank_first[b]}) |
                                    ({TAG_W{take_second}} & {b[BANK_W-1:0], bank_second[b]});
