@@ -135,7 +135,6 @@ module alp_ckpt (
   reg [NUM_CKPTS*THREAD_W-1:0] owner_next;
   reg [NUM_CKPTS*NUM_CKPTS-1:0] older_next;
   reg [CNT_W-1:0] free_next;
-  reg [NUM_THREADS*CNT_W-1:0] held_next;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id_next;
   reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok_next;
   reg [NUM_CKPTS*CKPT_PER_GROUP-1:0] store_slot;
@@ -259,56 +258,100 @@ module alp_ckpt (
   end
 
   // OFFER FOR THE NEXT CYCLE
-  always @* begin : b_offer
+  // The reservation arrives late, behind rename's advance decision, so the
+  // offer is worked out for every set of reserved slots and the set taken
+  // selects it at the end.
+  localparam RES_CASES = 1 << CKPT_PER_GROUP;
+  localparam OFFER_BITS = CNT_W + CKPT_PER_GROUP * CKPT_W + NUM_THREADS * CKPT_PER_GROUP;
+
+  function [OFFER_BITS-1:0] offer_of;
+    input [NUM_CKPTS-1:0] live;
+    input [NUM_CKPTS*THREAD_W-1:0] owner;
     integer t;
     integer u;
     integer c;
     integer s;
+    reg [CNT_W-1:0] free;
+    reg [NUM_THREADS*CNT_W-1:0] held;
+    reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id;
+    reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok;
     reg [CNT_W-1:0] count;
     reg [CNT_W:0] shortfall;
     reg [CNT_W-1:0] owed;
     reg [CNT_W-1:0] spare;
-    free_next = {CNT_W{1'b0}};
-    held_next = {(NUM_THREADS * CNT_W) {1'b0}};
-    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-      if (!live_next[c]) begin
-        free_next = free_next + 1'b1;
-      end
-    end
-    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+    begin
+      free = {CNT_W{1'b0}};
+      held = {(NUM_THREADS * CNT_W) {1'b0}};
       for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        if (live_next[c] && (owner_next[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])) begin
-          held_next[t*CNT_W+:CNT_W] = held_next[t*CNT_W+:CNT_W] + 1'b1;
+        if (!live[c]) begin
+          free = free + 1'b1;
         end
       end
-    end
-
-    // lowest free ids
-    offer_id_next = {(CKPT_PER_GROUP * CKPT_W) {1'b0}};
-    count = {CNT_W{1'b0}};
-    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-      if (!live_next[c] && (count < GROUP_CKPTS)) begin
-        offer_id_next[count*CKPT_W+:CKPT_W] = c[CKPT_W-1:0];
-        count = count + 1'b1;
-      end
-    end
-
-    // Thread t may take a checkpoint only while the free count after taking
-    // it covers the reserve still owed to every other thread.
-    offer_ok_next = {(NUM_THREADS * CKPT_PER_GROUP) {1'b0}};
-    for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      owed = {CNT_W{1'b0}};
-      for (u = 0; u < NUM_THREADS; u = u + 1) begin
-        shortfall = {1'b0, RESERVE} - {1'b0, held_next[u*CNT_W+:CNT_W]};
-        if ((u != t) && !shortfall[CNT_W]) begin
-          owed = owed + shortfall[CNT_W-1:0];
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+          if (live[c] && (owner[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])) begin
+            held[t*CNT_W+:CNT_W] = held[t*CNT_W+:CNT_W] + 1'b1;
+          end
         end
       end
-      spare = (free_next > owed) ? (free_next - owed) : {CNT_W{1'b0}};
+
+      // lowest free ids
+      offer_id = {(CKPT_PER_GROUP * CKPT_W) {1'b0}};
+      count = {CNT_W{1'b0}};
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        if (!live[c] && (count < GROUP_CKPTS)) begin
+          offer_id[count*CKPT_W+:CKPT_W] = c[CKPT_W-1:0];
+          count = count + 1'b1;
+        end
+      end
+
+      // Thread t may take a checkpoint only while the free count after taking
+      // it covers the reserve still owed to every other thread.
+      offer_ok = {(NUM_THREADS * CKPT_PER_GROUP) {1'b0}};
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        owed = {CNT_W{1'b0}};
+        for (u = 0; u < NUM_THREADS; u = u + 1) begin
+          shortfall = {1'b0, RESERVE} - {1'b0, held[u*CNT_W+:CNT_W]};
+          if ((u != t) && !shortfall[CNT_W]) begin
+            owed = owed + shortfall[CNT_W-1:0];
+          end
+        end
+        spare = (free > owed) ? (free - owed) : {CNT_W{1'b0}};
+        for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+          offer_ok[t*CKPT_PER_GROUP+s] = (spare > s[CNT_W-1:0]);
+        end
+      end
+      offer_of = {free, offer_id, offer_ok};
+    end
+  endfunction
+
+  reg [OFFER_BITS-1:0] offer_case[0:RES_CASES-1];
+
+  always @* begin : b_offer_cases
+    integer r;
+    integer s;
+    integer c;
+    reg [NUM_CKPTS-1:0] case_mask;
+    reg [NUM_CKPTS*THREAD_W-1:0] case_owner;
+    for (r = 0; r < RES_CASES; r = r + 1) begin
+      case_mask = {NUM_CKPTS{1'b0}};
       for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
-        offer_ok_next[t*CKPT_PER_GROUP+s] = (spare > s[CNT_W-1:0]);
+        if (r[s]) begin
+          case_mask[ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
+        end
       end
+      case_owner = ck_owner_q;
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        if (case_mask[c]) begin
+          case_owner[c*THREAD_W+:THREAD_W] = rn_ck_tid;
+        end
+      end
+      offer_case[r] = offer_of((ck_live_q & ~free_mask) | case_mask, case_owner);
     end
+  end
+
+  always @* begin : b_offer
+    {free_next, offer_id_next, offer_ok_next} = offer_case[res_take];
   end
 
   // CHECKPOINT STORE WRITE
