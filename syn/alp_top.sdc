@@ -1,0 +1,40 @@
+# Core clock, 400 MHz
+create_clock -name clk -period 2500 [get_ports clk]
+set_clock_uncertainty 100 [get_clocks clk]
+
+# The flops across every port sit on the core's clock tree, so port paths
+# start and end at the same latency as the flops inside. An ideal latency
+# keeps synthesis from crediting port paths with the delay of the tree.
+set_clock_latency 0 [get_clocks clk]
+
+# Port groups
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set switch_acks [get_ports {pw_int_switch_ack* pw_fp_switch_ack*}]
+
+# Input delays
+# The decode, issue, execution and commit blocks launch from their own flops
+# on the core clock, with a fifth of the period on their side of the border.
+# The earliest change is a flop's clock-to-output delay.
+set_input_delay -max 500 -clock clk $data_inputs
+set_input_delay -min 50 -clock clk $data_inputs
+
+# Output delays
+# Receivers take a fifth of the period before their flops. The minimum
+# delay is negative by a receiving flop's hold time and the skew between
+# blocks, so outputs must not change within 30 ps of the edge.
+set_output_delay -max 500 -clock clk [all_outputs]
+set_output_delay -min -30 -clock clk [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Timing exceptions
+# The asynchronous reset is timed once the reset tree is built, because it
+# is unbuffered before placement.
+set_false_path -from [get_ports rst_n]
+
+# A power switch acknowledge comes from the switch chain with no timing
+# relation to the clock. The bank power manager takes it through a two-flop
+# synchronizer, and the array model reads it only in simulation.
+set_false_path -from $switch_acks
