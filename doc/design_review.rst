@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it cycle by
+cycle and reported the faults they could show. A second reading of the plan
+against the requirements found six more cases (RV-1 to RV-6). The table keeps
+each fault, its severity, the fix taken and the test or run that covers it.
+A fix in a unit that is not built yet is a rule in the interface
+specification and an entry in the test plan, and its test names the unit it
+waits for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Back-to-back groups of one thread. The second group reads the map in
+       the first stage before the first group writes it at the end of the
+       second, so ``addi x5,x5,1`` followed by ``add x6,x5,x7`` in the next
+       group reads the old ``x5``. The old tag is then released twice and
+       the new one never.
+     - High
+     - The first stage also compares the group's registers with the
+       destinations of the same-thread group in the second stage, which then
+       takes that group's final tags in place of the map values.
+     - Top level ``dr1_boundary``, rename unit ``dr1_back_to_back``, with the model's release-exactly-once check on
+   * - DR-2
+     - With two free checkpoints, group A in the second stage takes both
+       while group B in the first stage still counts two, enters the second
+       stage without one and overwrites a live checkpoint. The output credit
+       had the same race.
+     - High
+     - Checkpoint ids and the credit are reserved when a group moves into the
+       second stage, excluding what that stage holds, and returned when the
+       group is killed there.
+     - Top level ``dr2_ckpt_credit``, rename unit ``dr2_ckpt_credit``, checkpoint unit ``dr2_race``
+   * - DR-3
+     - Writeback ready was decided from the queue alone, but two batches are
+       in flight when it is registered. Six results for one bank in two
+       cycles, or results for a waking bank after a late acknowledge,
+       overflow the eight-entry queue and a result is lost.
+     - High
+     - Ready for the next cycle counts the exact overflow of the batch
+       accepted in this cycle plus the worst overflow of a full next batch.
+       Results come no earlier than three cycles after rename, so waking banks
+       normally see none.
+     - Top level ``dr3_one_bank``, writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``. The formal proof that no result is dropped is not written yet
+   * - DR-4
+     - A hint that the producer will be on the bus in R1 cannot be kept,
+       because writeback may be held back in that cycle, and a wrong value
+       was delivered without a replay.
+     - High
+     - The bus hint names R0 only. It is matched against the results accepted
+       in R0, and the slot is replayed when nothing matches.
+     - Top level ``dr4_bus_hints``, arbiter unit ``bus_hints``
+   * - DR-5
+     - With the count update one cycle late, a count of 5 with two
+       eliminations pending lets the next group eliminate two more, the
+       three-bit count wraps and a mapped register is freed. A same-cycle
+       update was estimated at about 3.0 ns.
+     - High
+     - Count updates are one cycle late by design, and every reader sees the
+       stored count plus the pending update.
+     - Top level ``dr5_move_loop``, ``dr5_move_loop_mispredict`` and ``corner_mispredict_saturation``, rename unit ``dr5_move_saturate`` and ``dr5_move_saturate_mispredict``, allocator unit ``saturate``, the count assertions of ``alp_alloc_sva``. The formal proof that a count never wraps is not written yet
+   * - DR-6
+     - An ``fmadd.d`` whose three sources sit in one FP bank needs three read
+       ports where the bank has two, so it is replayed for ever.
+     - High
+     - The slot gets two ports, the values read are filled into the FP cache
+       and held until the retry hits them, and the retry needs one port.
+     - Top level ``dr6_fp3_cache_on`` and ``dr6_fp3_cache_off``, arbiter unit ``split_fill`` and ``bounded_retry``, the bounded retry assertion of ``alp_rdarb_sva``
+   * - DR-7
+     - Retention required that no register of the bank await a result, but
+       the missing load and its dependents await results for the whole
+       stall, so only 25 to 37.5% of integer bank-cycles could be saved.
+     - High
+     - Retention is allowed while registers await results, after an idle
+       time. A result for a retained bank is queued and starts the exit, and
+       the writeback ready rule counts such registers.
+     - Waits for the bank power manager: long-miss target run and a directed
+       test of a result for a retained bank (test plan, power section)
+   * - DR-8
+     - Packing puts each group's destinations two at a time into the same
+       four banks, so one running thread's reads concentrate there. An
+       estimate gave 3.6% replays at 60% of reads served without a bank.
+     - Medium
+     - Packing is kept, because the gating target needs it. Same-tag reads
+       share a port, retries win, and the cache carries reads of recent
+       values. The replay figure is measured single-thread and two-thread.
+     - Top level ``measure_read_1t`` and ``measure_read_2t``
+   * - DR-9
+     - Deciding the first-stage stall from the exact allocate-or-share
+       classification needs a map read, a count read over every register and
+       the saturation sum ahead of the stall fan-out, about 2.95 ns.
+     - High
+     - The first stage stalls on an upper bound, the slots with a
+       destination of the class that are not zero idioms. The exact
+       classification is made in the second stage.
+     - Synthesis and timing of ``alp_rename`` alone at the large build (``make synth-unit``)
+   * - RV-1
+     - A bank can be isolated for retention in the cycle after a read was
+       granted to it in R0, so R1 reads the clamp value and delivers it as a
+       good operand.
+     - High
+     - The power manager closes a bank to new reads one cycle before
+       isolation (``pm_bank_rd_ok`` falls first), so R0 replays new reads
+       while granted ones finish in R1.
+     - Waits for the bank power manager: directed test of a read granted in
+       the cycle retention starts (test plan, power section)
+   * - RV-2
+     - Retention entry after writeback ready was given. Six results for a
+       bank are accepted while it is still on, the bank enters retention
+       before they reach WB1, and two of them find no room in the queue.
+     - High
+     - Entry is deferred while a result for the bank is accepted on the bus,
+       and the ready rule counts a bank about to enter retention as not
+       powered (``pm_bank_closing``).
+     - The ready rule already counts closing banks (writeback unit ``closed_bank_then_open`` and ``waking_bank``, which drive ``pm_bank_closing``). Entry deferral
+       waits for the bank power manager
+   * - RV-3
+     - Squashed three-source FP micro-ops leave their fills held in the FP
+       cache. Enough squashes hold every entry, a later three-source
+       micro-op finds no victim for its fills, and it is replayed for ever.
+     - High
+     - A redirect of a thread clears the hold on every fill of that thread,
+       those arriving in the same cycle included, and held entries are
+       bounded below the cache size.
+     - Register cache unit ``fill_hold`` and ``fill_redirect_window``, the held-entry bound in ``alp_rcache_sva``
+   * - RV-4
+     - A fill read from a bank in R1 can enter the FP cache after its
+       register was freed in R0, and later hit as a stale value once the
+       register is allocated again.
+     - High
+     - Every free broadcast is compared with the fills in flight from the R0
+       grant until the cache write, and matching fills are dropped.
+     - Arbiter unit ``frees_racing_fills``, register cache unit ``free_realloc``
+   * - RV-5
+     - The power-switch acknowledges are asynchronous to the core clock but
+       entered the bank state machines unsynchronized, so one flop can see a
+       rising acknowledge and another not.
+     - Medium
+     - Each acknowledge goes through a two-flop synchronizer wrapper
+       (``alp_sync``), and the interface specification asks the switch to
+       acknowledge within one cycle so the wake still takes four.
+     - Waits for the bank power manager: wake timing test with acknowledge
+       delays of zero to four cycles (test plan, power section)
+   * - RV-6
+     - A thread stalled on a long miss can hold every checkpoint. Its next
+       group with a branch stalls in the first rename stage, which held both
+       threads, so the other thread renamed nothing for the whole miss.
+     - High
+     - A group that waits for a reason of its own thread is parked in a
+       per-thread holding register, so the other thread keeps renaming, and
+       each thread keeps ``CKPT_RESERVE`` checkpoints available to itself.
+     - Rename unit ``long_miss_ckpt_hold`` and ``walk_other_thread``, checkpoint unit ``reserve_rule``

@@ -1,0 +1,137 @@
+Microarchitecture
+=================
+
+The block is a set of units joined by ``alp_top``. Rename turns each decoded
+group into physical tags with the help of the two allocators and the
+checkpoint unit. The operand path serves issue-time reads from the writeback
+stage, the register caches, the delayed-write queues and the banked arrays.
+The writeback path puts results into the banks or the queues. The control
+block holds the policy enables, the error status and the counters.
+
+.. code-block:: text
+
+    rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
+                     |  ^       |  ^
+                     |  |       v  |
+                  SHARE |     CKPT (checkpoints, commit maps, walk) <-- redirect, resolve
+                     |  |
+                     v  |
+                  ALLOC int / ALLOC fp (counts, picker) <------------- release bus
+                     | frees                     ^ bank state
+                     v                           |
+    operand requests --> RDARB int/fp <-- RCACHE int/fp        (power manager)
+                          |   ^              ^
+                          v   |              |
+                       REGFILE int/fp <-- WBUF int/fp <------------- writeback bus
+                          |
+                          v
+                    operand data, replay                        CSR <--> APB4
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Prefix
+     - Instances
+     - Notes
+   * - Rename
+     - ``alp_rename``
+     - ``rn_``
+     - 1
+     - ``doc/units/rename.rst``
+   * - Sharing
+     - ``alp_share``
+     - ``sh_``
+     - 1, inside rename
+     - ``doc/units/rename.rst``
+   * - Checkpoints and recovery
+     - ``alp_ckpt``
+     - ``ck_``
+     - 1
+     - ``doc/units/ckpt.rst``
+   * - Allocator
+     - ``alp_alloc``
+     - ``al_``
+     - int, fp
+     - ``doc/units/alloc.rst``
+   * - Register arrays
+     - ``alp_regfile``
+     - ``rf_``
+     - int, fp
+     - ``doc/units/regfile.rst``
+   * - Read-port arbiter
+     - ``alp_rdarb``
+     - ``ra_``
+     - int, fp
+     - ``doc/units/rdarb.rst``
+   * - Register cache
+     - ``alp_rcache``
+     - ``rc_``
+     - int, fp
+     - ``doc/units/rcache.rst``
+   * - Writeback buffer
+     - ``alp_wbuf``
+     - ``wb_``
+     - int, fp
+     - ``doc/units/wbuf.rst``
+   * - Control and counters
+     - ``alp_csr``
+     - ``cs_``
+     - 1
+     - ``doc/units/csr.rst``
+   * - Bank power manager
+     - ``alp_pwrmgr``
+     - ``pm_``
+     - 1
+     - Not built yet. Every bank is held on
+
+Wrappers hold the flop arrays (``alp_ram_2r2w``), the clock gates
+(``alp_clkgate``) and the synchronizers (``alp_sync``). Each unit's include
+file supplies the build constants, and a unit with integer and FP instances
+takes ``IS_FP`` to choose its sizes.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Stages
+   * - Rename
+     - Input register, RN1 (map read, in-group compares, candidate pick,
+       stall), RN2 (classification, tag assignment, map and checkpoint write,
+       count and use increments), output register. A group accepted in C
+       leaves in C+3 at the earliest
+   * - Operand read
+     - R0 (source choice, port arbitration), R1 (replay shown, bank read,
+       select), R2 (operand data shown)
+   * - Writeback
+     - W (accept), WB1 (bank write or queue, cache insertion), in a bank or
+       the queue from W+2
+   * - Counts
+     - Allocations, eliminations and releases of cycle X are pending in X+1
+       and stored at its end. Readers add the pending update
+
+Timing is closed unit by unit. Paths that missed were split inside their unit,
+and the port timing of the interface specification is unchanged.
+
+How the plan was changed
+------------------------
+
+The review of the plan led to changes that are recorded with their cases in
+``doc/design_review.rst``. Two of them change the structure given in the
+plan:
+
+- A stall in RN1 no longer holds both threads. A group that waits for a
+  checkpoint or for its thread's walk is parked in a per-thread holding
+  register, and each thread keeps ``CKPT_RESERVE`` checkpoints available to
+  itself (RV-6).
+- The redirect port is one per thread, so a mispredict of one thread and a
+  flush of the other can meet in one cycle. A flush and a mispredict of one
+  thread in one cycle cannot be presented, and the reorder buffer presents
+  the flush.
