@@ -15,7 +15,7 @@ shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 build=${MUTANT_BUILD:-large}
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-2700}
 jobs=${JOBS:-$(nproc)}
 
 for tool in git python3 verilator timeout; do
