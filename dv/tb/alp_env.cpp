@@ -118,19 +118,26 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   for (int i = 0; i < cycles; i++) {
     clear_inputs();
     if (garbage) {
-      // Inputs are ignored in reset
-      top_->rn_in_valid = rng_() & 1;
-      put_field(top_->rn_in_slot_valid, 0, cfg_->rn_width, rng_());
-      put_field(top_->rn_in_dst_valid, 0, cfg_->rn_width, rng_());
-      put_field(top_->rl_valid, 0, cfg_->rl_slots, rng_());
-      put_field(top_->rl_tag, 0, cfg_->tag_w, rng_() % cfg_->bank_regs[0]);
-      put_field(top_->op_int_valid, 0, cfg_->rd_slots[0], rng_());
-      put_field(top_->wb_int_valid, 0, cfg_->wb_ports[0], rng_());
-      put_field(top_->redir_valid, 0, cfg_->num_threads, rng_());
-      put_field(top_->br_valid, 0, cfg_->br_resolve, rng_());
-      top_->rn_out_credit = rng_() & 1;
-      top_->PSEL = rng_() & 1;
-      top_->PENABLE = rng_() & 1;
+      // Inputs are ignored in reset; the mask picks the ports that get random values
+      const int m = k_.reset_garbage;
+      if (m & 1) {
+        top_->rn_in_valid = rng_() & 1;
+        put_field(top_->rn_in_slot_valid, 0, cfg_->rn_width, rng_());
+        put_field(top_->rn_in_dst_valid, 0, cfg_->rn_width, rng_());
+      }
+      if (m & 2) {
+        put_field(top_->rl_valid, 0, cfg_->rl_slots, rng_());
+        put_field(top_->rl_tag, 0, cfg_->tag_w, rng_() % cfg_->bank_regs[0]);
+      }
+      if (m & 4) put_field(top_->op_int_valid, 0, cfg_->rd_slots[0], rng_());
+      if (m & 8) put_field(top_->wb_int_valid, 0, cfg_->wb_ports[0], rng_());
+      if (m & 16) put_field(top_->redir_valid, 0, cfg_->num_threads, rng_());
+      if (m & 32) put_field(top_->br_valid, 0, cfg_->br_resolve, rng_());
+      if (m & 64) top_->rn_out_credit = rng_() & 1;
+      if (m & 128) {
+        top_->PSEL = rng_() & 1;
+        top_->PENABLE = rng_() & 1;
+      }
     }
     top_->rst_n = 0;
     drive_power();
@@ -168,7 +175,7 @@ void AlpEnv::sample_outputs() {
   if (since_reset_ > 2 && (!wb_rdy_[0] || !wb_rdy_[1])) stats_.wb_ready_low++;
   if (since_reset_ == 2) {
     for (int t = 0; t < cfg_->num_threads; t++)
-      if (!rdy_[t]) fail("rename ready low in the second cycle after reset");
+      if (!rdy_[t]) fail("rename ready of thread " + std::to_string(t) + " low in the second cycle after reset");
     if (!wb_rdy_[0] || !wb_rdy_[1]) fail("writeback ready low in the second cycle after reset");
   }
 }
@@ -992,8 +999,9 @@ bool AlpEnv::step() {
   // mid-traffic reset
   for (long at : k_.reset_at)
     if (at == cycle_) {
-      std::printf("INFO cycle %ld: reset in traffic\n", cycle_);
-      do_reset(rnd(1, 4), true);
+      std::printf("INFO cycle %ld: reset in traffic, walks end at %ld %ld\n", cycle_, threads_[0].walk_until,
+                  threads_[1].walk_until);
+      do_reset(rnd(1, 4), k_.reset_garbage);
       last_progress_ = cycle_;
       return !failed();
     }
@@ -1219,7 +1227,7 @@ bool AlpEnv::leak_check() {
 }
 
 bool AlpEnv::run(long cycles) {
-  do_reset(rnd(2, 5), true);
+  do_reset(rnd(2, 5), k_.reset_garbage);
 
   // register set-up before traffic
   if (!apb_idle()) {

@@ -58,6 +58,7 @@ struct EnvKnobs {
   int group_max = 99;
   long warmup = 50;
   bool trace = false;
+  int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
 };
 
 struct EnvStats {

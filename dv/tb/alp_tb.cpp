@@ -79,6 +79,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.group_max = static_cast<int>(o.num("group-max", k.group_max));
   k.warmup = static_cast<long>(o.num("warmup", k.warmup));
   k.trace = o.num("trace", 0) != 0;
+  k.reset_garbage = static_cast<int>(o.num("reset-garbage", k.reset_garbage));
   if (o.has("reset-at")) {
     std::string list = o.str("reset-at", "");
     size_t p = 0;
