@@ -128,23 +128,15 @@ module alp_alloc (
       .al_count     (al_count),
       .al_count_eff (al_count_eff),
       .al_live      (al_live),
+      .al_read_tag  (rn_cnt_tag),
+      .al_read_count(al_cnt),
       .al_free_valid(al_free_valid),
       .al_free_tag  (al_free_tag),
       .al_underflow (al_underflow)
   );
 
-  // COUNT READ PORT
+  // EFFECTIVE COUNTS
   wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
-  reg [RN_WIDTH*COUNT_W-1:0] cnt_read;
-  integer r;
-
-  always @* begin
-    for (r = 0; r < RN_WIDTH; r = r + 1) begin
-      cnt_read[r*COUNT_W+:COUNT_W] = eff_word[rn_cnt_tag[r*TAG_W+:TAG_W]];
-    end
-  end
-
-  assign al_cnt = cnt_read;
 
   // OWNER AND WRITTEN BITS
   // Both change at the end of the RN2 cycle, a cycle ahead of the count, so

@@ -9,6 +9,8 @@ module alp_alloc_count (
     al_count,
     al_count_eff,
     al_live,
+    al_read_tag,
+    al_read_count,
     al_free_valid,
     al_free_tag,
     al_underflow
@@ -39,6 +41,10 @@ module alp_alloc_count (
   output [TAG_SPACE*COUNT_W-1:0] al_count;
   output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   output [TAG_SPACE-1:0] al_live;
+
+  // COUNT READS
+  input [RN_WIDTH*TAG_W-1:0] al_read_tag;
+  output [RN_WIDTH*COUNT_W-1:0] al_read_count;
 
   // FREES AND ERRORS
   output [RL_SLOTS-1:0] al_free_valid;
@@ -88,7 +94,9 @@ module alp_alloc_count (
   end
 
   // PER-REGISTER COUNTS
-  wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
+  wire [  COUNT_W-1:0] count_word[0:TAG_SPACE-1];
+  wire [  COUNT_W-1:0] eff_word  [0:TAG_SPACE-1];
+  wire [TAG_SPACE-1:0] is_reg;
 
   genvar b;
   genvar e;
@@ -141,12 +149,16 @@ module alp_alloc_count (
             end
           end
 
+          assign count_word[TAG] = count_q;
           assign eff_word[TAG] = eff;
+          assign is_reg[TAG] = 1'b1;
           assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
           assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (|inc_hit);
         end else begin : g_hole
+          assign count_word[TAG] = {COUNT_W{1'b0}};
           assign eff_word[TAG] = {COUNT_W{1'b0}};
+          assign is_reg[TAG] = 1'b0;
           assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_live[TAG] = 1'b0;
@@ -154,6 +166,47 @@ module alp_alloc_count (
       end
     end
   endgenerate
+
+  // COUNT READ PORT
+  // A read matches its own tag against the pending events and adds them to
+  // the stored count, so it does not wait for the update of every register.
+  reg [RN_WIDTH*COUNT_W-1:0] read_count;
+  reg [TAG_W-1:0] read_tag;
+  reg [15:0] read_inc_bits;
+  reg [15:0] read_dec_bits;
+  reg [SUM_W-1:0] read_inc;
+  reg [SUM_W-1:0] read_dec;
+  reg [SUM_W-1:0] read_total;
+  reg [COUNT_W-1:0] read_eff;
+  integer rd;
+  integer ev;
+
+  always @* begin
+    for (rd = 0; rd < RN_WIDTH; rd = rd + 1) begin
+      read_tag = al_read_tag[rd*TAG_W+:TAG_W];
+      read_inc_bits = 16'd0;
+      read_dec_bits = 16'd0;
+      for (ev = 0; ev < INC_EVENTS; ev = ev + 1) begin
+        read_inc_bits[ev] = al_pend_inc_valid_q[ev] && (al_pend_inc_tag_q[ev*TAG_W+:TAG_W] == read_tag);
+      end
+      for (ev = 0; ev < RL_SLOTS; ev = ev + 1) begin
+        read_dec_bits[ev] = al_pend_dec_valid_q[ev] && (al_pend_dec_tag_q[ev*TAG_W+:TAG_W] == read_tag);
+      end
+      read_inc   = {{(SUM_W - 5) {1'b0}}, ones16(read_inc_bits)};
+      read_dec   = {{(SUM_W - 5) {1'b0}}, ones16(read_dec_bits)};
+      read_total = {{(SUM_W - COUNT_W) {1'b0}}, count_word[read_tag]} + read_inc;
+      if (!is_reg[read_tag] || (read_total < read_dec)) begin
+        read_eff = {COUNT_W{1'b0}};
+      end else if (read_total - read_dec > {{(SUM_W - COUNT_W) {1'b0}}, COUNT_MAX}) begin
+        read_eff = COUNT_MAX;
+      end else begin
+        read_eff = read_total[COUNT_W-1:0] - read_dec[COUNT_W-1:0];
+      end
+      read_count[rd*COUNT_W+:COUNT_W] = read_eff;
+    end
+  end
+
+  assign al_read_count = read_count;
 
   // FREE BROADCAST
   // Each release slot checks its own tag, so the broadcast needs no search of
