@@ -47,6 +47,10 @@ for c in $cases; do
     run_one "$c" 1 "$c"
 done
 run_one moves_both_classes 1 moves_both_classes
+if [ "$build" = large ]; then
+    run_one pick_alternate 1 pick_alternate
+    run_one pick_alternate 2 pick_alternate_seed2
+fi
 run_one dr1_back_to_back 6 dr1_back_to_back_seed6
 for s in 1 2 3 4; do
     run_one random "$s" "random_seed$s"

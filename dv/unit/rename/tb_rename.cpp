@@ -219,6 +219,7 @@ struct Knobs {
     int measure_from = 200;
     int flush_every = 0;
     double p_branch_t[2] = {-1, -1};
+    bool check_pick = false;  // both threads holding must alternate
 };
 
 struct Bench {
@@ -263,6 +264,11 @@ struct Bench {
              flushes = 0, takes = 0;
     int walk_tid = -1;
     int min_free = NCKPT;
+    uint64_t both_held_cycles = 0;
+
+    // thread pick of the last cycle
+    bool last_both_held = false, last_pick_valid = false;
+    int last_pick_tid = 0;
 
     explicit Bench(uint64_t seed) : top(new Vtb_rename), rng(seed) {}
 
@@ -288,6 +294,7 @@ struct Bench {
         credit_returns.clear();
         move_en = zero_en = true;
         proto_expect = false;
+        last_both_held = last_pick_valid = false;
     }
 
     Group random_group(int tid) {
@@ -648,6 +655,25 @@ struct Bench {
         proto_expect = false;
         int pick_tid = d.rn_pick_tid;
         int need[2] = {(int)d.rn_pick_int_need, (int)d.rn_pick_fp_need};
+
+        // thread pick
+        // With no branch no group is refused for checkpoints, so two threads
+        // that hold groups in consecutive cycles are picked in turn.
+        if (k.check_pick) {
+            bool held[2] = {!accepted[0].empty(), T > 1 && !accepted[1].empty()};
+            bool both = held[0] && held[1];
+            CHECK((bool)d.rn_pick_valid == (held[0] || held[1]), "pick valid %d with groups held %d %d",
+                  (int)d.rn_pick_valid, held[0], held[1]);
+            if (d.rn_pick_valid) CHECK(held[pick_tid], "thread %d picked with no group held", pick_tid);
+            if (both && last_both_held && last_pick_valid) {
+                both_held_cycles++;
+                CHECK(pick_tid != last_pick_tid, "thread %d picked twice in a row while both threads hold groups",
+                      pick_tid);
+            }
+            last_both_held = both;
+            last_pick_valid = d.rn_pick_valid;
+            last_pick_tid = pick_tid;
+        }
         for (int c = 0; c < 2; c++) {
             int limit = W;
             if (coin(k.p_short_offer)) limit = rnd(W + 1);
@@ -1059,6 +1085,16 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     } else if (name == "credit_backpressure") {
         k.credit_init = 2;
         k.credit_delay_max = 12;
+    } else if (name == "pick_alternate") {
+        // Slow credits keep a group in both threads, and the reset at cycle
+        // 1000 checks the pick again from its reset state.
+        k.p_branch = 0.0;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.credit_init = 2;
+        k.credit_delay_max = 6;
+        k.reset_at = 1000;
+        k.check_pick = true;
     } else if (name == "reset_mid_traffic") {
         k.reset_at = 1500;
     } else if (name == "random") {
@@ -1134,6 +1170,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (max_free >= 0 && b.min_free > max_free) {
         failures++;
         note += "; checkpoints never ran short";
+    }
+    if (k.check_pick && b.both_held_cycles < 200) {
+        failures++;
+        note += "; too few cycles with both threads holding";
     }
     if (want_sat && b.saturations == 0) {
         failures++;
