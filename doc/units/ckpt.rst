@@ -94,6 +94,9 @@ applied in order, so the highest slot wins on one entry. Entry 0 (integer x0)
 is never written and stays ``ZERO_TAG``.
 
 An exception or flush of thread ``t`` (``redir_kind`` 1 or 2) frees every checkpoint of ``t`` and starts the walk.
+In the first cycle after reset it starts no walk, because no group has been
+renamed yet and the speculative maps still equal the commit maps. Rename is
+then ready from the second cycle after reset, as the interface requires.
 
 .. list-table::
    :header-rows: 1

@@ -141,7 +141,9 @@ no allocation, share, use increment or checkpoint write, and returns its
 credit. A mispredict loads ``ck_restore_map`` at the end of the cycle. During
 a walk each ``ck_walk_valid`` cycle writes WALK_RATE entries of the thread's
 map through the same write ports. The ready of a walking thread is low from
-the cycle after the redirect through the cycle of the last walk step.
+the cycle after the redirect through the cycle of the last walk step. An
+exception or flush in the first cycle after reset starts no walk, so it does
+not hold the ready low in the second cycle.
 
 Where events meet
 -----------------

@@ -103,6 +103,19 @@ module alp_ckpt (
     end
   end
 
+  // FIRST CYCLE AFTER RESET
+  // The speculative maps still equal the commit maps in that cycle, so an
+  // exception or flush starts no walk and rename is ready from the next cycle.
+  reg ck_started_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_started_q <= 1'b0;
+    end else begin
+      ck_started_q <= 1'b1;
+    end
+  end
+
   // CHECKPOINT STATE
   reg [NUM_CKPTS-1:0] ck_live_q;  // reserved or written
   reg [NUM_CKPTS*THREAD_W-1:0] ck_owner_q;
@@ -215,7 +228,7 @@ module alp_ckpt (
 
       // exception or flush
       if (redir_act[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
-        walk_start[t] = 1'b1;
+        walk_start[t] = ck_started_q;
         free_mask = free_mask | owner_match;
       end
     end

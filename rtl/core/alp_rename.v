@@ -401,14 +401,25 @@ module alp_rename (
   endgenerate
 
   // HOLDING UPDATE
+  // An exception or flush in the first cycle after reset starts no walk,
+  // because the maps still equal the commit maps, so ready rises on time.
   wire in_accept = rn_in_valid & in_open;
   reg [NUM_THREADS-1:0] walk_hold;
+  reg rn_started_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rn_started_q <= 1'b0;
+    end else begin
+      rn_started_q <= 1'b1;
+    end
+  end
 
   always @* begin
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       walk_hold[t] = (ck_walk_busy[t] & ~(ck_walk_valid[t] &
                       (ck_walk_step[t*WALK_STEP_W+:WALK_STEP_W] == WALK_LAST))) |
-                     (redir_valid[t] & (redir_kind[t*2+:2] != REDIR_MISPREDICT));
+                     (redir_valid[t] & (redir_kind[t*2+:2] != REDIR_MISPREDICT) & rn_started_q);
     end
   end
 

@@ -64,11 +64,18 @@ module alp_ckpt_sva (
   logic tid_redirect;
   logic [NUM_THREADS*NUM_CKPTS-1:0] thread_masks;
   logic [NUM_THREADS-1:0] walk_starts;
+  logic started_q;
+
+  // No walk starts in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       walk_starts[t] = redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT) &&
-                       (redir_kind[t*2+:2] != 2'd3);
+                       (redir_kind[t*2+:2] != 2'd3) && started_q;
       for (int c = 0; c < NUM_CKPTS; c++) begin
         thread_masks[t*NUM_CKPTS+c] = ck_live_q[c] &&
             (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
@@ -198,6 +205,9 @@ module alp_ckpt_sva (
     end
   endgenerate
 
+  a_no_walk_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> ck_walk_busy == '0);
+
   // A killed group neither reserves nor writes
   a_reserve_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n) (rn_ck_reserve != '0) |-> !tid_redirect);
@@ -207,8 +217,7 @@ module alp_ckpt_sva (
   generate
     for (gt = 0; gt < NUM_THREADS; gt++) begin : g_thread
       wire [CKPT_W-1:0] redir_id = redir_ckpt[gt*CKPT_W+:CKPT_W];
-      wire walk_start = redir_valid[gt] && (redir_kind[gt*2+:2] != REDIR_MISPREDICT) &&
-                        (redir_kind[gt*2+:2] != 2'd3);
+      wire walk_start = walk_starts[gt];
       wire [WALK_STEP_W-1:0] step = ck_walk_step[gt*WALK_STEP_W+:WALK_STEP_W];
       logic commit_seen;
 

@@ -86,6 +86,7 @@ class CkModel {
     walk_active_.assign(cfg.threads, false);
     walk_step_.assign(cfg.threads, 0);
     next_age_ = 0;
+    started_ = false;
   }
 
   // STATE QUERIES
@@ -154,7 +155,7 @@ class CkModel {
           o.err = true;
         }
       }
-      bool flush = is_flush(in, t);
+      bool flush = is_flush(in, t) && started_;
       o.walk_busy[t] = walk_active_[t] || flush;
       o.walk_valid[t] = walk_active_[t] && !flush;
       o.walk_step[t] = walk_step_[t];
@@ -185,11 +186,14 @@ class CkModel {
         if (live_[c] && owner_[c] == t && age_[c] >= from) next_live[c] = false;
     }
 
-    // exceptions and flushes free every checkpoint of the thread and (re)start the walk
+    // exceptions and flushes free every checkpoint of the thread and (re)start the walk,
+    // except in the first cycle after reset, where the maps already agree
     for (int t = 0; t < cfg.threads; t++) {
       if (is_flush(in, t)) {
         for (int c = 0; c < cfg.ckpts; c++)
           if (live_[c] && owner_[c] == t) next_live[c] = false;
+      }
+      if (is_flush(in, t) && started_) {
         walk_active_[t] = true;
         walk_step_[t] = 0;
       } else if (walk_active_[t]) {
@@ -227,6 +231,7 @@ class CkModel {
     }
 
     live_ = next_live;
+    started_ = true;
     return ok;
   }
 
@@ -246,4 +251,5 @@ class CkModel {
   std::vector<bool> walk_active_;
   std::vector<int> walk_step_;
   uint64_t next_age_ = 0;
+  bool started_ = false;
 };

@@ -1054,9 +1054,14 @@ static bool case_reset_mid(Bench& b) {
       b.expect_restore(t, ids[0], "restore after reset");
       b.tick();
     } else if (access == 1) {
+      // a flush in the first cycle starts no walk, as the maps still agree
       b.commit(0, t, 1, 2, 0xa5);
       b.flush(t, KIND_EXCEPTION);
-      b.expect_walk(t, true, false, 0, "flush in the first cycle");
+      b.expect_walk(t, false, false, 0, "flush in the first cycle");
+      b.tick();
+      b.expect_walk(t, false, false, 0, "no walk after a flush in the first cycle");
+      b.flush(t, KIND_EXCEPTION);
+      b.expect_walk(t, true, false, 0, "flush in the second cycle");
       b.tick();
       b.expect_walk(t, true, true, 0, "walk after reset");
       for (int step = 0; step < WALK_STEPS; step++) {
