@@ -9,21 +9,22 @@ mkdir -p "$out"
 rm -f "$out"/*.log "$out"/jobs.txt
 
 # JOB LIST
-for run in dv/unit/*/run.sh; do
-    unit=$(basename "$(dirname "$run")")
-    for build in large small; do
-        echo "unit-$unit-$build $run $build $out/unit-$unit-$build" >> "$out/jobs.txt"
-    done
-done
+# The longest jobs start first.
+if [ -x dv/mutants/run.sh ]; then
+    echo "mutants dv/mutants/run.sh --ci $out/mutants" >> "$out/jobs.txt"
+fi
 if [ -x dv/run_top.sh ]; then
     for build in large small; do
         echo "top-verilator-$build dv/run_top.sh $build verilator $out/top-verilator-$build" >> "$out/jobs.txt"
     done
     echo "top-poppy-small dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list" >> "$out/jobs.txt"
 fi
-if [ -x dv/mutants/run.sh ]; then
-    echo "mutants dv/mutants/run.sh --ci $out/mutants" >> "$out/jobs.txt"
-fi
+for run in dv/unit/*/run.sh; do
+    unit=$(basename "$(dirname "$run")")
+    for build in large small; do
+        echo "unit-$unit-$build $run $build $out/unit-$unit-$build" >> "$out/jobs.txt"
+    done
+done
 
 # RUN
 run_job() {
