@@ -4,6 +4,11 @@
 #include <cstdio>
 #include <map>
 
+// error status bits
+static const uint32_t kErrCkpt = 0x040;
+static const uint32_t kErrCredit = 0x080;
+static const uint32_t kErrRename = 0x100;
+
 AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed)
     : ctx_(ctx), top_(top), cfg_(cfg), k_(knobs), rng_(seed) {
   model_.init(cfg);
@@ -223,6 +228,9 @@ void AlpEnv::observe_rename() {
       u.src_ready[k] = get_field(top_->rn_out_src_ready, idx, 1);
     }
     u.out_cycle = cycle_;
+    if (u.x0_dst || u.no_ckpt) expected_errors |= kErrRename;
+    x0_done_ |= u.x0_dst;
+    third_done_ |= u.no_ckpt;
   }
   const long sat_before = model_.saturated_moves;
   model_.rename_group(cycle_, tid, g.slots);
@@ -301,6 +309,10 @@ void AlpEnv::observe_replays() {
       if (miss) stats_.hint_replays++;
       u.attempts++;
       u.issue_cycle = -1;
+      const int bound = retry_bound(u);
+      if (bound > 0 && u.bounded_run >= bound)
+        fail("micro-op seq " + std::to_string(u.seq) + " replayed on attempt " + std::to_string(u.bounded_run) +
+             ", retried in its slots two cycles after each replay, bound " + std::to_string(bound));
       if (u.attempts >= k_.max_attempts)
         fail("micro-op seq " + std::to_string(u.seq) + " replayed " + std::to_string(u.attempts) + " times");
       continue;
@@ -713,7 +725,7 @@ bool AlpEnv::form_group(int tid) {
 
 void AlpEnv::drive_decode() {
   presented_tid_ = -1;
-  if (!decode_on_ || chance(k_.decode_idle)) return;
+  if (!decode_on_ || hold_decode_ || chance(k_.decode_idle)) return;
   std::vector<int> order;
   for (int t = 0; t < k_.threads; t++) order.push_back(t);
   if (order.size() == 2 && (rng_() & 1)) std::swap(order[0], order[1]);
@@ -747,6 +759,7 @@ void AlpEnv::drive_decode() {
   Thread& th = threads_[pick];
   if (!th.has_pending && !form_group(pick)) return;
 
+  if (rdy_[pick] && !redirect_[pick]) inject_rename_errors(pick);
   presented_tid_ = pick;
   top_->rn_in_valid = 1;
   top_->rn_in_tid = pick;
@@ -759,9 +772,9 @@ void AlpEnv::drive_decode() {
     }
     const UopDesc& d = p->d;
     put_field(top_->rn_in_slot_valid, s, 1, 1);
-    put_field(top_->rn_in_dst_valid, s, 1, d.dst.valid);
-    put_field(top_->rn_in_dst_fp, s, 1, d.dst.fp);
-    put_field(top_->rn_in_dst_lreg, s * 5, 5, d.dst.num);
+    put_field(top_->rn_in_dst_valid, s, 1, d.dst.valid || p->x0_dst);
+    put_field(top_->rn_in_dst_fp, s, 1, p->x0_dst ? 0 : d.dst.fp);
+    put_field(top_->rn_in_dst_lreg, s * 5, 5, p->x0_dst ? 0 : d.dst.num);
     put_field(top_->rn_in_move, s, 1, d.move);
     put_field(top_->rn_in_zero, s, 1, d.zero);
     put_field(top_->rn_in_branch, s, 1, d.branch);
@@ -779,7 +792,13 @@ void AlpEnv::drive_issue() {
   IssueRec rec;
   rec.cycle = cycle_;
   int free_slots[2] = {std::min(cfg_->rd_slots[0], k_.int_issue_limit), std::min(cfg_->rd_slots[1], k_.fp_issue_limit)};
-  int next_slot[2] = {0, 0};
+  uint64_t taken[2] = {0, 0};
+  // slots held for the timed retries of this cycle
+  uint64_t held[2] = {0, 0};
+  if (k_.retry_timed)
+    for (auto& p : pool_)
+      if (!p->squashed && p->needs_issue && p->attempts > 0 && p->issue_cycle < 0 && p->last_issue == cycle_ - 2)
+        for (int c = 0; c < 2; c++) held[c] |= p->last_slots[c];
 
   // drop finished and squashed entries
   pool_.erase(std::remove_if(pool_.begin(), pool_.end(),
@@ -794,6 +813,7 @@ void AlpEnv::drive_issue() {
   for (auto& p : order) {
     Uop& u = *p;
     if (u.issue_cycle >= 0 || u.out_cycle >= cycle_) continue;
+    if (k_.retry_timed && u.attempts > 0 && u.last_issue > cycle_ - 2) continue;
     if (u.attempts == 0 && chance(k_.issue_skip)) continue;
     std::vector<Operand> ops[2];
     bool ok = true;
@@ -852,18 +872,53 @@ void AlpEnv::drive_issue() {
     if (u.attempts == 0) stats_.issued_uops++;
     stats_.attempts++;
     u.issue_cycle = cycle_;
+    // a timed retry takes its old slots when it needs the same number
+    const bool timed = u.attempts > 0 && u.last_issue == cycle_ - 2;
+    bool same = timed;
+    for (int c = 0; c < 2; c++)
+      if (__builtin_popcountll(u.last_slots[c]) != need[c] || (u.last_slots[c] & taken[c])) same = false;
+    bool clean = true;
+    uint64_t slots_now[2] = {0, 0};
     for (int c = 0; c < 2; c++) {
       const int per = cfg_->rd_ops[c];
+      uint64_t own = same ? u.last_slots[c] : 0;
       for (std::size_t i = 0; i < ops[c].size(); i += per) {
         SlotRec sr;
         sr.cls = c;
-        sr.slot = next_slot[c]++;
+        sr.slot = 0;
+        if (own) {
+          while (!((own >> sr.slot) & 1)) sr.slot++;
+          own &= ~(1ULL << sr.slot);
+        } else {
+          while (((taken[c] | held[c]) >> sr.slot) & 1) sr.slot++;
+          if (sr.slot >= cfg_->rd_slots[c]) {
+            sr.slot = 0;
+            while ((taken[c] >> sr.slot) & 1) sr.slot++;
+          }
+        }
+        taken[c] |= 1ULL << sr.slot;
+        slots_now[c] |= 1ULL << sr.slot;
+        for (std::size_t j = i; j < ops[c].size() && j < i + per; j++)
+          if (ops[c][j].hint == 1 || (ops[c][j].tag != cfg_->zero_tag && bank_closed(c, cfg_->bank_of(ops[c][j].tag))))
+            clean = false;
         sr.u = p;
         for (std::size_t j = i; j < ops[c].size() && j < i + per; j++) sr.ops.push_back(ops[c][j]);
         free_slots[c]--;
         rec.slots.push_back(sr);
       }
     }
+    // retry bound series: a clean first attempt, then clean retries in the same slots two cycles apart
+    if (!clean) {
+      u.bounded_run = 0;
+    } else if (same && u.bounded_run > 0) {
+      u.bounded_run++;
+      stats_.timed_retries++;
+    } else {
+      u.bounded_run = 1;
+    }
+    u.last_issue = cycle_;
+    u.last_slots[0] = slots_now[0];
+    u.last_slots[1] = slots_now[1];
   }
 
   // drive the ports and collect figures
@@ -921,9 +976,117 @@ void AlpEnv::drive_issue() {
   if (!rec.slots.empty()) issued_.push_back(rec);
 }
 
+// PROTOCOL ERRORS
+bool AlpEnv::block_empty() const {
+  for (int t = 0; t < 2; t++)
+    if (!threads_[t].accepted.empty()) return false;
+  return true;
+}
+
+void AlpEnv::inject_rename_errors(int tid) {
+  Thread& th = threads_[tid];
+  if (k_.x0_dst_at >= 0 && !x0_armed_ && cycle_ >= k_.x0_dst_at)
+    for (auto& p : th.pending)
+      if (p && !p->d.dst.valid && !p->d.branch) {
+        p->x0_dst = true;
+        x0_armed_ = true;
+        break;
+      }
+  if (k_.third_branch_at >= 0 && !third_armed_ && cycle_ >= k_.third_branch_at) {
+    int used = 0;
+    int branches = 0;
+    for (auto& p : th.pending)
+      if (p) {
+        used++;
+        branches += p->d.branch;
+      }
+    if (used >= 3) {
+      for (auto it = th.pending.rbegin(); it != th.pending.rend() && branches < 3; ++it)
+        if (*it && !(*it)->d.branch && !(*it)->d.move && !(*it)->d.zero) {
+          (*it)->d.branch = true;
+          branches++;
+        }
+      int seen = 0;
+      for (auto& p : th.pending)
+        if (p && p->d.branch && ++seen == 3) p->no_ckpt = true;
+      third_armed_ = true;
+    }
+  }
+}
+
+void AlpEnv::inject_stray_ckpt() {
+  const bool res = k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at;
+  const bool mis = k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at;
+  if (!res && !mis) return;
+  // no group in the rename stages, so no checkpoint is being taken
+  if (!block_empty() || presented_tid_ >= 0) return;
+  int id = -1;
+  for (int i = 0; i < cfg_->num_ckpts && id < 0; i++)
+    if (!model_.ckpt_live(i) && std::find(resolves_now_.begin(), resolves_now_.end(), i) == resolves_now_.end()) id = i;
+  if (id < 0) return;
+  if (res && static_cast<int>(resolves_now_.size()) < cfg_->br_resolve) {
+    const int i = static_cast<int>(resolves_now_.size());
+    put_field(top_->br_valid, i, 1, 1);
+    put_field(top_->br_ckpt, i * cfg_->ckpt_w, cfg_->ckpt_w, id);
+    stray_resolve_done_ = true;
+    expected_errors |= kErrCkpt;
+    std::printf("INFO cycle %ld: resolution of free checkpoint %d\n", cycle_, id);
+  } else if (mis && !redirect_[0]) {
+    put_field(top_->redir_valid, 0, 1, 1);
+    put_field(top_->redir_kind, 0, 2, 0);
+    put_field(top_->redir_ckpt, 0, cfg_->ckpt_w, id);
+    stray_mispredict_done_ = true;
+    expected_errors |= kErrCkpt;
+    std::printf("INFO cycle %ld: mispredict of free checkpoint %d\n", cycle_, id);
+  }
+}
+
+std::string AlpEnv::injections_missed() const {
+  std::string s;
+  if (k_.x0_dst_at >= 0 && !x0_done_) s += " x0-destination";
+  if (k_.third_branch_at >= 0 && !third_done_) s += " third-branch";
+  if (k_.stray_resolve_at >= 0 && !stray_resolve_done_) s += " stray-resolution";
+  if (k_.stray_mispredict_at >= 0 && !stray_mispredict_done_) s += " stray-mispredict";
+  if (k_.credit_over_at >= 0 && !credit_over_done_) s += " credit-overflow";
+  return s;
+}
+
+// RETRY BOUND
+bool AlpEnv::bank_closed(int cls, int bank) const {
+  const uint64_t ret = cls ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks) : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
+  const uint64_t iso = cls ? get_field(top_->pw_fp_iso, 0, cfg_->num_banks) : get_field(top_->pw_int_iso, 0, cfg_->num_banks);
+  return !ack_[cls][bank] || ((ret >> bank) & 1) || ((iso >> bank) & 1);
+}
+
+// attempts within which a micro-op is granted, 0 for no bound
+int AlpEnv::retry_bound(const Uop& u) const {
+  int bound = 0;
+  if (u.last_slots[0]) bound = cfg_->large ? 8 : 4;
+  if (u.last_slots[1]) {
+    // the FP figure holds only while the FP cache keeps the fills
+    if (!k_.cache_fp) return 0;
+    bound = std::max(bound, cfg_->large ? 7 : 3);
+  }
+  return bound;
+}
+
 // CREDIT
 void AlpEnv::drive_credit() {
   credit_now_ = false;
+  if (k_.credit_over_at >= 0 && !credit_over_done_ && cycle_ >= k_.credit_over_at) {
+    // fill the credit count to its maximum with the block empty, then one more
+    if (credit_to_grant_ == 0 && credit_returns_.empty() && block_empty()) {
+      if (credit_granted_ - groups_since_reset_ < cfg_->credit_max) {
+        credit_now_ = true;
+      } else {
+        credit_over_done_ = true;
+        expected_errors |= kErrCredit;
+        std::printf("INFO cycle %ld: credit beyond the maximum\n", cycle_);
+      }
+      top_->rn_out_credit = 1;
+      return;
+    }
+  }
   if (credit_to_grant_ > 0) {
     credit_now_ = true;
     credit_to_grant_--;
@@ -1037,7 +1200,11 @@ bool AlpEnv::step() {
     drive_writeback();
     drive_redirects_and_commits();
     drive_resolutions();
+    hold_decode_ = (k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at) ||
+                   (k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at) ||
+                   (k_.credit_over_at >= 0 && !credit_over_done_ && cycle_ >= k_.credit_over_at);
     drive_decode();
+    inject_stray_ckpt();
     drive_issue();
   } else {
     accepted_now_.clear();
@@ -1251,6 +1418,8 @@ bool AlpEnv::run(long cycles) {
     if (threads_[t].stream && threads_[t].stream->finite())
       std::printf("INFO thread %d stream position %ld of %ld\n", t, threads_[t].pos, threads_[t].stream->length_known());
   if (on_traffic_end) on_traffic_end(*this);
+  const std::string missed = injections_missed();
+  if (!missed.empty()) fail("protocol errors never driven:" + missed);
 
   // DRAIN
   decode_on_ = false;

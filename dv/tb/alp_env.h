@@ -48,10 +48,17 @@ struct EnvKnobs {
   int squash_delay_max = 3;
   int ack_delay_max = 2;
   int max_attempts = 12;
+  bool retry_timed = false;      // replayed micro-ops retried two cycles after issue, same slots
+  bool cache_fp = true;
   long watchdog = 3000;
   std::vector<long> reset_at;
   long release_free_at = -1;     // error injection cycles
   long write_free_at = -1;
+  long x0_dst_at = -1;           // protocol error cycles, first chance at or after
+  long third_branch_at = -1;
+  long stray_resolve_at = -1;
+  long stray_mispredict_at = -1;
+  long credit_over_at = -1;
   bool leak_check = true;
   bool lm_stall_toggle = false;
   bool wrong_moves = false;
@@ -95,6 +102,7 @@ struct EnvStats {
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
   long window_uops = 0;          // micro-ops renamed in them
+  long timed_retries = 0;        // clean retries in the same slots two cycles after issue
 };
 
 class AlpEnv {
@@ -128,6 +136,8 @@ class AlpEnv {
   std::function<void(AlpEnv&)> on_traffic_end;
   bool stopped() const { return stopped_; }
   uint32_t expected_errors = 0;  // error status bits the injected errors must set
+  // Protocol errors asked for but never driven
+  std::string injections_missed() const;
   bool irq() const { return top_->irq; }
   int written_class() const { return inject_cls_; }
 
@@ -173,6 +183,11 @@ class AlpEnv {
   };
 
   void do_reset(int cycles, bool garbage);
+  bool bank_closed(int cls, int bank) const;
+  void inject_rename_errors(int tid);
+  void inject_stray_ckpt();
+  bool block_empty() const;
+  int retry_bound(const Uop& u) const;
   void clear_inputs();
   void sample_outputs();
   void check_reset_outputs();
@@ -214,6 +229,14 @@ class AlpEnv {
   bool traffic_ = true;
   bool decode_on_ = true;
   bool commit_on_ = true;
+  bool x0_armed_ = false;
+  bool x0_done_ = false;
+  bool third_armed_ = false;
+  bool third_done_ = false;
+  bool stray_resolve_done_ = false;
+  bool stray_mispredict_done_ = false;
+  bool credit_over_done_ = false;
+  bool hold_decode_ = false;
   bool stopped_ = false;
   bool measuring_ = false;
   long last_progress_ = 0;

@@ -47,6 +47,9 @@ void AlpModel::note_dec(long cycle, Reg& r) {
 
 void AlpModel::add_ref(int cls, int tag) { regs_[cls][tag].count++; }
 
+// a register released in cycle X is a new destination on the output from X+4
+static const int kReallocDelay = 4;
+
 static std::string tag_str(int tag) {
   std::ostringstream s;
   s << tag;
@@ -114,32 +117,34 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
       } else if (u.d.move && move_en && u.d.src[0].valid && u.d.src[0].fp == cls) {
         const int src = (!u.d.src[0].fp && u.d.src[0].num == 0) ? zero : map[u.d.src[0].index()];
         if (src == zero) {
-          const bool from_x0 = !u.d.src[0].fp && u.d.src[0].num == 0;
-          if (u.elim) {
-            ordinary = false;
-            if (u.dst_tag != zero) error(cycle, where + "move of a ZERO_TAG source eliminated onto " + tag_str(u.dst_tag));
-          } else if (from_x0) {
-            error(cycle, where + "move of x0 not eliminated");
-          }
+          // x0, or a register last written by an eliminated zero idiom
+          ordinary = false;
+          if (!u.elim || u.dst_tag != zero)
+            error(cycle, where + "move of a ZERO_TAG source not eliminated onto ZERO_TAG (elim " +
+                             std::to_string(u.elim) + " tag " + tag_str(u.dst_tag) + ")");
         } else {
+          // count at the second rename stage: releases of the cycle before the output are not yet in it
           const Reg& reg = regs_[cls][src];
-          int unseen = 0;
+          int late = 0;
           for (int i = 0; i < 2; i++)
-            if (reg.dec_cycle[i] >= cycle - 2) unseen += reg.dec_count[i];
+            if (reg.dec_cycle[i] == cycle - 1) late += reg.dec_count[i];
+          const int seen = reg.count + late;
+          const bool fits = seen + 1 <= cfg_->count_max;
           if (u.elim) {
             ordinary = false;
             if (u.dst_tag != src)
               error(cycle, where + "eliminated move onto " + tag_str(u.dst_tag) + ", source tag " + tag_str(src));
-            else if (reg.count + 1 > cfg_->count_max)
+            else if (!fits)
               error(cycle, where + "move elimination takes count of tag " + tag_str(src) + " past " +
-                               std::to_string(cfg_->count_max) + " (model count " + std::to_string(reg.count) + ")");
+                               std::to_string(cfg_->count_max) + " (model count " + std::to_string(seen) +
+                               " at the second rename stage)");
             else
               eliminated_moves++;
           } else {
-            if (reg.count + unseen + 1 <= cfg_->count_max)
+            if (fits)
               error(cycle, where + "move not eliminated, count of tag " + tag_str(src) + " is " +
-                               std::to_string(reg.count));
-            if (reg.count + 1 > cfg_->count_max) saturated_moves++;
+                               std::to_string(seen) + " at the second rename stage");
+            saturated_moves++;
           }
         }
       }
@@ -154,6 +159,9 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
           if (reg.count != 0)
             error(cycle, where + "new tag " + tag_str(tag) + " has count " + std::to_string(reg.count) +
                              " (reallocated while referenced)");
+          else if (reg.freed >= 0 && cycle < reg.freed + kReallocDelay)
+            error(cycle, where + "new tag " + tag_str(tag) + " shown in cycle " + std::to_string(cycle) +
+                             ", last reference released in cycle " + std::to_string(reg.freed));
           if (++new_in_bank[cls][cfg_->bank_of(tag)] > 2)
             error(cycle, where + "more than two new tags in bank " + std::to_string(cfg_->bank_of(tag)));
           if (reg.freed >= 0) reallocations++;
@@ -175,9 +183,10 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
     }
 
     // CHECKPOINT
-    if (u.ckpt_valid != u.d.branch)
-      error(cycle, where + "checkpoint valid " + std::to_string(u.ckpt_valid) + " for branch flag " +
-                       std::to_string(u.d.branch));
+    const bool want_ckpt = u.d.branch && !u.no_ckpt;
+    if (u.ckpt_valid != want_ckpt)
+      error(cycle, where + "checkpoint valid " + std::to_string(u.ckpt_valid) + ", expected " +
+                       std::to_string(want_ckpt));
     if (u.ckpt_valid) {
       if (u.ckpt_id < 0 || u.ckpt_id >= cfg_->num_ckpts) {
         error(cycle, where + "checkpoint id " + std::to_string(u.ckpt_id) + " out of range");

@@ -70,9 +70,16 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.squash_delay_max = static_cast<int>(o.num("squash-delay", k.squash_delay_max));
   k.ack_delay_max = static_cast<int>(o.num("ack-delay", k.ack_delay_max));
   k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
+  k.retry_timed = o.num("retry-timed", 0) != 0;
+  k.cache_fp = o.num("cache-fp", 1) != 0;
   k.watchdog = static_cast<long>(o.num("watchdog", k.watchdog));
   k.release_free_at = static_cast<long>(o.num("release-free-at", k.release_free_at));
   k.write_free_at = static_cast<long>(o.num("write-free-at", k.write_free_at));
+  k.x0_dst_at = static_cast<long>(o.num("x0-dst-at", k.x0_dst_at));
+  k.third_branch_at = static_cast<long>(o.num("third-branch-at", k.third_branch_at));
+  k.stray_resolve_at = static_cast<long>(o.num("stray-resolve-at", k.stray_resolve_at));
+  k.stray_mispredict_at = static_cast<long>(o.num("stray-mispredict-at", k.stray_mispredict_at));
+  k.credit_over_at = static_cast<long>(o.num("credit-over-at", k.credit_over_at));
   k.leak_check = o.num("leak-check", k.leak_check) != 0;
   k.lm_stall_toggle = o.num("lm-stall", k.lm_stall_toggle) != 0;
   k.wrong_moves = o.num("wrong-moves", k.wrong_moves) != 0;
@@ -201,6 +208,7 @@ int main(int argc, char** argv) {
   need_cover("need-mispredict", s.mispredicts, "mispredict");
   need_cover("need-exception", s.exceptions, "exception or flush");
   need_cover("need-replay", s.replays, "replay");
+  need_cover("need-timed-retry", s.timed_retries, "retry in the same slots two cycles after issue");
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
 

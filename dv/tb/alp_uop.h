@@ -45,6 +45,9 @@ struct Uop {
   // issue and execution
   bool needs_issue = false;
   int attempts = 0;
+  long last_issue = -1;      // cycle of the last attempt
+  uint64_t last_slots[2] = {0, 0};
+  int bounded_run = 0;       // attempts in a row under the retry bound conditions
   long issue_cycle = -1;
   long exec_ready = -1;   // result due on the bus
   bool presented = false;
@@ -59,6 +62,10 @@ struct Uop {
 
   bool squashed = false;
   bool committed = false;
+
+  // protocol errors driven on purpose
+  bool x0_dst = false;   // shown with integer x0 as destination
+  bool no_ckpt = false;  // third branch of its group
 };
 
 typedef std::shared_ptr<Uop> UopP;
