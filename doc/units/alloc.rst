@@ -82,7 +82,9 @@ within each step:
 
 A bank with neither signal is never offered. A register is offered only if
 its stored count is zero, no increment for it is pending, and it was not
-offered in a cycle with ``rn_pick_take`` in either of the two cycles before.
+held in either of the two cycles before. A taken offer is held for one cycle,
+but only its first ``rn_pick_need`` candidates, because RN2 takes candidates
+in order and never more than the need.
 The offer therefore never holds the zero tag, a live register, a register
 freed in cycle Y, or a register held by RN2. The offer is maximal under these
 rules: each bank in order gives the smaller of two and its offerable registers
@@ -95,10 +97,11 @@ cycle the kept entries are checked again against the current free test, and
 the first two that pass are offered. Two of the four can be held by RN2, so
 two remain whenever the bank has them.
 
-We exclude a taken offer for two cycles, not one, because the kept entries
-are computed before RN2 says which candidates it used. A candidate that RN2
-did not allocate is offered again in the third cycle after the take. A freed
-register is offered from the cycle after its free.
+We exclude a held candidate for two cycles, not one, because the kept entries
+are computed before RN2 says which candidates it used. A held candidate that
+RN2 did not allocate is offered again in the third cycle after the take. A
+candidate past the need is not held and stays on offer in the next cycle. A
+freed register is offered from the cycle after its free.
 
 ``al_offer_bank`` marks the banks of this cycle's offer and the banks of the
 candidates RN2 holds, so the power manager sees a bank as in use from the
@@ -126,7 +129,7 @@ from the ports and asserts that:
 * every offered candidate is a register with zero stored count, no pending
   increment, in a bank that is on or waking, and not held,
 * the offer is thermometer coded, has no tag twice and at most two per bank,
-* every allocated tag was free,
+* every allocated tag was free and held,
 * every free broadcast names a tag whose count went to zero, once, and every
   such tag is broadcast.
 

@@ -225,16 +225,26 @@ module alp_alloc (
   // HELD CANDIDATES
   // The offer taken by RN1 is held for one cycle while RN2 allocates from
   // it. After that cycle the allocations are pending and the count covers them.
+  // RN2 takes candidates in order and never more than the need, so only the
+  // first need candidates are held and the rest stay on offer.
   reg [RN_WIDTH-1:0] al_held_valid_q;
   reg [RN_WIDTH*TAG_W-1:0] al_held_tag_q;
   wire [RN_WIDTH-1:0] cand_valid;
   wire [RN_WIDTH*TAG_W-1:0] cand_tag;
+  reg [RN_WIDTH-1:0] need_mask;
+  integer m;
+
+  always @* begin
+    for (m = 0; m < RN_WIDTH; m = m + 1) begin
+      need_mask[m] = (rn_pick_need > m[RN_CNT_W-1:0]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_held_valid_q <= {RN_WIDTH{1'b0}};
     end else if (rn_pick_valid && rn_pick_take) begin
-      al_held_valid_q <= cand_valid;
+      al_held_valid_q <= cand_valid & need_mask;
     end else begin
       al_held_valid_q <= {RN_WIDTH{1'b0}};
     end
@@ -260,9 +270,10 @@ module alp_alloc (
   end
 
   // PICKER
-  // The next-cycle free set leaves out this cycle's held offer, because its
-  // allocations only become pending at the end of this cycle. An unused
-  // candidate therefore returns one cycle later than a freed register.
+  // The next-cycle free set leaves out this cycle's held candidates, because
+  // their allocations only become pending at the end of this cycle. A held
+  // candidate that RN2 does not use therefore returns one cycle later than a
+  // freed register.
   wire [TAG_SPACE-1:0] pick_free;
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;

@@ -6,6 +6,7 @@ bind alp_alloc alp_alloc_sva #(
     .rst_n           (rst_n),
     .rn_pick_valid   (rn_pick_valid),
     .rn_pick_take    (rn_pick_take),
+    .rn_pick_need    (rn_pick_need),
     .al_cand_valid   (al_cand_valid),
     .al_cand_tag     (al_cand_tag),
     .rn_alloc_valid  (rn_alloc_valid),

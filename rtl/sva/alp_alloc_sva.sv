@@ -4,6 +4,7 @@ module alp_alloc_sva (
     rst_n,
     rn_pick_valid,
     rn_pick_take,
+    rn_pick_need,
     al_cand_valid,
     al_cand_tag,
     rn_alloc_valid,
@@ -42,6 +43,7 @@ module alp_alloc_sva (
   input rst_n;
   input rn_pick_valid;
   input rn_pick_take;
+  input [RN_CNT_W-1:0] rn_pick_need;
   input [RN_WIDTH-1:0] al_cand_valid;
   input [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   input [RN_WIDTH-1:0] rn_alloc_valid;
@@ -71,6 +73,12 @@ module alp_alloc_sva (
   logic [TAG_SPACE-1:0][4:0] dec_q;
   logic [RN_WIDTH-1:0] held_valid_q;
   logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
+  logic [RN_WIDTH-1:0] need_mask;
+
+  // RN2 uses at most the first need candidates of a taken offer
+  always_comb begin
+    for (int k = 0; k < RN_WIDTH; k++) need_mask[k] = int'(rn_pick_need) > k;
+  end
 
   always_comb begin
     logic [TAG_W-1:0] drop;
@@ -95,7 +103,7 @@ module alp_alloc_sva (
     end else begin
       inc_q <= inc_now;
       dec_q <= dec_now;
-      held_valid_q <= (rn_pick_valid && rn_pick_take) ? al_cand_valid : '0;
+      held_valid_q <= (rn_pick_valid && rn_pick_take) ? (al_cand_valid & need_mask) : '0;
       held_tag_q <= al_cand_tag;
     end
   end
@@ -169,19 +177,31 @@ module alp_alloc_sva (
 
   // ALLOCATIONS
   logic alloc_busy;
+  logic alloc_not_held;
 
   always_comb begin
     logic [TAG_W-1:0] tag;
+    logic found;
     alloc_busy = 1'b0;
+    alloc_not_held = 1'b0;
     for (int i = 0; i < RN_WIDTH; i++) begin
       tag = rn_alloc_tag[i*TAG_W+:TAG_W];
       if (rn_alloc_valid[i] && (!is_reg(tag) || (stored(tag) != '0) || (inc_q[tag] != '0)))
         alloc_busy = 1'b1;
+      found = 1'b0;
+      for (int h = 0; h < RN_WIDTH; h++) begin
+        if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) found = 1'b1;
+      end
+      if (rn_alloc_valid[i] && !found) alloc_not_held = 1'b1;
     end
   end
 
   a_alloc_was_free :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_busy);
+
+  // Candidates past the need go back on offer, so RN2 must not use them
+  a_alloc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_not_held);
 
   // COUNTS
   // The net change of a cycle must keep every count inside three bits. An

@@ -220,10 +220,11 @@ struct Model {
         written[in.alloc_tag[s]] = false;
       }
     }
+    // RN2 uses at most the first need candidates, and only those are held
     held_prev = held;
     held.clear();
     if (in.pick_valid && in.take) {
-      held = cands;
+      held.assign(cands.begin(), cands.begin() + std::min<size_t>(cands.size(), in.need));
       held_tid = in.tid;
     }
     for (int b = 0; b < NB; b++)
