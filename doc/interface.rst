@@ -138,7 +138,10 @@ low. ``rn_in_ready`` and ``wb_*_ready`` are high from the second cycle on.
 Operand requests, release slots, redirects, resolutions and credits are taken
 from the first cycle after reset. The APB4 port takes a setup phase in the
 first cycle after reset. ``PREADY`` is low in reset and in that first cycle,
-and high in every access phase after it.
+and high in every access phase after it. An exception or flush presented in
+the first cycle after reset starts no walk, because the speculative maps then
+equal the commit maps, so ``rn_in_ready`` is high from the second cycle
+whatever the redirects of the first.
 
 Tags
 ----

@@ -123,12 +123,14 @@ not been run.
   entering retention as its last producer writes back, DR-7, and the power
   parts of RV-1, RV-2 and RV-5 are therefore untested (`doc/test_plan.rst`).
 - Rename misses its rate target: 7.61 micro-ops per cycle on the large build
-  and 3.82 on the small, against 8 and 4. Ready falls in about 5% of cycles
-  while free registers, credit and checkpoints remain, and the stalls follow
-  the allocator's candidate supply.
-- `reset_sweep_large` and `reset_sweep_small` fail: after some resets in
-  mid-traffic `rn_in_ready` of a thread is low in the second cycle after
-  reset, where the interface specification has it high.
+  and 3.82 on the small, against 8 and 4, after two attempts. Ready falls in
+  about 5% of cycles while free registers, credit and checkpoints remain. In
+  those cycles the allocator offers every candidate its rules allow: packing
+  into the most occupied banks drains all but one or two banks, and with at
+  most two registers per bank per group the offer falls short of a full
+  group. Reaching the full rate needs a change to the packing rule (for
+  example keeping enough banks able to give two registers each), which the
+  requirements' packing rule does not allow as written.
 - Timing is not closed on ideal clocks: the top level misses by 329 ps (large)
   and 59 ps (small) on paths that cross units (allocator candidates to the
   rename advance decision and the checkpoint offer, allocator counts to the
