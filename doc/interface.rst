@@ -641,6 +641,18 @@ switch that raises its acknowledge within one cycle of the enable gives a
 four-cycle wake. A later acknowledge lengthens the wake, and results for the
 bank wait in the delayed-write queue meanwhile.
 
+The power manager will also keep these rules, which the units already honour
+at their side:
+
+- A bank is closed to new reads one cycle before it is isolated, so a read
+  granted in R0 is read in R1 from a powered bank, and reads presented in the
+  closing cycle are replayed.
+- Retention entry is deferred while a result for the bank is accepted on the
+  writeback bus, is in the writeback stage or is in the queue, and a bank
+  about to enter retention counts as not powered in the writeback ready rule.
+- A read or a result for a retained bank starts its exit. The read is
+  replayed, and the result waits in the queue.
+
 APB4 port
 ---------
 
