@@ -1,0 +1,17 @@
+# M05 sets the default of pick_killed to ones; with two threads every pick_tid
+# value is covered by the loop that assigns it. The submodules are the same
+# in both and are kept as black boxes, so their outputs are free inputs of
+# the proof.
+[gold]
+read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
+prep -flatten -top alp_rename
+memory_map
+
+[gate]
+read_slang -I gate/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+prep -flatten -top alp_rename
+memory_map
+
+[strategy sat]
+use sat
+depth 1
