@@ -39,6 +39,7 @@ for id in "$@"; do
     # GOLD AND GATE TREES
     # gold is the committed tree, gate the same tree with the row applied
     git -C "$root" archive HEAD rtl | tar -x -C "$dir" && mv "$dir/rtl" "$dir/gold"
+    git -C "$root" rev-parse --short HEAD > "$dir/commit"
     cp -a "$dir/gold" "$dir/gate"
     if ! python3 "$root/dv/mutants/mutate.py" apply "$dir" "gate/${file#rtl/}" "$line" "$old" "$new" > "$dir/apply.log"; then
         echo "FAIL eqy-$id (line not found)"
@@ -58,7 +59,7 @@ for id in "$@"; do
         (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${JOBS:-4}" -f "$script" -d "work_$name") > "$dir/$name.log" 2>&1
         code=$?
         if [ $code -eq 0 ] && [ -f "$dir/work_$name/PASS" ] && grep -q "Successfully proved designs equivalent" "$dir/$name.log"; then
-            echo "PASS eqy-$name"
+            echo "PASS eqy-$name (commit $(cat "$dir/commit"))"
         else
             echo "FAIL eqy-$name (exit $code, see $dir/$name.log)"
             tail -5 "$dir/$name.log" | sed 's/^/    /'
