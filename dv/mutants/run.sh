@@ -39,6 +39,19 @@ if [ $# -gt 0 ]; then
     mv "$out/rows.sel" "$out/rows.tsv"
 fi
 
+# SETTLED ROWS
+# In CI, rows settled by a committed equivalence proof or waiver are not run
+# again; each is reported with its evidence.
+settled=$root/dv/mutants/results.tsv
+if [ $ci -eq 1 ] && [ -f "$settled" ]; then
+    awk -F'\t' '$5 == "equivalent" || $5 == "waived" { print $1 "\t" $5 "\t" $6 }' "$settled" > "$out/settled.tsv"
+    while IFS=$'\t' read -r id verdict detail; do
+        echo "SKIP mutant-$id $verdict: $detail"
+    done < "$out/settled.tsv"
+    awk -F'\t' 'NR == FNR { done[$1] = 1; next } !($1 in done)' "$out/settled.tsv" "$out/rows.tsv" > "$out/rows.open"
+    mv "$out/rows.open" "$out/rows.tsv"
+fi
+
 # BASELINE
 # A row is judged only against a test that passes on the unmutated tree.
 cases() {

@@ -136,10 +136,19 @@ not been run.
   rename advance decision and the checkpoint offer, allocator counts to the
   picker). Unit misses are listed in the table above. The layout estimate
   meets every unit and both top levels.
-- Line and branch coverage has not been measured, and the formal proofs
-  (no accepted result dropped, no count wrapping) are not written. Both wait
-  for the power manager, when every unit runs at the top level.
-- Mutant survivors are listed in `dv/mutants/results.tsv` with their state.
+- The formal proofs (no accepted result dropped, no count wrapping) are not
+  written. They wait for the power manager, when every unit runs at the top
+  level.
+- Continuous integration runs the mutants and both top-level builds, so a run
+  takes well over the ten minutes aimed at.
+- Five mutants survive their tests and are not yet settled by a new case or
+  an equivalence proof: M12 and M26 (rename, proofs stopped unfinished), M22
+  and M23 (checkpoints) and M33 (register arrays). They are listed in
+  `dv/known_failures.txt`, which `make test` reports as known failures. Three
+  more are proved equivalent and two are waived, as `dv/mutants/results.tsv`
+  gives.
+- Line and branch coverage has not been measured: the coverage build of the
+  top level did not finish in the time it was given.
 - A micro-op's retry bound on the FP port assumes its cache fills are kept
   until the retry. A served read of the same tag by another micro-op releases
   the hold, and the entry can then be replaced, so the retry may need more
