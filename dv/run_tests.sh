@@ -50,6 +50,7 @@ failed=0
 known_failed=0
 while read -r name _; do
     log="$out/$name.log"
+    grep -E '^SKIP ' "$log" | sed "s|^SKIP |SKIP $name/|" || true
     cases=$(grep -E '^(PASS|FAIL) ' "$log" || true)
     if [ -z "$cases" ]; then
         echo "FAIL $name (no test result; see $log)"
