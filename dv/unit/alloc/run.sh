@@ -32,7 +32,7 @@ for CLASS in int fp; do
   FP=0
   [ "$CLASS" = fp ] && FP=1
   MDIR=$OUT/obj_$CLASS
-  if ! verilator --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
+  if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
       --top-module alp_alloc -GIS_FP=$FP "+incdir+$ROOT/rtl/$BUILD" \
       -CFLAGS "-O1 -I$OUT -DIS_FP=$FP" --Mdir "$MDIR" -o tb_alloc \
       $RTL "$ROOT/dv/unit/alloc/tb_alloc.cpp" > "$OUT/build_$CLASS.log" 2>&1; then

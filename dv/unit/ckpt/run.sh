@@ -13,7 +13,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # BUILD
-if ! verilator --cc --exe --build --assert -j 2 \
+if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     --x-assign unique --x-initial unique \
     +incdir+"$root/rtl/$build" --top-module alp_ckpt \
     -Mdir "$out/obj" -o tb_ckpt \

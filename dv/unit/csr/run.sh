@@ -27,7 +27,7 @@ awk '/^localparam [A-Z_0-9]+ *= *[0-9]+;/ { gsub(";", ""); print "#define CFG_" 
 
 RTL="$ROOT/rtl/core/alp_csr.v $ROOT/rtl/sva/alp_csr_sva.sv $ROOT/rtl/sva/alp_csr_bind.sv"
 MDIR=$OUT/obj
-if ! verilator --cc --exe --build --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} --timing -Wno-fatal --x-assign unique --x-initial unique \
     --public-flat-rw \
     --top-module alp_csr "+incdir+$ROOT/rtl/$BUILD" \
     -CFLAGS "-O1 -I$OUT -I$ROOT/dv/unit/csr" --Mdir "$MDIR" -o tb_csr \

@@ -20,7 +20,7 @@ status=0
 for class in int fp; do
     if [ "$class" = fp ]; then is_fp=1; else is_fp=0; fi
     obj="$out/obj_${build}_${class}"
-    if ! verilator --cc --exe --build --assert -j 2 \
+    if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
         +incdir+"$root/rtl/$build" -GIS_FP=$is_fp --top-module alp_rcache \
         -Mdir "$obj" -o tb_rcache \
         -CFLAGS "-O1 -std=c++17 -I$here -DTB_LARGE=$large -DTB_FP=$is_fp" \

@@ -21,7 +21,7 @@ for class in int fp; do
     fp=0
     [ "$class" = fp ] && fp=1
     obj="$out/obj_$class"
-    if ! verilator --cc --exe --build --assert -Wno-fatal -j 2 \
+    if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal -j 2 \
         +incdir+rtl/$build --top-module alp_rdarb -GIS_FP=$fp \
         -CFLAGS "-O1 -std=c++17 -DTB_LARGE=$large -DTB_FP=$fp" \
         --Mdir "$obj" -o tb_rdarb \

@@ -14,7 +14,7 @@ case "$build" in
 esac
 
 # BUILD
-if ! verilator --cc --exe --build --assert -j 2 \
+if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     +incdir+"$root/rtl/$build" --top-module tb_rename \
     -Mdir "$out/obj" -o "$out/tb_rename" \
     -CFLAGS "-O1 -std=c++17 $define" \

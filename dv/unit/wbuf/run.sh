@@ -32,7 +32,7 @@ for class in int fp; do
     obj="$outdir/${build}_${class}"
     defines="-DCFG_NUM_BANKS=$banks -DCFG_BANK_W=$bank_w -DCFG_BANK_REGS=$regs"
     defines="$defines -DCFG_WB_PORTS=$wb -DCFG_OPNDS=$ops -DCFG_RL_SLOTS=$rl"
-    if ! verilator --cc --exe --build --assert -j 2 \
+    if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
         --x-assign unique --x-initial unique \
         -Wno-fatal -Wno-lint -Wno-style \
         -GIS_FP=$is_fp +incdir+"$root/rtl/$build" \
