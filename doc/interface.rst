@@ -603,7 +603,9 @@ retention only.
 Bank power
 ----------
 
-Each bank of each file has a power switch outside the block.
+Each bank of each file has a power switch outside the block. The block drives
+its enable, an isolation enable and a retention enable, and takes back an
+asynchronous acknowledge.
 
 .. list-table::
    :header-rows: 1
@@ -629,29 +631,247 @@ Each bank of each file has a power switch outside the block.
      - ``NUM_BANKS``
      - Retention mode
 
-In this release the bank power manager is not yet built. Every bank is held
-on: ``pw_F_switch_en`` is high, ``pw_F_iso`` and ``pw_F_ret`` are low, and
-``lm_stall`` has no effect. The acknowledge is used by the simulation model of
-the arrays only, which scrambles a bank's contents while its acknowledge is
-low, so the testbench must hold the acknowledge high while the enable is
-high.
+The three outputs come straight from flops. The acknowledge goes through a
+two-flop synchronizer, so the block sees it two cycles late. The testbench
+must raise the acknowledge after the enable rises and hold it high while the
+enable is high, and lower it after the enable falls. The simulation model of
+the arrays scrambles a bank's contents while its acknowledge is low, and the
+isolation clamps its read data to zero.
 
-The power manager will synchronize each acknowledge through two flops. A
-switch that raises its acknowledge within one cycle of the enable gives a
-four-cycle wake. A later acknowledge lengthens the wake, and results for the
-bank wait in the delayed-write queue meanwhile.
+Bank states
+~~~~~~~~~~~
 
-The power manager will also keep these rules, which the units already honour
-at their side:
+A bank is in one of six states, which software reads in BANK_STATE_INT and
+BANK_STATE_FP. The ports show them as follows.
 
-- A bank is closed to new reads one cycle before it is isolated, so a read
-  granted in R0 is read in R1 from a powered bank, and reads presented in the
-  closing cycle are replayed.
-- Retention entry is deferred while a result for the bank is accepted on the
-  writeback bus, is in the writeback stage or is in the queue, and a bank
-  about to enter retention counts as not powered in the writeback ready rule.
-- A read or a result for a retained bank starts its exit. The read is
-  replayed, and the result waits in the queue.
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - ``switch_en``
+     - ``iso``
+     - ``ret``
+     - Reads, writes and allocation
+   * - On
+     - 0
+     - 1
+     - 0
+     - 0
+     - Read, written and offered for allocation
+   * - Gating
+     - 1
+     - 1, then 0
+     - 0, then 1
+     - 0
+     - Closing as below, then neither read, written nor offered
+   * - Gated
+     - 2
+     - 0
+     - 1
+     - 0
+     - Neither read, written nor offered
+   * - Waking
+     - 3
+     - 1
+     - 1
+     - 0
+     - Offered, but neither read nor written
+   * - Retained
+     - 4
+     - 1
+     - 0, then 1
+     - 0, then 1
+     - Closing as below, then neither read, written nor offered
+   * - Exiting retention
+     - 5
+     - 1
+     - 1
+     - 0
+     - Offered, but neither read nor written
+
+While ``rst_n`` is low, and from the first cycle after reset, every bank is on
+with ``switch_en`` high and ``iso`` and ``ret`` low. Results for a bank that
+cannot be written wait in the delayed-write queue, and reads of a bank that
+cannot be read are replayed.
+
+Entry sequences
+~~~~~~~~~~~~~~~
+
+Gating and retention are decided in a cycle X in which the bank is on, and
+both begin with the same two closing cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Gating
+     - Retention
+   * - X+1
+     - No longer offered for allocation. Read and written
+     - Same
+   * - X+2
+     - Reads presented in this cycle are replayed. Written
+     - Same
+   * - X+3
+     - ``iso`` rises. Neither read nor written
+     - Same
+   * - X+4
+     - ``switch_en`` falls
+     - ``ret`` rises
+   * - X+4+S+3
+     - Gated, where the acknowledge falls S cycles after ``switch_en``
+     - (retained since X+1)
+
+A read granted in X+1 is therefore read in X+2 from a bank that is powered and
+not isolated, and a result accepted up to X+1 is written into the bank.
+The state code is 1 (gating) or 4 (retained) from X+1 on.
+
+Gating started in X is abandoned when, in X+1 or X+2, the bank holds a live
+register, gating is disabled, a group waits for registers (see below), or a
+read or queued result names the bank. The bank is then on again from the next
+cycle, with ``iso`` never raised. A retention entry is always completed, and a
+cause for its exit that arrives meanwhile is served once it is retained.
+
+Exit sequences
+~~~~~~~~~~~~~~
+
+A wake or exit is decided in a cycle Y.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Wake of a gated bank
+     - Exit from retention
+   * - Y+1
+     - ``switch_en`` rises. Waking, offered for allocation
+     - ``ret`` falls. Exiting, offered for allocation
+   * - Y+2
+     - Waking
+     - ``iso`` falls. On
+   * - Y+5
+     - ``iso`` falls. On
+     -
+
+The wake lasts four cycles (Y+1 to Y+4) when the acknowledge is high in Y+2 or
+earlier. An acknowledge that rises D cycles after ``switch_en`` (D = 0 when it
+is high in Y+1) makes it last ``max(4, D+3)`` cycles, because ``iso`` falls
+only once the synchronized acknowledge is high. A bank is read and written
+from its first on cycle. Registers may be allocated in a waking or exiting
+bank, and results for them wait in the queue until the bank is on.
+
+Gating
+~~~~~~
+
+A bank is gated in cycle X when all of these hold:
+
+- Gating is enabled (CTRL.GATE_EN).
+- The bank is on, holds no live register of any thread in X, and has held
+  none in each of the GATE_DELAY cycles before X. Only cycles in the on state
+  count, so the delay starts again after every wake.
+- The bank is not among the banks of the candidates offered to the first
+  rename stage in X, nor of the candidates held by the second rename stage.
+- No result for the bank is accepted on the writeback bus in X, sits in the
+  writeback stage or waits in the queue.
+- The free registers of the banks that were offered or waking in X-1, counted
+  with the live registers of X-1, less the registers of one bank, are at least
+  GATE_HEADROOM.
+- No group of the file waits for registers (registered, so as seen in X-1), and
+  no bank of the file had a gating, retention, wake or exit decision in X-1.
+- It is the lowest-numbered bank of its file that meets the rest. At most one
+  bank per file starts gating in a cycle.
+
+A register is live from the end of the second rename stage that allocates it
+until its count has dropped to zero. A gated bank therefore never holds a live
+register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16) and no
+rename traffic, the banks are gated one every two cycles from the 65th cycle
+after reset, until one bank per file is left on.
+
+Wakes
+~~~~~
+
+A gated bank starts waking in cycle Y when any of these holds:
+
+- Gating is disabled. Every gated bank wakes.
+- An operand request named the bank and was replayed (flagged in R1, and kept
+  until the bank is on), or a result for the bank waits in the queue. These
+  only follow a protocol error, because a gated bank holds no live register.
+- A group waited in the first rename stage in Y-1 because the offer was
+  smaller than its need. The lowest-numbered gated bank of the file wakes,
+  one per cycle while the wait lasts, so one more bank than needed may wake.
+- The free registers of the banks offered or waking in Y-1 are below
+  GATE_HEADROOM, and no bank of the file had a decision in Y-1. The
+  lowest-numbered gated bank of the file wakes.
+
+A waking bank is offered from Y+1, so a group that waits for one bank is
+renamed no later than Y+1 and sees at most two stall cycles from the wake.
+Every further bank it needs adds one cycle.
+
+Retention
+~~~~~~~~~
+
+A thread owns a bank while it has live registers in it and no other thread
+has any. A bank owned by thread t enters retention in cycle X when all of these
+hold:
+
+- Retention is enabled (CTRL.RET_EN).
+- ``lm_stall[t]`` was high in X-1. The input is registered.
+- The bank is on and had no array read or write in X nor in each of the
+  RET_IDLE cycles before X, counting only cycles in the on state. An array
+  read is a read port used in R1, an array write is a result written in the
+  writeback stage or drained from the queue.
+- The bank is not among the banks of the offered or held candidates in X.
+- No result for the bank is accepted on the writeback bus in X, sits in the
+  writeback stage or waits in the queue.
+- No group of the file waits for registers (as seen in X-1).
+
+Registers of the bank may still await their results. Several banks may enter
+retention in one cycle.
+
+A retained bank starts its exit in cycle Y when any of these holds:
+
+- Retention is disabled. Every retained bank exits.
+- The bank is no longer owned by a thread whose ``lm_stall`` was high in Y-1
+  (the stall ended, or the bank's last live register was released).
+- An operand request named the bank and was replayed (flagged in R1, and kept
+  until the bank is on), or a result for the bank waits in the queue. The read
+  is replayed, and the result is written once the bank is on.
+- A group waited for registers in Y-1, and no bank of the file is gated in Y.
+  The lowest-numbered retained bank exits, one per cycle.
+
+Rules at the ports
+~~~~~~~~~~~~~~~~~~
+
+Every bank keeps these rules in every cycle, reset included.
+
+- ``iso`` rises at least one cycle before ``switch_en`` falls, stays high while
+  ``switch_en`` is low, and falls only after the synchronized acknowledge is
+  high again. It never falls while the acknowledge is low.
+- ``ret`` is high only while ``iso`` and ``switch_en`` are high. It rises at
+  least one cycle after ``iso`` and falls at least one cycle before ``iso``.
+- ``switch_en`` is low only while the bank holds no live register.
+- No operand is read from a bank in a cycle in which its ``iso`` is high, and
+  no result is written into it then.
+- A wake or exit, once decided, completes. Its cause is never dropped: a
+  cause seen while the bank is entering gating or retention is served when the
+  entry ends.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Adds per cycle
+   * - Gated integer (FP) bank-cycles
+     - The integer (FP) banks with ``switch_en`` low
+   * - Retained integer (FP) bank-cycles
+     - The integer (FP) banks with ``ret`` high
+   * - Bank wakes
+     - The banks of both files whose wake or exit begins in the cycle, which
+       is the cycle ``switch_en`` rises or ``ret`` falls for it
 
 APB4 port
 ---------
@@ -764,6 +984,27 @@ Where requests meet
      - The hit is delivered, then the entry is replaced
    * - Queue drain and a read of the draining entry
      - The value read in R0 is delivered
+   * - A bank meets the gating rules and is offered for allocation
+     - The bank is not gated in that cycle
+   * - A bank meets the retention rules and a result for it is accepted, in
+       the writeback stage or queued
+     - Retention entry waits until the result is in the bank
+   * - Read of a bank in its second closing cycle, or of a bank that is
+       retained, gated, waking or exiting
+     - The slot is replayed. A retained or gated bank starts its exit or wake
+   * - Result for a bank that is closing
+     - Written into the bank if accepted up to the first closing cycle,
+       otherwise queued
+   * - Result for a bank that is retained, gated, waking or exiting
+     - The result waits in the queue. A retained or gated bank starts its exit
+       or wake
+   * - A group waits for registers while a bank of its file is closing for
+       gating
+     - Gating is abandoned and the bank is on again in the next cycle
+   * - An exit cause while a bank is closing for retention
+     - The entry is completed, and the exit starts in the first retained cycle
+   * - Gating or retention disabled while banks are gated or retained
+     - Every such bank wakes or exits. Banks closing for gating return to on
    * - APB write and a hardware update of one register
      - As ``doc/registers.rst`` gives for each register
 
