@@ -18,7 +18,7 @@ case $build in
     *) echo "unknown build $build" >&2; exit 2 ;;
 esac
 
-cases="random_mix one_bank_flood closed_bank_then_open waking_bank free_queued reset_mid_traffic first_cycle_after_reset"
+cases="random_mix one_bank_flood closed_bank_then_open waking_bank free_queued reset_mid_traffic first_cycle_after_reset write_unpowered"
 seeds="11 29"
 failures=0
 mkdir -p "$outdir"

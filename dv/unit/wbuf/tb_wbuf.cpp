@@ -111,6 +111,7 @@ static const CaseCfg CASES[] = {
     {"free_queued", 3000, 80, -1, 6, 0, 60, 80, 12, 0, 0},
     {"reset_mid_traffic", 3000, 80, -1, 2, 2, 30, 20, 3, 397, 0},
     {"first_cycle_after_reset", 1500, 100, -1, 1, 1, 30, 20, 2, 41, 0},
+    {"write_unpowered", 0, 0, -1, 0, 0, 0, 0, 0, 0, 0},
 };
 
 // REFERENCE MODEL
@@ -149,6 +150,7 @@ class Bench {
     }
 
     int run();
+    int run_write_unpowered();
 
   private:
     const CaseCfg& cfg_;
@@ -204,6 +206,9 @@ class Bench {
     void probe();
     void predict();
     void step_power();
+    void drive_directed(int lane_tag, uint64_t lane_data, int free_tag, int awaiting_tag,
+                        int unpowered_bank);
+    uint64_t read_entry(int tag);
 };
 
 void Bench::error(const char* fmt, ...) {
@@ -721,6 +726,125 @@ int Bench::run() {
     return errors_ == 0 ? 0 : 1;
 }
 
+// WRITE TO A BANK THAT IS NOT POWERED
+// Error injection: the bank keeps its write enable and acknowledge while
+// pm_bank_on is low. The arrays document such a write as lost and the checker
+// flags it, so the entry must still read back the value written before.
+void Bench::drive_directed(int lane_tag, uint64_t lane_data, int free_tag, int awaiting_tag,
+                           int unpowered_bank) {
+    bus_.clear();
+    frees_.clear();
+    awaiting_.assign(NUM_BANKS, 0);
+    if (lane_tag >= 0) bus_.push_back({0, lane_tag, lane_data});
+    if (free_tag >= 0) frees_.insert(free_tag);
+    if (awaiting_tag >= 0) awaiting_[bank_of(awaiting_tag)] = 1;
+    drive_inputs();
+    if (unpowered_bank >= 0) put(dut_->pm_bank_on, unpowered_bank, 1, 0);
+    dut_->eval();
+}
+
+uint64_t Bench::read_entry(int tag) {
+    int b = bank_of(tag);
+    clear(dut_->ra_rd_en);
+    clear(dut_->ra_rd_entry);
+    put(dut_->ra_rd_en, b * RD_PORTS, 1, 1);
+    put(dut_->ra_rd_entry, b * RD_PORTS * ENTRY_W, ENTRY_W, entry_of(tag));
+    dut_->eval();
+    uint64_t data = get(dut_->rf_rd_data, b * RD_PORTS * DATA_W, DATA_W);
+    clear(dut_->ra_rd_en);
+    clear(dut_->ra_rd_entry);
+    dut_->eval();
+    probes_++;
+    return data;
+}
+
+int Bench::run_write_unpowered() {
+    dut_->clk = 0;
+    dut_->rst_n = 1;
+    bus_.clear();
+    frees_.clear();
+    awaiting_.assign(NUM_BANKS, 0);
+    drive_inputs();
+    dut_->eval();
+    apply_reset(3);
+    for (auto& bank : banks_) bank.state = PW_ON;
+
+    int bank = rand_int(NUM_BANKS);
+    int tag = make_tag(bank, rand_int(BANK_REGS));
+    uint64_t first = rng_();
+    uint64_t second = ~first;
+
+    // settle with every bank on and no traffic
+    for (cycle_ = 0; cycle_ < 4; cycle_++) {
+        drive_directed(-1, 0, -1, cycle_ == 3 ? tag : -1, -1);
+        tick();
+    }
+
+    // FIRST RESULT, BANK POWERED
+    drive_directed(-1, 0, -1, tag, -1);
+    if (!dut_->wb_ready) error("wb_ready low with every bank on and an empty queue");
+    drive_directed(tag, first, -1, -1, -1);
+    tick();
+    cycle_++;
+    for (int i = 0; i < 3; i++, cycle_++) {
+        drive_directed(-1, 0, -1, -1, -1);
+        tick();
+    }
+    uint64_t data = read_entry(tag);
+    if (data != first) {
+        error("bank read of tag %d is 0x%016" PRIx64 " after a powered write, model 0x%016" PRIx64,
+              tag, data, first);
+    }
+    accepted_++;
+    if (dut_->contextp()->gotError()) error("assertion failure before the unpowered write");
+
+    // FREE AND REALLOCATE
+    drive_directed(-1, 0, tag, -1, -1);
+    tick();
+    cycle_++;
+    for (int i = 0; i < 3; i++, cycle_++) {
+        drive_directed(-1, 0, -1, i == 2 ? tag : -1, -1);
+        tick();
+    }
+
+    // SECOND RESULT, WRITTEN IN WB1 WHILE pm_bank_on IS LOW
+    drive_directed(-1, 0, -1, tag, -1);
+    if (!dut_->wb_ready) error("wb_ready low before the second result");
+    drive_directed(tag, second, -1, -1, bank);
+    tick();
+    cycle_++;
+    drive_directed(-1, 0, -1, -1, bank);
+    if (!get(dut_->wb_wb1_valid, 0, 1) || (int)get(dut_->wb_wb1_tag, 0, TAG_W) != tag) {
+        error("the second result of tag %d is not in WB1", tag);
+    }
+    tick();
+    cycle_++;
+    drive_directed(-1, 0, -1, -1, bank);
+    tick();
+    cycle_++;
+    accepted_++;
+
+    // bank back on, nothing queued, old value kept
+    drive_directed(-1, 0, -1, -1, -1);
+    put(dut_->ra_wq_tag, 0, TAG_W, tag);
+    dut_->eval();
+    if (get(dut_->wb_wq_hit, 0, 1)) error("the second result of tag %d was queued, not written", tag);
+    clear(dut_->ra_wq_tag);
+    dut_->eval();
+    data = read_entry(tag);
+    if (data != first) {
+        error("bank read of tag %d is 0x%016" PRIx64 " after an unpowered write, model 0x%016" PRIx64
+              " (write lost)", tag, data, first);
+    }
+    tick();
+    dut_->final();
+    if (!dut_->contextp()->gotError()) error("the checker did not flag the unpowered write");
+
+    std::printf("%s: bank %d tag %d accepted %ld bank-reads %ld errors %ld\n", cfg_.name, bank, tag,
+                accepted_, probes_, errors_);
+    return errors_ == 0 ? 0 : 1;
+}
+
 int main(int argc, char** argv) {
     if (argc < 3) {
         std::fprintf(stderr, "usage: %s CASE SEED\n", argv[0]);
@@ -747,5 +871,6 @@ int main(int argc, char** argv) {
     Verilated::fatalOnError(false);
 
     Bench bench(*cfg, seed);
+    if (std::strcmp(cfg->name, "write_unpowered") == 0) return bench.run_write_unpowered();
     return bench.run();
 }
