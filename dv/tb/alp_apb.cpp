@@ -7,6 +7,9 @@ namespace {
 const uint32_t kId = 0x000;
 const uint32_t kConfig = 0x004;
 const uint32_t kCtrl = 0x008;
+const uint32_t kGateHeadroom = 0x00C;
+const uint32_t kGateDelay = 0x010;
+const uint32_t kRetIdle = 0x014;
 const uint32_t kErrStatus = 0x018;
 const uint32_t kErrEnable = 0x01C;
 const uint32_t kCkptFree = 0x028;
@@ -77,6 +80,25 @@ bool AlpRegs::setup(const Options& o) {
     env_.apb(w);
   }
   read_expect(kCtrl, ctrl, "CTRL");
+  env_.ctrl_value = ctrl;
+
+  // power thresholds
+  const struct {
+    const char* option;
+    uint32_t addr;
+    const char* name;
+  } thresholds[3] = {{"gate-headroom", kGateHeadroom, "GATE_HEADROOM"},
+                     {"gate-delay", kGateDelay, "GATE_DELAY"},
+                     {"ret-idle", kRetIdle, "RET_IDLE"}};
+  for (const auto& th : thresholds) {
+    if (!o.has(th.option)) continue;
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = th.addr;
+    w.data = static_cast<uint32_t>(o.num(th.option, 0));
+    env_.apb(w);
+    read_expect(th.addr, w.data, th.name);
+  }
   if (o.has("expect-errors")) {
     AlpEnv::ApbOp w;
     w.write = true;

@@ -10,12 +10,16 @@ static const uint32_t kErrCredit = 0x080;
 static const uint32_t kErrRename = 0x100;
 
 AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed)
-    : ctx_(ctx), top_(top), cfg_(cfg), k_(knobs), rng_(seed) {
+    : ctx_(ctx),
+      top_(top),
+      cfg_(cfg),
+      k_(knobs),
+      rng_(seed),
+      power_(top, cfg, &model_, knobs.power, seed * 31 + 7, [this](const std::string& what) { fail(what); }) {
   model_.init(cfg);
   if (k_.threads > cfg->num_threads) k_.threads = cfg->num_threads;
+  if (k_.power.lm_thread >= k_.threads) k_.power.lm_thread = -1;
   for (int c = 0; c < 2; c++) {
-    ack_due_[c].assign(cfg->num_banks, -1);
-    ack_[c].assign(cfg->num_banks, 0);
     last_read_alloc_[c].assign(cfg->tag_space(), -1);
     alloc_cycle_[c].assign(cfg->tag_space(), -1);
   }
@@ -120,6 +124,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   eval_low();
   top_->rst_n = 0;
   eval_low();
+  power_.reset_asserted(cycle_);
   for (int i = 0; i < cycles; i++) {
     clear_inputs();
     if (garbage) {
@@ -148,6 +153,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
     drive_power();
     eval_low();
     check_reset_outputs();
+    power_.sample(cycle_, true, 0);
     eval_high();
     cycle_++;
   }
@@ -156,6 +162,8 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   since_reset_ = 0;
   reset_cycle_ = cycle_;
   last_progress_ = cycle_;
+  miss_pending_ = stall_on_;
+  if (k_.power.power_resets > 0) queue_state_read(true);
   if (on_reset) on_reset(*this);
 }
 
@@ -246,8 +254,15 @@ void AlpEnv::observe_rename() {
     n++;
     Uop& u = *p;
     th.rob.push_back(p);
-    if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag))
+    if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag)) {
       alloc_cycle_[u.d.dst.fp][u.dst_tag] = cycle_;
+      power_.on_alloc(cycle_, u.d.dst.fp, u.dst_tag);
+      // the stalled thread's first destination after the stall starts is the missing load
+      if (miss_pending_ && stall_on_ && tid == k_.power.lm_thread) {
+        u.miss_until = stall_end_ - k_.power.lm_result_early;
+        miss_pending_ = false;
+      }
+    }
     if (u.elim) {
       u.executed = true;
       u.done_cycle = cycle_;
@@ -389,7 +404,13 @@ void AlpEnv::drive_writeback() {
   presented_wb_.clear();
   std::vector<UopP> ready[2];
   for (auto& p : exec_)
-    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_) ready[p->d.dst.fp].push_back(p);
+    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_ && p->miss_until <= cycle_) {
+      // the stalled thread's results go out together in bursts
+      if (stall_on_ && k_.power.lm_wb_burst > 0 && p->tid == k_.power.lm_thread &&
+          (cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3)
+        continue;
+      ready[p->d.dst.fp].push_back(p);
+    }
 
   // focus bank changes every 16 cycles
   const int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
@@ -481,6 +502,7 @@ void AlpEnv::drive_redirects_and_commits() {
       continue;
     }
     redirect_[t] = true;
+    last_redirect_[t] = cycle_;
     redirect_kind_[t] = 0;
     redirect_ckpt_[t] = b->ckpt_id;
     b->resolved = true;
@@ -516,6 +538,8 @@ void AlpEnv::drive_redirects_and_commits() {
       if (t >= k_.threads) continue;
       Thread& th = threads_[t];
       if (chance(k_.commit_stall)) continue;
+      // the stalled thread's oldest load misses, and commit holds of every thread
+      if ((stall_on_ && t == k_.power.lm_thread) || hold_now_) continue;
       int n = 0;
       while (!th.rob.empty() && n < k_.commit_rate) {
         UopP u = th.rob.front();
@@ -563,6 +587,7 @@ void AlpEnv::drive_redirects_and_commits() {
       restart = th.wbranch->pos + 1;
     }
     redirect_[t] = true;
+    last_redirect_[t] = cycle_;
     redirect_kind_[t] = rng_() & 1 ? 1 : 2;
     redirect_ckpt_[t] = 0;
     stats_.exceptions++;
@@ -727,7 +752,9 @@ void AlpEnv::drive_decode() {
   presented_tid_ = -1;
   if (!decode_on_ || hold_decode_ || chance(k_.decode_idle)) return;
   std::vector<int> order;
-  for (int t = 0; t < k_.threads; t++) order.push_back(t);
+  for (int t = 0; t < k_.threads; t++)
+    if (!decode_capped(t)) order.push_back(t);
+  if (order.empty()) return;
   if (order.size() == 2 && (rng_() & 1)) std::swap(order[0], order[1]);
   int pick = -1;
   for (int t : order)
@@ -815,6 +842,7 @@ void AlpEnv::drive_issue() {
     if (u.issue_cycle >= 0 || u.out_cycle >= cycle_) continue;
     if (k_.retry_timed && u.attempts > 0 && u.last_issue > cycle_ - 2) continue;
     if (u.attempts == 0 && chance(k_.issue_skip)) continue;
+    if (stall_on_ && u.tid == k_.power.lm_thread && u.attempts == 0 && !chance(k_.power.lm_issue)) continue;
     std::vector<Operand> ops[2];
     bool ok = true;
     for (int k = 0; k < 3 && ok; k++) {
@@ -956,6 +984,7 @@ void AlpEnv::drive_issue() {
         continue;
       }
       stats_.operands++;
+      power_.on_read(cycle_, c, op.tag);
       if (op.hint == 1 && !op.bus_miss) stats_.operands_bus++;
       const long age = op.hint == 1 ? 0 : cycle_ - op.producer_wb;
       if (op.hint == 0 && age == 1) stats_.operands_wb1++;
@@ -1055,7 +1084,7 @@ std::string AlpEnv::injections_missed() const {
 bool AlpEnv::bank_closed(int cls, int bank) const {
   const uint64_t ret = cls ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks) : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
   const uint64_t iso = cls ? get_field(top_->pw_fp_iso, 0, cfg_->num_banks) : get_field(top_->pw_int_iso, 0, cfg_->num_banks);
-  return !ack_[cls][bank] || ((ret >> bank) & 1) || ((iso >> bank) & 1);
+  return !power_.ack(cls, bank) || ((ret >> bank) & 1) || ((iso >> bank) & 1);
 }
 
 // attempts within which a micro-op is granted, 0 for no bound
@@ -1127,26 +1156,7 @@ void AlpEnv::drive_apb() {
 }
 
 // POWER SWITCHES
-void AlpEnv::drive_power() {
-  for (int c = 0; c < 2; c++) {
-    uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
-                    : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
-    for (int b = 0; b < cfg_->num_banks; b++) {
-      const int e = (en >> b) & 1;
-      if (!e) {
-        ack_[c][b] = 0;
-        ack_due_[c][b] = -1;
-      } else if (!ack_[c][b]) {
-        if (ack_due_[c][b] < 0) ack_due_[c][b] = cycle_ + rnd(0, k_.ack_delay_max);
-        if (ack_due_[c][b] <= cycle_) ack_[c][b] = 1;
-      }
-      if (c)
-        put_field(top_->pw_fp_switch_ack, b, 1, ack_[c][b]);
-      else
-        put_field(top_->pw_int_switch_ack, b, 1, ack_[c][b]);
-    }
-  }
-}
+void AlpEnv::drive_power() { power_.drive_ack(cycle_); }
 
 bool AlpEnv::work_left() const {
   for (int t = 0; t < k_.threads; t++) {
@@ -1168,6 +1178,12 @@ bool AlpEnv::step() {
       last_progress_ = cycle_;
       return !failed();
     }
+
+  if (power_reset_due()) {
+    do_reset(rnd(1, 4), k_.reset_garbage);
+    last_progress_ = cycle_;
+    return !failed();
+  }
 
   since_reset_++;
   sample_outputs();
@@ -1195,6 +1211,8 @@ bool AlpEnv::step() {
 
   clear_inputs();
   top_->rst_n = 1;
+  update_stall();
+  power_traffic();
   if (on_cycle) on_cycle(*this);
   if (traffic_) {
     drive_writeback();
@@ -1218,7 +1236,9 @@ bool AlpEnv::step() {
   drive_credit();
   drive_apb();
   drive_power();
-  if (k_.lm_stall_toggle) put_field(top_->lm_stall, 0, cfg_->num_threads, (cycle_ / 97) & 3);
+  uint64_t lm = stall_on_ ? 1ULL << k_.power.lm_thread : 0;
+  if (k_.lm_stall_toggle) lm |= (cycle_ / 97) & 3;
+  put_field(top_->lm_stall, 0, cfg_->num_threads, lm);
 
   eval_low();
   // ready outputs are registered
@@ -1245,6 +1265,7 @@ bool AlpEnv::step() {
 
   // TRANSFERS AT THE EDGE
   for (auto& p : accepted_results_) {
+    power_.on_result(cycle_, p->d.dst.fp, p->dst_tag);
     p->wb_cycle = cycle_;
     p->executed = true;
     p->done_cycle = cycle_;
@@ -1302,19 +1323,10 @@ bool AlpEnv::step() {
   for (int t = 0; t < k_.threads; t++)
     if (threads_[t].walk_until > cycle_) stats_.walk_cycles++;
 
-  // gated bank holds no live value
-  for (int c = 0; c < 2; c++) {
-    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
-                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
-    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks) : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
-    for (int b = 0; b < cfg_->num_banks; b++) {
-      if (((en >> b) & 1) || ((ret >> b) & 1)) continue;
-      for (int e = 0; e < cfg_->bank_regs[c]; e++)
-        if (model_.reg(c, (b << cfg_->entry_w) | e).count > 0)
-          fail("bank " + std::to_string(b) + " switched off while tag " + std::to_string((b << cfg_->entry_w) | e) +
-               " is live");
-    }
-  }
+  // port checks of the power manager, after this cycle's allocations and releases reach the model
+  power_.sample(cycle_, false, get_field(top_->lm_stall, 0, cfg_->num_threads));
+  note_wait();
+  if (stall_on_) last_progress_ = cycle_;
 
   if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
   eval_high();
@@ -1406,6 +1418,7 @@ bool AlpEnv::run(long cycles) {
 
   const long end = cycle_ + cycles;
   measuring_ = true;
+  traffic_start_ = cycle_;
   while (cycle_ < end) {
     if (!step()) return false;
     // file streams that have ended
@@ -1414,6 +1427,8 @@ bool AlpEnv::run(long cycles) {
     if (ended && !work_left()) break;
   }
   measuring_ = false;
+  end_stall();
+  stalls_over_ = true;
   for (int t = 0; t < k_.threads; t++)
     if (threads_[t].stream && threads_[t].stream->finite())
       std::printf("INFO thread %d stream position %ld of %ld\n", t, threads_[t].pos, threads_[t].stream->length_known());

@@ -12,6 +12,7 @@
 #include "Valp_top.h"
 #include "alp_cfg.h"
 #include "alp_model.h"
+#include "alp_power.h"
 #include "alp_stream.h"
 #include "alp_uop.h"
 
@@ -46,7 +47,6 @@ struct EnvKnobs {
   int branch_delay_min = 1;
   int branch_delay_max = 8;
   int squash_delay_max = 3;
-  int ack_delay_max = 2;
   int max_attempts = 12;
   bool retry_timed = false;      // replayed micro-ops retried two cycles after issue, same slots
   bool cache_fp = true;
@@ -66,6 +66,7 @@ struct EnvKnobs {
   long warmup = 50;
   bool trace = false;
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
+  PowerKnobs power;
 };
 
 struct EnvStats {
@@ -113,6 +114,8 @@ class AlpEnv {
   bool run(long cycles);
   const EnvStats& stats() const { return stats_; }
   AlpModel& model() { return model_; }
+  AlpPower& power() { return power_; }
+  uint32_t ctrl_value = 0x3F;    // CTRL as the test wrote it before traffic
 
   // APB master
   struct ApbOp {
@@ -212,6 +215,15 @@ class AlpEnv {
   int rnd(int lo, int hi) { return lo >= hi ? lo : lo + static_cast<int>(rng_() % (hi - lo + 1)); }
   bool work_left() const;
   bool leak_check();
+  // long-miss stall and power policy traffic
+  void update_stall();
+  void end_stall();
+  bool decode_capped(int tid) const;
+  int inflight(int tid) const;
+  void power_traffic();
+  void note_wait();
+  bool power_reset_due();
+  void queue_state_read(bool after_reset);
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -274,8 +286,19 @@ class AlpEnv {
   bool credit_now_ = false;
 
   // power
-  std::vector<long> ack_due_[2];
-  std::vector<int> ack_[2];
+  AlpPower power_;
+  long traffic_start_ = 0;
+  bool stall_on_ = false;
+  int stall_index_ = -1;
+  long stall_start_ = -1;
+  long stall_end_ = -1;
+  bool miss_pending_ = false;
+  bool stalls_over_ = false;
+  bool hold_now_ = false;
+  int power_resets_done_ = 0;
+  int toggle_index_ = 0;
+  long last_redirect_[2] = {-100, -100};
+  uint32_t power_counters_[5] = {0, 0, 0, 0, 0};
 
   // APB
   std::deque<ApbOp> apb_queue_;

@@ -168,6 +168,7 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
           reg.count = 0;
           reg.written = -1;
           reg.producer = slots[s];
+          reg.owner = tid;
         }
       }
 

@@ -20,6 +20,7 @@ class AlpModel {
     long dec_cycle[2] = {-1, -1};
     int dec_count[2] = {0, 0};
     UopP producer;
+    int owner = 0;  // thread that allocated it
   };
 
   struct Ckpt {

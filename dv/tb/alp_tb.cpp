@@ -68,7 +68,31 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.branch_delay_min = static_cast<int>(o.num("branch-delay-min", k.branch_delay_min));
   k.branch_delay_max = static_cast<int>(o.num("branch-delay-max", k.branch_delay_max));
   k.squash_delay_max = static_cast<int>(o.num("squash-delay", k.squash_delay_max));
-  k.ack_delay_max = static_cast<int>(o.num("ack-delay", k.ack_delay_max));
+  PowerKnobs& p = k.power;
+  p.ack_rise_max = static_cast<int>(o.num("ack-delay", p.ack_rise_max));
+  if (o.num("ack-slow", 0) != 0) p.ack_rise_max = p.ack_fall_max = 6;
+  p.ack_rise_min = static_cast<int>(o.num("ack-rise-min", p.ack_rise_min));
+  p.ack_rise_max = static_cast<int>(o.num("ack-rise-max", p.ack_rise_max));
+  p.ack_fall_min = static_cast<int>(o.num("ack-fall-min", p.ack_fall_min));
+  p.ack_fall_max = static_cast<int>(o.num("ack-fall-max", p.ack_fall_max));
+  p.gate_delay = static_cast<long>(o.num("gate-delay", p.gate_delay));
+  p.ret_idle = static_cast<long>(o.num("ret-idle", p.ret_idle));
+  p.gate_headroom = static_cast<long>(o.num("gate-headroom", p.gate_headroom));
+  p.lm_thread = static_cast<int>(o.num("lm-thread", p.lm_thread));
+  p.lm_at = static_cast<long>(o.num("lm-at", p.lm_at));
+  p.lm_cycles = static_cast<long>(o.num("lm-cycles", p.lm_cycles));
+  p.lm_count = static_cast<int>(o.num("lm-count", p.lm_count));
+  p.lm_gap = static_cast<long>(o.num("lm-gap", p.lm_gap));
+  p.lm_inflight = static_cast<int>(o.num("lm-inflight", p.lm_inflight));
+  p.lm_issue = o.num("lm-issue", p.lm_issue);
+  p.lm_result_early = static_cast<int>(o.num("lm-result-early", p.lm_result_early));
+  p.lm_wb_burst = static_cast<long>(o.num("lm-wb-burst", p.lm_wb_burst));
+  p.hold_period = static_cast<long>(o.num("hold-period", p.hold_period));
+  p.hold_len = static_cast<long>(o.num("hold-len", p.hold_len));
+  p.policy_toggle = static_cast<long>(o.num("policy-toggle", p.policy_toggle));
+  p.power_resets = static_cast<int>(o.num("power-resets", p.power_resets));
+  p.state_reads = static_cast<long>(o.num("state-reads", p.state_reads));
+  p.measure = o.num("measure-power", 0) != 0;
   k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
   k.retry_timed = o.num("retry-timed", 0) != 0;
   k.cache_fp = o.num("cache-fp", 1) != 0;
@@ -211,6 +235,64 @@ int main(int argc, char** argv) {
   need_cover("need-timed-retry", s.timed_retries, "retry in the same slots two cycles after issue");
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
+
+  // POWER
+  const PowerStats& ps = env.power().stats();
+  env.power().report(build);
+  need_cover("need-gated", ps.gate_entries, "bank gated");
+  need_cover("need-retained", ps.ret_entries, "bank retained");
+  need_cover("need-wake", ps.wakes, "bank woken");
+  need_cover("need-exit", ps.exits, "retention exit");
+  need_cover("need-forced-alloc", ps.forced_allocs, "allocation into a bank woken while the powered banks were short");
+  need_cover("need-alloc-ack-low", ps.alloc_ack_low, "allocation into a bank whose acknowledge is low");
+  need_cover("need-wake-result", ps.wake_results, "result accepted for a bank that is not on");
+  need_cover("need-ret-result", ps.ret_results, "result accepted for a retained bank");
+  need_cover("need-entry-result", ps.entry_results, "result accepted just before a retention entry");
+  need_cover("need-burst-result", ps.burst_results, "results bunched on one bank around a retention entry");
+  need_cover("need-entry-read", ps.entry_reads, "read issued just before a retention entry");
+  need_cover("need-toggle-gated", ps.toggles_gated, "GATE_EN cleared with a bank gated");
+  need_cover("need-toggle-retained", ps.toggles_retained, "RET_EN cleared with a bank retained");
+  need_cover("need-reset-gated", ps.resets_gated, "reset with a bank gated");
+  need_cover("need-reset-waking", ps.resets_waking, "reset with a bank waking");
+  need_cover("need-reset-retained", ps.resets_retained, "reset with a bank retained");
+  need_cover("need-state-reads", ps.state_reads, "bank state read");
+  if (o.num("need-slow-wake", 0) != 0 && ps.wake_max_slow <= 0) {
+    env.fail("cover point not hit: wake with a late acknowledge");
+    ok = false;
+  }
+  if (knobs.power.measure) {
+    const double bank_cycles = static_cast<double>(ps.bank_cycles[0]);
+    const double share = bank_cycles > 0 ? (ps.gated_cycles[0] + ps.ret_cycles[0]) / bank_cycles : 0;
+    const int int_regs = cfg.num_banks * cfg.bank_regs[0];
+    const double occupancy = ps.window_cycles ? static_cast<double>(ps.occupancy_sum) / ps.window_cycles / int_regs : 1;
+    measure("long_miss_occupancy", build, occupancy);
+    measure("long_miss_occupancy_max", build, static_cast<double>(ps.occupancy_max) / int_regs);
+    measure("long_miss_gated_or_retained_int", build, share);
+    measure("wake_stall_longest", build, ps.wake_stall_max, " cycles");
+    if (ps.window_cycles == 0) {
+      std::printf("TARGET FAIL long_miss_gated_or_retained_int %s not measured: no long-miss window\n", build.c_str());
+      ok = false;
+    } else if (ps.occupancy_max * 2 >= int_regs) {
+      std::printf("TARGET FAIL long_miss_gated_or_retained_int %s not measured: occupancy reached half\n",
+                  build.c_str());
+      ok = false;
+    } else {
+      ok = target("long_miss_gated_or_retained_int", build, share, 0.40, true) && ok;
+    }
+    // at most 4 cycles, so below 5
+    ok = target("wake_stall_longest", build, ps.wake_stall_max, 5, false) && ok;
+    if (!ps.counters_read) {
+      std::printf("FAIL power counters were not read over APB\n");
+      env.fail("power counters were not read over APB");
+      ok = false;
+    }
+  }
+  if (o.num("measure-wake", 0) != 0) {
+    measure("wake_cycles_fast_ack_longest", build, ps.wake_max_fast, " cycles");
+    measure("wake_cycles_slow_ack_longest", build, ps.wake_max_slow, " cycles");
+    measure("wake_stall_longest", build, ps.wake_stall_max, " cycles");
+    ok = target("wake_stall_longest", build, ps.wake_stall_max, 5, false) && ok;
+  }
 
   if (o.num("measure-rename", 0) != 0) {
     const double rate = s.window_cycles ? static_cast<double>(s.window_uops) / s.window_cycles : 0;

@@ -51,6 +51,7 @@ struct Uop {
   long issue_cycle = -1;
   long exec_ready = -1;   // result due on the bus
   bool presented = false;
+  long miss_until = -1;   // result held by a long miss until this cycle
   long wb_cycle = -1;
   bool executed = false;
   long done_cycle = -1;

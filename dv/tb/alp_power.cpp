@@ -1,0 +1,468 @@
+#include "alp_power.h"
+
+#include <algorithm>
+#include <cstdio>
+
+static int popcount(uint64_t v) { return __builtin_popcountll(v); }
+
+AlpPower::AlpPower(Valp_top* top, const AlpCfg* cfg, const AlpModel* model, const PowerKnobs& knobs, uint64_t seed,
+                   FailFn fail)
+    : top_(top), cfg_(cfg), model_(model), k_(knobs), rng_(seed), fail_(fail) {
+  const int n = cfg->num_banks;
+  for (int c = 0; c < 2; c++) {
+    ack_[c].assign(n, 0);
+    ack_due_[c].assign(n, -1);
+    ack_delay_[c].assign(n, 0);
+    prev_en_[c].assign(n, 0);
+    en_rise_[c].assign(n, -1);
+    en_fall_[c].assign(n, -1);
+    ret_rise_[c].assign(n, -1);
+    ret_fall_[c].assign(n, -1);
+    iso_rise_[c].assign(n, -1);
+    owner_low_[c].assign(n, -1);
+    results_now_[c].assign(n, 0);
+    last_result_[c].assign(n, -1000);
+    last_read_[c].assign(n, -1000);
+    short_at_rise_[c].assign(n, 0);
+    last_burst_[c].assign(n, -1000);
+    trans_[c].assign(n, NONE);
+    trans_start_[c].assign(n, -1);
+  }
+}
+
+// SWITCH MODEL
+void AlpPower::drive_ack(long cycle) {
+  for (int c = 0; c < 2; c++) {
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      const int e = (en >> b) & 1;
+      if (e != prev_en_[c][b]) {
+        prev_en_[c][b] = e;
+        if (e == ack_[c][b]) {
+          // the switch had not followed the last change yet
+          ack_due_[c][b] = -1;
+          ack_delay_[c][b] = 0;
+        } else if (e) {
+          ack_delay_[c][b] = rnd(k_.ack_rise_min, k_.ack_rise_max);
+          ack_due_[c][b] = cycle + ack_delay_[c][b];
+        } else {
+          ack_due_[c][b] = cycle + rnd(k_.ack_fall_min, k_.ack_fall_max);
+        }
+      }
+      if (ack_due_[c][b] >= 0 && ack_due_[c][b] <= cycle) {
+        ack_[c][b] = e;
+        ack_due_[c][b] = -1;
+      }
+      if (c)
+        put_field(top_->pw_fp_switch_ack, b, 1, ack_[c][b]);
+      else
+        put_field(top_->pw_int_switch_ack, b, 1, ack_[c][b]);
+    }
+  }
+}
+
+// PORT HISTORY
+const AlpPower::Ports* AlpPower::at(long cycle) const {
+  for (auto it = hist_.rbegin(); it != hist_.rend(); ++it)
+    if (it->cycle == cycle) return &*it;
+  return nullptr;
+}
+
+bool AlpPower::any_gated() const {
+  for (int c = 0; c < 2; c++)
+    if (~cur_.en[c] & ((1ULL << cfg_->num_banks) - 1)) return true;
+  return false;
+}
+
+bool AlpPower::any_waking() const {
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < cfg_->num_banks; b++)
+      if (trans_[c][b] == WAKE) return true;
+  return false;
+}
+
+bool AlpPower::any_retained() const { return (cur_.ret[0] | cur_.ret[1]) != 0; }
+
+// live registers of a bank; owners gets a bit per owner thread
+int AlpPower::live(int cls, int bank, int* owners) const {
+  int n = 0;
+  if (owners) *owners = 0;
+  for (int e = 0; e < cfg_->bank_regs[cls]; e++) {
+    const AlpModel::Reg& r = model_->reg(cls, (bank << cfg_->entry_w) | e);
+    if (r.count <= 0) continue;
+    n++;
+    if (owners) *owners |= 1 << r.owner;
+  }
+  return n;
+}
+
+void AlpPower::reset_asserted(long cycle) {
+  (void)cycle;
+  wait_run_ = 0;
+  other_run_ = 0;
+  gate_en_ = ret_en_ = true;
+  policy_cycle_ = -1000;
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      en_rise_[c][b] = en_fall_[c][b] = ret_rise_[c][b] = ret_fall_[c][b] = iso_rise_[c][b] = -1;
+      owner_low_[c][b] = -1;
+      trans_[c][b] = NONE;
+    }
+}
+
+// PORT CHECKS
+void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
+  cycle_ = cycle;
+  const int nb = cfg_->num_banks;
+  Ports p;
+  p.cycle = cycle;
+  p.reset = in_reset;
+  p.en[0] = get_field(top_->pw_int_switch_en, 0, nb);
+  p.en[1] = get_field(top_->pw_fp_switch_en, 0, nb);
+  p.iso[0] = get_field(top_->pw_int_iso, 0, nb);
+  p.iso[1] = get_field(top_->pw_fp_iso, 0, nb);
+  p.ret[0] = get_field(top_->pw_int_ret, 0, nb);
+  p.ret[1] = get_field(top_->pw_fp_ret, 0, nb);
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < nb; b++) p.ack[c] |= static_cast<uint64_t>(ack_[c][b]) << b;
+  p.lm = lm_stall;
+  cur_ = p;
+  hist_.push_back(p);
+  while (hist_.size() > 64) hist_.pop_front();
+
+  const Ports* prev = at(cycle - 1);
+  const uint64_t mask = (1ULL << nb) - 1;
+  // every bank on in reset and in the first cycle after it
+  if (in_reset || (prev && prev->reset)) {
+    for (int c = 0; c < 2; c++)
+      if ((p.en[c] & mask) != mask || p.iso[c] || p.ret[c]) {
+        char buf[160];
+        std::snprintf(buf, sizeof buf, "%s banks not on %s: switch_en %lx iso %lx ret %lx", c ? "FP" : "integer",
+                      in_reset ? "in reset" : "in the first cycle after reset", static_cast<unsigned long>(p.en[c]),
+                      static_cast<unsigned long>(p.iso[c]), static_cast<unsigned long>(p.ret[c]));
+        fail(buf);
+      }
+    if (in_reset) return;
+  }
+
+  for (int c = 0; c < 2; c++) {
+    for (int b = 0; b < nb; b++) {
+      // edges of this cycle
+      const bool en = p.en[c] >> b & 1, iso = p.iso[c] >> b & 1, ret = p.ret[c] >> b & 1;
+      if (prev && !prev->reset) {
+        const bool pen = prev->en[c] >> b & 1, piso = prev->iso[c] >> b & 1, pret = prev->ret[c] >> b & 1;
+        if (en && !pen) {
+          en_rise_[c][b] = cycle;
+          s_.wakes++;
+          // powered banks short of one group when the wake starts
+          int free_on = 0;
+          for (int o = 0; o < nb; o++) {
+            if (!((p.en[c] & ~p.iso[c] & ~p.ret[c]) >> o & 1)) continue;
+            for (int e = 0; e < cfg_->bank_regs[c]; e++) free_on += model_->reg(c, (o << cfg_->entry_w) | e).count == 0;
+          }
+          short_at_rise_[c][b] = free_on < cfg_->rn_width;
+          trans_[c][b] = WAKE;
+          trans_start_[c][b] = cycle;
+          if (counting_) count_[4]++;
+        }
+        if (!en && pen) {
+          if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off before its wake or exit completed");
+          en_fall_[c][b] = cycle;
+          s_.gate_entries++;
+        }
+        if (iso && !piso) iso_rise_[c][b] = cycle;
+        if (ret && !pret) {
+          if (!piso) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " ret rose without iso high in the cycle before");
+          if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " retained before its wake or exit completed");
+          ret_rise_[c][b] = cycle;
+          s_.ret_entries++;
+          owner_low_[c][b] = -1;
+          if (last_result_[c][b] >= cycle - 6) s_.entry_results++;
+          if (last_burst_[c][b] >= cycle - 6) s_.burst_results++;
+          if (last_read_[c][b] >= cycle - 6) s_.entry_reads++;
+          // one stalled owner
+          int owners = 0;
+          live(c, b, &owners);
+          if (popcount(owners) > 1) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") +
+                                         " retained with live registers of two threads");
+          for (int t = 0; t < 2; t++) {
+            if (!(owners >> t & 1)) continue;
+            bool stalled = false;
+            for (long x = cycle - 8; x <= cycle && !stalled; x++) {
+              const Ports* q = at(x);
+              stalled = q && (q->lm >> t & 1);
+            }
+            if (!stalled)
+              fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " retained for thread " +
+                   std::to_string(t) + " with no long-miss stall in the last 8 cycles");
+          }
+        }
+        if (!ret && pret) {
+          ret_fall_[c][b] = cycle;
+          trans_[c][b] = EXIT;
+          trans_start_[c][b] = cycle;
+          if (counting_) count_[4]++;
+        }
+        if (!iso && piso) {
+          // on again: a wake or a retention exit ends
+          if (pret)
+            fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " iso fell in the cycle ret fell");
+          for (int x = 1; x <= k_.ack_sync + 1; x++) {
+            const Ports* q = at(cycle - x);
+            if (!q || !(q->ack[c] >> b & 1) || !(q->en[c] >> b & 1)) {
+              fail("bank " + std::to_string(b) + (c ? " FP" : " integer") +
+                   " iso fell without the acknowledge high through the synchronizer (" + std::to_string(x) +
+                   " cycles before)");
+              break;
+            }
+          }
+          if (trans_[c][b] == WAKE) {
+            const int w = static_cast<int>(cycle - trans_start_[c][b]);
+            const int d = ack_delay_[c][b];
+            const int want = std::max(k_.wake_cycles, d + 3);
+            if (d <= 1) {
+              s_.wakes_fast++;
+              s_.wake_max_fast = std::max(s_.wake_max_fast, w);
+            } else {
+              s_.wake_max_slow = std::max(s_.wake_max_slow, w);
+            }
+            if (w != want)
+              fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " woke in " + std::to_string(w) +
+                   " cycles with the acknowledge " + std::to_string(d) + " cycles after the enable, expected " +
+                   std::to_string(want));
+          } else if (trans_[c][b] == EXIT) {
+            const int x = static_cast<int>(cycle - trans_start_[c][b]);
+            s_.exits++;
+            s_.exit_max = std::max(s_.exit_max, x);
+            if (x != k_.exit_bound)
+              fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " on " + std::to_string(x) +
+                   " cycles after ret fell, expected " + std::to_string(k_.exit_bound));
+          }
+          trans_[c][b] = NONE;
+        }
+        if (en && !pen && !piso) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " powered up while not isolated");
+        if (!en && pen && !piso)
+          fail("bank " + std::to_string(b) + (c ? " FP" : " integer") +
+               " switched off without iso high in the cycle before");
+      }
+
+      // levels
+      if (!en && !iso) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off and not isolated");
+      if (ret && !(iso && en))
+        fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " ret high without iso and switch_en");
+      int owners = 0;
+      const int n = live(c, b, &owners);
+      if (!en && n > 0)
+        fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off while it holds " +
+             std::to_string(n) + " live registers");
+      // A retained bank that loses its stalled owner exits: ret falls two cycles after the stall input falls,
+      // or three after the model frees the last register, since the design frees it a cycle after the release.
+      if (ret) {
+        const bool owned = popcount(static_cast<uint64_t>(owners)) == 1;
+        const bool owner_stalled = owned && (p.lm & static_cast<uint64_t>(owners));
+        if (owner_stalled) {
+          owner_low_[c][b] = -1;
+        } else {
+          if (owner_low_[c][b] < 0) owner_low_[c][b] = cycle;
+          if (cycle - owner_low_[c][b] >= 3)
+            fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " still retained " +
+                 std::to_string(cycle - owner_low_[c][b]) + " cycles after it lost its stalled owner");
+        }
+      } else {
+        owner_low_[c][b] = -1;
+      }
+      if (!iso && !(p.ack[c] >> b & 1)) s_.on_ack_low++;
+      if (results_now_[c][b] >= std::min(4, cfg_->wb_ports[c])) last_burst_[c][b] = cycle;
+      if (results_now_[c][b] && iso && en && !ret && last_burst_[c][b] == cycle) s_.burst_results++;
+      results_now_[c][b] = 0;
+    }
+
+    // policy
+    if (cycle >= policy_cycle_ + k_.settle + k_.ack_rise_max) {
+      if (!gate_en_ && (p.en[c] & mask) != mask)
+        fail(std::string(c ? "FP" : "integer") + " bank gated " + std::to_string(cycle - policy_cycle_) +
+             " cycles after GATE_EN was cleared");
+      if (!ret_en_ && p.ret[c])
+        fail(std::string(c ? "FP" : "integer") + " bank retained " + std::to_string(cycle - policy_cycle_) +
+             " cycles after RET_EN was cleared");
+      if (!gate_en_ && !ret_en_ && p.iso[c])
+        fail(std::string(c ? "FP" : "integer") + " bank not on " + std::to_string(cycle - policy_cycle_) +
+             " cycles after GATE_EN and RET_EN were cleared");
+    }
+  }
+
+  // WINDOW FIGURES
+  if (in_window_) {
+    s_.window_cycles++;
+    for (int c = 0; c < 2; c++) {
+      s_.bank_cycles[c] += nb;
+      s_.gated_cycles[c] += popcount(~p.en[c] & mask);
+      s_.ret_cycles[c] += popcount(p.ret[c] & mask);
+    }
+    int occ = 0;
+    for (int b = 0; b < nb; b++) occ += live(0, b, nullptr);
+    s_.occupancy_sum += occ;
+    s_.occupancy_max = std::max(s_.occupancy_max, occ);
+  }
+  if (counting_) {
+    count_[0] += popcount(~p.en[0] & mask);
+    count_[1] += popcount(~p.en[1] & mask);
+    count_[2] += popcount(p.ret[0] & mask);
+    count_[3] += popcount(p.ret[1] & mask);
+  }
+}
+
+// HARNESS EVENTS
+void AlpPower::on_alloc(long cycle, int cls, int tag) {
+  if (!cfg_->tag_in_range(cls, tag)) return;
+  const int b = cfg_->bank_of(tag);
+  const uint64_t en = cls ? get_field(top_->pw_fp_switch_en, b, 1) : get_field(top_->pw_int_switch_en, b, 1);
+  const uint64_t ret = cls ? get_field(top_->pw_fp_ret, b, 1) : get_field(top_->pw_int_ret, b, 1);
+  if (!en || ret)
+    fail(std::string("new ") + (cls ? "FP" : "integer") + " tag " + std::to_string(tag) + " in bank " +
+         std::to_string(b) + (en ? " that is retained" : " that is switched off"));
+  if (en_rise_[cls][b] >= 0 && cycle - en_rise_[cls][b] <= 12 && short_at_rise_[cls][b]) s_.forced_allocs++;
+  if (!ack_[cls][b]) s_.alloc_ack_low++;
+}
+
+void AlpPower::on_result(long cycle, int cls, int tag) {
+  if (!cfg_->tag_in_range(cls, tag)) return;
+  const int b = cfg_->bank_of(tag);
+  results_now_[cls][b]++;
+  last_result_[cls][b] = cycle;
+  const uint64_t iso = cls ? get_field(top_->pw_fp_iso, b, 1) : get_field(top_->pw_int_iso, b, 1);
+  const uint64_t ret = cls ? get_field(top_->pw_fp_ret, b, 1) : get_field(top_->pw_int_ret, b, 1);
+  if (ret)
+    s_.ret_results++;
+  else if (iso)
+    s_.wake_results++;
+}
+
+void AlpPower::on_read(long cycle, int cls, int tag) {
+  if (!cfg_->tag_in_range(cls, tag)) return;
+  last_read_[cls][cfg_->bank_of(tag)] = cycle;
+}
+
+// a bank that rename can be waiting on: gated, waking, or leaving retention
+void AlpPower::on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst) {
+  (void)cycle;
+  bool blamed = false;
+  for (int c = 0; c < 2 && waiting; c++) {
+    if (!(c ? fp_dst : int_dst)) continue;
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      const bool en = cur_.en[c] >> b & 1, iso = cur_.iso[c] >> b & 1;
+      if (!en || (iso && trans_[c][b] != NONE)) blamed = true;
+    }
+  }
+  if (waiting && blamed) {
+    wait_run_++;
+    s_.wake_stall_cycles++;
+    s_.wake_stall_max = std::max(s_.wake_stall_max, wait_run_);
+  } else {
+    wait_run_ = 0;
+  }
+  if (waiting && !blamed) {
+    other_run_++;
+    s_.other_stall_max = std::max(s_.other_stall_max, other_run_);
+  } else {
+    other_run_ = 0;
+  }
+}
+
+void AlpPower::policy(long cycle, bool gate_en, bool ret_en) {
+  if (!gate_en && gate_en_ && any_gated()) s_.toggles_gated++;
+  if (!ret_en && ret_en_ && any_retained()) s_.toggles_retained++;
+  gate_en_ = gate_en;
+  ret_en_ = ret_en;
+  policy_cycle_ = cycle;
+}
+
+// counts of the cycles from the CLEAR access phase to the one before the FREEZE access phase
+void AlpPower::counters_start(long cycle) {
+  (void)cycle;
+  counting_ = true;
+  for (long& v : count_) v = 0;
+}
+
+void AlpPower::counters_stop(long cycle) {
+  (void)cycle;
+  counting_ = false;
+  for (int i = 0; i < 5; i++) s_.port_counts[i] = count_[i];
+}
+
+void AlpPower::counters_read(const uint32_t* values) {
+  for (int i = 0; i < 5; i++) s_.counters[i] = values[i];
+  s_.counters_read = true;
+  static const char* names[5] = {"gated integer bank-cycles", "gated FP bank-cycles", "retained integer bank-cycles",
+                                 "retained FP bank-cycles", "bank wakes"};
+  for (int i = 0; i < 5; i++)
+    if (static_cast<long>(values[i]) != s_.port_counts[i])
+      fail(std::string("counter of ") + names[i] + " reads " + std::to_string(values[i]) + ", ports give " +
+           std::to_string(s_.port_counts[i]));
+}
+
+// BANK STATE REGISTERS
+static bool state_fits(uint32_t code, bool en, bool iso, bool ret) {
+  switch (code) {
+    case 0: return en && !iso && !ret;   // on
+    case 1: return !ret;                 // gating, closing included
+    case 2: return !en && iso && !ret;   // gated
+    case 3: return en && iso && !ret;    // waking
+    case 4: return en;                   // retained, closing included
+    case 5: return en && iso && !ret;    // exiting
+    default: return false;
+  }
+}
+
+void AlpPower::check_state(long setup_cycle, int cls, uint32_t value) {
+  s_.state_reads++;
+  const int nb = cfg_->num_banks;
+  if (nb * 3 < 32 && (value >> (nb * 3)))
+    fail(std::string("BANK_STATE_") + (cls ? "FP" : "INT") + " has bits set above the last bank");
+  for (int b = 0; b < nb; b++) {
+    const uint32_t code = value >> (3 * b) & 7;
+    // the code and the ports change in the same cycle
+    const Ports* q = at(setup_cycle);
+    if (!q) {
+      fail("no port sample for the setup cycle of a BANK_STATE read");
+      return;
+    }
+    if (!state_fits(code, q->en[cls] >> b & 1, q->iso[cls] >> b & 1, q->ret[cls] >> b & 1)) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf,
+                    "BANK_STATE_%s bank %d reads %u in setup cycle %ld, ports switch_en %d iso %d ret %d",
+                    cls ? "FP" : "INT", b, code, setup_cycle, q ? static_cast<int>(q->en[cls] >> b & 1) : -1,
+                    q ? static_cast<int>(q->iso[cls] >> b & 1) : -1, q ? static_cast<int>(q->ret[cls] >> b & 1) : -1);
+      fail(buf);
+    }
+  }
+}
+
+// FIGURES
+void AlpPower::report(const std::string& build) const {
+  const double occ = s_.window_cycles ? static_cast<double>(s_.occupancy_sum) / s_.window_cycles : 0;
+  const int int_regs = cfg_->num_banks * cfg_->bank_regs[0];
+  std::printf("POWER window %ld cycles, integer gated %ld retained %ld of %ld bank-cycles, FP gated %ld retained %ld "
+              "of %ld\n",
+              s_.window_cycles, s_.gated_cycles[0], s_.ret_cycles[0], s_.bank_cycles[0], s_.gated_cycles[1],
+              s_.ret_cycles[1], s_.bank_cycles[1]);
+  std::printf("POWER occupancy mean %.1f max %d of %d integer registers\n", occ, s_.occupancy_max, int_regs);
+  std::printf("POWER wakes %ld (%ld fast, longest fast %d, longest slow %d) exits %ld (longest %d) gate entries %ld "
+              "retention entries %ld\n",
+              s_.wakes, s_.wakes_fast, s_.wake_max_fast, s_.wake_max_slow, s_.exits, s_.exit_max, s_.gate_entries,
+              s_.ret_entries);
+  std::printf("POWER wake stall longest %d cycles (%ld in all), other rename wait longest %d\n", s_.wake_stall_max,
+              s_.wake_stall_cycles, s_.other_stall_max);
+  std::printf("COVER forced_alloc %ld alloc_ack_low %ld wake_results %ld ret_results %ld entry_results %ld "
+              "burst_results %ld entry_reads %ld on_ack_low %ld toggles_gated %ld toggles_retained %ld resets_gated %ld "
+              "resets_waking %ld resets_retained %ld state_reads %ld\n",
+              s_.forced_allocs, s_.alloc_ack_low, s_.wake_results, s_.ret_results, s_.entry_results, s_.burst_results,
+              s_.entry_reads, s_.on_ack_low, s_.toggles_gated, s_.toggles_retained, s_.resets_gated, s_.resets_waking,
+              s_.resets_retained, s_.state_reads);
+  if (s_.counters_read)
+    std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
+                s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],
+                s_.port_counts[2], s_.port_counts[3], s_.port_counts[4]);
+  (void)build;
+}

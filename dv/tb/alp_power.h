@@ -1,0 +1,191 @@
+#ifndef ALP_POWER_H
+#define ALP_POWER_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Valp_top.h"
+#include "alp_cfg.h"
+#include "alp_model.h"
+
+// SWITCHES, LONG-MISS STALLS AND POWER POLICY OF A TEST
+struct PowerKnobs {
+  int ack_rise_min = 0;          // acknowledge delay after the enable rises, cycles
+  int ack_rise_max = 1;
+  int ack_fall_min = 0;          // acknowledge delay after the enable falls
+  int ack_fall_max = 1;
+  int ack_sync = 2;              // synchronizer flops in front of the power manager
+  int wake_cycles = 4;           // wake with an acknowledge within one cycle
+  int exit_bound = 1;            // retention exit, ret falling to iso falling
+  int settle = 16;               // closing and wake time allowed after a policy change
+  long gate_delay = -1;          // thresholds written before traffic, -1 keeps the reset value
+  long ret_idle = -1;
+  long gate_headroom = -1;
+  int lm_thread = -1;            // thread that stalls on a long miss, -1 for none
+  long lm_at = 300;              // first stall, cycles after traffic starts
+  long lm_cycles = 0;            // stall length
+  int lm_count = 1;              // stalls in the test
+  long lm_gap = 400;             // cycles between stalls
+  int lm_inflight = 48;          // micro-ops the stalled thread holds before decode stops
+  double lm_issue = 1.0;         // chance per cycle that the stalled thread issues
+  int lm_result_early = 0;       // missing result arrives this many cycles before the stall ends
+  long lm_wb_burst = 0;          // stalled thread's results held and sent together every N cycles
+  long hold_period = 0;          // commits of every thread held for hold_len of every hold_period cycles
+  long hold_len = 0;
+  long policy_toggle = 0;        // CTRL power enables rewritten every N cycles
+  int power_resets = 0;          // resets taken while a bank is gated, waking or retained
+  long state_reads = 0;          // BANK_STATE read every N cycles
+  bool measure = false;
+};
+
+struct PowerStats {
+  long window_cycles = 0;        // first stall window
+  long bank_cycles[2] = {0, 0};
+  long gated_cycles[2] = {0, 0};
+  long ret_cycles[2] = {0, 0};
+  long occupancy_sum = 0;        // live integer registers summed over the window
+  int occupancy_max = 0;
+  long wakes = 0;
+  long wakes_fast = 0;           // acknowledge within one cycle
+  int wake_max_fast = 0;
+  int wake_max_slow = 0;
+  long exits = 0;
+  int exit_max = 0;
+  long gate_entries = 0;
+  long ret_entries = 0;
+  int wake_stall_max = 0;        // longest rename wait blamed on a bank that is not on
+  long wake_stall_cycles = 0;
+  int other_stall_max = 0;       // same wait with every bank of the file on
+  long forced_allocs = 0;        // allocation into a bank gated just before, powered banks short
+  long alloc_ack_low = 0;        // allocation into a bank whose acknowledge is still low
+  long wake_results = 0;         // results accepted for a bank that is not on
+  long ret_results = 0;          // results accepted for a retained bank
+  long entry_results = 0;        // results accepted around a retention entry
+  long burst_results = 0;        // four or more results for one bank around a retention entry
+  long entry_reads = 0;          // reads issued around a retention entry
+  long on_ack_low = 0;           // bank-cycles not isolated with the acknowledge low (after a reset)
+  long toggles_gated = 0;        // GATE_EN cleared with a bank gated
+  long toggles_retained = 0;     // RET_EN cleared with a bank retained
+  long resets_gated = 0;
+  long resets_waking = 0;
+  long resets_retained = 0;
+  long state_reads = 0;
+  // counters read over APB against the ports, gated int, gated FP, retained int, retained FP, wakes
+  bool counters_read = false;
+  uint32_t counters[5] = {0, 0, 0, 0, 0};
+  long port_counts[5] = {0, 0, 0, 0, 0};
+};
+
+class AlpPower {
+ public:
+  typedef std::function<void(const std::string&)> FailFn;
+  AlpPower(Valp_top* top, const AlpCfg* cfg, const AlpModel* model, const PowerKnobs& knobs, uint64_t seed,
+           FailFn fail);
+
+  // Switch model: acknowledges of this cycle, driven with the other inputs while the clock is low
+  void drive_ack(long cycle);
+  bool ack(int cls, int bank) const { return ack_[cls][bank] != 0; }
+  // Port sample of a cycle, taken after the inputs are driven; runs the port checks
+  void sample(long cycle, bool in_reset, uint64_t lm_stall);
+  void reset_asserted(long cycle);
+
+  // Events seen by the harness in the current cycle
+  void on_alloc(long cycle, int cls, int tag);
+  void on_result(long cycle, int cls, int tag);
+  void on_read(long cycle, int cls, int tag);
+  // A group waits at the input while registers, credit and checkpoints allow; classes it writes
+  void on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst);
+
+  // Windows and policy
+  void window(bool on) { in_window_ = on; }
+  bool in_window() const { return in_window_; }
+  void policy(long cycle, bool gate_en, bool ret_en);
+  void counters_start(long cycle);
+  void counters_stop(long cycle);
+  void counters_read(const uint32_t* values);
+
+  // State of the ports of the current cycle
+  uint64_t en(int cls) const { return cur_.en[cls]; }
+  uint64_t iso(int cls) const { return cur_.iso[cls]; }
+  uint64_t ret(int cls) const { return cur_.ret[cls]; }
+  bool any_gated() const;
+  bool any_waking() const;
+  bool any_retained() const;
+  // Bank state code read over APB against the ports around its setup phase
+  void check_state(long setup_cycle, int cls, uint32_t value);
+
+  const PowerStats& stats() const { return s_; }
+  PowerStats& stats() { return s_; }
+  const PowerKnobs& knobs() const { return k_; }
+  void report(const std::string& build) const;
+
+ private:
+  struct Ports {
+    long cycle = -1;
+    bool reset = false;
+    uint64_t en[2] = {0, 0};
+    uint64_t iso[2] = {0, 0};
+    uint64_t ret[2] = {0, 0};
+    uint64_t ack[2] = {0, 0};
+    uint64_t lm = 0;
+  };
+  const Ports* at(long cycle) const;
+  int live(int cls, int bank, int* owners) const;
+  void check_bank(int cls, int bank);
+  int rnd(int lo, int hi) { return lo >= hi ? lo : lo + static_cast<int>(rng_() % (hi - lo + 1)); }
+  void fail(const std::string& what) { fail_(what); }
+
+  Valp_top* top_;
+  const AlpCfg* cfg_;
+  const AlpModel* model_;
+  PowerKnobs k_;
+  std::mt19937_64 rng_;
+  FailFn fail_;
+  PowerStats s_;
+
+  // switch model
+  std::vector<int> ack_[2];
+  std::vector<long> ack_due_[2];
+  std::vector<int> ack_delay_[2];   // delay of the last rise
+  std::vector<int> prev_en_[2];
+
+  std::deque<Ports> hist_;
+  Ports cur_;
+  long cycle_ = 0;
+  bool in_window_ = false;
+
+  // per-bank event times
+  std::vector<long> en_rise_[2];
+  std::vector<long> en_fall_[2];
+  std::vector<long> ret_rise_[2];
+  std::vector<long> ret_fall_[2];
+  std::vector<long> iso_rise_[2];
+  std::vector<long> owner_low_[2];  // first cycle the retained bank's owner stall was low
+  std::vector<int> results_now_[2];
+  std::vector<long> last_result_[2];
+  std::vector<long> last_read_[2];
+  std::vector<long> last_burst_[2];
+  std::vector<int> short_at_rise_[2];
+  enum Transition { NONE, WAKE, EXIT };
+  std::vector<int> trans_[2];       // transition towards on in progress
+  std::vector<long> trans_start_[2];
+
+  // policy as last written, with the cycle the write took effect
+  bool gate_en_ = true;
+  bool ret_en_ = true;
+  long policy_cycle_ = -1000;
+
+  // wake stall runs
+  int wait_run_ = 0;
+  int other_run_ = 0;
+
+  // counter window
+  bool counting_ = false;
+  long count_[5] = {0, 0, 0, 0, 0};
+};
+
+#endif
