@@ -103,19 +103,119 @@ The cover points are a replay, a move count saturation, a mispredict, a
 mispredict next to a saturated move, a read of a freed and reallocated tag, a
 full group of one thread during the other's walk, and an exception or flush.
 
-Planned for the bank power manager
-----------------------------------
+Bank power
+----------
 
-These tests wait for the power manager and are not in the suite yet.
+The harness models the power switches and the long-miss stalls, and checks
+the power ports against the interface specification in every cycle. The
+expected states come from the harness's own record of the ports and from the
+model's owner and count of every register, never from the design.
 
-- An allocation forced into a gated bank while all powered banks are full.
-- A thread entering retention as its last producer writes back.
-- A result for a retained bank, and a read of a retained bank (DR-7).
-- A read granted in R0 in the cycle the bank's retention starts (RV-1).
-- Six results accepted for a bank while its retention entry is decided
-  (RV-2).
-- Wake timing with acknowledge delays of zero to four cycles through the
-  synchronizers (RV-5).
-- The long-miss target: with one thread in a long-miss stall and occupancy
-  under half, at least 40% of integer bank-cycles gated or retained, and no
-  wake stalling rename for more than four cycles.
+Switch model. Each acknowledge follows its enable with a delay drawn again for
+every change, 0 or 1 cycle by default and up to 6 cycles in the slow mode
+(``--ack-slow``). It changes while the clock is low, half a cycle away from
+either edge, and stays high while the enable is high. When the enable changes
+back before the acknowledge has followed, the pending change is dropped.
+
+Long-miss stall. A test names a thread, a start, a length and a count of
+stalls. During a stall ``lm_stall`` of the thread is high, the reorder buffer
+model commits nothing of the thread, and the oldest micro-op of the thread
+still waiting for its result is the missing load, whose result is held until
+the stall ends (or a set number of cycles earlier). Decode stops for the
+thread once it holds a set number of micro-ops, so its later micro-ops keep
+their registers, execute and write back while the load waits. Options slow
+the thread's issue or send its results in bursts. Tests write GATE_DELAY,
+RET_IDLE and GATE_HEADROOM over APB before traffic where they need other
+values than the reset ones, and can clear and set GATE_EN and RET_EN under
+traffic.
+
+Checks in every cycle, each bank of each file:
+
+- In reset and in the first cycle after it, ``switch_en`` is high and ``iso``
+  and ``ret`` are low.
+- ``iso`` is high in the cycle before ``switch_en`` falls and in every cycle
+  with ``switch_en`` low. ``switch_en`` rises only with ``iso`` high.
+- ``ret`` is high only with ``iso`` and ``switch_en`` high, rises only after a
+  cycle with ``iso`` high, and is low in the cycle before ``iso`` falls.
+- When ``iso`` falls, the acknowledge and the enable were high in each of the
+  three cycles before (two synchronizer flops and the output flop).
+- A wake lasts ``max(4, D+3)`` cycles from the rise of ``switch_en`` to the
+  first cycle with ``iso`` low, where D is the acknowledge delay, and an exit
+  lasts one cycle from the fall of ``ret``. A wake or exit is never followed
+  by a new entry before it completes.
+- A bank with ``switch_en`` low holds no register that the model counts live.
+  A new destination tag is never in a bank that is switched off or retained.
+- A bank enters retention with live registers of at most one thread, which
+  had ``lm_stall`` high in one of the eight cycles before ``ret`` rose, and
+  ``ret`` falls within three cycles of the bank losing its stalled owner.
+- From 16 cycles plus the largest acknowledge delay after GATE_EN is cleared,
+  every ``switch_en`` is high, after RET_EN is cleared every ``ret`` is low, and
+  with both cleared every ``iso`` is low.
+- BANK_STATE_INT and BANK_STATE_FP, read at random times, hold codes that fit
+  the ports of the setup cycle as the state table gives them, and read zero
+  when the setup phase is the first cycle after reset.
+- The gated, retained and wake counters read over APB equal the counts taken
+  at the ports over the cycles from the CLEAR access phase to the cycle before
+  the FREEZE access phase.
+
+Every operand is still checked against the model, so a value lost in a gated,
+retained or waking bank, or a result dropped by the queue, fails the test.
+
+Measurements. The long-miss figure is the share of integer bank-cycles with
+``switch_en`` low or ``ret`` high over the first stall of the test, with the
+mean and largest integer occupancy of the model over the same cycles. It is
+only taken as a target result while the occupancy stays under half. A wake
+stall is a run of consecutive cycles in which a thread not held by its walk,
+a recent redirect or the stall model has its rename ready low while the model
+counts, in both files, at least two groups' worth of free registers and a
+group's worth at two per bank, output
+credit beyond the groups in flight and checkpoints to spare, and a bank of a
+file the waiting group writes is gated, waking or exiting retention. The
+longest such run is the wake stall figure, with a target of at most four
+cycles. The same run with every bank of the file on is printed as another
+rename wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked beyond the rules above
+   * - ``measure_long_miss``
+     - Large: thread 1 stalls for 6,000 cycles while thread 0 runs. Small:
+       thread 0 stalls with nothing else running. Reset thresholds
+     - At least 40% of integer bank-cycles gated or retained, longest wake
+       stall, counters against the ports
+   * - ``wake_latency``, ``wake_latency_slow``
+     - Commit holds that fill and empty the banks, GATE_DELAY 16, acknowledge
+       within one cycle or up to six
+     - Wake length, longest wake stall
+   * - ``forced_alloc_gated_bank``
+     - GATE_HEADROOM 0 and GATE_DELAY 4 with commit holds, so a group needs a
+       gated bank while the powered banks are short
+     - Allocation into a bank woken while the powered banks had less than a
+       group's worth of free registers
+   * - ``retention_last_writeback``
+     - RET_IDLE 2, long and varied latencies, the missing result arrives
+       before the stall ends
+     - Result accepted in the six cycles before ``ret`` rises, result for a
+       retained bank
+   * - ``retention_read_race``
+     - RET_IDLE 3, the stalled thread issues rarely, register caches off
+     - Read issued in the six cycles before ``ret`` rises
+   * - ``retention_results_race``
+     - RET_IDLE 6, the stalled thread's results sent in bursts every nine
+       cycles
+     - Results bunched on one bank around a retention entry
+   * - ``late_ack``
+     - Acknowledge up to six cycles late, forced allocations as above
+     - Allocation into a bank whose acknowledge is low, result for a waking
+       bank, slow wake length
+   * - ``policy_toggle``
+     - GATE_EN and RET_EN cleared and set every 230 cycles under traffic and
+       stalls
+     - Every bank woken or out of retention after each clear
+   * - ``reset_under_gating``
+     - Resets taken in turn while a bank is gated, waking or retained, slow
+       acknowledge, an APB read and traffic in the first cycle after each
+     - Every bank on after reset, bank state zero
