@@ -52,92 +52,129 @@ if [ $ci -eq 1 ] && [ -f "$settled" ]; then
     mv "$out/rows.open" "$out/rows.tsv"
 fi
 
-# BASELINE
-# A row is judged only against a test that passes on the unmutated tree.
+# RUNS
+# A row is judged only against a test that passes on the unmutated tree. The
+# unmutated runs and the mutant runs share one pool of jobs, and every row is
+# judged once all have finished. Each run keeps only its logs, cut to a size
+# that still holds every result line, so a fault that floods its log cannot
+# fill the disk.
 cases() {
     grep -E '^(PASS|FAIL) ' "$1" | awk '{ print $1, $2 }'
 }
 run_test() {
-    local tree=$1 test=$2 dir=$3
+    local tree=$1 test=$2 dir=$3 code
     mkdir -p "$dir"
-    if [ "$test" = dv/run_top.sh ]; then
-        (cd "$tree" && timeout "$limit" bash "$test" "$build" verilator "$dir") > "$dir/test.log" 2>&1
-    else
-        (cd "$tree" && timeout "$limit" bash "$test" "$build" "$dir") > "$dir/test.log" 2>&1
+    (
+        ulimit -f "${MUTANT_FILE_KB:-307200}"
+        cd "$tree" && timeout "$limit" bash "$test" "$build" "$dir/work"
+    ) > "$dir/test.log" 2>&1
+    code=$?
+    cases "$dir/test.log" > "$dir/cases.txt"
+    if [ "$(stat -c %s "$dir/test.log")" -gt 1048576 ]; then
+        head -c 524288 "$dir/test.log" > "$dir/test.head"
+        mv "$dir/test.head" "$dir/test.log"
+        echo "(log cut at 512 KiB)" >> "$dir/test.log"
     fi
+    rm -rf "$dir/work"
+    echo "$code" > "$dir/exit"
 }
 export -f run_test cases
 export build limit
 
 baseline() {
-    local test=$1 name dir code
+    local test=$1 name dir
     name=$(echo "$test" | tr '/' '_')
     dir=$out/baseline/$name
     if [ ! -f "$out/base/$test" ]; then
-        echo "missing" > "$out/baseline.$name"
+        echo "missing" > "$dir.missing"
         return
     fi
     run_test "$out/base" "$test" "$dir"
-    code=$?
-    if [ $code -eq 0 ] && cases "$dir/test.log" | grep -q '^PASS' && ! cases "$dir/test.log" | grep -q '^FAIL'; then
-        cases "$dir/test.log" | awk '$1 == "PASS" { print $2 }' > "$out/baseline.$name.pass"
-        echo "passes" > "$out/baseline.$name"
-    else
-        echo "fails (exit $code, see $dir/test.log)" > "$out/baseline.$name"
-    fi
 }
 export -f baseline
 export out
-cut -f8 "$out/rows.tsv" | sort -u | xargs -P "$jobs" -n 1 bash -c 'baseline "$1"' _
 
-# ONE MUTANT
-judge() {
-    local number=$1 id file line old new test name dir tree module code failed moved
+mutant() {
+    local number=$1 id file line old new test dir tree module
     IFS=$'\t' read -r id file line old new _ _ test _ < <(sed -n "${number}p" "$out/rows.tsv")
-    name=$(echo "$test" | tr '/' '_')
     dir=$out/$id
     tree=$dir/tree
     rm -rf "$dir"
     mkdir -p "$dir"
-    if [ "$(cat "$out/baseline.$name")" != passes ]; then
-        printf '%s\tnot-run\t%s %s\n' "$id" "$test" "$(cat "$out/baseline.$name")" > "$dir/verdict"
-        return
-    fi
     cp -a "$out/base" "$tree"
     if ! python3 "$root/dv/mutants/mutate.py" apply "$tree" "$file" "$line" "$old" "$new" > "$dir/apply.log"; then
         printf '%s\tline-gone\t%s:%s no longer holds the old text\n' "$id" "$file" "$line" > "$dir/verdict"
+        rm -rf "$tree"
         return
     fi
-    moved=$(grep -o 'moved to line [0-9]*' "$dir/apply.log")
 
     # the mutated unit must still compile
     module=$(basename "$file" .v)
     if ! (cd "$tree" && verilator --lint-only -Wno-fatal +incdir+rtl/$build -y rtl/core \
         --top-module "$module" "$file") > "$dir/build.log" 2>&1; then
         printf '%s\tbuild-error\tsee %s\n' "$id" "$dir/build.log" > "$dir/verdict"
+        rm -rf "$tree"
         return
     fi
 
     run_test "$tree" "$test" "$dir/test"
-    code=$?
-    failed=$(cases "$dir/test/test.log" | awk '$1 == "FAIL" { print $2 }' \
-        | grep -F -x -f "$out/baseline.$name.pass" | head -3 | tr '\n' ' ')
-    if [ $code -eq 124 ]; then
+    rm -rf "$tree"
+}
+export -f mutant
+export root
+
+# The longest tests start first
+order=$root/dv/mutants/order.txt
+cut -f8 "$out/rows.tsv" | sort -u > "$out/tests.txt"
+{
+    while read -r test; do
+        echo "baseline $test"
+    done < "$out/tests.txt"
+    awk -F'\t' '{ print "mutant " NR " " $8 }' "$out/rows.tsv"
+} > "$out/pool.txt"
+if [ -f "$order" ]; then
+    awk 'NR == FNR { rank[$1] = NR; next } { r = ($NF in rank) ? rank[$NF] : 999; print r "\t" $0 }' \
+        "$order" "$out/pool.txt" | sort -s -n -k1,1 | cut -f2- > "$out/pool.sorted"
+    mv "$out/pool.sorted" "$out/pool.txt"
+fi
+awk '{ print $1, $2 }' "$out/pool.txt" | xargs -P "$jobs" -L 1 bash -c '"$1" "$2"' _
+
+# VERDICTS
+judge() {
+    local number=$1 id file line old new test name dir code failed moved
+    IFS=$'\t' read -r id file line old new _ _ test _ < <(sed -n "${number}p" "$out/rows.tsv")
+    name=$(echo "$test" | tr '/' '_')
+    dir=$out/$id
+    [ -f "$dir/verdict" ] && return
+    base=$out/baseline/$name
+    if [ -f "$base.missing" ]; then
+        printf '%s\tnot-run\t%s missing\n' "$id" "$test" > "$dir/verdict"
+        return
+    fi
+    code=$(cat "$base/exit" 2>/dev/null || echo none)
+    if [ "$code" != 0 ] || ! grep -q '^PASS' "$base/cases.txt" || grep -q '^FAIL' "$base/cases.txt"; then
+        printf '%s\tnot-run\t%s fails unmutated (exit %s, see %s)\n' "$id" "$test" "$code" "$base/test.log" > "$dir/verdict"
+        return
+    fi
+    moved=$(grep -o 'moved to line [0-9]*' "$dir/apply.log")
+    code=$(cat "$dir/test/exit" 2>/dev/null || echo none)
+    failed=$(awk '$1 == "FAIL" { print $2 }' "$dir/test/cases.txt" \
+        | grep -F -x -f <(awk '$1 == "PASS" { print $2 }' "$base/cases.txt") | head -3 | tr '\n' ' ')
+    if [ "$code" = 124 ]; then
         printf '%s\ttimeout\tno result within %ss\n' "$id" "$limit" > "$dir/verdict"
     elif [ -n "$failed" ]; then
         printf '%s\tkilled\t%s%s\n' "$id" "$failed" "${moved:+($moved)}" > "$dir/verdict"
-    elif [ $code -eq 0 ] && cases "$dir/test/test.log" | grep -q '^PASS'; then
+    elif [ "$code" = 0 ] && grep -q '^PASS' "$dir/test/cases.txt"; then
         printf '%s\tsurvived\tevery case passed %s\n' "$id" "${moved:+($moved)}" > "$dir/verdict"
     else
         printf '%s\terror\texit %s without a failing case (see %s)\n' "$id" "$code" "$dir/test/test.log" > "$dir/verdict"
     fi
-    rm -rf "$tree"
 }
-export -f judge
-export root
-
 rows=$(wc -l < "$out/rows.tsv")
-seq 1 "$rows" | xargs -P "$jobs" -n 1 bash -c 'judge "$1"' _
+for number in $(seq 1 "$rows"); do
+    judge "$number"
+done
+rm -rf "$out/base"
 
 # RESULTS
 printf '# Written by dv/mutants/run.sh from dv/mutants/table.tsv on commit %s (%s build)\n' "$commit" "$build" > "$out/results.tsv"

@@ -27,27 +27,57 @@ awk '/^localparam [A-Z_0-9]+ *= *[0-9]+;/ { gsub(";", ""); print "#define CFG_" 
 RTL="$ROOT/rtl/core/alp_alloc.v $ROOT/rtl/core/alp_alloc_count.v $ROOT/rtl/core/alp_alloc_pick.v
      $ROOT/rtl/core/alp_alloc_occ.v $ROOT/rtl/sva/alp_alloc_sva.sv $ROOT/rtl/sva/alp_alloc_bind.sv"
 
-status=0
-for CLASS in int fp; do
-  FP=0
+# Both classes build side by side, and the cases of a class run in parallel;
+# results are printed in order.
+run_case() {
+  local mdir=$1 name=$2 case_name=$3 seed=$4
+  if timeout 600 "$mdir/tb_alloc" --case "$case_name" --seed "$seed" > "$OUT/$name.log" 2>&1; then
+    echo "PASS $name" > "$OUT/$name.verdict"
+  else
+    { echo "FAIL $name"; tail -n 15 "$OUT/$name.log" | sed 's/^/    /'; } > "$OUT/$name.verdict"
+  fi
+}
+export -f run_case
+export OUT
+
+run_class() {
+  local CLASS=$1 FP=0 MDIR
   [ "$CLASS" = fp ] && FP=1
   MDIR=$OUT/obj_$CLASS
   if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
       --top-module alp_alloc -GIS_FP=$FP "+incdir+$ROOT/rtl/$BUILD" \
       -CFLAGS "-O1 -I$OUT -DIS_FP=$FP" --Mdir "$MDIR" -o tb_alloc \
       $RTL "$ROOT/dv/unit/alloc/tb_alloc.cpp" > "$OUT/build_$CLASS.log" 2>&1; then
-    echo "FAIL alloc_${BUILD}_${CLASS}_build (see $OUT/build_$CLASS.log)"
+    echo "FAIL alloc_${BUILD}_${CLASS}_build (see $OUT/build_$CLASS.log)" > "$OUT/$CLASS.build_failed"
+    return
+  fi
+  for CASE in $CASES; do
+    for SEED in $SEEDS; do
+      echo "$MDIR alloc_${BUILD}_${CLASS}_${CASE}_s$SEED $CASE $SEED"
+    done
+  done | xargs -P "${UNIT_JOBS:-4}" -L 1 bash -c 'run_case "$@"' _
+}
+
+rm -f "$OUT"/*.verdict "$OUT"/*.build_failed
+run_class int &
+run_class fp &
+wait
+
+status=0
+for CLASS in int fp; do
+  if [ -f "$OUT/$CLASS.build_failed" ]; then
+    cat "$OUT/$CLASS.build_failed"
     status=1
     continue
   fi
   for CASE in $CASES; do
     for SEED in $SEEDS; do
       NAME=alloc_${BUILD}_${CLASS}_${CASE}_s$SEED
-      if timeout 600 "$MDIR/tb_alloc" --case "$CASE" --seed "$SEED" > "$OUT/$NAME.log" 2>&1; then
-        echo "PASS $NAME"
+      if [ -f "$OUT/$NAME.verdict" ]; then
+        cat "$OUT/$NAME.verdict"
+        grep -q '^PASS ' "$OUT/$NAME.verdict" || status=1
       else
-        echo "FAIL $NAME"
-        tail -n 15 "$OUT/$NAME.log" | sed 's/^/    /'
+        echo "FAIL $NAME (no result)"
         status=1
       fi
     done

@@ -15,10 +15,10 @@ out=$(cd "$out" && pwd)
 
 rtl="$root/rtl/core/alp_rcache.v $root/rtl/core/alp_rcache_use.v $root/rtl/core/alp_rcache_victim.v"
 sva="$root/rtl/sva/alp_rcache_sva.sv $root/rtl/sva/alp_rcache_bind.sv"
-status=0
-
-for class in int fp; do
-    if [ "$class" = fp ]; then is_fp=1; else is_fp=0; fi
+# Both classes build and run side by side; their results are printed in order.
+run_class() {
+    local class=$1 is_fp=0 obj rc
+    [ "$class" = fp ] && is_fp=1
     obj="$out/obj_${build}_${class}"
     if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
         +incdir+"$root/rtl/$build" -GIS_FP=$is_fp --top-module alp_rcache \
@@ -27,8 +27,7 @@ for class in int fp; do
         $rtl $sva "$here/tb_rcache.cpp" > "$out/build_${class}.log" 2>&1; then
         tail -20 "$out/build_${class}.log"
         echo "FAIL ${build}_${class}_build (see $out/build_${class}.log)"
-        status=1
-        continue
+        return 1
     fi
     timeout 600 "$obj/tb_rcache" > "$out/run_${class}.log" 2>&1
     rc=$?
@@ -36,12 +35,19 @@ for class in int fp; do
     if [ $rc -eq 124 ]; then
         echo "FAIL ${build}_${class}_run (time-out)"
     fi
-    if [ $rc -ne 0 ]; then
-        status=1
-    fi
     if ! grep -q '^PASS ' "$out/run_${class}.log" && ! grep -q '^FAIL ' "$out/run_${class}.log"; then
         echo "FAIL ${build}_${class}_run (no result, exit $rc)"
-        status=1
+        return 1
     fi
-done
+    return $rc
+}
+
+run_class int > "$out/int.out" 2>&1 &
+int_pid=$!
+run_class fp > "$out/fp.out" 2>&1 &
+fp_pid=$!
+status=0
+wait $int_pid || status=1
+wait $fp_pid || status=1
+cat "$out/int.out" "$out/fp.out"
 exit $status
