@@ -42,9 +42,12 @@ ARGS=(--cc --exe --build -j 2 --assert --top-module alp_top
   -CFLAGS "-O1 -std=c++17 -I$ROOT/dv/tb"
   --Mdir "$OUT/obj" -o alp_tb
   "${RTL[@]}" "${SVA[@]}" "${HARNESS[@]}")
-# Line coverage also records both arms of every branch point
+# Line coverage also records both arms of every branch point. The checkers
+# are left out of it, and the coverage build is split into many smaller C++
+# groups, because two groups of that size take the compiler most of an hour.
 if [ "${COVERAGE:-0}" = 1 ]; then
-  ARGS+=(--coverage-line --coverage-user)
+  ARGS+=(--coverage-line --coverage-user "$ROOT/dv/coverage/alp_cov.vlt"
+    --build-jobs "${COVERAGE_JOBS:-4}" --output-groups "${COVERAGE_GROUPS:-32}")
 fi
 
 # BUILD
