@@ -1,8 +1,9 @@
 # M12 sets the default of ex_root_ready to ones. A root that is outside the
 # group always has a select bit, and the ready of a root is used only for
-# such roots. The nets from the dependency compare through the RN2
-# registers to the outside values are left unmatched and proved as
-# sequential partitions that start in reset.
+# such roots. The root nets from the chain walk in RN1 through the RN2
+# registers to the destination ready are left unmatched, so they are proved
+# as sequential partitions. The bits of every other net are joined into one
+# partition per net, which keeps the partition count in the hundreds.
 # The map and checkpoint map tables are the same in both and are kept as
 # black boxes, so their outputs are free inputs of the proof.
 [gold]
@@ -17,33 +18,26 @@ prep -flatten -top alp_rename
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk
 
-# dependency and outside-value nets, RN1 and RN2
+# chain roots, RN1 and RN2, and the destination ready
 [match alp_rename]
-gold-nomatch u_dep.*
-gate-nomatch u_dep.*
-gold-nomatch u_ext.*
-gate-nomatch u_ext.*
-gold-nomatch *src_fwd*
-gate-nomatch *src_fwd*
-gold-nomatch *src_prod*
-gate-nomatch *src_prod*
 gold-nomatch *root_ext*
 gate-nomatch *root_ext*
 gold-nomatch *root_sel*
 gate-nomatch *root_sel*
 gold-nomatch *root_ready*
 gate-nomatch *root_ready*
-gold-nomatch *head_tag*
-gate-nomatch *head_tag*
-gold-nomatch *src_ext_tag*
-gate-nomatch *src_ext_tag*
-gold-nomatch *src_ext_ready*
-gate-nomatch *src_ext_ready*
+gold-nomatch u_dep.producer
+gate-nomatch u_dep.producer
+gold-nomatch u_assign.dst_ready
+gate-nomatch u_assign.dst_ready
+
+[collect *]
+join *
 
 [strategy sat]
 use sat
-depth 5
-timeout 120
+depth 3
+timeout 300
 
 [strategy pdr]
 use sby

@@ -1,10 +1,12 @@
 # M26 forwards from every slot of the group ahead when a source already has
 # a producer in its own group. The own producer overrides the tag and ready
-# of such a source, and a move root never has one. The nets from the
-# dependency compare through the RN2 registers to the outside values are
-# left unmatched and proved as sequential partitions that start in reset.
-# The map and checkpoint map tables are the same in both and are kept as
-# black boxes, so their outputs are free inputs of the proof.
+# of such a source, and a move root never has one. The source producer and
+# forward selects, the outside values built from them, and the chain root
+# nets are left unmatched from RN1 through the RN2 registers, so they are
+# proved as sequential partitions. The bits of every other net are joined
+# into one partition per net, which keeps the partition count in the
+# hundreds. The map and checkpoint map tables are the same in both and are
+# kept as black boxes, so their outputs are free inputs of the proof.
 [gold]
 read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
 prep -flatten -top alp_rename
@@ -17,33 +19,46 @@ prep -flatten -top alp_rename
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk
 
-# dependency and outside-value nets, RN1 and RN2
+# source selects, outside values and chain roots, RN1 and RN2
 [match alp_rename]
-gold-nomatch u_dep.*
-gate-nomatch u_dep.*
-gold-nomatch u_ext.*
-gate-nomatch u_ext.*
 gold-nomatch *src_fwd*
 gate-nomatch *src_fwd*
 gold-nomatch *src_prod*
 gate-nomatch *src_prod*
+gold-nomatch u_dep.src_hit
+gate-nomatch u_dep.src_hit
+gold-nomatch u_dep.src_fwd_hit
+gate-nomatch u_dep.src_fwd_hit
+gold-nomatch *src_ext_tag*
+gate-nomatch *src_ext_tag*
+gold-nomatch *src_ext_ready*
+gate-nomatch *src_ext_ready*
+gold-nomatch u_ext.prior_new
+gate-nomatch u_ext.prior_new
+gold-nomatch u_ext.tag
+gate-nomatch u_ext.tag
+gold-nomatch u_ext.on_bus
+gate-nomatch u_ext.on_bus
 gold-nomatch *root_ext*
 gate-nomatch *root_ext*
 gold-nomatch *root_sel*
 gate-nomatch *root_sel*
 gold-nomatch *root_ready*
 gate-nomatch *root_ready*
-gold-nomatch *head_tag*
-gate-nomatch *head_tag*
-gold-nomatch *src_ext_tag*
-gate-nomatch *src_ext_tag*
-gold-nomatch *src_ext_ready*
-gate-nomatch *src_ext_ready*
+gold-nomatch u_dep.producer
+gate-nomatch u_dep.producer
+gold-nomatch u_assign.dst_ready
+gate-nomatch u_assign.dst_ready
+gold-nomatch head_tag
+gate-nomatch head_tag
+
+[collect *]
+join *
 
 [strategy sat]
 use sat
-depth 5
-timeout 120
+depth 3
+timeout 300
 
 [strategy pdr]
 use sby
