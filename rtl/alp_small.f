@@ -24,4 +24,7 @@ rtl/core/alp_rename_ckmap.v
 rtl/core/alp_rename_ext.v
 rtl/core/alp_rename.v
 rtl/core/alp_csr.v
+rtl/core/alp_pwrmgr_bank.v
+rtl/core/alp_pwrmgr_file.v
+rtl/core/alp_pwrmgr.v
 rtl/core/alp_top.v

@@ -1,6 +1,7 @@
 rtl/sva/alp_alloc_sva.sv
 rtl/sva/alp_ckpt_sva.sv
 rtl/sva/alp_csr_sva.sv
+rtl/sva/alp_pwrmgr_sva.sv
 rtl/sva/alp_rcache_sva.sv
 rtl/sva/alp_rdarb_sva.sv
 rtl/sva/alp_regfile_sva.sv
@@ -10,6 +11,7 @@ rtl/sva/alp_wbuf_sva.sv
 rtl/sva/alp_alloc_bind.sv
 rtl/sva/alp_ckpt_bind.sv
 rtl/sva/alp_csr_bind.sv
+rtl/sva/alp_pwrmgr_bind.sv
 rtl/sva/alp_rcache_bind.sv
 rtl/sva/alp_rdarb_bind.sv
 rtl/sva/alp_regfile_bind.sv

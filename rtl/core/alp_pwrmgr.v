@@ -1,0 +1,237 @@
+// Bank power manager of both register files.
+module alp_pwrmgr (
+    clk,
+    rst_n,
+    al_int_bank_live,
+    al_int_bank_awaiting,
+    al_int_offer_bank,
+    al_int_wake_req,
+    wb_int_acc_valid,
+    wb_int_tag,
+    wb_int_wb1_valid,
+    wb_int_wb1_tag,
+    wb_int_bank_req,
+    wb_int_wr_en,
+    ra_int_rd_en,
+    ra_int_bank_req,
+    pw_int_switch_ack,
+    al_fp_bank_live,
+    al_fp_bank_awaiting,
+    al_fp_offer_bank,
+    al_fp_wake_req,
+    wb_fp_acc_valid,
+    wb_fp_tag,
+    wb_fp_wb1_valid,
+    wb_fp_wb1_tag,
+    wb_fp_bank_req,
+    wb_fp_wr_en,
+    ra_fp_rd_en,
+    ra_fp_bank_req,
+    pw_fp_switch_ack,
+    cs_gate_en,
+    cs_ret_en,
+    cs_gate_headroom,
+    cs_gate_delay,
+    cs_ret_idle,
+    lm_stall,
+    pw_int_switch_en,
+    pw_int_iso,
+    pw_int_ret,
+    pm_int_bank_on,
+    pm_int_bank_offer,
+    pm_int_bank_waking,
+    pm_int_bank_rd_ok,
+    pm_int_bank_wr_ok,
+    pm_int_bank_closing,
+    pm_int_bank_state,
+    pw_fp_switch_en,
+    pw_fp_iso,
+    pw_fp_ret,
+    pm_fp_bank_on,
+    pm_fp_bank_offer,
+    pm_fp_bank_waking,
+    pm_fp_bank_rd_ok,
+    pm_fp_bank_wr_ok,
+    pm_fp_bank_closing,
+    pm_fp_bank_state,
+    pm_ev_gated_int,
+    pm_ev_gated_fp,
+    pm_ev_ret_int,
+    pm_ev_ret_fp,
+    pm_ev_wake
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  // INTEGER FILE INPUTS
+  input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
+  input [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
+  input [NUM_BANKS-1:0] al_int_offer_bank;
+  input al_int_wake_req;
+  input [INT_WB_PORTS-1:0] wb_int_acc_valid;
+  input [INT_WB_PORTS*TAG_W-1:0] wb_int_tag;
+  input [INT_WB_PORTS-1:0] wb_int_wb1_valid;
+  input [INT_WB_PORTS*TAG_W-1:0] wb_int_wb1_tag;
+  input [NUM_BANKS-1:0] wb_int_bank_req;
+  input [NUM_BANKS*WR_PORTS-1:0] wb_int_wr_en;
+  input [NUM_BANKS*RD_PORTS-1:0] ra_int_rd_en;
+  input [NUM_BANKS-1:0] ra_int_bank_req;
+  input [NUM_BANKS-1:0] pw_int_switch_ack;
+
+  // FP FILE INPUTS
+  input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
+  input [NUM_BANKS*OCC_W-1:0] al_fp_bank_awaiting;
+  input [NUM_BANKS-1:0] al_fp_offer_bank;
+  input al_fp_wake_req;
+  input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
+  input [FP_WB_PORTS*TAG_W-1:0] wb_fp_tag;
+  input [FP_WB_PORTS-1:0] wb_fp_wb1_valid;
+  input [FP_WB_PORTS*TAG_W-1:0] wb_fp_wb1_tag;
+  input [NUM_BANKS-1:0] wb_fp_bank_req;
+  input [NUM_BANKS*WR_PORTS-1:0] wb_fp_wr_en;
+  input [NUM_BANKS*RD_PORTS-1:0] ra_fp_rd_en;
+  input [NUM_BANKS-1:0] ra_fp_bank_req;
+  input [NUM_BANKS-1:0] pw_fp_switch_ack;
+
+  // POLICY
+  input cs_gate_en;
+  input cs_ret_en;
+  input [TAG_W:0] cs_gate_headroom;
+  input [15:0] cs_gate_delay;
+  input [15:0] cs_ret_idle;
+  input [NUM_THREADS-1:0] lm_stall;
+
+  // INTEGER FILE OUTPUTS
+  output [NUM_BANKS-1:0] pw_int_switch_en;
+  output [NUM_BANKS-1:0] pw_int_iso;
+  output [NUM_BANKS-1:0] pw_int_ret;
+  output [NUM_BANKS-1:0] pm_int_bank_on;
+  output [NUM_BANKS-1:0] pm_int_bank_offer;
+  output [NUM_BANKS-1:0] pm_int_bank_waking;
+  output [NUM_BANKS-1:0] pm_int_bank_rd_ok;
+  output [NUM_BANKS-1:0] pm_int_bank_wr_ok;
+  output [NUM_BANKS-1:0] pm_int_bank_closing;
+  output [NUM_BANKS*3-1:0] pm_int_bank_state;
+
+  // FP FILE OUTPUTS
+  output [NUM_BANKS-1:0] pw_fp_switch_en;
+  output [NUM_BANKS-1:0] pw_fp_iso;
+  output [NUM_BANKS-1:0] pw_fp_ret;
+  output [NUM_BANKS-1:0] pm_fp_bank_on;
+  output [NUM_BANKS-1:0] pm_fp_bank_offer;
+  output [NUM_BANKS-1:0] pm_fp_bank_waking;
+  output [NUM_BANKS-1:0] pm_fp_bank_rd_ok;
+  output [NUM_BANKS-1:0] pm_fp_bank_wr_ok;
+  output [NUM_BANKS-1:0] pm_fp_bank_closing;
+  output [NUM_BANKS*3-1:0] pm_fp_bank_state;
+
+  // EVENTS
+  output [EV_W-1:0] pm_ev_gated_int;
+  output [EV_W-1:0] pm_ev_gated_fp;
+  output [EV_W-1:0] pm_ev_ret_int;
+  output [EV_W-1:0] pm_ev_ret_fp;
+  output [EV_W-1:0] pm_ev_wake;
+
+  // LONG-MISS STALL
+  reg [NUM_THREADS-1:0] stall_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= {NUM_THREADS{1'b0}};
+    end else begin
+      stall_q <= lm_stall;
+    end
+  end
+
+  wire [EV_W-1:0] wake_int;
+  wire [EV_W-1:0] wake_fp;
+
+  // INTEGER FILE
+  alp_pwrmgr_file #(
+      .IS_FP(0)
+  ) u_file_int (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .al_bank_live    (al_int_bank_live),
+      .al_bank_awaiting(al_int_bank_awaiting),
+      .al_offer_bank   (al_int_offer_bank),
+      .al_wake_req     (al_int_wake_req),
+      .wb_acc_valid    (wb_int_acc_valid),
+      .wb_acc_tag      (wb_int_tag),
+      .wb_wb1_valid    (wb_int_wb1_valid),
+      .wb_wb1_tag      (wb_int_wb1_tag),
+      .wb_bank_req     (wb_int_bank_req),
+      .wb_wr_en        (wb_int_wr_en),
+      .ra_rd_en        (ra_int_rd_en),
+      .ra_bank_req     (ra_int_bank_req),
+      .pw_switch_ack   (pw_int_switch_ack),
+      .cs_gate_en      (cs_gate_en),
+      .cs_ret_en       (cs_ret_en),
+      .cs_gate_headroom(cs_gate_headroom),
+      .cs_gate_delay   (cs_gate_delay),
+      .cs_ret_idle     (cs_ret_idle),
+      .pm_stall        (stall_q),
+      .pw_switch_en    (pw_int_switch_en),
+      .pw_iso          (pw_int_iso),
+      .pw_ret          (pw_int_ret),
+      .pm_bank_on      (pm_int_bank_on),
+      .pm_bank_offer   (pm_int_bank_offer),
+      .pm_bank_waking  (pm_int_bank_waking),
+      .pm_bank_rd_ok   (pm_int_bank_rd_ok),
+      .pm_bank_wr_ok   (pm_int_bank_wr_ok),
+      .pm_bank_closing (pm_int_bank_closing),
+      .pm_bank_state   (pm_int_bank_state),
+      .pm_ev_gated     (pm_ev_gated_int),
+      .pm_ev_ret       (pm_ev_ret_int),
+      .pm_ev_wake      (wake_int)
+  );
+
+  // FP FILE
+  alp_pwrmgr_file #(
+      .IS_FP(1)
+  ) u_file_fp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .al_bank_live    (al_fp_bank_live),
+      .al_bank_awaiting(al_fp_bank_awaiting),
+      .al_offer_bank   (al_fp_offer_bank),
+      .al_wake_req     (al_fp_wake_req),
+      .wb_acc_valid    (wb_fp_acc_valid),
+      .wb_acc_tag      (wb_fp_tag),
+      .wb_wb1_valid    (wb_fp_wb1_valid),
+      .wb_wb1_tag      (wb_fp_wb1_tag),
+      .wb_bank_req     (wb_fp_bank_req),
+      .wb_wr_en        (wb_fp_wr_en),
+      .ra_rd_en        (ra_fp_rd_en),
+      .ra_bank_req     (ra_fp_bank_req),
+      .pw_switch_ack   (pw_fp_switch_ack),
+      .cs_gate_en      (cs_gate_en),
+      .cs_ret_en       (cs_ret_en),
+      .cs_gate_headroom(cs_gate_headroom),
+      .cs_gate_delay   (cs_gate_delay),
+      .cs_ret_idle     (cs_ret_idle),
+      .pm_stall        (stall_q),
+      .pw_switch_en    (pw_fp_switch_en),
+      .pw_iso          (pw_fp_iso),
+      .pw_ret          (pw_fp_ret),
+      .pm_bank_on      (pm_fp_bank_on),
+      .pm_bank_offer   (pm_fp_bank_offer),
+      .pm_bank_waking  (pm_fp_bank_waking),
+      .pm_bank_rd_ok   (pm_fp_bank_rd_ok),
+      .pm_bank_wr_ok   (pm_fp_bank_wr_ok),
+      .pm_bank_closing (pm_fp_bank_closing),
+      .pm_bank_state   (pm_fp_bank_state),
+      .pm_ev_gated     (pm_ev_gated_fp),
+      .pm_ev_ret       (pm_ev_ret_fp),
+      .pm_ev_wake      (wake_fp)
+  );
+
+  assign pm_ev_wake = wake_int + wake_fp;
+
+endmodule

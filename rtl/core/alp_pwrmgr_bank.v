@@ -1,0 +1,243 @@
+// Power state machine of one register bank.
+module alp_pwrmgr_bank (
+    clk,
+    rst_n,
+    pm_gate_go,
+    pm_ret_go,
+    pm_wake_go,
+    pm_exit_go,
+    pm_abandon,
+    pm_ack_sync,
+    pm_empty,
+    pm_access,
+    cs_gate_delay,
+    cs_ret_idle,
+    pm_switch_en,
+    pm_iso,
+    pm_ret,
+    pm_bank_on,
+    pm_bank_offer,
+    pm_bank_waking,
+    pm_bank_rd_ok,
+    pm_bank_wr_ok,
+    pm_bank_closing,
+    pm_bank_state,
+    pm_begin,
+    pm_gate_ready,
+    pm_ret_ready,
+    pm_gated,
+    pm_retained
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam RUN_W = 16;
+  localparam WAKE_CNT_W = 2;
+  localparam [WAKE_CNT_W-1:0] WAKE_LAST = 2'd3;  // fourth waking cycle
+  localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
+
+  // STATES
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_ON = 4'd0;
+  localparam [STATE_W-1:0] S_GATE_CLOSE1 = 4'd1;
+  localparam [STATE_W-1:0] S_GATE_CLOSE2 = 4'd2;
+  localparam [STATE_W-1:0] S_GATE_ISO = 4'd3;
+  localparam [STATE_W-1:0] S_GATE_OFF = 4'd4;  // switch off, waiting for the acknowledge
+  localparam [STATE_W-1:0] S_GATED = 4'd5;
+  localparam [STATE_W-1:0] S_WAKING = 4'd6;
+  localparam [STATE_W-1:0] S_RET_CLOSE1 = 4'd7;
+  localparam [STATE_W-1:0] S_RET_CLOSE2 = 4'd8;
+  localparam [STATE_W-1:0] S_RET_ISO = 4'd9;
+  localparam [STATE_W-1:0] S_RETAINED = 4'd10;
+  localparam [STATE_W-1:0] S_EXITING = 4'd11;
+
+  input clk;
+  input rst_n;
+
+  // DECISIONS
+  input pm_gate_go;
+  input pm_ret_go;
+  input pm_wake_go;
+  input pm_exit_go;
+  input pm_abandon;
+
+  // BANK STATUS
+  input pm_ack_sync;
+  input pm_empty;
+  input pm_access;
+  input [15:0] cs_gate_delay;
+  input [15:0] cs_ret_idle;
+
+  // SWITCH PORTS
+  output reg pm_switch_en;
+  output reg pm_iso;
+  output reg pm_ret;
+
+  // UNIT SIDE
+  output reg pm_bank_on;
+  output reg pm_bank_offer;
+  output reg pm_bank_waking;
+  output reg pm_bank_rd_ok;
+  output reg pm_bank_wr_ok;
+  output reg pm_bank_closing;
+  output reg [2:0] pm_bank_state;
+  output reg pm_begin;
+
+  // POLICY STATUS
+  output pm_gate_ready;
+  output pm_ret_ready;
+  output pm_gated;
+  output pm_retained;
+
+  reg [STATE_W-1:0] state_q;
+  reg [STATE_W-1:0] state_next;
+  reg [WAKE_CNT_W-1:0] wake_cnt_q;
+  reg [RUN_W-1:0] empty_run_q;
+  reg [RUN_W-1:0] idle_run_q;
+
+  // NEXT STATE
+  always @* begin
+    state_next = state_q;
+    case (state_q)
+      S_ON: begin
+        if (pm_gate_go) begin
+          state_next = S_GATE_CLOSE1;
+        end else if (pm_ret_go) begin
+          state_next = S_RET_CLOSE1;
+        end
+      end
+      S_GATE_CLOSE1: state_next = pm_abandon ? S_ON : S_GATE_CLOSE2;
+      S_GATE_CLOSE2: state_next = pm_abandon ? S_ON : S_GATE_ISO;
+      S_GATE_ISO: state_next = S_GATE_OFF;
+      S_GATE_OFF: begin
+        if (!pm_ack_sync) begin
+          state_next = S_GATED;
+        end
+      end
+      S_GATED: begin
+        if (pm_wake_go) begin
+          state_next = S_WAKING;
+        end
+      end
+      S_WAKING: begin
+        if (pm_ack_sync && wake_cnt_q == WAKE_LAST) begin
+          state_next = S_ON;
+        end
+      end
+      S_RET_CLOSE1: state_next = S_RET_CLOSE2;
+      S_RET_CLOSE2: state_next = S_RET_ISO;
+      S_RET_ISO: state_next = S_RETAINED;
+      S_RETAINED: begin
+        if (pm_exit_go) begin
+          state_next = S_EXITING;
+        end
+      end
+      S_EXITING: begin
+        if (pm_ack_sync) begin
+          state_next = S_ON;
+        end
+      end
+      default: state_next = S_ON;
+    endcase
+  end
+
+  // STATE AND OUTPUT FLOPS
+  // Every output is a flop of its own, so the switch controls never glitch.
+  // Reads and writes also wait for the synchronized acknowledge, which keeps
+  // the arrays idle after a reset until a switch that was off is on again.
+  wire next_on = state_next == S_ON;
+  wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
+  wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
+  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED;
+  wire next_waking = state_next == S_WAKING || state_next == S_EXITING;
+  wire next_begin = next_waking && state_next != state_q;
+  reg [2:0] next_code;
+
+  always @* begin
+    case (state_next)
+      S_ON: next_code = BANK_ON;
+      S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
+      S_GATED: next_code = BANK_GATED;
+      S_WAKING: next_code = BANK_WAKING;
+      S_EXITING: next_code = BANK_EXITING;
+      default: next_code = BANK_RETAINED;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_ON;
+      pm_switch_en <= 1'b1;
+      pm_iso <= 1'b0;
+      pm_ret <= 1'b0;
+      pm_bank_on <= 1'b1;
+      pm_bank_offer <= 1'b1;
+      pm_bank_waking <= 1'b0;
+      pm_bank_rd_ok <= 1'b0;
+      pm_bank_wr_ok <= 1'b0;
+      pm_bank_closing <= 1'b0;
+      pm_bank_state <= BANK_ON;
+      pm_begin <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      pm_switch_en <= !next_off;
+      pm_iso <= !(next_on || next_close1 || next_close2);
+      pm_ret <= state_next == S_RETAINED;
+      pm_bank_on <= next_on || next_close1 || next_close2;
+      pm_bank_offer <= next_on;
+      pm_bank_waking <= next_waking;
+      pm_bank_rd_ok <= (next_on || next_close1) && pm_ack_sync;
+      pm_bank_wr_ok <= (next_on || next_close1 || next_close2) && pm_ack_sync;
+      pm_bank_closing <= next_close1 || next_close2;
+      pm_bank_state <= next_code;
+      pm_begin <= next_begin;
+    end
+  end
+
+  // WAKE LENGTH
+  // The bank stays isolated for at least four waking cycles, so a switch that
+  // acknowledges at once still gives the four-cycle wake of the interface.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_cnt_q <= {WAKE_CNT_W{1'b0}};
+    end else if (state_q != S_WAKING) begin
+      wake_cnt_q <= {WAKE_CNT_W{1'b0}};
+    end else if (wake_cnt_q != WAKE_LAST) begin
+      wake_cnt_q <= wake_cnt_q + 1'b1;
+    end
+  end
+
+  // EMPTY AND IDLE RUNS
+  // Only cycles in the on state count, so every wake or exit starts the runs
+  // again.
+  wire state_on = state_q == S_ON;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty_run_q <= {RUN_W{1'b0}};
+      idle_run_q  <= {RUN_W{1'b0}};
+    end else begin
+      if (!state_on || !pm_empty) begin
+        empty_run_q <= {RUN_W{1'b0}};
+      end else if (empty_run_q != RUN_MAX) begin
+        empty_run_q <= empty_run_q + 1'b1;
+      end
+
+      if (!state_on || pm_access) begin
+        idle_run_q <= {RUN_W{1'b0}};
+      end else if (idle_run_q != RUN_MAX) begin
+        idle_run_q <= idle_run_q + 1'b1;
+      end
+    end
+  end
+
+  // POLICY STATUS
+  assign pm_gate_ready = state_on && pm_empty && empty_run_q >= cs_gate_delay;
+  assign pm_ret_ready = state_on && !pm_access && idle_run_q >= cs_ret_idle;
+  assign pm_gated = state_q == S_GATED;
+  assign pm_retained = state_q == S_RETAINED;
+
+endmodule

@@ -1,0 +1,321 @@
+// Bank power policy and state machines of one register file.
+module alp_pwrmgr_file (
+    clk,
+    rst_n,
+    al_bank_live,
+    al_bank_awaiting,
+    al_offer_bank,
+    al_wake_req,
+    wb_acc_valid,
+    wb_acc_tag,
+    wb_wb1_valid,
+    wb_wb1_tag,
+    wb_bank_req,
+    wb_wr_en,
+    ra_rd_en,
+    ra_bank_req,
+    pw_switch_ack,
+    cs_gate_en,
+    cs_ret_en,
+    cs_gate_headroom,
+    cs_gate_delay,
+    cs_ret_idle,
+    pm_stall,
+    pw_switch_en,
+    pw_iso,
+    pw_ret,
+    pm_bank_on,
+    pm_bank_offer,
+    pm_bank_waking,
+    pm_bank_rd_ok,
+    pm_bank_wr_ok,
+    pm_bank_closing,
+    pm_bank_state,
+    pm_ev_gated,
+    pm_ev_ret,
+    pm_ev_wake
+);
+
+  // Build constants are shared by every unit, so most go unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam LIVE_W = OCC_W + THREAD_W;  // live registers of all threads
+  localparam FREE_W = TAG_W + 1;  // free registers of the whole file
+  localparam ROOM_W = TAG_W + 2;  // headroom plus one bank
+  localparam [ROOM_W-1:0] BANK_ROOM = BANK_REGS;
+  localparam [LIVE_W-1:0] BANK_SIZE = BANK_REGS;
+
+  input clk;
+  input rst_n;
+
+  // ALLOCATOR
+  input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
+  input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
+  input [NUM_BANKS-1:0] al_offer_bank;
+  input al_wake_req;
+
+  // WRITEBACK AND READS
+  input [WB_PORTS-1:0] wb_acc_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_acc_tag;
+  input [WB_PORTS-1:0] wb_wb1_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
+  input [NUM_BANKS-1:0] wb_bank_req;
+  input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
+  input [NUM_BANKS*RD_PORTS-1:0] ra_rd_en;
+  input [NUM_BANKS-1:0] ra_bank_req;
+
+  // SWITCHES
+  input [NUM_BANKS-1:0] pw_switch_ack;
+
+  // POLICY
+  input cs_gate_en;
+  input cs_ret_en;
+  input [TAG_W:0] cs_gate_headroom;
+  input [15:0] cs_gate_delay;
+  input [15:0] cs_ret_idle;
+  input [NUM_THREADS-1:0] pm_stall;  // registered long-miss stall
+
+  // OUTPUTS
+  output [NUM_BANKS-1:0] pw_switch_en;
+  output [NUM_BANKS-1:0] pw_iso;
+  output [NUM_BANKS-1:0] pw_ret;
+  output [NUM_BANKS-1:0] pm_bank_on;
+  output [NUM_BANKS-1:0] pm_bank_offer;
+  output [NUM_BANKS-1:0] pm_bank_waking;
+  output [NUM_BANKS-1:0] pm_bank_rd_ok;
+  output [NUM_BANKS-1:0] pm_bank_wr_ok;
+  output [NUM_BANKS-1:0] pm_bank_closing;
+  output [NUM_BANKS*3-1:0] pm_bank_state;
+  output reg [EV_W-1:0] pm_ev_gated;
+  output reg [EV_W-1:0] pm_ev_ret;
+  output reg [EV_W-1:0] pm_ev_wake;
+
+  integer bank;
+  integer thread;
+  integer other;
+  integer port;
+
+  // ACKNOWLEDGE SYNCHRONIZER
+  wire [NUM_BANKS-1:0] ack_sync;
+
+  alp_sync #(
+      .WIDTH      (NUM_BANKS),
+      .RESET_VALUE({NUM_BANKS{1'b0}})
+  ) u_ack_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (pw_switch_ack),
+      .q    (ack_sync)
+  );
+
+  // BANK OCCUPANCY
+  reg [NUM_BANKS-1:0] bank_empty;
+  reg [NUM_BANKS-1:0] bank_owned;  // one stalled thread alone holds live registers
+  reg [NUM_BANKS-1:0] bank_access;
+  reg [NUM_BANKS*LIVE_W-1:0] bank_total;
+  reg thread_live;
+  reg others_live;
+
+  always @* begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      bank_empty[bank] = al_bank_awaiting[bank*OCC_W+:OCC_W] == {OCC_W{1'b0}};
+      bank_owned[bank] = 1'b0;
+      bank_total[bank*LIVE_W+:LIVE_W] = {LIVE_W{1'b0}};
+      for (thread = 0; thread < NUM_THREADS; thread = thread + 1) begin
+        thread_live = al_bank_live[(bank*NUM_THREADS+thread)*OCC_W+:OCC_W] != {OCC_W{1'b0}};
+        bank_empty[bank] = bank_empty[bank] && !thread_live;
+        bank_total[bank*LIVE_W+:LIVE_W] = bank_total[bank*LIVE_W+:LIVE_W] +
+            {{(LIVE_W - OCC_W) {1'b0}}, al_bank_live[(bank*NUM_THREADS+thread)*OCC_W+:OCC_W]};
+        others_live = 1'b0;
+        for (other = 0; other < NUM_THREADS; other = other + 1) begin
+          if (other != thread && al_bank_live[(bank*NUM_THREADS+other)*OCC_W+:OCC_W] != {OCC_W{1'b0}}) begin
+            others_live = 1'b1;
+          end
+        end
+        if (pm_stall[thread] && thread_live && !others_live) begin
+          bank_owned[bank] = 1'b1;
+        end
+      end
+      bank_access[bank] = (|ra_rd_en[bank*RD_PORTS+:RD_PORTS]) || (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+    end
+  end
+
+  // RESULTS IN FLIGHT
+  // A result on the bus, in WB1 or in the queue holds off an entry. The zero
+  // register has a tag in the last bank's range but belongs to no bank.
+  reg [NUM_BANKS-1:0] bank_busy;
+
+  always @* begin
+    bank_busy = wb_bank_req;
+    for (port = 0; port < WB_PORTS; port = port + 1) begin
+      if (wb_acc_valid[port] && wb_acc_tag[port*TAG_W+:TAG_W] != ZERO_TAG) begin
+        bank_busy[wb_acc_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+      end
+      if (wb_wb1_valid[port]) begin
+        bank_busy[wb_wb1_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // FREE REGISTERS IN USABLE BANKS
+  // Summed over the banks and registered, so the policy sees the free count
+  // of the cycle before. A decision holds off the next cycle's gate and
+  // headroom decisions until the sum has caught up with it.
+  reg [FREE_W-1:0] free_sum;
+  reg [FREE_W-1:0] free_sum_q;
+  wire [NUM_BANKS-1:0] bank_usable = pm_bank_offer | pm_bank_waking;
+
+  always @* begin
+    free_sum = {FREE_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (bank_usable[bank]) begin
+        free_sum = free_sum + {{(FREE_W - LIVE_W) {1'b0}}, BANK_SIZE - bank_total[bank*LIVE_W+:LIVE_W]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_sum_q <= {FREE_W{1'b0}};
+    end else begin
+      free_sum_q <= free_sum;
+    end
+  end
+
+  wire [ROOM_W-1:0] free_room = {1'b0, free_sum_q};
+  wire [ROOM_W-1:0] headroom = {1'b0, cs_gate_headroom};
+  wire room_to_gate = free_room >= headroom + BANK_ROOM;
+  wire room_short = free_room < headroom;
+
+  // WAKE REQUEST AND READ REQUESTS
+  // A replayed read of a bank that is not on is kept until the bank is on,
+  // because the issue side may not retry it before the bank's entry ends.
+  reg wake_req_q;
+  reg [NUM_BANKS-1:0] read_req_q;
+  reg hold_q;  // a decision was taken in the cycle before
+  wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | wb_bank_req;
+
+  // BANK STATUS
+  wire [NUM_BANKS-1:0] gate_ready;
+  wire [NUM_BANKS-1:0] ret_ready;
+  wire [NUM_BANKS-1:0] bank_gated;
+  wire [NUM_BANKS-1:0] bank_retained;
+  wire [NUM_BANKS-1:0] bank_begin;
+
+  // DECISIONS
+  reg [NUM_BANKS-1:0] gate_cand;
+  reg [NUM_BANKS-1:0] gate_go;
+  reg [NUM_BANKS-1:0] ret_go;
+  reg [NUM_BANKS-1:0] wake_go;
+  reg [NUM_BANKS-1:0] exit_go;
+  reg [NUM_BANKS-1:0] abandon;
+  reg [NUM_BANKS-1:0] wake_pick;  // lowest gated bank
+  reg [NUM_BANKS-1:0] exit_pick;  // lowest retained bank
+  reg found_gate;
+  reg found_wake;
+  reg found_exit;
+
+  always @* begin
+    gate_cand = {NUM_BANKS{cs_gate_en && room_to_gate && !wake_req_q && !hold_q}} &
+        gate_ready & ~al_offer_bank & ~bank_busy & ~bank_req;
+
+    gate_go = {NUM_BANKS{1'b0}};
+    wake_pick = {NUM_BANKS{1'b0}};
+    exit_pick = {NUM_BANKS{1'b0}};
+    found_gate = 1'b0;
+    found_wake = 1'b0;
+    found_exit = 1'b0;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (gate_cand[bank] && !found_gate) begin
+        gate_go[bank] = 1'b1;
+        found_gate = 1'b1;
+      end
+      if (bank_gated[bank] && !found_wake) begin
+        wake_pick[bank] = 1'b1;
+        found_wake = 1'b1;
+      end
+      if (bank_retained[bank] && !found_exit) begin
+        exit_pick[bank] = 1'b1;
+        found_exit = 1'b1;
+      end
+    end
+
+    ret_go = {NUM_BANKS{cs_ret_en && !wake_req_q}} & ret_ready & bank_owned & ~al_offer_bank & ~bank_busy &
+        ~bank_req;
+
+    wake_go = bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req |
+                            (wake_pick & {NUM_BANKS{wake_req_q || (room_short && !hold_q)}}));
+
+    exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req |
+                               (exit_pick & {NUM_BANKS{wake_req_q && !found_wake}}));
+
+    abandon = ~bank_empty | {NUM_BANKS{!cs_gate_en || wake_req_q}} | bank_req;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_req_q <= 1'b0;
+      read_req_q <= {NUM_BANKS{1'b0}};
+      hold_q <= 1'b0;
+    end else begin
+      wake_req_q <= al_wake_req;
+      read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
+      hold_q <= |(gate_go | ret_go | wake_go | exit_go);
+    end
+  end
+
+  // BANK STATE MACHINES
+  genvar gb;
+  generate
+    for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : g_bank
+      alp_pwrmgr_bank u_bank (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .pm_gate_go     (gate_go[gb]),
+          .pm_ret_go      (ret_go[gb]),
+          .pm_wake_go     (wake_go[gb]),
+          .pm_exit_go     (exit_go[gb]),
+          .pm_abandon     (abandon[gb]),
+          .pm_ack_sync    (ack_sync[gb]),
+          .pm_empty       (bank_empty[gb]),
+          .pm_access      (bank_access[gb]),
+          .cs_gate_delay  (cs_gate_delay),
+          .cs_ret_idle    (cs_ret_idle),
+          .pm_switch_en   (pw_switch_en[gb]),
+          .pm_iso         (pw_iso[gb]),
+          .pm_ret         (pw_ret[gb]),
+          .pm_bank_on     (pm_bank_on[gb]),
+          .pm_bank_offer  (pm_bank_offer[gb]),
+          .pm_bank_waking (pm_bank_waking[gb]),
+          .pm_bank_rd_ok  (pm_bank_rd_ok[gb]),
+          .pm_bank_wr_ok  (pm_bank_wr_ok[gb]),
+          .pm_bank_closing(pm_bank_closing[gb]),
+          .pm_bank_state  (pm_bank_state[gb*3+:3]),
+          .pm_begin       (bank_begin[gb]),
+          .pm_gate_ready  (gate_ready[gb]),
+          .pm_ret_ready   (ret_ready[gb]),
+          .pm_gated       (bank_gated[gb]),
+          .pm_retained    (bank_retained[gb])
+      );
+    end
+  endgenerate
+
+  // EVENTS
+  always @* begin
+    pm_ev_gated = {EV_W{1'b0}};
+    pm_ev_ret   = {EV_W{1'b0}};
+    pm_ev_wake  = {EV_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      pm_ev_gated = pm_ev_gated + {{(EV_W - 1) {1'b0}}, !pw_switch_en[bank]};
+      pm_ev_ret   = pm_ev_ret + {{(EV_W - 1) {1'b0}}, pw_ret[bank]};
+      pm_ev_wake  = pm_ev_wake + {{(EV_W - 1) {1'b0}}, bank_begin[bank]};
+    end
+  end
+
+endmodule

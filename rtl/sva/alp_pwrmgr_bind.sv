@@ -1,0 +1,27 @@
+// Binds the bank power checker to the policy block of each file.
+bind alp_pwrmgr_file alp_pwrmgr_sva u_pwrmgr_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .al_bank_live   (al_bank_live),
+    .al_offer_bank  (al_offer_bank),
+    .pw_switch_ack  (pw_switch_ack),
+    .cs_gate_en     (cs_gate_en),
+    .cs_ret_en      (cs_ret_en),
+    .pw_switch_en   (pw_switch_en),
+    .pw_iso         (pw_iso),
+    .pw_ret         (pw_ret),
+    .pm_bank_on     (pm_bank_on),
+    .pm_bank_offer  (pm_bank_offer),
+    .pm_bank_waking (pm_bank_waking),
+    .pm_bank_rd_ok  (pm_bank_rd_ok),
+    .pm_bank_wr_ok  (pm_bank_wr_ok),
+    .pm_bank_closing(pm_bank_closing),
+    .pm_bank_state  (pm_bank_state),
+    .ack_sync       (ack_sync),
+    .wake_req_q     (wake_req_q),
+    .bank_req       (bank_req),
+    .bank_owned     (bank_owned),
+    .bank_gated     (bank_gated),
+    .bank_retained  (bank_retained),
+    .gate_go        (gate_go)
+);

@@ -1,0 +1,240 @@
+// Bound checker of the bank power manager, one per register file.
+module alp_pwrmgr_sva (
+    clk,
+    rst_n,
+    al_bank_live,
+    al_offer_bank,
+    pw_switch_ack,
+    cs_gate_en,
+    cs_ret_en,
+    pw_switch_en,
+    pw_iso,
+    pw_ret,
+    pm_bank_on,
+    pm_bank_offer,
+    pm_bank_waking,
+    pm_bank_rd_ok,
+    pm_bank_wr_ok,
+    pm_bank_closing,
+    pm_bank_state,
+    ack_sync,
+    wake_req_q,
+    bank_req,
+    bank_owned,
+    bank_gated,
+    bank_retained,
+    gate_go
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  /* verilator lint_off SYNCASYNCNET */
+
+  input clk;
+  input rst_n;
+  input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
+  input [NUM_BANKS-1:0] al_offer_bank;
+  input [NUM_BANKS-1:0] pw_switch_ack;
+  input cs_gate_en;
+  input cs_ret_en;
+  input [NUM_BANKS-1:0] pw_switch_en;
+  input [NUM_BANKS-1:0] pw_iso;
+  input [NUM_BANKS-1:0] pw_ret;
+  input [NUM_BANKS-1:0] pm_bank_on;
+  input [NUM_BANKS-1:0] pm_bank_offer;
+  input [NUM_BANKS-1:0] pm_bank_waking;
+  input [NUM_BANKS-1:0] pm_bank_rd_ok;
+  input [NUM_BANKS-1:0] pm_bank_wr_ok;
+  input [NUM_BANKS-1:0] pm_bank_closing;
+  input [NUM_BANKS*3-1:0] pm_bank_state;
+  input [NUM_BANKS-1:0] ack_sync;
+  input wake_req_q;
+  input [NUM_BANKS-1:0] bank_req;
+  input [NUM_BANKS-1:0] bank_owned;
+  input [NUM_BANKS-1:0] bank_gated;
+  input [NUM_BANKS-1:0] bank_retained;
+  input [NUM_BANKS-1:0] gate_go;
+
+  // ONE DECISION AT A TIME
+  a_one_gate_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_go));
+
+  // WAKE AND EXIT ON A SHORT OFFER
+  // A waiting group wakes a gated bank in the next cycle, or brings a
+  // retained bank out when no bank is gated.
+  a_wake_req_served :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_req_q && bank_gated != '0 |=> ($past(
+      bank_gated
+  ) & pw_switch_en) != '0);
+
+  a_exit_req_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wake_req_q && bank_gated == '0 && bank_retained != '0 |=> ($past(
+      bank_retained
+  ) & ~pw_ret) != '0);
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      // RESET
+      a_reset_on :
+      assert property (@(posedge clk) !rst_n |-> pw_switch_en[bank] && !pw_iso[bank] && !pw_ret[bank] && pm_bank_state[bank*3+:3] == BANK_ON &&
+                                                   pm_bank_offer[bank] && !pm_bank_rd_ok[bank] &&
+                                                   !pm_bank_wr_ok[bank]);
+
+      // SWITCH AND ISOLATION ORDER
+      a_iso_while_off :
+      assert property (@(posedge clk) disable iff (!rst_n) !pw_switch_en[bank] |-> pw_iso[bank]);
+
+      a_iso_before_off :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pw_switch_en[bank]
+      ) |-> $past(
+          pw_iso[bank]
+      ));
+
+      a_iso_release_acked :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pw_iso[bank]
+      ) |-> pw_switch_en[bank] && $past(
+          ack_sync[bank]
+      ) && pw_switch_ack[bank]);
+
+      a_ret_inside_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) pw_ret[bank] |-> pw_iso[bank] && pw_switch_en[bank]);
+
+      a_ret_after_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_ret[bank]
+      ) |-> $past(
+          pw_iso[bank]
+      ));
+
+      a_ret_before_iso_release :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pw_iso[bank]
+      ) |-> !$past(
+          pw_ret[bank]
+      ));
+
+      // A GATED BANK HOLDS NO LIVE VALUE
+      a_off_not_live :
+      assert property (@(posedge clk) disable iff (!rst_n) !pw_switch_en[bank] |-> al_bank_live[bank*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+
+      // UNIT-SIDE TIMING
+      a_closing_before_write_stop :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pm_bank_wr_ok[bank]
+      ) |-> $past(
+          pm_bank_closing[bank]
+      ) && $past(
+          pm_bank_closing[bank], 2
+      ));
+
+      a_reads_stop_before_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_iso[bank]
+      ) |-> !$past(
+          pm_bank_rd_ok[bank]
+      ));
+
+      a_read_granted_powered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_rd_ok[bank] |=> pm_bank_on[bank] && !pw_iso[bank]);
+
+      a_write_powered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_wr_ok[bank] |-> pm_bank_on[bank] && pw_switch_en[bank] && !pw_iso[bank] && ack_sync[bank]);
+
+      a_on_not_isolated :
+      assert property (@(posedge clk) disable iff (!rst_n) pm_bank_on[bank] |-> pw_switch_en[bank] && !pw_iso[bank] && !pw_ret[bank]);
+
+      a_offer_only_on :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_offer[bank] |-> pm_bank_state[bank*3+:3] == BANK_ON && pm_bank_on[bank] && !pm_bank_closing[bank]);
+
+      a_on_state_offered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_ON |-> pm_bank_offer[bank] && pm_bank_rd_ok[bank] == pm_bank_wr_ok[bank]);
+
+      a_waking_powered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_waking[bank] |-> pw_switch_en[bank] && pw_iso[bank] && !pw_ret[bank] && !pm_bank_offer[bank] && !pm_bank_on[bank]);
+
+      a_state_code :
+      assert property (@(posedge clk) disable iff (!rst_n) pm_bank_state[bank*3+:3] <= BANK_EXITING);
+
+      // ENTRIES
+      a_entry_not_offered :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pm_bank_closing[bank]
+      ) |-> !$past(
+          al_offer_bank[bank]
+      ));
+
+      a_closing_two_cycles :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pm_bank_closing[bank]
+      ) |=> pm_bank_closing[bank] || pm_bank_offer[bank]);
+
+      a_closing_ends :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pm_bank_closing[bank]
+      ) |-> pw_iso[bank] || pm_bank_offer[bank]);
+
+      a_closing_before_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_iso[bank]
+      ) && $past(
+          pm_bank_on[bank]
+      ) |-> $past(
+          pm_bank_closing[bank]
+      ) && $past(
+          pm_bank_closing[bank], 2
+      ));
+
+      a_switch_off_after_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_iso[bank]
+      ) && pm_bank_state[bank*3+:3] == BANK_GATING |=> !pw_switch_en[bank]);
+
+      a_ret_after_entry :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_iso[bank]
+      ) && pm_bank_state[bank*3+:3] == BANK_RETAINED |=> pw_ret[bank]);
+
+      a_gated_on_ack :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_GATING && !pw_switch_en[bank] && !ack_sync[bank] |=> pm_bank_state[bank*3+:3] == BANK_GATED);
+
+      // WAKES AND EXITS
+      a_wake_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_gated[bank] && (!cs_gate_en || bank_req[bank]) |=> pw_switch_en[bank] && pm_bank_state[bank*3+:3] == BANK_WAKING);
+
+      a_wake_length :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_WAKING && ack_sync[bank] && $past(
+          pm_bank_state[bank*3+:3] == BANK_WAKING, 3
+      ) |=> pm_bank_state[bank*3+:3] == BANK_ON);
+
+      a_wake_not_early :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_switch_en[bank]
+      ) |-> ##1 !pm_bank_on[bank] [* 3]);
+
+      a_exit_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_retained[bank] && (!cs_ret_en || !bank_owned[bank] || bank_req[bank]) |=>
+          !pw_ret[bank] && pm_bank_state[bank*3+:3] == BANK_EXITING);
+
+      a_exit_length :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_EXITING && ack_sync[bank] |=> pm_bank_state[bank*3+:3] == BANK_ON);
+    end
+  endgenerate
+
+endmodule
