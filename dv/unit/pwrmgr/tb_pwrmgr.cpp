@@ -1,0 +1,1095 @@
+// Unit testbench of alp_pwrmgr with a reference model of the bank states
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Valp_pwrmgr.h"
+#include "verilated.h"
+#include "pwrmgr_cfg.h"
+
+// BUILD CONSTANTS
+static const int NB = CFG_NUM_BANKS;
+static const int NT = CFG_NUM_THREADS;
+static const int EW = CFG_ENTRY_W;
+static const int TW = CFG_TAG_W;
+static const int OW = CFG_OCC_W;
+static const int EVW = CFG_EV_W;
+static const int RW = CFG_RN_WIDTH;
+static const int ZERO_TAG = (1 << TW) - 1;
+static const int BANK_REGS[2] = {CFG_INT_BANK_REGS, CFG_FP_BANK_REGS};
+static const int WBP[2] = {CFG_INT_WB_PORTS, CFG_FP_WB_PORTS};
+static const int WRP = CFG_WR_PORTS;
+static const int RDP = CFG_RD_PORTS;
+static const int MAX_WBP = 8;
+
+// PORT ACCESS
+template <typename T>
+static void bit_put(T& sig, int pos, bool val) {
+  if (val) {
+    sig |= (T(1) << pos);
+  } else {
+    sig &= ~(T(1) << pos);
+  }
+}
+template <std::size_t N>
+static void bit_put(VlWide<N>& sig, int pos, bool val) {
+  if (val) {
+    sig[pos >> 5] |= (1u << (pos & 31));
+  } else {
+    sig[pos >> 5] &= ~(1u << (pos & 31));
+  }
+}
+template <typename T>
+static bool bit_get(const T& sig, int pos) {
+  return (sig >> pos) & 1;
+}
+template <std::size_t N>
+static bool bit_get(const VlWide<N>& sig, int pos) {
+  return (sig[pos >> 5] >> (pos & 31)) & 1;
+}
+template <typename T>
+static void field_put(T& sig, int lsb, int width, uint64_t val) {
+  for (int i = 0; i < width; i++) bit_put(sig, lsb + i, (val >> i) & 1);
+}
+template <typename T>
+static uint64_t field_get(const T& sig, int lsb, int width) {
+  uint64_t val = 0;
+  for (int i = 0; i < width; i++) val |= uint64_t(bit_get(sig, lsb + i)) << i;
+  return val;
+}
+
+// BANK STATES OF THE MODEL
+enum State { ON, GCLOSE1, GCLOSE2, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RISO, RETAINED, EXITING };
+enum Code { C_ON = 0, C_GATING = 1, C_GATED = 2, C_WAKING = 3, C_RETAINED = 4, C_EXITING = 5 };
+
+static int code_of(State s) {
+  switch (s) {
+    case ON: return C_ON;
+    case GCLOSE1: case GCLOSE2: case GISO: case GOFF: return C_GATING;
+    case GATED: return C_GATED;
+    case WAKING: return C_WAKING;
+    case EXITING: return C_EXITING;
+    default: return C_RETAINED;
+  }
+}
+
+// INPUTS OF ONE FILE IN ONE CYCLE
+struct FileIn {
+  int live[16][2] = {};
+  int awaiting[16] = {};
+  bool offer_bank[16] = {};
+  bool wake_req = false;
+  bool acc_valid[MAX_WBP] = {};
+  int acc_tag[MAX_WBP] = {};
+  bool wb1_valid[MAX_WBP] = {};
+  int wb1_tag[MAX_WBP] = {};
+  bool wb_bank_req[16] = {};
+  bool wr_en[16][2] = {};
+  bool rd_en[16][2] = {};
+  bool ra_bank_req[16] = {};
+  bool ack[16] = {};
+};
+
+struct Policy {
+  bool gate_en = true;
+  bool ret_en = true;
+  int headroom = 16;
+  int gate_delay = 64;
+  int ret_idle = 256;
+};
+
+// OUTPUTS OF ONE FILE
+struct FileOut {
+  bool sw[16], iso[16], ret[16], on[16], offer[16], waking[16], rd_ok[16], wr_ok[16], closing[16];
+  int state[16];
+  int ev_gated, ev_ret;
+};
+
+// WHY A BANK MOVED, FOR COVERAGE
+struct Causes {
+  long gate = 0, abandon = 0, ret = 0, ret_deferred = 0;
+  long wake_policy = 0, wake_req = 0, wake_room = 0, wake_wait = 0;
+  long exit_policy = 0, exit_owner = 0, exit_req = 0, exit_wait = 0;
+  long gated_cycles = 0, ret_cycles = 0;
+};
+
+// REFERENCE MODEL OF ONE FILE
+// Written from the bank power section of the interface specification: the
+// decisions of a cycle take the registered request, stall and free count of
+// the cycle before, and the ports follow the state of the cycle after.
+struct FileModel {
+  int fp;
+  State st[16];
+  int wake_cnt[16];
+  int empty_run[16];
+  int idle_run[16];
+  bool begin[16];
+  bool rd_ok[16];
+  bool wr_ok[16];
+  bool ack1[16];
+  bool ack2[16];
+  bool read_req[16];
+  bool wake_req_q;
+  bool hold_q;
+  int free_q;
+  Causes causes;
+
+  void reset() {
+    for (int b = 0; b < NB; b++) {
+      st[b] = ON;
+      wake_cnt[b] = 0;
+      empty_run[b] = 0;
+      idle_run[b] = 0;
+      begin[b] = false;
+      rd_ok[b] = false;
+      wr_ok[b] = false;
+      ack1[b] = false;
+      ack2[b] = false;
+      read_req[b] = false;
+    }
+    wake_req_q = false;
+    hold_q = false;
+    free_q = 0;
+  }
+
+  FileOut out() const {
+    FileOut o;
+    o.ev_gated = 0;
+    o.ev_ret = 0;
+    for (int b = 0; b < NB; b++) {
+      State s = st[b];
+      o.sw[b] = !(s == GOFF || s == GATED);
+      o.on[b] = s == ON || s == GCLOSE1 || s == GCLOSE2 || s == RCLOSE1 || s == RCLOSE2;
+      o.iso[b] = !o.on[b];
+      o.ret[b] = s == RETAINED;
+      o.offer[b] = s == ON;
+      o.waking[b] = s == WAKING || s == EXITING;
+      o.rd_ok[b] = rd_ok[b];
+      o.wr_ok[b] = wr_ok[b];
+      o.closing[b] = s == GCLOSE1 || s == GCLOSE2 || s == RCLOSE1 || s == RCLOSE2;
+      o.state[b] = code_of(s);
+      o.ev_gated += !o.sw[b];
+      o.ev_ret += o.ret[b];
+    }
+    return o;
+  }
+
+  int begins() const {
+    int n = 0;
+    for (int b = 0; b < NB; b++) n += begin[b];
+    return n;
+  }
+
+  void step(const FileIn& in, const Policy& p, const bool* stall) {
+    const int regs = BANK_REGS[fp];
+    const FileOut o = out();
+    bool empty[16], owned[16], access[16], busy[16], req[16];
+    int free_now = 0;
+    for (int b = 0; b < NB; b++) {
+      int total = 0;
+      empty[b] = in.awaiting[b] == 0;
+      owned[b] = false;
+      for (int t = 0; t < NT; t++) {
+        total += in.live[b][t];
+        if (in.live[b][t]) empty[b] = false;
+        bool others = false;
+        for (int u = 0; u < NT; u++)
+          if (u != t && in.live[b][u]) others = true;
+        if (stall[t] && in.live[b][t] && !others) owned[b] = true;
+      }
+      access[b] = in.rd_en[b][0] || in.rd_en[b][1] || in.wr_en[b][0] || in.wr_en[b][1];
+      busy[b] = in.wb_bank_req[b];
+      req[b] = read_req[b] || in.ra_bank_req[b] || in.wb_bank_req[b];
+      if (o.offer[b] || o.waking[b]) free_now += regs - total;
+    }
+    for (int w = 0; w < WBP[fp]; w++) {
+      if (in.acc_valid[w] && in.acc_tag[w] != ZERO_TAG) busy[in.acc_tag[w] >> EW] = true;
+      if (in.wb1_valid[w]) busy[in.wb1_tag[w] >> EW] = true;
+    }
+
+    // decisions
+    const bool room_gate = free_q >= p.headroom + regs;
+    const bool room_short = free_q < p.headroom;
+    int gate_bank = -1, wake_bank = -1, exit_bank = -1;
+    for (int b = 0; b < NB; b++) {
+      bool ready = st[b] == ON && empty[b] && empty_run[b] >= p.gate_delay;
+      if (gate_bank < 0 && p.gate_en && room_gate && !wake_req_q && !hold_q && ready && !in.offer_bank[b] &&
+          !busy[b] && !req[b])
+        gate_bank = b;
+      if (wake_bank < 0 && st[b] == GATED) wake_bank = b;
+      if (exit_bank < 0 && st[b] == RETAINED) exit_bank = b;
+    }
+    bool any = false;
+    State next[16];
+    for (int b = 0; b < NB; b++) {
+      next[b] = st[b];
+      const bool ret_go = p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle &&
+                          owned[b] && !in.offer_bank[b] && !busy[b] && !req[b];
+      if (p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle && owned[b] &&
+          !in.offer_bank[b] && busy[b])
+        causes.ret_deferred++;
+      switch (st[b]) {
+        case ON:
+          if (b == gate_bank) {
+            next[b] = GCLOSE1;
+            causes.gate++;
+            any = true;
+          } else if (ret_go) {
+            next[b] = RCLOSE1;
+            causes.ret++;
+            any = true;
+          }
+          break;
+        case GCLOSE1:
+        case GCLOSE2: {
+          const bool abandon = !empty[b] || !p.gate_en || wake_req_q || req[b];
+          if (abandon) {
+            next[b] = ON;
+            causes.abandon++;
+          } else {
+            next[b] = st[b] == GCLOSE1 ? GCLOSE2 : GISO;
+          }
+          break;
+        }
+        case GISO: next[b] = GOFF; break;
+        case GOFF:
+          if (!ack2[b]) next[b] = GATED;
+          break;
+        case GATED: {
+          const bool by_wait = b == wake_bank && wake_req_q;
+          const bool by_room = b == wake_bank && room_short && !hold_q;
+          if (!p.gate_en || req[b] || by_wait || by_room) {
+            next[b] = WAKING;
+            any = true;
+            if (!p.gate_en)
+              causes.wake_policy++;
+            else if (req[b])
+              causes.wake_req++;
+            else if (by_wait)
+              causes.wake_wait++;
+            else
+              causes.wake_room++;
+          }
+          break;
+        }
+        case WAKING:
+          if (ack2[b] && wake_cnt[b] == 3) next[b] = ON;
+          break;
+        case RCLOSE1: next[b] = RCLOSE2; break;
+        case RCLOSE2: next[b] = RISO; break;
+        case RISO: next[b] = RETAINED; break;
+        case RETAINED: {
+          const bool by_wait = b == exit_bank && wake_req_q && wake_bank < 0;
+          if (!p.ret_en || !owned[b] || req[b] || by_wait) {
+            next[b] = EXITING;
+            any = true;
+            if (!p.ret_en)
+              causes.exit_policy++;
+            else if (!owned[b])
+              causes.exit_owner++;
+            else if (req[b])
+              causes.exit_req++;
+            else
+              causes.exit_wait++;
+          }
+          break;
+        }
+        case EXITING:
+          if (ack2[b]) next[b] = ON;
+          break;
+      }
+    }
+
+    // registers
+    for (int b = 0; b < NB; b++) {
+      if (st[b] != ON || !empty[b])
+        empty_run[b] = 0;
+      else if (empty_run[b] < 65535)
+        empty_run[b]++;
+      if (st[b] != ON || access[b])
+        idle_run[b] = 0;
+      else if (idle_run[b] < 65535)
+        idle_run[b]++;
+      if (st[b] != WAKING)
+        wake_cnt[b] = 0;
+      else if (wake_cnt[b] < 3)
+        wake_cnt[b]++;
+      read_req[b] = (read_req[b] || in.ra_bank_req[b]) && !o.offer[b];
+      const State n = next[b];
+      begin[b] = (n == WAKING || n == EXITING) && n != st[b];
+      rd_ok[b] = (n == ON || n == GCLOSE1 || n == RCLOSE1) && ack2[b];
+      wr_ok[b] = (n == ON || n == GCLOSE1 || n == GCLOSE2 || n == RCLOSE1 || n == RCLOSE2) && ack2[b];
+      st[b] = n;
+      ack2[b] = ack1[b];
+      ack1[b] = in.ack[b];
+      if (!o.sw[b]) causes.gated_cycles++;
+      if (o.ret[b]) causes.ret_cycles++;
+    }
+    wake_req_q = in.wake_req;
+    hold_q = any;
+    free_q = free_now;
+  }
+};
+
+// CASE KNOBS
+struct Knobs {
+  long cycles = 20000;
+  double p_pick = 0.3;
+  double p_take = 0.6;
+  double p_release = 0.3;
+  double p_result = 0.3;
+  double p_read = 0.4;
+  double p_late = 0.01;       // activity on a stalled thread's bank
+  double p_stall_flip = 0.003;
+  double p_policy = 0.0;
+  double p_thresholds = 0.0;  // new delay, idle and headroom values
+  double p_error = 0.0;       // reads and queued results for gated banks
+  double p_reset = 0.0;
+  double p_burst = 0.0;       // a run of short offers
+  int burst_max = 14;
+  double p_close_wait = 0.0;  // a short offer while a bank closes for gating
+  double p_defer = 0.0;       // a result for an idle bank of a stalled thread
+  double p_zero = 0.02;       // results for the zero register
+  int ack_min = 0, ack_max = 6;
+  int target_live = 50;       // percent of a file
+  Policy policy;
+};
+
+static bool pick_case(const std::string& name, Knobs& k) {
+  k.policy.gate_delay = 8;
+  k.policy.ret_idle = 12;
+  k.policy.headroom = 16;
+  if (name == "random") {
+    k.p_policy = 0.002;
+    k.p_thresholds = 0.002;
+    k.p_burst = 0.01;
+  } else if (name == "gate") {
+    // little traffic, so banks gate and wake often
+    k.p_pick = 0.08;
+    k.p_release = 0.5;
+    k.p_result = 0.2;
+    k.p_read = 0.1;
+    k.p_burst = 0.02;
+    k.target_live = 15;
+    k.policy.headroom = 12;
+    k.policy.gate_delay = 2;
+  } else if (name == "wake") {
+    // fast and slow switches in turn, banks gated and woken on demand
+    k.p_pick = 0.05;
+    k.p_release = 0.6;
+    k.p_burst = 0.03;
+    k.target_live = 10;
+    k.policy.headroom = 0;
+    k.policy.gate_delay = 0;
+  } else if (name == "retain") {
+    k.p_stall_flip = 0.01;
+    k.p_late = 0.03;
+    k.p_defer = 0.2;
+    k.p_read = 0.3;
+    k.target_live = 40;
+    k.policy.ret_idle = 6;
+  } else if (name == "abandon") {
+    // short offers and policy changes while banks close for gating
+    k.p_burst = 0.04;
+    k.burst_max = 3;
+    k.p_pick = 0.1;
+    k.target_live = 10;
+    k.policy.gate_delay = 0;
+    k.policy.headroom = 0;
+    k.p_error = 0.02;
+    k.p_policy = 0.005;
+    k.p_stall_flip = 0;
+    k.p_close_wait = 0.5;
+  } else if (name == "policy") {
+    k.p_policy = 0.01;
+    k.p_thresholds = 0.01;
+    k.p_stall_flip = 0.01;
+    k.policy.ret_idle = 4;
+  } else if (name == "errors") {
+    k.p_error = 0.02;
+    k.target_live = 20;
+    k.policy.gate_delay = 1;
+    k.policy.headroom = 0;
+  } else if (name == "reset") {
+    k.p_reset = 0.004;
+    k.p_policy = 0.002;
+    k.p_burst = 0.01;
+    k.p_stall_flip = 0.01;
+    k.policy.ret_idle = 6;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+// ENVIRONMENT OF ONE FILE
+// Plays the allocator, the writeback buffer, the read arbiter and the power
+// switches, and keeps to their protocols.
+struct Alloc {
+  int bank, thread, n;
+  long due;  // cycle in which the registers are live
+};
+
+struct FileEnv {
+  int fp;
+  int live[16][2];
+  int awaiting[16];
+  int queued[16];
+  int fake_queued[16];  // protocol errors: results queued for an empty bank
+  bool held[16];        // banks of the candidates held this cycle
+  std::vector<Alloc> allocs;
+  bool wb1_valid[MAX_WBP];
+  int wb1_tag[MAX_WBP];
+  bool rd_next[16][2];
+  bool req_next[16];
+  bool ack[16];
+  long ack_due[16];
+  bool prev_sw[16];
+  long sw_rise[16];
+  int rise_delay[16];
+  long ret_fall[16];
+  long last_access[16];
+  bool prev_iso[16];
+  bool prev_ret[16];
+  int burst_left;
+
+  void reset() {
+    for (int b = 0; b < NB; b++) {
+      for (int t = 0; t < 2; t++) {
+        live[b][t] = 0;
+        rd_next[b][t] = false;
+      }
+      awaiting[b] = 0;
+      queued[b] = 0;
+      fake_queued[b] = 0;
+      held[b] = false;
+      req_next[b] = false;
+      sw_rise[b] = -1;
+      ret_fall[b] = -1;
+      last_access[b] = 0;
+      // the switches follow the reset value of the enable, switch_en high
+      prev_sw[b] = true;
+      prev_iso[b] = false;
+      prev_ret[b] = false;
+    }
+    allocs.clear();
+    for (int w = 0; w < MAX_WBP; w++) wb1_valid[w] = false;
+    burst_left = 0;
+  }
+
+  int total(int b) const {
+    int n = 0;
+    for (int t = 0; t < NT; t++) n += live[b][t];
+    return n;
+  }
+  int pending(int b) const {
+    int n = 0;
+    for (const Alloc& a : allocs)
+      if (a.bank == b) n += a.n;
+    return n;
+  }
+};
+
+struct Stats {
+  long wakes = 0, wakes_fast = 0, wakes_slow = 0, exits = 0;
+  long resets = 0, after_reset_access = 0;
+  long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
+  long allocs_waking = 0, zero_results = 0;
+};
+
+// HARNESS
+struct Bench {
+  Valp_pwrmgr* dut;
+  Knobs knobs;
+  std::mt19937_64 rng;
+  long cycle = 0;
+  int errors = 0;
+  FileModel model[2];
+  FileEnv env[2];
+  Policy pol;
+  bool stall[2] = {false, false};
+  bool stall_q[2] = {false, false};
+  Stats stats;
+
+  Bench(Valp_pwrmgr* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
+    pol = k.policy;
+    for (int c = 0; c < 2; c++) {
+      model[c].fp = c;
+      env[c].fp = c;
+      model[c].reset();
+      env[c].reset();
+      for (int b = 0; b < NB; b++) {
+        env[c].ack[b] = true;
+        env[c].ack_due[b] = -1;
+      }
+    }
+  }
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
+  int below(int n) { return n <= 0 ? 0 : int(rng() % uint64_t(n)); }
+
+  void fail(const std::string& msg) {
+    if (errors < 20) std::printf("  cycle %ld: %s\n", cycle, msg.c_str());
+    errors++;
+  }
+
+  // DUT OUTPUTS
+  FileOut read_out(int c) {
+    FileOut o;
+#define READ_FILE(F)                                           \
+  for (int b = 0; b < NB; b++) {                               \
+    o.sw[b] = bit_get(dut->pw_##F##_switch_en, b);             \
+    o.iso[b] = bit_get(dut->pw_##F##_iso, b);                  \
+    o.ret[b] = bit_get(dut->pw_##F##_ret, b);                  \
+    o.on[b] = bit_get(dut->pm_##F##_bank_on, b);               \
+    o.offer[b] = bit_get(dut->pm_##F##_bank_offer, b);         \
+    o.waking[b] = bit_get(dut->pm_##F##_bank_waking, b);       \
+    o.rd_ok[b] = bit_get(dut->pm_##F##_bank_rd_ok, b);         \
+    o.wr_ok[b] = bit_get(dut->pm_##F##_bank_wr_ok, b);         \
+    o.closing[b] = bit_get(dut->pm_##F##_bank_closing, b);     \
+    o.state[b] = int(field_get(dut->pm_##F##_bank_state, b * 3, 3)); \
+  }                                                            \
+  o.ev_gated = int(dut->pm_ev_gated_##F);                      \
+  o.ev_ret = int(dut->pm_ev_ret_##F);
+    if (c == 0) {
+      READ_FILE(int)
+    } else {
+      READ_FILE(fp)
+    }
+#undef READ_FILE
+    return o;
+  }
+
+  void compare(int c, const FileOut& d, const FileOut& m) {
+    const char* f = c ? "fp" : "int";
+    for (int b = 0; b < NB; b++) {
+      char buf[400];
+      if (d.sw[b] != m.sw[b] || d.iso[b] != m.iso[b] || d.ret[b] != m.ret[b] || d.on[b] != m.on[b] ||
+          d.offer[b] != m.offer[b] || d.waking[b] != m.waking[b] || d.rd_ok[b] != m.rd_ok[b] ||
+          d.wr_ok[b] != m.wr_ok[b] || d.closing[b] != m.closing[b] || d.state[b] != m.state[b]) {
+        std::snprintf(buf, sizeof buf,
+                      "%s bank %d: design sw %d iso %d ret %d on %d offer %d waking %d rd %d wr %d closing %d "
+                      "state %d, model %d %d %d %d %d %d %d %d %d %d",
+                      f, b, d.sw[b], d.iso[b], d.ret[b], d.on[b], d.offer[b], d.waking[b], d.rd_ok[b], d.wr_ok[b],
+                      d.closing[b], d.state[b], m.sw[b], m.iso[b], m.ret[b], m.on[b], m.offer[b], m.waking[b],
+                      m.rd_ok[b], m.wr_ok[b], m.closing[b], m.state[b]);
+        fail(buf);
+      }
+    }
+    if (d.ev_gated != m.ev_gated || d.ev_ret != m.ev_ret)
+      fail(std::string(f) + " event counts differ: gated " + std::to_string(d.ev_gated) + "/" +
+           std::to_string(m.ev_gated) + " retained " + std::to_string(d.ev_ret) + "/" + std::to_string(m.ev_ret));
+  }
+
+  // PORT SEQUENCE CHECKS
+  // Measured at the ports alone, apart from the model: wake and exit lengths.
+  void port_checks(int c, const FileOut& o) {
+    FileEnv& e = env[c];
+    for (int b = 0; b < NB; b++) {
+      if (o.sw[b] && !e.prev_sw[b]) {
+        e.sw_rise[b] = cycle;
+        stats.wakes++;
+      }
+      if (!o.ret[b] && e.prev_ret[b]) {
+        e.ret_fall[b] = cycle;
+        stats.exits++;
+      }
+      if (!o.iso[b] && e.prev_iso[b]) {
+        if (e.sw_rise[b] >= 0) {
+          const int w = int(cycle - e.sw_rise[b]);
+          const int d = e.rise_delay[b];
+          const int want = std::max(4, d + 3);
+          if (d <= 1)
+            stats.wakes_fast++;
+          else
+            stats.wakes_slow++;
+          if (w != want)
+            fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " woke in " + std::to_string(w) +
+                 " cycles with the acknowledge " + std::to_string(d) + " cycles late, expected " +
+                 std::to_string(want));
+        } else if (e.ret_fall[b] >= 0) {
+          if (cycle - e.ret_fall[b] != 1)
+            fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " on " +
+                 std::to_string(cycle - e.ret_fall[b]) + " cycles after ret fell");
+        }
+        e.sw_rise[b] = -1;
+        e.ret_fall[b] = -1;
+      }
+      if (!o.sw[b] && e.total(b) + e.pending(b) > 0)
+        fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " switched off with live registers");
+      e.prev_sw[b] = o.sw[b];
+      e.prev_iso[b] = o.iso[b];
+      e.prev_ret[b] = o.ret[b];
+    }
+  }
+
+  // SWITCH MODEL
+  // The acknowledge follows the enable after 0 to ack_max cycles, 0 meaning
+  // in the same cycle.
+  void drive_ack(int c, const FileOut& o, FileIn& in) {
+    FileEnv& e = env[c];
+    for (int b = 0; b < NB; b++) {
+      if (o.sw[b] != e.ack[b] && e.ack_due[b] < 0) {
+        const int d = knobs.ack_min + below(knobs.ack_max - knobs.ack_min + 1);
+        e.ack_due[b] = cycle + d;
+        if (o.sw[b]) e.rise_delay[b] = int(cycle - std::max(e.sw_rise[b], 0L)) + d;
+      }
+      if (e.ack_due[b] >= 0 && e.ack_due[b] <= cycle) {
+        e.ack[b] = o.sw[b];
+        e.ack_due[b] = -1;
+      }
+      in.ack[b] = e.ack[b];
+    }
+  }
+
+  // TRAFFIC OF ONE FILE
+  void generate(int c, const FileOut& o, FileIn& in, bool first_after_reset) {
+    FileEnv& e = env[c];
+    const int regs = BANK_REGS[c];
+    const int wbp = WBP[c];
+
+    // registers that become live this cycle
+    for (auto it = e.allocs.begin(); it != e.allocs.end();) {
+      if (it->due <= cycle) {
+        e.live[it->bank][it->thread] += it->n;
+        e.awaiting[it->bank] += it->n;
+        it = e.allocs.erase(it);
+      } else {
+        ++it;
+      }
+    }
+
+    // releases
+    for (int k = 0; k < 3; k++) {
+      if (!chance(knobs.p_release)) continue;
+      int live_all = 0;
+      for (int b = 0; b < NB; b++) live_all += e.total(b);
+      if (live_all * 100 < knobs.target_live * NB * regs / 2 && chance(0.7)) continue;
+      const int b = below(NB), t = below(NT);
+      if (e.live[b][t] == 0) continue;
+      if (stall[t] && !chance(knobs.p_late * 10)) continue;
+      e.live[b][t]--;
+      if (e.awaiting[b] > e.total(b)) e.awaiting[b] = e.total(b);
+    }
+    for (int b = 0; b < NB; b++) {
+      for (int t = 0; t < NT; t++) in.live[b][t] = e.live[b][t];
+      in.awaiting[b] = e.awaiting[b];
+      in.offer_bank[b] = e.held[b];
+      e.held[b] = false;
+    }
+
+    // pick: banks in the allocator's preference order
+    for (int b = 0; b < NB; b++)
+      if (o.closing[b] && o.state[b] == C_GATING && chance(knobs.p_close_wait)) e.burst_left = 1;
+    const bool burst = e.burst_left > 0;
+    if (burst) e.burst_left--;
+    if (knobs.p_burst > 0 && chance(knobs.p_burst)) e.burst_left = 1 + below(knobs.burst_max);
+    if (chance(knobs.p_pick) || burst || first_after_reset) {
+      int t = below(NT);
+      if (stall[t] && NT > 1) t = 1 - t;
+      int need = burst ? RW : 1 + below(RW);
+      int live_all = 0;
+      for (int b = 0; b < NB; b++) live_all += e.total(b) + e.pending(b);
+      if (live_all * 100 > knobs.target_live * NB * regs) need = burst ? need : 0;
+      std::vector<int> order;
+      for (int step = 0; step < 4; step++) {
+        for (int b = 0; b < NB; b++) {
+          const bool mine = e.live[b][t] > 0;
+          const bool other = NT > 1 && e.live[b][1 - t] > 0;
+          bool take = false;
+          if (step == 0) take = o.offer[b] && mine;
+          if (step == 1) take = o.offer[b] && !mine && !other;
+          if (step == 2) take = o.waking[b];
+          if (step == 3) take = o.offer[b] && other && !mine;
+          if (take) order.push_back(b);
+        }
+      }
+      int cands = 0;
+      std::vector<std::pair<int, int>> offer;  // bank, candidates
+      for (int b : order) {
+        if (cands >= RW) break;
+        const int free_regs = regs - e.total(b) - e.pending(b);
+        const int n = std::min(2, std::min(free_regs, RW - cands));
+        if (n <= 0) continue;
+        offer.push_back({b, n});
+        cands += n;
+        in.offer_bank[b] = true;
+      }
+      if (need > 0) {
+        in.wake_req = cands < need;
+        if (!in.wake_req && chance(knobs.p_take)) {
+          int left = need;
+          for (auto& p : offer) {
+            if (left == 0) break;
+            const int n = std::min(left, p.second);
+            left -= n;
+            e.held[p.first] = true;
+            e.allocs.push_back({p.first, t, n, cycle + 2});
+            if (o.waking[p.first]) stats.allocs_waking++;
+          }
+        }
+      }
+    }
+
+    // writeback stage of the results accepted in the cycle before
+    int ports_used[16] = {};
+    for (int b = 0; b < NB; b++) in.wb_bank_req[b] = e.queued[b] + e.fake_queued[b] > 0;
+    for (int w = 0; w < wbp; w++) {
+      in.wb1_valid[w] = e.wb1_valid[w];
+      in.wb1_tag[w] = e.wb1_tag[w];
+      if (!e.wb1_valid[w]) continue;
+      const int b = e.wb1_tag[w] >> EW;
+      if (o.wr_ok[b] && ports_used[b] < WRP) {
+        in.wr_en[b][ports_used[b]++] = true;
+      } else {
+        e.queued[b]++;
+      }
+    }
+    for (int b = 0; b < NB; b++) {
+      while (o.wr_ok[b] && ports_used[b] < WRP && (e.queued[b] > 0 || e.fake_queued[b] > 0)) {
+        in.wr_en[b][ports_used[b]++] = true;
+        if (e.queued[b] > 0)
+          e.queued[b]--;
+        else
+          e.fake_queued[b]--;
+      }
+    }
+
+    // results accepted on the bus
+    int inflight[16] = {};
+    for (int w = 0; w < wbp; w++) {
+      e.wb1_valid[w] = false;
+      if (chance(knobs.p_zero)) {
+        in.acc_valid[w] = true;
+        in.acc_tag[w] = ZERO_TAG;
+        stats.zero_results++;
+        continue;
+      }
+      if (!chance(knobs.p_result) && !first_after_reset) continue;
+      const int b = below(NB);
+      if (e.awaiting[b] - inflight[b] <= 0) continue;
+      bool stalled_owner = false;
+      for (int t = 0; t < NT; t++)
+        if (stall[t] && e.live[b][t]) stalled_owner = true;
+      const bool idle = o.offer[b] && cycle - e.last_access[b] > pol.ret_idle;
+      if (stalled_owner && !chance(idle ? knobs.p_defer : knobs.p_late)) continue;
+      inflight[b]++;
+      in.acc_valid[w] = true;
+      in.acc_tag[w] = (b << EW) | below(regs);
+      e.wb1_valid[w] = true;
+      e.wb1_tag[w] = in.acc_tag[w];
+      if (o.closing[b]) stats.results_to_closing++;
+      if (o.ret[b]) stats.results_to_retained++;
+    }
+    for (int b = 0; b < NB; b++) e.awaiting[b] -= inflight[b];
+
+    // reads: R1 of the requests presented in the cycle before
+    for (int b = 0; b < NB; b++) {
+      for (int p = 0; p < WRP; p++)
+        if (in.wr_en[b][p]) e.last_access[b] = cycle;
+      for (int p = 0; p < RDP; p++) {
+        if (e.rd_next[b][p]) e.last_access[b] = cycle;
+        in.rd_en[b][p] = e.rd_next[b][p];
+        e.rd_next[b][p] = false;
+      }
+      in.ra_bank_req[b] = e.req_next[b];
+      e.req_next[b] = false;
+    }
+    for (int k = 0; k < 4; k++) {
+      if (!chance(knobs.p_read) && !first_after_reset) continue;
+      const int b = below(NB);
+      if (e.total(b) == 0) continue;
+      bool stalled_owner = false;
+      for (int t = 0; t < NT; t++)
+        if (stall[t] && e.live[b][t]) stalled_owner = true;
+      if (stalled_owner && !chance(knobs.p_late)) continue;
+      if (o.rd_ok[b]) {
+        for (int p = 0; p < RDP; p++) {
+          if (!e.rd_next[b][p]) {
+            e.rd_next[b][p] = true;
+            break;
+          }
+        }
+      } else {
+        e.req_next[b] = true;
+        stats.reads_replayed++;
+      }
+    }
+
+    // protocol errors: reads and queued results for banks that hold nothing
+    if (knobs.p_error > 0 && chance(knobs.p_error)) {
+      const int b = below(NB);
+      if (!o.on[b] && e.total(b) == 0) {
+        if (chance(0.5))
+          e.req_next[b] = true;
+        else
+          e.fake_queued[b]++;
+      }
+    }
+  }
+
+  // DRIVE THE PORTS
+  void apply(const FileIn* in) {
+#define APPLY_FILE(F, c)                                                                        \
+  for (int b = 0; b < NB; b++) {                                                               \
+    for (int t = 0; t < NT; t++) field_put(dut->al_##F##_bank_live, (b * NT + t) * OW, OW, in[c].live[b][t]); \
+    field_put(dut->al_##F##_bank_awaiting, b * OW, OW, in[c].awaiting[b]);                      \
+    bit_put(dut->al_##F##_offer_bank, b, in[c].offer_bank[b]);                                  \
+    bit_put(dut->wb_##F##_bank_req, b, in[c].wb_bank_req[b]);                                   \
+    bit_put(dut->ra_##F##_bank_req, b, in[c].ra_bank_req[b]);                                   \
+    bit_put(dut->pw_##F##_switch_ack, b, in[c].ack[b]);                                        \
+    for (int p = 0; p < WRP; p++) bit_put(dut->wb_##F##_wr_en, b * WRP + p, in[c].wr_en[b][p]); \
+    for (int p = 0; p < RDP; p++) bit_put(dut->ra_##F##_rd_en, b * RDP + p, in[c].rd_en[b][p]); \
+  }                                                                                            \
+  dut->al_##F##_wake_req = in[c].wake_req;                                                     \
+  for (int w = 0; w < WBP[c]; w++) {                                                           \
+    bit_put(dut->wb_##F##_acc_valid, w, in[c].acc_valid[w]);                                   \
+    field_put(dut->wb_##F##_tag, w * TW, TW, in[c].acc_tag[w]);                                \
+    bit_put(dut->wb_##F##_wb1_valid, w, in[c].wb1_valid[w]);                                   \
+    field_put(dut->wb_##F##_wb1_tag, w * TW, TW, in[c].wb1_tag[w]);                            \
+  }
+    APPLY_FILE(int, 0)
+    APPLY_FILE(fp, 1)
+#undef APPLY_FILE
+    dut->cs_gate_en = pol.gate_en;
+    dut->cs_ret_en = pol.ret_en;
+    dut->cs_gate_headroom = pol.headroom;
+    dut->cs_gate_delay = pol.gate_delay;
+    dut->cs_ret_idle = pol.ret_idle;
+    for (int t = 0; t < NT; t++) bit_put(dut->lm_stall, t, stall[t]);
+  }
+
+  // random values on every input, as seen in reset
+  void garbage() {
+    FileIn in[2];
+    for (int c = 0; c < 2; c++) {
+      for (int b = 0; b < NB; b++) {
+        for (int t = 0; t < NT; t++) in[c].live[b][t] = below(1 << OW);
+        in[c].awaiting[b] = below(1 << OW);
+        in[c].offer_bank[b] = chance(0.5);
+        in[c].wb_bank_req[b] = chance(0.5);
+        in[c].ra_bank_req[b] = chance(0.5);
+        in[c].ack[b] = chance(0.5);
+        for (int p = 0; p < 2; p++) {
+          in[c].wr_en[b][p] = chance(0.5);
+          in[c].rd_en[b][p] = chance(0.5);
+        }
+      }
+      in[c].wake_req = chance(0.5);
+      for (int w = 0; w < WBP[c]; w++) {
+        in[c].acc_valid[w] = chance(0.5);
+        in[c].acc_tag[w] = below(1 << TW);
+        in[c].wb1_valid[w] = chance(0.5);
+        in[c].wb1_tag[w] = below(1 << TW);
+      }
+    }
+    apply(in);
+    for (int t = 0; t < NT; t++) bit_put(dut->lm_stall, t, chance(0.5));
+    dut->cs_gate_en = chance(0.5);
+    dut->cs_ret_en = chance(0.5);
+  }
+
+  void tick() {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    cycle++;
+  }
+
+  void do_reset(int cycles) {
+    // a falling edge, as the flops reset asynchronously
+    dut->rst_n = 1;
+    dut->eval();
+    dut->rst_n = 0;
+    garbage();
+    dut->eval();
+    for (int i = 0; i < cycles; i++) {
+      FileOut o[2] = {read_out(0), read_out(1)};
+      for (int c = 0; c < 2; c++)
+        for (int b = 0; b < NB; b++)
+          if (!o[c].sw[b] || o[c].iso[b] || o[c].ret[b] || o[c].state[b] != 0 || !o[c].offer[b])
+            fail("bank not on in reset");
+      garbage();
+      tick();
+    }
+    for (int c = 0; c < 2; c++) {
+      model[c].reset();
+      env[c].reset();
+    }
+    stall_q[0] = stall_q[1] = false;
+    dut->rst_n = 1;
+  }
+
+  void change_policy() {
+    if (knobs.p_policy > 0 && chance(knobs.p_policy)) {
+      if (chance(0.5))
+        pol.gate_en = !pol.gate_en;
+      else
+        pol.ret_en = !pol.ret_en;
+    }
+    if (knobs.p_policy > 0 && (!pol.gate_en || !pol.ret_en) && chance(0.02)) pol.gate_en = pol.ret_en = true;
+    if (knobs.p_thresholds > 0 && chance(knobs.p_thresholds)) {
+      pol.gate_delay = below(20);
+      pol.ret_idle = below(30);
+      pol.headroom = below(2 * BANK_REGS[0]);
+    }
+  }
+
+  int run() {
+    dut->clk = 0;
+    do_reset(3);
+    bool first_after_reset = true;
+    while (cycle < knobs.cycles && !Verilated::gotFinish()) {
+      if (knobs.p_reset > 0 && chance(knobs.p_reset)) {
+        do_reset(1 + below(3));
+        stats.resets++;
+        first_after_reset = true;
+        continue;
+      }
+
+      // outputs of the flops, against the model
+      FileOut o[2];
+      for (int c = 0; c < 2; c++) {
+        o[c] = read_out(c);
+        compare(c, o[c], model[c].out());
+        port_checks(c, o[c]);
+      }
+      const int wakes = model[0].begins() + model[1].begins();
+      if (int(dut->pm_ev_wake) != wakes)
+        fail("wake events " + std::to_string(int(dut->pm_ev_wake)) + ", model " + std::to_string(wakes));
+
+      // inputs of this cycle
+      change_policy();
+      for (int t = 0; t < NT; t++)
+        if (chance(knobs.p_stall_flip)) stall[t] = !stall[t];
+      FileIn in[2];
+      for (int c = 0; c < 2; c++) {
+        drive_ack(c, o[c], in[c]);
+        generate(c, o[c], in[c], first_after_reset);
+      }
+      if (first_after_reset) stats.after_reset_access++;
+      first_after_reset = false;
+      apply(in);
+      dut->eval();
+
+      for (int c = 0; c < 2; c++) model[c].step(in[c], pol, stall_q);
+      for (int t = 0; t < NT; t++) stall_q[t] = stall[t];
+      tick();
+    }
+    if (Verilated::gotFinish() && cycle < knobs.cycles) {
+      std::printf("  simulation stopped at cycle %ld (assertion)\n", cycle);
+      errors++;
+    }
+    return errors;
+  }
+
+  void require(const char* what, long have, long want) {
+    if (have < want) {
+      std::printf("  too few %s: %ld, want %ld\n", what, have, want);
+      errors++;
+    }
+  }
+
+  void coverage(const std::string& name) {
+    Causes s;
+    for (int c = 0; c < 2; c++) {
+      const Causes& m = model[c].causes;
+      s.gate += m.gate;
+      s.abandon += m.abandon;
+      s.ret += m.ret;
+      s.ret_deferred += m.ret_deferred;
+      s.wake_policy += m.wake_policy;
+      s.wake_req += m.wake_req;
+      s.wake_room += m.wake_room;
+      s.wake_wait += m.wake_wait;
+      s.exit_policy += m.exit_policy;
+      s.exit_owner += m.exit_owner;
+      s.exit_req += m.exit_req;
+      s.exit_wait += m.exit_wait;
+      s.gated_cycles += m.gated_cycles;
+      s.ret_cycles += m.ret_cycles;
+    }
+    std::printf("  gates %ld abandoned %ld retentions %ld deferred %ld gated-cycles %ld retained-cycles %ld\n", s.gate,
+                s.abandon, s.ret, s.ret_deferred, s.gated_cycles, s.ret_cycles);
+    std::printf("  wakes: policy %ld request %ld wait %ld headroom %ld; exits: policy %ld owner %ld request %ld wait %ld\n",
+                s.wake_policy, s.wake_req, s.wake_wait, s.wake_room, s.exit_policy, s.exit_owner, s.exit_req,
+                s.exit_wait);
+    std::printf("  port wakes %ld (fast %ld slow %ld) exits %ld resets %ld; results to closing %ld to retained %ld; "
+                "replayed reads %ld; allocations in waking banks %ld\n",
+                stats.wakes, stats.wakes_fast, stats.wakes_slow, stats.exits, stats.resets, stats.results_to_closing,
+                stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
+    require("gating entries", s.gate, 20);
+    require("fast wakes", stats.wakes_fast, 5);
+    require("slow wakes", stats.wakes_slow, 5);
+    if (name == "random") {
+      require("retention entries", s.ret, 10);
+      require("wakes on a waiting group", s.wake_wait, 10);
+      require("exits on a lost owner", s.exit_owner, 5);
+      require("policy wakes", s.wake_policy, 1);
+    }
+    if (name == "gate") {
+      require("wakes on a waiting group", s.wake_wait, 50);
+      require("headroom wakes", s.wake_room, 10);
+      require("allocations in waking banks", stats.allocs_waking, 20);
+    }
+    if (name == "wake") require("wakes on a waiting group", s.wake_wait, 100);
+    if (name == "retain") {
+      require("retention entries", s.ret, 50);
+      require("deferred retention entries", s.ret_deferred, 10);
+      require("exits on a lost owner", s.exit_owner, 20);
+      require("exits on a request", s.exit_req, 10);
+      require("results for retained banks", stats.results_to_retained, 5);
+      if (NT > 1) require("exits on a waiting group", s.exit_wait, 1);
+    }
+    if (name == "abandon") {
+      require("abandoned gating", s.abandon, 20);
+      require("policy wakes", s.wake_policy, 3);
+    }
+    if (name == "policy") {
+      require("policy wakes", s.wake_policy, 10);
+      require("policy exits", s.exit_policy, 5);
+    }
+    if (name == "errors") require("wakes on a request", s.wake_req, 20);
+    if (name == "reset") {
+      require("resets", stats.resets, 20);
+      require("accesses right after reset", stats.after_reset_access, 20);
+    }
+  }
+};
+
+int main(int argc, char** argv) {
+  std::string name = "random";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--case") && i + 1 < argc) name = argv[++i];
+    if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoull(argv[++i], nullptr, 0);
+  }
+  Knobs knobs;
+  if (!pick_case(name, knobs)) {
+    std::printf("unknown case %s\n", name.c_str());
+    return 2;
+  }
+
+  VerilatedContext* ctx = new VerilatedContext;
+  ctx->randReset(2);
+  ctx->randSeed(int(seed));
+  const char* vargs[] = {"tb", "+verilator+error+limit+1"};
+  ctx->commandArgs(2, vargs);
+  Valp_pwrmgr* dut = new Valp_pwrmgr{ctx};
+  Bench bench(dut, knobs, seed * 6151 + 17);
+  bench.run();
+  bench.coverage(name);
+  const int errors = bench.errors;
+  dut->final();
+  std::printf("%s seed %llu: %ld cycles, %d mismatches\n", name.c_str(), (unsigned long long)seed, bench.cycle,
+              errors);
+  delete dut;
+  delete ctx;
+  return errors == 0 ? 0 : 1;
+}
