@@ -695,6 +695,13 @@ with ``switch_en`` high and ``iso`` and ``ret`` low. Results for a bank that
 cannot be written wait in the delayed-write queue, and reads of a bank that
 cannot be read are replayed.
 
+A bank that is on is read and written only from the third cycle after a cycle
+in which its acknowledge was high. This matters only after a reset. Counting
+the first cycle after reset as cycle 0, with the acknowledge high throughout,
+operand reads that need a bank port are replayed up to cycle 2 and results in
+the writeback stage up to cycle 2 wait in the queue. A switch that was off
+when the reset came delays this until its acknowledge rises.
+
 Entry sequences
 ~~~~~~~~~~~~~~~
 
