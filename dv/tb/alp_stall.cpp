@@ -104,17 +104,21 @@ void AlpEnv::end_stall() {
 
 // POWER POLICY TRAFFIC
 void AlpEnv::queue_state_read(bool after_reset) {
-  for (int c = 0; c < 2; c++) {
+  for (int c = 1; c >= 0; c--) {
     ApbOp r;
     r.addr = c ? kBankStateFp : kBankStateInt;
-    r.done = [this, c, after_reset](uint32_t data, bool) {
-      // every bank is on after reset
-      if (after_reset && data != 0)
+    r.done = [this, c](uint32_t data, bool) {
+      // every bank is on in the first cycle after reset
+      if (cycle_ - 1 == reset_cycle_ && data != 0)
         fail(std::string("BANK_STATE_") + (c ? "FP" : "INT") + " reads " + std::to_string(data) +
-             " after reset, expected 0");
+             " with its setup phase in the first cycle after reset, expected 0");
       power_.check_state(cycle_ - 1, c, data);
     };
-    apb(r);
+    // after a reset the integer read goes first, so its setup phase is the first cycle
+    if (after_reset)
+      apb_queue_.push_front(r);
+    else
+      apb(r);
   }
 }
 
