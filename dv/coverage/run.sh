@@ -28,88 +28,95 @@ for tool in verilator verilator_coverage python3; do
     exit 1
   fi
 done
-rm -rf "$OUT/unit" "$OUT/top" "$OUT/merge"
-mkdir -p "$OUT/unit" "$OUT/top" "$OUT/merge"
+rm -rf "$OUT/merge"
+mkdir -p "$OUT/merge"
 
-# TOP-LEVEL TESTS
-# One runner builds the model and runs the first test of its build, then the
-# other tests are dealt out longest first to runners that share the model.
-# Streams are made once and named by path, so no runner makes them again.
-STREAMS=$OUT/top/streams
-if grep -v '^#' "$LIST" | grep -q "@STREAMS"; then
-  dv/scripts/gen_streams.sh "$STREAMS" > "$OUT/top/streams.log" 2>&1 ||
-    echo "stream generation failed (see $OUT/top/streams.log), the tests that use streams will fail"
-fi
+# COVERAGE_MERGE_ONLY=1 takes the counts of an earlier run in OUTDIR again,
+# for example after a change of the exclusions.
+if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
+  rm -rf "$OUT/unit" "$OUT/top"
+  mkdir -p "$OUT/unit" "$OUT/top"
 
-top_build() {
-  build=$1
-  dir=$OUT/top/$build
-  mkdir -p "$dir"
-  grep -v '^ *#' "$LIST" | awk -v b="$build" 'NF >= 3 && $2 == b' |
-    sed "s|@STREAMS|$STREAMS|g" > "$dir/all.list"
-  head -n 1 "$dir/all.list" > "$dir/shard0.list"
-  tail -n +2 "$dir/all.list" |
-    awk '{ c = 0; for (i = 4; i < NF; i++) if ($i == "--cycles") c = $(i + 1); print c "\t" $0 }' |
-    sort -t "$(printf '\t')" -k1,1nr | cut -f2- |
-    awk -v n="$SHARDS" -v d="$dir" '{ print > (d "/shard" (NR - 1) % n + 1 ".list") }'
-  COVERAGE=1 COVERAGE_JOBS=$((JOBS / 2 > 0 ? JOBS / 2 : 1)) \
-    dv/run_top.sh "$build" verilator "$dir/shard0" "$dir/shard0.list" > "$dir/shard0.log" 2>&1
-  if [ ! -x "$dir/shard0/obj/alp_tb" ]; then
-    return
+  # TOP-LEVEL TESTS
+  # One runner builds the model and runs the first test of its build, then the
+  # other tests are dealt out longest first to runners that share the model.
+  # Streams are made once and named by path, so no runner makes them again.
+  STREAMS=$OUT/top/streams
+  if grep -v '^#' "$LIST" | grep -q "@STREAMS"; then
+    dv/scripts/gen_streams.sh "$STREAMS" > "$OUT/top/streams.log" 2>&1 ||
+      echo "stream generation failed (see $OUT/top/streams.log), the tests that use streams will fail"
   fi
-  for list in "$dir"/shard[1-9]*.list; do
-    [ -f "$list" ] || continue
-    shard=$dir/$(basename "$list" .list)
-    mkdir -p "$shard"
-    ln -sfn "$dir/shard0/obj" "$shard/obj"
-    COVERAGE=1 REUSE=1 dv/run_top.sh "$build" verilator "$shard" "$list" > "$shard.log" 2>&1 &
-  done
-  wait
-}
 
-for build in $BUILDS; do
-  top_build "$build" &
-done
+  top_build() {
+    build=$1
+    dir=$OUT/top/$build
+    mkdir -p "$dir"
+    grep -v '^ *#' "$LIST" | awk -v b="$build" 'NF >= 3 && $2 == b' |
+      sed "s|@STREAMS|$STREAMS|g" > "$dir/all.list"
+    head -n 1 "$dir/all.list" > "$dir/shard0.list"
+    tail -n +2 "$dir/all.list" |
+      awk '{ c = 0; for (i = 4; i < NF; i++) if ($i == "--cycles") c = $(i + 1); print c "\t" $0 }' |
+      sort -t "$(printf '\t')" -k1,1nr | cut -f2- |
+      awk -v n="$SHARDS" -v d="$dir" '{ print > (d "/shard" (NR - 1) % n + 1 ".list") }'
+    COVERAGE=1 COVERAGE_JOBS=$((JOBS / 2 > 0 ? JOBS / 2 : 1)) \
+      dv/run_top.sh "$build" verilator "$dir/shard0" "$dir/shard0.list" > "$dir/shard0.log" 2>&1
+    if [ ! -x "$dir/shard0/obj/alp_tb" ]; then
+      return
+    fi
+    for list in "$dir"/shard[1-9]*.list; do
+      [ -f "$list" ] || continue
+      shard=$dir/$(basename "$list" .list)
+      mkdir -p "$shard"
+      ln -sfn "$dir/shard0/obj" "$shard/obj"
+      COVERAGE=1 REUSE=1 dv/run_top.sh "$build" verilator "$shard" "$list" > "$shard.log" 2>&1 &
+    done
+    wait
+  }
 
-# UNIT TESTS
-# The writer of alp_cov_dump.sv is bound into each unit testbench top, so
-# the unit scripts need no change. A harness that never calls final() gets
-# its counts written every 50 clocks instead of every 1000.
-: > "$OUT/unit/jobs.txt"
-for run in dv/unit/*/run.sh; do
-  unit=$(basename "$(dirname "$run")")
-  top=$(grep -o -- '--top-module [A-Za-z_0-9]*' "$run" | head -n 1 | awk '{print $2}')
-  if [ -z "$top" ]; then
-    echo "FAIL coverage/unit-$unit (no --top-module in $run)"
-    continue
-  fi
-  period=1000
-  grep -q 'final()' "dv/unit/$unit"/*.cpp || period=50
   for build in $BUILDS; do
-    echo "$unit $build $top $period" >> "$OUT/unit/jobs.txt"
+    top_build "$build" &
   done
-done
-unit_job() {
-  unit=$1
-  build=$2
-  top=$3
-  period=$4
-  dir=$OUT/unit/$unit-$build
-  mkdir -p "$dir/dat"
-  ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period \
-    UNIT_VFLAGS="--coverage-line --coverage-user +define+ALP_COV_TOP=$top $HERE/alp_cov.vlt \
-      $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
-    "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
-  echo "exit $?" >> "$dir.log"
-  rm -rf "$dir"/obj*
-}
-export -f unit_job
-export OUT HERE
-xargs -P "$(((JOBS + 1) / 2))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
-wait
-for build in $BUILDS; do
-  rm -rf "$OUT/top/$build/shard0/obj"
-done
+
+  # UNIT TESTS
+  # The writer of alp_cov_dump.sv is bound into each unit testbench top, so
+  # the unit scripts need no change. A harness that never calls final() gets
+  # its counts written every 50 clocks instead of every 1000.
+  : > "$OUT/unit/jobs.txt"
+  for run in dv/unit/*/run.sh; do
+    unit=$(basename "$(dirname "$run")")
+    top=$(grep -o -- '--top-module [A-Za-z_0-9]*' "$run" | head -n 1 | awk '{print $2}')
+    if [ -z "$top" ]; then
+      echo "FAIL coverage/unit-$unit (no --top-module in $run)"
+      continue
+    fi
+    period=1000
+    grep -q 'final()' "dv/unit/$unit"/*.cpp || period=50
+    for build in $BUILDS; do
+      echo "$unit $build $top $period" >> "$OUT/unit/jobs.txt"
+    done
+  done
+  unit_job() {
+    unit=$1
+    build=$2
+    top=$3
+    period=$4
+    dir=$OUT/unit/$unit-$build
+    mkdir -p "$dir/dat"
+    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period \
+      UNIT_VFLAGS="--coverage-line --coverage-user +define+ALP_COV_TOP=$top $HERE/alp_cov.vlt \
+        $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
+      "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
+    echo "exit $?" >> "$dir.log"
+    rm -rf "$dir"/obj*
+  }
+  export -f unit_job
+  export OUT HERE
+  xargs -P "$(((JOBS + 1) / 2))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
+  wait
+  for build in $BUILDS; do
+    rm -rf "$OUT/top/$build/shard0/obj"
+  done
+fi
 
 # RESULTS OF THE TESTS
 # Counts are taken only from passing tests and from unit scripts whose
@@ -120,8 +127,8 @@ for build in $BUILDS; do
 done
 while read -r unit build _; do
   log=$OUT/unit/$unit-$build.log
-  dats=$(find "$OUT/unit/$unit-$build/dat" -name '*.dat' | wc -l)
-  if grep -q '^exit 0$' "$log" && [ "$dats" -gt 0 ]; then
+  dats=$(find "$OUT/unit/$unit-$build/dat" -name '*.dat' 2> /dev/null | wc -l)
+  if grep -qs '^exit 0$' "$log" && [ "$dats" -gt 0 ]; then
     echo "PASS coverage/unit-$unit-$build ($dats count files)"
     find "$OUT/unit/$unit-$build/dat" -name '*.dat' >> "$OUT/merge/dat-$build.txt"
   else
@@ -151,7 +158,7 @@ done
 # one set of points.
 figures() {
   verilator_coverage "$1" 2> /dev/null |
-    sed -n 's|^ *\(line\|branch\) *: *\([0-9.]*\)% *( *\([0-9]*\)/ *\([0-9]*\)).*|\1 \2 \3 \4|p'
+    sed -n 's#^ *\(line\|branch\) *: *\([0-9.]*\)% *( *\([0-9]*\)/ *\([0-9]*\)).*#\1 \2 \3 \4#p'
 }
 merge_set() {
   name=$1
@@ -181,13 +188,17 @@ if [ -f "$OUT/merge/core-all.dat" ]; then
   read -r _ line_pct line_hit line_all _ branch_pct branch_hit branch_all < <(figures "$OUT/merge/core-all.dat" | tr '\n' ' ')
   echo "per file, all builds:"
   for file in $(grep -o "$(printf '\001')f$(printf '\002')[^$(printf '\001')]*" "$OUT/merge/core-all.dat" |
-    cut -c3- | sort -u); do
+    cut -c4- | sort -u); do
     grep -F -e "# SystemC" -e "$(printf '\001')f$(printf '\002')$file$(printf '\001')" \
       "$OUT/merge/core-all.dat" > "$OUT/merge/file.dat"
     printf '  %-28s %s\n' "$(basename "$file")" \
       "$(figures "$OUT/merge/file.dat" | awk '{printf "%-7s %6s%% (%s/%s)  ", $1, $2, $3, $4}')"
   done
   rm -f "$OUT/merge/file.dat"
+  for file in rtl/core/*.v; do
+    grep -q -F "$(printf '\001')f$(printf '\002')$file$(printf '\001')" "$OUT/merge/core-all.dat" ||
+      echo "  $(basename "$file") has no counted point"
+  done
   echo "excluded points: $(grep -c . "$OUT/merge/excluded-all.txt") (listed in $OUT/merge/excluded-all.txt)"
   rm -rf "$OUT/annotate"
   verilator_coverage --annotate "$OUT/annotate" --annotate-min 1 "$OUT/merge/core-all.dat" > /dev/null 2>&1
