@@ -138,7 +138,24 @@ allocator's live counts, which are population counts of registered state:
 The wake request, the stall input and the free sum are flops, so the picker
 path of the allocator does not continue into this unit. The decisions use the
 writeback bus tags of the current cycle, which are module inputs at the top.
-The unit has not been synthesized on its own yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Unit synthesis, large build, ASAP7 slow corner, 2,500 ps, ports at
+       500 ps
+     - Worst setup slack +471 ps, from ``cs_gate_headroom`` through the
+       headroom wake to the wake event flop of FP bank 7. 5,655 cells, 874 of
+       them flops
+   * - Unit synthesis, small build, same settings
+     - Worst setup slack +911 ps
+
+The live counts reach the unit later than the 500 ps of the unit
+constraints, because they are population counts inside the allocator. The
+margin above covers part of that, and the full design's timing will tell the
+rest.
 
 Checks
 ------
