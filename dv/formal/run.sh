@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# Usage: dv/formal/run.sh OUTDIR [PROOF...]
+# Runs every formal proof and prints one PASS or FAIL line per proof. An
+# undecided, timed-out or broken proof is a FAIL.
+set -u
+
+if [ $# -lt 1 ]; then
+  echo "usage: $0 OUTDIR [PROOF...]" >&2
+  exit 2
+fi
+OUT=$1
+shift
+HERE=$(cd "$(dirname "$0")" && pwd)
+ROOT=$(cd "$HERE/../.." && pwd)
+PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
+mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
+
+# Proof name, .sby file and task
+PROOFS=(
+  "wbuf_int wbuf.sby int"
+  "wbuf_fp wbuf.sby fp"
+  "alloc_int alloc.sby int"
+  "alloc_fp alloc.sby fp"
+  "ckpt_small ckpt.sby small"
+  "ckpt_large ckpt.sby large"
+  "rdarb_int rdarb.sby int"
+  "rdarb_fp rdarb.sby fp"
+)
+
+# FORMAL BUILD
+# The small build with three registers in each of four banks, so that tags
+# are four bits wide. Every other constant is the small build's own.
+CFG=$OUT/cfg
+mkdir -p "$CFG"
+sed -e 's/^localparam TAG_W .*/localparam TAG_W           = 4;/' \
+  -e 's/^localparam ENTRY_W .*/localparam ENTRY_W         = 2;/' \
+  -e 's/^localparam INT_BANK_REGS .*/localparam INT_BANK_REGS   = 3;/' \
+  -e 's/^localparam FP_BANK_REGS .*/localparam FP_BANK_REGS    = 3;/' \
+  -e 's/^localparam INT_REGS .*/localparam INT_REGS        = 12;/' \
+  -e 's/^localparam FP_REGS .*/localparam FP_REGS         = 12;/' \
+  -e 's/^localparam TAG_SPACE .*/localparam TAG_SPACE       = 16;/' \
+  "$ROOT/rtl/small/alp_cfg.vh" > "$CFG/alp_cfg.vh"
+changed=$(diff "$ROOT/rtl/small/alp_cfg.vh" "$CFG/alp_cfg.vh" | grep -c '^>')
+if [ "$changed" -ne 7 ]; then
+  echo "FAIL formal/config (expected 7 changed constants in the small build, found $changed)"
+  exit 1
+fi
+export FORMAL_CFG=$CFG
+
+# RUN
+failed=0
+for entry in "${PROOFS[@]}"; do
+  read -r name sby task <<< "$entry"
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
+    continue
+  fi
+  work=$OUT/$name
+  start=$(date +%s)
+  # File paths in the .sby files are relative to this folder
+  (cd "$HERE" && timeout "$PROOF_TIMEOUT" sby -f -d "$work" "$sby" "$task") > "$OUT/$name.log" 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+  status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
+  if [ $rc -eq 124 ]; then
+    echo "FAIL formal/$name (timed out after ${PROOF_TIMEOUT} s)"
+    failed=$((failed + 1))
+    continue
+  fi
+  if [ "$status" != PASS ] || [ $rc -ne 0 ]; then
+    reason=$(grep -m1 -E 'failed assertion|ERROR|did not return' "$OUT/$name.log" | sed 's/^SBY [0-9:]* //')
+    echo "FAIL formal/$name (${status:-no status}: ${reason:-see $OUT/$name.log})"
+    failed=$((failed + 1))
+    continue
+  fi
+  # Which engine decided, and the depth of a bounded proof
+  if grep -q 'successful proof by k-induction' "$OUT/$name.log"; then
+    depth=$(grep -m1 -E '^depth ' "$work/config.sby" | awk '{print $2}')
+    how="smtbmc k-induction at depth ${depth:-20}, unbounded"
+  elif grep -q 'engine_[0-9]* (abc pdr) returned PASS' "$OUT/$name.log"; then
+    how="abc pdr, unbounded"
+  elif grep -qE '^mode bmc' "$work/config.sby"; then
+    depth=$(grep -m1 -E '^depth ' "$work/config.sby" | awk '{print $2}')
+    how="smtbmc bmc, depth ${depth:-20}"
+  else
+    echo "FAIL formal/$name (passed, but the log names no engine result)"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "PASS formal/$name ($how, ${seconds} s)"
+done
+
+if [ $failed -ne 0 ]; then
+  exit 1
+fi
