@@ -145,6 +145,7 @@ module alp_csr (
   reg cs_wr_err_status_q;
   reg cs_wr_err_enable_q;
   reg cs_wr_cnt_ctrl_q;
+  reg cs_clear_q;
 
   // DECODE
   reg [31:0] read_data;
@@ -217,6 +218,7 @@ module alp_csr (
       cs_wr_err_status_q <= 1'b0;
       cs_wr_err_enable_q <= 1'b0;
       cs_wr_cnt_ctrl_q <= 1'b0;
+      cs_clear_q <= 1'b0;
     end else begin
       cs_rdata_q <= (setup && !PWRITE && mapped) ? read_data : 32'd0;
       cs_err_q <= setup && (!mapped || (PWRITE && !writable));
@@ -227,6 +229,8 @@ module alp_csr (
       cs_wr_err_status_q <= setup && (word == REG_ERR_STATUS);
       cs_wr_err_enable_q <= setup && (word == REG_ERR_ENABLE);
       cs_wr_cnt_ctrl_q <= setup && (word == REG_CNT_CTRL);
+      cs_clear_q <= setup && PWRITE && mapped && writable && (word == REG_CNT_CTRL) &&
+          PSTRB[0] && PWDATA[CNT_CLEAR];
     end
   end
 
@@ -251,7 +255,11 @@ module alp_csr (
   wire wr_err_status = write_ok && cs_wr_err_status_q;
   wire wr_err_enable = write_ok && cs_wr_err_enable_q;
   wire wr_cnt_ctrl = write_ok && cs_wr_cnt_ctrl_q;
-  wire counter_clear = wr_cnt_ctrl && PSTRB[0] && PWDATA[CNT_CLEAR];
+
+  // The clear is decoded in the setup phase. The access phase always follows
+  // it and holds the same write data, so the counters see a flop rather than
+  // the port inputs.
+  wire counter_clear = cs_clear_q;
 
   // POLICY AND THRESHOLDS
   always @(posedge clk or negedge rst_n) begin
