@@ -13,6 +13,8 @@ int: read_slang -I . -G IS_FP=0 --top alp_rdarb_formal alp_rdarb_grant.v alp_rda
 fp: read_slang -I . -G IS_FP=1 --top alp_rdarb_formal alp_rdarb_grant.v alp_rdarb_select.v alp_rdarb.v alp_rdarb_formal.sv
 prep -top alp_rdarb_formal
 async2sync
+flatten
+techmap
 setundef -undriven -anyseq
 setundef -anyseq
 
