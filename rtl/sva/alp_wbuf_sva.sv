@@ -261,6 +261,27 @@ module alp_wbuf_sva (
 
       a_freed_wb1_not_queued :
       assert property (@(posedge clk) disable iff (!rst_n) freed_wb1_prev |-> !named_prev);
+
+      // A result written from WB1 is not also queued, so it reaches its bank
+      // once. A second lane with the same tag is a protocol error and is left out.
+      logic sole_wb1;
+
+      always_comb begin
+        sole_wb1 = 1'b1;
+        for (int other = 0; other < WB_PORTS; other++) begin
+          if (other != lane && wb_wb1_valid[other] && wb_wb1_tag[other*TAG_W+:TAG_W] == tag_wb1) sole_wb1 = 1'b0;
+        end
+      end
+
+      logic written_prev;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) written_prev <= 1'b0;
+        else written_prev <= write_wb1[lane] && sole_wb1;
+      end
+
+      a_written_not_queued :
+      assert property (@(posedge clk) disable iff (!rst_n) written_prev |-> !named_prev);
     end
   endgenerate
 
@@ -304,6 +325,10 @@ module alp_wbuf_sva (
 
       a_queue_entry_freed :
       assert property (@(posedge clk) disable iff (!rst_n) q_valid[slot] && freed_q |-> !named_q);
+
+      // A drained entry leaves the queue, so it is written once
+      a_drained_entry_leaves :
+      assert property (@(posedge clk) disable iff (!rst_n) q_drain[slot] |=> !q_valid[slot]);
     end
   endgenerate
 
