@@ -31,19 +31,24 @@ data path is a set of identical bit slices.
 Results
 -------
 
-===========  ========================================  ============  ========
-Proof        Property                                  Engine        Result
-===========  ========================================  ============  ========
-wbuf_int     Nothing lost or duplicated, no overflow   k-induction   unbounded
-wbuf_fp      Same, FP class                            k-induction   see run
-alloc_int    Count never wraps, never offered while    abc pdr       undecided
+===========  ========================================  ============  ===========  ======
+Proof        Property                                  Engine        Result       Time
+===========  ========================================  ============  ===========  ======
+wbuf_int     Nothing lost or duplicated, no overflow   k-induction   unbounded    107 s
+wbuf_fp      Same, FP class                            k-induction   unbounded    85 s
+alloc_int    Count never wraps, never offered while    abc pdr       undecided    \-
              live, every free sent once
-alloc_fp     Same, FP class                            abc pdr       not run
-ckpt_small   A live checkpoint is never offered        abc pdr       unbounded
-ckpt_large   Same, two threads                         abc pdr       unbounded
-rdarb_int    Retry bound of 4 attempts                 abc pdr       unbounded
-rdarb_fp     Retry bound of 3 attempts                 abc pdr       see run
-===========  ========================================  ============  ========
+alloc_fp     Same, FP class                            abc pdr       not run      \-
+ckpt_small   A live checkpoint is never offered        abc pdr       unbounded    50 s
+ckpt_large   Same, two threads                         abc pdr       unbounded    131 s
+rdarb_int    Retry bound of 4 attempts                 abc pdr       unbounded    8 s
+rdarb_fp     Retry bound of 3 attempts                 abc pdr       unbounded    12 s
+===========  ========================================  ============  ===========  ======
+
+Times are wall-clock times on a shared, heavily loaded machine. The retry
+bounds are tight for the small integer arbiter (the proof fails with a bound
+of 3). The small FP arbiter, with one slot, meets a bound of 2, below the
+interface figure of 3.
 
 The k-induction proofs use depth 8. The allocator proof did not finish under
 abc pdr within ten minutes, and it fails in the run script until a bounded
