@@ -13,6 +13,8 @@ bind alp_alloc alp_alloc_sva #(
     .rn_alloc_tag    (rn_alloc_tag),
     .rn_share_valid  (rn_share_valid),
     .rn_share_tag    (rn_share_tag),
+    .rn_cnt_tag      (rn_cnt_tag),
+    .al_cnt          (al_cnt),
     .rl_valid        (rl_valid),
     .rl_commit       (rl_commit),
     .rl_fp           (rl_fp),

@@ -11,6 +11,8 @@ module alp_alloc_sva (
     rn_alloc_tag,
     rn_share_valid,
     rn_share_tag,
+    rn_cnt_tag,
+    al_cnt,
     rl_valid,
     rl_commit,
     rl_fp,
@@ -50,6 +52,8 @@ module alp_alloc_sva (
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+  input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
+  input [RN_WIDTH*COUNT_W-1:0] al_cnt;
   input [RL_SLOTS-1:0] rl_valid;
   input [RL_SLOTS-1:0] rl_commit;
   input [RL_SLOTS-1:0] rl_fp;
@@ -227,6 +231,21 @@ module alp_alloc_sva (
 
   a_count_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) !any_over);
+
+  // Every count read returns the stored count plus the pending update
+  logic read_wrong;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    read_wrong = 1'b0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      tag = rn_cnt_tag[i*TAG_W+:TAG_W];
+      if (al_cnt[i*COUNT_W+:COUNT_W] != (is_reg(tag) ? next_count[tag] : '0)) read_wrong = 1'b1;
+    end
+  end
+
+  a_count_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_wrong);
 
   a_count_update :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (al_count == $past(next_count)));
