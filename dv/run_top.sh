@@ -86,31 +86,50 @@ if grep -v '^#' "$LIST" | grep -q "@STREAMS"; then
   fi
 fi
 
-fails=0
-runs=0
-while read -r name build seed options; do
-  case "$name" in ''|'#'*) continue ;; esac
-  [ "$build" = "$BUILD" ] || continue
-  runs=$((runs + 1))
-  extra=()
+# Tests run TOP_JOBS at a time on the one binary, and their results are
+# printed in list order.
+run_one() {
+  local name=$1 seed=$2 options=$3 extra=() status
   if [ "${COVERAGE:-0}" = 1 ]; then
     extra=(--coverage "$OUT/$name.cov.dat")
   fi
-  options=${options//@STREAMS/$STREAMS}
   # shellcheck disable=SC2086
   timeout "$TEST_TIMEOUT" "$BIN" --name "$name" --cfg "$ROOT/rtl/$BUILD/alp_cfg.vh" --seed "$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $options "${extra[@]}" \
     > "$OUT/$name.log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $name" "$OUT/$name.log"; then
-    echo "PASS $name"
+    echo "PASS $name" > "$OUT/$name.verdict"
   else
     [ $status -eq 124 ] && echo "time-out after $TEST_TIMEOUT s" >> "$OUT/$name.log"
+    echo "FAIL $name" > "$OUT/$name.verdict"
+  fi
+  grep -h '^MEASURE\|^TARGET' "$OUT/$name.log" >> "$OUT/$name.verdict" || true
+}
+export -f run_one
+export OUT BIN BUILD ROOT TEST_TIMEOUT
+
+: > "$OUT/selected.txt"
+while read -r name build seed options; do
+  case "$name" in ''|'#'*) continue ;; esac
+  [ "$build" = "$BUILD" ] || continue
+  rm -f "$OUT/$name.verdict"
+  options=${options//@STREAMS/$STREAMS}
+  printf '%s\t%s\t%s\n' "$name" "$seed" "$options" >> "$OUT/selected.txt"
+done < "$LIST"
+runs=$(wc -l < "$OUT/selected.txt")
+tr '\t\n' '\0\0' < "$OUT/selected.txt" | xargs -0 -n 3 -P "${TOP_JOBS:-4}" bash -c 'run_one "$1" "$2" "$3"' _
+
+fails=0
+while IFS=$'\t' read -r name _; do
+  if [ -f "$OUT/$name.verdict" ]; then
+    cat "$OUT/$name.verdict"
+    grep -q "^PASS $name" "$OUT/$name.verdict" || fails=$((fails + 1))
+  else
     echo "FAIL $name"
     fails=$((fails + 1))
   fi
-  grep -h '^MEASURE\|^TARGET' "$OUT/$name.log" || true
-done < "$LIST"
+done < "$OUT/selected.txt"
 
 if [ $runs -eq 0 ]; then
   echo "FAIL no test of build $BUILD in $LIST"
