@@ -7,7 +7,7 @@ SLANG ?= slang
 
 include tools/flow.mk
 
-.PHONY: all lint test clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test formal coverage clean $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
@@ -29,6 +29,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # TESTS
 test:
 	dv/run_tests.sh $(OUT)/test
+
+# Formal proofs alone; make test also runs them
+formal:
+	dv/formal/run.sh $(OUT)/formal
+
+# Line and branch coverage of the unit and top-level tests
+coverage:
+	dv/coverage/run.sh $(OUT)/coverage
 
 clean:
 	rm -rf $(OUT)

@@ -19,6 +19,9 @@ if [ -x dv/run_top.sh ]; then
     done
     echo "top-poppy-small dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list" >> "$out/jobs.txt"
 fi
+if [ -x dv/formal/run.sh ]; then
+    echo "formal dv/formal/run.sh $out/formal" >> "$out/jobs.txt"
+fi
 for run in dv/unit/*/run.sh; do
     unit=$(basename "$(dirname "$run")")
     for build in large small; do

@@ -49,12 +49,9 @@ fi
 export FORMAL_CFG=$CFG
 
 # RUN
-failed=0
-for entry in "${PROOFS[@]}"; do
-  read -r name sby task <<< "$entry"
-  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
-    continue
-  fi
+# Proofs run FORMAL_JOBS at a time, and their lines are printed in order.
+prove() {
+  local name=$1 sby=$2 task=$3 work start rc seconds status reason depth how
   work=$OUT/$name
   start=$(date +%s)
   # File paths in the .sby files are relative to this folder
@@ -64,14 +61,12 @@ for entry in "${PROOFS[@]}"; do
   status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
   if [ $rc -eq 124 ]; then
     echo "FAIL formal/$name (timed out after ${PROOF_TIMEOUT} s)"
-    failed=$((failed + 1))
-    continue
+    return
   fi
   if [ "$status" != PASS ] || [ $rc -ne 0 ]; then
     reason=$(grep -m1 -E 'failed assertion|ERROR|did not return' "$OUT/$name.log" | sed 's/^SBY [0-9:]* //')
     echo "FAIL formal/$name (${status:-no status}: ${reason:-see $OUT/$name.log})"
-    failed=$((failed + 1))
-    continue
+    return
   fi
   # Which engine decided, and the depth of a bounded proof
   if grep -q 'successful proof by k-induction' "$OUT/$name.log"; then
@@ -84,11 +79,34 @@ for entry in "${PROOFS[@]}"; do
     how="smtbmc bmc, depth ${depth:-20}"
   else
     echo "FAIL formal/$name (passed, but the log names no engine result)"
-    failed=$((failed + 1))
-    continue
+    return
   fi
   echo "PASS formal/$name ($how, ${seconds} s)"
+}
+export -f prove
+export OUT HERE PROOF_TIMEOUT
+
+: > "$OUT/selected.txt"
+for entry in "${PROOFS[@]}"; do
+  read -r name sby task <<< "$entry"
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
+    continue
+  fi
+  rm -f "$OUT/$name.result"
+  echo "$name $sby $task" >> "$OUT/selected.txt"
 done
+xargs -P "${FORMAL_JOBS:-4}" -L 1 bash -c 'prove "$1" "$2" "$3" > "$OUT/$1.result"' _ < "$OUT/selected.txt"
+
+failed=0
+while read -r name _; do
+  if [ -s "$OUT/$name.result" ]; then
+    cat "$OUT/$name.result"
+    grep -q '^PASS ' "$OUT/$name.result" || failed=$((failed + 1))
+  else
+    echo "FAIL formal/$name (no result)"
+    failed=$((failed + 1))
+  fi
+done < "$OUT/selected.txt"
 
 if [ $failed -ne 0 ]; then
   exit 1
