@@ -99,7 +99,6 @@ module alp_rcache (
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
   reg [RC_ENTRIES*THREAD_W-1:0] rc_tid_q;
-  reg [RC_ENTRIES-1:0] rc_wrote_q;  // written in the previous cycle
 
   // LOOKUP R0
   // A request for a tag freed in this cycle misses, whatever the entries hold.
@@ -269,16 +268,15 @@ module alp_rcache (
   reg [NUM_CANDS-1:0] rc_seek_wb1;
   reg [NUM_CANDS*RC_ENTRIES-1:0] rc_match_wb1;
   reg [NUM_CANDS*NUM_CANDS-1:0] rc_need_rank_wb1;  // one-hot
+  reg [LIST_LEN*NUM_CANDS-1:0] rc_need_ahead;
   reg [RC_ENTRIES-1:0] rc_inplace_mask_wb1;
   reg [SUM_W-1:0] rc_hold_seen;
-  reg [NUM_CANDS-1:0] rc_need_seen;
   reg rc_cand_ok;
   reg rc_cand_redir;
   reg rc_cand_useful;
 
   always @* begin
     rc_hold_seen = rc_held_count;
-    rc_need_seen = {{(NUM_CANDS - 1) {1'b0}}, 1'b1};
     rc_inplace_mask_wb1 = {RC_ENTRIES{1'b0}};
     for (c = 0; c < NUM_CANDS; c = c + 1) begin
       rc_cand_ok = rc_cand_valid_wb1[c] && rc_cand_tag_wb1[c*TAG_W+:TAG_W] != ZERO_TAG;
@@ -325,55 +323,76 @@ module alp_rcache (
       // compares are known, which keeps the use-table read off the victim
       // choice.
       rc_seek_wb1[c] = rc_cand_valid_wb1[c];
-      rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS] = rc_need_seen;
-      if (rc_seek_wb1[c]) begin
-        rc_need_seen = rc_need_seen << 1;
-      end
+    end
+
+    rc_need_ahead = ahead_code({{(LIST_LEN - NUM_CANDS) {1'b0}}, rc_seek_wb1});
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS] = exact_count(rc_need_ahead[c*NUM_CANDS+:NUM_CANDS]);
     end
   end
 
   // VICTIM ASSIGN WB1
   // The list was ranked from the previous cycle's state. Entries written in
-  // that cycle are skipped, and the remaining slots are reserved in request
-  // order. A victim that an insert request of this cycle names is not taken,
-  // because that request may update it in place, and its reserving request is
-  // dropped.
-  wire [LIST_LEN-1:0] rc_list_valid;
+  // that cycle were marked unusable as the list was registered, and the
+  // usable slots are reserved in request order. A victim that an insert
+  // request of this cycle names is not taken, because that request may update
+  // it in place, and its reserving request is dropped.
+  wire [LIST_LEN-1:0] rc_list_good;
   wire [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry;
-  reg [LIST_LEN-1:0] rc_list_good;
+  reg [LIST_LEN*NUM_CANDS-1:0] rc_list_ahead;
   reg [LIST_LEN*NUM_CANDS-1:0] rc_list_rank;  // one-hot, zero past the last request
-  reg [NUM_CANDS-1:0] rc_good_seen;
+  reg [LIST_LEN-1:0] rc_list_named;  // entry named by an insert request
+  reg rc_victim_named;
   reg [NUM_CANDS-1:0] rc_write_wb1;
   reg [NUM_CANDS*RC_ENTRIES-1:0] rc_target_wb1;
   reg rc_victim_found;
   reg [RC_ENTRIES-1:0] rc_victim_entry;
+  reg [LIST_LEN*NUM_CANDS-1:0] rc_slot_take;  // slot reserved by request
+  reg [LIST_LEN-1:0] rc_slot_written;  // slot taken by a written victim
+  reg [RC_ENTRIES-1:0] rc_inplace_write;
 
   always @* begin
-    rc_good_seen = {{(NUM_CANDS - 1) {1'b0}}, 1'b1};
+    rc_list_ahead = ahead_code(rc_list_good);
     for (s = 0; s < LIST_LEN; s = s + 1) begin
-      rc_list_good[s] = rc_list_valid[s] && !(|(rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES] & rc_wrote_q));
-      rc_list_rank[s*NUM_CANDS+:NUM_CANDS] = rc_good_seen;
-      if (rc_list_good[s]) begin
-        rc_good_seen = rc_good_seen << 1;
-      end
+      rc_list_rank[s*NUM_CANDS+:NUM_CANDS] = exact_count(rc_list_ahead[s*NUM_CANDS+:NUM_CANDS]);
+      rc_list_named[s] = |(rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES] & rc_inplace_mask_wb1);
     end
 
     for (c = 0; c < NUM_CANDS; c = c + 1) begin
       rc_victim_found = 1'b0;
+      rc_victim_named = 1'b0;
       rc_victim_entry = {RC_ENTRIES{1'b0}};
       for (s = 0; s < LIST_LEN; s = s + 1) begin
-        if (rc_list_good[s] &&
-            |(rc_list_rank[s*NUM_CANDS+:NUM_CANDS] & rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS])) begin
+        rc_slot_take[s*NUM_CANDS+c] = rc_list_good[s] &&
+            |(rc_list_rank[s*NUM_CANDS+:NUM_CANDS] & rc_need_rank_wb1[c*NUM_CANDS+:NUM_CANDS]);
+        if (rc_slot_take[s*NUM_CANDS+c]) begin
           rc_victim_found = 1'b1;
+          rc_victim_named = rc_victim_named | rc_list_named[s];
           rc_victim_entry = rc_victim_entry | rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES];
         end
       end
       rc_write_wb1[c] = rc_take_wb1[c] && (rc_inplace_wb1[c] ||
-          (rc_victim_found && !(|(rc_victim_entry & rc_inplace_mask_wb1))));
+          (rc_victim_found && !rc_victim_named));
       if (rc_inplace_wb1[c]) begin
         rc_target_wb1[c*RC_ENTRIES+:RC_ENTRIES] = rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
       end else begin
         rc_target_wb1[c*RC_ENTRIES+:RC_ENTRIES] = rc_victim_entry;
+      end
+    end
+
+    // The same writes split by kind, for the victim list
+    rc_inplace_write = {RC_ENTRIES{1'b0}};
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      if (rc_write_wb1[c] && rc_inplace_wb1[c]) begin
+        rc_inplace_write = rc_inplace_write | rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
+      end
+    end
+    for (s = 0; s < LIST_LEN; s = s + 1) begin
+      rc_slot_written[s] = 1'b0;
+      for (c = 0; c < NUM_CANDS; c = c + 1) begin
+        if (rc_slot_take[s*NUM_CANDS+c] && rc_write_wb1[c] && !rc_inplace_wb1[c]) begin
+          rc_slot_written[s] = 1'b1;
+        end
       end
     end
   end
@@ -463,19 +482,64 @@ module alp_rcache (
     end
   end
 
+  // AHEAD CODES
+  // Bit k of a position's code is set when at least k+1 set bits lie below
+  // it. The codes are merged in a log-depth prefix rather than a ripple,
+  // because the victim slots are matched to requests by them.
+  function [LIST_LEN*NUM_CANDS-1:0] ahead_code;
+    input [LIST_LEN-1:0] bits;
+    reg [LIST_LEN*NUM_CANDS-1:0] code;
+    reg [NUM_CANDS-1:0] low;
+    reg [NUM_CANDS-1:0] high;
+    reg [NUM_CANDS-1:0] sum;
+    integer n;
+    integer span;
+    integer k;
+    integer j;
+    begin
+      for (n = 0; n < LIST_LEN; n = n + 1) begin
+        code[n*NUM_CANDS+:NUM_CANDS] = {{(NUM_CANDS - 1) {1'b0}}, bits[n]};
+      end
+      for (span = 1; span < LIST_LEN; span = span * 2) begin
+        for (n = LIST_LEN - 1; n >= span; n = n - 1) begin
+          low  = code[(n-span)*NUM_CANDS+:NUM_CANDS];
+          high = code[n*NUM_CANDS+:NUM_CANDS];
+          for (k = 0; k < NUM_CANDS; k = k + 1) begin
+            sum[k] = low[k] | high[k];
+            for (j = 0; j < k; j = j + 1) begin
+              sum[k] = sum[k] | (low[j] & high[k-1-j]);
+            end
+          end
+          code[n*NUM_CANDS+:NUM_CANDS] = sum;
+        end
+      end
+      ahead_code = {code[0+:(LIST_LEN-1)*NUM_CANDS], {NUM_CANDS{1'b0}}};
+    end
+  endfunction
+
+  // One-hot count of an ahead code, zero from NUM_CANDS on
+  function [NUM_CANDS-1:0] exact_count;
+    input [NUM_CANDS-1:0] code;
+    integer k;
+    begin
+      exact_count[0] = !code[0];
+      for (k = 1; k < NUM_CANDS; k = k + 1) begin
+        exact_count[k] = code[k-1] && !code[k];
+      end
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rc_valid_q <= {RC_ENTRIES{1'b0}};
       rc_held_q  <= {RC_ENTRIES{1'b0}};
       rc_rem_q   <= {RC_ENTRIES * USE_W{1'b0}};
       rc_tid_q   <= {RC_ENTRIES * THREAD_W{1'b0}};
-      rc_wrote_q <= {RC_ENTRIES{1'b0}};
     end else begin
       rc_valid_q <= rc_valid_d;
       rc_held_q  <= rc_held_d;
       rc_rem_q   <= rc_rem_d;
       rc_tid_q   <= rc_tid_d;
-      rc_wrote_q <= rc_write;
     end
   end
 
@@ -499,14 +563,16 @@ module alp_rcache (
       .IS_FP   (IS_FP),
       .LIST_LEN(LIST_LEN)
   ) u_victim (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rc_valid     (rc_valid_q),
-      .rc_held      (rc_held_q),
-      .rc_rem_zero  (rc_rem_zero),
-      .rc_touch     (rc_touch),
-      .rc_list_valid(rc_list_valid),
-      .rc_list_entry(rc_list_entry)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rc_valid        (rc_valid_q),
+      .rc_held         (rc_held_q),
+      .rc_rem_zero     (rc_rem_zero),
+      .rc_touch        (rc_touch),
+      .rc_inplace_write(rc_inplace_write),
+      .rc_slot_written (rc_slot_written),
+      .rc_list_good    (rc_list_good),
+      .rc_list_entry   (rc_list_entry)
   );
 
 endmodule

@@ -6,7 +6,9 @@ module alp_rcache_victim (
     rc_held,
     rc_rem_zero,
     rc_touch,
-    rc_list_valid,
+    rc_inplace_write,
+    rc_slot_written,
+    rc_list_good,
     rc_list_entry
 );
 
@@ -32,9 +34,11 @@ module alp_rcache_victim (
   input [RC_ENTRIES-1:0] rc_held;
   input [RC_ENTRIES-1:0] rc_rem_zero;
   input [RC_ENTRIES-1:0] rc_touch;
+  input [RC_ENTRIES-1:0] rc_inplace_write;  // entries updated in place
+  input [LIST_LEN-1:0] rc_slot_written;  // list slots taken by a written victim
 
   // VICTIM LIST
-  output reg [LIST_LEN-1:0] rc_list_valid;
+  output reg [LIST_LEN-1:0] rc_list_good;  // valid and not written since ranked
   output reg [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry;
 
   // AGE MATRIX
@@ -140,30 +144,44 @@ module alp_rcache_victim (
   end
 
   // LIST STAGE
-  reg [LIST_LEN-1:0] rc_list_valid_d;
+  // A slot whose entry is written in the cycle the list is ranked is marked
+  // unusable as it is registered. The insert path then starts from flops
+  // instead of matching the list against the previous cycle's writes. The
+  // written entries are rebuilt from the in-place writes and the list slots
+  // taken by written victims, which keeps the wide fan-out of the entry write
+  // enables off this path.
+  reg [RC_ENTRIES-1:0] rc_written;
+  reg [LIST_LEN-1:0] rc_list_good_d;
   reg [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry_d;
   integer s;
 
   always @* begin
+    rc_written = rc_inplace_write;
+    for (s = 0; s < LIST_LEN; s = s + 1) begin
+      if (rc_slot_written[s]) begin
+        rc_written = rc_written | rc_list_entry[s*RC_ENTRIES+:RC_ENTRIES];
+      end
+    end
+
     for (s = 0; s < LIST_LEN; s = s + 1) begin
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
         rc_list_entry_d[s*RC_ENTRIES+i] = !rc_held[i] && rc_rank[i*RANK_W+:RANK_W] == s[RANK_W-1:0];
       end
-      rc_list_valid_d[s] = |rc_list_entry_d[s*RC_ENTRIES+:RC_ENTRIES];
+      rc_list_good_d[s] = |(rc_list_entry_d[s*RC_ENTRIES+:RC_ENTRIES] & ~rc_written);
     end
   end
 
   // The reset list is the ranking of the reset state, so inserts work in
   // the first cycle after reset.
-  reg [LIST_LEN-1:0] rc_list_valid_init;
+  reg [LIST_LEN-1:0] rc_list_good_init;
   reg [LIST_LEN*RC_ENTRIES-1:0] rc_list_entry_init;
 
   always @* begin
-    rc_list_valid_init = {LIST_LEN{1'b0}};
+    rc_list_good_init  = {LIST_LEN{1'b0}};
     rc_list_entry_init = {LIST_LEN * RC_ENTRIES{1'b0}};
     for (s = 0; s < LIST_LEN; s = s + 1) begin
       if (s < RC_ENTRIES) begin
-        rc_list_valid_init[s] = 1'b1;
+        rc_list_good_init[s] = 1'b1;
         rc_list_entry_init[s*RC_ENTRIES+s] = 1'b1;
       end
     end
@@ -171,10 +189,10 @@ module alp_rcache_victim (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rc_list_valid <= rc_list_valid_init;
+      rc_list_good  <= rc_list_good_init;
       rc_list_entry <= rc_list_entry_init;
     end else begin
-      rc_list_valid <= rc_list_valid_d;
+      rc_list_good  <= rc_list_good_d;
       rc_list_entry <= rc_list_entry_d;
     end
   end
