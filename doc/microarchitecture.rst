@@ -87,7 +87,7 @@ Units
      - ``alp_pwrmgr``
      - ``pm_``
      - 1
-     - Not built yet. Every bank is held on
+     - ``doc/units/pwrmgr.rst``
 
 Wrappers hold the flop arrays (``alp_ram_2r2w``), the clock gates
 (``alp_clkgate``) and the synchronizers (``alp_sync``). Each unit's include
