@@ -50,7 +50,7 @@ waits for.
        accepted in this cycle plus the worst overflow of a full next batch.
        Results come no earlier than three cycles after rename, so waking banks
        normally see none.
-     - Top level ``dr3_one_bank``, writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``. The formal proof that no result is dropped is not written yet
+     - Top level ``dr3_one_bank``, writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped or written twice, unbounded at reduced size)
    * - DR-4
      - A hint that the producer will be on the bus in R1 cannot be kept,
        because writeback may be held back in that cycle, and a wrong value
@@ -67,14 +67,14 @@ waits for.
      - High
      - Count updates are one cycle late by design, and every reader sees the
        stored count plus the pending update.
-     - Top level ``dr5_move_loop``, ``dr5_move_loop_mispredict`` and ``corner_mispredict_saturation``, rename unit ``dr5_move_saturate`` and ``dr5_move_saturate_mispredict``, allocator unit ``saturate``, the count assertions of ``alp_alloc_sva``. The formal proof that a count never wraps is not written yet
+     - Top level ``dr5_move_loop``, ``dr5_move_loop_mispredict`` and ``corner_mispredict_saturation``, rename unit ``dr5_move_saturate`` and ``dr5_move_saturate_mispredict``, allocator unit ``saturate``, the count assertions of ``alp_alloc_sva``. The formal proofs ``alloc_int`` and ``alloc_fp`` are written but do not finish within their time limit
    * - DR-6
      - An ``fmadd.d`` whose three sources sit in one FP bank needs three read
        ports where the bank has two, so it is replayed for ever.
      - High
      - The slot gets two ports, the values read are filled into the FP cache
        and held until the retry hits them, and the retry needs one port.
-     - Top level ``dr6_fp3_cache_on`` and ``dr6_fp3_cache_off``, arbiter unit ``split_fill`` and ``bounded_retry``, the bounded retry assertion of ``alp_rdarb_sva``
+     - Top level ``dr6_fp3_cache_on`` and ``dr6_fp3_cache_off``, arbiter unit ``split_fill`` and ``bounded_retry``, the bounded retry assertion of ``alp_rdarb_sva``, formal proofs ``rdarb_int`` and ``rdarb_fp``
    * - DR-7
      - Retention required that no register of the bank await a result, but
        the missing load and its dependents await results for the whole
@@ -83,8 +83,9 @@ waits for.
      - Retention is allowed while registers await results, after an idle
        time. A result for a retained bank is queued and starts the exit, and
        the writeback ready rule counts such registers.
-     - Waits for the bank power manager: long-miss target run and a directed
-       test of a result for a retained bank (test plan, power section)
+     - Top level ``measure_long_miss`` (gated or retained integer
+       bank-cycles) and ``retention_last_writeback``, power manager unit
+       tests
    * - DR-8
      - Packing puts each group's destinations two at a time into the same
        four banks, so one running thread's reads concentrate there. An
@@ -111,8 +112,8 @@ waits for.
      - The power manager closes a bank to new reads one cycle before
        isolation (``pm_bank_rd_ok`` falls first), so R0 replays new reads
        while granted ones finish in R1.
-     - Waits for the bank power manager: directed test of a read granted in
-       the cycle retention starts (test plan, power section)
+     - Top level ``retention_read_race``, the read-closing assertion of
+       ``alp_pwrmgr_sva``, power manager unit tests
    * - RV-2
      - Retention entry after writeback ready was given. Six results for a
        bank are accepted while it is still on, the bank enters retention
@@ -121,8 +122,10 @@ waits for.
      - Entry is deferred while a result for the bank is accepted on the bus,
        and the ready rule counts a bank about to enter retention as not
        powered (``pm_bank_closing``).
-     - The ready rule already counts closing banks (writeback unit ``closed_bank_then_open`` and ``waking_bank``, which drive ``pm_bank_closing``). Entry deferral
-       waits for the bank power manager
+     - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, top
+       level ``retention_results_race``, the deferral and closing assertions
+       of ``alp_pwrmgr_sva``, the formal proof ``wbuf_int`` and ``wbuf_fp``
+       (no accepted result dropped)
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source
@@ -148,8 +151,8 @@ waits for.
      - Each acknowledge goes through a two-flop synchronizer wrapper
        (``alp_sync``), and the interface specification asks the switch to
        acknowledge within one cycle so the wake still takes four.
-     - Waits for the bank power manager: wake timing test with acknowledge
-       delays of zero to four cycles (test plan, power section)
+     - Top level ``wake_latency``, ``wake_latency_slow`` and ``late_ack``
+       with random acknowledge delays, power manager unit tests
    * - RV-6
      - A thread stalled on a long miss can hold every checkpoint. Its next
        group with a branch stalls in the first rename stage, which held both
