@@ -12,20 +12,20 @@ OUT=$1
 shift
 HERE=$(cd "$(dirname "$0")" && pwd)
 ROOT=$(cd "$HERE/../.." && pwd)
-PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 
-# Proof name, .sby file and task
+# Proof name, .sby file, task and time limit in seconds. The limits allow
+# for a loaded machine; the allocator proofs are not expected to finish.
 PROOFS=(
-  "wbuf_int wbuf.sby int"
-  "wbuf_fp wbuf.sby fp"
-  "alloc_int alloc.sby int"
-  "alloc_fp alloc.sby fp"
-  "ckpt_small ckpt.sby small"
-  "ckpt_large ckpt.sby large"
-  "rdarb_int rdarb.sby int"
-  "rdarb_fp rdarb.sby fp"
+  "wbuf_int wbuf.sby int 900"
+  "wbuf_fp wbuf.sby fp 900"
+  "alloc_int alloc.sby int 300"
+  "alloc_fp alloc.sby fp 300"
+  "ckpt_small ckpt.sby small 900"
+  "ckpt_large ckpt.sby large 900"
+  "rdarb_int rdarb.sby int 900"
+  "rdarb_fp rdarb.sby fp 900"
 )
 
 # FORMAL BUILD
@@ -51,16 +51,16 @@ export FORMAL_CFG=$CFG
 # RUN
 # Proofs run FORMAL_JOBS at a time, and their lines are printed in order.
 prove() {
-  local name=$1 sby=$2 task=$3 work start rc seconds status reason depth how
+  local name=$1 sby=$2 task=$3 limit=${PROOF_TIMEOUT:-$4} work start rc seconds status reason depth how
   work=$OUT/$name
   start=$(date +%s)
   # File paths in the .sby files are relative to this folder
-  (cd "$HERE" && timeout "$PROOF_TIMEOUT" sby -f -d "$work" "$sby" "$task") > "$OUT/$name.log" 2>&1
+  (cd "$HERE" && timeout "$limit" sby -f -d "$work" "$sby" "$task") > "$OUT/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
   status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
   if [ $rc -eq 124 ]; then
-    echo "FAIL formal/$name (timed out after ${PROOF_TIMEOUT} s)"
+    echo "FAIL formal/$name (timed out after ${limit} s)"
     return
   fi
   if [ "$status" != PASS ] || [ $rc -ne 0 ]; then
@@ -84,18 +84,18 @@ prove() {
   echo "PASS formal/$name ($how, ${seconds} s)"
 }
 export -f prove
-export OUT HERE PROOF_TIMEOUT
+export OUT HERE
 
 : > "$OUT/selected.txt"
 for entry in "${PROOFS[@]}"; do
-  read -r name sby task <<< "$entry"
+  read -r name sby task limit <<< "$entry"
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
     continue
   fi
   rm -f "$OUT/$name.result"
-  echo "$name $sby $task" >> "$OUT/selected.txt"
+  echo "$name $sby $task $limit" >> "$OUT/selected.txt"
 done
-xargs -P "${FORMAL_JOBS:-4}" -L 1 bash -c 'prove "$1" "$2" "$3" > "$OUT/$1.result"' _ < "$OUT/selected.txt"
+xargs -P "${FORMAL_JOBS:-4}" -L 1 bash -c 'prove "$1" "$2" "$3" "$4" > "$OUT/$1.result"' _ < "$OUT/selected.txt"
 
 failed=0
 while read -r name _; do

@@ -6,8 +6,9 @@ and 256 FP 64-bit physical registers held in eight banks per file, with
 reference-counted allocation, move elimination and zero idioms, branch
 checkpoints with a commit-map walk, banked 2R2W arrays behind a read-port
 arbiter with replay, a use-based register cache, and a writeback buffer with a
-delayed-write queue. An APB4 block holds the policy enables, error status and
-counters. The RTL is Verilog-2005, with SystemVerilog only in the bound
+delayed-write queue. A bank power manager gates empty banks and holds the
+banks of a thread stalled on a long miss in retention. An APB4 block holds the
+policy enables, thresholds, error status and counters. The RTL is Verilog-2005, with SystemVerilog only in the bound
 checkers under `rtl/sva/`.
 
 ```
@@ -24,9 +25,12 @@ checkers under `rtl/sva/`.
                         |   ^              ^
                         v   |              |
                      REGFILE int/fp <-- WBUF int/fp <------------- writeback bus
-                        |
-                        v
-                  operand data, replay                       CSR <--> APB4
+                        |   ^
+                        v   |
+                  operand data, replay       PWRMGR --> switch, isolation, retention
+                                               ^  clock enables, bank states
+                                               |
+                                        lm_stall, bank use        CSR <--> APB4
 ```
 
 ## Builds
@@ -48,6 +52,8 @@ is meant to be placed and routed whole and the large build unit by unit.
 - `doc/microarchitecture.rst` and `doc/units/`: design notes per unit
 - `doc/design_review.rst`: faults found in the plan, their fixes and tests
 - `doc/test_plan.rst`: tests and cover points
+- `doc/formal.rst`: the formal proofs, their sizes and assumptions
+- `doc/coverage.rst`: how line and branch coverage is measured
 - `tools/README.rst`: which tool runs each step, and their versions
 
 ## Running
@@ -62,8 +68,10 @@ make test
 
 `make lint` runs Verilator with `-Wall` and slang on each build. `make elab`
 has synthesis read the whole design of each build and refuse latches, loops,
-undriven and multiply driven nets. `make test` runs the unit testbenches and
-the top-level tests of both builds and prints `N passed, N failed`.
+undriven and multiply driven nets. `make test` runs the unit testbenches, the
+top-level tests of both builds, the formal proofs and the mutants, and prints
+`N passed, N failed`. `make formal` runs the proofs alone, and `make coverage`
+the coverage build (outside continuous integration).
 `.ci/run` installs what the tests need (the RISC-V cross compiler from
 Debian's packages and the instruction-set simulator Spike, which comes from
 the PyPI package `spike` with its binary under `riscv/data/bin`) and runs the
