@@ -87,7 +87,7 @@ Units
      - ``alp_pwrmgr``
      - ``pm_``
      - 1
-     - ``doc/units/pwrmgr.rst``
+     - Not built yet. Every bank is held on
 
 Wrappers hold the flop arrays (``alp_ram_2r2w``), the clock gates
 (``alp_clkgate``) and the synchronizers (``alp_sync``). Each unit's include
