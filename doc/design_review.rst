@@ -83,9 +83,9 @@ waits for.
      - Retention is allowed while registers await results, after an idle
        time. A result for a retained bank is queued and starts the exit, and
        the writeback ready rule counts such registers.
-     - Top level ``measure_long_miss`` (gated or retained integer
-       bank-cycles) and ``retention_last_writeback``, power manager unit
-       tests
+     - Power manager unit tests. The top-level tests ``measure_long_miss``
+       and ``retention_last_writeback`` are written but fail until the
+       manager is connected at the top level (known issue)
    * - DR-8
      - Packing puts each group's destinations two at a time into the same
        four banks, so one running thread's reads concentrate there. An
@@ -112,8 +112,9 @@ waits for.
      - The power manager closes a bank to new reads one cycle before
        isolation (``pm_bank_rd_ok`` falls first), so R0 replays new reads
        while granted ones finish in R1.
-     - Top level ``retention_read_race``, the read-closing assertion of
-       ``alp_pwrmgr_sva``, power manager unit tests
+     - The read-closing assertion of ``alp_pwrmgr_sva`` and the power
+       manager unit tests. The top-level test ``retention_read_race`` fails
+       until the manager is connected (known issue)
    * - RV-2
      - Retention entry after writeback ready was given. Six results for a
        bank are accepted while it is still on, the bank enters retention
@@ -122,10 +123,11 @@ waits for.
      - Entry is deferred while a result for the bank is accepted on the bus,
        and the ready rule counts a bank about to enter retention as not
        powered (``pm_bank_closing``).
-     - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, top
-       level ``retention_results_race``, the deferral and closing assertions
-       of ``alp_pwrmgr_sva``, the formal proof ``wbuf_int`` and ``wbuf_fp``
-       (no accepted result dropped)
+     - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, the
+       deferral and closing assertions of ``alp_pwrmgr_sva``, the formal
+       proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped). The
+       top-level test ``retention_results_race`` fails until the manager is
+       connected (known issue)
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source
@@ -151,8 +153,10 @@ waits for.
      - Each acknowledge goes through a two-flop synchronizer wrapper
        (``alp_sync``), and the interface specification asks the switch to
        acknowledge within one cycle so the wake still takes four.
-     - Top level ``wake_latency``, ``wake_latency_slow`` and ``late_ack``
-       with random acknowledge delays, power manager unit tests
+     - Power manager unit tests with random acknowledge delays of zero to
+       six cycles. The top-level tests ``wake_latency``,
+       ``wake_latency_slow`` and ``late_ack`` fail until the manager is
+       connected (known issue)
    * - RV-6
      - A thread stalled on a long miss can hold every checkpoint. Its next
        group with a branch stalls in the first rename stage, which held both

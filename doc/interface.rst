@@ -607,6 +607,13 @@ Each bank of each file has a power switch outside the block. The block drives
 its enable, an isolation enable and a retention enable, and takes back an
 asynchronous acknowledge.
 
+In this release the power manager (``alp_pwrmgr``) is built and tested on its
+own, but it is not yet connected at the top level, because the top-level power
+tests do not pass with it. ``alp_top`` holds every bank on: ``pw_F_switch_en``
+is high, ``pw_F_iso`` and ``pw_F_ret`` are low, BANK_STATE reads zero, the
+gated, retained and wake counters stay at zero, and ``lm_stall`` has no
+effect. The rules below are those of the connected manager.
+
 .. list-table::
    :header-rows: 1
 

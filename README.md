@@ -6,8 +6,9 @@ and 256 FP 64-bit physical registers held in eight banks per file, with
 reference-counted allocation, move elimination and zero idioms, branch
 checkpoints with a commit-map walk, banked 2R2W arrays behind a read-port
 arbiter with replay, a use-based register cache, and a writeback buffer with a
-delayed-write queue. A bank power manager gates empty banks and holds the
-banks of a thread stalled on a long miss in retention. An APB4 block holds the
+delayed-write queue. A bank power manager, built and tested as a unit but not
+yet connected at the top level, gates empty banks and holds the banks of a
+thread stalled on a long miss in retention. An APB4 block holds the
 policy enables, thresholds, error status and counters. The RTL is Verilog-2005, with SystemVerilog only in the bound
 checkers under `rtl/sva/`.
 
@@ -89,7 +90,7 @@ the make target that measured it.
 | The same, two threads | 79.3% | | at least 60% | `make test` (`measure_read_2t`) |
 | Bank-conflict replays per issued micro-op, one thread | 0.20% | 0.12% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.30% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles in a long-miss stall | not measured | not measured | at least 40% | needs the bank power manager |
+| Gated or retained integer bank-cycles in a long-miss stall | not measured | not measured | at least 40% | `make test` (`measure_long_miss`), fails while the power manager is not connected |
 | Worst setup slack of the top level, ideal clock / layout estimate (ps) | -329 / +8 | -59 / +3 | 0 or more at 2,500 ps | `make synth` |
 
 The read mix issues 6.1 micro-ops per cycle with two threads on the large
@@ -98,7 +99,10 @@ on the small build (three integer slots and one FP slot), and 56 to 65% of its
 operands are produced within three cycles.
 
 Synthesis results per unit, at the slow corner with the unit constraints of
-`syn/alp_unit.sdc` (500 ps on each unit port), from `make synth-units`:
+`syn/alp_unit.sdc` (500 ps on each unit port), from `make synth-units`. The
+cell counts are those of the first run; the register cache and control rows
+give the slack after their last change, and their cell counts were not
+taken again.
 
 | Unit | Large cells | Large slack, ideal / estimate (ps) | Small slack, ideal / estimate (ps) |
 |---|---|---|---|
@@ -110,11 +114,11 @@ Synthesis results per unit, at the slow corner with the unit constraints of
 | alp_regfile fp | 66,445 | +495 / +392 | +620 / +554 |
 | alp_wbuf int | 20,340 | -13 / +10 | +36 / +11 |
 | alp_wbuf fp | 13,856 | +12 / +1 | +137 / +22 |
-| alp_rcache int | 104,546 | -25 / +27 | +148 / +4 |
-| alp_rcache fp | 56,917 | -128 / +43 | +122 / +61 |
+| alp_rcache int | 104,546 | +11 / +13 | +228 / +59 |
+| alp_rcache fp | 56,917 | +127 / +14 | +255 / +17 |
 | alp_rdarb int | 24,812 | +167 / +15 | +489 / +332 |
 | alp_rdarb fp | 12,515 | +267 / +27 | +717 / +635 |
-| alp_csr | 3,302 | -6 / +9 | +16 / +67 |
+| alp_csr | 3,302 | +659 / +709 | +542 / +574 |
 
 The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
@@ -123,13 +127,25 @@ not been run.
 
 ## Known issues
 
-- The bank power manager is not built. Every bank is held on, the power
-  outputs are constant (`pw_*_switch_en` high, `pw_*_iso` and `pw_*_ret` low),
-  and `lm_stall` and the gating and retention enables and thresholds have no
-  effect. The long-miss target (gated or retained bank-cycles, wake stall), the
-  corner cases of an allocation forced into a gated bank and of a thread
-  entering retention as its last producer writes back, DR-7, and the power
-  parts of RV-1, RV-2 and RV-5 are therefore untested (`doc/test_plan.rst`).
+- The bank power manager (`alp_pwrmgr`) is built and passes its unit tests
+  on both builds, but it is not connected at the top level. Connected, it
+  broke two top-level tests that passed before (`dr3_one_bank_small` and
+  `dr4_bus_hints_small` no longer reach writeback back-pressure), the
+  longest wake stall on the large build was 16 cycles (29 with slow
+  acknowledges) against the 4-cycle target, and the large-build long-miss run
+  reached half occupancy, so its figure was not taken. On the small build it
+  gave 73% gated or retained integer bank-cycles and a longest wake stall of
+  2 to 3 cycles. Until it is connected, every bank is held on, the power
+  outputs are constant, and `lm_stall`, the gating and retention enables and
+  thresholds have no effect.
+- The twenty top-level power tests (`measure_long_miss`, `wake_latency`,
+  `wake_latency_slow`, `forced_alloc_gated_bank`, `retention_last_writeback`,
+  `retention_read_race`, `retention_results_race`, `late_ack`,
+  `policy_toggle`, `reset_under_gating`, each on both builds) fail because
+  no bank is gated or retained. They are listed in `dv/known_failures.txt`.
+  With the manager connected, `late_ack` and `policy_toggle` also failed on a
+  bank-state read that the testbench placed in the first cycle after reset,
+  which points at the testbench's reset-cycle tracking.
 - Rename misses its rate target: 7.61 micro-ops per cycle on the large build
   and 3.82 on the small, against 8 and 4, after two attempts. Ready falls in
   about 5% of cycles while free registers, credit and checkpoints remain. In
@@ -144,19 +160,25 @@ not been run.
   rename advance decision and the checkpoint offer, allocator counts to the
   picker). Unit misses are listed in the table above. The layout estimate
   meets every unit and both top levels.
-- The formal proofs (no accepted result dropped, no count wrapping) are not
-  written. They wait for the power manager, when every unit runs at the top
-  level.
-- Continuous integration runs the mutants and both top-level builds, so a run
-  takes well over the ten minutes aimed at.
-- Five mutants survive their tests and are not yet settled by a new case or
-  an equivalence proof: M12 and M26 (rename, proofs stopped unfinished), M22
-  and M23 (checkpoints) and M33 (register arrays). They are listed in
-  `dv/known_failures.txt`, which `make test` reports as known failures. Three
-  more are proved equivalent and two are waived, as `dv/mutants/results.tsv`
-  gives.
-- Line and branch coverage has not been measured: the coverage build of the
-  top level did not finish in the time it was given.
+- The formal proofs of the allocator (`alloc_int`, `alloc_fp`: no count
+  wraps, reads see the pending update, no register with a nonzero count is
+  offered, every free broadcast once) do not finish within their time limit
+  and are listed as known failures. The writeback, checkpoint and arbiter
+  proofs pass (`make formal`, `doc/formal.rst`).
+- Continuous integration runs the mutants, the proofs and both top-level
+  builds, so a run takes well over the ten minutes aimed at.
+- Four mutants survive their tests: M12 and M26 (rename), M22 and M23
+  (checkpoints). Each is equivalent by reasoning, but no equivalence proof
+  finished, so they are listed in `dv/known_failures.txt`. M33 is now killed
+  by the writeback case `write_unpowered`. Three more are recorded as proved
+  equivalent by eqy and two are waived, as `dv/mutants/results.tsv` gives.
+- The eqy proofs of M05, M10 and M16 used its SAT strategy. That strategy was
+  found unable to fail on partitions holding registers without reset, so
+  whether those proofs hold has not been re-checked.
+- Line and branch coverage has not been measured and `make coverage` is not
+  part of continuous integration: the instrumented top-level builds did not
+  finish on a loaded machine. Only the checkpoint and control units were
+  measured (100% of their line and branch points, `doc/coverage.rst`).
 - A micro-op's retry bound on the FP port assumes its cache fills are kept
   until the retry. A served read of the same tag by another micro-op releases
   the hold, and the entry can then be replaced, so the retry may need more
