@@ -188,7 +188,7 @@ not been run.
 - The register cache invalidates an entry one cycle after its tag is
   allocated. A lookup in that window can hit only if a result was written to
   a free register, which is an error of the execution side.
-- Some testbench helpers are repeated between unit testbenches (the build
-  constant reader of the allocator and power manager testbenches, the field
-  helpers of the checkpoint and cache testbenches) and could move into one
+- Some testbench helpers are repeated between unit testbenches (the bit
+  and field helpers of the allocator and power manager testbenches, and of
+  the checkpoint and cache testbenches) and could move into one
   shared header.
