@@ -86,10 +86,10 @@ the make target that measured it.
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
 | Rename micro-ops per cycle while registers and credit allow | 7.61 | 3.82 | 8 / 4 | `make test` (`measure_rename`) |
-| Operand reads served by bypass, cache or queue, one thread | 86.4% | 79.1% | at least 60% | `make test` (`measure_read_1t`) |
-| The same, two threads | 79.3% | | at least 60% | `make test` (`measure_read_2t`) |
-| Bank-conflict replays per issued micro-op, one thread | 0.20% | 0.12% | under 2% | `make test` (`measure_read_1t`) |
-| The same, two threads | 0.30% | | under 2% | `make test` (`measure_read_2t`) |
+| Operand reads served by bypass, cache or queue, one thread | 86.2% | 79.0% | at least 60% | `make test` (`measure_read_1t`) |
+| The same, two threads | 79.4% | | at least 60% | `make test` (`measure_read_2t`) |
+| Bank-conflict replays per issued micro-op, one thread | 0.11% | 0.15% | under 2% | `make test` (`measure_read_1t`) |
+| The same, two threads | 0.26% | | under 2% | `make test` (`measure_read_2t`) |
 | Gated or retained integer bank-cycles in a long-miss stall | not measured | not measured | at least 40% | `make test` (`measure_long_miss`), fails while the power manager is not connected |
 | Worst setup slack of the top level, ideal clock / layout estimate (ps) | -329 / +8 | -59 / +3 | 0 or more at 2,500 ps | `make synth` |
 
