@@ -24,6 +24,7 @@ localparam FP_REGS         = 256;
 localparam TAG_SPACE       = 512;   // 2**TAG_W
 localparam [TAG_W-1:0] ZERO_TAG = {TAG_W{1'b1}};
 localparam OCC_W           = 6;     // live registers of one bank
+localparam CAP_W           = 5;     // group capacity, 0..2 * NUM_BANKS
 localparam COUNT_W         = 3;     // reference count
 localparam [COUNT_W-1:0] COUNT_MAX = 3'd7;
 
@@ -64,6 +65,7 @@ localparam RN_CREDIT_W     = 4;
 localparam INT_RC_ENTRIES  = 32;
 localparam FP_RC_ENTRIES   = 16;
 localparam USE_W           = 2;
+localparam RC_FILL_SLOT    = 2;     // FP replay fill entries per read slot
 
 // BANK STATES
 localparam [2:0] BANK_ON       = 3'd0;
