@@ -6,6 +6,7 @@ module alp_pwrmgr (
     al_int_bank_awaiting,
     al_int_offer_bank,
     al_int_wake_req,
+    al_int_group_cap,
     wb_int_acc_valid,
     wb_int_tag,
     wb_int_wb1_valid,
@@ -19,6 +20,7 @@ module alp_pwrmgr (
     al_fp_bank_awaiting,
     al_fp_offer_bank,
     al_fp_wake_req,
+    al_fp_group_cap,
     wb_fp_acc_valid,
     wb_fp_tag,
     wb_fp_wb1_valid,
@@ -44,6 +46,7 @@ module alp_pwrmgr (
     pm_int_bank_wr_ok,
     pm_int_bank_closing,
     pm_int_bank_state,
+    pm_int_bank_clk_en,
     pw_fp_switch_en,
     pw_fp_iso,
     pw_fp_ret,
@@ -54,6 +57,7 @@ module alp_pwrmgr (
     pm_fp_bank_wr_ok,
     pm_fp_bank_closing,
     pm_fp_bank_state,
+    pm_fp_bank_clk_en,
     pm_ev_gated_int,
     pm_ev_gated_fp,
     pm_ev_ret_int,
@@ -74,6 +78,7 @@ module alp_pwrmgr (
   input [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
   input [NUM_BANKS-1:0] al_int_offer_bank;
   input al_int_wake_req;
+  input [CAP_W-1:0] al_int_group_cap;
   input [INT_WB_PORTS-1:0] wb_int_acc_valid;
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_tag;
   input [INT_WB_PORTS-1:0] wb_int_wb1_valid;
@@ -89,6 +94,7 @@ module alp_pwrmgr (
   input [NUM_BANKS*OCC_W-1:0] al_fp_bank_awaiting;
   input [NUM_BANKS-1:0] al_fp_offer_bank;
   input al_fp_wake_req;
+  input [CAP_W-1:0] al_fp_group_cap;
   input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_tag;
   input [FP_WB_PORTS-1:0] wb_fp_wb1_valid;
@@ -118,6 +124,7 @@ module alp_pwrmgr (
   output [NUM_BANKS-1:0] pm_int_bank_wr_ok;
   output [NUM_BANKS-1:0] pm_int_bank_closing;
   output [NUM_BANKS*3-1:0] pm_int_bank_state;
+  output [NUM_BANKS-1:0] pm_int_bank_clk_en;
 
   // FP FILE OUTPUTS
   output [NUM_BANKS-1:0] pw_fp_switch_en;
@@ -130,6 +137,7 @@ module alp_pwrmgr (
   output [NUM_BANKS-1:0] pm_fp_bank_wr_ok;
   output [NUM_BANKS-1:0] pm_fp_bank_closing;
   output [NUM_BANKS*3-1:0] pm_fp_bank_state;
+  output [NUM_BANKS-1:0] pm_fp_bank_clk_en;
 
   // EVENTS
   output [EV_W-1:0] pm_ev_gated_int;
@@ -162,6 +170,7 @@ module alp_pwrmgr (
       .al_bank_awaiting(al_int_bank_awaiting),
       .al_offer_bank   (al_int_offer_bank),
       .al_wake_req     (al_int_wake_req),
+      .al_group_cap    (al_int_group_cap),
       .wb_acc_valid    (wb_int_acc_valid),
       .wb_acc_tag      (wb_int_tag),
       .wb_wb1_valid    (wb_int_wb1_valid),
@@ -187,6 +196,7 @@ module alp_pwrmgr (
       .pm_bank_wr_ok   (pm_int_bank_wr_ok),
       .pm_bank_closing (pm_int_bank_closing),
       .pm_bank_state   (pm_int_bank_state),
+      .pm_bank_clk_en  (pm_int_bank_clk_en),
       .pm_ev_gated     (pm_ev_gated_int),
       .pm_ev_ret       (pm_ev_ret_int),
       .pm_ev_wake      (wake_int)
@@ -202,6 +212,7 @@ module alp_pwrmgr (
       .al_bank_awaiting(al_fp_bank_awaiting),
       .al_offer_bank   (al_fp_offer_bank),
       .al_wake_req     (al_fp_wake_req),
+      .al_group_cap    (al_fp_group_cap),
       .wb_acc_valid    (wb_fp_acc_valid),
       .wb_acc_tag      (wb_fp_tag),
       .wb_wb1_valid    (wb_fp_wb1_valid),
@@ -227,6 +238,7 @@ module alp_pwrmgr (
       .pm_bank_wr_ok   (pm_fp_bank_wr_ok),
       .pm_bank_closing (pm_fp_bank_closing),
       .pm_bank_state   (pm_fp_bank_state),
+      .pm_bank_clk_en  (pm_fp_bank_clk_en),
       .pm_ev_gated     (pm_ev_gated_fp),
       .pm_ev_ret       (pm_ev_ret_fp),
       .pm_ev_wake      (wake_fp)

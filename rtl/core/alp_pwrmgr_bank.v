@@ -53,6 +53,7 @@ module alp_pwrmgr_bank (
   localparam [STATE_W-1:0] S_RET_ISO = 4'd9;
   localparam [STATE_W-1:0] S_RETAINED = 4'd10;
   localparam [STATE_W-1:0] S_EXITING = 4'd11;
+  localparam [STATE_W-1:0] S_WAKE_WAIT = 4'd12;  // switch off, waiting for a stale acknowledge to fall
 
   input clk;
   input rst_n;
@@ -119,6 +120,11 @@ module alp_pwrmgr_bank (
       end
       S_GATED: begin
         if (pm_wake_go) begin
+          state_next = pm_ack_sync ? S_WAKE_WAIT : S_WAKING;
+        end
+      end
+      S_WAKE_WAIT: begin
+        if (!pm_ack_sync) begin
           state_next = S_WAKING;
         end
       end
@@ -146,12 +152,13 @@ module alp_pwrmgr_bank (
 
   // STATE AND OUTPUT FLOPS
   // Every output is a flop of its own, so the switch controls never glitch.
-  // Reads and writes also wait for the synchronized acknowledge, which keeps
-  // the arrays idle after a reset until a switch that was off is on again.
+  // Reset drops the switch enable and starts the power-up wake in
+  // S_WAKE_WAIT, so an acknowledge still high from before the reset must
+  // fall before the enable rises again.
   wire next_on = state_next == S_ON;
   wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
   wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
-  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED;
+  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED || state_next == S_WAKE_WAIT;
   wire next_waking = state_next == S_WAKING || state_next == S_EXITING;
   wire next_begin = next_waking && state_next != state_q;
   reg [2:0] next_code;
@@ -160,7 +167,7 @@ module alp_pwrmgr_bank (
     case (state_next)
       S_ON: next_code = BANK_ON;
       S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
-      S_GATED: next_code = BANK_GATED;
+      S_GATED, S_WAKE_WAIT: next_code = BANK_GATED;
       S_WAKING: next_code = BANK_WAKING;
       S_EXITING: next_code = BANK_EXITING;
       default: next_code = BANK_RETAINED;
@@ -169,17 +176,17 @@ module alp_pwrmgr_bank (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_ON;
-      pm_switch_en <= 1'b1;
-      pm_iso <= 1'b0;
+      state_q <= S_WAKE_WAIT;
+      pm_switch_en <= 1'b0;
+      pm_iso <= 1'b1;
       pm_ret <= 1'b0;
-      pm_bank_on <= 1'b1;
-      pm_bank_offer <= 1'b1;
+      pm_bank_on <= 1'b0;
+      pm_bank_offer <= 1'b0;
       pm_bank_waking <= 1'b0;
       pm_bank_rd_ok <= 1'b0;
       pm_bank_wr_ok <= 1'b0;
       pm_bank_closing <= 1'b0;
-      pm_bank_state <= BANK_ON;
+      pm_bank_state <= BANK_GATED;
       pm_begin <= 1'b0;
     end else begin
       state_q <= state_next;

@@ -6,6 +6,7 @@ module alp_pwrmgr_file (
     al_bank_awaiting,
     al_offer_bank,
     al_wake_req,
+    al_group_cap,
     wb_acc_valid,
     wb_acc_tag,
     wb_wb1_valid,
@@ -31,6 +32,7 @@ module alp_pwrmgr_file (
     pm_bank_wr_ok,
     pm_bank_closing,
     pm_bank_state,
+    pm_bank_clk_en,
     pm_ev_gated,
     pm_ev_ret,
     pm_ev_wake
@@ -50,6 +52,10 @@ module alp_pwrmgr_file (
   localparam ROOM_W = TAG_W + 2;  // headroom plus one bank
   localparam [ROOM_W-1:0] BANK_ROOM = BANK_REGS;
   localparam [LIVE_W-1:0] BANK_SIZE = BANK_REGS;
+  localparam CAP_SUM_W = CAP_W + 1;  // capacity plus two per gated bank
+  localparam [CAP_SUM_W-1:0] GROUP_CAP = RN_WIDTH;
+  localparam [CAP_SUM_W-1:0] BANK_CAP = 2;
+  localparam RANK_W = BANK_W + 1;  // gated banks below a bank
 
   input clk;
   input rst_n;
@@ -59,6 +65,7 @@ module alp_pwrmgr_file (
   input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   input [NUM_BANKS-1:0] al_offer_bank;
   input al_wake_req;
+  input [CAP_W-1:0] al_group_cap;
 
   // WRITEBACK AND READS
   input [WB_PORTS-1:0] wb_acc_valid;
@@ -92,6 +99,7 @@ module alp_pwrmgr_file (
   output [NUM_BANKS-1:0] pm_bank_wr_ok;
   output [NUM_BANKS-1:0] pm_bank_closing;
   output [NUM_BANKS*3-1:0] pm_bank_state;
+  output [NUM_BANKS-1:0] pm_bank_clk_en;
   output reg [EV_W-1:0] pm_ev_gated;
   output reg [EV_W-1:0] pm_ev_ret;
   output reg [EV_W-1:0] pm_ev_wake;
@@ -102,11 +110,13 @@ module alp_pwrmgr_file (
   integer port;
 
   // ACKNOWLEDGE SYNCHRONIZER
+  // Reset to high, so a bank never reads a low acknowledge before the
+  // switch has really lowered it.
   wire [NUM_BANKS-1:0] ack_sync;
 
   alp_sync #(
       .WIDTH      (NUM_BANKS),
-      .RESET_VALUE({NUM_BANKS{1'b0}})
+      .RESET_VALUE({NUM_BANKS{1'b1}})
   ) u_ack_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -165,8 +175,8 @@ module alp_pwrmgr_file (
 
   // FREE REGISTERS IN USABLE BANKS
   // Summed over the banks and registered, so the policy sees the free count
-  // of the cycle before. A decision holds off the next cycle's gate and
-  // headroom decisions until the sum has caught up with it.
+  // of the cycle before. A decision holds off the next cycle's gating and
+  // ahead-of-demand wakes until the sum has caught up with it.
   reg [FREE_W-1:0] free_sum;
   reg [FREE_W-1:0] free_sum_q;
   wire [NUM_BANKS-1:0] bank_usable = pm_bank_offer | pm_bank_waking;
@@ -188,18 +198,36 @@ module alp_pwrmgr_file (
     end
   end
 
+  // HEADROOM AND CAPACITY
+  // room_ok[k] tells whether free registers and group capacity both meet
+  // their floors with k more empty banks, each adding a whole bank and two.
   wire [ROOM_W-1:0] free_room = {1'b0, free_sum_q};
   wire [ROOM_W-1:0] headroom = {1'b0, cs_gate_headroom};
-  wire room_to_gate = free_room >= headroom + BANK_ROOM;
-  wire room_short = free_room < headroom;
+  wire [CAP_SUM_W-1:0] group_cap = {1'b0, al_group_cap};
+  wire room_to_gate = free_room >= headroom + BANK_ROOM && group_cap >= GROUP_CAP + BANK_CAP;
+  wire [NUM_BANKS:0] room_ok;
+
+  genvar gk;
+  generate
+    for (gk = 0; gk <= NUM_BANKS; gk = gk + 1) begin : g_room
+      localparam [ROOM_W-1:0] ROOM_ADD = gk * BANK_REGS;
+      localparam [CAP_SUM_W-1:0] CAP_ADD = gk * 2;
+      assign room_ok[gk] = free_room + ROOM_ADD >= headroom && group_cap + CAP_ADD >= GROUP_CAP;
+    end
+  endgenerate
 
   // WAKE REQUEST AND READ REQUESTS
   // A replayed read of a bank that is not on is kept until the bank is on,
   // because the issue side may not retry it before the bank's entry ends.
   reg wake_req_q;
+  reg wake_served_q;  // a request was answered in the cycle before
   reg [NUM_BANKS-1:0] read_req_q;
   reg hold_q;  // a decision was taken in the cycle before
   wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | wb_bank_req;
+
+  // The request of the cycle after a wake was raised before the woken bank
+  // was offered, so it is not served twice.
+  wire alloc_wake = wake_req_q && !wake_served_q;
 
   // BANK STATUS
   wire [NUM_BANKS-1:0] gate_ready;
@@ -215,30 +243,36 @@ module alp_pwrmgr_file (
   reg [NUM_BANKS-1:0] wake_go;
   reg [NUM_BANKS-1:0] exit_go;
   reg [NUM_BANKS-1:0] abandon;
-  reg [NUM_BANKS-1:0] wake_pick;  // lowest gated bank
+  reg [NUM_BANKS-1:0] wake_room;  // gated banks that restore headroom and capacity
+  reg [NUM_BANKS-1:0] wake_alloc;  // the same, at least one
   reg [NUM_BANKS-1:0] exit_pick;  // lowest retained bank
+  reg [RANK_W-1:0] rank;
   reg found_gate;
-  reg found_wake;
   reg found_exit;
+  wire any_gated = |bank_gated;
 
   always @* begin
     gate_cand = {NUM_BANKS{cs_gate_en && room_to_gate && !wake_req_q && !hold_q}} &
         gate_ready & ~al_offer_bank & ~bank_busy & ~bank_req;
 
+    // Gated banks wake in bank order. The bank of rank k wakes when k woken
+    // banks would still leave a shortfall.
     gate_go = {NUM_BANKS{1'b0}};
-    wake_pick = {NUM_BANKS{1'b0}};
+    wake_room = {NUM_BANKS{1'b0}};
+    wake_alloc = {NUM_BANKS{1'b0}};
     exit_pick = {NUM_BANKS{1'b0}};
+    rank = {RANK_W{1'b0}};
     found_gate = 1'b0;
-    found_wake = 1'b0;
     found_exit = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       if (gate_cand[bank] && !found_gate) begin
         gate_go[bank] = 1'b1;
         found_gate = 1'b1;
       end
-      if (bank_gated[bank] && !found_wake) begin
-        wake_pick[bank] = 1'b1;
-        found_wake = 1'b1;
+      if (bank_gated[bank]) begin
+        wake_room[bank] = !room_ok[rank];
+        wake_alloc[bank] = !room_ok[rank] || rank == {RANK_W{1'b0}};
+        rank = rank + 1'b1;
       end
       if (bank_retained[bank] && !found_exit) begin
         exit_pick[bank] = 1'b1;
@@ -250,10 +284,11 @@ module alp_pwrmgr_file (
         ~bank_req;
 
     wake_go = bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req |
-                            (wake_pick & {NUM_BANKS{wake_req_q || (room_short && !hold_q)}}));
+                            (wake_room & {NUM_BANKS{!hold_q}}) |
+                            (wake_alloc & {NUM_BANKS{alloc_wake}}));
 
     exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req |
-                               (exit_pick & {NUM_BANKS{wake_req_q && !found_wake}}));
+                               (exit_pick & {NUM_BANKS{alloc_wake && !any_gated}}));
 
     abandon = ~bank_empty | {NUM_BANKS{!cs_gate_en || wake_req_q}} | bank_req;
   end
@@ -261,10 +296,12 @@ module alp_pwrmgr_file (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_req_q <= 1'b0;
+      wake_served_q <= 1'b0;
       read_req_q <= {NUM_BANKS{1'b0}};
       hold_q <= 1'b0;
     end else begin
       wake_req_q <= al_wake_req;
+      wake_served_q <= alloc_wake && (any_gated || found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
       hold_q <= |(gate_go | ret_go | wake_go | exit_go);
     end
@@ -303,6 +340,16 @@ module alp_pwrmgr_file (
           .pm_gated       (bank_gated[gb]),
           .pm_retained    (bank_retained[gb])
       );
+    end
+  endgenerate
+
+  // BANK CLOCKS
+  // A bank is clocked only in a cycle in which it is written, and only
+  // while it may be written, never while isolated or before its wake ends.
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_BANKS; gc = gc + 1) begin : g_clk
+      assign pm_bank_clk_en[gc] = pm_bank_wr_ok[gc] && (|wb_wr_en[gc*WR_PORTS+:WR_PORTS]);
     end
   endgenerate
 

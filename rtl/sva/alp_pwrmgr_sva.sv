@@ -18,7 +18,9 @@ module alp_pwrmgr_sva (
     pm_bank_closing,
     pm_bank_state,
     ack_sync,
-    wake_req_q,
+    alloc_wake,
+    hold_q,
+    room_ok,
     bank_req,
     bank_owned,
     bank_gated,
@@ -51,7 +53,9 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] pm_bank_closing;
   input [NUM_BANKS*3-1:0] pm_bank_state;
   input [NUM_BANKS-1:0] ack_sync;
-  input wake_req_q;
+  input alloc_wake;
+  input hold_q;
+  input [NUM_BANKS:0] room_ok;
   input [NUM_BANKS-1:0] bank_req;
   input [NUM_BANKS-1:0] bank_owned;
   input [NUM_BANKS-1:0] bank_gated;
@@ -63,27 +67,81 @@ module alp_pwrmgr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_go));
 
   // WAKE AND EXIT ON A SHORT OFFER
-  // A waiting group wakes a gated bank in the next cycle, or brings a
-  // retained bank out when no bank is gated.
+  // A waiting group wakes a gated bank in the next cycle, settling cycle or
+  // not, or brings a retained bank out when no bank is gated.
   a_wake_req_served :
-  assert property (@(posedge clk) disable iff (!rst_n) wake_req_q && bank_gated != '0 |=> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_wake && bank_gated != '0 |=> ($past(
       bank_gated
   ) & pw_switch_en) != '0);
 
   a_exit_req_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wake_req_q && bank_gated == '0 && bank_retained != '0 |=> ($past(
+      alloc_wake && bank_gated == '0 && bank_retained != '0 |=> ($past(
       bank_retained
   ) & ~pw_ret) != '0);
+
+  // SHORTFALL WAKES
+  // Outside the settling cycle a shortfall wakes every gated bank it needs
+  // at once: k gated banks start when k restore both floors or no fewer do.
+  function automatic int wake_need(input logic [NUM_BANKS:0] ok, input int gated);
+    int k;
+    k = gated;
+    for (int i = NUM_BANKS; i >= 0; i--) begin
+      if (ok[i] && i < k) k = i;
+    end
+    return k;
+  endfunction
+
+  a_shortfall_wakes_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hold_q && cs_gate_en && bank_req == '0 && bank_gated != '0 && !room_ok[0] |=>
+      $countones($past(bank_gated) & pw_switch_en) >= wake_need($past(room_ok), $countones($past(bank_gated))));
+
+  a_no_wake_without_need :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_gate_en && bank_req == '0 && !alloc_wake && room_ok[0] |=> ($past(bank_gated) & pw_switch_en) == '0);
+
+  // FOUR-PHASE HANDSHAKE
+  // ack_low_seen marks a low synchronized acknowledge since the enable rose.
+  logic [NUM_BANKS-1:0] ack_low_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_low_seen <= '0;
+    end else begin
+      ack_low_seen <= pw_switch_en & (ack_low_seen | ~ack_sync);
+    end
+  end
 
   genvar bank;
   generate
     for (bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       // RESET
-      a_reset_on :
-      assert property (@(posedge clk) !rst_n |-> pw_switch_en[bank] && !pw_iso[bank] && !pw_ret[bank] && pm_bank_state[bank*3+:3] == BANK_ON &&
-                                                   pm_bank_offer[bank] && !pm_bank_rd_ok[bank] &&
-                                                   !pm_bank_wr_ok[bank]);
+      a_reset_off :
+      assert property (@(posedge clk) !rst_n |-> !pw_switch_en[bank] && pw_iso[bank] && !pw_ret[bank] &&
+                                                   pm_bank_state[bank*3+:3] == BANK_GATED &&
+                                                   !pm_bank_offer[bank] && !pm_bank_waking[bank] &&
+                                                   !pm_bank_rd_ok[bank] && !pm_bank_wr_ok[bank]);
+
+      // HANDSHAKE ORDER
+      a_enable_after_ack_low :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_switch_en[bank]
+      ) |-> $past(
+          !ack_sync[bank]
+      ));
+
+      a_on_after_ack_rise :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          pw_iso[bank]
+      ) |-> $past(
+          ack_low_seen[bank] && ack_sync[bank]
+      ));
+
+      a_gated_after_ack_low :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_GATED && $past(pm_bank_state[bank*3+:3] == BANK_GATING) |->
+          $past(!ack_sync[bank] && !pw_switch_en[bank]));
 
       // SWITCH AND ISOLATION ORDER
       a_iso_while_off :
