@@ -20,6 +20,7 @@ static const int TW = CFG_TAG_W;
 static const int OW = CFG_OCC_W;
 static const int EVW = CFG_EV_W;
 static const int RW = CFG_RN_WIDTH;
+static const int CAPW = CFG_CAP_W;
 static const int ZERO_TAG = (1 << TW) - 1;
 static const int BANK_REGS[2] = {CFG_INT_BANK_REGS, CFG_FP_BANK_REGS};
 static const int WBP[2] = {CFG_INT_WB_PORTS, CFG_FP_WB_PORTS};
@@ -64,14 +65,14 @@ static uint64_t field_get(const T& sig, int lsb, int width) {
 }
 
 // BANK STATES OF THE MODEL
-enum State { ON, GCLOSE1, GCLOSE2, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RISO, RETAINED, EXITING };
+enum State { ON, GCLOSE1, GCLOSE2, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RISO, RETAINED, EXITING, WAKE_WAIT };
 enum Code { C_ON = 0, C_GATING = 1, C_GATED = 2, C_WAKING = 3, C_RETAINED = 4, C_EXITING = 5 };
 
 static int code_of(State s) {
   switch (s) {
     case ON: return C_ON;
     case GCLOSE1: case GCLOSE2: case GISO: case GOFF: return C_GATING;
-    case GATED: return C_GATED;
+    case GATED: case WAKE_WAIT: return C_GATED;
     case WAKING: return C_WAKING;
     case EXITING: return C_EXITING;
     default: return C_RETAINED;
@@ -84,6 +85,7 @@ struct FileIn {
   int awaiting[16] = {};
   bool offer_bank[16] = {};
   bool wake_req = false;
+  int group_cap = 0;
   bool acc_valid[MAX_WBP] = {};
   int acc_tag[MAX_WBP] = {};
   bool wb1_valid[MAX_WBP] = {};
@@ -105,7 +107,7 @@ struct Policy {
 
 // OUTPUTS OF ONE FILE
 struct FileOut {
-  bool sw[16], iso[16], ret[16], on[16], offer[16], waking[16], rd_ok[16], wr_ok[16], closing[16];
+  bool sw[16], iso[16], ret[16], on[16], offer[16], waking[16], rd_ok[16], wr_ok[16], closing[16], clk_en[16];
   int state[16];
   int ev_gated, ev_ret;
 };
@@ -114,6 +116,7 @@ struct FileOut {
 struct Causes {
   long gate = 0, abandon = 0, ret = 0, ret_deferred = 0;
   long wake_policy = 0, wake_req = 0, wake_room = 0, wake_wait = 0;
+  long wake_cap = 0, wake_multi = 0, wake_wait_hold = 0, wake_stale = 0;
   long exit_policy = 0, exit_owner = 0, exit_req = 0, exit_wait = 0;
   long gated_cycles = 0, ret_cycles = 0;
 };
@@ -135,24 +138,26 @@ struct FileModel {
   bool ack2[16];
   bool read_req[16];
   bool wake_req_q;
+  bool served_q;
   bool hold_q;
   int free_q;
   Causes causes;
 
   void reset() {
     for (int b = 0; b < NB; b++) {
-      st[b] = ON;
+      st[b] = WAKE_WAIT;
       wake_cnt[b] = 0;
       empty_run[b] = 0;
       idle_run[b] = 0;
       begin[b] = false;
       rd_ok[b] = false;
       wr_ok[b] = false;
-      ack1[b] = false;
-      ack2[b] = false;
+      ack1[b] = true;
+      ack2[b] = true;
       read_req[b] = false;
     }
     wake_req_q = false;
+    served_q = false;
     hold_q = false;
     free_q = 0;
   }
@@ -163,7 +168,7 @@ struct FileModel {
     o.ev_ret = 0;
     for (int b = 0; b < NB; b++) {
       State s = st[b];
-      o.sw[b] = !(s == GOFF || s == GATED);
+      o.sw[b] = !(s == GOFF || s == GATED || s == WAKE_WAIT);
       o.on[b] = s == ON || s == GCLOSE1 || s == GCLOSE2 || s == RCLOSE1 || s == RCLOSE2;
       o.iso[b] = !o.on[b];
       o.ret[b] = s == RETAINED;
@@ -213,17 +218,24 @@ struct FileModel {
     }
 
     // decisions
-    const bool room_gate = free_q >= p.headroom + regs;
-    const bool room_short = free_q < p.headroom;
-    int gate_bank = -1, wake_bank = -1, exit_bank = -1;
+    // Free registers (a cycle late) and group capacity must stay at their
+    // floors with one empty bank less, and k more empty banks restore them.
+    auto room_ok = [&](int k) { return free_q + k * regs >= p.headroom && in.group_cap + 2 * k >= RW; };
+    const bool room_gate = free_q >= p.headroom + regs && in.group_cap >= RW + 2;
+    const bool alloc_wake = wake_req_q && !served_q;
+    int gate_bank = -1, exit_bank = -1, gated = 0;
+    int wake_room_n = 0, wake_alloc_n = 0;  // lowest gated banks to wake
     for (int b = 0; b < NB; b++) {
       bool ready = st[b] == ON && empty[b] && empty_run[b] >= p.gate_delay;
       if (gate_bank < 0 && p.gate_en && room_gate && !wake_req_q && !hold_q && ready && !in.offer_bank[b] &&
           !busy[b] && !req[b])
         gate_bank = b;
-      if (wake_bank < 0 && st[b] == GATED) wake_bank = b;
+      if (st[b] == GATED) gated++;
       if (exit_bank < 0 && st[b] == RETAINED) exit_bank = b;
     }
+    for (int k = 0; k < gated && !room_ok(k); k++) wake_room_n = k + 1;
+    wake_alloc_n = std::max(wake_room_n, gated > 0 ? 1 : 0);
+    int rank = 0, woken = 0;
     bool any = false;
     State next[16];
     for (int b = 0; b < NB; b++) {
@@ -261,22 +273,31 @@ struct FileModel {
           if (!ack2[b]) next[b] = GATED;
           break;
         case GATED: {
-          const bool by_wait = b == wake_bank && wake_req_q;
-          const bool by_room = b == wake_bank && room_short && !hold_q;
+          const bool by_room = rank < wake_room_n && !hold_q;
+          const bool by_wait = rank < wake_alloc_n && alloc_wake;
+          rank++;
           if (!p.gate_en || req[b] || by_wait || by_room) {
-            next[b] = WAKING;
+            next[b] = ack2[b] ? WAKE_WAIT : WAKING;
             any = true;
+            woken++;
+            if (ack2[b]) causes.wake_stale++;
             if (!p.gate_en)
               causes.wake_policy++;
             else if (req[b])
               causes.wake_req++;
-            else if (by_wait)
+            else if (by_wait) {
               causes.wake_wait++;
-            else
+              if (hold_q) causes.wake_wait_hold++;
+            } else {
               causes.wake_room++;
+              if (free_q >= p.headroom) causes.wake_cap++;
+            }
           }
           break;
         }
+        case WAKE_WAIT:
+          if (!ack2[b]) next[b] = WAKING;
+          break;
         case WAKING:
           if (ack2[b] && wake_cnt[b] == 3) next[b] = ON;
           break;
@@ -284,7 +305,7 @@ struct FileModel {
         case RCLOSE2: next[b] = RISO; break;
         case RISO: next[b] = RETAINED; break;
         case RETAINED: {
-          const bool by_wait = b == exit_bank && wake_req_q && wake_bank < 0;
+          const bool by_wait = b == exit_bank && alloc_wake && gated == 0;
           if (!p.ret_en || !owned[b] || req[b] || by_wait) {
             next[b] = EXITING;
             any = true;
@@ -304,6 +325,8 @@ struct FileModel {
           break;
       }
     }
+
+    if (woken > 1) causes.wake_multi++;
 
     // registers
     for (int b = 0; b < NB; b++) {
@@ -330,6 +353,7 @@ struct FileModel {
       if (!o.sw[b]) causes.gated_cycles++;
       if (o.ret[b]) causes.ret_cycles++;
     }
+    served_q = alloc_wake && (gated > 0 || exit_bank >= 0);
     wake_req_q = in.wake_req;
     hold_q = any;
     free_q = free_now;
@@ -357,6 +381,7 @@ struct Knobs {
   double p_zero = 0.02;       // results for the zero register
   int ack_min = 0, ack_max = 6;
   int target_live = 50;       // percent of a file
+  bool cap_late = false;      // group capacity of the cycle before, as from a registered sum
   Policy policy;
 };
 
@@ -378,6 +403,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.target_live = 15;
     k.policy.headroom = 12;
     k.policy.gate_delay = 2;
+    k.cap_late = true;
   } else if (name == "wake") {
     // fast and slow switches in turn, banks gated and woken on demand
     k.p_pick = 0.05;
@@ -448,6 +474,7 @@ struct FileEnv {
   bool rd_next[16][2];
   bool req_next[16];
   bool ack[16];
+  bool ack_target[16];  // enable level that the pending change follows
   long ack_due[16];
   bool prev_sw[16];
   long sw_rise[16];
@@ -457,6 +484,7 @@ struct FileEnv {
   bool prev_iso[16];
   bool prev_ret[16];
   int burst_left;
+  int cap_q;
 
   void reset() {
     for (int b = 0; b < NB; b++) {
@@ -472,11 +500,12 @@ struct FileEnv {
       sw_rise[b] = -1;
       ret_fall[b] = -1;
       last_access[b] = 0;
-      // the switches follow the reset value of the enable, switch_en high
-      prev_sw[b] = true;
-      prev_iso[b] = false;
+      // reset drops every enable, and the switches follow it with their own delay
+      prev_sw[b] = false;
+      prev_iso[b] = true;
       prev_ret[b] = false;
     }
+    cap_q = 0;
     allocs.clear();
     for (int w = 0; w < MAX_WBP; w++) wb1_valid[w] = false;
     burst_left = 0;
@@ -500,6 +529,7 @@ struct Stats {
   long resets = 0, after_reset_access = 0;
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
+  long stale_acks = 0, clk_en = 0;
 };
 
 // HARNESS
@@ -634,7 +664,10 @@ struct Bench {
   void drive_ack(int c, const FileOut& o, FileIn& in) {
     FileEnv& e = env[c];
     for (int b = 0; b < NB; b++) {
+      // a change still pending when the enable turns back is dropped
+      if (e.ack_due[b] >= 0 && o.sw[b] != e.ack_target[b]) e.ack_due[b] = -1;
       if (o.sw[b] != e.ack[b] && e.ack_due[b] < 0) {
+        e.ack_target[b] = o.sw[b];
         const int d = knobs.ack_min + below(knobs.ack_max - knobs.ack_min + 1);
         e.ack_due[b] = cycle + d;
         if (o.sw[b]) e.rise_delay[b] = int(cycle - std::max(e.sw_rise[b], 0L)) + d;
@@ -683,9 +716,23 @@ struct Bench {
       e.held[b] = false;
     }
 
-    // pick: banks in the allocator's preference order
+    // group capacity: free registers capped at two over offered and waking banks
+    int cap = 0;
     for (int b = 0; b < NB; b++)
-      if (o.closing[b] && o.state[b] == C_GATING && chance(knobs.p_close_wait)) e.burst_left = 1;
+      if (o.offer[b] || o.waking[b]) cap += std::min(2, std::max(0, regs - e.total(b) - e.pending(b)));
+    in.group_cap = knobs.cap_late ? e.cap_q : cap;
+    e.cap_q = cap;
+
+    // pick: banks in the allocator's preference order
+    // A full group rarely waits while capacity is kept, so a closing bank
+    // also meets a cleared GATE_EN now and then.
+    for (int b = 0; b < NB; b++) {
+      if (!o.closing[b] || o.state[b] != C_GATING || !chance(knobs.p_close_wait)) continue;
+      if (chance(0.3))
+        pol.gate_en = false;
+      else
+        e.burst_left = 1;
+    }
     const bool burst = e.burst_left > 0;
     if (burst) e.burst_left--;
     if (knobs.p_burst > 0 && chance(knobs.p_burst)) e.burst_left = 1 + below(knobs.burst_max);
@@ -847,6 +894,7 @@ struct Bench {
     for (int p = 0; p < RDP; p++) bit_put(dut->ra_##F##_rd_en, b * RDP + p, in[c].rd_en[b][p]); \
   }                                                                                            \
   dut->al_##F##_wake_req = in[c].wake_req;                                                     \
+  dut->al_##F##_group_cap = in[c].group_cap;                                                   \
   for (int w = 0; w < WBP[c]; w++) {                                                           \
     bit_put(dut->wb_##F##_acc_valid, w, in[c].acc_valid[w]);                                   \
     field_put(dut->wb_##F##_tag, w * TW, TW, in[c].acc_tag[w]);                                \
@@ -881,6 +929,7 @@ struct Bench {
         }
       }
       in[c].wake_req = chance(0.5);
+      in[c].group_cap = below(1 << CAPW);
       for (int w = 0; w < WBP[c]; w++) {
         in[c].acc_valid[w] = chance(0.5);
         in[c].acc_tag[w] = below(1 << TW);
@@ -913,14 +962,16 @@ struct Bench {
       FileOut o[2] = {read_out(0), read_out(1)};
       for (int c = 0; c < 2; c++)
         for (int b = 0; b < NB; b++)
-          if (!o[c].sw[b] || o[c].iso[b] || o[c].ret[b] || o[c].state[b] != 0 || !o[c].offer[b])
-            fail("bank not on in reset");
+          if (o[c].sw[b] || !o[c].iso[b] || o[c].ret[b] || o[c].state[b] != C_GATED || o[c].offer[b] ||
+              o[c].waking[b] || o[c].rd_ok[b] || o[c].wr_ok[b])
+            fail("bank not switched off in reset");
       garbage();
       tick();
     }
     for (int c = 0; c < 2; c++) {
       model[c].reset();
       env[c].reset();
+      for (int b = 0; b < NB; b++) stats.stale_acks += env[c].ack[b];
     }
     stall_q[0] = stall_q[1] = false;
     dut->rst_n = 1;
@@ -978,6 +1029,18 @@ struct Bench {
       apply(in);
       dut->eval();
 
+      // clock enables: a bank is clocked only in a cycle it may be and is written
+      for (int c = 0; c < 2; c++) {
+        const uint64_t en = c ? uint64_t(dut->pm_fp_bank_clk_en) : uint64_t(dut->pm_int_bank_clk_en);
+        for (int b = 0; b < NB; b++) {
+          const bool want = model[c].wr_ok[b] && (in[c].wr_en[b][0] || in[c].wr_en[b][1]);
+          if (bit_get(en, b) != want)
+            fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " clock enable " +
+                 std::to_string(bit_get(en, b)) + ", model " + std::to_string(want));
+          stats.clk_en += want;
+        }
+      }
+
       for (int c = 0; c < 2; c++) model[c].step(in[c], pol, stall_q);
       for (int t = 0; t < NT; t++) stall_q[t] = stall[t];
       tick();
@@ -1008,6 +1071,10 @@ struct Bench {
       s.wake_req += m.wake_req;
       s.wake_room += m.wake_room;
       s.wake_wait += m.wake_wait;
+      s.wake_cap += m.wake_cap;
+      s.wake_multi += m.wake_multi;
+      s.wake_wait_hold += m.wake_wait_hold;
+      s.wake_stale += m.wake_stale;
       s.exit_policy += m.exit_policy;
       s.exit_owner += m.exit_owner;
       s.exit_req += m.exit_req;
@@ -1024,21 +1091,30 @@ struct Bench {
                 "replayed reads %ld; allocations in waking banks %ld\n",
                 stats.wakes, stats.wakes_fast, stats.wakes_slow, stats.exits, stats.resets, stats.results_to_closing,
                 stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
+    std::printf("  capacity wakes %ld, cycles with several wakes %ld, waiting-group wakes in a settling cycle %ld, "
+                "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; clocked bank-cycles %ld\n",
+                s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.clk_en);
     require("gating entries", s.gate, 20);
+    require("clocked bank-cycles", stats.clk_en, 100);
     require("fast wakes", stats.wakes_fast, 5);
     require("slow wakes", stats.wakes_slow, 5);
     if (name == "random") {
       require("retention entries", s.ret, 10);
-      require("wakes on a waiting group", s.wake_wait, 10);
+      require("wakes on a waiting group", s.wake_wait, 5);
       require("exits on a lost owner", s.exit_owner, 5);
       require("policy wakes", s.wake_policy, 1);
     }
     if (name == "gate") {
-      require("wakes on a waiting group", s.wake_wait, 50);
+      require("wakes on a waiting group", s.wake_wait, 10);
       require("headroom wakes", s.wake_room, 10);
       require("allocations in waking banks", stats.allocs_waking, 20);
     }
-    if (name == "wake") require("wakes on a waiting group", s.wake_wait, 100);
+    if (name == "wake") {
+      require("wakes on a waiting group", s.wake_wait, 10);
+      require("capacity wakes", s.wake_cap, 50);
+      require("cycles with several wakes", s.wake_multi, 5);
+      require("waiting-group wakes in a settling cycle", s.wake_wait_hold, 2);
+    }
     if (name == "retain") {
       require("retention entries", s.ret, 50);
       require("deferred retention entries", s.ret_deferred, 10);
@@ -1048,7 +1124,8 @@ struct Bench {
       if (NT > 1) require("exits on a waiting group", s.exit_wait, 1);
     }
     if (name == "abandon") {
-      require("abandoned gating", s.abandon, 20);
+      require("abandoned gating", s.abandon, 10);
+      require("cycles with several wakes", s.wake_multi, 20);
       require("policy wakes", s.wake_policy, 3);
     }
     if (name == "policy") {
@@ -1059,6 +1136,7 @@ struct Bench {
     if (name == "reset") {
       require("resets", stats.resets, 20);
       require("accesses right after reset", stats.after_reset_access, 20);
+      require("stale acknowledges at reset", stats.stale_acks, 20);
     }
   }
 };
