@@ -272,6 +272,8 @@ module alp_top (
   wire [TAG_SPACE-1:0] al_fp_written;
   wire al_int_wake_req;
   wire al_fp_wake_req;
+  wire [CAP_W-1:0] al_int_group_cap;
+  wire [CAP_W-1:0] al_fp_group_cap;
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
   wire [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
@@ -301,9 +303,12 @@ module alp_top (
   wire ck_err;
 
   // BANK POWER STATE
-  // Every bank stays on until the power manager is built.
   wire [NUM_BANKS-1:0] pm_int_bank_on;
   wire [NUM_BANKS-1:0] pm_fp_bank_on;
+  wire [NUM_BANKS-1:0] pm_int_bank_offer;
+  wire [NUM_BANKS-1:0] pm_fp_bank_offer;
+  wire [NUM_BANKS-1:0] pm_int_bank_clk_en;
+  wire [NUM_BANKS-1:0] pm_fp_bank_clk_en;
   wire [NUM_BANKS-1:0] pm_int_bank_waking;
   wire [NUM_BANKS-1:0] pm_fp_bank_waking;
   wire [NUM_BANKS-1:0] pm_int_bank_rd_ok;
@@ -320,29 +325,6 @@ module alp_top (
   wire [EV_W-1:0] pm_ev_ret_fp;
   wire [EV_W-1:0] pm_ev_wake;
 
-  assign pm_int_bank_on = {NUM_BANKS{1'b1}};
-  assign pm_fp_bank_on = {NUM_BANKS{1'b1}};
-  assign pm_int_bank_waking = {NUM_BANKS{1'b0}};
-  assign pm_fp_bank_waking = {NUM_BANKS{1'b0}};
-  assign pm_int_bank_rd_ok = {NUM_BANKS{1'b1}};
-  assign pm_fp_bank_rd_ok = {NUM_BANKS{1'b1}};
-  assign pm_int_bank_wr_ok = {NUM_BANKS{1'b1}};
-  assign pm_fp_bank_wr_ok = {NUM_BANKS{1'b1}};
-  assign pm_int_bank_closing = {NUM_BANKS{1'b0}};
-  assign pm_fp_bank_closing = {NUM_BANKS{1'b0}};
-  assign pm_int_bank_state = {NUM_BANKS{BANK_ON}};
-  assign pm_fp_bank_state = {NUM_BANKS{BANK_ON}};
-  assign pm_ev_gated_int = {EV_W{1'b0}};
-  assign pm_ev_gated_fp = {EV_W{1'b0}};
-  assign pm_ev_ret_int = {EV_W{1'b0}};
-  assign pm_ev_ret_fp = {EV_W{1'b0}};
-  assign pm_ev_wake = {EV_W{1'b0}};
-  assign pw_int_switch_en = {NUM_BANKS{1'b1}};
-  assign pw_int_iso = {NUM_BANKS{1'b0}};
-  assign pw_int_ret = {NUM_BANKS{1'b0}};
-  assign pw_fp_switch_en = {NUM_BANKS{1'b1}};
-  assign pw_fp_iso = {NUM_BANKS{1'b0}};
-  assign pw_fp_ret = {NUM_BANKS{1'b0}};
 
   // OPERAND PATH, INTEGER
   wire [INT_WB_PORTS-1:0] wb_int_wb1_valid;
@@ -557,12 +539,13 @@ module alp_top (
       .rl_prev_tag     (rl_prev_tag),
       .wb_acc_valid    (wb_int_acc_valid),
       .wb_acc_tag      (wb_int_tag),
-      .pm_bank_on      (pm_int_bank_on),
+      .pm_bank_on      (pm_int_bank_offer),
       .pm_bank_waking  (pm_int_bank_waking),
       .al_free_valid   (al_int_free_valid),
       .al_free_tag     (al_int_free_tag),
       .al_written      (al_int_written),
       .al_wake_req     (al_int_wake_req),
+      .al_group_cap    (al_int_group_cap),
       .al_bank_live    (al_int_bank_live),
       .al_bank_awaiting(al_int_bank_awaiting),
       .al_offer_bank   (al_int_offer_bank),
@@ -595,12 +578,13 @@ module alp_top (
       .rl_prev_tag     (rl_prev_tag),
       .wb_acc_valid    (wb_fp_acc_valid),
       .wb_acc_tag      (wb_fp_tag),
-      .pm_bank_on      (pm_fp_bank_on),
+      .pm_bank_on      (pm_fp_bank_offer),
       .pm_bank_waking  (pm_fp_bank_waking),
       .al_free_valid   (al_fp_free_valid),
       .al_free_tag     (al_fp_free_tag),
       .al_written      (al_fp_written),
       .al_wake_req     (al_fp_wake_req),
+      .al_group_cap    (al_fp_group_cap),
       .al_bank_live    (al_fp_bank_live),
       .al_bank_awaiting(al_fp_bank_awaiting),
       .al_offer_bank   (al_fp_offer_bank),
@@ -673,7 +657,7 @@ module alp_top (
       .ra_rd_en     (ra_int_rd_en),
       .ra_rd_entry  (ra_int_rd_entry),
       .rf_rd_data   (rf_int_rd_data),
-      .pm_bank_on   (pm_int_bank_on),
+      .pm_bank_on   (pm_int_bank_clk_en),
       .pm_switch_ack(pw_int_switch_ack),
       .pm_iso       (pw_int_iso)
   );
@@ -689,7 +673,7 @@ module alp_top (
       .ra_rd_en     (ra_fp_rd_en),
       .ra_rd_entry  (ra_fp_rd_entry),
       .rf_rd_data   (rf_fp_rd_data),
-      .pm_bank_on   (pm_fp_bank_on),
+      .pm_bank_on   (pm_fp_bank_clk_en),
       .pm_switch_ack(pw_fp_switch_ack),
       .pm_iso       (pw_fp_iso)
   );
@@ -848,6 +832,73 @@ module alp_top (
       .ra_ev_queue    (ra_fp_ev_queue),
       .ra_ev_replay   (ra_fp_ev_replay),
       .ra_err_novalue (ra_fp_err_novalue)
+  );
+
+  // BANK POWER
+  alp_pwrmgr u_pwrmgr (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .al_int_bank_live    (al_int_bank_live),
+      .al_int_bank_awaiting(al_int_bank_awaiting),
+      .al_int_offer_bank   (al_int_offer_bank),
+      .al_int_wake_req     (al_int_wake_req),
+      .al_int_group_cap    (al_int_group_cap),
+      .wb_int_acc_valid    (wb_int_acc_valid),
+      .wb_int_tag          (wb_int_tag),
+      .wb_int_wb1_valid    (wb_int_wb1_valid),
+      .wb_int_wb1_tag      (wb_int_wb1_tag),
+      .wb_int_bank_req     (wb_int_bank_req),
+      .wb_int_wr_en        (wb_int_wr_en),
+      .ra_int_rd_en        (ra_int_rd_en),
+      .ra_int_bank_req     (ra_int_bank_req),
+      .pw_int_switch_ack   (pw_int_switch_ack),
+      .al_fp_bank_live     (al_fp_bank_live),
+      .al_fp_bank_awaiting (al_fp_bank_awaiting),
+      .al_fp_offer_bank    (al_fp_offer_bank),
+      .al_fp_wake_req      (al_fp_wake_req),
+      .al_fp_group_cap     (al_fp_group_cap),
+      .wb_fp_acc_valid     (wb_fp_acc_valid),
+      .wb_fp_tag           (wb_fp_tag),
+      .wb_fp_wb1_valid     (wb_fp_wb1_valid),
+      .wb_fp_wb1_tag       (wb_fp_wb1_tag),
+      .wb_fp_bank_req      (wb_fp_bank_req),
+      .wb_fp_wr_en         (wb_fp_wr_en),
+      .ra_fp_rd_en         (ra_fp_rd_en),
+      .ra_fp_bank_req      (ra_fp_bank_req),
+      .pw_fp_switch_ack    (pw_fp_switch_ack),
+      .cs_gate_en          (cs_gate_en),
+      .cs_ret_en           (cs_ret_en),
+      .cs_gate_headroom    (cs_gate_headroom),
+      .cs_gate_delay       (cs_gate_delay),
+      .cs_ret_idle         (cs_ret_idle),
+      .lm_stall            (lm_stall),
+      .pw_int_switch_en    (pw_int_switch_en),
+      .pw_int_iso          (pw_int_iso),
+      .pw_int_ret          (pw_int_ret),
+      .pm_int_bank_on      (pm_int_bank_on),
+      .pm_int_bank_offer   (pm_int_bank_offer),
+      .pm_int_bank_waking  (pm_int_bank_waking),
+      .pm_int_bank_rd_ok   (pm_int_bank_rd_ok),
+      .pm_int_bank_wr_ok   (pm_int_bank_wr_ok),
+      .pm_int_bank_closing (pm_int_bank_closing),
+      .pm_int_bank_state   (pm_int_bank_state),
+      .pm_int_bank_clk_en  (pm_int_bank_clk_en),
+      .pw_fp_switch_en     (pw_fp_switch_en),
+      .pw_fp_iso           (pw_fp_iso),
+      .pw_fp_ret           (pw_fp_ret),
+      .pm_fp_bank_on       (pm_fp_bank_on),
+      .pm_fp_bank_offer    (pm_fp_bank_offer),
+      .pm_fp_bank_waking   (pm_fp_bank_waking),
+      .pm_fp_bank_rd_ok    (pm_fp_bank_rd_ok),
+      .pm_fp_bank_wr_ok    (pm_fp_bank_wr_ok),
+      .pm_fp_bank_closing  (pm_fp_bank_closing),
+      .pm_fp_bank_state    (pm_fp_bank_state),
+      .pm_fp_bank_clk_en   (pm_fp_bank_clk_en),
+      .pm_ev_gated_int     (pm_ev_gated_int),
+      .pm_ev_gated_fp      (pm_ev_gated_fp),
+      .pm_ev_ret_int       (pm_ev_ret_int),
+      .pm_ev_ret_fp        (pm_ev_ret_fp),
+      .pm_ev_wake          (pm_ev_wake)
   );
 
   // EVENT AND ERROR COLLECTION

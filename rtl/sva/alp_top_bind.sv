@@ -27,5 +27,13 @@ bind alp_top alp_top_sva u_top_sva (
     .PWRITE(PWRITE),
     .PADDR(PADDR),
     .PREADY(PREADY),
-    .PSLVERR(PSLVERR)
+    .PSLVERR(PSLVERR),
+    .pw_int_switch_en(pw_int_switch_en),
+    .pw_int_switch_ack(pw_int_switch_ack),
+    .pw_int_iso(pw_int_iso),
+    .pw_fp_switch_en(pw_fp_switch_en),
+    .pw_fp_switch_ack(pw_fp_switch_ack),
+    .pw_fp_iso(pw_fp_iso),
+    .al_int_bank_live(al_int_bank_live),
+    .al_fp_bank_live(al_fp_bank_live)
 );

@@ -27,7 +27,15 @@ module alp_top_sva (
     PWRITE,
     PADDR,
     PREADY,
-    PSLVERR
+    PSLVERR,
+    pw_int_switch_en,
+    pw_int_switch_ack,
+    pw_int_iso,
+    pw_fp_switch_en,
+    pw_fp_switch_ack,
+    pw_fp_iso,
+    al_int_bank_live,
+    al_fp_bank_live
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -65,6 +73,14 @@ module alp_top_sva (
   input logic [APB_ADDR_W-1:0] PADDR;
   input logic PREADY;
   input logic PSLVERR;
+  input logic [NUM_BANKS-1:0] pw_int_switch_en;
+  input logic [NUM_BANKS-1:0] pw_int_switch_ack;
+  input logic [NUM_BANKS-1:0] pw_int_iso;
+  input logic [NUM_BANKS-1:0] pw_fp_switch_en;
+  input logic [NUM_BANKS-1:0] pw_fp_switch_ack;
+  input logic [NUM_BANKS-1:0] pw_fp_iso;
+  input logic [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
+  input logic [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
 
   localparam INT_OPNDS = INT_RD_SLOTS * INT_RD_OPS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
@@ -196,6 +212,51 @@ module alp_top_sva (
 
   a_apb_enable_with_select :
   assert property (@(posedge clk) disable iff (!rst_n) PENABLE |-> PSEL);
+
+  // SWITCH HANDSHAKE
+  // The acknowledge reaches the manager through two flops, so an enable
+  // that rises in cycle t was decided on the acknowledge of t-3, and an
+  // isolation that falls in t on the acknowledge of t-3.
+  localparam SYNC_LAG = 3;
+  logic [2*NUM_BANKS-1:0] sw_en;
+  logic [2*NUM_BANKS-1:0] sw_ack;
+  logic [2*NUM_BANKS-1:0] sw_iso;
+  assign sw_en  = {pw_fp_switch_en, pw_int_switch_en};
+  assign sw_ack = {pw_fp_switch_ack, pw_int_switch_ack};
+  assign sw_iso = {pw_fp_iso, pw_int_iso};
+
+  a_reset_switches_off :
+  assert property (@(posedge clk) !rst_n |-> sw_en == '0 && sw_iso == '1);
+
+  genvar sb;
+  generate
+    for (sb = 0; sb < 2 * NUM_BANKS; sb = sb + 1) begin : g_switch
+      a_enable_after_ack_low :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          sw_en[sb]
+      ) |-> $past(
+          !sw_ack[sb], SYNC_LAG
+      ));
+
+      a_on_after_ack_rise :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          sw_iso[sb]
+      ) |-> sw_en[sb] && $past(
+          sw_ack[sb] && sw_en[sb], SYNC_LAG
+      ));
+    end
+
+    // A bank whose switch is off holds no live register, reset included
+    for (sb = 0; sb < NUM_BANKS; sb = sb + 1) begin : g_live
+      a_int_off_not_live :
+      assert property (@(posedge clk)
+          !pw_int_switch_en[sb] |-> al_int_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+
+      a_fp_off_not_live :
+      assert property (@(posedge clk)
+          !pw_fp_switch_en[sb] |-> al_fp_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+    end
+  endgenerate
 
   // COVER
   c_int_replay :
