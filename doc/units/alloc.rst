@@ -108,6 +108,17 @@ candidates RN2 holds, so the power manager sees a bank as in use from the
 offer until the allocation makes it live. ``al_wake_req`` is raised while a
 pick is valid and the offer is smaller than ``rn_pick_need``.
 
+Group capacity
+--------------
+
+``al_group_cap`` is the largest group the picker can cover. It is the sum,
+over the banks with ``pm_bank_on`` or ``pm_bank_waking``, of each bank's
+offerable registers capped at two, which is the offer size before the limit
+of eight. It does not depend on ``rn_pick_valid``. The capacity is
+registered, so the value seen in cycle Y was computed from the state and the
+bank signals of cycle Y-1. This keeps the picker's sums off the power
+manager's decision paths. It reads zero in the first cycle after reset.
+
 Reset
 -----
 

@@ -31,6 +31,7 @@ module alp_alloc (
     al_bank_live,
     al_bank_awaiting,
     al_offer_bank,
+    al_group_cap,
     al_err_underflow,
     al_err_wfree
 );
@@ -92,6 +93,7 @@ module alp_alloc (
   output [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   output [NUM_BANKS-1:0] al_offer_bank;
+  output [CAP_W-1:0] al_group_cap;
   output al_err_underflow;
   output al_err_wfree;
 
@@ -310,6 +312,22 @@ module alp_alloc (
   assign al_cand_valid = cand_valid;
   assign al_cand_tag = cand_tag;
   assign al_offer_bank = pick_bank | held_bank;
+
+  // GROUP CAPACITY
+  // The offer size before the slot limit is the capacity, since it sums the
+  // free registers of powered and waking banks capped at two. Registered,
+  // so the power manager sees it a cycle late and takes no picker path.
+  reg [CAP_W-1:0] al_group_cap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_group_cap_q <= {CAP_W{1'b0}};
+    end else begin
+      al_group_cap_q <= pick_total[CAP_W-1:0];
+    end
+  end
+
+  assign al_group_cap = al_group_cap_q;
 
   // WAKE REQUEST
   assign al_wake_req = rn_pick_valid && (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});

@@ -110,6 +110,7 @@ struct Model {
   std::vector<int> held_prev;  // taken two cycles before
   int held_tid = 0;
   int occ_live[NB][NT];  // registered a cycle before
+  int cap_q = 0;         // group capacity, registered a cycle before
   bool err_under = false;
   bool err_wfree = false;
 
@@ -125,6 +126,7 @@ struct Model {
     held_tid = 0;
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
+    cap_q = 0;
     err_under = false;
     err_wfree = false;
   }
@@ -142,6 +144,20 @@ struct Model {
            std::find(held_prev.begin(), held_prev.end(), t) != held_prev.end();
   }
   bool offerable(int t) const { return is_reg(t) && !live(t) && !is_held(t); }
+  int bank_free(int b) const {
+    int n = 0;
+    for (int e = 0; e < BANK_REGS; e++)
+      if (offerable(tag_of(b, e))) n++;
+    return n;
+  }
+
+  // Free registers of powered and waking banks, at most two per bank
+  int capacity(const Inputs& in) const {
+    int cap = 0;
+    for (int b = 0; b < NB; b++)
+      if (in.on[b] || in.waking[b]) cap += std::min(bank_free(b), 2);
+    return cap;
+  }
 
   // Banks of the expected offer, one entry per candidate
   std::vector<int> offer_banks(const Inputs& in) const {
@@ -184,6 +200,7 @@ struct Model {
 
   // End of cycle
   void clock(const Inputs& in, const std::vector<int>& cands) {
+    int cap = capacity(in);
     bool under = false;
     for (int t = 0; t < TS; t++)
       if (raw(t) < 0) under = true;
@@ -229,6 +246,7 @@ struct Model {
     }
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
+    cap_q = cap;
     err_under = under;
     err_wfree = wfree;
   }
@@ -307,7 +325,7 @@ struct Stats {
   long allocs = 0, shares = 0, releases = 0, frees = 0, takes = 0, back_to_back = 0;
   long multi_release = 0, release_share = 0, alloc_release = 0, reads_at_max = 0;
   long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
-  long resets = 0, picks_after_reset = 0;
+  long resets = 0, picks_after_reset = 0, cap_short = 0;
 };
 
 // HARNESS
@@ -588,6 +606,10 @@ struct Bench {
     bool wake = in.pick_valid && (int)seq.size() < in.need;
     if (bool(dut->al_wake_req) != wake) fail("wake request", dut->al_wake_req, wake, in.need);
 
+    int cap = (int)dut->al_group_cap;
+    if (cap != model.cap_q) fail("group capacity", cap, model.cap_q);
+    stats.cap_short += model.cap_q < RW;
+
     // Count read ports
     for (int s = 0; s < RW; s++) {
       int got = (int)field_get(dut->al_cnt, s * CW, CW);
@@ -700,6 +722,7 @@ struct Bench {
                 c.multi_release, c.release_share, c.alloc_release, c.reads_at_max);
     std::printf("  underflows %ld wfrees %ld wakes %ld waking-offers %ld banks-off %ld resets %ld picks-after-reset %ld\n",
                 c.underflows, c.wfrees, c.wakes, c.waking_offers, c.banks_off, c.resets, c.picks_after_reset);
+    std::printf("  capacity below the width %ld\n", c.cap_short);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -726,7 +749,10 @@ struct Bench {
       require("resets", c.resets, 3);
       require("picks right after reset", c.picks_after_reset, 3);
     }
-    if (name == "fill") require("wake requests", c.wakes, 20);
+    if (name == "fill") {
+      require("wake requests", c.wakes, 20);
+      require("cycles with capacity below the width", c.cap_short, 20);
+    }
   }
 
   void tick() {
