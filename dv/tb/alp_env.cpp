@@ -114,6 +114,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   credit_to_grant_ = k_.credit;
   credit_returns_.clear();
   apb_phase_ = 0;
+  review_reset();
   for (int c = 0; c < 2; c++) {
     std::fill(last_read_alloc_[c].begin(), last_read_alloc_[c].end(), -1);
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
@@ -318,6 +319,8 @@ void AlpEnv::observe_replays() {
       miss |= slot_miss;
     }
     Uop& u = *p;
+    if (replayed) fp3_on_replay(p, rec);
+    else fp3_on_served(p);
     if (replayed) {
       stats_.replays++;
       if (conflict) stats_.conflict_replays++;
@@ -496,6 +499,7 @@ void AlpEnv::drive_redirects_and_commits() {
     Thread& th = threads_[t];
     UopP b = th.wbranch;
     if (!b || b->squashed || b->resolved || b->resolve_cycle < 0 || b->resolve_cycle > cycle_) continue;
+    if (park_holds(t)) continue;
     if (!b->ckpt_valid) {
       fail("mispredicted branch seq " + std::to_string(b->seq) + " holds no checkpoint");
       th.wbranch.reset();
@@ -558,9 +562,11 @@ void AlpEnv::drive_redirects_and_commits() {
   }
   if (!commits_now_.empty()) last_progress_ = cycle_;
 
+  park_redirect();
+
   // EXCEPTIONS AND FLUSHES
   for (int t = 0; t < k_.threads; t++) {
-    if (redirect_[t] || !chance(k_.exception)) continue;
+    if (redirect_[t] || (park_active() && t == k_.park_thread) || !chance(k_.exception)) continue;
     Thread& th = threads_[t];
     const bool empty = th.rob.empty();
     if (empty && !chance(k_.flush_empty)) continue;
@@ -649,6 +655,7 @@ void AlpEnv::drive_redirects_and_commits() {
 void AlpEnv::drive_resolutions() {
   resolves_now_.clear();
   for (int t = 0; t < k_.threads; t++) {
+    if (park_holds(t)) continue;
     for (auto& p : threads_[t].rob) {
       if (static_cast<int>(resolves_now_.size()) >= cfg_->br_resolve) break;
       Uop& u = *p;
@@ -734,7 +741,7 @@ bool AlpEnv::form_group(int tid) {
     branches += u->d.branch;
     if (!u->wrong) th.pos++;
     if (u->d.dst.valid) th.lval[u->d.dst.index()] = u->d.value;
-    if (u->d.branch && !u->wrong && !th.wrong && chance(k_.mispredict)) {
+    if (u->d.branch && !u->wrong && !th.wrong && chance(park_mispredict_chance(tid))) {
       u->mispredict = true;
       th.wrong = true;
       th.wrong_len = 0;
@@ -881,6 +888,8 @@ void AlpEnv::drive_issue() {
     int need[2];
     for (int c = 0; c < 2; c++) need[c] = (static_cast<int>(ops[c].size()) + cfg_->rd_ops[c] - 1) / cfg_->rd_ops[c];
     if (need[0] > free_slots[0] || need[1] > free_slots[1]) continue;
+    const int fp3_slot = k_.fp3_slot_rule ? fp3_pick_slot(p, static_cast<int>(ops[1].size()), taken[1], held[1]) : -1;
+    if (fp3_slot == -2) continue;
 
     if (need[0] + need[1] == 0) {
       // nothing to read
@@ -914,7 +923,9 @@ void AlpEnv::drive_issue() {
         SlotRec sr;
         sr.cls = c;
         sr.slot = 0;
-        if (own) {
+        if (c == 1 && fp3_slot >= 0) {
+          sr.slot = fp3_slot;
+        } else if (own) {
           while (!((own >> sr.slot) & 1)) sr.slot++;
           own &= ~(1ULL << sr.slot);
         } else {
@@ -947,6 +958,7 @@ void AlpEnv::drive_issue() {
     u.last_issue = cycle_;
     u.last_slots[0] = slots_now[0];
     u.last_slots[1] = slots_now[1];
+    if (k_.fp3_slot_rule && need[1] == 1) fp3_on_attempt(p, ops[1], __builtin_ctzll(slots_now[1]), clean);
   }
 
   // drive the ports and collect figures
@@ -1322,6 +1334,7 @@ bool AlpEnv::step() {
   }
   for (int t = 0; t < k_.threads; t++)
     if (threads_[t].walk_until > cycle_) stats_.walk_cycles++;
+  review_cycle_end();
 
   // port checks of the power manager, after this cycle's allocations and releases reach the model
   power_.sample(cycle_, false, get_field(top_->lm_stall, 0, cfg_->num_threads));

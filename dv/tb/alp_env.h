@@ -50,6 +50,14 @@ struct EnvKnobs {
   int max_attempts = 12;
   bool retry_timed = false;      // replayed micro-ops retried two cycles after issue, same slots
   bool cache_fp = true;
+  // parked rename groups
+  int park_thread = -1;          // thread driven into checkpoint stalls, -1 off
+  long park_wait = 800;          // longest wait for the parked state
+  long park_release = 200;       // cycles of free resolutions after each redirect
+  int park_settle = 3;           // parked cycles before the redirect
+  // three-source FP slot rule
+  bool fp3_slot_rule = false;
+  int fp3_bound = 3;             // attempts of a micro-op that follows the rule, 0 for no check
   long watchdog = 3000;
   std::vector<long> reset_at;
   long release_free_at = -1;     // error injection cycles
@@ -104,6 +112,18 @@ struct EnvStats {
   long window_cycles = 0;        // traffic cycles after the warm-up
   long window_uops = 0;          // micro-ops renamed in them
   long timed_retries = 0;        // clean retries in the same slots two cycles after issue
+  // parked rename groups
+  long parked_cycles = 0;        // a thread parked for checkpoints
+  long parked_other_full = 0;    // ... while the other thread had a full group accepted
+  long parked_redirects[3] = {0, 0, 0};  // mispredict, exception, flush of a parked thread
+  long park_timeouts = 0;
+  // three-source FP slot rule
+  long fp3_first[8] = {};        // first attempts with three tags in one bank, per FP slot
+  long fp3_back_to_back[8] = {}; // ... in the cycle after the slot's previous one was served
+  long fp3_fills = 0;            // such micro-ops replayed and later served
+  long fp3_served = 0;           // rule-following micro-ops served after a replay
+  long fp3_attempts_max = 0;
+  long fp3_live_max = 0;         // three-source micro-ops renamed and not yet served
 };
 
 class AlpEnv {
@@ -224,6 +244,18 @@ class AlpEnv {
   void note_wait();
   bool power_reset_due();
   void queue_state_read(bool after_reset);
+  // parked rename groups and the three-source FP slot rule
+  void review_reset();
+  bool park_active() const { return k_.park_thread >= 0 && k_.park_thread < k_.threads && measuring_; }
+  bool park_detect(int tid) const;
+  double park_mispredict_chance(int tid) const;
+  bool park_holds(int tid) const;
+  void park_redirect();
+  void review_cycle_end();
+  int fp3_pick_slot(const UopP& p, int fp_ops, uint64_t taken, uint64_t held) const;
+  void fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean);
+  void fp3_on_replay(const UopP& p, const IssueRec& rec);
+  void fp3_on_served(const UopP& p);
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -311,6 +343,17 @@ class AlpEnv {
   std::vector<long> alloc_cycle_[2];
   long last_sat_cycle_ = -100;
   long last_mispredict_cycle_ = -100;
+
+  // parked rename groups
+  bool park_hold_ = false;       // resolutions of the parked thread held
+  int park_kind_ = 0;            // redirect of the next parked phase
+  long park_phase_start_ = 0;
+  int parked_run_ = 0;
+  bool parked_now_ = false;
+  // three-source FP slot rule
+  UopP fp3_owner_[8];
+  long fp3_free_at_[8] = {};
+  long fp3_served_at_[8] = {-10, -10, -10, -10, -10, -10, -10, -10};
 };
 
 #endif

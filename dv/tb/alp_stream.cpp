@@ -1,5 +1,6 @@
 #include "alp_stream.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <fstream>
 #include <sstream>
@@ -262,6 +263,34 @@ void UopStream::generate_one() {
         d.dst.valid = true;
         d.dst.num = 1 + static_cast<int>(rng_() % 8);
         d.src[0] = pick_src(0);
+      }
+      break;
+    }
+    case FP3_BANK: {
+      // Full groups of three-source FP micro-ops. Each reads the registers
+      // written by one pair of slots in the group before and by one slot of
+      // that pair two groups before. The allocator gives a pair of slots two
+      // registers of one bank, and the most occupied bank again in the next
+      // group, so the three sources mostly sit in one bank.
+      const int width = std::max(2, knobs_.group_width);
+      const long group = static_cast<long>(pos) / width;
+      const int slot = static_cast<int>(pos % width);
+      const int pairs = width / 2;
+      auto reg_of = [&](long g, int s) { return static_cast<int>((g % 3) * width + s); };
+      d.dst.valid = true;
+      d.dst.fp = 1;
+      d.dst.num = reg_of(group, slot);
+      const int pair = static_cast<int>((slot / 2 + group) % pairs);
+      for (int k = 0; k < 3; k++) {
+        d.src[k].valid = true;
+        d.src[k].fp = 1;
+      }
+      if (group >= 2) {
+        d.src[0].num = reg_of(group - 1, 2 * pair);
+        d.src[1].num = reg_of(group - 1, 2 * pair + 1);
+        d.src[2].num = reg_of(group - 2, 2 * pair + (slot & 1));
+      } else {
+        for (int k = 0; k < 3; k++) d.src[k].num = static_cast<int>(rng_() % 32);
       }
       break;
     }

@@ -21,6 +21,7 @@ struct MixKnobs {
   int regs = 31;            // logical registers used per class
   double three_src = 0.3;   // FP micro-ops with three sources
   double x0 = 0.06;         // integer source x0
+  int group_width = 8;      // rename slots, for streams laid out by group
 };
 
 // Result of a micro-op from its sources, the team's toy ALU
@@ -29,7 +30,7 @@ uint64_t toy_alu(uint64_t pos, int dst, const uint64_t* src);
 // Micro-op stream of one thread, from a file or generated on demand
 class UopStream {
  public:
-  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY };
+  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY, FP3_BANK };
 
   UopStream() {}
   bool open_file(const std::string& path, std::string& err);

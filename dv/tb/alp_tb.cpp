@@ -96,6 +96,18 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
   k.retry_timed = o.num("retry-timed", 0) != 0;
   k.cache_fp = o.num("cache-fp", 1) != 0;
+  // parked rename groups, three-source FP slot rule
+  k.park_thread = static_cast<int>(o.num("park-thread", k.park_thread));
+  k.park_wait = static_cast<long>(o.num("park-wait", k.park_wait));
+  k.park_release = static_cast<long>(o.num("park-release", k.park_release));
+  k.park_settle = static_cast<int>(o.num("park-settle", k.park_settle));
+  bool fp3_traffic = false;
+  for (const char* g : {"gen", "gen0", "gen1"}) {
+    const std::string kind = o.str(g, "");
+    fp3_traffic |= kind == "fp3" || kind == "fp3-bank";
+  }
+  k.fp3_slot_rule = o.num("fp3-slot-rule", fp3_traffic) != 0;
+  k.fp3_bound = static_cast<int>(o.num("fp3-bound", k.fp3_bound));
   k.watchdog = static_cast<long>(o.num("watchdog", k.watchdog));
   k.release_free_at = static_cast<long>(o.num("release-free-at", k.release_free_at));
   k.write_free_at = static_cast<long>(o.num("write-free-at", k.write_free_at));
@@ -127,6 +139,7 @@ static UopStream::Kind stream_kind(const std::string& name) {
   if (name == "move-loop") return UopStream::MOVE_LOOP;
   if (name == "boundary") return UopStream::BOUNDARY;
   if (name == "fp3") return UopStream::FP3;
+  if (name == "fp3-bank") return UopStream::FP3_BANK;
   if (name == "branchy") return UopStream::BRANCHY;
   return UopStream::RANDOM;
 }
@@ -181,6 +194,7 @@ int main(int argc, char** argv) {
   mix.regs = static_cast<int>(o.num("mix-regs", mix.regs));
   mix.x0 = o.num("mix-x0", mix.x0);
   mix.no_dst = o.num("mix-no-dst", mix.no_dst);
+  mix.group_width = cfg.rn_width;
   for (int t = 0; t < 2; t++) {
     const std::string file = o.str("stream" + std::to_string(t), "");
     if (!file.empty()) {
@@ -235,6 +249,40 @@ int main(int argc, char** argv) {
   need_cover("need-timed-retry", s.timed_retries, "retry in the same slots two cycles after issue");
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
+
+  // PARKED GROUPS AND THREE-SOURCE FP SLOTS
+  if (knobs.park_thread >= 0) {
+    std::printf("COVER parked_cycles %ld parked_other_full_groups %ld parked_mispredicts %ld parked_exceptions %ld "
+                "parked_flushes %ld park_timeouts %ld\n",
+                s.parked_cycles, s.parked_other_full, s.parked_redirects[0], s.parked_redirects[1],
+                s.parked_redirects[2], s.park_timeouts);
+    need_cover("need-parked", knobs.threads == 2 ? s.parked_other_full : s.parked_cycles,
+               knobs.threads == 2 ? "full group of one thread while the other is parked for checkpoints"
+                                  : "group parked for checkpoints");
+  }
+  need_cover("need-parked-mispredict", s.parked_redirects[0], "mispredict of a thread with its group parked");
+  need_cover("need-parked-exception", s.parked_redirects[1], "exception of a thread with its group parked");
+  need_cover("need-parked-flush", s.parked_redirects[2], "flush of a thread with its group parked");
+  if (knobs.fp3_slot_rule) {
+    long first_min = -1;
+    long back_min = -1;
+    std::printf("COVER fp3_one_bank_first");
+    for (int slot = 0; slot < cfg.rd_slots[1]; slot++) {
+      std::printf(" %ld", s.fp3_first[slot]);
+      first_min = first_min < 0 ? s.fp3_first[slot] : std::min(first_min, s.fp3_first[slot]);
+      back_min = back_min < 0 ? s.fp3_back_to_back[slot] : std::min(back_min, s.fp3_back_to_back[slot]);
+    }
+    std::printf(" back_to_back");
+    for (int slot = 0; slot < cfg.rd_slots[1]; slot++) std::printf(" %ld", s.fp3_back_to_back[slot]);
+    std::printf(" one_bank_served_after_replay %ld served_after_replay %ld live_max %ld cache_entries %d\n",
+                s.fp3_fills, s.fp3_served, s.fp3_live_max, cfg.rc_entries[1]);
+    measure("fp3_attempts_longest", build, s.fp3_attempts_max);
+    need_cover("need-fp3-one-bank", first_min, "three-source micro-op with three tags in one bank on every FP slot");
+    need_cover("need-fp3-back-to-back", back_min, "such micro-ops back to back on every FP slot");
+    need_cover("need-fp3-fill", s.fp3_fills, "three tags in one bank, replayed and served on a retry");
+    need_cover("need-fp3-full", s.fp3_live_max > cfg.rc_entries[1] ? 1 : 0,
+               "more live three-source micro-ops than FP cache entries");
+  }
 
   // POWER
   const PowerStats& ps = env.power().stats();

@@ -67,6 +67,11 @@ struct Uop {
   // protocol errors driven on purpose
   bool x0_dst = false;   // shown with integer x0 as destination
   bool no_ckpt = false;  // third branch of its group
+
+  // three-source FP slot rule
+  int fp3_slot = -1;       // FP read slot whose fill entries it holds
+  int fp3_attempts = 0;    // attempts since its slot's fill entries were free
+  bool fp3_one_bank = false;
 };
 
 typedef std::shared_ptr<Uop> UopP;
