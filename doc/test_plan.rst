@@ -82,7 +82,8 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Design review
      - ``dr1_boundary``, ``dr2_ckpt_credit``, ``dr3_one_bank``,
        ``dr4_bus_hints``, ``dr5_move_loop``, ``dr5_move_loop_mispredict``,
-       ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``
+       ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``, ``dr11_fp3_fills``,
+       ``dr12_parked_redirect``
    * - Requirement corner cases
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
        ``corner_walk_other`` (large), ``corner_walk`` (small)
@@ -102,6 +103,87 @@ specification. A directed test also fails when its cover points are not hit.
 The cover points are a replay, a move count saturation, a mispredict, a
 mispredict next to a saturated move, a read of a freed and reallocated tag, a
 full group of one thread during the other's walk, and an exception or flush.
+
+Parked groups and FP replay fills
+---------------------------------
+
+Two directed tests follow cases of the design review, each on both builds.
+
+``dr12_parked_redirect`` drives one thread into checkpoint stalls so that its
+group is parked, and then redirects it. The harness holds every branch
+resolution of that thread, so its checkpoints are used up while the other
+thread runs a random mix with few branches at full width. When the parked
+state has been seen for three cycles the thread gets a mispredict, an
+exception or a flush, in turn, one per phase. Resolutions are then let go for
+200 cycles before the next phase. A mispredict phase makes the first
+correct-path branch of the phase mispredict and names its checkpoint, so the
+wrong path behind it also takes checkpoints. The redirect must kill the parked
+group with the groups in the rename stages. A group that survives shows up on
+the rename output where the model expects none or another group, and every
+operand and release is checked as usual. The small build has one thread and
+no checkpoint reserve, so there the test is the same without the other
+thread.
+
+The parked state is taken from the ports and the model, never from the
+design. The thread's ready is low, its oldest accepted group is at least four
+cycles old and has a branch, the checkpoints the model counts live leave it
+fewer than its branches (after the other thread's live checkpoints or its
+reserve of two, whichever is more), and output credit and registers are
+ample. Checkpoints held by a group of the other thread in the second rename
+stage are not counted, so the check can miss a parked cycle but never reports
+a false one.
+
+``dr11_fp3_fills`` runs full groups of three-source FP micro-ops. Each reads
+the registers written by a pair of slots of the group before and one slot of
+that pair two groups before. The allocator places a pair of slots in one bank,
+and mostly in the same bank from one group to the next, so most micro-ops find
+their three sources in one bank. Retries go first, oldest first, and the FP
+register cache is on. The issue model follows the slot rule of the register
+cache:
+
+- A three-source micro-op that is replayed owns the fill entries of its FP
+  slot and is retried in that slot.
+- No other three-source micro-op is issued in that slot until the owner is
+  served, or until the cycle after a redirect of its thread squashes it.
+  Micro-ops with fewer FP sources may use the slot meanwhile.
+
+The rule is on by default whenever a thread runs the ``fp3`` or ``fp3-bank``
+generator (``--fp3-slot-rule``), so ``dr6_fp3_cache_on``,
+``dr6_fp3_cache_off`` and ``retry_bound_fp3`` follow it too. A micro-op that
+follows the rule, has only FP sources and meets no bus hint or closed bank
+must be served within 3 attempts, its first included (``--fp3-bound``). The
+interface specification gives a bound only for retries two cycles after each
+replay in the same slot, so this figure is an assumption of the test: with
+the fills kept, the retry needs one port. A redirect of the owner's thread
+starts its count again, because it frees the fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Option
+     - Test
+   * - Full group of the other thread accepted while one thread is parked
+       (large), a parked cycle (small)
+     - ``--need-parked``
+     - ``dr12_parked_redirect``
+   * - Mispredict, exception and flush of a thread with its group parked
+     - ``--need-parked-mispredict``, ``--need-parked-exception``,
+       ``--need-parked-flush``
+     - ``dr12_parked_redirect``
+   * - First attempt with three different tags in one bank, on every FP slot
+     - ``--need-fp3-one-bank``
+     - ``dr11_fp3_fills``
+   * - Such a micro-op in the cycle its slot's previous owner was served, or
+       the next, on every FP slot
+     - ``--need-fp3-back-to-back``
+     - ``dr11_fp3_fills``
+   * - Such a micro-op replayed and served on a retry
+     - ``--need-fp3-fill``
+     - ``dr11_fp3_fills``
+   * - More live three-source micro-ops than FP cache entries
+     - ``--need-fp3-full``
+     - ``dr11_fp3_fills``
 
 Bank power
 ----------
