@@ -35,14 +35,11 @@ module alp_rcache (
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
-  localparam FP_FILLS = FP_RD_SLOTS * 2;
-  localparam NUM_FILLS = IS_FP ? FP_FILLS : 0;
-  localparam NUM_CANDS = NUM_FILLS + WB_PORTS;
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
+  localparam NUM_CANDS = WB_PORTS;
   localparam LIST_LEN = 2 * NUM_CANDS;
-  localparam HOLD_MAX = RC_ENTRIES - 2;
-  localparam SUM_W = 6;  // holds 0..RC_ENTRIES
   localparam USES = RN_WIDTH * NUM_SRCS;
-  localparam REDIR_WINDOW = 2;  // cycles a redirect still releases fills
+  localparam REDIR_WINDOW = 2;  // cycles after a redirect that drop its fills
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
 
   input clk;
@@ -75,7 +72,7 @@ module alp_rcache (
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
 
   // REPLAY FILLS
-  // The integer instance takes no fills and has no held entries.
+  // The integer instance ignores the fills and redirects.
   /* verilator lint_off UNUSEDSIGNAL */
   input [FP_FILLS-1:0] ra_fill_valid;
   input [FP_FILLS*TAG_W-1:0] ra_fill_tag;
@@ -94,14 +91,21 @@ module alp_rcache (
 
   // ENTRY STATE
   reg [RC_ENTRIES-1:0] rc_valid_q;
-  reg [RC_ENTRIES-1:0] rc_held_q;
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
-  reg [RC_ENTRIES*THREAD_W-1:0] rc_tid_q;
+
+  // FILL ENTRY STATE
+  // Present in both classes; the integer instance never takes a fill, so its
+  // fill entries stay invalid and are removed by synthesis.
+  reg [FP_FILLS-1:0] rc_fill_valid_q;
+  reg [FP_FILLS*TAG_W-1:0] rc_fill_tag_q;
+  reg [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
+  reg [FP_RD_SLOTS*THREAD_W-1:0] rc_fill_tid_q;  // thread of the slot's fills
 
   // LOOKUP R0
   // A request for a tag freed in this cycle misses, whatever the entries hold.
+  // Fill entries answer whether or not the cache is enabled.
   reg [OPNDS-1:0] rc_hit_r0;
   reg [OPNDS*DATA_W-1:0] rc_data_r0;
   reg [DATA_W-1:0] rc_lookup_data;
@@ -120,10 +124,17 @@ module alp_rcache (
       rc_lookup_hit  = 1'b0;
       rc_lookup_data = {DATA_W{1'b0}};
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        if (rc_valid_q[i] && (cs_rc_en || rc_held_q[i]) &&
-            rc_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+        if (rc_valid_q[i] && cs_rc_en && rc_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
           rc_lookup_hit  = 1'b1;
           rc_lookup_data = rc_lookup_data | rc_data_q[i*DATA_W+:DATA_W];
+        end
+      end
+
+      // A fill and a use-based entry of one tag hold the same value.
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        if (rc_fill_valid_q[i] && rc_fill_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+          rc_lookup_hit  = 1'b1;
+          rc_lookup_data = rc_lookup_data | rc_fill_data_q[i*DATA_W+:DATA_W];
         end
       end
 
@@ -136,31 +147,14 @@ module alp_rcache (
   assign rc_data = rc_data_r0;
 
   // INSERT REQUESTS WB1
-  // Replay fills come first, so they win victims over use-based inserts.
   reg [NUM_CANDS-1:0] rc_cand_valid_wb1;
-  reg [NUM_CANDS-1:0] rc_cand_fill_wb1;
   reg [NUM_CANDS*TAG_W-1:0] rc_cand_tag_wb1;
   reg [NUM_CANDS*DATA_W-1:0] rc_cand_data_wb1;
-  reg [NUM_CANDS*THREAD_W-1:0] rc_cand_tid_wb1;
 
   always @* begin
-    rc_cand_valid_wb1 = {NUM_CANDS{1'b0}};
-    rc_cand_fill_wb1  = {NUM_CANDS{1'b0}};
-    rc_cand_tag_wb1   = {NUM_CANDS * TAG_W{1'b0}};
-    rc_cand_data_wb1  = {NUM_CANDS * DATA_W{1'b0}};
-    rc_cand_tid_wb1   = {NUM_CANDS * THREAD_W{1'b0}};
-    for (c = 0; c < NUM_FILLS; c = c + 1) begin
-      rc_cand_valid_wb1[c] = ra_fill_valid[c];
-      rc_cand_fill_wb1[c] = 1'b1;
-      rc_cand_tag_wb1[c*TAG_W+:TAG_W] = ra_fill_tag[c*TAG_W+:TAG_W];
-      rc_cand_data_wb1[c*DATA_W+:DATA_W] = ra_fill_data[c*DATA_W+:DATA_W];
-      rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] = ra_fill_tid[c*THREAD_W+:THREAD_W];
-    end
-    for (c = 0; c < WB_PORTS; c = c + 1) begin
-      rc_cand_valid_wb1[NUM_FILLS+c] = wb_wb1_valid[c];
-      rc_cand_tag_wb1[(NUM_FILLS+c)*TAG_W+:TAG_W] = wb_wb1_tag[c*TAG_W+:TAG_W];
-      rc_cand_data_wb1[(NUM_FILLS+c)*DATA_W+:DATA_W] = wb_wb1_data[c*DATA_W+:DATA_W];
-    end
+    rc_cand_valid_wb1 = wb_wb1_valid;
+    rc_cand_tag_wb1   = wb_wb1_tag;
+    rc_cand_data_wb1  = wb_wb1_data;
   end
 
   // USE TABLE
@@ -185,39 +179,6 @@ module alp_rcache (
       .rc_alloc_valid_q(rc_alloc_valid_q),
       .rc_alloc_tag_q  (rc_alloc_tag_q)
   );
-
-  // HELD ENTRY COUNT
-  reg [SUM_W-1:0] rc_held_count;
-
-  always @* begin
-    rc_held_count = {SUM_W{1'b0}};
-    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-      rc_held_count = rc_held_count + {{(SUM_W - 1) {1'b0}}, rc_held_q[i]};
-    end
-  end
-
-  // REDIRECT WINDOW
-  // A fill reaches the cache a cycle after its grant, and the issue side may
-  // still issue in the cycle after a redirect. Fills of a thread redirected
-  // in this cycle or the REDIR_WINDOW cycles before are therefore not held,
-  // because their micro-ops may never retry.
-  reg [REDIR_WINDOW*NUM_THREADS-1:0] rc_redir_q;
-  reg [NUM_THREADS-1:0] rc_redir_recent;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rc_redir_q <= {REDIR_WINDOW * NUM_THREADS{1'b0}};
-    end else if (IS_FP != 0) begin
-      rc_redir_q <= {rc_redir_q[(REDIR_WINDOW-1)*NUM_THREADS-1:0], redir_valid};
-    end
-  end
-
-  always @* begin
-    rc_redir_recent = redir_valid;
-    for (s = 0; s < REDIR_WINDOW; s = s + 1) begin
-      rc_redir_recent = rc_redir_recent | rc_redir_q[s*NUM_THREADS+:NUM_THREADS];
-    end
-  end
 
   // STALE TAGS
   // A tag freed in this cycle or allocated in the previous cycle must not be
@@ -258,25 +219,168 @@ module alp_rcache (
     end
   end
 
+  // REDIRECT WINDOW
+  // A fill reaches the cache a cycle after its grant, and the issue side may
+  // still issue in the cycle after a redirect. Fills of a thread redirected
+  // in this cycle or the REDIR_WINDOW cycles before are dropped, because
+  // their micro-ops may never retry and would hold the slot's entries.
+  reg [REDIR_WINDOW*NUM_THREADS-1:0] rc_redir_q;
+  reg [NUM_THREADS-1:0] rc_redir_recent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_redir_q <= {REDIR_WINDOW * NUM_THREADS{1'b0}};
+    end else if (IS_FP != 0) begin
+      rc_redir_q <= {rc_redir_q[(REDIR_WINDOW-1)*NUM_THREADS-1:0], redir_valid};
+    end
+  end
+
+  always @* begin
+    rc_redir_recent = redir_valid;
+    for (s = 0; s < REDIR_WINDOW; s = s + 1) begin
+      rc_redir_recent = rc_redir_recent | rc_redir_q[s*NUM_THREADS+:NUM_THREADS];
+    end
+  end
+
+  // FILL RELEASE R1
+  // A slot's fills are released when all three operands of the slot are
+  // served and the served tags cover every fill the slot keeps, which under
+  // the issue rule is the retry of the micro-op that filled them, or when
+  // that micro-op's thread is redirected.
+  reg [FP_RD_SLOTS-1:0] rc_fill_busy;
+  reg [FP_RD_SLOTS-1:0] rc_fill_release;
+  reg rc_fill_covered;
+  reg rc_fill_seen;
+
+  always @* begin
+    for (s = 0; s < FP_RD_SLOTS; s = s + 1) begin
+      rc_fill_busy[s] = |rc_fill_valid_q[s*RC_FILL_SLOT+:RC_FILL_SLOT];
+      rc_fill_covered = &ra_served_valid[s*FP_RD_OPS+:FP_RD_OPS];
+      for (f = 0; f < RC_FILL_SLOT; f = f + 1) begin
+        rc_fill_seen = 1'b0;
+        for (d = 0; d < FP_RD_OPS; d = d + 1) begin
+          if (ra_served_tag[(s*FP_RD_OPS+d)*TAG_W+:TAG_W] ==
+              rc_fill_tag_q[(s*RC_FILL_SLOT+f)*TAG_W+:TAG_W]) begin
+            rc_fill_seen = 1'b1;
+          end
+        end
+        if (rc_fill_valid_q[s*RC_FILL_SLOT+f] && !rc_fill_seen) begin
+          rc_fill_covered = 1'b0;
+        end
+      end
+
+      rc_fill_release[s] = rc_fill_covered;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (redir_valid[t] && rc_fill_tid_q[s*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
+          rc_fill_release[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // FILL TAKE R1
+  // A fill is taken only into a slot that kept no fill at the start of the
+  // cycle. A split micro-op that finds its slot still held is replayed as
+  // usual, and its values are not kept.
+  reg [FP_FILLS-1:0] rc_fill_take;
+  reg [FP_FILLS-1:0] rc_fill_kill;
+  reg rc_fill_stale;
+  reg rc_fill_late;
+
+  always @* begin
+    for (f = 0; f < FP_FILLS; f = f + 1) begin
+      rc_fill_stale = 1'b0;
+      rc_fill_kill[f] = 1'b0;
+      for (d = 0; d < RL_SLOTS; d = d + 1) begin
+        if (al_free_valid[d] && al_free_tag[d*TAG_W+:TAG_W] == ra_fill_tag[f*TAG_W+:TAG_W]) begin
+          rc_fill_stale = 1'b1;
+        end
+        if (al_free_valid[d] && al_free_tag[d*TAG_W+:TAG_W] == rc_fill_tag_q[f*TAG_W+:TAG_W]) begin
+          rc_fill_kill[f] = 1'b1;
+        end
+      end
+      for (d = 0; d < RN_WIDTH; d = d + 1) begin
+        if (rc_alloc_valid_q[d] && rc_alloc_tag_q[d*TAG_W+:TAG_W] == ra_fill_tag[f*TAG_W+:TAG_W]) begin
+          rc_fill_stale = 1'b1;
+        end
+        if (rc_alloc_valid_q[d] &&
+            rc_alloc_tag_q[d*TAG_W+:TAG_W] == rc_fill_tag_q[f*TAG_W+:TAG_W]) begin
+          rc_fill_kill[f] = 1'b1;
+        end
+      end
+
+      rc_fill_late = 1'b0;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (rc_redir_recent[t] && ra_fill_tid[f*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
+          rc_fill_late = 1'b1;
+        end
+      end
+
+      rc_fill_take[f] = (IS_FP != 0) && ra_fill_valid[f] && !rc_fill_busy[f/RC_FILL_SLOT] &&
+          !rc_fill_stale && !rc_fill_late && ra_fill_tag[f*TAG_W+:TAG_W] != ZERO_TAG;
+    end
+  end
+
+  // FILL UPDATE
+  reg [FP_FILLS-1:0] rc_fill_valid_d;
+  reg [FP_FILLS*TAG_W-1:0] rc_fill_tag_d;
+  reg [FP_FILLS*DATA_W-1:0] rc_fill_data_d;
+  reg [FP_RD_SLOTS*THREAD_W-1:0] rc_fill_tid_d;
+
+  always @* begin
+    for (f = 0; f < FP_FILLS; f = f + 1) begin
+      if (rc_fill_take[f]) begin
+        rc_fill_valid_d[f] = 1'b1;
+        rc_fill_tag_d[f*TAG_W+:TAG_W] = ra_fill_tag[f*TAG_W+:TAG_W];
+        rc_fill_data_d[f*DATA_W+:DATA_W] = ra_fill_data[f*DATA_W+:DATA_W];
+      end else begin
+        rc_fill_valid_d[f] = rc_fill_valid_q[f] && !rc_fill_release[f/RC_FILL_SLOT] &&
+            !rc_fill_kill[f];
+        rc_fill_tag_d[f*TAG_W+:TAG_W] = rc_fill_tag_q[f*TAG_W+:TAG_W];
+        rc_fill_data_d[f*DATA_W+:DATA_W] = rc_fill_data_q[f*DATA_W+:DATA_W];
+      end
+    end
+
+    for (s = 0; s < FP_RD_SLOTS; s = s + 1) begin
+      rc_fill_tid_d[s*THREAD_W+:THREAD_W] = rc_fill_tid_q[s*THREAD_W+:THREAD_W];
+      for (f = RC_FILL_SLOT - 1; f >= 0; f = f - 1) begin
+        if (rc_fill_take[s*RC_FILL_SLOT+f]) begin
+          rc_fill_tid_d[s*THREAD_W+:THREAD_W] = ra_fill_tid[(s*RC_FILL_SLOT+f)*THREAD_W+:THREAD_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_fill_valid_q <= {FP_FILLS{1'b0}};
+      rc_fill_tid_q   <= {FP_RD_SLOTS * THREAD_W{1'b0}};
+    end else begin
+      rc_fill_valid_q <= rc_fill_valid_d;
+      rc_fill_tid_q   <= rc_fill_tid_d;
+    end
+  end
+
+  // Fill tags and values are qualified by rc_fill_valid_q and need no reset.
+  always @(posedge clk) begin
+    rc_fill_tag_q  <= rc_fill_tag_d;
+    rc_fill_data_q <= rc_fill_data_d;
+  end
+
   // INSERT QUALIFY WB1
-  // A request is dropped for a repeated tag, a stale tag or the zero tag. A
-  // fill is held unless its thread was redirected lately, and is dropped once
-  // the held entries would pass HOLD_MAX.
+  // A request is dropped for a repeated tag, a stale tag or the zero tag, and
+  // is taken only while the cache is enabled and its tag has uses left.
   reg [NUM_CANDS-1:0] rc_take_wb1;
-  reg [NUM_CANDS-1:0] rc_hold_wb1;
   reg [NUM_CANDS-1:0] rc_inplace_wb1;
   reg [NUM_CANDS-1:0] rc_seek_wb1;
   reg [NUM_CANDS*RC_ENTRIES-1:0] rc_match_wb1;
   reg [NUM_CANDS*NUM_CANDS-1:0] rc_need_rank_wb1;  // one-hot
   reg [LIST_LEN*NUM_CANDS-1:0] rc_need_ahead;
   reg [RC_ENTRIES-1:0] rc_inplace_mask_wb1;
-  reg [SUM_W-1:0] rc_hold_seen;
   reg rc_cand_ok;
-  reg rc_cand_redir;
   reg rc_cand_useful;
 
   always @* begin
-    rc_hold_seen = rc_held_count;
     rc_inplace_mask_wb1 = {RC_ENTRIES{1'b0}};
     for (c = 0; c < NUM_CANDS; c = c + 1) begin
       rc_cand_ok = rc_cand_valid_wb1[c] && rc_cand_tag_wb1[c*TAG_W+:TAG_W] != ZERO_TAG;
@@ -290,25 +394,8 @@ module alp_rcache (
         rc_cand_ok = 1'b0;
       end
 
-      rc_cand_redir = 1'b0;
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        if (rc_redir_recent[t] && rc_cand_tid_wb1[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
-          rc_cand_redir = 1'b1;
-        end
-      end
-
       rc_cand_useful = cs_rc_en && rc_cand_count_wb1[c*USE_W+:USE_W] != {USE_W{1'b0}};
-
-      if (rc_cand_fill_wb1[c] && !rc_cand_redir) begin
-        rc_take_wb1[c] = rc_cand_ok && rc_hold_seen < HOLD_MAX;
-        rc_hold_wb1[c] = rc_take_wb1[c];
-        if (rc_cand_ok) begin
-          rc_hold_seen = rc_hold_seen + 1'b1;
-        end
-      end else begin
-        rc_take_wb1[c] = rc_cand_ok && rc_cand_useful;
-        rc_hold_wb1[c] = 1'b0;
-      end
+      rc_take_wb1[c] = rc_cand_ok && rc_cand_useful;
 
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
         rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] &&
@@ -419,18 +506,13 @@ module alp_rcache (
 
   // ENTRY UPDATE
   reg [RC_ENTRIES-1:0] rc_write;
-  reg [RC_ENTRIES-1:0] rc_hold_clear;
   reg [RC_ENTRIES-1:0] rc_valid_d;
-  reg [RC_ENTRIES-1:0] rc_held_d;
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_d;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_d;
-  reg [RC_ENTRIES*THREAD_W-1:0] rc_tid_d;
   reg [TAG_W-1:0] rc_new_tag;
   reg [DATA_W-1:0] rc_new_data;
   reg [USE_W-1:0] rc_new_rem;
-  reg [THREAD_W-1:0] rc_new_tid;
-  reg rc_new_hold;
 
   always @* begin
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
@@ -438,38 +520,24 @@ module alp_rcache (
       rc_new_tag  = {TAG_W{1'b0}};
       rc_new_data = {DATA_W{1'b0}};
       rc_new_rem  = {USE_W{1'b0}};
-      rc_new_tid  = {THREAD_W{1'b0}};
-      rc_new_hold = 1'b0;
       for (c = 0; c < NUM_CANDS; c = c + 1) begin
         if (rc_write_wb1[c] && rc_target_wb1[c*RC_ENTRIES+i]) begin
           rc_write[i] = 1'b1;
           rc_new_tag  = rc_new_tag | rc_cand_tag_wb1[c*TAG_W+:TAG_W];
           rc_new_data = rc_new_data | rc_cand_data_wb1[c*DATA_W+:DATA_W];
           rc_new_rem  = rc_new_rem | rc_cand_count_wb1[c*USE_W+:USE_W];
-          rc_new_tid  = rc_new_tid | rc_cand_tid_wb1[c*THREAD_W+:THREAD_W];
-          rc_new_hold = rc_new_hold | rc_hold_wb1[c];
-        end
-      end
-
-      rc_hold_clear[i] = rc_served_hit[i];
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        if (redir_valid[t] && rc_tid_q[i*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
-          rc_hold_clear[i] = 1'b1;
         end
       end
 
       // An insert overwrites whatever the entry held, the kill and the
       // served decrement of its old tag included.
       if (rc_write[i]) begin
-        rc_held_d[i] = (IS_FP != 0) && (rc_new_hold || (rc_held_q[i] && !rc_hold_clear[i]));
         rc_valid_d[i] = 1'b1;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_new_tag;
         rc_data_d[i*DATA_W+:DATA_W] = rc_new_data;
         rc_rem_d[i*USE_W+:USE_W] = rc_new_rem;
-        rc_tid_d[i*THREAD_W+:THREAD_W] = rc_new_hold ? rc_new_tid : rc_tid_q[i*THREAD_W+:THREAD_W];
       end else begin
-        rc_held_d[i] = (IS_FP != 0) && rc_held_q[i] && !rc_hold_clear[i] && !rc_kill[i];
-        rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && (cs_rc_en || rc_held_d[i]);
+        rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && cs_rc_en;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_tag_q[i*TAG_W+:TAG_W];
         rc_data_d[i*DATA_W+:DATA_W] = rc_data_q[i*DATA_W+:DATA_W];
         if (rc_rem_q[i*USE_W+:USE_W] > rc_served_count[i*USE_W+:USE_W]) begin
@@ -477,7 +545,6 @@ module alp_rcache (
         end else begin
           rc_rem_d[i*USE_W+:USE_W] = {USE_W{1'b0}};
         end
-        rc_tid_d[i*THREAD_W+:THREAD_W] = rc_tid_q[i*THREAD_W+:THREAD_W];
       end
     end
   end
@@ -532,14 +599,10 @@ module alp_rcache (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rc_valid_q <= {RC_ENTRIES{1'b0}};
-      rc_held_q  <= {RC_ENTRIES{1'b0}};
       rc_rem_q   <= {RC_ENTRIES * USE_W{1'b0}};
-      rc_tid_q   <= {RC_ENTRIES * THREAD_W{1'b0}};
     end else begin
       rc_valid_q <= rc_valid_d;
-      rc_held_q  <= rc_held_d;
       rc_rem_q   <= rc_rem_d;
-      rc_tid_q   <= rc_tid_d;
     end
   end
 
@@ -566,7 +629,6 @@ module alp_rcache (
       .clk             (clk),
       .rst_n           (rst_n),
       .rc_valid        (rc_valid_q),
-      .rc_held         (rc_held_q),
       .rc_rem_zero     (rc_rem_zero),
       .rc_touch        (rc_touch),
       .rc_inplace_write(rc_inplace_write),

@@ -3,7 +3,6 @@ module alp_rcache_victim (
     clk,
     rst_n,
     rc_valid,
-    rc_held,
     rc_rem_zero,
     rc_touch,
     rc_inplace_write,
@@ -31,7 +30,6 @@ module alp_rcache_victim (
 
   // ENTRY STATE
   input [RC_ENTRIES-1:0] rc_valid;
-  input [RC_ENTRIES-1:0] rc_held;
   input [RC_ENTRIES-1:0] rc_rem_zero;
   input [RC_ENTRIES-1:0] rc_touch;
   input [RC_ENTRIES-1:0] rc_inplace_write;  // entries updated in place
@@ -128,14 +126,14 @@ module alp_rcache_victim (
 
   // RANKS
   // An entry's rank is the number of replaceable entries ahead of it, by
-  // class first and age second. Held entries take no rank.
+  // class first and age second.
   reg [RC_ENTRIES*RANK_W-1:0] rc_rank;
   reg [RC_ENTRIES-1:0] rc_ahead;
 
   always @* begin
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
       for (j = 0; j < RC_ENTRIES; j = j + 1) begin
-        rc_ahead[j] = (j != i) && !rc_held[j] &&
+        rc_ahead[j] = (j != i) &&
             ((rc_class[j*2+:2] < rc_class[i*2+:2]) ||
              (rc_class[j*2+:2] == rc_class[i*2+:2] && rc_older[j*RC_ENTRIES+i]));
       end
@@ -165,7 +163,7 @@ module alp_rcache_victim (
 
     for (s = 0; s < LIST_LEN; s = s + 1) begin
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_list_entry_d[s*RC_ENTRIES+i] = !rc_held[i] && rc_rank[i*RANK_W+:RANK_W] == s[RANK_W-1:0];
+        rc_list_entry_d[s*RC_ENTRIES+i] = rc_rank[i*RANK_W+:RANK_W] == s[RANK_W-1:0];
       end
       rc_list_good_d[s] = |(rc_list_entry_d[s*RC_ENTRIES+:RC_ENTRIES] & ~rc_written);
     end
