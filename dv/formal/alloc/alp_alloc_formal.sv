@@ -297,4 +297,27 @@ module alp_alloc_formal (
   a_free_when_zero :
   assert property (!rst_n || (sent != 3'd0) == went_zero);
 
+  // REACHABILITY
+  // Run in cover mode, so that an over-constrained contract shows up as an
+  // unreached cover rather than as an empty proof.
+  logic read_live;
+
+  always_comb begin
+    read_live = 1'b0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      if (rn_cnt_tag[i*TAG_W+:TAG_W] == track_tag && al_cnt[i*COUNT_W+:COUNT_W] != '0) read_live = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_offered : cover (offered);
+      c_allocated : cover (allocated_now);
+      c_read_live : cover (read_live);
+      c_count_max : cover (model_count == {{(EVENT_W - COUNT_W) {1'b0}}, COUNT_MAX});
+      c_freed : cover (sent != 3'd0);
+      c_freed_with_shares : cover (sent != 3'd0 && dec_pending > 5'd1);
+    end
+  end
+
 endmodule
