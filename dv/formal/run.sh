@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Usage: dv/formal/run.sh OUTDIR [PROOF...]
-# Runs every formal proof and prints one PASS or FAIL line per proof. An
-# undecided, timed-out or broken proof is a FAIL.
+# Runs every formal proof and prints one PASS or FAIL line per proof and the
+# totals. An undecided, timed-out or broken proof, or one without a log, is a
+# FAIL. JOBS proofs run at a time, at most four.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -15,22 +16,33 @@ ROOT=$(cd "$HERE/../.." && pwd)
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 
-# Proof name, .sby file, task and time limit in seconds. The limits allow
-# for a loaded machine; the allocator proofs are not expected to finish.
+jobs=${JOBS:-$(nproc)}
+if ! [ "$jobs" -ge 1 ] 2>/dev/null; then
+  jobs=1
+fi
+if [ "$jobs" -gt 4 ]; then
+  jobs=4
+fi
+
+# Proof name, .sby file, task and time limit in seconds, longest first. With
+# four at a time the limits add up to under ten minutes in the worst case.
 PROOFS=(
-  "wbuf_int wbuf.sby int 900"
-  "wbuf_fp wbuf.sby fp 900"
-  "alloc_int alloc.sby int 300"
-  "alloc_fp alloc.sby fp 300"
-  "ckpt_small ckpt.sby small 900"
-  "ckpt_large ckpt.sby large 900"
-  "rdarb_int rdarb.sby int 900"
-  "rdarb_fp rdarb.sby fp 900"
+  "ckpt_large ckpt.sby large 300"
+  "wbuf_int wbuf.sby int 300"
+  "wbuf_fp wbuf.sby fp 300"
+  "ckpt_small ckpt.sby small 240"
+  "alloc_int alloc.sby int 180"
+  "alloc_fp alloc.sby fp 180"
+  "rdarb_fp rdarb.sby fp 120"
+  "rdarb_int rdarb.sby int 120"
+  "alloc_int_cover alloc.sby int_cover 60"
+  "alloc_fp_cover alloc.sby fp_cover 60"
 )
 
 # FORMAL BUILD
 # The small build with three registers in each of four banks, so that tags
-# are four bits wide. Every other constant is the small build's own.
+# are four bits wide. Every other constant is the small build's own. The
+# allocator proofs have a smaller build of their own under alloc/.
 CFG=$OUT/cfg
 mkdir -p "$CFG"
 sed -e 's/^localparam TAG_W .*/localparam TAG_W           = 4;/' \
@@ -43,45 +55,58 @@ sed -e 's/^localparam TAG_W .*/localparam TAG_W           = 4;/' \
   "$ROOT/rtl/small/alp_cfg.vh" > "$CFG/alp_cfg.vh"
 changed=$(diff "$ROOT/rtl/small/alp_cfg.vh" "$CFG/alp_cfg.vh" | grep -c '^>')
 if [ "$changed" -ne 7 ]; then
-  echo "FAIL formal/config (expected 7 changed constants in the small build, found $changed)"
+  echo "FAIL config (expected 7 changed constants in the small build, found $changed)"
+  echo "0 passed, 1 failed"
   exit 1
 fi
 export FORMAL_CFG=$CFG
 
 # RUN
-# Proofs run FORMAL_JOBS at a time, and their lines are printed in order.
 prove() {
-  local name=$1 sby=$2 task=$3 limit=${PROOF_TIMEOUT:-$4} work start rc seconds status reason depth how
+  local name=$1 sby=$2 task=$3 limit=${PROOF_TIMEOUT:-$4} work log start rc seconds status reason depth how
   work=$OUT/$name
+  log=$OUT/$name.log
+  rm -rf "$work" "$log"
   start=$(date +%s)
-  # File paths in the .sby files are relative to this folder
-  (cd "$HERE" && timeout "$limit" sby -f -d "$work" "$sby" "$task") > "$OUT/$name.log" 2>&1
+  # File paths in the .sby files are relative to this folder. The time limit
+  # covers the whole process group, engines included.
+  (cd "$HERE" && timeout -k 10 "$limit" sby -f -d "$work" "$sby" "$task") > "$log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
-  status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
-  if [ $rc -eq 124 ]; then
-    echo "FAIL formal/$name (timed out after ${limit} s)"
+  if [ ! -s "$log" ]; then
+    echo "FAIL $name (no log)"
     return
   fi
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    echo "FAIL $name (timed out after ${limit} s)"
+    return
+  fi
+  status=$(awk '{print $1}' "$work/status" 2>/dev/null)
   if [ "$status" != PASS ] || [ $rc -ne 0 ]; then
-    reason=$(grep -m1 -E 'failed assertion|ERROR|did not return' "$OUT/$name.log" | sed 's/^SBY [0-9:]* //')
-    echo "FAIL formal/$name (${status:-no status}: ${reason:-see $OUT/$name.log})"
+    reason=$(grep -m1 -E 'Assert failed|Unreached cover|failed assertion|ERROR|did not return' "$log" | sed 's/^SBY [0-9:]* \[[^]]*\] //')
+    echo "FAIL $name (${status:-no status}: ${reason:-see $log})"
     return
   fi
-  # Which engine decided, and the depth of a bounded proof
-  if grep -q 'successful proof by k-induction' "$OUT/$name.log"; then
-    depth=$(grep -m1 -E '^depth ' "$work/config.sby" | awk '{print $2}')
+
+  # Which engine decided, and the depth of a bounded run
+  depth=$(grep -m1 -E '^depth ' "$work/config.sby" | awk '{print $2}')
+  if grep -qE '^mode cover' "$work/config.sby"; then
+    if grep -q 'Unreached cover' "$log" || ! grep -q 'Reached cover statement' "$log"; then
+      echo "FAIL $name (a cover statement was not reached)"
+      return
+    fi
+    how="smtbmc cover, $(grep -c 'Reached cover statement' "$log") covers reached within depth ${depth:-20}"
+  elif grep -q 'successful proof by k-induction' "$log"; then
     how="smtbmc k-induction at depth ${depth:-20}, unbounded"
-  elif grep -q 'engine_[0-9]* (abc pdr) returned PASS' "$OUT/$name.log"; then
+  elif grep -q 'engine_[0-9]* (abc pdr) returned PASS' "$log"; then
     how="abc pdr, unbounded"
   elif grep -qE '^mode bmc' "$work/config.sby"; then
-    depth=$(grep -m1 -E '^depth ' "$work/config.sby" | awk '{print $2}')
-    how="smtbmc bmc, depth ${depth:-20}"
+    how="smtbmc bmc, bounded at depth ${depth:-20}"
   else
-    echo "FAIL formal/$name (passed, but the log names no engine result)"
+    echo "FAIL $name (passed, but the log names no engine result)"
     return
   fi
-  echo "PASS formal/$name ($how, ${seconds} s)"
+  echo "PASS $name ($how, ${seconds} s)"
 }
 export -f prove
 export OUT HERE
@@ -95,19 +120,39 @@ for entry in "${PROOFS[@]}"; do
   rm -f "$OUT/$name.result"
   echo "$name $sby $task $limit" >> "$OUT/selected.txt"
 done
-xargs -P "${FORMAL_JOBS:-4}" -L 1 bash -c 'prove "$1" "$2" "$3" "$4" > "$OUT/$1.result"' _ < "$OUT/selected.txt"
+if [ $# -gt 0 ]; then
+  for name in "$@"; do
+    if ! grep -q "^$name " "$OUT/selected.txt"; then
+      echo "$name - - 0" >> "$OUT/selected.txt"
+    fi
+  done
+fi
 
+start=$(date +%s)
+grep -v ' - - 0$' "$OUT/selected.txt" |
+  xargs -P "$jobs" -L 1 bash -c 'prove "$1" "$2" "$3" "$4" > "$OUT/$1.result"' _
+
+# SUMMARY
+# Lines are printed in list order, whatever order the proofs finished in.
+passed=0
 failed=0
-while read -r name _; do
-  if [ -s "$OUT/$name.result" ]; then
+while read -r name sby _; do
+  if [ "$sby" = - ]; then
+    echo "FAIL $name (no such proof)"
+    failed=$((failed + 1))
+  elif [ -s "$OUT/$name.result" ]; then
     cat "$OUT/$name.result"
-    grep -q '^PASS ' "$OUT/$name.result" || failed=$((failed + 1))
+    if grep -q '^PASS ' "$OUT/$name.result"; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
+    fi
   else
-    echo "FAIL formal/$name (no result)"
+    echo "FAIL $name (no result)"
     failed=$((failed + 1))
   fi
 done < "$OUT/selected.txt"
 
-if [ $failed -ne 0 ]; then
-  exit 1
-fi
+echo "formal run took $(($(date +%s) - start)) s with $jobs proofs at a time"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
