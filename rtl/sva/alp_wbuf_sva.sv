@@ -21,7 +21,10 @@ module alp_wbuf_sva (
     q_valid,
     q_tag,
     q_data,
-    q_drain
+    q_drain,
+    ra_wq_tag,
+    wb_wq_hit,
+    wb_wq_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -329,6 +332,51 @@ module alp_wbuf_sva (
       // A drained entry leaves the queue, so it is written once
       a_drained_entry_leaves :
       assert property (@(posedge clk) disable iff (!rst_n) q_drain[slot] |=> !q_valid[slot]);
+    end
+  endgenerate
+
+  // QUEUE LOOKUP
+  // Concurrent forms of the queue lookup checks of the writeback proof. A
+  // lookup hits exactly when the queue holds the tag, returns that entry's
+  // value, and misses a tag freed in the cycle before.
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+
+  input [OPNDS*TAG_W-1:0] ra_wq_tag;
+  input [OPNDS-1:0] wb_wq_hit;
+  input [OPNDS*DATA_W-1:0] wb_wq_data;
+
+  logic [TAG_SPACE-1:0] freed_set;
+  logic [TAG_SPACE-1:0] freed_set_prev;
+
+  always_comb begin
+    freed_set = '0;
+    for (int rl = 0; rl < RL_SLOTS; rl++) begin
+      if (al_free_valid[rl]) freed_set[al_free_tag[rl*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) freed_set_prev <= '0;
+    else freed_set_prev <= freed_set;
+  end
+
+  genvar operand;
+  generate
+    for (operand = 0; operand < OPNDS; operand++) begin : g_lookup
+      wire [TAG_W-1:0] tag_rd = ra_wq_tag[operand*TAG_W+:TAG_W];
+      logic named_rd;
+      always_comb named_rd = queue_names(tag_rd);
+      logic held_rd;
+      always_comb held_rd = queue_holds(tag_rd, wb_wq_data[operand*DATA_W+:DATA_W]);
+
+      a_lookup_hit :
+      assert property (@(posedge clk) disable iff (!rst_n) wb_wq_hit[operand] == named_rd);
+
+      a_lookup_data :
+      assert property (@(posedge clk) disable iff (!rst_n) wb_wq_hit[operand] |-> held_rd);
+
+      a_lookup_freed_miss :
+      assert property (@(posedge clk) disable iff (!rst_n) freed_set_prev[tag_rd] |-> !wb_wq_hit[operand]);
     end
   endgenerate
 
