@@ -7,6 +7,7 @@ USAGE = """usage:
   mutate.py candidates FILE...               eligible lines as file, line, class, text
   mutate.py rows SEED FIRST_ID < DRAWN       table rows for drawn candidate lines
   mutate.py apply TREE FILE LINE OLD NEW     edit one line of a copied tree
+  mutate.py holds TREE FILE OLD              whether a line still holds OLD
 """
 
 # FAULT OPERATORS
@@ -244,6 +245,13 @@ def main(argv):
         lines[index] = indent + new
         open(full, "w").write("\n".join(lines))
         return 0
+    if len(argv) == 5 and argv[1] == "holds":
+        tree, path, old = argv[2:]
+        lines = open("%s/%s" % (tree, path)).read().split("\n")
+        if any(code_part(text.strip()) == old for text in lines):
+            return 0
+        print("line gone: %s" % path)
+        return 3
     sys.stderr.write(USAGE)
     return 2
 
