@@ -86,8 +86,9 @@ chmod +x "$out/shim/timeout"
 # the disk. Cases of a unit run one at a time, so each job is one process
 # apart from the unit's own build.
 run_test() {
-    local tree=$1 test=$2 dir=$3 base=$4 pid code
+    local tree=$1 test=$2 dir=$3 base=$4 pid code start
     mkdir -p "$dir"
+    start=$(date +%s)
     : > "$dir/timeouts.txt"
     (
         ulimit -f "${MUTANT_FILE_KB:-307200}"
@@ -116,6 +117,7 @@ run_test() {
         echo "(log cut at 512 KiB)" >> "$dir/test.log"
     fi
     rm -rf "$dir/work"
+    echo $(($(date +%s) - start)) > "$dir/seconds"
     echo "$code" > "$dir/exit"
 }
 
@@ -259,6 +261,7 @@ live=$(wc -l < "$out/rows.tsv")
 for verdict in killed proved waived; do
     printf '%s %s, ' "$(grep -c $'\t'"$verdict"$'\t' "$out/results.tsv")" "$verdict"
 done
-echo "of $live live rows in $(( $(date +%s) - started )) s with $jobs jobs; results in $out/results.tsv"
+busy=$(cat "$out"/baseline/*/seconds "$out"/M*/test/seconds 2>/dev/null | awk '{ s += $1 } END { print s + 0 }')
+echo "of $live live rows in $(( $(date +%s) - started )) s with $jobs jobs ($busy s of test runs); results in $out/results.tsv"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
