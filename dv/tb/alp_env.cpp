@@ -19,6 +19,7 @@ AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const En
   model_.init(cfg);
   if (k_.threads > cfg->num_threads) k_.threads = cfg->num_threads;
   if (k_.power.lm_thread >= k_.threads) k_.power.lm_thread = -1;
+  if (k_.fp3_bound < 0) k_.fp3_bound = cfg->large ? 7 : 3;
   for (int c = 0; c < 2; c++) {
     last_read_alloc_[c].assign(cfg->tag_space(), -1);
     alloc_cycle_[c].assign(cfg->tag_space(), -1);
@@ -958,7 +959,7 @@ void AlpEnv::drive_issue() {
     u.last_issue = cycle_;
     u.last_slots[0] = slots_now[0];
     u.last_slots[1] = slots_now[1];
-    if (k_.fp3_slot_rule && need[1] == 1) fp3_on_attempt(p, ops[1], __builtin_ctzll(slots_now[1]), clean);
+    if (k_.fp3_slot_rule && need[1] == 1) fp3_on_attempt(p, ops[1], __builtin_ctzll(slots_now[1]), clean, same);
   }
 
   // drive the ports and collect figures

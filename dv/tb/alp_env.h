@@ -57,7 +57,7 @@ struct EnvKnobs {
   int park_settle = 3;           // parked cycles before the redirect
   // three-source FP slot rule
   bool fp3_slot_rule = false;
-  int fp3_bound = 3;             // attempts of a micro-op that follows the rule, 0 for no check
+  int fp3_bound = -1;            // attempts of a micro-op that follows the rule, -1 for the interface figure
   long watchdog = 3000;
   std::vector<long> reset_at;
   long release_free_at = -1;     // error injection cycles
@@ -123,6 +123,8 @@ struct EnvStats {
   long fp3_fills = 0;            // such micro-ops replayed and later served
   long fp3_served = 0;           // rule-following micro-ops served after a replay
   long fp3_attempts_max = 0;
+  long fp3_timed_served = 0;     // served after a series of timed retries in the owner's slot
+  long fp3_timed_max = 0;
   long fp3_live_max = 0;         // three-source micro-ops renamed and not yet served
 };
 
@@ -253,7 +255,7 @@ class AlpEnv {
   void park_redirect();
   void review_cycle_end();
   int fp3_pick_slot(const UopP& p, int fp_ops, uint64_t taken, uint64_t held) const;
-  void fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean);
+  void fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean, bool timed);
   void fp3_on_replay(const UopP& p, const IssueRec& rec);
   void fp3_on_served(const UopP& p);
 

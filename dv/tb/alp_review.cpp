@@ -139,12 +139,25 @@ int AlpEnv::fp3_pick_slot(const UopP& p, int fp_ops, uint64_t taken, uint64_t he
   return -2;
 }
 
-void AlpEnv::fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean) {
+// The bound of the interface holds for a series of attempts with no bus hint
+// and no closed bank, each retry in the owner's slot two cycles after the
+// previous attempt, and no redirect of the thread from the cycle before the
+// first attempt. Fills taken in the cycle of a redirect or the next are not
+// kept, so such an attempt does not start a series.
+void AlpEnv::fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean, bool timed) {
   Uop& u = *p;
   const bool owner = u.fp3_slot >= 0 && fp3_owner_[u.fp3_slot] == p;
   if (fp_ops.size() < 3 && !owner) return;
-  if (!clean) u.fp3_attempts = 0;
-  u.fp3_attempts++;
+  if (!clean || cycle_ - last_redirect_[u.tid] <= 1) {
+    u.fp3_attempts = 0;
+    u.fp3_timed = false;
+  } else if (u.fp3_attempts == 0) {
+    u.fp3_attempts = 1;
+    u.fp3_timed = true;
+  } else {
+    u.fp3_attempts++;
+    u.fp3_timed &= owner && timed;
+  }
   if (owner || fp_ops.size() < 3) return;
 
   // first attempt with the slot's fill entries free
@@ -171,9 +184,10 @@ void AlpEnv::fp3_on_replay(const UopP& p, const IssueRec& rec) {
       fp3_owner_[sr.slot] = p;
     }
   }
-  if (u.fp3_slot < 0 || fp3_owner_[u.fp3_slot] != p || u.last_slots[0] || k_.fp3_bound <= 0) return;
+  if (u.fp3_slot < 0 || fp3_owner_[u.fp3_slot] != p || u.last_slots[0]) return;
   stats_.fp3_attempts_max = std::max<long>(stats_.fp3_attempts_max, u.fp3_attempts);
-  if (u.fp3_attempts >= k_.fp3_bound)
+  if (u.fp3_timed) stats_.fp3_timed_max = std::max<long>(stats_.fp3_timed_max, u.fp3_attempts);
+  if (k_.fp3_bound > 0 && u.fp3_timed && u.fp3_attempts >= k_.fp3_bound)
     fail("three-source micro-op seq " + std::to_string(u.seq) + " replayed on attempt " +
          std::to_string(u.fp3_attempts) + " in FP slot " + std::to_string(u.fp3_slot) + ", retried there first, bound " +
          std::to_string(k_.fp3_bound));
@@ -188,6 +202,10 @@ void AlpEnv::fp3_on_served(const UopP& p) {
   if (u.last_slots[0]) return;
   stats_.fp3_served++;
   stats_.fp3_attempts_max = std::max<long>(stats_.fp3_attempts_max, u.fp3_attempts);
+  if (u.fp3_timed) {
+    stats_.fp3_timed_served++;
+    stats_.fp3_timed_max = std::max<long>(stats_.fp3_timed_max, u.fp3_attempts);
+  }
   if (u.fp3_one_bank) stats_.fp3_fills++;
 }
 
@@ -217,6 +235,7 @@ void AlpEnv::review_cycle_end() {
       const UopP& o = fp3_owner_[s];
       if (!o || o->tid != t) continue;
       o->fp3_attempts = 0;
+      o->fp3_timed = false;
       if (o->squashed) {
         fp3_owner_[s].reset();
         fp3_free_at_[s] = cycle_ + 1;

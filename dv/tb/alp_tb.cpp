@@ -277,9 +277,11 @@ int main(int argc, char** argv) {
     std::printf(" one_bank_served_after_replay %ld served_after_replay %ld live_max %ld cache_entries %d\n",
                 s.fp3_fills, s.fp3_served, s.fp3_live_max, cfg.rc_entries[1]);
     measure("fp3_attempts_longest", build, s.fp3_attempts_max);
+    measure("fp3_attempts_longest_timed", build, s.fp3_timed_max);
     need_cover("need-fp3-one-bank", first_min, "three-source micro-op with three tags in one bank on every FP slot");
     need_cover("need-fp3-back-to-back", back_min, "such micro-ops back to back on every FP slot");
     need_cover("need-fp3-fill", s.fp3_fills, "three tags in one bank, replayed and served on a retry");
+    need_cover("need-fp3-timed", s.fp3_timed_served, "owner served after timed retries in its slot");
     need_cover("need-fp3-full", s.fp3_live_max > cfg.rc_entries[1] ? 1 : 0,
                "more live three-source micro-ops than FP cache entries");
   }

@@ -71,6 +71,7 @@ struct Uop {
   // three-source FP slot rule
   int fp3_slot = -1;       // FP read slot whose fill entries it holds
   int fp3_attempts = 0;    // attempts since its slot's fill entries were free
+  bool fp3_timed = false;  // every retry in its slot two cycles after the replay
   bool fp3_one_bank = false;
 };
 
