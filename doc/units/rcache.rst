@@ -14,35 +14,39 @@ CAM of a few dozen entries and not a RAM search.
    * - Build
      - Integer entries
      - FP entries
-     - Held FP entries at most
+     - FP fill entries
    * - Large
      - 32
      - 16
-     - 14
+     - 4 (2 slots x 2)
    * - Small
      - 16
      - 8
-     - 6
+     - 2 (1 slot x 2)
 
 We keep the cache in three files:
 
 - ``alp_rcache.v`` holds the entries, the lookups, insertion, invalidation and
-  the held fills.
+  the fill entries.
 - ``alp_rcache_use.v`` holds the use table.
 - ``alp_rcache_victim.v`` holds the age order and the victim list.
 
-An entry holds a valid bit, the tag, the 64-bit value, a two-bit count of
-remaining uses, and in the FP cache a held bit with the thread of the fill.
+An entry holds a valid bit, the tag, the 64-bit value and a two-bit count of
+remaining uses. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
+read slot, each with a valid bit, the tag and the value, and one thread field
+per slot.
 
 Lookup
 ------
 
 Every operand request of R0 (``ra_rc_tag``) is looked up combinationally, and
-``rc_hit`` and ``rc_data`` answer in the same cycle. A request hits when a
-valid entry holds its tag and either the cache is enabled or the entry is
-held. A request whose tag is freed in the same cycle (``al_free_valid``,
-``al_free_tag``) misses, because the free tags are compared with the request
-tags beside the entry compare. ``rc_data`` is zero on a miss.
+``rc_hit`` and ``rc_data`` answer in the same cycle. A request hits when the
+cache is enabled and a valid entry holds its tag, or when a valid fill entry
+of any slot holds it, enabled or not. A fill entry and an entry of one tag
+hold the same value, so their data are ORed. A request whose tag is freed in
+the same cycle (``al_free_valid``, ``al_free_tag``) misses, because the free
+tags are compared with the request tags beside the entry compare. ``rc_data``
+is zero on a miss.
 
 Use table
 ---------
@@ -88,9 +92,8 @@ Insertion
 ---------
 
 Insert requests come from the WB1 stage (``wb_wb1_valid``, up to
-``WB_PORTS``) and, in the FP cache, from replay fills (``ra_fill_valid``, two
-lanes per FP slot). They are taken in a fixed order, fills first and then the
-WB1 ports, each in index order. A request is dropped when:
+``WB_PORTS``), in port order. Replay fills never take an entry of the cache
+(see "Fill entries"). A request is dropped when:
 
 - an earlier request of the same cycle names the same tag,
 - its tag is freed in the same cycle, or was allocated in the cycle before
@@ -99,8 +102,7 @@ WB1 ports, each in index order. A request is dropped when:
 
 A WB1 result is then inserted when the cache is enabled (``cs_rc_en``) and the
 use count of its tag is above zero. The entry's remaining uses start at that
-count. A fill is inserted held, with the use count as its remaining uses, as
-described under "Held fills" below.
+count.
 
 A request whose tag is already in a valid entry updates that entry in place,
 so one tag never has two entries. Otherwise it takes the victim it reserved
@@ -115,20 +117,19 @@ Recency is kept in an age matrix, one bit per pair of entries. A touched entry
 entry, and entries touched in the same cycle keep their order among
 themselves. After reset the order is by index, entry 0 oldest.
 
-Held entries are never victims. The others are ranked in three classes, and
-by age, oldest first, within each class:
+Every entry can be a victim. The entries are ranked in three classes, and by
+age, oldest first, within each class:
 
 1. Invalid entries.
 2. Valid entries with no remaining uses.
 3. Valid entries with remaining uses.
 
-Each cycle the first ``2 x (fill lanes + WB_PORTS)`` entries of this ranking
+Each cycle the first ``2 x WB_PORTS`` entries of this ranking
 are registered as the victim list, so the insert of cycle N uses the ranking
 of the state at the start of cycle N-1. This keeps the rank counts out of the
 insert path. In cycle N the entries written in cycle N-1 are skipped, and the
 remaining list entries are reserved in list order by the requests, in request
-order, by every valid request. Fills come first, so WB1 results never take
-a victim from a fill. The list has twice the entries
+order, by every valid request. The list has twice the entries
 one cycle can reserve, so the skipped entries never leave a reserving request
 without a victim, as long as enough replaceable entries exist.
 
@@ -149,52 +150,60 @@ Served reads
 
 In R1, every request with ``ra_served_valid`` and ``ra_served_cache`` whose
 tag is in a valid entry takes one from that entry's remaining uses, stopping at
-zero, and makes the entry the most recently used. A served read of a held
-entry releases its hold.
+zero, and makes the entry the most recently used. Served reads also release
+fill entries, as described next.
 
-Held fills
-----------
+Fill entries
+------------
 
 A three-source FP micro-op whose sources need three ports of one bank is
-granted two of them. Its two values are filled into the FP cache, where they
-stay until the retry reads them, and the retry then needs one port. The cache
-holds such a fill: a held entry is never chosen as a victim. It keeps the
-thread of the fill (``ra_fill_tid``).
+granted two of them and replayed. The read-port arbiter sends the values it
+read on the fill lanes of its slot (lanes ``2s`` and ``2s+1`` for FP slot
+``s``) in R1, with the micro-op's thread. The cache keeps them in the two fill
+entries of that slot, and the retry then finds them and needs one port.
 
-A hold is released in three ways:
+The fill entries sit beside the use-based entries. They are looked up like
+them, but use-based insertion never writes them, so no amount of insert
+traffic and no number of replayed micro-ops can take them away or fill the
+cache with them.
 
-- A served read from the cache hits the entry.
-- A redirect of the entry's thread (``redir_valid``, any kind) releases every
-  held entry of that thread.
-- A free of the tag, or an allocation of it, invalidates the entry.
+A fill lane is taken when all of these hold:
 
-A fill of a thread that was redirected in the fill cycle or in one of the two
-cycles before is not held, and is treated like a WB1 result (inserted only
-with the cache enabled and a nonzero use count). A fill reaches the cache in
-R1, a cycle after its grant, and the issue side may still issue a squashed
-micro-op in the cycle after the redirect. Such fills would otherwise be held
-for micro-ops that never retry. The cost of the window is a second split of a
-live micro-op that issued just after a redirect.
-Without the redirect release, the fills of squashed micro-ops that are never
-retried would stay held. Enough of them fill the cache with held entries,
-after which no fill finds a victim and a later split micro-op is replayed
-forever.
+- the slot keeps no fill entry at the start of the cycle,
+- its tag is not freed in the same cycle and was not allocated in the cycle
+  before,
+- its thread was not redirected in this cycle or one of the two before,
+- its tag is not ``ZERO_TAG``.
 
-The number of held entries is bounded by ``HOLD_MAX``, two less than the
-entries. The held count at the start of the cycle plus the fills of the cycle
-that ask for a hold, counted in request order, must stay within ``HOLD_MAX``,
-and a fill beyond that is dropped. A dropped fill, for the bound or for want
-of a victim, costs a replay only: the retry reads the banks again and is split
-and filled again. At least two entries are always replaceable, so ordinary
-inserts keep working, and every held entry is released by its retry, by a
-redirect of its thread or by a free. The held entries therefore drain, and a
-split micro-op that keeps being retried gets its fills in.
+Both lanes of one split come in the same cycle, so a slot keeps the fills of
+one micro-op at a time. A split micro-op that finds its slot still kept is
+replayed as it would be anyway, and its fill is dropped. It never gets a
+wrong value, only another attempt.
 
-Note that a served read of another micro-op on the same tag also releases the
-hold, and the entry can then be replaced before the retry comes. The retry is
-then split again. The read-port arbiter's bound on attempts assumes that fills
-are kept until the retry, so it does not hold in that case, nor when a fill is
-dropped at the bound.
+A slot's fill entries are released at the end of a cycle in which:
+
+- all three operands of the slot are served (``ra_served_valid`` in R1) and
+  every kept fill tag is among their tags, which under the issue rule is the
+  retry of the micro-op that filled them,
+- the slot's thread is redirected (``redir_valid``, any kind), or
+- for one entry alone, its tag is freed, or was allocated in the cycle
+  before.
+
+The served reads of another slot, or of two operands of the same slot, do
+not release them. The issue rule in the interface specification (a replayed
+three-source micro-op is retried in its slot before another three-source
+micro-op is presented there) makes the next three-source micro-op in the slot
+the retry, so a slot's fills are released by the retry that uses them.
+
+The redirect window drops the fills of micro-ops that the issue side
+presented in the cycle of a redirect or the cycle after, because those
+micro-ops may be squashed and never retry. A kept fill of a squashed
+micro-op would otherwise keep its slot from filling until the next redirect
+of that thread. The cost of the window is one more split for a live
+micro-op presented in those cycles.
+
+Disabling the cache leaves the fill entries alone. The FP cache then holds
+replay fills only, and they still work.
 
 Invalidation and enable
 -----------------------
@@ -215,10 +224,9 @@ value is read no earlier than three cycles after the allocation, so the cycle
 of delay is safe, and the allocation is taken from the registered event stage
 of the use table rather than from the RN2 logic.
 
-While ``cs_rc_en`` is low, only held entries hit, no WB1 result is inserted,
-and every entry that is not held is invalidated at the end of each cycle. The
-FP cache then holds replay fills only, which still work. A fill released
-while the cache is disabled is invalidated in the same cycle.
+While ``cs_rc_en`` is low, no use-based entry hits, no WB1 result is
+inserted, and every use-based entry is invalidated at the end of each cycle.
+The fill entries are not affected.
 
 Where events meet
 -----------------
@@ -231,7 +239,8 @@ Where events meet
    * - Lookup and free of one tag
      - Miss
    * - Insert or fill and free of one tag
-     - Request dropped. The entry of the tag, if any, is invalidated
+     - Request dropped. The entry or fill entry of the tag, if any, is
+       invalidated
    * - Insert into a victim and a lookup hit on that victim
      - The hit is delivered with the old value, then the entry is replaced
    * - Insert into a victim and a served read of the victim's old tag
@@ -241,19 +250,22 @@ Where events meet
    * - Victim of one request holds the tag of another request
      - The request that reserved the victim is dropped
    * - Insert of a tag already cached
-     - Update in place, value and remaining uses replaced, hold kept unless
-       released in the same cycle
+     - Update in place, value and remaining uses replaced
+   * - Fill into a slot that keeps fills, and the slot's release
+     - Fill dropped. The release clears the slot at the end of the cycle
    * - Fill and redirect of its thread, in that cycle or one of the two
        before
-     - Fill not held
+     - Fill dropped
+   * - Fill of a tag that a use-based entry holds
+     - Both are kept, with one value
    * - Insert or fill of a tag allocated in the cycle before
      - Request dropped. The entry of the tag, if any, is invalidated
    * - Allocation and uses of one tag
      - Count set to the uses of that cycle
    * - Allocation and served requests of one tag
      - Served requests dropped
-   * - Disable and a held fill served
-     - Hold released and entry invalidated
+   * - Disable and kept fills
+     - Use-based entries invalidated, fill entries kept
 
 Ports
 -----
@@ -308,10 +320,11 @@ in both classes, and the integer cache ignores them.
    * - ``redir_valid``
      - in
      - any
-     - Redirect per thread, releases holds (FP only)
+     - Redirect per thread, releases fills (FP only)
 
-Reset clears every valid and held bit, the remaining-use counts, the use
-table, the event stage, the redirect history and the age order. Tags and values have no reset,
+Reset clears every valid bit of entries and fill entries, the slot threads,
+the remaining-use counts, the use table, the event stage, the redirect
+history and the age order. Tags and values have no reset,
 because they are read only under a valid bit. In the first cycle after reset
 every lookup misses, and inserts work.
 
@@ -335,16 +348,20 @@ The bound checker ``alp_rcache_sva`` holds these properties.
    * - ``a_alloc_kill``
      - A valid entry whose tag was allocated in the cycle before is gone at
        the end of the cycle, unless written in it
-   * - ``a_held_kept``
-     - A held entry is written only in place, never replaced
-   * - ``a_held_valid``
-     - A held entry is valid
-   * - ``a_held_bound``
-     - At most ``HOLD_MAX`` held entries
-   * - ``a_held_fp_only``
-     - The integer cache holds nothing
    * - ``a_rem_no_wrap``
      - Remaining uses never grow except by a write, so they never wrap
+   * - ``a_fill_not_replaced``
+     - A valid fill entry is never written again, so insertion never takes it
+   * - ``a_fill_slot_free``
+     - A fill is taken only into a slot that keeps no fill
+   * - ``a_fill_not_freed``
+     - A valid fill entry never holds a tag freed since it was written
+   * - ``a_fill_freed_dropped``
+     - A fill entry whose tag is freed is gone at the end of that cycle
+   * - ``a_fill_same_value``
+     - A fill entry and an entry of one tag hold the same value
+   * - ``a_fill_fp_only``
+     - The integer cache keeps no fill
 
 Timing
 ------
@@ -390,7 +407,9 @@ builds both classes of the build and compares every lookup of every cycle
 with a transaction-level model written from this note (``rc_model.h``). The
 model keeps the age order as a list and ranks the victims by sorting, so it
 shares no structure with the RTL. The directed cases add expectations of
-their own.
+their own. Random traffic gives a register one value from a free to its next
+free, so results and fills of a tag agree as the banks would make them, and
+serves the kept fills of a slot as a retry now and then.
 
 .. list-table::
    :header-rows: 1
@@ -407,16 +426,28 @@ their own.
      - Spent entries before live ones, age order, invalid entries first, hit
        on the victim in the insert cycle, back-to-back inserts
    * - ``enable_toggle``
-     - Disable and enable, fills while disabled, random traffic with toggling
+     - Disable and enable, fills while disabled and their release by the
+       retry, random traffic with toggling
    * - ``alloc_invalidate``
      - Entry left by a result written for a free register, invalidated by the
        allocation, with an insert dropped in the cycle after the allocation
    * - ``fill_redirect_window``
      - FP only. Fills zero, one, two and three cycles after a redirect
    * - ``fill_hold``
-     - FP only. The bound, held entries under insert pressure, release by a
-       served read and by a redirect (with a fill in the redirect cycle),
-       another thread's holds, fills of squashed micro-ops
+     - FP only. Fills kept per slot, a second split into a kept slot dropped,
+       fills kept under insert pressure, no release by reads of another slot
+       or of two operands, release by the retry and by a redirect (with a
+       fill in the redirect cycle), another thread's slot kept, fills of
+       squashed micro-ops in every slot
+   * - ``fill_slots_full``
+     - FP only. Five back-to-back split micro-ops per slot on every slot,
+       sources of each in one bank, retried oldest first, with every
+       use-based entry live. The younger split of each pair is dropped, the
+       retry releases the slot, and no use-based entry is lost
+   * - ``fill_free_race``
+     - FP only. A free in the fill cycle, a free of a kept fill with a lookup
+       in the free cycle, the slot free again after the frees, an allocation
+       of a kept tag, random traffic with many frees
    * - ``reset_mid``
      - Reset under random traffic, lookups in the first cycle after reset
    * - ``random_base``, ``random_heavy``, ``random_churn``

@@ -9,12 +9,17 @@ module alp_rcache_sva (
     rn_alloc_valid,
     rn_alloc_tag,
     rc_valid_q,
-    rc_held_q,
     rc_tag_q,
+    rc_data_q,
     rc_rem_q,
     rc_write,
     rc_tag_d,
-    rc_rem_d
+    rc_rem_d,
+    rc_fill_valid_q,
+    rc_fill_tag_q,
+    rc_fill_data_q,
+    rc_fill_take,
+    rc_fill_tag_d
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,7 +33,7 @@ module alp_rcache_sva (
 
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
-  localparam HOLD_MAX = RC_ENTRIES - 2;
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
 
   input clk;
   input rst_n;
@@ -39,15 +44,21 @@ module alp_rcache_sva (
   input [RN_WIDTH-1:0] rn_alloc_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RC_ENTRIES-1:0] rc_valid_q;
-  input [RC_ENTRIES-1:0] rc_held_q;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  input [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   input [RC_ENTRIES*USE_W-1:0] rc_rem_q;
   input [RC_ENTRIES-1:0] rc_write;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
   input [RC_ENTRIES*USE_W-1:0] rc_rem_d;
+  input [FP_FILLS-1:0] rc_fill_valid_q;
+  input [FP_FILLS*TAG_W-1:0] rc_fill_tag_q;
+  input [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
+  input [FP_FILLS-1:0] rc_fill_take;
+  input [FP_FILLS*TAG_W-1:0] rc_fill_tag_d;
 
   // STALE TAGS
-  // A tag is stale from its free until an entry is written with it again.
+  // A tag is stale from its free until an entry, use-based or fill, is
+  // written with it again.
   logic [TAG_SPACE-1:0] freed_now;
   logic [TAG_SPACE-1:0] written_now;
   logic [TAG_SPACE-1:0] stale_q;
@@ -60,6 +71,9 @@ module alp_rcache_sva (
     end
     for (int i = 0; i < RC_ENTRIES; i++) begin
       if (rc_write[i]) written_now[rc_tag_d[i*TAG_W+:TAG_W]] = 1'b1;
+    end
+    for (int f = 0; f < FP_FILLS; f++) begin
+      if (rc_fill_take[f]) written_now[rc_fill_tag_d[f*TAG_W+:TAG_W]] = 1'b1;
     end
   end
 
@@ -125,15 +139,6 @@ module alp_rcache_sva (
       ))
       else $error("rcache: entry of an allocated tag kept");
 
-      a_held_kept :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          rc_held_q[i] && rc_write[i] |-> rc_tag_d[i*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W])
-      else $error("rcache: held entry replaced");
-
-      a_held_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) rc_held_q[i] |-> rc_valid_q[i])
-      else $error("rcache: held entry not valid");
-
       a_rem_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n)
           !rc_write[i] |-> rc_rem_d[i*USE_W+:USE_W] <= rc_rem_q[i*USE_W+:USE_W])
@@ -141,13 +146,44 @@ module alp_rcache_sva (
     end
   endgenerate
 
-  // HELD BOUND
-  a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(rc_held_q) <= HOLD_MAX)
-  else $error("rcache: too many held entries");
+  // FILL ENTRIES
+  // A fill entry is taken only into a slot that keeps no fill, is never
+  // written again while it is valid (so use-based insertion never takes it),
+  // and never outlives a free of its tag.
+  generate
+    for (i = 0; i < FP_FILLS; i++) begin : g_fill
+      a_fill_not_replaced :
+      assert property (@(posedge clk) disable iff (!rst_n) rc_fill_valid_q[i] |-> !rc_fill_take[i])
+      else $error("rcache: fill entry overwritten");
 
-  a_held_fp_only :
-  assert property (@(posedge clk) disable iff (!rst_n) IS_FP != 0 || rc_held_q == '0)
-  else $error("rcache: held entry in the integer cache");
+      a_fill_slot_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_take[i] |-> rc_fill_valid_q[(i/RC_FILL_SLOT)*RC_FILL_SLOT+:RC_FILL_SLOT] == '0)
+      else $error("rcache: fill taken into a slot that keeps fills");
+
+      a_fill_not_freed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_valid_q[i] |-> !stale_q[rc_fill_tag_q[i*TAG_W+:TAG_W]])
+      else $error("rcache: fill entry holds a freed tag");
+
+      a_fill_freed_dropped :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_valid_q[i] && freed_now[rc_fill_tag_q[i*TAG_W+:TAG_W]] |=> !rc_fill_valid_q[i])
+      else $error("rcache: fill entry kept after the free of its tag");
+
+      for (j = 0; j < RC_ENTRIES; j++) begin : g_same
+        a_fill_same_value :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (rc_fill_valid_q[i] && rc_valid_q[j] &&
+             rc_fill_tag_q[i*TAG_W+:TAG_W] == rc_tag_q[j*TAG_W+:TAG_W]) |->
+            rc_fill_data_q[i*DATA_W+:DATA_W] == rc_data_q[j*DATA_W+:DATA_W])
+        else $error("rcache: fill and entry of one tag differ");
+      end
+    end
+  endgenerate
+
+  a_fill_fp_only :
+  assert property (@(posedge clk) disable iff (!rst_n) IS_FP != 0 || rc_fill_valid_q == '0)
+  else $error("rcache: fill entry in the integer cache");
 
 endmodule

@@ -14,8 +14,10 @@ struct RcConfig {
   int num_threads;
   int opnds;
   int wb_ports;
-  int fills;        // zero for the integer cache
+  int fills;        // fill lanes, zero for the integer cache
   int fill_ports;   // width of the fill bus, present in both classes
+  int fill_slot;    // fill entries per FP read slot
+  int ops;          // operands per FP read slot
   int rl_slots;
   int entries;
   bool is_fp;
@@ -26,9 +28,9 @@ struct RcConfig {
   bool legal(uint32_t tag) const {
     return tag != zero_tag() && (int)(tag & ((1u << entry_w) - 1)) < bank_regs;
   }
-  int cands() const { return fills + wb_ports; }
+  int cands() const { return wb_ports; }
   int list_len() const { return 2 * cands(); }
-  int hold_max() const { return entries - 2; }
+  int fill_slots() const { return fills / fill_slot; }
 };
 
 struct RcInputs {
@@ -79,17 +81,22 @@ class RcModel {
  public:
   struct Entry {
     bool valid = false;
-    bool held = false;
     uint32_t tag = 0;
     uint64_t data = 0;
     int rem = 0;
-    int tid = 0;
+  };
+  struct Fill {
+    bool valid = false;
+    uint32_t tag = 0;
+    uint64_t data = 0;
   };
 
   explicit RcModel(const RcConfig& c) : cfg(c) { reset(); }
 
   void reset() {
     ent.assign(cfg.entries, Entry());
+    fill.assign(cfg.fills, Fill());
+    fill_tid.assign(cfg.fill_slots(), 0);
     lru.clear();
     for (int i = 0; i < cfg.entries; i++) lru.push_back(i);  // front is least recent
     victims.clear();
@@ -108,8 +115,14 @@ class RcModel {
     for (int f = 0; f < cfg.rl_slots; f++)
       if (in.free_valid[f] && in.free_tag[f] == tag) return false;
     for (const Entry& e : ent) {
-      if (e.valid && e.tag == tag && (in.en || e.held)) {
+      if (e.valid && e.tag == tag && in.en) {
         *data = e.data;
+        return true;
+      }
+    }
+    for (const Fill& f : fill) {
+      if (f.valid && f.tag == tag) {
+        *data = f.data;
         return true;
       }
     }
@@ -117,10 +130,17 @@ class RcModel {
   }
 
   int use_count(uint32_t tag) const { return use[tag]; }
-  int held_count() const {
+  // fill entries a slot keeps
+  int slot_fills(int slot) const {
     int n = 0;
-    for (const Entry& e : ent) n += e.held ? 1 : 0;
+    for (int k = 0; k < cfg.fill_slot; k++) n += fill[slot * cfg.fill_slot + k].valid ? 1 : 0;
     return n;
+  }
+  const Fill& fill_entry(int f) const { return fill[f]; }
+  bool filled(uint32_t tag) const {
+    for (const Fill& f : fill)
+      if (f.valid && f.tag == tag) return true;
+    return false;
   }
   const Entry& entry(int i) const { return ent[i]; }
   int find(uint32_t tag) const {
@@ -144,19 +164,14 @@ class RcModel {
     // redirected in this cycle or one of the two before
     auto redirected = [&](int tid) { return in.redir[tid] || redir_hist[0][tid] || redir_hist[1][tid]; };
 
-    // insert requests, fills first
+    // insert requests: the WB1 results
     struct Cand {
       bool valid;
-      bool fill;
       uint32_t tag;
       uint64_t data;
-      int tid;
     };
     std::vector<Cand> cands;
-    for (int f = 0; f < cfg.fills; f++)
-      cands.push_back({(bool)in.fill_valid[f], true, in.fill_tag[f], in.fill_data[f], in.fill_tid[f]});
-    for (int p = 0; p < cfg.wb_ports; p++)
-      cands.push_back({(bool)in.wb_valid[p], false, in.wb_tag[p], in.wb_data[p], 0});
+    for (int p = 0; p < cfg.wb_ports; p++) cands.push_back({(bool)in.wb_valid[p], in.wb_tag[p], in.wb_data[p]});
 
     std::vector<bool> named(n, false);
     for (const Cand& c : cands) {
@@ -170,10 +185,8 @@ class RcModel {
       if (!wrote[i]) usable.push_back(i);
     size_t next_victim = 0;
 
-    int held_seen = held_count();
     std::vector<bool> write(n, false);
     std::vector<Entry> next = ent;
-    std::vector<bool> clear_hold(n, false);
     std::vector<int> served_n(n, 0);
     std::vector<bool> touched(n, false);
 
@@ -183,31 +196,19 @@ class RcModel {
         if (in.served_valid[o] && in.served_cache[o] && in.served_tag[o] == ent[i].tag) {
           served_n[i]++;
           touched[i] = true;
-          clear_hold[i] = true;
         }
       }
     }
-    for (int i = 0; i < n; i++)
-      if (in.redir[ent[i].tid]) clear_hold[i] = true;
 
     for (size_t k = 0; k < cands.size(); k++) {
       const Cand& c = cands[k];
       bool ok = c.valid && c.tag != cfg.zero_tag() && !freed(c.tag);
       for (size_t j = 0; j < k; j++)
         if (cands[j].valid && cands[j].tag == c.tag) ok = false;
-      bool take;
-      bool hold = false;
       // every valid request reserves a victim
-      bool seek = c.valid;
       int victim = -1;
-      if (seek && next_victim < usable.size()) victim = usable[next_victim++];
-      if (c.fill && !redirected(c.tid)) {
-        take = ok && held_seen < cfg.hold_max();
-        hold = take;
-        if (ok) held_seen++;
-      } else {
-        take = ok && in.en && use[c.tag] != 0;
-      }
+      if (c.valid && next_victim < usable.size()) victim = usable[next_victim++];
+      bool take = ok && in.en && use[c.tag] != 0;
       if (!take) continue;
       int target = find(c.tag);
       if (target < 0) {
@@ -216,13 +217,10 @@ class RcModel {
         target = victim;
       }
       Entry& e = next[target];
-      bool keep_hold = ent[target].held && !clear_hold[target];
       e.valid = true;
       e.tag = c.tag;
       e.data = c.data;
       e.rem = use[c.tag];
-      e.held = cfg.is_fp && (hold || keep_hold);
-      if (hold) e.tid = c.tid;
       write[target] = true;
       touched[target] = true;
     }
@@ -231,15 +229,47 @@ class RcModel {
       if (write[i]) continue;
       Entry& e = next[i];
       bool kill = ent[i].valid && freed(ent[i].tag);
-      e.held = ent[i].held && !clear_hold[i] && !kill;
-      e.valid = ent[i].valid && !kill && (in.en || e.held);
+      e.valid = ent[i].valid && !kill && in.en;
       e.rem = std::max(0, ent[i].rem - served_n[i]);
     }
 
+    // fill entries of each FP read slot
+    std::vector<Fill> fill_next = fill;
+    for (int s = 0; s < cfg.fill_slots(); s++) {
+      // the retry of the filling micro-op: three operands served, every
+      // kept fill among their tags
+      bool three = true;
+      for (int k = 0; k < cfg.ops; k++) three = three && in.served_valid[s * cfg.ops + k];
+      bool covered = three;
+      bool kept = false;
+      for (int k = 0; k < cfg.fill_slot; k++) {
+        const Fill& f = fill[s * cfg.fill_slot + k];
+        if (!f.valid) continue;
+        kept = true;
+        bool seen = false;
+        for (int q = 0; q < cfg.ops; q++) seen = seen || in.served_tag[s * cfg.ops + q] == f.tag;
+        covered = covered && seen;
+      }
+      bool release = covered || in.redir[fill_tid[s]];
+      for (int k = 0; k < cfg.fill_slot; k++) {
+        int f = s * cfg.fill_slot + k;
+        bool kill = fill[f].valid && freed(fill[f].tag);
+        fill_next[f].valid = fill[f].valid && !release && !kill;
+      }
+      // new fills only into a slot that kept none at the start of the cycle
+      for (int k = 0; k < cfg.fill_slot; k++) {
+        int f = s * cfg.fill_slot + k;
+        if (kept || !in.fill_valid[f]) continue;
+        if (in.fill_tag[f] == cfg.zero_tag() || freed(in.fill_tag[f]) || redirected(in.fill_tid[f])) continue;
+        fill_next[f] = {true, in.fill_tag[f], in.fill_data[f]};
+        fill_tid[s] = in.fill_tid[f];
+      }
+    }
+    fill = fill_next;
+
     // victim list for the next cycle, ranked on this cycle's state
     std::vector<int> order;
-    for (int i : lru)
-      if (!ent[i].held) order.push_back(i);
+    for (int i : lru) order.push_back(i);
     auto cls = [&](int i) { return !ent[i].valid ? 0 : (ent[i].rem == 0 ? 1 : 2); };
     std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return cls(a) < cls(b); });
     if ((int)order.size() > cfg.list_len()) order.resize(cfg.list_len());
@@ -284,6 +314,8 @@ class RcModel {
  private:
   RcConfig cfg;
   std::vector<Entry> ent;
+  std::vector<Fill> fill;
+  std::vector<int> fill_tid;
   std::vector<int> lru;
   std::vector<int> victims;
   std::vector<bool> wrote;

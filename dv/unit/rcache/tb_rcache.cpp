@@ -8,6 +8,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <functional>
 #include <random>
 #include <string>
@@ -55,6 +56,8 @@ static RcConfig make_config() {
   c.wb_ports = IS_FP ? FP_WB : INT_WB;
   c.fills = IS_FP ? FP_FILLS : 0;
   c.fill_ports = FP_FILLS;
+  c.fill_slot = 2;
+  c.ops = 3;
   c.rl_slots = RL_SLOTS;
   c.entries = IS_FP ? FP_RC : INT_RC;
   c.is_fp = IS_FP;
@@ -252,6 +255,23 @@ class Bench {
     in.fill_data[p] = data;
     in.fill_tid[p] = tid;
   }
+  // fill lane k of FP read slot s
+  void fill_slot(int s, int k, uint32_t tag, uint64_t data, int tid) {
+    int f = s * 2 + k;
+    in.fill_valid[f] = true;
+    in.fill_tag[f] = tag;
+    in.fill_data[f] = data;
+    in.fill_tid[f] = tid;
+  }
+  // the three operands of FP read slot s served in R1
+  void serve_slot(int s, uint32_t a, uint32_t b, uint32_t c, bool cache) {
+    const uint32_t tags[3] = {a, b, c};
+    for (int k = 0; k < 3; k++) {
+      in.served_valid[s * 3 + k] = true;
+      in.served_tag[s * 3 + k] = tags[k];
+      in.served_cache[s * 3 + k] = cache;
+    }
+  }
   void serve(uint32_t tag, bool cache) {
     int p = put(in.served_valid, in.served_tag, tag);
     in.served_cache[p] = cache;
@@ -325,15 +345,33 @@ struct Knobs {
   double free = 0.05;
   double redir = 0.02;
   double serve = 0.6;
+  double retry = 0.1;  // an FP slot's kept fills served as a retry
   double en_toggle = 0.0;
   double recent = 0.7;
   int pool = 0;  // zero: twice the entries plus eight
 };
 
+// A register holds one value from its free to its next free, so results and
+// fills of a tag carry the same value, as the banks would give them.
 struct Traffic {
   std::vector<uint32_t> pool;
   std::deque<uint32_t> recent;
+  std::map<uint32_t, uint64_t> value;
 };
+
+static uint64_t value_of(Bench& b, std::mt19937_64& rng, Traffic& tr, uint32_t tag) {
+  auto v = tr.value.find(tag);
+  if (v != tr.value.end()) return v->second;
+  uint64_t d = rng();
+  // a value already cached by a directed step is kept
+  RcInputs none;
+  none.clear(b.cfg);
+  none.en = true;
+  uint64_t cached = 0;
+  if (b.model.lookup(none, tag, &cached)) d = cached;
+  tr.value[tag] = d;
+  return d;
+}
 
 static Traffic make_traffic(Bench& b, std::mt19937_64& rng, const Knobs& kn) {
   Traffic tr;
@@ -358,23 +396,45 @@ static void random_inputs(Bench& b, std::mt19937_64& rng, const Knobs& kn, Traff
   for (int p = 0; p < b.cfg.wb_ports; p++) {
     if (chance(kn.wb)) {
       uint32_t t = pick();
-      b.wb(t, rng());
+      b.wb(t, value_of(b, rng, tr, t));
       tr.recent.push_back(t);
     }
   }
   for (int f = 0; f < b.cfg.fills; f++) {
     if (chance(kn.fill)) {
       uint32_t t = pick();
-      b.fill(t, rng(), (int)(rng() % NUM_THREADS));
+      b.fill(t, value_of(b, rng, tr, t), (int)(rng() % NUM_THREADS));
       tr.recent.push_back(t);
     }
   }
   while (tr.recent.size() > 24) tr.recent.pop_front();
-  for (int s = 0; s < RL_SLOTS; s++)
-    if (chance(kn.free)) b.free_tag(pick());
+  for (int s = 0; s < RL_SLOTS; s++) {
+    if (chance(kn.free)) {
+      uint32_t t = pick();
+      b.free_tag(t);
+      tr.value[t] = rng();  // the next life of the register
+    }
+  }
   for (int t = 0; t < NUM_THREADS; t++)
     if (chance(kn.redir)) in.redir[t] = true;
+  // retries of split micro-ops, served from the slot's kept fills
+  std::vector<bool> slot_retry(b.cfg.fills / 2, false);
+  for (int s = 0; s < b.cfg.fills / 2; s++) {
+    if (b.model.slot_fills(s) == 0 || !chance(kn.retry)) continue;
+    uint32_t t[3];
+    for (int k = 0; k < 2; k++) {
+      const RcModel::Fill& f = b.model.fill_entry(s * 2 + k);
+      t[k] = f.valid ? f.tag : pick();
+    }
+    t[2] = pick();
+    b.serve_slot(s, t[0], t[1], t[2], true);
+    slot_retry[s] = true;
+  }
   for (int o = 0; o < b.cfg.opnds; o++) {
+    if (IS_FP && o / 3 < (int)slot_retry.size() && slot_retry[o / 3]) {
+      b.look(o, pick());
+      continue;
+    }
     if (!tr.recent.empty() && chance(kn.recent))
       b.look(o, tr.recent[rng() % tr.recent.size()]);
     else
@@ -640,17 +700,19 @@ static bool case_enable_toggle(Bench& b) {
   b.tick();
 
   if (IS_FP) {
-    const uint32_t f = b.tag_of(2, 6);
+    const uint32_t f = b.tag_of(2, 6), g = b.tag_of(2, 7), h = b.tag_of(2, 8);
     b.in.en = false;
     b.tick();
-    b.fill(f, 0xf0, 0);
+    b.fill_slot(0, 0, f, 0xf0, 0);
+    b.fill_slot(0, 1, g, 0xf1, 0);
     b.tick();
     b.expect(0, f, true, 0xf0, "fill while disabled");
+    b.expect(1, g, true, 0xf1, "second fill while disabled");
     b.tick();
-    b.serve(f, true);
-    b.expect(0, f, true, 0xf0, "held fill served");
+    b.serve_slot(0, f, g, h, true);
+    b.expect(0, f, true, 0xf0, "kept fill served by the retry");
     b.tick();
-    b.expect(0, f, false, 0, "released fill invalid while disabled");
+    b.expect(0, f, false, 0, "released fill gone while disabled");
     b.tick();
     b.in.en = true;
   }
@@ -662,27 +724,31 @@ static bool case_enable_toggle(Bench& b) {
   return b.finish();
 }
 
-// FP replay fills: held until served, released by a redirect of their
-// thread, bounded in number, never chosen as victims.
+// FP replay fills: two entries per FP read slot, kept until the slot's
+// retry is served or the thread is redirected, never victims of insertion.
 static bool case_fill_hold(Bench& b) {
   b.start("fill_hold");
   const int n = b.cfg.entries;
-  const int hold_max = b.cfg.hold_max();
-  std::vector<uint32_t> fills;
-  for (int k = 0; k < hold_max + 2; k++) fills.push_back(b.tag_of(k % 4, 24 + k / 4));
+  const int slots = b.cfg.fills / 2;
+  const uint32_t a0 = b.tag_of(0, 24), a1 = b.tag_of(0, 25), a2 = b.tag_of(0, 26);
+  const uint32_t c0 = b.tag_of(1, 24), c1 = b.tag_of(1, 25);
 
-  // fill to the bound, the fills beyond it are dropped
-  for (int k = 0; k < hold_max + 1; k++) {
-    b.fill(fills[k], 0x500 + k, 0);
-    b.tick();
-  }
-  for (int k = 0; k < hold_max + 1; k++) {
-    b.expect(0, fills[k], k < hold_max, 0x500 + k, "held up to the bound");
-    b.tick();
-  }
-  if (b.model.held_count() != hold_max) b.fail("model holds %d, bound %d", b.model.held_count(), hold_max);
+  // slot 0 keeps two fills; a second split in the slot is not kept
+  b.fill_slot(0, 0, a0, 0x500, 0);
+  b.fill_slot(0, 1, a1, 0x501, 0);
+  b.tick();
+  b.fill_slot(0, 0, c0, 0x510, 0);
+  b.fill_slot(0, 1, c1, 0x511, 0);
+  b.expect(0, a0, true, 0x500, "first fill kept");
+  b.expect(1, a1, true, 0x501, "second fill kept");
+  b.tick();
+  b.expect(0, c0, false, 0, "fill into a held slot dropped");
+  b.expect(1, c1, false, 0, "second lane into a held slot dropped");
+  b.expect(2, a0, true, 0x500, "held slot unchanged");
+  b.tick();
+  if (b.model.slot_fills(0) != 2) b.fail("model keeps %d fills in slot 0", b.model.slot_fills(0));
 
-  // insert pressure never replaces a held entry
+  // insert pressure never replaces a fill entry
   std::vector<uint32_t> vals;
   for (int k = 0; k < 3 * n; k++) vals.push_back(b.tag_of(k % 4, 1 + (k / 4) % 20));
   for (int k = 0; k < 3 * n; k++) {
@@ -700,75 +766,169 @@ static bool case_fill_hold(Bench& b) {
     if (k % b.cfg.wb_ports == b.cfg.wb_ports - 1) b.tick();
   }
   b.tick();
-  for (int k = 0; k < hold_max; k++) {
-    b.expect(0, fills[k], true, 0x500 + k, "held under pressure");
+  b.expect(0, a0, true, 0x500, "fill kept under pressure");
+  b.expect(1, a1, true, 0x501, "fill kept under pressure");
+  b.tick();
+
+  // a served read of the tag by another slot, or two operands of the slot,
+  // does not release it
+  if (slots > 1) b.serve_slot(1, a0, a1, a2, true);
+  b.serve(a0, true);
+  b.tick();
+  b.in.served_valid[0] = true;
+  b.in.served_tag[0] = a0;
+  b.in.served_valid[1] = true;
+  b.in.served_tag[1] = a1;
+  b.tick();
+  b.expect(0, a0, true, 0x500, "other reads do not release");
+  b.tick();
+
+  // the retry releases both, and the next split fills the slot
+  b.serve_slot(0, a2, a1, a0, true);
+  b.tick();
+  b.fill_slot(0, 0, c0, 0x520, 0);
+  b.fill_slot(0, 1, c1, 0x521, 0);
+  b.expect(0, a0, false, 0, "released by the retry");
+  b.tick();
+  b.expect(0, c0, true, 0x520, "next fill after release");
+  b.expect(1, c1, true, 0x521, "next fill after release");
+  b.tick();
+
+  // a redirect of thread 0 releases slot 0 and drops a fill of that cycle;
+  // another thread's slot keeps its fills
+  if (NUM_THREADS > 1 && slots > 1) {
+    b.fill_slot(1, 0, a0, 0x5dd, 1);
     b.tick();
   }
-
-  // a served hit releases one hold, which lets one more fill in
-  b.serve(fills[0], true);
-  b.tick();
-  b.fill(fills[hold_max + 1], 0x5ff, 0);
-  b.tick();
-  b.expect(0, fills[hold_max + 1], true, 0x5ff, "fill after release");
-  b.tick();
-
-  // a redirect of thread 0 clears every hold of thread 0, including a fill
-  // of that cycle; a fill of thread 1 stays held
-  const uint32_t late = b.tag_of(3, 29);
-  b.fill(late, 0x5ee, 0);
   b.in.redir[0] = true;
+  b.fill_slot(0, 0, a2, 0x5ee, 0);
   b.tick();
-  b.expect(0, late, false, 0, "redirected fill without uses");
+  b.expect(0, c0, false, 0, "released by the redirect");
+  b.expect(1, a2, false, 0, "fill in the redirect cycle");
+  if (NUM_THREADS > 1 && slots > 1) b.expect(2, a0, true, 0x5dd, "other thread kept");
   b.tick();
-  if (b.model.held_count() != 0) b.fail("model still holds %d after redirect", b.model.held_count());
-  if (NUM_THREADS > 1) {
-    const uint32_t other = b.tag_of(2, 29);
-    b.fill(other, 0x5dd, 1);
-    b.tick();
-    b.in.redir[0] = true;
-    b.tick();
-    b.expect(0, other, true, 0x5dd, "other thread held");
-    b.tick();
-  }
-
-  // released fills become ordinary entries and are replaced under pressure
-  for (int k = 0; k < 2 * n; k++) {
-    if (k % RN_WIDTH == 0) {
-      b.tick();
-      for (int j = k; j < k + RN_WIDTH && j < 2 * n; j++) {
-        b.alloc(vals[j]);
-        b.use(vals[j], 1);
-      }
-    }
-  }
+  if (b.model.slot_fills(0) != 0) b.fail("model keeps %d fills after redirect", b.model.slot_fills(0));
+  for (int t = 0; t < NUM_THREADS; t++) b.in.redir[t] = true;
+  b.tick();
   b.idle(3);
-  for (int k = 0; k < 2 * n; k++) {
-    b.wb(vals[k], 0x700 + k);
-    if (k % b.cfg.wb_ports == b.cfg.wb_ports - 1) b.tick();
-  }
-  b.tick();
-  b.expect(0, fills[1], false, 0, "released fill replaced");
-  b.tick();
 
-  // squashed three-source micro-ops: fills that are never served, then a
-  // redirect, then new fills must still find room
-  for (int k = 0; k < hold_max; k++) {
-    b.fill(fills[k], 0x800 + k, 0);
-    b.tick();
-  }
+  // fills of squashed micro-ops in every slot, a redirect, then new fills
+  for (int s = 0; s < slots; s++) b.fill_slot(s, 0, b.tag_of(2, 24 + s), 0x800 + s, 0);
+  b.tick();
   b.in.redir[0] = true;
   b.tick();
   b.idle(2);
-  b.fill(fills[hold_max], 0x8ff, 0);
+  for (int s = 0; s < slots; s++) b.fill_slot(s, 0, b.tag_of(3, 24 + s), 0x8f0 + s, 0);
   b.tick();
-  b.expect(0, fills[hold_max], true, 0x8ff, "fill after squash");
+  for (int s = 0; s < slots; s++) b.expect(s, b.tag_of(3, 24 + s), true, 0x8f0 + s, "fill after squash");
   b.tick();
 
   std::mt19937_64 rng(23);
   Knobs kn;
   kn.fill = 0.4;
   kn.redir = 0.01;
+  kn.retry = 0.3;
+  random_traffic(b, rng, kn, 2000);
+  return b.finish();
+}
+
+// Back-to-back split micro-ops with all sources in one bank on every FP read
+// slot, retried oldest first, with the use-based entries all live. Each slot
+// holds one micro-op's fills at a time; the next one is kept only after the
+// retry of the one before is served.
+static bool case_fill_slots_full(Bench& b) {
+  b.start("fill_slots_full");
+  const int n = b.cfg.entries;
+  const int slots = b.cfg.fills / 2;
+
+  // fill the use-based entries with live values
+  std::vector<uint32_t> vals;
+  for (int k = 0; k < n; k++) vals.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n; k++) {
+    if (k % RN_WIDTH == 0) b.tick();
+    b.alloc(vals[k]);
+    b.use(vals[k], 3);
+  }
+  b.idle(3);
+  for (int k = 0; k < n; k++) {
+    b.wb(vals[k], 0x900 + k);
+    if (k % b.cfg.wb_ports == b.cfg.wb_ports - 1) b.tick();
+  }
+  b.idle(2);
+  for (int k = 0; k < n && k < b.cfg.opnds; k++) b.expect(k, vals[k], true, 0x900 + k, "cache full");
+  b.tick();
+
+  // five micro-ops per slot, each with its sources in one bank: u issues at cycle u, its
+  // fill arrives a cycle later, its retry two cycles after its attempt
+  const int uops = 5;
+  auto src = [&](int s, int u, int k) { return b.tag_of(2 + s % 2, 8 + u * 3 + k); };
+  std::vector<std::vector<int>> done(slots, std::vector<int>(uops, 0));
+  for (int u = 0; u < uops; u++) {
+    // first attempt of u on every slot, filled in R1
+    for (int s = 0; s < slots; s++) {
+      b.fill_slot(s, 0, src(s, u, 0), 0xa000 + s * 256 + u * 4 + 0, 0);
+      b.fill_slot(s, 1, src(s, u, 1), 0xa000 + s * 256 + u * 4 + 1, 0);
+    }
+    b.tick();
+    // a younger split issued in the same slot before the replay was known
+    // finds the slot held and is not kept
+    for (int s = 0; s < slots; s++) {
+      b.fill_slot(s, 0, src(s, u + 1, 0), 0xbad, 0);
+      b.fill_slot(s, 1, src(s, u + 1, 1), 0xbad, 0);
+      b.expect(s * 3, src(s, u, 0), true, 0xa000 + s * 256 + u * 4 + 0, "fill kept");
+      b.expect(s * 3 + 1, src(s, u, 1), true, 0xa000 + s * 256 + u * 4 + 1, "fill kept");
+    }
+    b.tick();
+    // the oldest micro-op's retry, served from its fills and one port
+    for (int s = 0; s < slots; s++) {
+      b.expect(s * 3, src(s, u + 1, 0), false, 0, "younger split not kept");
+      b.serve_slot(s, src(s, u, 0), src(s, u, 1), src(s, u, 2), true);
+    }
+    b.tick();
+    for (int s = 0; s < slots; s++) b.expect(s * 3, src(s, u, 0), false, 0, "released after the retry");
+    b.tick();
+  }
+  // the use-based entries are all still there
+  for (int k = 0; k < n && k < b.cfg.opnds; k++) b.expect(k, vals[k], true, 0x900 + k, "use-based kept");
+  b.tick();
+  return b.finish();
+}
+
+// A free racing a fill: in the fill cycle, while the fill is kept, and a
+// lookup in the free cycle.
+static bool case_fill_free_race(Bench& b) {
+  b.start("fill_free_race");
+  const uint32_t a0 = b.tag_of(2, 10), a1 = b.tag_of(2, 11), a2 = b.tag_of(2, 12);
+  b.fill_slot(0, 0, a0, 0xc0, 0);
+  b.fill_slot(0, 1, a1, 0xc1, 0);
+  b.free_tag(a0);
+  b.tick();
+  b.expect(0, a0, false, 0, "fill freed in its cycle dropped");
+  b.expect(1, a1, true, 0xc1, "other lane kept");
+  b.tick();
+  b.free_tag(a1);
+  b.expect(0, a1, false, 0, "lookup in the free cycle");
+  b.tick();
+  b.expect(0, a1, false, 0, "kept fill dropped by the free");
+  b.tick();
+  if (b.model.slot_fills(0) != 0) b.fail("model keeps %d fills", b.model.slot_fills(0));
+  // the slot is free again
+  b.fill_slot(0, 0, a2, 0xc2, 0);
+  b.tick();
+  b.expect(0, a2, true, 0xc2, "slot free after the frees");
+  b.tick();
+  // an allocation of a kept tag removes it a cycle later
+  b.alloc(a2);
+  b.tick();
+  b.tick();
+  b.expect(0, a2, false, 0, "fill dropped after allocation");
+  b.tick();
+  std::mt19937_64 rng(29);
+  Knobs kn;
+  kn.fill = 0.5;
+  kn.free = 0.2;
+  kn.retry = 0.2;
+  kn.pool = 24;
   random_traffic(b, rng, kn, 2000);
   return b.finish();
 }
@@ -817,7 +977,7 @@ static bool case_fill_redirect_window(Bench& b) {
   b.tick();
   b.expect(0, f3, true, 0x13, "fill three cycles after redirect");
   b.tick();
-  if (b.model.held_count() != 1) b.fail("model holds %d, expected 1", b.model.held_count());
+  if (b.model.slot_fills(0) != 1) b.fail("model keeps %d fills, expected 1", b.model.slot_fills(0));
   b.idle(2);
   return b.finish();
 }
@@ -868,6 +1028,8 @@ int main(int argc, char** argv) {
   failed += !case_alloc_invalidate(b);
   if (IS_FP) failed += !case_fill_hold(b);
   if (IS_FP) failed += !case_fill_redirect_window(b);
+  if (IS_FP) failed += !case_fill_slots_full(b);
+  if (IS_FP) failed += !case_fill_free_race(b);
   failed += !case_reset_mid(b);
 
   Knobs base;
