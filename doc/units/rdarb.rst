@@ -128,8 +128,11 @@ Split FP slots
 An FP slot is split when its three operands all request ports of one bank
 with three different tags. It can never be granted whole, so the values that
 its granted operands read in R1 are sent to the FP register cache on the fill
-port, and the slot is replayed. The retry then finds those values in the
-cache and needs one port.
+port, and the slot is replayed. The cache keeps them in the two fill entries
+of the slot, unless the slot still keeps the fills of another micro-op, and
+the retry then finds them and needs one port. The arbiter sends the fill in
+either case. Whether the cache keeps it changes nothing here, because a split
+slot is replayed anyway.
 
 Each FP slot ``s`` has two fill lanes, ``2s`` and ``2s+1``. The granted
 operands of a split slot go to them in operand order. A fill carries the tag,
@@ -144,8 +147,10 @@ the value read in R1 and the slot's thread.
      - The arbiter drops the fill
    * - A free names the fill's tag in R1
      - The fill is presented, and the cache drops it
-   * - A redirect of the fill's thread
-     - The cache clears the hold of that thread's fills
+   * - The slot keeps the fills of another micro-op
+     - The cache drops the fill, and the slot is replayed without one
+   * - A redirect of the fill's thread, in R1 or the two cycles before
+     - The cache drops the fill. A redirect releases the slot's kept fills
 
 The integer arbiter never fills, and its fill outputs are tied low.
 
@@ -160,7 +165,12 @@ its registers. Its second and later attempts are retries. The pointer moves
 by two positions between attempts, and the number of positions is odd, so
 within ``SLOTS | 1`` retries it is at the micro-op's slot. That attempt is
 the top slot. A split FP slot needs one more such turn after its fill, which
-assumes that the fills are kept until the retry.
+assumes that the fills are kept until the retry. The cache keeps them in the
+slot's own fill entries until the retry is served, provided the issue side
+follows the rule of the interface specification: no other three-source
+micro-op is presented in the slot from the cycle the replay is shown until
+the retry. The slot's entries are then free when the micro-op first splits,
+because the micro-op before it in the slot was served first.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +196,7 @@ In R1, ``ra_served_valid`` marks every operand of a slot that was not replayed
 whose tag is not ``ZERO_TAG``, execution-hinted operands included, because
 the use table counts every source renamed to a register. ``ra_served_cache``
 marks those served from the cache. Hits of a replayed slot are not served, so
-a fill stays held until the retry that uses it is granted.
+a slot's fills stay kept until the retry that uses them is granted.
 
 The event outputs are per-cycle counts that appear in R2 for the requests of
 R0.
@@ -353,7 +363,8 @@ Verification
 
 The unit testbench in ``dv/unit/rdarb`` runs the arbiter under Verilator with
 assertions on, for both builds and both classes. It has its own models of the
-grant rules, of the cache (with held fills), of the queue, of WB1 and of the
+grant rules, of the cache (with the fill entries of each FP slot), of the
+queue, of WB1 and of the
 banks, and checks every output of every cycle. Cache and queue entries change
 at the end of R0 in some cases, bank entries are rewritten between R0 and R1,
 and unused bank ports return random data. ``run.sh BUILD OUTDIR`` prints
@@ -369,18 +380,22 @@ The bound checker ``alp_rdarb_sva`` holds these properties:
 - a bus hint with no accepted result and a read of a bank that cannot be read
   both replay the slot
 - under the prompt retry assumption above, no micro-op takes more attempts
-  than the bound
+  than the bound, unless it broke the issue rule (a three-source micro-op
+  presented in a slot while another three-source micro-op's replay waits
+  there). The checker sees no redirect, so it takes a wait with no retry for
+  32 cycles as squashed
 - a fill is never presented for a tag freed in R0, and always comes from a
   port read, and the integer arbiter never fills
 
 Limits
 ------
 
-- A fill still in flight when its thread is redirected reaches the cache in
-  the cycle after the redirect, so the cache's redirect clear misses it. The
-  arbiter has no redirect input. The entry stays held until a read hits it or
-  its register is freed.
-- The bound assumes that the cache keeps a fill until the retry. Another
-  micro-op served from the filled entry releases the hold, and a cache full
-  of held fills cannot take a new one. Either can cost a split slot more
-  attempts.
+- The bound needs no redirect of the micro-op's thread from the cycle before
+  its first attempt, because the cache drops fills of a thread redirected in
+  their cycle or the two before. The checker does not see redirects, so a
+  live micro-op presented in the cycle of a redirect of its thread or the
+  cycle after splits again and can take more attempts than the checked
+  bound, which the checker then reports. The unit testbench has no
+  redirects.
+- A micro-op that breaks the issue rule can find its slot's fill entries
+  kept and is then replayed without a fill, with no bound on its attempts.

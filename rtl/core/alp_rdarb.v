@@ -60,7 +60,7 @@ module alp_rdarb (
   localparam PORTS = NUM_BANKS * RD_PORTS;
   localparam PORT_SEL_W = BANK_W + 1;
   localparam CLASS_W = 2;
-  localparam FILLS_PER_SLOT = 2;
+  localparam FILLS_PER_SLOT = RC_FILL_SLOT;
   localparam FP_FILLS = FP_RD_SLOTS * FILLS_PER_SLOT;
 
   // Rotation over an odd number of positions, so that a micro-op retried

@@ -37,13 +37,18 @@ module alp_rdarb_sva (
   localparam OPNDS = SLOTS * OPS;
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam PORTS = NUM_BANKS * RD_PORTS;
-  localparam FP_FILLS = FP_RD_SLOTS * 2;
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
 
   // Attempt bound: a slot retried every second cycle reaches the head of the
   // rotation within ROT_STEPS retries, and a split FP slot needs two turns.
   localparam ROT_STEPS = SLOTS | 1;
   localparam ATTEMPT_BOUND = IS_FP ? 2 * ROT_STEPS + 1 : ROT_STEPS + 1;
   localparam CNT_W = 5;
+
+  // The checker sees no redirect, so a waiting three-source micro-op that is
+  // not retried within WAIT_LIMIT cycles is taken as squashed.
+  localparam WAIT_LIMIT = 32;
+  localparam WAIT_W = 6;
 
   input clk;
   input rst_n;
@@ -277,11 +282,65 @@ module alp_rdarb_sva (
     end
   endgenerate
 
+  // ISSUE RULE
+  // A replayed three-source FP micro-op waits in its slot from the cycle its
+  // replay is shown until it is presented again. A three-source micro-op
+  // with other tags presented in the slot meanwhile breaks the issue rule,
+  // and its attempts are not bounded.
+  logic [SLOTS-1:0] three_src;
+  logic [SLOTS-1:0] three_src_r1_q;
+  logic [SLOTS-1:0] wait_q;
+  logic [OPNDS*TAG_W-1:0] wait_tag_q;
+  logic [SLOTS*WAIT_W-1:0] wait_age_q;
+  logic [SLOTS-1:0] wait_now;
+  logic [OPNDS*TAG_W-1:0] wait_tag_now;
+  logic [SLOTS-1:0] breaks_rule;
+  logic [SLOTS-1:0] wait_d;
+  logic [SLOTS*WAIT_W-1:0] wait_age_d;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic same;
+      three_src[s] = (IS_FP != 0) && op_valid[s] && (&op_opnd_valid[s*OPS+:OPS]);
+      if (op_replay[s] && three_src_r1_q[s]) begin
+        wait_now[s] = 1'b1;
+        wait_tag_now[s*OPS*TAG_W+:OPS*TAG_W] = tag_r1_q[s*OPS*TAG_W+:OPS*TAG_W];
+        wait_age_d[s*WAIT_W+:WAIT_W] = '0;
+      end else begin
+        wait_now[s] = wait_q[s];
+        wait_tag_now[s*OPS*TAG_W+:OPS*TAG_W] = wait_tag_q[s*OPS*TAG_W+:OPS*TAG_W];
+        wait_age_d[s*WAIT_W+:WAIT_W] = wait_age_q[s*WAIT_W+:WAIT_W] + 1'b1;
+      end
+      same = (op_tag[s*OPS*TAG_W+:OPS*TAG_W] == wait_tag_now[s*OPS*TAG_W+:OPS*TAG_W]);
+      breaks_rule[s] = three_src[s] && wait_now[s] && !same;
+      wait_d[s] = wait_now[s] && !(three_src[s] && same) &&
+          (wait_age_d[s*WAIT_W+:WAIT_W] < WAIT_W'(WAIT_LIMIT));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      three_src_r1_q <= '0;
+      wait_q <= '0;
+      wait_tag_q <= '0;
+      wait_age_q <= '0;
+    end else begin
+      three_src_r1_q <= three_src;
+      wait_q <= wait_d;
+      wait_tag_q <= wait_tag_now;
+      wait_age_q <= wait_age_d;
+    end
+  end
+
   // BOUNDED RETRY
   // A micro-op is followed by its tag set, under the assumption that the
   // issue side presents it again in the same slot two cycles after each
   // attempt. Attempts held back by a bus hint, a bank that cannot be read or
-  // a free of one of its registers start a new count.
+  // a free of one of its registers start a new count. A micro-op that broke
+  // the issue rule on any attempt is followed but not bounded.
+  logic [SLOTS-1:0] att_exempt;
+  logic [SLOTS-1:0] att_exempt_q1;
+  logic [SLOTS-1:0] att_exempt_q2;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -291,6 +350,7 @@ module alp_rdarb_sva (
       chain = op_valid[s] & op_retry[s] & att_valid_q2[s] & att_clean_q2[s] & replay_r2_q[s] &
           (op_opnd_valid[s*OPS+:OPS] == att_opnd_q2[s*OPS+:OPS]) &
           (op_tag[s*OPS*TAG_W+:OPS*TAG_W] == att_tag_q2[s*OPS*TAG_W+:OPS*TAG_W]);
+      att_exempt[s] = breaks_rule[s] || (chain && att_exempt_q2[s]);
       if (!op_valid[s]) begin
         att_cnt[s*CNT_W+:CNT_W] = '0;
       end else if (chain && prior != {CNT_W{1'b1}}) begin
@@ -317,6 +377,8 @@ module alp_rdarb_sva (
       att_tag_q2   <= '0;
       att_cnt_q1   <= '0;
       att_cnt_q2   <= '0;
+      att_exempt_q1 <= '0;
+      att_exempt_q2 <= '0;
     end else begin
       att_valid_q1 <= op_valid;
       att_valid_q2 <= att_valid_q1;
@@ -328,6 +390,8 @@ module alp_rdarb_sva (
       att_tag_q2   <= att_tag_q1;
       att_cnt_q1   <= att_cnt;
       att_cnt_q2   <= att_cnt_q1;
+      att_exempt_q1 <= att_exempt;
+      att_exempt_q2 <= att_exempt_q1;
     end
   end
 
@@ -335,7 +399,8 @@ module alp_rdarb_sva (
     for (g = 0; g < SLOTS; g = g + 1) begin : g_bound
       a_retry_bounded :
       assert property (@(posedge clk) disable iff (!rst_n)
-          att_cnt[g*CNT_W+:CNT_W] <= ATTEMPT_BOUND);
+          att_exempt[g] || att_cnt[g*CNT_W+:CNT_W] <= ATTEMPT_BOUND)
+      else $error("rdarb: slot %0d past %0d attempts", g, ATTEMPT_BOUND);
     end
   endgenerate
 

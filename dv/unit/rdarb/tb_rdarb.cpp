@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <algorithm>
 #include <map>
 #include <random>
 #include <set>
@@ -100,6 +101,7 @@ struct Profile {
     int retry_prompt_pct = 90; // replayed micro-op presented two cycles later
     int retry_random_pct = 5;  // retry bit on a new micro-op
     int split_pct = 0;         // FP slot with three sources in one bank
+    bool follow_rule = false;  // no new three-source micro-op in a slot whose replay waits
     bool check_bound = false;
 };
 
@@ -144,7 +146,13 @@ struct Expect {
 
 struct CacheEntry {
     uint64_t data;
-    bool held;
+};
+
+// Fill entry of the FP cache, two per FP read slot
+struct FillEntry {
+    bool valid = false;
+    uint32_t tag = 0;
+    uint64_t data = 0;
 };
 
 class Bench {
@@ -206,6 +214,7 @@ class Bench {
         since_reset_ = 0;
         wb1_.clear();
         cache_.clear();
+        for (auto& f : fills_) f = FillEntry();
         queue_.clear();
         for (auto& p : pending_) p = Slot();
     }
@@ -311,10 +320,26 @@ class Bench {
                 if (!slots[s].v || !op.v || op.tag == ZERO_TAG) continue;
                 if (pct(prof_.wb1_pct) && (int)wb1_.size() < WB_PORTS && !wb1_has(op.tag))
                     wb1_.push_back({op.tag, rnd64()});
-                if (pct(prof_.cache_pct) && !cache_.count(op.tag)) cache_[op.tag] = {rnd64(), false};
+                if (pct(prof_.cache_pct) && !cache_.count(op.tag)) cache_[op.tag] = {rnd64()};
                 if (pct(prof_.queue_pct) && !queue_.count(op.tag)) queue_[op.tag] = rnd64();
             }
         }
+    }
+
+    // the cache: use-based entries and fill entries
+    bool cached(uint32_t tag, uint64_t* data) {
+        auto c = cache_.find(tag);
+        if (c != cache_.end()) {
+            *data = c->second.data;
+            return true;
+        }
+        for (auto& f : fills_) {
+            if (f.valid && f.tag == tag && std::find(frees_.begin(), frees_.end(), tag) == frees_.end()) {
+                *data = f.data;
+                return true;
+            }
+        }
+        return false;
     }
 
     bool wb1_has(uint32_t tag) {
@@ -372,9 +397,10 @@ class Bench {
         for (int i = 0; i < OPNDS; i++) {
             uint32_t rt = (uint32_t)getf(dut_->ra_rc_tag, i * TAG_W, TAG_W);
             uint32_t qt = (uint32_t)getf(dut_->ra_wq_tag, i * TAG_W, TAG_W);
-            auto c = cache_.find(rt);
-            setf(dut_->rc_hit, i, 1, c != cache_.end());
-            setf(dut_->rc_data, i * 64, 64, c != cache_.end() ? c->second.data : rnd64());
+            uint64_t cd = 0;
+            bool ch = cached(rt, &cd);
+            setf(dut_->rc_hit, i, 1, ch);
+            setf(dut_->rc_data, i * 64, 64, ch ? cd : rnd64());
             auto q = queue_.find(qt);
             setf(dut_->wb_wq_hit, i, 1, q != queue_.end());
             setf(dut_->wb_wq_data, i * 64, 64, q != queue_.end() ? q->second : rnd64());
@@ -436,9 +462,8 @@ class Bench {
                     src = S_WB1;
                     for (auto& w : wb1_)
                         if (w.first == op.tag) x.early[i] = w.second;
-                } else if (cache_.count(op.tag)) {
+                } else if (cached(op.tag, &x.early[i])) {
                     src = S_CACHE;
-                    x.early[i] = cache_[op.tag].data;
                 } else if (queue_.count(op.tag)) {
                     src = S_QUEUE;
                     x.early[i] = queue_[op.tag];
@@ -689,15 +714,31 @@ class Bench {
             cache_.erase(t);
             queue_.erase(t);
         }
-        // served hits release the hold of a fill
-        for (int i = 0; i < OPNDS; i++) {
-            if (getf(dut_->ra_served_cache, i, 1)) {
-                uint32_t t = (uint32_t)getf(dut_->ra_served_tag, i * TAG_W, TAG_W);
-                auto c = cache_.find(t);
-                if (c != cache_.end()) c->second.held = false;
+        std::vector<bool> kept_at_start(FP_FILLS / 2 + 1, false);
+        for (int f = 0; f < FP_FILLS; f++) kept_at_start[f / 2] = kept_at_start[f / 2] || fills_[f].valid;
+        for (auto& f : fills_)
+            if (f.valid && freed.count(f.tag)) f.valid = false;
+        // a slot's fills are released when its three operands are served
+        // and their tags cover every fill the slot keeps
+        for (int s = 0; s < FP_FILLS / 2; s++) {
+            bool all = true, kept = false;
+            for (int o = 0; o < 3; o++) all = all && getf(dut_->ra_served_valid, s * 3 + o, 1);
+            for (int k = 0; k < 2; k++) {
+                FillEntry& f = fills_[s * 2 + k];
+                if (!f.valid) continue;
+                kept = true;
+                bool seen = false;
+                for (int o = 0; o < 3; o++)
+                    seen = seen || getf(dut_->ra_served_tag, (s * 3 + o) * TAG_W, TAG_W) == f.tag;
+                all = all && seen;
+            }
+            if (kept && all) {
+                fills_[s * 2].valid = false;
+                fills_[s * 2 + 1].valid = false;
             }
         }
-        // fills, dropped when freed in the same cycle
+        // fills, taken only into a slot that kept none at the start of the
+        // cycle, and dropped when freed in the same cycle
         for (int f = 0; f < FP_FILLS; f++) {
             if (!getf(dut_->ra_fill_valid, f, 1)) continue;
             uint32_t t = (uint32_t)getf(dut_->ra_fill_tag, f * TAG_W, TAG_W);
@@ -705,14 +746,18 @@ class Bench {
                 fills_dropped_++;
                 continue;
             }
-            cache_[t] = {getf(dut_->ra_fill_data, f * 64, 64), true};
+            if (kept_at_start[f / 2]) {
+                fills_refused_++;
+                continue;
+            }
+            fills_[f] = {true, t, getf(dut_->ra_fill_data, f * 64, 64)};
         }
         // replacement and drain, also of entries hit in this cycle
         for (int n = 0; n < prof_.churn; n++) {
             if (!cache_.empty() && pct(50)) {
                 auto it = cache_.begin();
                 std::advance(it, rng_() % cache_.size());
-                if (!it->second.held) cache_.erase(it);
+                cache_.erase(it);
             }
             if (!queue_.empty() && pct(50)) {
                 auto it = queue_.begin();
@@ -761,12 +806,23 @@ class Bench {
 
     void random_cycle() {
         Slot slots[8];
+        uint32_t shown = (uint32_t)getf(dut_->op_replay, 0, SLOTS);
         for (int s = 0; s < SLOTS; s++) {
             if (pending_[s].v && pct(prof_.retry_prompt_pct)) {
                 slots[s] = pending_[s];
             } else {
-                if (pending_[s].v) attempts_.erase(pending_[s].uop);
+                // a micro-op dropped by the issue side is taken as squashed,
+                // which releases its slot's fills as a redirect would
+                if (pending_[s].v) {
+                    attempts_.erase(pending_[s].uop);
+                    if (IS_FP) fills_[s * 2].valid = fills_[s * 2 + 1].valid = false;
+                }
                 slots[s] = new_slot(s);
+                // the issue rule: while a replayed three-source micro-op
+                // waits in the slot, a new micro-op there has two sources
+                bool waits = exp1_.valid && ((shown >> s) & 1) && exp1_.slots[s].v && exp1_.slots[s].op[0].v &&
+                             exp1_.slots[s].op[1].v && exp1_.slots[s].op[2].v;
+                if (IS_FP && prof_.follow_rule && waits) slots[s].op[2].v = false;
             }
             pending_[s] = Slot();
         }
@@ -796,6 +852,7 @@ class Bench {
     int max_attempts_ = 0;
     int fills_seen_ = 0;
     int fills_dropped_ = 0;
+    int fills_refused_ = 0;  // slot still kept the fills of another micro-op
     std::map<int, int> delivered_;
     std::map<int, int> attempts_;  // replays so far of micro-ops in flight
     Expect exp1_, exp2_;
@@ -803,6 +860,7 @@ class Bench {
     std::vector<bool> written_;
     std::vector<std::pair<uint32_t, uint64_t>> acc_, wb1_;
     std::map<uint32_t, CacheEntry> cache_;
+    std::vector<FillEntry> fills_ = std::vector<FillEntry>(FP_FILLS);
     std::map<uint32_t, uint64_t> queue_;
     std::vector<uint32_t> frees_;
     uint32_t rdok_ = (1u << NUM_BANKS) - 1;
@@ -815,9 +873,9 @@ static bool finish(Bench& b, const std::string& name, bool extra_ok, const char*
         fprintf(stderr, "[%s] %s\n", name.c_str(), why);
         b.errors_++;
     }
-    printf("%s %s (cycles %d, errors %d, max attempts %d, fills %d, fills dropped %d)\n",
+    printf("%s %s (cycles %d, errors %d, max attempts %d, fills %d, fills dropped %d, refused %d)\n",
            b.errors_ ? "FAIL" : "PASS", name.c_str(), b.cycle_, b.errors_, b.max_attempts_, b.fills_seen_,
-           b.fills_dropped_);
+           b.fills_dropped_, b.fills_refused_);
     return b.errors_ == 0;
 }
 
@@ -884,6 +942,7 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
         p.retry_random_pct = 0;
         p.split_pct = IS_FP ? 50 : 0;
         p.bus_noise = 0;
+        p.follow_rule = true;
         p.check_bound = true;
     } else if (what == "split_fill") {
         p.split_pct = 70;
@@ -894,6 +953,24 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
         p.churn = 4;
         p.retry_prompt_pct = 100;
         p.retry_random_pct = 0;
+        p.follow_rule = true;
+        p.check_bound = true;
+    } else if (what == "split_back_to_back" || what == "split_cache_off" || what == "split_squash") {
+        // three-source micro-ops in every slot and every cycle the rule
+        // allows, all sources of a micro-op in one bank, retried two cycles
+        // after each attempt (so the oldest first)
+        p.split_pct = 100;
+        p.slot_pct = 100;
+        p.bank_lo = 0;
+        p.bank_hi = what == "split_back_to_back" ? 0 : 1;
+        p.bus_pct = p.exec_pct = p.zero_pct = 0;
+        p.wb1_pct = p.queue_pct = 0;
+        p.cache_pct = what == "split_cache_off" ? 0 : 20;  // cached sources, or none
+        p.churn = what == "split_cache_off" ? 0 : 4;
+        p.bus_noise = 0;
+        p.retry_prompt_pct = what == "split_squash" ? 70 : 100;
+        p.retry_random_pct = 0;
+        p.follow_rule = true;
         p.check_bound = true;
     } else if (what == "frees_racing_fills") {
         p.split_pct = 80;
@@ -948,7 +1025,7 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
             b.cache_.clear();
             b.queue_.clear();
             if (level < 1) b.wb1_.push_back({t, 0x1111});
-            if (level < 2) b.cache_[t] = {0x2222, false};
+            if (level < 2) b.cache_[t] = {0x2222};
             if (level < 3) b.queue_[t] = 0x3333;
             b.step(s, false);
             Slot idle[8];
@@ -960,7 +1037,7 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
             Slot s[8];
             s[0] = make_slot(0, {{ZERO_TAG, HINT_NONE}, {ZERO_TAG, HINT_BUS}});
             if (SLOTS > 1) s[1] = make_slot(0, {{ZERO_TAG, HINT_EXEC}, {t, HINT_EXEC}});
-            b.cache_[t] = {0x4444, false};
+            b.cache_[t] = {0x4444};
             b.step(s, false);
             b.drain();
         }
@@ -1002,10 +1079,7 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
         b.prof_ = q;
         for (int c = 0; c < cycles; c++) {
             b.random_cycle();
-            for (auto it = b.cache_.begin(); it != b.cache_.end();) {
-                if (!it->second.held) it = b.cache_.erase(it);
-                else ++it;
-            }
+            b.cache_.clear();
             b.queue_.clear();
         }
         b.drain();
@@ -1018,13 +1092,18 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
 
     bool extra = true;
     const char* why = "";
-    if (what == "split_fill" || what == "frees_racing_fills") {
+    if (what == "split_fill" || what == "frees_racing_fills" || what == "split_back_to_back" ||
+        what == "split_cache_off" || what == "split_squash") {
         extra = b.fills_seen_ > 50;
         why = "too few fills";
         if (what == "frees_racing_fills" && b.fills_dropped_ == 0) {
             extra = false;
             why = "no fill met a free in the cache";
         }
+    }
+    if (what == "split_back_to_back" && b.fills_refused_ != 0) {
+        extra = false;
+        why = "a fill of a micro-op that followed the issue rule was refused";
     }
     if (what == "bounded_retry" || what == "heavy_conflicts") {
         extra = b.max_attempts_ > 1;
