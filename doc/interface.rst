@@ -433,18 +433,36 @@ it is undefined, and the slot is neither replayed on that account nor stalled.
 A slot is replayed when an operand finds no read port in its bank, when an
 operand names a bank that is not powered, or when a bus hint does not match.
 Reads of one tag in one cycle share a port. Retried slots have priority over
-first attempts, and the rest are ordered by a rotating priority. An FP slot
-whose three sources sit in one bank and need three ports gets two of them and
-is replayed, and the values read are kept in the FP register cache until its
-retry, which then needs one port.
+first attempts, and the rest are ordered by a rotating priority.
+
+An FP slot whose three sources sit in one bank and need three ports gets two
+of them and is replayed. The values read are kept in the FP register cache,
+in ``RC_FILL_SLOT`` (2) fill entries that belong to that FP issue slot, and
+the retry finds them there and needs one port. A slot's fill entries are kept
+until the micro-op that filled them is served on its retry in that slot, or
+until its thread is redirected. A free of one of their registers drops that
+entry. Fill entries are looked up by every FP request like the other cache
+entries, and they work while the FP cache is disabled.
+
+The issue side must follow this rule for three-source FP micro-ops. Once the
+replay of a three-source micro-op in FP slot ``s`` is shown (``op_fp_replay``
+in R1), the issue side presents that micro-op again in slot ``s`` before it
+presents any other three-source micro-op there, that cycle included. One- and
+two-source micro-ops may use the slot meanwhile. If the rule is broken, a
+three-source micro-op whose sources need three ports of one bank and whose
+slot still keeps the fills of another micro-op is replayed without a fill.
+It never receives a wrong value, but its attempts are no longer bounded.
 
 A micro-op that the issue side presents again in the same slot two cycles
-after each replay, with no bus hint and no bank closed to reads, is granted
-within a bounded number of attempts, the first included: 8 for the large
-integer port, 4 for the small integer port, 7 for the large FP port and 3 for
-the small FP port. The FP figures assume the FP cache keeps the fills of the
-micro-op until its retry. Retries at other times have no fixed bound, but
-retried slots keep their priority over first attempts.
+after each replay, with no bus hint, no bank closed to reads and no free of
+its registers, and that follows the rule above, is granted within a bounded
+number of attempts, the first included: 8 for the large integer port, 4 for
+the small integer port, 7 for the large FP port and 3 for the small FP port.
+The FP figures also need no redirect of the micro-op's thread from the cycle
+before its first attempt on, because the fills of micro-ops presented in the
+cycle of a redirect or the cycle after are not kept. Retries at other times
+have no fixed bound, but retried slots keep their priority over first
+attempts.
 
 The value chosen in R0 is the value delivered, even if the cache entry or
 queue entry that held it is replaced or drained at the end of R0.
@@ -996,6 +1014,16 @@ Where requests meet
      - No match, so the slot is replayed
    * - Cache insertion and a hit on the victim entry
      - The hit is delivered, then the entry is replaced
+   * - Three-source FP split in a slot that keeps the fills of another
+       micro-op
+     - Replayed without a fill, never a wrong value
+   * - Redirect of thread t and kept FP fills of t's micro-op
+     - The fills are released. A surviving micro-op fills again on its retry
+   * - Free of a register and a kept FP fill of it, or a fill of it in
+       flight
+     - The fill is dropped, so the cache never holds a freed register's value
+   * - FP cache disabled with kept fills
+     - The use-based entries are invalidated, and the fills stay
    * - Queue drain and a read of the draining entry
      - The value read in R0 is delivered
    * - A bank meets the gating rules and is offered for allocation
