@@ -83,7 +83,7 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``dr1_boundary``, ``dr2_ckpt_credit``, ``dr3_one_bank``,
        ``dr4_bus_hints``, ``dr5_move_loop``, ``dr5_move_loop_mispredict``,
        ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``, ``dr11_fp3_fills``,
-       ``dr12_parked_redirect``
+       ``dr11_fp3_fills_every_cycle``, ``dr12_parked_redirect``
    * - Requirement corner cases
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
        ``corner_walk_other`` (large), ``corner_walk`` (small)
@@ -137,25 +137,30 @@ a false one.
 the registers written by a pair of slots of the group before and one slot of
 that pair two groups before. The allocator places a pair of slots in one bank,
 and mostly in the same bank from one group to the next, so most micro-ops find
-their three sources in one bank. Retries go first, oldest first, and the FP
-register cache is on. The issue model follows the slot rule of the register
-cache:
+their three sources in one bank. Far more three-source micro-ops wait for
+issue than the FP cache has entries, the cache is on, and exceptions now and
+then release kept fills. Retries go first, oldest first. The issue model
+follows the slot rule of the interface specification:
 
-- A three-source micro-op that is replayed owns the fill entries of its FP
-  slot and is retried in that slot.
-- No other three-source micro-op is issued in that slot until the owner is
-  served, or until the cycle after a redirect of its thread squashes it.
-  Micro-ops with fewer FP sources may use the slot meanwhile.
+- A three-source micro-op whose replay is shown in R1 owns the fill entries of
+  its FP slot and is retried in that slot.
+- No other three-source micro-op is issued in that slot, from the R1 cycle on,
+  until the owner is served, or until the cycle after a redirect of its
+  thread squashes it. Micro-ops with fewer sources may use the slot meanwhile.
 
 The rule is on by default whenever a thread runs the ``fp3`` or ``fp3-bank``
 generator (``--fp3-slot-rule``), so ``dr6_fp3_cache_on``,
-``dr6_fp3_cache_off`` and ``retry_bound_fp3`` follow it too. A micro-op that
-follows the rule, has only FP sources and meets no bus hint or closed bank
-must be served within 3 attempts, its first included (``--fp3-bound``). The
-interface specification gives a bound only for retries two cycles after each
-replay in the same slot, so this figure is an assumption of the test: with
-the fills kept, the retry needs one port. A redirect of the owner's thread
-starts its count again, because it frees the fills.
+``dr6_fp3_cache_off`` and ``retry_bound_fp3`` follow it too.
+
+``dr11_fp3_fills`` retries each replayed micro-op in its slot two cycles after
+the issue, and checks the bound of the interface specification: a three-source
+micro-op with only FP sources, no bus hint, no closed bank and no redirect of
+its thread from the cycle before its first attempt is served within 7
+attempts on the large build and 3 on the small build, its first included
+(``--fp3-bound``). ``dr11_fp3_fills_every_cycle`` retries in the cycle the
+replay is shown, which is the oldest-first issue of the failing case. The
+interface gives no bound for such retries, so there the harness limit of 12
+attempts applies and the longest series is printed.
 
 .. list-table::
    :header-rows: 1
@@ -173,17 +178,20 @@ starts its count again, because it frees the fills.
      - ``dr12_parked_redirect``
    * - First attempt with three different tags in one bank, on every FP slot
      - ``--need-fp3-one-bank``
-     - ``dr11_fp3_fills``
+     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
    * - Such a micro-op in the cycle its slot's previous owner was served, or
        the next, on every FP slot
      - ``--need-fp3-back-to-back``
-     - ``dr11_fp3_fills``
+     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
    * - Such a micro-op replayed and served on a retry
      - ``--need-fp3-fill``
+     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
+   * - Owner served after a series of retries two cycles apart in its slot
+     - ``--need-fp3-timed``
      - ``dr11_fp3_fills``
    * - More live three-source micro-ops than FP cache entries
      - ``--need-fp3-full``
-     - ``dr11_fp3_fills``
+     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
 
 Bank power
 ----------
