@@ -83,7 +83,8 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``dr1_boundary``, ``dr2_ckpt_credit``, ``dr3_one_bank``,
        ``dr4_bus_hints``, ``dr5_move_loop``, ``dr5_move_loop_mispredict``,
        ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``, ``dr11_fp3_fills``,
-       ``dr11_fp3_fills_every_cycle``, ``dr12_parked_redirect``
+       ``dr11_fp3_fills_every_cycle``, ``dr11_fp3_fills_cache_off``,
+       ``dr12_parked_redirect``
    * - Requirement corner cases
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
        ``corner_walk_other`` (large), ``corner_walk`` (small)
@@ -122,7 +123,11 @@ group with the groups in the rename stages. A group that survives shows up on
 the rename output where the model expects none or another group, and every
 operand and release is checked as usual. The small build has one thread and
 no checkpoint reserve, so there the test is the same without the other
-thread.
+thread. Its stream has 10% branches in place of the branch-heavy one, because
+with every resolution held a single thread otherwise runs out of checkpoints
+before its mispredicted branch leaves rename, or out of registers before
+checkpoints. A phase that sees no parked state within 800 cycles ends without
+a redirect and is printed.
 
 The parked state is taken from the ports and the model, never from the
 design. The thread's ready is low, its oldest accepted group is at least four
@@ -161,6 +166,11 @@ attempts on the large build and 3 on the small build, its first included
 replay is shown, which is the oldest-first issue of the failing case. The
 interface gives no bound for such retries, so there the harness limit of 12
 attempts applies and the longest series is printed.
+``dr11_fp3_fills_cache_off`` is ``dr11_fp3_fills`` with the FP cache
+disabled, so the fill entries are the only entries left. On the small build
+the enabled cache supplies at least one source of nearly every micro-op, so
+few micro-ops need three ports and the back-to-back cover is required there
+of the cache-off test only.
 
 .. list-table::
    :header-rows: 1
@@ -178,20 +188,21 @@ attempts applies and the longest series is printed.
      - ``dr12_parked_redirect``
    * - First attempt with three different tags in one bank, on every FP slot
      - ``--need-fp3-one-bank``
-     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
+     - every ``dr11_fp3_fills`` test
    * - Such a micro-op in the cycle its slot's previous owner was served, or
        the next, on every FP slot
      - ``--need-fp3-back-to-back``
-     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
+     - ``dr11_fp3_fills_cache_off``, and on the large build
+       ``dr11_fp3_fills`` and ``dr11_fp3_fills_every_cycle``
    * - Such a micro-op replayed and served on a retry
      - ``--need-fp3-fill``
-     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
+     - every ``dr11_fp3_fills`` test
    * - Owner served after a series of retries two cycles apart in its slot
      - ``--need-fp3-timed``
-     - ``dr11_fp3_fills``
+     - ``dr11_fp3_fills``, ``dr11_fp3_fills_cache_off``
    * - More live three-source micro-ops than FP cache entries
      - ``--need-fp3-full``
-     - ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle``
+     - every ``dr11_fp3_fills`` test
 
 Bank power
 ----------
