@@ -400,10 +400,15 @@ static void random_inputs(Bench& b, std::mt19937_64& rng, const Knobs& kn, Traff
       tr.recent.push_back(t);
     }
   }
+  // the lanes of one slot carry the thread of one micro-op
+  std::vector<int> slot_tid(b.cfg.fills / 2 + 1);
+  for (int& t : slot_tid) t = (int)(rng() % NUM_THREADS);
+  int lane = 0;
   for (int f = 0; f < b.cfg.fills; f++) {
     if (chance(kn.fill)) {
       uint32_t t = pick();
-      b.fill(t, value_of(b, rng, tr, t), (int)(rng() % NUM_THREADS));
+      b.fill(t, value_of(b, rng, tr, t), slot_tid[lane / 2]);
+      lane++;
       tr.recent.push_back(t);
     }
   }
