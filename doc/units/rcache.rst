@@ -373,9 +373,16 @@ and the tag compares (in place, duplicate, stale) run beside it and join at
 the entry write enables. The rank of each usable list slot is counted from flops, as a one-hot shift
 over the list.
 
-We synthesized the large integer cache alone for ASAP7 at the slow corner,
-with the unit constraints (2,500 ps clock, 500 ps on every unit input and
-output). The FP instance and the small build were not synthesized.
+The fill entries add a tag compare per fill entry to every lookup, beside
+the entry compares, and a small R1 decision per slot (release, take) that
+reads only flops, the served report and the fill lanes.
+
+We synthesized each instance alone for ASAP7 at the slow corner, with the
+unit constraints (2,500 ps clock, 500 ps on every unit input and output),
+using ``make synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=1
+SYNTH_THREADS=2 OUT=build`` and the same with ``BUILD=small``. The read-port
+arbiter's FP instances, which send the fills, were run the same way with
+``UNIT=alp_rdarb`` and are listed here too.
 
 .. list-table::
    :header-rows: 1
@@ -384,19 +391,34 @@ output). The FP instance and the small build were not synthesized.
      - Cells
      - Setup slack, ideal clock
      - Setup slack, layout estimate
-   * - Large integer
+   * - Cache, large FP
+     - 53,587
+     - +308 ps
+     - +74 ps
+   * - Cache, small FP
+     - 14,593
+     - +312 ps
+     - +132 ps
+   * - Arbiter, large FP
+     - 12,515
+     - +267 ps
+     - +27 ps
+   * - Arbiter, small FP
+     - 4,120
+     - +717 ps
+     - +635 ps
+   * - Cache, large integer (earlier RTL, before the fill entries)
      - 104,721
      - -83 ps
      - +12 ps
 
-The cache does not meet timing at the ideal-clock report. The worst paths run
-from the previous cycle's write vector (``rc_wrote_q``) through the usable
-list slots and the victim choice to the entry tag and value registers, and
-from the WB1 tags through the use-table read to the remaining-use registers.
-The fan-out of the per-entry write enable onto 64 value bits is a large part
-of both. The ranking (a population count of the older replaceable
-entries for each entry) and the use-table update each sit behind registers of
-their own.
+The worst path of the large FP cache runs from the WB1 tags through the
+use-table read to the remaining-use registers (ideal clock), and from the WB1
+tags through the victim choice to the entry value registers (layout
+estimate). The integer cache was not synthesized again for this change. Its
+row is from an earlier state of the RTL, in which it missed timing at the
+ideal-clock report on the same two kinds of path. The fill entries are tied
+off in the integer instance.
 
 Verification
 ------------
@@ -453,6 +475,7 @@ serves the kept fills of a slot as a retry now and then.
    * - ``random_base``, ``random_heavy``, ``random_churn``
      - Random traffic on fixed seeds, 5,000 cycles each
 
-All 20 cases pass in both builds (9 integer and 11 FP per build), with no
-assertion failure. Poppy has not run this testbench, and no coverage was
+All 22 cases of the large build (9 integer and 13 FP) pass with no assertion
+failure on ``dv/unit/rcache/run.sh large``. The
+team simulator (see tools/) has not run this testbench, and no coverage was
 measured for it.

@@ -345,13 +345,23 @@ constraints (2,500 ps clock, 500 ps on every unit input and output).
      - 24,873
      - ``op_tag`` through the WB1 match to an R1 event register
    * - Large FP
-     - 105 ps
-     - 12,505
-     - ``op_tag`` through the grant to a fill valid register
+     - 267 ps
+     - 12,515
+     - ``op_tag`` through the WB1 match to an R1 bypass register
    * - Small integer
      - 463 ps
      - 7,315
      - ``op_tag`` through the lookups to an R1 event register
+   * - Small FP
+     - 717 ps
+     - 4,120
+     - ``op_tag`` through the WB1 match to an R1 bypass register
+
+The FP rows were measured with ``make synth-unit UNIT=alp_rdarb BUILD=large
+PARAMS=IS_FP=1 SYNTH_THREADS=2 OUT=build`` (and ``BUILD=small``). The layout
+estimate of the same runs is +27 ps (large FP) and +635 ps (small FP), with
+the large FP worst path from ``op_tag`` through the grant to a fill valid
+register.
 
 Most of the large integer cells are the R1
 operand select (twelve 64-bit selects over sixteen bank ports, the WB1
