@@ -380,6 +380,22 @@ at the end of R0 in some cases, bank entries are rewritten between R0 and R1,
 and unused bank ports return random data. ``run.sh BUILD OUTDIR`` prints
 ``PASS`` or ``FAIL`` per case.
 
+The issue model of the split cases follows the issue rule: a new micro-op in
+a slot whose three-source replay is shown in that cycle gets two sources,
+and a replayed micro-op is presented again two cycles after its attempt. A
+micro-op that the issue side drops is taken as squashed, and the cache model
+releases its slot's fills as a redirect would.
+
+- ``split_fill`` and ``bounded_retry`` check the bound with splits mixed in.
+- ``split_back_to_back`` presents a three-source micro-op in every FP slot in
+  every cycle the rule allows, all of them with their sources in bank 0, and
+  checks the bound and that no fill of a micro-op that followed the rule is
+  refused by the cache model.
+- ``split_cache_off`` does the same over two banks with no use-based hits.
+- ``split_squash`` drops three in ten replayed micro-ops instead of retrying
+  them.
+- ``frees_racing_fills`` frees requested registers in R0 and R1.
+
 The bound checker ``alp_rdarb_sva`` holds these properties:
 
 - at most two tags are read per bank, the two ports of a bank read different
