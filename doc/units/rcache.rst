@@ -475,7 +475,8 @@ serves the kept fills of a slot as a retry now and then.
    * - ``random_base``, ``random_heavy``, ``random_churn``
      - Random traffic on fixed seeds, 5,000 cycles each
 
-All 22 cases of the large build (9 integer and 13 FP) pass with no assertion
-failure on ``dv/unit/rcache/run.sh large``. The
+All 22 cases (9 integer and 13 FP) pass in both builds with no assertion
+failure, on ``dv/unit/rcache/run.sh large`` and ``dv/unit/rcache/run.sh
+small``. The
 team simulator (see tools/) has not run this testbench, and no coverage was
 measured for it.
