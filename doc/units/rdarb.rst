@@ -345,13 +345,23 @@ constraints (2,500 ps clock, 500 ps on every unit input and output).
      - 24,873
      - ``op_tag`` through the WB1 match to an R1 event register
    * - Large FP
-     - 105 ps
-     - 12,505
-     - ``op_tag`` through the grant to a fill valid register
+     - 267 ps
+     - 12,515
+     - ``op_tag`` through the WB1 match to an R1 bypass register
    * - Small integer
      - 463 ps
      - 7,315
      - ``op_tag`` through the lookups to an R1 event register
+   * - Small FP
+     - 717 ps
+     - 4,120
+     - ``op_tag`` through the WB1 match to an R1 bypass register
+
+The FP rows were measured with ``make synth-unit UNIT=alp_rdarb BUILD=large
+PARAMS=IS_FP=1 SYNTH_THREADS=2 OUT=build`` (and ``BUILD=small``). The layout
+estimate of the same runs is +27 ps (large FP) and +635 ps (small FP), with
+the large FP worst path from ``op_tag`` through the grant to a fill valid
+register.
 
 Most of the large integer cells are the R1
 operand select (twelve 64-bit selects over sixteen bank ports, the WB1
@@ -369,6 +379,22 @@ banks, and checks every output of every cycle. Cache and queue entries change
 at the end of R0 in some cases, bank entries are rewritten between R0 and R1,
 and unused bank ports return random data. ``run.sh BUILD OUTDIR`` prints
 ``PASS`` or ``FAIL`` per case.
+
+The issue model of the split cases follows the issue rule: a new micro-op in
+a slot whose three-source replay is shown in that cycle gets two sources,
+and a replayed micro-op is presented again two cycles after its attempt. A
+micro-op that the issue side drops is taken as squashed, and the cache model
+releases its slot's fills as a redirect would.
+
+- ``split_fill`` and ``bounded_retry`` check the bound with splits mixed in.
+- ``split_back_to_back`` presents a three-source micro-op in every FP slot in
+  every cycle the rule allows, all of them with their sources in bank 0, and
+  checks the bound and that no fill of a micro-op that followed the rule is
+  refused by the cache model.
+- ``split_cache_off`` does the same over two banks with no use-based hits.
+- ``split_squash`` drops three in ten replayed micro-ops instead of retrying
+  them.
+- ``frees_racing_fills`` frees requested registers in R0 and R1.
 
 The bound checker ``alp_rdarb_sva`` holds these properties:
 
