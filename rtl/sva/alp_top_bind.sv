@@ -35,5 +35,11 @@ bind alp_top alp_top_sva u_top_sva (
     .pw_fp_switch_ack(pw_fp_switch_ack),
     .pw_fp_iso(pw_fp_iso),
     .al_int_bank_live(al_int_bank_live),
-    .al_fp_bank_live(al_fp_bank_live)
+    .al_fp_bank_live(al_fp_bank_live),
+    .pm_int_bank_on(pm_int_bank_on),
+    .pm_fp_bank_on(pm_fp_bank_on),
+    .pm_int_bank_clk_en(pm_int_bank_clk_en),
+    .pm_fp_bank_clk_en(pm_fp_bank_clk_en),
+    .wb_int_wr_en(wb_int_wr_en),
+    .wb_fp_wr_en(wb_fp_wr_en)
 );

@@ -35,7 +35,13 @@ module alp_top_sva (
     pw_fp_switch_ack,
     pw_fp_iso,
     al_int_bank_live,
-    al_fp_bank_live
+    al_fp_bank_live,
+    pm_int_bank_on,
+    pm_fp_bank_on,
+    pm_int_bank_clk_en,
+    pm_fp_bank_clk_en,
+    wb_int_wr_en,
+    wb_fp_wr_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -81,6 +87,12 @@ module alp_top_sva (
   input logic [NUM_BANKS-1:0] pw_fp_iso;
   input logic [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
   input logic [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
+  input logic [NUM_BANKS-1:0] pm_int_bank_on;
+  input logic [NUM_BANKS-1:0] pm_fp_bank_on;
+  input logic [NUM_BANKS-1:0] pm_int_bank_clk_en;
+  input logic [NUM_BANKS-1:0] pm_fp_bank_clk_en;
+  input logic [NUM_BANKS*WR_PORTS-1:0] wb_int_wr_en;
+  input logic [NUM_BANKS*WR_PORTS-1:0] wb_fp_wr_en;
 
   localparam INT_OPNDS = INT_RD_SLOTS * INT_RD_OPS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
@@ -255,6 +267,17 @@ module alp_top_sva (
       a_fp_off_not_live :
       assert property (@(posedge clk)
           !pw_fp_switch_en[sb] |-> al_fp_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+
+      // CLOCK ENABLES
+      a_int_clock_on_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_int_bank_clk_en[sb] == (|wb_int_wr_en[sb*WR_PORTS+:WR_PORTS]) &&
+          (!pm_int_bank_clk_en[sb] || pm_int_bank_on[sb] && pw_int_switch_en[sb] && !pw_int_iso[sb]));
+
+      a_fp_clock_on_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_fp_bank_clk_en[sb] == (|wb_fp_wr_en[sb*WR_PORTS+:WR_PORTS]) &&
+          (!pm_fp_bank_clk_en[sb] || pm_fp_bank_on[sb] && pw_fp_switch_en[sb] && !pw_fp_iso[sb]));
     end
   endgenerate
 
