@@ -9,6 +9,7 @@ module alp_regfile (
     ra_rd_entry,
     rf_rd_data,
     pm_bank_on,
+    pm_bank_clk_en,
     pm_switch_ack,
     pm_iso
 );
@@ -39,7 +40,11 @@ module alp_regfile (
   output [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_rd_data;
 
   // BANK POWER
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Powered and not isolated, read by the bound checker only
   input [NUM_BANKS-1:0] pm_bank_on;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [NUM_BANKS-1:0] pm_bank_clk_en;
   input [NUM_BANKS-1:0] pm_switch_ack;
   input [NUM_BANKS-1:0] pm_iso;
 
@@ -50,7 +55,7 @@ module alp_regfile (
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
       // BANK CLOCK
-      assign rf_bank_clk_en[bank] = pm_bank_on[bank] & (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+      assign rf_bank_clk_en[bank] = pm_bank_clk_en[bank];
 
       alp_clkgate u_clkgate (
           .clk      (clk),

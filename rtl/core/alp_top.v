@@ -649,33 +649,35 @@ module alp_top (
   alp_regfile #(
       .IS_FP(0)
   ) u_regfile_int (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wb_wr_en     (wb_int_wr_en),
-      .wb_wr_entry  (wb_int_wr_entry),
-      .wb_wr_data   (wb_int_wr_data),
-      .ra_rd_en     (ra_int_rd_en),
-      .ra_rd_entry  (ra_int_rd_entry),
-      .rf_rd_data   (rf_int_rd_data),
-      .pm_bank_on   (pm_int_bank_clk_en),
-      .pm_switch_ack(pw_int_switch_ack),
-      .pm_iso       (pw_int_iso)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wb_wr_en      (wb_int_wr_en),
+      .wb_wr_entry   (wb_int_wr_entry),
+      .wb_wr_data    (wb_int_wr_data),
+      .ra_rd_en      (ra_int_rd_en),
+      .ra_rd_entry   (ra_int_rd_entry),
+      .rf_rd_data    (rf_int_rd_data),
+      .pm_bank_on    (pm_int_bank_on),
+      .pm_bank_clk_en(pm_int_bank_clk_en),
+      .pm_switch_ack (pw_int_switch_ack),
+      .pm_iso        (pw_int_iso)
   );
 
   alp_regfile #(
       .IS_FP(1)
   ) u_regfile_fp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wb_wr_en     (wb_fp_wr_en),
-      .wb_wr_entry  (wb_fp_wr_entry),
-      .wb_wr_data   (wb_fp_wr_data),
-      .ra_rd_en     (ra_fp_rd_en),
-      .ra_rd_entry  (ra_fp_rd_entry),
-      .rf_rd_data   (rf_fp_rd_data),
-      .pm_bank_on   (pm_fp_bank_clk_en),
-      .pm_switch_ack(pw_fp_switch_ack),
-      .pm_iso       (pw_fp_iso)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wb_wr_en      (wb_fp_wr_en),
+      .wb_wr_entry   (wb_fp_wr_entry),
+      .wb_wr_data    (wb_fp_wr_data),
+      .ra_rd_en      (ra_fp_rd_en),
+      .ra_rd_entry   (ra_fp_rd_entry),
+      .rf_rd_data    (rf_fp_rd_data),
+      .pm_bank_on    (pm_fp_bank_on),
+      .pm_bank_clk_en(pm_fp_bank_clk_en),
+      .pm_switch_ack (pw_fp_switch_ack),
+      .pm_iso        (pw_fp_iso)
   );
 
   // REGISTER CACHES
