@@ -87,7 +87,11 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
        ``corner_walk_other`` (large), ``corner_walk`` (small)
    * - Targets
-     - ``measure_rename``, ``measure_read_1t``, ``measure_read_2t`` (large)
+     - ``measure_rename`` (gating and retention cleared over APB),
+       ``measure_rename_gating`` (reset policy), ``measure_read_1t``,
+       ``measure_read_2t`` (large)
+   * - Bank power
+     - the tests of the bank power section below
    * - Instruction streams
      - Spike streams of the test programs
 
@@ -116,6 +120,10 @@ every change, 0 or 1 cycle by default and up to 6 cycles in the slow mode
 (``--ack-slow``). It changes while the clock is low, half a cycle away from
 either edge, and stays high while the enable is high. When the enable changes
 back before the acknowledge has followed, the pending change is dropped.
+The transport mode (``--ack-transport N``) models a slow switch that finishes
+every change it was given: the acknowledge is the enable delayed by N cycles,
+so an enable that falls and rises again within N cycles still turns the
+supply off and on, and the arrays are scrambled while the acknowledge is low.
 
 Long-miss stall. A test names a thread, a start, a length and a count of
 stalls. During a stall ``lm_stall`` of the thread is high, the reorder buffer
@@ -131,8 +139,12 @@ traffic.
 
 Checks in every cycle, each bank of each file:
 
-- In reset and in the first cycle after it, ``switch_en`` is high and ``iso``
-  and ``ret`` are low.
+- In reset and in the first cycle after it, ``switch_en`` and ``ret`` are low
+  and ``iso`` is high, because reset drops every enable and each bank powers
+  up through a wake.
+- ``switch_en`` rises only after the acknowledge was low in each of the three
+  cycles before, after a reset too (four-phase handshake). With the transport
+  switch, a bank is never out of isolation while its acknowledge is low.
 - ``iso`` is high in the cycle before ``switch_en`` falls and in every cycle
   with ``switch_en`` low. ``switch_en`` rises only with ``iso`` high.
 - ``ret`` is high only with ``iso`` and ``switch_en`` high, rises only after a
@@ -152,28 +164,58 @@ Checks in every cycle, each bank of each file:
   every ``switch_en`` is high, after RET_EN is cleared every ``ret`` is low, and
   with both cleared every ``iso`` is low.
 - BANK_STATE_INT and BANK_STATE_FP, read at random times, hold codes that fit
-  the ports of the setup cycle as the state table gives them, and read zero
-  when the setup phase is the first cycle after reset.
+  the ports of the setup cycle as the state table gives them. A test with
+  state reads makes the integer read the first access after every reset, with
+  its setup phase in the first cycle after reset, and expects every bank
+  gated. The harness recognizes that cycle by the cycles counted since the
+  reset, never by the start of traffic, which comes later when a test writes
+  registers first.
 - The gated, retained and wake counters read over APB equal the counts taken
-  at the ports over the cycles from the CLEAR access phase to the cycle before
-  the FREEZE access phase.
+  at the ports over the cycles from the CLEAR access phase (or the first cycle
+  after reset) to the cycle before the FREEZE access phase, leaving out frozen
+  cycles. Every power test freezes and reads them at the end of the test, and
+  the long-miss test also over its first stall.
+- With ``--check-wakes``, every gated bank whose ``switch_en`` rises in cycle
+  C must answer a shortfall seen in C-2 or C-1: the free registers of the banks
+  on or waking below GATE_HEADROOM, or their group capacity (free registers
+  capped at two per bank) below the rename width, both counted by the model
+  with every destination still in rename taken off, or a thread with a group
+  and its ready low in one of the three cycles before. A bank woken while the
+  banks already on or waking cover both fails the test.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
 
-Measurements. The long-miss figure is the share of integer bank-cycles with
-``switch_en`` low or ``ret`` high over the first stall of the test, with the
-mean and largest integer occupancy of the model over the same cycles. It is
-only taken as a target result while the occupancy stays under half. A wake
-stall is a run of consecutive cycles in which a thread not held by its walk,
-a recent redirect or the stall model has its rename ready low while the model
-counts, in both files, at least two groups' worth of free registers and a
-group's worth at two per bank, output
-credit beyond the groups in flight and checkpoints to spare, and a bank of a
-file the waiting group writes is gated, waking or exiting retention. The
-longest such run is the wake stall figure, with a target of at most four
-cycles. The same run with every bank of the file on is printed as another
-rename wait.
+Measurements. A group is covered in a cycle when its thread is not held by
+a walk, a redirect in the four cycles before or the stall model, the output
+credit exceeds the groups in rename by one, the free checkpoints (less the
+reserve of the other thread) cover its branches, and the model's free
+registers of each class, in every bank whatever its power state and less the
+destinations of the groups in rename, cover its destinations that are not
+zero idioms. A register freed in the last three cycles is not counted,
+because the block offers it from the second cycle after its release and its
+ready is registered. Tests that measure form a thread's next group before it
+is presented, so its need is known.
+
+- Rename rate. The cycles after the warm-up in which a covered group waits
+  are counted, except cycles in which decode sat idle with a ready covered
+  thread. The figure is the micro-ops accepted in those cycles over the
+  counted cycles, against the rename width (8 large, 4 small), and the
+  counted cycles with the ready of every covered thread low are printed with
+  it. It is measured with GATE_EN and RET_EN cleared over APB
+  (``measure_rename``) and with the reset policy (``measure_rename_gating``).
+  A missed rename target is printed and does not fail the test.
+- Long-miss figure. The share of integer bank-cycles with ``switch_en`` low or
+  ``ret`` high over the first stall of the test, with the mean and largest
+  integer occupancy of the model over the same cycles. It is only taken as a
+  target result while the occupancy stays under half, and the large build
+  caps the running thread at 64 micro-ops in flight for it
+  (``--run-inflight``). The test fails when the target is missed.
+- Wake stall. A run of consecutive cycles in which a covered group's thread
+  has its rename ready low and a bank of a file the group writes is not on
+  (gated, waking, closing, retained or exiting). The longest run is the wake
+  stall figure, with a target of at most four cycles. The same wait with
+  every bank of the files on is printed as another rename wait.
 
 .. list-table::
    :header-rows: 1
@@ -218,4 +260,21 @@ rename wait.
    * - ``reset_under_gating``
      - Resets taken in turn while a bank is gated, waking or retained, slow
        acknowledge, an APB read and traffic in the first cycle after each
-     - Every bank on after reset, bank state zero
+     - Every bank gated in and just after reset, then woken, bank state read
+       in the first cycle after each reset
+   * - ``dr13_reset_slow_switch``
+     - Transport switch with 8 cycles on both edges, GATE_DELAY 8, commit
+       holds, six resets in traffic taken in turn while a switch is turning
+       off (enable low, acknowledge high) and turning on (enable high,
+       acknowledge low), a state read and traffic in the first cycle after
+       each
+     - Enable rises only after the acknowledge read low, no bank out of
+       isolation with its acknowledge low, every operand checked. Cover
+       points: a reset with a switch turning off, an enable rising after a
+       reset
+   * - ``dr14_one_shortfall``
+     - GATE_DELAY 8 and commit holds, so banks are gated while commits run
+       and a hold creates a shortfall of headroom and capacity
+     - Every wake of a gated bank answers a shortfall by the model's count,
+       so a shortfall wakes only the banks it needs. The most banks of one
+       file that start waking within one wake time is printed

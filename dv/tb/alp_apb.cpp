@@ -72,11 +72,16 @@ bool AlpRegs::setup(const Options& o) {
   if (o.num("zero-en", 1) == 0) ctrl &= ~2u;
   if (o.num("cache-int", 1) == 0) ctrl &= ~4u;
   if (o.num("cache-fp", 1) == 0) ctrl &= ~8u;
+  if (o.num("gate-en", 1) == 0) ctrl &= ~0x10u;
+  if (o.num("ret-en", 1) == 0) ctrl &= ~0x20u;
   if (ctrl != kCtrlReset) {
     AlpEnv::ApbOp w;
     w.write = true;
     w.addr = kCtrl;
     w.data = ctrl;
+    // the power checks follow the enables from the cycle after the access phase
+    if ((ctrl & 0x30u) != 0x30u)
+      w.done = [env, ctrl](uint32_t, bool) { env->power().policy(env->cycle() + 1, ctrl & 0x10u, ctrl & 0x20u); };
     env_.apb(w);
   }
   read_expect(kCtrl, ctrl, "CTRL");

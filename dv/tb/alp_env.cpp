@@ -163,7 +163,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   reset_cycle_ = cycle_;
   last_progress_ = cycle_;
   miss_pending_ = stall_on_;
-  if (k_.power.power_resets > 0) queue_state_read(true);
+  if (k_.power.power_resets > 0 || k_.power.state_reads > 0 || k_.power.reset_ack_resets > 0) queue_state_read(true);
   if (on_reset) on_reset(*this);
 }
 
@@ -1239,6 +1239,7 @@ bool AlpEnv::step() {
   uint64_t lm = stall_on_ ? 1ULL << k_.power.lm_thread : 0;
   if (k_.lm_stall_toggle) lm |= (cycle_ / 97) & 3;
   put_field(top_->lm_stall, 0, cfg_->num_threads, lm);
+  note_group_wait();
 
   eval_low();
   // ready outputs are registered
@@ -1449,6 +1450,12 @@ bool AlpEnv::run(long cycles) {
   if (work_left()) fail("drain did not finish");
   std::printf("INFO drained at cycle %ld\n", cycle_);
   if (failed()) return false;
+  if (k_.power.check_counters) {
+    traffic_ = false;
+    queue_power_counters();
+    if (!apb_flush()) return false;
+    traffic_ = true;
+  }
 
   // every register is free or mapped by a commit map
   for (int cls = 0; cls < 2; cls++) {

@@ -67,6 +67,7 @@ struct EnvKnobs {
   bool trace = false;
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
   PowerKnobs power;
+  bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
 };
 
 struct EnvStats {
@@ -104,6 +105,9 @@ struct EnvStats {
   long window_cycles = 0;        // traffic cycles after the warm-up
   long window_uops = 0;          // micro-ops renamed in them
   long timed_retries = 0;        // clean retries in the same slots two cycles after issue
+  long rename_counted_cycles = 0;  // a group waits while credit, checkpoints and free registers cover it
+  long rename_counted_uops = 0;    // micro-ops accepted in those cycles
+  long rename_counted_ready_low = 0;
 };
 
 class AlpEnv {
@@ -224,6 +228,9 @@ class AlpEnv {
   void note_wait();
   bool power_reset_due();
   void queue_state_read(bool after_reset);
+  bool group_covered(int tid, bool* need);
+  void note_group_wait();
+  void queue_power_counters();
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -299,6 +306,11 @@ class AlpEnv {
   int toggle_index_ = 0;
   long last_redirect_[2] = {-100, -100};
   uint32_t power_counters_[5] = {0, 0, 0, 0, 0};
+  bool group_waits_[2] = {false, false};  // this cycle, before the edge
+  bool group_cover_[2] = {false, false};
+  bool group_need_[2][2] = {{false, false}, {false, false}};
+  bool rename_counted_ = false;
+  int power_ack_resets_done_ = 0;
 
   // APB
   std::deque<ApbOp> apb_queue_;

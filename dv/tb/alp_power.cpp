@@ -27,11 +27,16 @@ AlpPower::AlpPower(Valp_top* top, const AlpCfg* cfg, const AlpModel* model, cons
     last_burst_[c].assign(n, -1000);
     trans_[c].assign(n, NONE);
     trans_start_[c].assign(n, -1);
+    ack_low_seen_[c].assign(n, -1000);
   }
 }
 
 // SWITCH MODEL
 void AlpPower::drive_ack(long cycle) {
+  if (k_.ack_transport > 0) {
+    drive_transport(cycle);
+    return;
+  }
   for (int c = 0; c < 2; c++) {
     const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
                           : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
@@ -62,6 +67,34 @@ void AlpPower::drive_ack(long cycle) {
   }
 }
 
+// A slow switch completes every change it was given: the acknowledge is the enable delayed by a fixed time,
+// so an enable that falls and rises again inside that time turns the supply off and on.
+void AlpPower::drive_transport(long cycle) {
+  const int d = k_.ack_transport;
+  for (int c = 0; c < 2; c++) {
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    auto& line = en_line_[c];
+    while (static_cast<int>(line.size()) < d) line.push_back(0);
+    line.push_back(en);
+    const uint64_t out = line.front();
+    line.pop_front();
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      const int e = (en >> b) & 1;
+      if (e != prev_en_[c][b]) {
+        prev_en_[c][b] = e;
+        if (e) ack_delay_[c][b] = d;
+      }
+      ack_[c][b] = (out >> b) & 1;
+      if (c)
+        put_field(top_->pw_fp_switch_ack, b, 1, ack_[c][b]);
+      else
+        put_field(top_->pw_int_switch_ack, b, 1, ack_[c][b]);
+    }
+  }
+  (void)cycle;
+}
+
 // PORT HISTORY
 const AlpPower::Ports* AlpPower::at(long cycle) const {
   for (auto it = hist_.rbegin(); it != hist_.rend(); ++it)
@@ -79,6 +112,18 @@ bool AlpPower::any_waking() const {
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < cfg_->num_banks; b++)
       if (trans_[c][b] == WAKE) return true;
+  return false;
+}
+
+bool AlpPower::any_off_ack_high() const {
+  for (int c = 0; c < 2; c++)
+    if (~cur_.en[c] & cur_.ack[c] & ((1ULL << cfg_->num_banks) - 1)) return true;
+  return false;
+}
+
+bool AlpPower::any_on_ack_low() const {
+  for (int c = 0; c < 2; c++)
+    if (cur_.en[c] & ~cur_.ack[c] & ((1ULL << cfg_->num_banks) - 1)) return true;
   return false;
 }
 
@@ -103,6 +148,12 @@ void AlpPower::reset_asserted(long cycle) {
   other_run_ = 0;
   gate_en_ = ret_en_ = true;
   policy_cycle_ = -1000;
+  // counters clear in reset and count from the first cycle after it
+  if (k_.check_counters) {
+    counting_ = true;
+    for (long& v : count_) v = 0;
+  }
+  burst_start_[0] = burst_start_[1] = -1000;
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < cfg_->num_banks; b++) {
       en_rise_[c][b] = en_fall_[c][b] = ret_rise_[c][b] = ret_fall_[c][b] = iso_rise_[c][b] = -1;
@@ -133,14 +184,23 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
 
   const Ports* prev = at(cycle - 1);
   const uint64_t mask = (1ULL << nb) - 1;
-  // every bank on in reset and in the first cycle after it
+  if (!in_reset && prev && prev->reset) reset_end_ = cycle;
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < nb; b++) {
+      if (!(p.ack[c] >> b & 1)) ack_low_seen_[c][b] = cycle;
+      // an enable rising out of reset counts as a rise too
+      if (!in_reset && prev && (p.en[c] >> b & 1) && !(prev->en[c] >> b & 1)) check_enable_rise(cycle, c, b);
+    }
+  // Reset drops every enable, so each bank is isolated with its switch off in reset and in the first cycle after
+  // it, and powers up through a wake that waits for its acknowledge to read low.
   if (in_reset || (prev && prev->reset)) {
     for (int c = 0; c < 2; c++)
-      if ((p.en[c] & mask) != mask || p.iso[c] || p.ret[c]) {
+      if ((p.en[c] & mask) || (p.iso[c] & mask) != mask || p.ret[c]) {
         char buf[160];
-        std::snprintf(buf, sizeof buf, "%s banks not on %s: switch_en %lx iso %lx ret %lx", c ? "FP" : "integer",
-                      in_reset ? "in reset" : "in the first cycle after reset", static_cast<unsigned long>(p.en[c]),
-                      static_cast<unsigned long>(p.iso[c]), static_cast<unsigned long>(p.ret[c]));
+        std::snprintf(buf, sizeof buf, "%s banks not off and isolated %s: switch_en %lx iso %lx ret %lx",
+                      c ? "FP" : "integer", in_reset ? "in reset" : "in the first cycle after reset",
+                      static_cast<unsigned long>(p.en[c]), static_cast<unsigned long>(p.iso[c]),
+                      static_cast<unsigned long>(p.ret[c]));
         fail(buf);
       }
     if (in_reset) return;
@@ -165,6 +225,7 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           trans_[c][b] = WAKE;
           trans_start_[c][b] = cycle;
           if (counting_) count_[4]++;
+          if (k_.check_wakes) check_wake(cycle, c, b);
         }
         if (!en && pen) {
           if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off before its wake or exit completed");
@@ -272,7 +333,12 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
       } else {
         owner_low_[c][b] = -1;
       }
-      if (!iso && !(p.ack[c] >> b & 1)) s_.on_ack_low++;
+      if (!iso && !(p.ack[c] >> b & 1)) {
+        s_.on_ack_low++;
+        if (k_.ack_transport > 0)
+          fail("bank " + std::to_string(b) + (c ? " FP" : " integer") +
+               " not isolated while its switch acknowledge is low");
+      }
       if (results_now_[c][b] >= std::min(4, cfg_->wb_ports[c])) last_burst_[c][b] = cycle;
       if (results_now_[c][b] && iso && en && !ret && last_burst_[c][b] == cycle) s_.burst_results++;
       results_now_[c][b] = 0;
@@ -391,6 +457,11 @@ void AlpPower::counters_stop(long cycle) {
   for (int i = 0; i < 5; i++) s_.port_counts[i] = count_[i];
 }
 
+void AlpPower::counters_resume(long cycle) {
+  (void)cycle;
+  counting_ = true;
+}
+
 void AlpPower::counters_read(const uint32_t* values) {
   for (int i = 0; i < 5; i++) s_.counters[i] = values[i];
   s_.counters_read = true;
@@ -400,6 +471,82 @@ void AlpPower::counters_read(const uint32_t* values) {
     if (static_cast<long>(values[i]) != s_.port_counts[i])
       fail(std::string("counter of ") + names[i] + " reads " + std::to_string(values[i]) + ", ports give " +
            std::to_string(s_.port_counts[i]));
+}
+
+// FOUR-PHASE SWITCH HANDSHAKE
+// The enable may rise only once the acknowledge has read low through the synchronizer and the output flop.
+void AlpPower::check_enable_rise(long cycle, int cls, int bank) {
+  const Ports* prev = at(cycle - 1);
+  if (prev && prev->reset) s_.enable_rises_after_reset++;
+  for (int x = 1; x <= k_.ack_sync + 1; x++) {
+    const Ports* q = at(cycle - x);
+    if (q && (q->ack[cls] >> bank & 1)) {
+      fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " switch_en rose with the acknowledge high " +
+           std::to_string(x) + " cycles before");
+      return;
+    }
+  }
+}
+
+// WAKE AGAINST THE SHORTFALL
+void AlpPower::note_free(const FreeView& view) {
+  views_.push_back(view);
+  while (views_.size() > 8) views_.pop_front();
+}
+
+// A gated bank whose switch_en rises in C was decided in C-1 on the state of C-2. It must answer a shortfall of
+// headroom or group capacity in C-2 or C-1, counted over the banks on or waking then with every destination still
+// in rename taken off, or a group waiting at the input in one of the three cycles before. Only a wake that even
+// this low count does not explain fails.
+void AlpPower::check_wake(long cycle, int cls, int bank) {
+  if (cycle - burst_start_[cls] > k_.wake_cycles + k_.ack_rise_max) {
+    burst_start_[cls] = cycle;
+    burst_banks_[cls] = 0;
+    s_.wake_bursts++;
+  }
+  burst_banks_[cls]++;
+  s_.wake_burst_max = std::max(s_.wake_burst_max, burst_banks_[cls]);
+  if (cycle - reset_end_ < 32 + k_.ack_rise_max || cycle - policy_cycle_ < k_.settle + 8) return;
+  if (last_read_[cls][bank] >= cycle - 12 || last_result_[cls][bank] >= cycle - 12) return;
+  const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
+  int explained = 0;
+  int seen = 0;
+  for (const FreeView& v : views_) {
+    if (v.cycle < cycle - 3 || v.cycle > cycle - 1) continue;
+    const Ports* q = at(v.cycle);
+    if (!q || static_cast<int>(v.free_regs[cls].size()) != cfg_->num_banks) continue;
+    if (v.group_waits) {
+      explained++;
+      continue;
+    }
+    // the decision cycle and the cycle before it
+    if (v.cycle < cycle - 2) continue;
+    seen++;
+    int free_regs = 0;
+    int capacity = 0;
+    for (int o = 0; o < cfg_->num_banks; o++) {
+      if (o == bank) continue;
+      // on or waking from the view to now; an isolation that rises meanwhile is a closing bank
+      bool offered = true;
+      for (long x = v.cycle; x <= cycle && offered; x++) {
+        const Ports* r = at(x);
+        const Ports* before = at(x - 1);
+        if (!r) continue;
+        if (!(r->en[cls] >> o & 1) || (r->ret[cls] >> o & 1)) offered = false;
+        if (before && (r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) offered = false;
+      }
+      if (!offered) continue;
+      free_regs += v.free_regs[cls][o];
+      capacity += std::min(v.free_regs[cls][o], 2);
+    }
+    free_regs -= v.in_flight[cls];
+    capacity -= v.in_flight[cls];
+    if (free_regs < headroom || capacity < cfg_->rn_width) explained++;
+  }
+  s_.wake_checks++;
+  if (seen > 0 && explained == 0)
+    fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " started waking with no shortfall: the banks " +
+         "on or waking held enough free registers and group capacity in each of the three cycles before");
 }
 
 // BANK STATE REGISTERS
@@ -460,6 +607,10 @@ void AlpPower::report(const std::string& build) const {
               s_.forced_allocs, s_.alloc_ack_low, s_.wake_results, s_.ret_results, s_.entry_results, s_.burst_results,
               s_.entry_reads, s_.on_ack_low, s_.toggles_gated, s_.toggles_retained, s_.resets_gated, s_.resets_waking,
               s_.resets_retained, s_.state_reads);
+  std::printf("COVER wake_checks %ld wake_bursts %ld wake_burst_max %d enable_rises_after_reset %ld resets_ack_high %ld "
+              "resets_ack_low %ld\n",
+              s_.wake_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
+              s_.resets_ack_low);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

@@ -40,6 +40,19 @@ struct PowerKnobs {
   int power_resets = 0;          // resets taken while a bank is gated, waking or retained
   long state_reads = 0;          // BANK_STATE read every N cycles
   bool measure = false;
+  int run_inflight = 0;          // micro-ops a running thread holds before decode stops, 0 for no limit
+  bool check_counters = false;   // power counters read and compared at the end of the test
+  int ack_transport = 0;         // switch follows every enable change after this many cycles, 0 for the default
+  bool check_wakes = false;      // every wake of a gated bank answers a shortfall
+  int reset_ack_resets = 0;      // resets taken while a switch acknowledge lags its enable
+};
+
+// FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE
+struct FreeView {
+  long cycle = -1;
+  std::vector<int> free_regs[2];   // per bank, freed at least three cycles before
+  int in_flight[2] = {0, 0};       // destinations of groups accepted and not yet renamed
+  bool group_waits = false;        // a thread with a group had its ready low
 };
 
 struct PowerStats {
@@ -74,6 +87,12 @@ struct PowerStats {
   long resets_waking = 0;
   long resets_retained = 0;
   long state_reads = 0;
+  long wake_checks = 0;          // wakes of gated banks checked against the shortfall
+  long wake_bursts = 0;
+  int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
+  long enable_rises_after_reset = 0;
+  long resets_ack_high = 0;      // resets taken while a switch is turning off
+  long resets_ack_low = 0;       // resets taken while a switch is turning on
   // counters read over APB against the ports, gated int, gated FP, retained int, retained FP, wakes
   bool counters_read = false;
   uint32_t counters[5] = {0, 0, 0, 0, 0};
@@ -107,6 +126,9 @@ class AlpPower {
   void counters_start(long cycle);
   void counters_stop(long cycle);
   void counters_read(const uint32_t* values);
+  void counters_resume(long cycle);
+  // Free registers of the cycle, for the wake check
+  void note_free(const FreeView& view);
 
   // State of the ports of the current cycle
   uint64_t en(int cls) const { return cur_.en[cls]; }
@@ -115,6 +137,8 @@ class AlpPower {
   bool any_gated() const;
   bool any_waking() const;
   bool any_retained() const;
+  bool any_off_ack_high() const;  // switch_en low with the acknowledge still high
+  bool any_on_ack_low() const;    // switch_en high with the acknowledge still low
   // Bank state code read over APB against the ports around its setup phase
   void check_state(long setup_cycle, int cls, uint32_t value);
 
@@ -186,6 +210,18 @@ class AlpPower {
   // counter window
   bool counting_ = false;
   long count_[5] = {0, 0, 0, 0, 0};
+
+  // switch with a fixed delay on both edges
+  std::deque<uint64_t> en_line_[2];
+  void drive_transport(long cycle);
+  // wake check
+  std::deque<FreeView> views_;
+  long reset_end_ = -1000;
+  std::vector<long> ack_low_seen_[2];  // last cycle the acknowledge was low
+  long burst_start_[2] = {-1000, -1000};
+  int burst_banks_[2] = {0, 0};
+  void check_wake(long cycle, int cls, int bank);
+  void check_enable_rise(long cycle, int cls, int bank);
 };
 
 #endif

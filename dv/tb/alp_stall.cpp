@@ -25,7 +25,9 @@ int AlpEnv::inflight(int tid) const {
 }
 
 bool AlpEnv::decode_capped(int tid) const {
-  return stall_on_ && tid == k_.power.lm_thread && inflight(tid) >= k_.power.lm_inflight;
+  if (stall_on_ && tid == k_.power.lm_thread) return inflight(tid) >= k_.power.lm_inflight;
+  // the running threads' window, which sets the occupancy of the long-miss run
+  return k_.power.run_inflight > 0 && inflight(tid) >= k_.power.run_inflight;
 }
 
 void AlpEnv::update_stall() {
@@ -99,6 +101,32 @@ void AlpEnv::end_stall() {
   run.write = true;
   run.addr = kCntCtrl;
   run.data = 0;
+  run.done = [this](uint32_t, bool) { power_.counters_resume(cycle_); };
+  apb(run);
+}
+
+// end of test: freeze, read the power counters against the ports, run again
+void AlpEnv::queue_power_counters() {
+  ApbOp freeze;
+  freeze.write = true;
+  freeze.addr = kCntCtrl;
+  freeze.data = 1;
+  freeze.done = [this](uint32_t, bool) { power_.counters_stop(cycle_); };
+  apb(freeze);
+  for (int i = 0; i < 5; i++) {
+    ApbOp r;
+    r.addr = 0x100 + 4 * (kFirstPowerCounter + i);
+    r.done = [this, i](uint32_t data, bool) {
+      power_counters_[i] = data;
+      if (i == 4) power_.counters_read(power_counters_);
+    };
+    apb(r);
+  }
+  ApbOp run;
+  run.write = true;
+  run.addr = kCntCtrl;
+  run.data = 0;
+  run.done = [this](uint32_t, bool) { power_.counters_resume(cycle_); };
   apb(run);
 }
 
@@ -108,10 +136,14 @@ void AlpEnv::queue_state_read(bool after_reset) {
     ApbOp r;
     r.addr = c ? kBankStateFp : kBankStateInt;
     r.done = [this, c](uint32_t data, bool) {
-      // every bank is on in the first cycle after reset
-      if (cycle_ - 1 == reset_cycle_ && data != 0)
-        fail(std::string("BANK_STATE_") + (c ? "FP" : "INT") + " reads " + std::to_string(data) +
-             " with its setup phase in the first cycle after reset, expected 0");
+      // every bank is gated in the first cycle after reset
+      if (since_reset_ == 2) {
+        uint32_t gated = 0;
+        for (int b = 0; b < cfg_->num_banks; b++) gated |= 2u << (3 * b);
+        if (data != gated)
+          fail(std::string("BANK_STATE_") + (c ? "FP" : "INT") + " reads " + std::to_string(data) +
+               " with its setup phase in the first cycle after reset, expected every bank gated");
+      }
       power_.check_state(cycle_ - 1, c, data);
     };
     // after a reset the integer read goes first, so its setup phase is the first cycle
@@ -147,6 +179,21 @@ void AlpEnv::power_traffic() {
 // a reset taken while a bank is gated, waking or retained, in turn
 bool AlpEnv::power_reset_due() {
   const PowerKnobs& pk = k_.power;
+  // a reset while a switch acknowledge still lags its enable, turning off and turning on in turn
+  if (power_ack_resets_done_ < pk.reset_ack_resets && measuring_ && since_reset_ >= 150) {
+    PowerStats& s = power_.stats();
+    const bool off_wanted = power_ack_resets_done_ % 2 == 0;
+    const bool off = power_.any_off_ack_high();
+    const bool on = power_.any_on_ack_low();
+    if ((off_wanted && off) || (!off_wanted && on) || (since_reset_ >= 1500 && (off || on))) {
+      if (off) s.resets_ack_high++;
+      if (on) s.resets_ack_low++;
+      power_ack_resets_done_++;
+      std::printf("INFO cycle %ld: reset with a switch acknowledge lagging its enable (%s)\n", cycle_,
+                  off ? "turning off" : "turning on");
+      return true;
+    }
+  }
   if (power_resets_done_ >= pk.power_resets || !measuring_ || since_reset_ < 150) return false;
   PowerStats& s = power_.stats();
   for (int i = 0; i < 3; i++) {
@@ -170,44 +217,128 @@ bool AlpEnv::power_reset_due() {
   return false;
 }
 
-// A group waits at the input although registers, checkpoints, credit and the thread's walk allow it
+// GROUP WAITING AT THE INPUT
+// Free registers are the model's own, counted in every bank whatever its power state, less the destinations of
+// groups still in rename. A register freed in the last three cycles is left out, because the block offers a freed
+// register from the second cycle after its release and its ready is registered.
+bool AlpEnv::group_covered(int tid, bool* need) {
+  const Thread& th = threads_[tid];
+  int want[2] = {0, 0};
+  int branches = 0;
+  if (th.has_pending) {
+    for (auto& p : th.pending) {
+      if (!p) continue;
+      if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) want[p->d.dst.fp]++;
+      branches += p->d.branch;
+    }
+  } else {
+    // a group not formed yet may be full and write either class
+    want[0] = want[1] = cfg_->rn_width;
+    branches = cfg_->ckpt_per_group;
+  }
+  need[0] = want[0] > 0;
+  need[1] = want[1] > 0;
+
+  int groups = 0;
+  int flight_branches[2] = {0, 0};
+  int flight_dst[2] = {0, 0};
+  for (int t = 0; t < 2; t++)
+    for (auto& g : threads_[t].accepted) {
+      groups++;
+      for (auto& p : g.slots) {
+        if (!p) continue;
+        flight_branches[t] += p->d.branch;
+        if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) flight_dst[p->d.dst.fp]++;
+      }
+    }
+  if (credit_granted_ - groups_since_reset_ - groups < 1) return false;
+
+  int held = 0;
+  for (int t = 0; t < 2; t++) held += model_.live_ckpts(t) + flight_branches[t];
+  int keep = 0;
+  if (k_.threads == 2) {
+    const int other = 1 - tid;
+    keep = std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(other) - flight_branches[other]);
+  }
+  if (cfg_->num_ckpts - held - keep < branches) return false;
+
+  for (int c = 0; c < 2; c++) {
+    if (!want[c]) continue;
+    int free_regs = 0;
+    for (int b = 0; b < cfg_->num_banks; b++)
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+        free_regs += r.count == 0 && r.freed <= cycle_ - 3;
+      }
+    if (free_regs - flight_dst[c] < want[c]) return false;
+  }
+  return true;
+}
+
+// Before the edge: which thread has a group waiting and whether it is covered, the rename figure, and the free
+// registers for the wake check
+void AlpEnv::note_group_wait() {
+  rename_counted_ = false;
+  const bool active = traffic_ && measuring_ && decode_on_ && !hold_decode_ && since_reset_ > 3;
+  bool covered_ready = false;
+  bool covered_any = false;
+  for (int t = 0; t < 2; t++) {
+    group_waits_[t] = group_cover_[t] = false;
+    group_need_[t][0] = group_need_[t][1] = false;
+    if (!active || t >= k_.threads) continue;
+    Thread& th = threads_[t];
+    if (decode_capped(t)) continue;
+    if (k_.form_early && !th.has_pending && !th.ended && !redirect_[t]) form_group(t);
+    if (th.ended && !th.has_pending) continue;
+    group_waits_[t] = true;
+    // a walk, a recent redirect or the stall model holds the thread for reasons of its own
+    if (th.walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4 || redirect_[t]) continue;
+    group_cover_[t] = group_covered(t, group_need_[t]);
+    if (!group_cover_[t]) continue;
+    covered_any = true;
+    covered_ready |= rdy_[t] != 0;
+  }
+
+  // a covered cycle counts unless decode sat idle with a ready thread
+  if (covered_any && (presented_tid_ >= 0 || !covered_ready) && cycle_ - reset_cycle_ > k_.warmup) {
+    rename_counted_ = true;
+    stats_.rename_counted_cycles++;
+    if (!covered_ready) stats_.rename_counted_ready_low++;
+    const int p = presented_tid_;
+    if (p >= 0 && rdy_[p] && !redirect_[p])
+      for (auto& u : threads_[p].pending) stats_.rename_counted_uops += static_cast<bool>(u);
+  }
+
+  if (k_.power.check_wakes) {
+    FreeView v;
+    v.cycle = cycle_;
+    for (int c = 0; c < 2; c++) {
+      v.free_regs[c].assign(cfg_->num_banks, 0);
+      for (int b = 0; b < cfg_->num_banks; b++)
+        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+          const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+          v.free_regs[c][b] += r.count == 0 && r.freed <= cycle_ - 3;
+        }
+    }
+    for (int t = 0; t < 2; t++) {
+      for (auto& g : threads_[t].accepted)
+        for (auto& p : g.slots)
+          if (p && p->d.dst.valid && !(p->d.zero && model_.zero_en)) v.in_flight[p->d.dst.fp]++;
+      if (group_waits_[t] && !rdy_[t]) v.group_waits = true;
+    }
+    power_.note_free(v);
+  }
+}
+
+// After the edge: a covered group whose thread's ready is low, blamed on a bank that is not on
 void AlpEnv::note_wait() {
   bool waiting = false;
   bool need[2] = {false, false};
-  if (traffic_ && measuring_ && decode_on_ && since_reset_ > 3) {
-    int groups = 0;
-    int branches = 0;
-    for (int t = 0; t < k_.threads; t++)
-      for (auto& g : threads_[t].accepted) {
-        groups++;
-        for (auto& p : g.slots) branches += p && p->d.branch;
-      }
-    const bool credit = credit_granted_ - groups_since_reset_ - groups >= 1;
-    const bool ckpts = model_.live_ckpts(0) + model_.live_ckpts(1) + branches + 2 + 2 * cfg_->ckpt_reserve <=
-                       cfg_->num_ckpts;
-    // free registers in total, and what one group can take at two per bank
-    bool regs = true;
-    for (int c = 0; c < 2; c++) {
-      int total = 0;
-      int group = 0;
-      for (int b = 0; b < cfg_->num_banks; b++) {
-        int n = 0;
-        for (int e = 0; e < cfg_->bank_regs[c]; e++) n += model_.reg(c, (b << cfg_->entry_w) | e).count == 0;
-        total += n;
-        group += std::min(n, 2);
-      }
-      regs = regs && total >= 2 * cfg_->rn_width && group >= cfg_->rn_width;
-    }
-    for (int t = 0; t < k_.threads && credit && ckpts && regs; t++) {
-      const Thread& th = threads_[t];
-      if (rdy_[t] || decode_capped(t) || (th.ended && !th.has_pending)) continue;
-      if (th.walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4) continue;
-      waiting = true;
-      // a group not formed yet may write either class
-      if (!th.has_pending) need[0] = need[1] = true;
-      for (auto& p : th.pending)
-        if (p && p->d.dst.valid) need[p->d.dst.fp] = true;
-    }
+  for (int t = 0; t < k_.threads; t++) {
+    if (!group_waits_[t] || !group_cover_[t] || rdy_[t]) continue;
+    waiting = true;
+    need[0] |= group_need_[t][0];
+    need[1] |= group_need_[t][1];
   }
   power_.on_wait(cycle_, waiting, need[0], need[1]);
 }

@@ -93,6 +93,16 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   p.power_resets = static_cast<int>(o.num("power-resets", p.power_resets));
   p.state_reads = static_cast<long>(o.num("state-reads", p.state_reads));
   p.measure = o.num("measure-power", 0) != 0;
+  p.run_inflight = static_cast<int>(o.num("run-inflight", p.run_inflight));
+  p.check_counters = o.num("power-counters", 0) != 0;
+  p.check_wakes = o.num("check-wakes", 0) != 0;
+  p.reset_ack_resets = static_cast<int>(o.num("ack-resets", 0));
+  p.ack_transport = static_cast<int>(o.num("ack-transport", 0));
+  if (p.ack_transport > 0) {
+    p.ack_rise_min = p.ack_rise_max = p.ack_transport;
+    p.ack_fall_min = p.ack_fall_max = p.ack_transport;
+  }
+  k.form_early = o.num("measure-rename", 0) != 0 || p.measure || o.num("measure-wake", 0) != 0;
   k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
   k.retry_timed = o.num("retry-timed", 0) != 0;
   k.cache_fp = o.num("cache-fp", 1) != 0;
@@ -295,9 +305,34 @@ int main(int argc, char** argv) {
   }
 
   if (o.num("measure-rename", 0) != 0) {
-    const double rate = s.window_cycles ? static_cast<double>(s.window_uops) / s.window_cycles : 0;
-    measure("rename_uops_per_cycle", build, rate);
-    target("rename_uops_per_cycle", build, rate, cfg.rn_width, true);
+    // counted cycles: a group waits while credit, checkpoints and the model's free registers cover it
+    const std::string phase = o.num("gate-en", 1) == 0 && o.num("ret-en", 1) == 0 ? "power_off" : "reset_policy";
+    const std::string fig = "rename_uops_per_cycle_" + phase;
+    const long counted = s.rename_counted_cycles;
+    const double rate = counted ? static_cast<double>(s.rename_counted_uops) / counted : 0;
+    const double all = s.window_cycles ? static_cast<double>(s.window_uops) / s.window_cycles : 0;
+    measure(fig.c_str(), build, rate);
+    measure(("rename_width_share_" + phase).c_str(), build, rate / cfg.rn_width);
+    measure(("rename_counted_cycles_" + phase).c_str(), build, static_cast<double>(counted));
+    measure(("rename_counted_cycles_ready_low_" + phase).c_str(), build,
+            static_cast<double>(s.rename_counted_ready_low));
+    measure(("rename_uops_per_traffic_cycle_" + phase).c_str(), build, all);
+    if (counted == 0)
+      std::printf("TARGET FAIL %s %s not measured: no counted cycle\n", fig.c_str(), build.c_str());
+    else
+      target(fig.c_str(), build, rate, cfg.rn_width, true);
+  }
+  if (knobs.power.check_counters && !ps.counters_read) {
+    env.fail("power counters were not read over APB at the end of the test");
+    ok = false;
+  }
+  need_cover("need-ack-resets", ps.resets_ack_high + ps.resets_ack_low, "reset while a switch acknowledge lags");
+  need_cover("need-ack-high-reset", ps.resets_ack_high, "reset while a switch is turning off");
+  need_cover("need-enable-after-reset", ps.enable_rises_after_reset, "switch enable rising after a reset");
+  need_cover("need-wake-checks", ps.wake_checks, "wake of a gated bank checked against the shortfall");
+  if (o.num("check-wakes", 0) != 0) {
+    measure("wake_burst_banks_max", build, ps.wake_burst_max);
+    measure("wake_bursts", build, static_cast<double>(ps.wake_bursts));
   }
   if (o.num("measure-read", 0) != 0) {
     const std::string mix_name = knobs.threads == 2 ? "two_thread" : "single_thread";
