@@ -605,14 +605,9 @@ Bank power
 
 Each bank of each file has a power switch outside the block. The block drives
 its enable, an isolation enable and a retention enable, and takes back an
-asynchronous acknowledge.
-
-In this release the power manager (``alp_pwrmgr``) is built and tested on its
-own, but it is not yet connected at the top level, because the top-level power
-tests do not pass with it. ``alp_top`` holds every bank on: ``pw_F_switch_en``
-is high, ``pw_F_iso`` and ``pw_F_ret`` are low, BANK_STATE reads zero, the
-gated, retained and wake counters stay at zero, and ``lm_stall`` has no
-effect. The rules below are those of the connected manager.
+asynchronous acknowledge. The power manager (``alp_pwrmgr``) gates empty
+banks, holds the banks of a stalled thread in retention, wakes banks ahead of
+demand and on request, and drives the clock enable of every bank array.
 
 .. list-table::
    :header-rows: 1
@@ -639,11 +634,29 @@ effect. The rules below are those of the connected manager.
      - Retention mode
 
 The three outputs come straight from flops. The acknowledge goes through a
-two-flop synchronizer, so the block sees it two cycles late. The testbench
-must raise the acknowledge after the enable rises and hold it high while the
-enable is high, and lower it after the enable falls. The simulation model of
-the arrays scrambles a bank's contents while its acknowledge is low, and the
-isolation clamps its read data to zero.
+two-flop synchronizer, so the block sees it two cycles late. The simulation
+model of the arrays scrambles a bank's contents while its acknowledge is low,
+and the isolation clamps its read data to zero.
+
+Switch handshake
+~~~~~~~~~~~~~~~~
+
+The handshake has four phases:
+
+1. The block raises ``switch_en`` only after it has seen the acknowledge low.
+2. The switch raises the acknowledge once the supply is up, and holds it high
+   while ``switch_en`` is high.
+3. The block lowers ``switch_en`` only with the bank isolated.
+4. The switch lowers the acknowledge once the supply is off, and holds it low
+   while ``switch_en`` is low.
+
+A bank counts as on only after the acknowledge has risen since its
+``switch_en`` rose, and as gated only after the acknowledge has fallen since
+``switch_en`` fell. "Seen" means through the synchronizer: the acknowledge
+value of cycle t decides in cycle t+2, and the flop it steers changes in
+t+3. An acknowledge that changes at a clock edge is taken in that cycle or
+the next, which delays the bank by a cycle and never changes the order of the
+phases.
 
 Bank states
 ~~~~~~~~~~~
@@ -697,17 +710,29 @@ BANK_STATE_FP. The ports show them as follows.
      - 0
      - Offered, but neither read nor written
 
-While ``rst_n`` is low, and from the first cycle after reset, every bank is on
-with ``switch_en`` high and ``iso`` and ``ret`` low. Results for a bank that
-cannot be written wait in the delayed-write queue, and reads of a bank that
-cannot be read are replayed.
+A bank array is clocked only in a cycle in which it is written. It is written
+only while on or in the first two cycles of an entry (see below), so it is
+never clocked while isolated, gated, retained or waking.
 
-A bank that is on is read and written only from the third cycle after a cycle
-in which its acknowledge was high. This matters only after a reset. Counting
-the first cycle after reset as cycle 0, with the acknowledge high throughout,
-operand reads that need a bank port are replayed up to cycle 2 and results in
-the writeback stage up to cycle 2 wait in the queue. A switch that was off
-when the reset came delays this until its acknowledge rises.
+Reset
+~~~~~
+
+Reset drops every enable. While ``rst_n`` is low, and in the first cycle after
+it, every bank has ``switch_en`` low, ``iso`` high and ``ret`` low, and reads
+as gated (code 2). Every bank then powers up through the normal wake, which
+starts only once its acknowledge reads low. Counting the first cycle after
+reset as cycle 0, and with the acknowledge low from cycle 0 on, ``switch_en``
+rises in cycle 3 and the bank is on from cycle 7 when the acknowledge rises
+within one cycle. A switch whose acknowledge is still high from before the
+reset delays the wake of that bank until the acknowledge has been low for
+three cycles, and a late acknowledge lengthens the wake as below.
+
+No bank is offered for allocation before its ``switch_en`` rises, so the
+first groups after reset wait in the first rename stage until cycle 3.
+Operand requests that need a bank port are replayed until the bank is on, and
+results wait in the delayed-write queue. Nothing is lost, because every
+register is free after reset and no result can name a bank that is not yet
+offered.
 
 Entry sequences
 ~~~~~~~~~~~~~~~
@@ -739,7 +764,9 @@ both begin with the same two closing cycles.
 
 A read granted in X+1 is therefore read in X+2 from a bank that is powered and
 not isolated, and a result accepted up to X+1 is written into the bank.
-The state code is 1 (gating) or 4 (retained) from X+1 on.
+The state code is 1 (gating) or 4 (retained) from X+1 on. From X+1 the
+writeback ready rule counts the bank as not powered, so results accepted from
+X+2 on, which reach the writeback stage after isolation, fit in the queue.
 
 Gating started in X is abandoned when, in X+1 or X+2, the bank holds a live
 register, gating is disabled, a group waits for registers (see below), or a
@@ -768,12 +795,36 @@ A wake or exit is decided in a cycle Y.
      - ``iso`` falls. On
      -
 
-The wake lasts four cycles (Y+1 to Y+4) when the acknowledge is high in Y+2 or
-earlier. An acknowledge that rises D cycles after ``switch_en`` (D = 0 when it
-is high in Y+1) makes it last ``max(4, D+3)`` cycles, because ``iso`` falls
-only once the synchronized acknowledge is high. A bank is read and written
-from its first on cycle. Registers may be allocated in a waking or exiting
-bank, and results for them wait in the queue until the bank is on.
+The wake takes four cycles (Y+1 to Y+4) when the acknowledge rises no later
+than one cycle after ``switch_en`` rises. This is the longest switch delay for
+the four-cycle wake. An acknowledge that rises D cycles after ``switch_en``
+(D = 0 when it is high in Y+1) makes the wake last ``max(4, D+3)`` cycles,
+because ``iso`` falls only once the synchronized acknowledge is high. A later
+acknowledge lengthens only that bank's wake. A bank is read and written from
+its first on cycle. Registers may be allocated in a waking or exiting bank,
+and results for them wait in the delayed-write queue until the bank is on.
+With the issue side's three cycles between a group and its first result, an
+acknowledge within two cycles keeps the queue free of such results.
+
+A gated bank whose acknowledge still reads high when its wake is decided
+(only possible after a reset, or with a switch that breaks the handshake)
+keeps ``switch_en`` low and is not offered until the acknowledge reads low,
+and its wake then runs from the cycle after as above.
+
+Headroom and group capacity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two figures of each file steer gating and wakes. Both count the banks that are
+offered (on) or waking, and both are taken from the cycle before:
+
+- The free registers, the registers of those banks less their live registers.
+  The floor is GATE_HEADROOM.
+- The group capacity, the sum over those banks of their free registers capped
+  at two, which is the largest group the allocator can cover in one cycle. The
+  floor is the rename width (8 large, 4 small).
+
+An empty bank adds its whole size (36 integer or 32 FP registers large, 40 or
+32 small) to the free registers and two to the capacity.
 
 Gating
 ~~~~~~
@@ -788,9 +839,10 @@ A bank is gated in cycle X when all of these hold:
   rename stage in X, nor of the candidates held by the second rename stage.
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage or waits in the queue.
-- The free registers of the banks that were offered or waking in X-1, counted
-  with the live registers of X-1, less the registers of one bank, are at least
-  GATE_HEADROOM.
+- Without the bank, the free registers stay at or above GATE_HEADROOM and the
+  group capacity at or above the rename width. That is, the free registers of
+  X-1 less one bank size are at least GATE_HEADROOM, and the capacity of X-1
+  less two is at least the rename width.
 - No group of the file waits for registers (registered, so as seen in X-1), and
   no bank of the file had a gating, retention, wake or exit decision in X-1.
 - It is the lowest-numbered bank of its file that meets the rest. At most one
@@ -798,9 +850,10 @@ A bank is gated in cycle X when all of these hold:
 
 A register is live from the end of the second rename stage that allocates it
 until its count has dropped to zero. A gated bank therefore never holds a live
-register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16) and no
-rename traffic, the banks are gated one every two cycles from the 65th cycle
-after reset, until one bank per file is left on.
+register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16), no rename
+traffic and switches that acknowledge within one cycle, gating is decided for
+one bank every two cycles from cycle 71 after reset, until the capacity floor
+stops it with 4 banks per file on (2 in the small build).
 
 Wakes
 ~~~~~
@@ -811,16 +864,20 @@ A gated bank starts waking in cycle Y when any of these holds:
 - An operand request named the bank and was replayed (flagged in R1, and kept
   until the bank is on), or a result for the bank waits in the queue. These
   only follow a protocol error, because a gated bank holds no live register.
+- Shortfall: the free registers of Y-1 are below GATE_HEADROOM or the group
+  capacity of Y-1 is below the rename width, and no bank of the file had a
+  decision in Y-1. The k lowest-numbered gated banks wake together, where k is
+  the smallest number for which the free registers plus k bank sizes reach
+  GATE_HEADROOM and the capacity plus 2k reaches the rename width, or every
+  gated bank if no k does.
 - A group waited in the first rename stage in Y-1 because the offer was
-  smaller than its need. The lowest-numbered gated bank of the file wakes,
-  one per cycle while the wait lasts, so one more bank than needed may wake.
-- The free registers of the banks offered or waking in Y-1 are below
-  GATE_HEADROOM, and no bank of the file had a decision in Y-1. The
-  lowest-numbered gated bank of the file wakes.
+  smaller than its need, and no waiting-group wake or exit of the file was
+  decided in Y-1. The same k gated banks wake, and at least the
+  lowest-numbered one. A decision in Y-1 does not delay this wake.
 
-A waking bank is offered from Y+1, so a group that waits for one bank is
-renamed no later than Y+1 and sees at most two stall cycles from the wake.
-Every further bank it needs adds one cycle.
+A waking bank is offered from Y+1, so a group that waits for registers is
+renamed no later than Y+1 and sees at most two stall cycles from the wake,
+since one wake decision restores the capacity for a whole group.
 
 Retention
 ~~~~~~~~~
@@ -837,11 +894,12 @@ hold:
   writeback stage or drained from the queue.
 - The bank is not among the banks of the offered or held candidates in X.
 - No result for the bank is accepted on the writeback bus in X, sits in the
-  writeback stage or waits in the queue.
+  writeback stage or waits in the queue. Entry waits while they do.
 - No group of the file waits for registers (as seen in X-1).
 
 Registers of the bank may still await their results. Several banks may enter
-retention in one cycle.
+retention in one cycle. Retention is not held back by the headroom or the
+capacity, and a shortfall that it causes wakes gated banks as above.
 
 A retained bank starts its exit in cycle Y when any of these holds:
 
@@ -851,17 +909,53 @@ A retained bank starts its exit in cycle Y when any of these holds:
 - An operand request named the bank and was replayed (flagged in R1, and kept
   until the bank is on), or a result for the bank waits in the queue. The read
   is replayed, and the result is written once the bank is on.
-- A group waited for registers in Y-1, and no bank of the file is gated in Y.
-  The lowest-numbered retained bank exits, one per cycle.
+- A group waited for registers in Y-1, no waiting-group wake or exit was
+  decided in Y-1, and no bank of the file is gated in Y. The lowest-numbered
+  retained bank exits.
+
+Events on one bank
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - Gate decision and a candidate pick in the bank
+     - No gating, since an offered bank is not gated. A bank that becomes
+       live while closing abandons the gating
+   * - Read presented in X+1 of an entry decided in X
+     - Granted and read in X+2, before ``iso`` rises in X+3
+   * - Read presented in X+2 of an entry
+     - Replayed. For a retention entry, the bank exits once retained
+   * - Result accepted for an idle bank whose retention is due
+     - Entry waits until the result is written. The ready rule counts the bank
+       as not powered from X+1, so the queue never takes more than it allowed
+   * - Result accepted for a retained bank
+     - Queued, and the bank starts its exit
+   * - Waiting group in a cycle after another decision
+     - The wake is decided at once
+   * - Waiting group and no gated bank
+     - The lowest-numbered retained bank exits
+   * - GATE_EN cleared while a bank closes for gating
+     - Gating is abandoned
+   * - Reset while an acknowledge is high or still falling
+     - Every enable drops, and the bank's wake waits for the acknowledge to
+       read low
+   * - Acknowledge changing at a clock edge
+     - Taken in that cycle or the next. The bank is on or gated a cycle later
+       at most
 
 Rules at the ports
 ~~~~~~~~~~~~~~~~~~
 
 Every bank keeps these rules in every cycle, reset included.
 
-- ``iso`` rises at least one cycle before ``switch_en`` falls, stays high while
-  ``switch_en`` is low, and falls only after the synchronized acknowledge is
-  high again. It never falls while the acknowledge is low.
+- ``switch_en`` rises only when the acknowledge was low three cycles before,
+  and ``iso`` falls only when the acknowledge was high, with ``switch_en``
+  high, three cycles before.
+- ``iso`` rises at least one cycle before ``switch_en`` falls and stays high
+  while ``switch_en`` is low.
 - ``ret`` is high only while ``iso`` and ``switch_en`` are high. It rises at
   least one cycle after ``iso`` and falls at least one cycle before ``iso``.
 - ``switch_en`` is low only while the bank holds no live register.
@@ -886,6 +980,9 @@ Counters
    * - Bank wakes
      - The banks of both files whose wake or exit begins in the cycle, which
        is the cycle ``switch_en`` rises or ``ret`` falls for it
+
+Banks count as gated while ``switch_en`` is low after reset, until their
+power-up wake starts.
 
 APB4 port
 ---------

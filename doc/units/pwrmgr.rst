@@ -4,15 +4,16 @@ Bank power manager
 The bank power manager (``alp_pwrmgr``, prefix ``pm_``) runs one state
 machine per register bank of both files. It drives the power switch enable,
 the isolation enable and the retention enable of every bank at the ports of
-``alp_top``, and tells the allocator, the read arbiter, the writeback buffer
-and the arrays which banks they may offer, read and write. There is one
-instance. The unit is split into three files:
+``alp_top``, drives the clock enable of every bank array, and tells the
+allocator, the read arbiter and the writeback buffer which banks they may
+offer, read and write. There is one instance. The unit is split into three
+files:
 
 - ``alp_pwrmgr.v`` registers ``lm_stall``, instantiates one policy block per
   file and adds the wake events of both files.
 - ``alp_pwrmgr_file.v`` holds the acknowledge synchronizers, the free count,
-  the gating, retention, wake and exit decisions of one file, and the event
-  counts.
+  the gating, retention, wake and exit decisions of one file, the clock
+  enables and the event counts.
 - ``alp_pwrmgr_bank.v`` holds the state machine, the output flops and the
   empty and idle counters of one bank.
 
@@ -20,11 +21,54 @@ The cycle sequences, the decision rules and the counters seen at the ports are
 specified in the bank power section of ``doc/interface.rst``. This note covers
 how they are built.
 
+Ports to the other units
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``al_F_bank_live``, ``al_F_bank_awaiting``
+     - in
+     - Live registers per bank and thread, and registers awaiting a result
+   * - ``al_F_offer_bank``
+     - in
+     - Banks of the candidates offered to RN1 or held by RN2
+   * - ``al_F_wake_req``
+     - in
+     - The group in RN1 needs more candidates than are offered
+   * - ``al_F_group_cap``
+     - in
+     - Group capacity, registered in the allocator
+   * - ``wb_F_*``, ``ra_F_*``
+     - in
+     - Results on the bus and in WB1, queued results per bank, array writes
+       and reads, replayed reads per bank
+   * - ``pm_F_bank_offer``, ``pm_F_bank_waking``
+     - out
+     - Banks the allocator may offer (on, or waking and exiting)
+   * - ``pm_F_bank_rd_ok``, ``pm_F_bank_wr_ok``
+     - out
+     - Banks the read arbiter may grant and the writeback buffer may write
+   * - ``pm_F_bank_closing``
+     - out
+     - Banks in the two closing cycles of an entry, unwritable for the ready
+       rule
+   * - ``pm_F_bank_clk_en``
+     - out
+     - Clock enable of each bank array
+   * - ``pm_F_bank_on``, ``pm_F_bank_state``
+     - out
+     - Powered and not isolated, and the state code read by software
+
 States
 ------
 
-The bank machine has twelve states. Six of them are the codes software reads,
-and the other six split the entry sequences into single cycles.
+The bank machine has thirteen states. Six codes are seen by software, and the
+other states split the entry sequences into single cycles or wait for the
+switch.
 
 .. list-table::
    :header-rows: 1
@@ -51,8 +95,13 @@ and the other six split the entry sequences into single cycles.
      - Synchronized acknowledge low
    * - ``S_GATED``
      - 2
+     - ``S_WAKING``, or ``S_WAKE_WAIT``
+     - Wake decision, to ``S_WAKE_WAIT`` if the synchronized acknowledge is
+       high
+   * - ``S_WAKE_WAIT``
+     - 2
      - ``S_WAKING``
-     - Wake decision
+     - Synchronized acknowledge low. This is the reset state.
    * - ``S_WAKING``
      - 3
      - ``S_ON``
@@ -76,18 +125,41 @@ Every output of the bank (``pw_switch_en``, ``pw_iso``, ``pw_ret``,
 from the next state. The switch controls therefore never glitch, and the read
 arbiter and the allocator see flops on their critical paths.
 
-``pm_bank_rd_ok`` and ``pm_bank_wr_ok`` also need the synchronized
-acknowledge of the cycle before. In normal operation this changes nothing,
-because the machine only reaches on with the acknowledge high. After a reset
-it keeps the arrays idle until a switch that was off when the reset came has
-acknowledged again. The synchronizers reset to zero, so reads and writes start
-in the third cycle after reset when the acknowledge is high throughout. The
-writeback ready is not lowered by this, because no register awaits a result
-after reset.
+Switch handshake
+----------------
+
+The switch handshake has four phases. The enable rises only in the cycle after
+the synchronized acknowledge was seen low, and the bank leaves isolation only
+once the synchronized acknowledge is high again. Gating mirrors this: the
+enable falls after isolation, and the bank counts as gated only once the
+synchronized acknowledge is low.
+
+Reset puts every bank in ``S_WAKE_WAIT`` with the enable low and isolation on,
+and the synchronizer flops reset high. A bank therefore never takes an
+acknowledge that is still high from before the reset as the answer to its new
+enable. It waits until the switch has really lowered the acknowledge and the
+low value has passed both flops, and then starts the ordinary wake. With the
+acknowledge already low, the enable rises in the fourth cycle after reset
+(cycle 3, counting the first cycle after reset as cycle 0) and the bank is on
+in cycle 7.
+
+``pm_bank_rd_ok`` and ``pm_bank_wr_ok`` also need the synchronized acknowledge
+of the cycle before. With the four-phase handshake this changes nothing, since
+the machine only reaches on with the acknowledge high, but it keeps the arrays
+idle should a switch drop its acknowledge while the enable is high.
 
 A wake lasts at least four cycles. A two-bit count holds the bank isolated
 until its fourth waking cycle, so a switch that acknowledges at once gives the
 same four cycles as one that acknowledges a cycle later.
+
+Clock enables
+-------------
+
+``pm_bank_clk_en`` is ``pm_bank_wr_ok`` and any write port of the bank in the
+cycle. A bank is clocked only in cycles in which it is written and may be
+written, so never while isolated, gated, retained or waking. The two closing
+cycles of an entry still take the writes that the closing rule admits, and
+their clock runs for them.
 
 Policy
 ------
@@ -100,25 +172,44 @@ which are registered:
 - ``lm_stall``, in the top of the unit,
 - ``al_wake_req``, which comes late from the picker,
 - the sum of free registers over the banks that are offered or waking,
-- the flag that a decision was taken in the cycle before.
+- the group capacity, registered in the allocator,
+- the flag that a decision was taken in the cycle before (``hold_q``),
+- the flag that a waiting group's wake or exit was decided in the cycle before
+  (``wake_served_q``).
 
 The free sum adds one subtraction and a tree of ``NUM_BANKS`` additions to the
-population counts of the allocator, so it gets a cycle of its own. A decision
-changes the set of counted banks only from the next cycle, and the sum
-catches up a cycle after that. The flag holds off gating and headroom wakes
-for that one cycle, so two banks are never gated on one stale sum. Wakes for a
-waiting group are not held off, so a short offer wakes one bank per cycle. The
-last of them can be one bank more than needed, and that bank is gated again
-after the delay if it stays empty.
+population counts of the allocator, so it gets a cycle of its own. The group
+capacity is registered for the same reason. A decision changes the set of
+counted banks only from the next cycle, and both sums catch up a cycle after
+that. ``hold_q`` holds off gating and the wakes ahead of demand for that one
+cycle, so a bank is never gated or woken on a stale sum.
+
+Gating takes one bank per cycle, the lowest-numbered one that qualifies, and
+only while the free sum less a whole bank is at least GATE_HEADROOM and the
+capacity less two is at least the rename width. An empty bank counts all of
+its registers as free and two towards the capacity, so these are the sums that
+would be left.
+
+Wakes restore both floors in one decision. ``room_ok[k]`` tells whether the
+free sum plus k whole banks meets GATE_HEADROOM and the capacity plus 2k meets
+the rename width. These are constant multiples, one comparator pair per k. The
+gated bank of rank r (r gated banks below it) wakes when ``room_ok[r]`` is
+false, which wakes exactly the smallest sufficient number of gated banks, or
+all of them.
+
+A waiting group wakes at least one bank, in the cycle after ``al_wake_req``,
+whether or not ``hold_q`` is set. Its request of the following cycle was
+raised before the woken bank was offered, so ``wake_served_q`` keeps it from
+waking a second bank. When no bank is gated, the waiting group brings the
+lowest-numbered retained bank out of retention instead.
 
 The empty and idle counters are 16 bits per bank and saturate. They count only
 cycles in the on state, so a bank that was just woken is not gated again before
 the programmed delay. The thresholds are compared with the counters, which are
 flops.
 
-At most one bank per file starts gating in a cycle, the lowest-numbered one
-that qualifies. Retention entries, wakes and exits for requests and for a
-disabled policy can start for several banks at once.
+Retention entries, and the wakes and exits for requests and for a disabled
+policy, can start for several banks at once.
 
 A read that was replayed because its bank could not be read raises
 ``ra_bank_req`` in R1, once. The policy block keeps it in ``read_req_q`` until
@@ -133,29 +224,21 @@ allocator's live counts, which are population counts of registered state:
 
 - live counts, zero test, gate candidate, lowest-bank select, next state,
   output flops,
-- live counts, free registers per bank, adder tree, free-sum flop.
+- live counts, free registers per bank, adder tree, free-sum flop,
+- free-sum flop, ``room_ok`` comparators, rank select, next state, output
+  flops.
 
-The wake request, the stall input and the free sum are flops, so the picker
-path of the allocator does not continue into this unit. The decisions use the
-writeback bus tags of the current cycle, which are module inputs at the top.
+The wake request, the stall input, the free sum and the capacity are flops, so
+the picker path of the allocator does not continue into this unit. The
+decisions use the writeback bus tags of the current cycle, which are module
+inputs at the top. The clock enable is one AND gate after the write enables of
+the writeback buffer.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - Unit synthesis, large build, ASAP7 slow corner, 2,500 ps, ports at
-       500 ps
-     - Worst setup slack +471 ps, from ``cs_gate_headroom`` through the
-       headroom wake to the wake event flop of FP bank 7. 5,655 cells, 874 of
-       them flops
-   * - Unit synthesis, small build, same settings
-     - Worst setup slack +911 ps
-
-The live counts reach the unit later than the 500 ps of the unit
-constraints, because they are population counts inside the allocator. The
-margin above covers part of that, and the full design's timing will tell the
-rest.
+The unit synthesis figures of the earlier policy (a single wake per cycle, no
+capacity input) were worst setup slack +471 ps on the large build and +911 ps
+on the small build, at the ASAP7 slow corner, 2,500 ps, ports at 500 ps. The
+unit has not been synthesized again since the capacity and multi-bank wake
+logic were added.
 
 Checks
 ------
@@ -163,7 +246,11 @@ Checks
 The bound checker ``alp_pwrmgr_sva`` is bound to each policy block. It holds,
 for every bank:
 
-- the reset values,
+- the reset values, every enable low and every bank isolated,
+- the handshake order: the enable rises only after the synchronized
+  acknowledge was low, isolation falls only after the synchronized
+  acknowledge was seen low and then high since the enable rose, and a bank
+  becomes gated only after the acknowledge fell with the enable low,
 - ``pw_iso`` high while the switch is off and raised a cycle before it goes
   off, and released only with the synchronized and raw acknowledge high,
 - ``pw_ret`` high only inside ``pw_iso`` and ``pw_switch_en``, rising after
@@ -175,35 +262,40 @@ for every bank:
 - ``pm_bank_offer`` only in the on state and never with closing, and a waking
   bank powered, isolated and not offered,
 - an entry starts only in a cycle with ``al_offer_bank`` low,
-- each step of a sequence follows in the cycle stated: switch off after
-  isolation, retention after isolation, gated after the acknowledge falls, on
-  after the fourth waking cycle with the acknowledge high, on after one
-  exiting cycle,
+- each step of a sequence follows in the cycle stated,
 - a gated bank wakes in the next cycle when gating is disabled or a request
   names it, and a retained bank exits in the next cycle when retention is
   disabled, its owner is no longer stalled or a request names it,
-- a waiting group wakes a gated bank in the next cycle, or when no bank is
-  gated, brings a retained bank out.
+- a waiting group wakes a gated bank in the next cycle, also in a settling
+  cycle, or when no bank is gated, brings a retained bank out,
+- outside a settling cycle a shortfall wakes at least as many gated banks as
+  restore both floors, and no bank wakes without a shortfall, a request or a
+  waiting group.
 
-Together these bound every wake and exit by the switch delays. The bound
-cannot be written as one property, because the acknowledge delay is outside
-the block.
+The top-level checker ``alp_top_sva`` repeats the handshake order on the raw
+ports, where the synchronizer makes the acknowledge three cycles old, checks in
+every cycle, reset included, that no bank whose switch is off holds a live
+register, and checks that a bank clock runs only with a write into a bank that
+is on and not isolated.
 
 Testbench
 ---------
 
 ``dv/unit/pwrmgr/run.sh BUILD OUTDIR`` builds the unit for one build with
 assertions on and runs every case on three seeds. The C++ harness plays the
-allocator (offers in preference order, held candidates, live and awaiting
-counts two cycles after an offer is taken), the writeback buffer (WB1, writes
-only while ``pm_bank_wr_ok`` is high, a queue per bank and its requests), the
-read arbiter (reads only while ``pm_bank_rd_ok`` is high, otherwise a replay
-and a bank request in R1), and the power switches, whose acknowledge follows
-the enable after 0 to 6 cycles at random. A reference model of the bank states
-and decisions, written from the interface specification, is compared with
-every output in every cycle. Apart from the model, the harness measures every
-wake and exit at the ports and checks its length (``max(4, D+3)`` cycles for
-an acknowledge D cycles late, one exiting cycle), and checks that no bank is
+allocator (offers in preference order, the group capacity over offered and
+waking banks, held candidates, live and awaiting counts two cycles after an
+offer is taken), the writeback buffer (WB1, writes only while
+``pm_bank_wr_ok`` is high, a queue per bank and its requests), the read
+arbiter (reads only while ``pm_bank_rd_ok`` is high, otherwise a replay and a
+bank request in R1), and the power switches, whose acknowledge follows the
+enable after 0 to 6 cycles at random and is still high after a reset when the
+switch was on. A reference model of the bank states and decisions, written
+from the interface specification, is compared with every output in every
+cycle, and the clock enables are compared with the model's write permission
+and the write ports. Apart from the model, the harness measures every wake and
+exit at the ports and checks its length (``max(4, D+3)`` cycles for an
+acknowledge D cycles late, one exiting cycle), and checks that no bank is
 switched off while the harness holds a live or pending register in it.
 
 .. list-table::
@@ -215,20 +307,24 @@ switched off while the harness holds a live or pending register in it.
      - Mixed traffic, stalls, policy and threshold changes, short offers
    * - gate
      - Light traffic with a short delay, gating and wakes on demand and on
-       headroom
+       headroom, with the capacity a cycle late
    * - wake
-     - Very light traffic and zero delay, so nearly every group wakes a bank
+     - Very light traffic, zero delay and zero headroom, so wakes come from the
+       capacity and from waiting groups, several banks in one cycle
    * - retain
      - Long-miss stalls with short idle time, late results and reads of
        retained banks, results for idle banks of a stalled thread
    * - abandon
-     - Short offers and policy changes while banks close for gating
+     - Short offers and cleared GATE_EN while banks close for gating
    * - policy
      - Frequent changes of the enables and thresholds
    * - errors
      - Reads and queued results naming banks that hold nothing
    * - reset
      - Resets of one to three cycles in mid-traffic with random inputs in
-       reset, and a pick, a result and a read in the first cycle after each
+       reset, acknowledges still high after it, and a pick, a result and a
+       read in the first cycle after each
 
-Every case checks that its events happened often enough, and fails otherwise.
+Every case checks that its events happened often enough, and fails otherwise:
+among them capacity wakes, cycles that wake several banks, waiting-group
+wakes in a settling cycle, stale acknowledges at reset, and slow wakes.
