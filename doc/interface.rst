@@ -720,15 +720,19 @@ Reset
 Reset drops every enable. While ``rst_n`` is low, and in the first cycle after
 it, every bank has ``switch_en`` low, ``iso`` high and ``ret`` low, and reads
 as gated (code 2). Every bank then powers up through the normal wake, which
-starts only once its acknowledge reads low. Counting the first cycle after
-reset as cycle 0, and with the acknowledge low from cycle 0 on, ``switch_en``
-rises in cycle 3 and the bank is on from cycle 7 when the acknowledge rises
-within one cycle. A switch whose acknowledge is still high from before the
-reset delays the wake of that bank until the acknowledge has been low for
-three cycles, and a late acknowledge lengthens the wake as below.
+starts only once its synchronized acknowledge has read low in 16 cycles in a
+row. A reset can drop an enable while the switch is still carrying out an
+earlier change, so the acknowledge may rise once more after the reset before
+it falls. The 16 cycles cover every switch that follows its enable within 15
+cycles. Counting the first cycle after reset as cycle 0, and with the
+acknowledge low from cycle 0 on, ``switch_en`` rises in cycle 18 and the bank
+is on from cycle 22 when the acknowledge rises within one cycle. An
+acknowledge still high after the reset delays the wake of that bank until it
+has been low for those 16 cycles, and a late acknowledge lengthens the wake as
+below.
 
 No bank is offered for allocation before its ``switch_en`` rises, so the
-first groups after reset wait in the first rename stage until cycle 3.
+first groups after reset wait in the first rename stage until cycle 18.
 Operand requests that need a bank port are replayed until the bank is on, and
 results wait in the delayed-write queue. Nothing is lost, because every
 register is free after reset and no result can name a bank that is not yet
@@ -807,9 +811,9 @@ With the issue side's three cycles between a group and its first result, an
 acknowledge within two cycles keeps the queue free of such results.
 
 A gated bank whose acknowledge still reads high when its wake is decided
-(only possible after a reset, or with a switch that breaks the handshake)
-keeps ``switch_en`` low and is not offered until the acknowledge reads low,
-and its wake then runs from the cycle after as above.
+(only possible with a switch that breaks the handshake) keeps ``switch_en``
+low and is not offered until the acknowledge has read low for 16 cycles in a
+row, as after a reset, and its wake then runs from the cycle after as above.
 
 Headroom and group capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -852,8 +856,9 @@ A register is live from the end of the second rename stage that allocates it
 until its count has dropped to zero. A gated bank therefore never holds a live
 register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16), no rename
 traffic and switches that acknowledge within one cycle, gating is decided for
-one bank every two cycles from cycle 71 after reset, until the capacity floor
-stops it with 4 banks per file on (2 in the small build).
+one bank every two cycles, until the capacity floor
+stops it with 4 banks per file on (2 in the small build). The first decision
+is in cycle 86, 64 cycles after the banks are on.
 
 Wakes
 ~~~~~
@@ -939,9 +944,9 @@ Events on one bank
      - The lowest-numbered retained bank exits
    * - GATE_EN cleared while a bank closes for gating
      - Gating is abandoned
-   * - Reset while an acknowledge is high or still falling
+   * - Reset while an acknowledge is high, still falling or still rising
      - Every enable drops, and the bank's wake waits for the acknowledge to
-       read low
+       read low for 16 cycles in a row
    * - Acknowledge changing at a clock edge
      - Taken in that cycle or the next. The bank is on or gated a cycle later
        at most

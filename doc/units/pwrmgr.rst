@@ -101,7 +101,8 @@ switch.
    * - ``S_WAKE_WAIT``
      - 2
      - ``S_WAKING``
-     - Synchronized acknowledge low. This is the reset state.
+     - Synchronized acknowledge low for 16 cycles in a row. This is the reset
+       state.
    * - ``S_WAKING``
      - 3
      - ``S_ON``
@@ -137,11 +138,14 @@ synchronized acknowledge is low.
 Reset puts every bank in ``S_WAKE_WAIT`` with the enable low and isolation on,
 and the synchronizer flops reset high. A bank therefore never takes an
 acknowledge that is still high from before the reset as the answer to its new
-enable. It waits until the switch has really lowered the acknowledge and the
-low value has passed both flops, and then starts the ordinary wake. With the
-acknowledge already low, the enable rises in the fourth cycle after reset
-(cycle 3, counting the first cycle after reset as cycle 0) and the bank is on
-in cycle 7.
+enable. A reset can also drop an enable whose rise the switch has not yet
+acknowledged, and a slow switch may still raise the acknowledge for it after
+the reset. The bank therefore waits until the synchronized acknowledge has
+read low for 16 cycles in a row (a 4-bit count, ``settle_q``), which covers
+any switch that follows its enable within 15 cycles, and then starts the
+ordinary wake. With the acknowledge already low, the enable rises in cycle 18
+(counting the first cycle after reset as cycle 0) and the bank is on in cycle
+22.
 
 ``pm_bank_rd_ok`` and ``pm_bank_wr_ok`` also need the synchronized acknowledge
 of the cycle before. With the four-phase handshake this changes nothing, since
@@ -322,8 +326,9 @@ switched off while the harness holds a live or pending register in it.
      - Reads and queued results naming banks that hold nothing
    * - reset
      - Resets of one to three cycles in mid-traffic with random inputs in
-       reset, acknowledges still high after it, and a pick, a result and a
-       read in the first cycle after each
+       reset, acknowledges still high after it, rises that the switch
+       finishes after it, and a pick, a result and a read in the first cycle
+       after each
 
 Every case checks that its events happened often enough, and fails otherwise:
 among them capacity wakes, cycles that wake several banks, waiting-group

@@ -38,6 +38,8 @@ module alp_pwrmgr_bank (
   localparam WAKE_CNT_W = 2;
   localparam [WAKE_CNT_W-1:0] WAKE_LAST = 2'd3;  // fourth waking cycle
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
+  localparam SETTLE_W = 4;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 4'd15;  // sixteenth cycle with the acknowledge low
 
   // STATES
   localparam STATE_W = 4;
@@ -96,6 +98,7 @@ module alp_pwrmgr_bank (
   reg [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_next;
   reg [WAKE_CNT_W-1:0] wake_cnt_q;
+  reg [SETTLE_W-1:0] settle_q;
   reg [RUN_W-1:0] empty_run_q;
   reg [RUN_W-1:0] idle_run_q;
 
@@ -124,7 +127,7 @@ module alp_pwrmgr_bank (
         end
       end
       S_WAKE_WAIT: begin
-        if (!pm_ack_sync) begin
+        if (!pm_ack_sync && settle_q == SETTLE_LAST) begin
           state_next = S_WAKING;
         end
       end
@@ -214,6 +217,21 @@ module alp_pwrmgr_bank (
       wake_cnt_q <= {WAKE_CNT_W{1'b0}};
     end else if (wake_cnt_q != WAKE_LAST) begin
       wake_cnt_q <= wake_cnt_q + 1'b1;
+    end
+  end
+
+  // SWITCH SETTLING
+  // A reset can drop the enable while the switch is still carrying out an
+  // earlier rise, whose acknowledge then pulses high after the reset. The
+  // enable therefore waits for sixteen low cycles in a row, which covers any
+  // switch that follows its enable within that time.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= {SETTLE_W{1'b0}};
+    end else if (state_q != S_WAKE_WAIT || pm_ack_sync) begin
+      settle_q <= {SETTLE_W{1'b0}};
+    end else if (settle_q != SETTLE_LAST) begin
+      settle_q <= settle_q + 1'b1;
     end
   end
 

@@ -129,6 +129,7 @@ struct FileModel {
   int fp;
   State st[16];
   int wake_cnt[16];
+  int settle[16];  // acknowledge-low cycles in a row while waiting to power up
   int empty_run[16];
   int idle_run[16];
   bool begin[16];
@@ -147,6 +148,7 @@ struct FileModel {
     for (int b = 0; b < NB; b++) {
       st[b] = WAKE_WAIT;
       wake_cnt[b] = 0;
+      settle[b] = 0;
       empty_run[b] = 0;
       idle_run[b] = 0;
       begin[b] = false;
@@ -296,7 +298,7 @@ struct FileModel {
           break;
         }
         case WAKE_WAIT:
-          if (!ack2[b]) next[b] = WAKING;
+          if (!ack2[b] && settle[b] == 15) next[b] = WAKING;
           break;
         case WAKING:
           if (ack2[b] && wake_cnt[b] == 3) next[b] = ON;
@@ -338,6 +340,10 @@ struct FileModel {
         idle_run[b] = 0;
       else if (idle_run[b] < 65535)
         idle_run[b]++;
+      if (st[b] != WAKE_WAIT || ack2[b])
+        settle[b] = 0;
+      else if (settle[b] < 15)
+        settle[b]++;
       if (st[b] != WAKING)
         wake_cnt[b] = 0;
       else if (wake_cnt[b] < 3)
@@ -475,6 +481,7 @@ struct FileEnv {
   bool req_next[16];
   bool ack[16];
   bool ack_target[16];  // enable level that the pending change follows
+  bool ack_finish[16];  // pending change from before a reset
   long ack_due[16];
   bool prev_sw[16];
   long sw_rise[16];
@@ -529,7 +536,7 @@ struct Stats {
   long resets = 0, after_reset_access = 0;
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
-  long stale_acks = 0, clk_en = 0;
+  long stale_acks = 0, clk_en = 0, ack_pulses = 0;
 };
 
 // HARNESS
@@ -556,6 +563,7 @@ struct Bench {
       for (int b = 0; b < NB; b++) {
         env[c].ack[b] = true;
         env[c].ack_due[b] = -1;
+        env[c].ack_finish[b] = false;
       }
     }
   }
@@ -664,8 +672,9 @@ struct Bench {
   void drive_ack(int c, const FileOut& o, FileIn& in) {
     FileEnv& e = env[c];
     for (int b = 0; b < NB; b++) {
-      // a change still pending when the enable turns back is dropped
-      if (e.ack_due[b] >= 0 && o.sw[b] != e.ack_target[b]) e.ack_due[b] = -1;
+      // A change still pending when the enable turns back is dropped, except
+      // one from before a reset, which the switch carries out first.
+      if (e.ack_due[b] >= 0 && o.sw[b] != e.ack_target[b] && !e.ack_finish[b]) e.ack_due[b] = -1;
       if (o.sw[b] != e.ack[b] && e.ack_due[b] < 0) {
         e.ack_target[b] = o.sw[b];
         const int d = knobs.ack_min + below(knobs.ack_max - knobs.ack_min + 1);
@@ -673,8 +682,10 @@ struct Bench {
         if (o.sw[b]) e.rise_delay[b] = int(cycle - std::max(e.sw_rise[b], 0L)) + d;
       }
       if (e.ack_due[b] >= 0 && e.ack_due[b] <= cycle) {
-        e.ack[b] = o.sw[b];
+        if (e.ack_finish[b] && e.ack[b] != e.ack_target[b]) stats.ack_pulses += e.ack_target[b];
+        e.ack[b] = e.ack_finish[b] ? e.ack_target[b] : o.sw[b];
         e.ack_due[b] = -1;
+        e.ack_finish[b] = false;
       }
       in.ack[b] = e.ack[b];
     }
@@ -971,7 +982,10 @@ struct Bench {
     for (int c = 0; c < 2; c++) {
       model[c].reset();
       env[c].reset();
-      for (int b = 0; b < NB; b++) stats.stale_acks += env[c].ack[b];
+      for (int b = 0; b < NB; b++) {
+        stats.stale_acks += env[c].ack[b];
+        env[c].ack_finish[b] = env[c].ack_due[b] >= 0;
+      }
     }
     stall_q[0] = stall_q[1] = false;
     dut->rst_n = 1;
@@ -1092,8 +1106,10 @@ struct Bench {
                 stats.wakes, stats.wakes_fast, stats.wakes_slow, stats.exits, stats.resets, stats.results_to_closing,
                 stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
     std::printf("  capacity wakes %ld, cycles with several wakes %ld, waiting-group wakes in a settling cycle %ld, "
-                "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; clocked bank-cycles %ld\n",
-                s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.clk_en);
+                "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; rises finished after reset %ld; "
+                "clocked bank-cycles %ld\n",
+                s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.ack_pulses,
+                stats.clk_en);
     require("gating entries", s.gate, 20);
     require("clocked bank-cycles", stats.clk_en, 100);
     require("fast wakes", stats.wakes_fast, 5);
@@ -1137,6 +1153,7 @@ struct Bench {
       require("resets", stats.resets, 20);
       require("accesses right after reset", stats.after_reset_access, 20);
       require("stale acknowledges at reset", stats.stale_acks, 20);
+      require("acknowledge rises finished after a reset", stats.ack_pulses, 3);
     }
   }
 };
