@@ -75,6 +75,7 @@ struct EnvKnobs {
   bool trace = false;
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
   PowerKnobs power;
+  bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
 };
 
 struct EnvStats {
@@ -126,6 +127,9 @@ struct EnvStats {
   long fp3_timed_served = 0;     // served after a series of timed retries in the owner's slot
   long fp3_timed_max = 0;
   long fp3_live_max = 0;         // three-source micro-ops renamed and not yet served
+  long rename_counted_cycles = 0;  // a group waits while credit, checkpoints and free registers cover it
+  long rename_counted_uops = 0;    // micro-ops accepted in those cycles
+  long rename_counted_ready_low = 0;
 };
 
 class AlpEnv {
@@ -258,6 +262,9 @@ class AlpEnv {
   void fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean, bool timed);
   void fp3_on_replay(const UopP& p, const IssueRec& rec);
   void fp3_on_served(const UopP& p);
+  bool group_covered(int tid, bool* need);
+  void note_group_wait();
+  void queue_power_counters();
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -333,6 +340,11 @@ class AlpEnv {
   int toggle_index_ = 0;
   long last_redirect_[2] = {-100, -100};
   uint32_t power_counters_[5] = {0, 0, 0, 0, 0};
+  bool group_waits_[2] = {false, false};  // this cycle, before the edge
+  bool group_cover_[2] = {false, false};
+  bool group_need_[2][2] = {{false, false}, {false, false}};
+  bool rename_counted_ = false;
+  int power_ack_resets_done_ = 0;
 
   // APB
   std::deque<ApbOp> apb_queue_;
