@@ -289,7 +289,7 @@ module alp_rcache (
 
   always @* begin
     for (f = 0; f < FP_FILLS; f = f + 1) begin
-      rc_fill_stale = 1'b0;
+      rc_fill_stale   = 1'b0;
       rc_fill_kill[f] = 1'b0;
       for (d = 0; d < RL_SLOTS; d = d + 1) begin
         if (al_free_valid[d] && al_free_tag[d*TAG_W+:TAG_W] == ra_fill_tag[f*TAG_W+:TAG_W]) begin

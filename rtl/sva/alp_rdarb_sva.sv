@@ -371,12 +371,12 @@ module alp_rdarb_sva (
       att_valid_q2 <= '0;
       att_clean_q1 <= '0;
       att_clean_q2 <= '0;
-      att_opnd_q1  <= '0;
-      att_opnd_q2  <= '0;
-      att_tag_q1   <= '0;
-      att_tag_q2   <= '0;
-      att_cnt_q1   <= '0;
-      att_cnt_q2   <= '0;
+      att_opnd_q1 <= '0;
+      att_opnd_q2 <= '0;
+      att_tag_q1 <= '0;
+      att_tag_q2 <= '0;
+      att_cnt_q1 <= '0;
+      att_cnt_q2 <= '0;
       att_exempt_q1 <= '0;
       att_exempt_q2 <= '0;
     end else begin
@@ -384,12 +384,12 @@ module alp_rdarb_sva (
       att_valid_q2 <= att_valid_q1;
       att_clean_q1 <= clean & ~freed_now;
       att_clean_q2 <= att_clean_q1 & ~freed_late;
-      att_opnd_q1  <= op_opnd_valid;
-      att_opnd_q2  <= att_opnd_q1;
-      att_tag_q1   <= op_tag;
-      att_tag_q2   <= att_tag_q1;
-      att_cnt_q1   <= att_cnt;
-      att_cnt_q2   <= att_cnt_q1;
+      att_opnd_q1 <= op_opnd_valid;
+      att_opnd_q2 <= att_opnd_q1;
+      att_tag_q1 <= op_tag;
+      att_tag_q2 <= att_tag_q1;
+      att_cnt_q1 <= att_cnt;
+      att_cnt_q2 <= att_cnt_q1;
       att_exempt_q1 <= att_exempt;
       att_exempt_q2 <= att_exempt_q1;
     end
