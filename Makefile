@@ -7,9 +7,9 @@ SLANG ?= slang
 
 include tools/flow.mk
 
-.PHONY: all lint test formal coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test coverage formal mutants clean $(addprefix lint-,$(BUILDS))
 
-all: lint test elab
+all: lint elab test
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -27,16 +27,22 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "PASS lint-slang-$*"
 
 # TESTS
+# Unit testbenches and top-level tests of both builds. The top-level models
+# are the coverage builds, so make coverage takes their counts.
 test:
-	dv/run_tests.sh $(OUT)/test
+	dv/run_tests.sh $(OUT)/test test
 
-# Formal proofs alone; make test also runs them
-formal:
-	dv/formal/run.sh $(OUT)/formal
-
-# Line and branch coverage of the unit and top-level tests
+# Line and branch coverage and the cover points of the test plan
 coverage:
-	dv/coverage/run.sh $(OUT)/coverage
+	TEST_DIR=$(OUT)/test dv/run_tests.sh $(OUT)/coverage coverage
+
+# Formal proofs
+formal:
+	dv/run_tests.sh $(OUT)/formal formal
+
+# Mutants, each against its test
+mutants:
+	dv/run_tests.sh $(OUT)/mutants mutants
 
 clean:
 	rm -rf $(OUT)

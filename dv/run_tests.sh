@@ -1,86 +1,173 @@
 #!/usr/bin/env bash
-# Runs every unit and top-level test of both builds and prints the totals.
+# Usage: dv/run_tests.sh OUTDIR [test|formal|mutants]
+#   test     unit testbenches and top-level tests of both builds (default)
+#   formal   the formal proofs
+#   mutants  the mutants, each against its test
+# Prints one line per case and the totals. JOBS caps the threads in use at
+# once (nproc by default), JOB_TIMEOUT limits each job (seconds).
 set -u
-out=${1:-build/test}
-jobs=${JOBS:-$(nproc)}
+out=${1:?usage: dv/run_tests.sh OUTDIR [test|formal|mutants]}
+set_name=${2:-test}
 root=$(cd "$(dirname "$0")/.." && pwd)
-cd "$root"
+cd "$root" || exit 1
 mkdir -p "$out"
-rm -f "$out"/*.log "$out"/jobs.txt
+out=$(cd "$out" && pwd)
+rm -f "$out"/*.log "$out"/jobs.txt "$out"/times.txt
+
+# THREAD BUDGET
+# Every job states how many threads it may use at once, and a job starts
+# only while the sum over the running jobs stays within the budget. A job
+# that asks for more than the budget runs alone with the budget.
+budget=$(nproc)
+if [ -n "${JOBS:-}" ] && [ "$JOBS" -ge 1 ] 2> /dev/null && [ "$JOBS" -lt "$budget" ]; then
+  budget=$JOBS
+fi
+fit() {
+  if [ "$1" -lt "$budget" ]; then echo "$1"; else echo "$budget"; fi
+}
+top_threads=$(fit 4)
+# A unit script builds and runs its two register classes side by side. With
+# single-threaded builds and one case of a class at a time it uses two
+# threads.
+unit_threads=$(fit 2)
+export UNIT_JOBS=1
+export UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1"
+job_timeout=${JOB_TIMEOUT:-5400}
 
 # JOB LIST
-# The longest jobs start first.
-if [ -x dv/mutants/run.sh ]; then
-    echo "mutants dv/mutants/run.sh --ci $out/mutants" >> "$out/jobs.txt"
-fi
-if [ -x dv/run_top.sh ]; then
+# One line per job: name, threads, command. The longest jobs come first.
+add() {
+  echo "$*" >> "$out/jobs.txt"
+}
+: > "$out/jobs.txt"
+case $set_name in
+  test)
+    streams=$out/streams
+    rm -rf "$streams"
     for build in large small; do
-        echo "top-verilator-$build dv/run_top.sh $build verilator $out/top-verilator-$build" >> "$out/jobs.txt"
+      add "top-verilator-$build $top_threads env BUILD_JOBS=$top_threads TOP_JOBS=$top_threads" \
+        "STREAMS_DIR=$streams COVERAGE=${TEST_COVERAGE:-1} dv/run_top.sh $build verilator $out/top-verilator-$build"
     done
-    echo "top-poppy-small dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list" >> "$out/jobs.txt"
-fi
-if [ -x dv/formal/run.sh ]; then
-    echo "formal dv/formal/run.sh $out/formal" >> "$out/jobs.txt"
-fi
-for run in dv/unit/*/run.sh; do
-    unit=$(basename "$(dirname "$run")")
-    for build in large small; do
-        echo "unit-$unit-$build $run $build $out/unit-$unit-$build" >> "$out/jobs.txt"
+    if [ -f dv/tests/top/poppy.list ]; then
+      add "top-poppy-small $(fit 2) env BUILD_JOBS=$(fit 2) TOP_JOBS=$(fit 2) STREAMS_DIR=$streams" \
+        "dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list"
+    fi
+    for run in dv/unit/*/run.sh; do
+      unit=$(basename "$(dirname "$run")")
+      for build in large small; do
+        add "unit-$unit-$build $unit_threads $run $build $out/unit-$unit-$build"
+      done
     done
-done
+    ;;
+  coverage)
+    # The top-level counts of a make test run in TEST_DIR are taken when they
+    # are of the present sources.
+    add "coverage $budget env JOBS=$budget dv/coverage/run.sh $out/coverage ${TEST_DIR:-}"
+    ;;
+  formal)
+    # A proof by induction runs its base case and its step side by side.
+    add "formal $budget env FORMAL_JOBS=$((budget / 2 > 0 ? budget / 2 : 1)) dv/formal/run.sh $out/formal"
+    ;;
+  mutants)
+    # Each mutant runs one unit script, which may use unit_threads threads.
+    add "mutants $budget env JOBS=$((budget / unit_threads > 0 ? budget / unit_threads : 1))" \
+      "dv/mutants/run.sh --ci $out/mutants"
+    ;;
+  *)
+    echo "FAIL run_tests (unknown set $set_name)"
+    exit 1
+    ;;
+esac
 
 # RUN
 run_job() {
-    name=$1
-    shift
-    if "$@" > "$OUT_DIR/$name.log" 2>&1; then
-        echo "JOB-OK $name" >> "$OUT_DIR/$name.log"
-    else
-        echo "JOB-FAILED $name" >> "$OUT_DIR/$name.log"
-    fi
+  local name=$1 start status
+  shift
+  start=$(date +%s)
+  timeout --kill-after=60 "$job_timeout" "$@" > "$out/$name.log" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "JOB-TIMEOUT $name after $job_timeout s" >> "$out/$name.log"
+  fi
+  if [ $status -eq 0 ]; then
+    echo "JOB-OK $name" >> "$out/$name.log"
+  else
+    echo "JOB-FAILED $name (exit $status)" >> "$out/$name.log"
+  fi
+  echo "$name $(($(date +%s) - start))" >> "$out/times.txt"
 }
-export -f run_job
-export OUT_DIR="$out"
-xargs -P "$jobs" -L 1 bash -c 'run_job "$@"' _ < "$out/jobs.txt"
+
+mapfile -t pending < "$out/jobs.txt"
+declare -A weight
+used=0
+while [ ${#pending[@]} -gt 0 ]; do
+  # First job in the list that fits
+  started=0
+  for i in "${!pending[@]}"; do
+    read -r name threads command <<< "${pending[$i]}"
+    [ "$threads" -gt "$budget" ] && threads=$budget
+    if [ $((used + threads)) -le "$budget" ]; then
+      # shellcheck disable=SC2086
+      run_job "$name" $command &
+      weight[$!]=$threads
+      used=$((used + threads))
+      unset "pending[$i]"
+      pending=("${pending[@]}")
+      started=1
+      break
+    fi
+  done
+  if [ $started -eq 0 ]; then
+    wait -n -p done_pid
+    used=$((used - ${weight[$done_pid]:-0}))
+    unset "weight[$done_pid]"
+  fi
+done
+wait
 
 # KNOWN FAILURES
 known() {
-    grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}' | grep -qx "$1"
+  grep -v '^#' dv/known_failures.txt 2> /dev/null | awk '{print $1}' | grep -qx "$1"
 }
 
 passed=0
 failed=0
 known_failed=0
 while read -r name _; do
-    log="$out/$name.log"
-    grep -E '^SKIP ' "$log" | sed "s|^SKIP |SKIP $name/|" || true
-    cases=$(grep -E '^(PASS|FAIL) ' "$log" || true)
-    if [ -z "$cases" ]; then
-        echo "FAIL $name (no test result; see $log)"
-        tail -20 "$log"
-        failed=$((failed + 1))
-        continue
+  log="$out/$name.log"
+  grep -E '^SKIP ' "$log" | sed "s|^SKIP |SKIP $name/|" || true
+  cases=$(grep -E '^(PASS|FAIL) ' "$log" || true)
+  if [ -z "$cases" ]; then
+    echo "FAIL $name (no test result; see $log)"
+    tail -20 "$log" | sed "s/^/    /"
+    failed=$((failed + 1))
+    continue
+  fi
+  while read -r verdict case_name _; do
+    full="$name/$case_name"
+    if [ "$verdict" = PASS ]; then
+      passed=$((passed + 1))
+      echo "PASS $full"
+    elif known "$full"; then
+      known_failed=$((known_failed + 1))
+      echo "KNOWN-FAIL $full"
+    else
+      failed=$((failed + 1))
+      echo "FAIL $full"
     fi
-    while read -r verdict case_name _; do
-        full="$name/$case_name"
-        if [ "$verdict" = PASS ]; then
-            passed=$((passed + 1))
-            echo "PASS $full"
-        elif known "$full"; then
-            known_failed=$((known_failed + 1))
-            echo "KNOWN-FAIL $full"
-        else
-            failed=$((failed + 1))
-            echo "FAIL $full"
-        fi
-    done <<< "$cases"
-    if grep -q "^JOB-FAILED" "$log" && ! echo "$cases" | grep -q '^FAIL'; then
-        echo "FAIL $name (runner exited non-zero without a failing case; see $log)"
-        tail -20 "$log"
-        failed=$((failed + 1))
-    fi
+  done <<< "$cases"
+  if grep -q '^JOB-TIMEOUT' "$log"; then
+    echo "FAIL $name (job timed out after $job_timeout s; see $log)"
+    failed=$((failed + 1))
+  elif grep -q "^JOB-FAILED" "$log" && ! echo "$cases" | grep -q '^FAIL'; then
+    echo "FAIL $name (runner exited non-zero without a failing case; see $log)"
+    tail -20 "$log" | sed "s/^/    /"
+    failed=$((failed + 1))
+  fi
 done < "$out/jobs.txt"
 
+echo "job wall times (s), $budget threads:"
+sort -k2,2nr "$out/times.txt" | sed 's/^/  /'
 echo "known failures (listed in the known-issues list): $known_failed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

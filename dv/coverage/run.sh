@@ -1,86 +1,89 @@
 #!/usr/bin/env bash
-# Usage: dv/coverage/run.sh OUTDIR
-#   Builds the unit and top-level tests of both builds with line and branch
-#   coverage, runs them, merges the counts and checks rtl/core against the
-#   coverage target. COVERAGE_LIST names another top-level list, JOBS the
-#   number of parallel jobs, COVERAGE_SHARDS the runners per top-level build.
+# Usage: dv/coverage/run.sh OUTDIR [TESTDIR]
+#   Runs the unit and top-level tests of both builds with line and branch
+#   coverage, merges the counts and checks rtl/core against the coverage
+#   target, per build and merged, then counts the cover points of the test
+#   plan. TESTDIR is the folder of a make test run: its top-level counts,
+#   logs and streams are taken when its stamp matches the present sources.
+#   JOBS caps the threads in use at once (nproc by default).
 set -u
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 OUTDIR" >&2
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: $0 OUTDIR [TESTDIR]" >&2
   exit 2
 fi
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 HERE=$ROOT/dv/coverage
 mkdir -p "$1"
 OUT=$(cd "$1" && pwd)
-LIST=${COVERAGE_LIST:-$ROOT/dv/tests/top/tests.list}
-JOBS=${JOBS:-$(nproc)}
-SHARDS=${COVERAGE_SHARDS:-4}
+TESTDIR=${2:-}
+[ -n "$TESTDIR" ] && [ -d "$TESTDIR" ] && TESTDIR=$(cd "$TESTDIR" && pwd)
 TARGET=90
 BUILDS="large small"
 start=$(date +%s)
 cd "$ROOT" || exit 1
 
-for tool in verilator verilator_coverage python3; do
+budget=$(nproc)
+if [ -n "${JOBS:-}" ] && [ "$JOBS" -ge 1 ] 2> /dev/null && [ "$JOBS" -lt "$budget" ]; then
+  budget=$JOBS
+fi
+
+for tool in verilator verilator_coverage python3 flock; do
   if ! command -v "$tool" > /dev/null 2>&1; then
     echo "FAIL coverage ($tool not found)"
     exit 1
   fi
 done
-rm -rf "$OUT/merge"
-mkdir -p "$OUT/merge"
 
 # COVERAGE_MERGE_ONLY=1 takes the counts of an earlier run in OUTDIR again,
 # for example after a change of the exclusions.
 if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
-  rm -rf "$OUT/unit" "$OUT/top"
+  rm -rf "$OUT/unit" "$OUT/top" "$OUT/merge"
   mkdir -p "$OUT/unit" "$OUT/top"
 
   # TOP-LEVEL TESTS
-  # One runner builds the model and runs the first test of its build, then the
-  # other tests are dealt out longest first to runners that share the model.
-  # Streams are made once and named by path, so no runner makes them again.
-  STREAMS=$OUT/top/streams
-  if grep -v '^#' "$LIST" | grep -q "@STREAMS"; then
-    dv/scripts/gen_streams.sh "$STREAMS" > "$OUT/top/streams.log" 2>&1 ||
-      echo "stream generation failed (see $OUT/top/streams.log), the tests that use streams will fail"
+  # make test runs the top-level tests on the coverage model, so its counts
+  # are taken when the sources and options are those of this tree. Otherwise
+  # each build is built once and runs its tests here.
+  streams=$OUT/top/streams
+  if [ -n "$TESTDIR" ] && [ -f "$TESTDIR/streams/complete" ]; then
+    streams=$TESTDIR/streams
   fi
-
-  top_build() {
-    build=$1
-    dir=$OUT/top/$build
-    mkdir -p "$dir"
-    grep -v '^ *#' "$LIST" | awk -v b="$build" 'NF >= 3 && $2 == b' |
-      sed "s|@STREAMS|$STREAMS|g" > "$dir/all.list"
-    head -n 1 "$dir/all.list" > "$dir/shard0.list"
-    tail -n +2 "$dir/all.list" |
-      awk '{ c = 0; for (i = 4; i < NF; i++) if ($i == "--cycles") c = $(i + 1); print c "\t" $0 }' |
-      sort -t "$(printf '\t')" -k1,1nr | cut -f2- |
-      awk -v n="$SHARDS" -v d="$dir" '{ print > (d "/shard" (NR - 1) % n + 1 ".list") }'
-    COVERAGE=1 COVERAGE_JOBS=$((JOBS / 2 > 0 ? JOBS / 2 : 1)) \
-      dv/run_top.sh "$build" verilator "$dir/shard0" "$dir/shard0.list" > "$dir/shard0.log" 2>&1
-    if [ ! -x "$dir/shard0/obj/alp_tb" ]; then
-      return
+  need=""
+  for build in $BUILDS; do
+    from=$TESTDIR/top-verilator-$build
+    want=$(COVERAGE=1 dv/run_top.sh --stamp "$build" verilator)
+    if [ -n "$TESTDIR" ] && [ -f "$from/stamp" ] && [ "$(cat "$from/stamp")" = "$want" ]; then
+      ln -sfn "$from" "$OUT/top/$build"
+      echo "top-level counts of $build taken from $from"
+    else
+      [ -n "$TESTDIR" ] && echo "top-level counts of $build not taken from $from (no run of these sources)"
+      need="$need $build"
     fi
-    for list in "$dir"/shard[1-9]*.list; do
-      [ -f "$list" ] || continue
-      shard=$dir/$(basename "$list" .list)
-      mkdir -p "$shard"
-      ln -sfn "$dir/shard0/obj" "$shard/obj"
-      COVERAGE=1 REUSE=1 dv/run_top.sh "$build" verilator "$shard" "$list" > "$shard.log" 2>&1 &
+  done
+  threads=$budget
+  count=$(echo $need | wc -w)
+  [ "$count" -gt 1 ] && threads=$((budget / count > 0 ? budget / count : 1))
+  run_top_build() {
+    COVERAGE=1 BUILD_JOBS=$threads TOP_JOBS=$threads STREAMS_DIR=$streams \
+      dv/run_top.sh "$1" verilator "$OUT/top/$1" > "$OUT/top/$1.log" 2>&1
+  }
+  if [ "$threads" -lt "$budget" ] || [ "$count" -le 1 ]; then
+    for build in $need; do
+      run_top_build "$build" &
     done
     wait
-  }
-
-  for build in $BUILDS; do
-    top_build "$build" &
-  done
+  else
+    for build in $need; do
+      run_top_build "$build"
+    done
+  fi
 
   # UNIT TESTS
   # The writer of alp_cov_dump.sv is bound into each unit testbench top, so
   # the unit scripts need no change. A harness that never calls final() gets
-  # its counts written every 50 clocks instead of every 1000.
+  # its counts written every 50 clocks instead of every 1000. A unit script
+  # builds its two classes side by side, so each takes two threads.
   : > "$OUT/unit/jobs.txt"
   for run in dv/unit/*/run.sh; do
     unit=$(basename "$(dirname "$run")")
@@ -102,21 +105,19 @@ if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
     period=$4
     dir=$OUT/unit/$unit-$build
     mkdir -p "$dir/dat"
-    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period \
-      UNIT_VFLAGS="--coverage-line --coverage-user +define+ALP_COV_TOP=$top $HERE/alp_cov.vlt \
-        $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
-      "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
+    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period UNIT_JOBS=1 \
+      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --coverage-line +define+ALP_COV_TOP=$top \
+        $HERE/alp_cov.vlt $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
+      timeout "${UNIT_TIMEOUT:-3600}" "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
     echo "exit $?" >> "$dir.log"
-    rm -rf "$dir"/obj*
+    rm -rf "$dir"/obj* "$dir"/*_int "$dir"/*_fp
   }
   export -f unit_job
   export OUT HERE
-  xargs -P "$(((JOBS + 1) / 2))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
-  wait
-  for build in $BUILDS; do
-    rm -rf "$OUT/top/$build/shard0/obj"
-  done
+  xargs -P "$((budget / 2 > 0 ? budget / 2 : 1))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
 fi
+rm -rf "$OUT/merge"
+mkdir -p "$OUT/merge"
 
 # RESULTS OF THE TESTS
 # Counts are taken only from passing tests and from unit scripts whose
@@ -137,19 +138,20 @@ while read -r unit build _; do
   fi
 done < "$OUT/unit/jobs.txt"
 for build in $BUILDS; do
+  dir=$OUT/top/$build
+  if [ ! -s "$dir/selected.txt" ]; then
+    echo "FAIL coverage/top-$build (no top-level run; see $dir.log)"
+    failed=$((failed + 1))
+    continue
+  fi
   passed=0
-  while read -r name _; do
-    log=$(find "$OUT/top/$build" -name "$name.log" | head -n 1)
-    dat=${log%.log}.cov.dat
-    if [ -n "$log" ] && grep -q "^PASS $name" "$log" && [ -f "$dat" ]; then
+  while IFS=$'\t' read -r name _; do
+    if grep -qs "^PASS $name" "$dir/$name.log" && [ -f "$dir/$name.cov.dat" ]; then
       passed=$((passed + 1))
-      echo "$dat" >> "$OUT/merge/dat-$build.txt"
-    else
-      echo "FAIL coverage/top-$name (not counted; see ${log:-$OUT/top/$build})"
-      failed=$((failed + 1))
+      echo "$dir/$name.cov.dat" >> "$OUT/merge/dat-$build.txt"
     fi
-  done < "$OUT/top/$build/all.list"
-  echo "top-level tests of $build counted: $passed of $(grep -c . "$OUT/top/$build/all.list")"
+  done < "$dir/selected.txt"
+  echo "top-level tests of $build counted: $passed of $(grep -c . "$dir/selected.txt") (failing tests are not counted)"
 done
 
 # MERGE
@@ -180,49 +182,41 @@ done
 merge_set all "$OUT/merge/dat-large.txt" "$OUT/merge/dat-small.txt" || failed=$((failed + 1))
 
 # FIGURES
-if [ -f "$OUT/merge/core-all.dat" ]; then
-  for name in $BUILDS all; do
-    [ -f "$OUT/merge/core-$name.dat" ] || continue
-    echo "$name: $(figures "$OUT/merge/core-$name.dat" | awk '{printf "%s %s%% (%s/%s)  ", $1, $2, $3, $4}')"
+# Line and branch coverage must each reach the target on either build and
+# on the merged counts.
+for name in $BUILDS all; do
+  dat=$OUT/merge/core-$name.dat
+  for kind in line branch; do
+    read -r pct hit all < <(figures "$dat" 2> /dev/null | awk -v k="$kind" '$1 == k { print $2, $3, $4 }')
+    if [ ! -f "$dat" ] || [ -z "${pct:-}" ] || [ "${all:-0}" -eq 0 ]; then
+      echo "FAIL coverage/$kind-$name (no figure)"
+      failed=$((failed + 1))
+    elif awk -v p="$pct" -v t="$TARGET" 'BEGIN { exit !(p >= t) }'; then
+      echo "PASS coverage/$kind-$name ($pct% >= $TARGET%, $hit of $all points)"
+    else
+      echo "FAIL coverage/$kind-$name ($pct% < $TARGET%, $hit of $all points)"
+      failed=$((failed + 1))
+    fi
+    pct=""
   done
-  read -r _ line_pct line_hit line_all _ branch_pct branch_hit branch_all < <(figures "$OUT/merge/core-all.dat" | tr '\n' ' ')
-  echo "per file, all builds:"
-  for file in $(grep -o "$(printf '\001')f$(printf '\002')[^$(printf '\001')]*" "$OUT/merge/core-all.dat" |
-    cut -c4- | sort -u); do
-    grep -F -e "# SystemC" -e "$(printf '\001')f$(printf '\002')$file$(printf '\001')" \
-      "$OUT/merge/core-all.dat" > "$OUT/merge/file.dat"
+done
+if [ -f "$OUT/merge/core-all.dat" ]; then
+  echo "per file, both builds:"
+  sep=$(printf '\001')f$(printf '\002')
+  for file in $(grep -o "$sep[^$(printf '\001')]*" "$OUT/merge/core-all.dat" | cut -c3- | sort -u); do
+    grep -F -e "# SystemC" -e "$sep$file$(printf '\001')" "$OUT/merge/core-all.dat" > "$OUT/merge/file.dat"
     printf '  %-28s %s\n' "$(basename "$file")" \
       "$(figures "$OUT/merge/file.dat" | awk '{printf "%-7s %6s%% (%s/%s)  ", $1, $2, $3, $4}')"
   done
   rm -f "$OUT/merge/file.dat"
   for file in rtl/core/*.v; do
-    grep -q -F "$(printf '\001')f$(printf '\002')$file$(printf '\001')" "$OUT/merge/core-all.dat" ||
+    grep -q -F "$sep$file$(printf '\001')" "$OUT/merge/core-all.dat" ||
       echo "  $(basename "$file") has no counted point"
   done
   echo "excluded points: $(grep -c . "$OUT/merge/excluded-all.txt") (listed in $OUT/merge/excluded-all.txt)"
   rm -rf "$OUT/annotate"
   verilator_coverage --annotate "$OUT/annotate" --annotate-min 1 "$OUT/merge/core-all.dat" > /dev/null 2>&1
   echo "annotated sources: $OUT/annotate"
-  for kind in line branch; do
-    if [ "$kind" = line ]; then
-      pct=$line_pct hit=$line_hit all=$line_all
-    else
-      pct=$branch_pct hit=$branch_hit all=$branch_all
-    fi
-    if [ -z "${pct:-}" ] || [ "${all:-0}" -eq 0 ]; then
-      echo "FAIL coverage/$kind (no figure)"
-      failed=$((failed + 1))
-    elif awk -v p="$pct" -v t="$TARGET" 'BEGIN { exit !(p >= t) }'; then
-      echo "PASS coverage/$kind ($pct% >= $TARGET%, $hit of $all points)"
-    else
-      echo "FAIL coverage/$kind ($pct% < $TARGET%, $hit of $all points)"
-      failed=$((failed + 1))
-    fi
-  done
-else
-  echo "FAIL coverage/line (no merged counts)"
-  echo "FAIL coverage/branch (no merged counts)"
-  failed=$((failed + 2))
 fi
 
 # COVER POINTS OF THE TEST PLAN
@@ -231,7 +225,7 @@ fi
 cover_total() {
   key=$1
   build=$2
-  grep -v '^ *$' "$OUT/merge/dat-$build.txt" | grep '/top/' | sed 's/\.cov\.dat$/.log/' |
+  grep '\.cov\.dat$' "$OUT/merge/dat-$build.txt" | sed 's/\.cov\.dat$/.log/' |
     xargs -r grep -h -E '^(STATS|COVER) ' 2> /dev/null |
     awk -v k="$key" '{ for (i = 2; i < NF; i++) if ($i == k) s += $(i + 1) } END { print s + 0 }'
 }
@@ -244,25 +238,19 @@ while read -r key what; do
     echo "FAIL cover/$key ($what: not hit)"
     failed=$((failed + 1))
   fi
-done << 'EOF'
-replays replay
-saturated move count saturation
-mispredicts mispredict
-mispredict_with_saturation mispredict next to a saturated move
-stale_tag_reads read of a freed and reallocated tag
-walk_other_full_groups full group of one thread during the other's walk
-exceptions exception or flush
-EOF
+done < "$HERE/cover_points.txt"
 # A test that names a cover point with a --need- option fails unless it is
-# hit, so a passing test with that option hits it.
+# hit, so a passing test with that option hits it. Every such option must
+# be hit by at least one passing test, known failures included.
 for build in $BUILDS; do
-  while read -r name _; do
-    log=$(find "$OUT/top/$build" -name "$name.log" | head -n 1)
+  dir=$OUT/top/$build
+  [ -s "$dir/selected.txt" ] || continue
+  while IFS=$'\t' read -r name _ options; do
     verdict=FAIL
-    [ -n "$log" ] && grep -q "^PASS $name" "$log" && verdict=PASS
-    grep "^$name " "$OUT/top/$build/all.list" | grep -o -- '--need-[a-z0-9-]* [1-9]' |
+    grep -qs "^PASS $name" "$dir/$name.log" && verdict=PASS
+    echo "$options" | grep -o -- '--need-[a-z0-9-]* [1-9]' |
       awk -v v="$verdict" -v t="$name" '{ print substr($1, 8), v, t }'
-  done < "$OUT/top/$build/all.list"
+  done < "$dir/selected.txt"
 done > "$OUT/merge/needs.txt"
 for need in $(awk '{print $1}' "$OUT/merge/needs.txt" | sort -u); do
   hits=$(awk -v n="$need" '$1 == n && $2 == "PASS"' "$OUT/merge/needs.txt" | wc -l)
@@ -270,7 +258,8 @@ for need in $(awk '{print $1}' "$OUT/merge/needs.txt" | sort -u); do
   if [ "$hits" -gt 0 ]; then
     echo "PASS cover/need-$need (hit in $hits of the $tests tests that require it)"
   else
-    echo "FAIL cover/need-$need (none of the $tests tests that require it passed)"
+    names=$(awk -v n="$need" '$1 == n { print $3 }' "$OUT/merge/needs.txt" | tr '\n' ' ')
+    echo "FAIL cover/need-$need (none of the $tests tests that require it passed: $names)"
     failed=$((failed + 1))
   fi
 done
