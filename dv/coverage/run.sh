@@ -41,6 +41,43 @@ if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
   rm -rf "$OUT/unit" "$OUT/top" "$OUT/merge"
   mkdir -p "$OUT/unit" "$OUT/top"
 
+  # UNIT TESTS
+  # The writer of alp_cov_dump.sv is bound into each unit testbench top, so
+  # the unit scripts need no change. A harness that never calls final() gets
+  # its counts written every 50 clocks instead of every 1000. A unit script
+  # builds its two classes side by side, so each takes two threads.
+  : > "$OUT/unit/jobs.txt"
+  for run in dv/unit/*/run.sh; do
+    unit=$(basename "$(dirname "$run")")
+    top=$(grep -o -- '--top-module [A-Za-z_0-9]*' "$run" | head -n 1 | awk '{print $2}')
+    if [ -z "$top" ]; then
+      echo "FAIL coverage/unit-$unit (no --top-module in $run)"
+      continue
+    fi
+    period=1000
+    grep -q 'final()' "dv/unit/$unit"/*.cpp || period=50
+    for build in $BUILDS; do
+      echo "$unit $build $top $period" >> "$OUT/unit/jobs.txt"
+    done
+  done
+  unit_job() {
+    unit=$1
+    build=$2
+    top=$3
+    period=$4
+    dir=$OUT/unit/$unit-$build
+    mkdir -p "$dir/dat"
+    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period UNIT_JOBS=1 \
+      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --coverage-line +define+ALP_COV_TOP=$top \
+        $HERE/alp_cov.vlt $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
+      timeout "${UNIT_TIMEOUT:-3600}" "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
+    echo "exit $?" >> "$dir.log"
+    rm -rf "$dir"/obj* "$dir"/*_int "$dir"/*_fp
+  }
+  export -f unit_job
+  export OUT HERE
+  xargs -P "$((budget / 2 > 0 ? budget / 2 : 1))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
+
   # TOP-LEVEL TESTS
   # make test runs the top-level tests on the coverage model, so its counts
   # are taken when the sources and options are those of this tree. Otherwise
@@ -78,43 +115,6 @@ if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
       run_top_build "$build"
     done
   fi
-
-  # UNIT TESTS
-  # The writer of alp_cov_dump.sv is bound into each unit testbench top, so
-  # the unit scripts need no change. A harness that never calls final() gets
-  # its counts written every 50 clocks instead of every 1000. A unit script
-  # builds its two classes side by side, so each takes two threads.
-  : > "$OUT/unit/jobs.txt"
-  for run in dv/unit/*/run.sh; do
-    unit=$(basename "$(dirname "$run")")
-    top=$(grep -o -- '--top-module [A-Za-z_0-9]*' "$run" | head -n 1 | awk '{print $2}')
-    if [ -z "$top" ]; then
-      echo "FAIL coverage/unit-$unit (no --top-module in $run)"
-      continue
-    fi
-    period=1000
-    grep -q 'final()' "dv/unit/$unit"/*.cpp || period=50
-    for build in $BUILDS; do
-      echo "$unit $build $top $period" >> "$OUT/unit/jobs.txt"
-    done
-  done
-  unit_job() {
-    unit=$1
-    build=$2
-    top=$3
-    period=$4
-    dir=$OUT/unit/$unit-$build
-    mkdir -p "$dir/dat"
-    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period UNIT_JOBS=1 \
-      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --coverage-line +define+ALP_COV_TOP=$top \
-        $HERE/alp_cov.vlt $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
-      timeout "${UNIT_TIMEOUT:-3600}" "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
-    echo "exit $?" >> "$dir.log"
-    rm -rf "$dir"/obj* "$dir"/*_int "$dir"/*_fp
-  }
-  export -f unit_job
-  export OUT HERE
-  xargs -P "$((budget / 2 > 0 ? budget / 2 : 1))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
 fi
 rm -rf "$OUT/merge"
 mkdir -p "$OUT/merge"
