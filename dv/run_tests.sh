@@ -28,11 +28,14 @@ fit() {
 top_threads=$(fit 4)
 # A unit script builds and runs its two register classes side by side. With
 # single-threaded builds and one case of a class at a time it uses two
-# threads.
+# threads. A single build job would otherwise make Verilator join the whole
+# model into one C++ file, so the output groups are turned off.
 unit_threads=$(fit 2)
 export UNIT_JOBS=1
-export UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1"
-job_timeout=${JOB_TIMEOUT:-5400}
+export UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --output-groups 0"
+# A job that runs past its limit is stopped and fails. The default limit is
+# 90 minutes on eight threads and grows as the budget shrinks.
+job_timeout=${JOB_TIMEOUT:-$((43200 / budget))}
 
 # JOB LIST
 # One line per job: name, threads, command. The longest jobs come first.

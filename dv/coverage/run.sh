@@ -5,7 +5,8 @@
 #   target, per build and merged, then counts the cover points of the test
 #   plan. TESTDIR is the folder of a make test run: its top-level counts,
 #   logs and streams are taken when its stamp matches the present sources.
-#   JOBS caps the threads in use at once (nproc by default).
+#   JOBS caps the threads in use at once (nproc by default), and
+#   COVERAGE_BUILDS names fewer builds for a partial run.
 set -u
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
@@ -19,7 +20,7 @@ OUT=$(cd "$1" && pwd)
 TESTDIR=${2:-}
 [ -n "$TESTDIR" ] && [ -d "$TESTDIR" ] && TESTDIR=$(cd "$TESTDIR" && pwd)
 TARGET=90
-BUILDS="large small"
+BUILDS=${COVERAGE_BUILDS:-large small}
 start=$(date +%s)
 cd "$ROOT" || exit 1
 
@@ -68,7 +69,7 @@ if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
     dir=$OUT/unit/$unit-$build
     mkdir -p "$dir/dat"
     ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period UNIT_JOBS=1 \
-      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --coverage-line +define+ALP_COV_TOP=$top \
+      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --output-groups 0 --coverage-line +define+ALP_COV_TOP=$top \
         $HERE/alp_cov.vlt $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
       timeout "${UNIT_TIMEOUT:-3600}" "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
     echo "exit $?" >> "$dir.log"
@@ -179,7 +180,7 @@ merge_set() {
 for build in $BUILDS; do
   merge_set "$build" || failed=$((failed + 1))
 done
-merge_set all "$OUT/merge/dat-large.txt" "$OUT/merge/dat-small.txt" || failed=$((failed + 1))
+merge_set all $(for build in $BUILDS; do echo "$OUT/merge/dat-$build.txt"; done) || failed=$((failed + 1))
 
 # FIGURES
 # Line and branch coverage must each reach the target on either build and
@@ -230,10 +231,15 @@ cover_total() {
     awk -v k="$key" '{ for (i = 2; i < NF; i++) if ($i == k) s += $(i + 1) } END { print s + 0 }'
 }
 while read -r key what; do
-  large=$(cover_total "$key" large)
-  small=$(cover_total "$key" small)
-  if [ $((large + small)) -gt 0 ]; then
-    echo "PASS cover/$key ($what: large $large, small $small)"
+  total=0
+  detail=""
+  for build in $BUILDS; do
+    count=$(cover_total "$key" "$build")
+    total=$((total + count))
+    detail="$detail, $build $count"
+  done
+  if [ "$total" -gt 0 ]; then
+    echo "PASS cover/$key ($what$detail)"
   else
     echo "FAIL cover/$key ($what: not hit)"
     failed=$((failed + 1))
