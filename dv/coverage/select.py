@@ -26,14 +26,34 @@ def read_exclusions(path):
             where, _, reason = text.partition(" ")
             reason = reason.strip()
             file_name, _, lines = where.partition(":")
+            if lines == "function":
+                name, _, reason = reason.partition(" ")
+                reason = reason.strip()
+                if not name or not reason:
+                    sys.exit(f"{path}:{number}: a function exclusion needs FILE:function NAME and a reason")
+                rules.append((file_name, ("function", name), None, reason, number))
+                continue
             if not reason or not lines:
-                sys.exit(f"{path}:{number}: an exclusion needs FILE:LINES or FILE:/PATTERN/ and a reason")
+                sys.exit(f"{path}:{number}: an exclusion needs FILE:LINES, FILE:/PATTERN/ or "
+                         "FILE:function NAME, and a reason")
             if lines.startswith("/") and lines.endswith("/") and len(lines) > 1:
                 rules.append((file_name, None, re.compile(lines[1:-1]), reason, number))
             else:
                 first, _, last = lines.partition("-")
                 rules.append((file_name, (int(first), int(last or first)), None, reason, number))
     return rules
+
+
+def function_span(text, name):
+    """First and last line of the function NAME in the source lines."""
+    start = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*;")
+    first = None
+    for number, line in enumerate(text, 1):
+        if first is None and start.search(line):
+            first = number
+        elif first is not None and re.match(r"^\s*endfunction\b", line):
+            return (first, number)
+    return None
 
 
 def main():
@@ -77,12 +97,16 @@ def main():
                 file_name, span, pattern, reason, number = rule
                 if file_name != path:
                     continue
+                if path not in sources:
+                    with open(root + path) as design:
+                        sources[path] = design.read().split("\n")
+                if span and span[0] == "function":
+                    span = function_span(sources[path], span[1])
+                    if span is None:
+                        sys.exit(f"{args.exclusions}:{number}: no function {rule[1][1]} in {path}")
                 if span and span[0] <= line <= span[1]:
                     rule_hit = rule
                 elif pattern:
-                    if path not in sources:
-                        with open(root + path) as design:
-                            sources[path] = design.read().split("\n")
                     text_line = sources[path][line - 1] if 0 < line <= len(sources[path]) else ""
                     if pattern.search(text_line):
                         rule_hit = rule
