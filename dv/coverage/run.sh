@@ -204,7 +204,7 @@ done
 if [ -f "$OUT/merge/core-all.dat" ]; then
   echo "per file, both builds:"
   sep=$(printf '\001')f$(printf '\002')
-  for file in $(grep -o "$sep[^$(printf '\001')]*" "$OUT/merge/core-all.dat" | cut -c3- | sort -u); do
+  for file in $(grep -o "$sep[^$(printf '\001')]*" "$OUT/merge/core-all.dat" | cut -c4- | sort -u); do
     grep -F -e "# SystemC" -e "$sep$file$(printf '\001')" "$OUT/merge/core-all.dat" > "$OUT/merge/file.dat"
     printf '  %-28s %s\n' "$(basename "$file")" \
       "$(figures "$OUT/merge/file.dat" | awk '{printf "%-7s %6s%% (%s/%s)  ", $1, $2, $3, $4}')"
