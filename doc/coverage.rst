@@ -4,21 +4,25 @@ Coverage
 We measure line and branch coverage of the design in ``rtl/core`` with
 Verilator's line coverage, which also records both arms of every ``if`` and
 ``?:``. The unit testbenches and the top-level tests of both builds run on
-coverage builds, their counts are merged with ``verilator_coverage``, and the
-merged counts are checked against the target of 90% of lines and 90% of
+coverage builds, their counts are merged with ``verilator_coverage``, and
+each build and the merged counts must reach 90% of lines and 90% of
 branches. The bound checkers, the coverage writer and the testbench are not
-counted.
+counted. The same run checks that every cover point of the test plan was
+hit.
 
 How it is measured
 ------------------
 
-``dv/coverage/run.sh OUTDIR`` does the whole run:
+``make coverage`` runs ``dv/coverage/run.sh`` on the counts of the latest
+``make test`` in the same ``OUT`` folder:
 
-- The top level of each build is built once with ``COVERAGE=1 dv/run_top.sh``
-  and runs the first test of its build. The other tests of
-  ``dv/tests/top/tests.list`` are dealt out, longest first, to four runners
-  per build that share the model. The instruction-set simulator streams are
-  made once for all runners.
+- ``make test`` builds the top-level model of each build once, with
+  coverage and with assertions on, and every top-level test writes its
+  counts next to its log. ``dv/run_top.sh`` leaves a digest of the sources,
+  test list and build options in each run folder. The coverage run takes
+  those counts when the digest matches the present tree. Otherwise it builds
+  both models and runs the top-level tests itself, with the streams of the
+  instruction-set simulator made once for both builds.
 - Every unit script in ``dv/unit`` runs for both builds with the coverage
   flags in ``UNIT_VFLAGS``. The module in ``dv/coverage/alp_cov_dump.sv`` is
   bound into the unit testbench top and writes the counts through DPI when
@@ -27,83 +31,138 @@ How it is measured
   clocks instead, and up to 49 clocks at the end of each of their runs are
   not counted.
 - Counts are only taken from top-level tests that pass and from unit scripts
-  whose every case passes.
+  whose every case passes. A test listed as a known failure adds no counts.
 - ``dv/coverage/select.py`` keeps the points of ``rtl/core``, drops the
   instance and the parameter variant from each point, and leaves out the
-  points on excluded lines. Every build, instance and parameter set of a
-  module therefore counts against one set of points, and a point is covered
-  when any test reaches it in any of them. ``verilator_coverage`` then merges
-  equal points and gives the figures.
-- ``dv/coverage/alp_cov.vlt`` turns line coverage off in ``rtl/sva`` and
-  ``dv/coverage``, so the checkers add no points and their code stays small.
+  points on excluded lines. Every instance and parameter set of a module
+  therefore counts against one set of points, and a point is covered when
+  any test reaches it in any of them. ``verilator_coverage`` then merges
+  equal points and gives the figures of each build and of both together.
+- ``dv/coverage/alp_cov.vlt`` turns coverage off in ``rtl/sva`` and
+  ``dv/coverage``, so the checkers add no points.
 
 A line point is one of Verilator's statement blocks, so the line figure
 counts blocks, not source lines. A branch point is one arm of an ``if``,
-``else`` or ``?:``. Case items are line points. Toggle coverage is not
-measured.
+``else`` or ``?:``. Case items are line points. Toggle and expression
+coverage are not measured.
 
-The run prints one ``PASS`` or ``FAIL`` line for each of line and branch
-coverage, the figures of each build and of each file, and one line for each
-cover point of the test plan. Those cover points are counted by the harness
-and printed on its ``STATS`` and ``COVER`` lines, and the run sums them over
-the passing tests of each build. A test that names a cover point with a
-``--need-`` option fails when the point is not hit, and the run also lists
-every such option with the passing tests that hit it. The annotated sources
-are written to ``OUTDIR/annotate``, with ``%00`` on lines whose points were
-never reached.
+The coverage model compiles the code that runs every cycle with ``-O1`` and
+the code that runs once (initial and settle) without optimization, in 64
+groups of C++. A model compiled wholly without optimization built faster but
+ran ``rand_mix_small`` in 40 s against 2.6 s, which lost far more than the
+build saved. With ``-O1`` on the hot code the coverage model took less
+compiler time than the plain model had in two large groups (8.6 against 9.8
+CPU minutes for the small build, both with two build jobs), so ``make test``
+uses it and no second top-level model is built.
 
-The coverage build of the top level took most of an hour per build when
-Verilator grouped its C++ into two compile units (``-j 2``) of about 150 MB
-each. The coverage branch of ``dv/run_top.sh`` now builds with four jobs and
-up to 32 groups, and leaves the checkers out of the coverage.
+Cover points
+------------
+
+The cover points of the test plan are counted by the harness and printed on
+its ``STATS`` and ``COVER`` lines. The run sums them over the passing
+top-level tests of each build and fails on a point that no passing test
+hit. ``dv/coverage/cover_points.txt`` names the counter of each:
+
+================================  ==============================
+Counter                           Cover point
+================================  ==============================
+``replays``                       replay
+``saturated``                     move count saturation
+``mispredicts``                   mispredict
+``mispredict_with_saturation``    mispredict next to a saturated move
+``stale_tag_reads``               read of a freed and reallocated tag
+``walk_other_full_groups``        full group of one thread during the
+                                  other's walk
+``exceptions``                    exception or flush
+================================  ==============================
+
+A test that names a cover point with a ``--need-`` option fails when the
+point is not hit, so every such option must also be hit by at least one
+passing test. The bank power points (``--need-gated``, ``--need-retained``
+and the rest) are only named by the power tests.
+
+The run prints one ``PASS`` or ``FAIL`` line for line and branch coverage of
+each build and of both, one per cover point, and the figures of each file.
+The annotated sources are written to ``OUTDIR/annotate``, with ``%00`` on
+lines whose points were never reached.
 
 Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` holds one exclusion per line, as
-``FILE:FIRST-LAST reason`` or ``FILE:/PATTERN/ reason``, where the pattern is
-matched against the source line of each point. Only code that cannot be
-reached is excluded, never code that the tests miss. The run lists every
-excluded point in ``OUTDIR/merge/excluded-all.txt`` and warns about an
-exclusion that matches no point.
-
-The exclusion list is empty. No point has yet been shown to be unreachable,
-because the whole run has not yet finished (see below).
-
-Figures
--------
-
-The command is ``dv/coverage/run.sh build/coverage``. The first whole run was
-started on the tree without the bank power manager, on a machine shared with
-other long jobs (load average near 40 on eight cores). It had not finished
-after 75 minutes: the top-level coverage models were still compiling (small
-build 90 of 166 files, large build 2 of 401 files), and the allocator, cache,
-arbiter, rename and writeback unit runs had not yet written counts. The run
-time on an idle machine with eight cores is therefore not known yet.
-
-What was measured, from the checkpoint and register block unit testbenches
-of both builds only (``COVERAGE_MERGE_ONLY=1`` on the partial run):
+``FILE:FIRST-LAST reason``, ``FILE:/PATTERN/ reason`` or
+``FILE:function NAME reason``. A pattern is matched against the source line
+of each point, and a function exclusion covers the lines of that function in
+the present source, so it follows the function when lines move. Only code
+that cannot be reached is excluded, never code that the tests miss. The run
+lists every excluded point in ``OUTDIR/merge/excluded-all.txt`` and warns
+about an exclusion that matches no point.
 
 .. list-table::
    :header-rows: 1
 
-   * - File
+   * - Exclusion
+     - Reason
+   * - ``alp_alloc_occ.v``, function ``index_order``
+     - A constant function that sets the localparam ``INDEX_ORDER`` at
+       elaboration. It is never called while the model runs, so its three
+       statement blocks always read zero.
+   * - ``alp_rcache_victim.v``, the line ``if (s < RC_ENTRIES)`` of the reset
+       list
+     - The condition is constant true. The list holds twice the fills plus
+       writeback ports, which is 12 of 32 entries (large integer), 14 of 16
+       (large FP), 6 of 16 (small integer) and 8 of 8 (small FP), so the
+       ``else`` arm cannot be taken in any build.
+
+Figures
+-------
+
+Measured with ``make coverage`` (``dv/coverage/run.sh``) on the counts of
+``make test``. Both builds have not yet been measured in one run: the
+small build ran whole (``COVERAGE_BUILDS=small JOBS=1 dv/coverage/run.sh
+build/cov-small build/test``), and of the large build only the top-level
+tests have counts. The merged row takes the small build whole and the 36
+passing top-level tests of the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counts
      - Line points
      - Branch points
-   * - ``alp_ckpt.v``
-     - 100.0% (49/49)
-     - 100.0% (54/54)
-   * - ``alp_csr.v``
-     - 100.0% (20/20)
-     - 100.0% (28/28)
+   * - Small build, 8 unit scripts and 37 top-level tests
+     - 98.9% (543/549)
+     - 96.5% (438/454)
+   * - Both builds, large top-level tests only
+     - 100.0% (549/549)
+     - 99.3% (451/454)
 
-These two files are a small part of ``rtl/core``, so these figures say
-nothing about the 90% target for the design. The target is not yet shown to
-be met, and the cover points of the test plan have not yet been counted on a
-coverage run.
+The ten power tests of each build are known failures while the power
+manager is not connected at the top level, so they add no counts, and the
+power manager is counted from its unit testbench alone. Their seventeen
+``--need-`` cover points are therefore not hit, and each is listed in
+``dv/known_failures.txt``. The seven cover points of the test plan are all
+hit (the full group during the other thread's walk on the large build only).
 
-Uncovered areas
----------------
+Points not reached
+------------------
 
-No uncovered area is known yet, because no top-level coverage run has
-finished. The annotated sources of a finished run list them.
+In the small build, with one thread, the points that choose between threads
+cannot be reached: the thread pick and retry count of ``alp_rename.v``, the
+per-thread map reads of ``alp_rename_map.v``, the reserve owed to another
+thread in ``alp_ckpt.v``, the banks owned by another thread in
+``alp_alloc_pick.v`` and the other thread's live registers in
+``alp_pwrmgr_file.v``. The large build reaches them, except the last, which
+only the large power manager unit testbench can reach.
+
+Three branch points are reached by no test in either build:
+
+- ``alp_pwrmgr_bank.v``, the saturated arms of the empty-run and idle-run
+  counters (``empty_run_q`` and ``idle_run_q`` at ``RUN_MAX``). They are
+  reachable, but only after 65,535 cycles of an empty, powered bank with
+  gating off, which no test runs.
+- ``alp_pwrmgr_file.v``, ``others_live`` set while another thread holds live
+  registers in the same bank. It is reachable on the large build when both
+  threads hold registers in one bank, which the power manager unit
+  testbench has to drive, because the manager is not connected at the top
+  level.
