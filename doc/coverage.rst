@@ -117,12 +117,14 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured with ``make coverage`` (``dv/coverage/run.sh``) on the counts of
-``make test``. Both builds have not yet been measured in one run: the
-small build ran whole (``COVERAGE_BUILDS=small JOBS=1 dv/coverage/run.sh
-build/cov-small build/test``), and of the large build only the top-level
-tests have counts. The merged row takes the small build whole and the 36
-passing top-level tests of the large build.
+Measured with ``dv/coverage/run.sh`` as ``make coverage`` runs it, on the
+counts of ``make test``. Both builds have not yet been measured in one run.
+The small build ran whole (``COVERAGE_BUILDS=small JOBS=1 dv/coverage/run.sh
+build/cov-small build/test``). Of the large build, the 36 passing top-level
+tests and the power manager unit testbench have counts, and the other seven
+large unit scripts did not finish their coverage run in time. The large and
+merged rows are therefore lower bounds, merged with the same selection and
+exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -133,16 +135,22 @@ passing top-level tests of the large build.
    * - Small build, 8 unit scripts and 37 top-level tests
      - 98.9% (543/549)
      - 96.5% (438/454)
-   * - Both builds, large top-level tests only
+   * - Large build, top-level tests and power manager unit only
+     - 98.5% (541/549)
+     - 98.0% (445/454)
+   * - Both builds, as above
      - 100.0% (549/549)
-     - 99.3% (451/454)
+     - 99.6% (452/454)
 
 The ten power tests of each build are known failures while the power
 manager is not connected at the top level, so they add no counts, and the
 power manager is counted from its unit testbench alone. Their seventeen
 ``--need-`` cover points are therefore not hit, and each is listed in
-``dv/known_failures.txt``. The seven cover points of the test plan are all
-hit (the full group during the other thread's walk on the large build only).
+``dv/known_failures.txt``. Six of the seven cover points of the test plan
+were hit in the small-build run. The seventh, a full group of one thread
+during the other's walk, needs two threads, and the passing large-build
+top-level tests hit it 1,530 times (summed from their ``COVER`` lines by
+hand, because no run of both builds has finished).
 
 Points not reached
 ------------------
@@ -152,17 +160,13 @@ cannot be reached: the thread pick and retry count of ``alp_rename.v``, the
 per-thread map reads of ``alp_rename_map.v``, the reserve owed to another
 thread in ``alp_ckpt.v``, the banks owned by another thread in
 ``alp_alloc_pick.v`` and the other thread's live registers in
-``alp_pwrmgr_file.v``. The large build reaches them, except the last, which
-only the large power manager unit testbench can reach.
+``alp_pwrmgr_file.v``. The large build reaches them all, the last one in the
+power manager unit testbench.
 
-Three branch points are reached by no test in either build:
+Two branch points are reached by no test in either build:
 
 - ``alp_pwrmgr_bank.v``, the saturated arms of the empty-run and idle-run
   counters (``empty_run_q`` and ``idle_run_q`` at ``RUN_MAX``). They are
   reachable, but only after 65,535 cycles of an empty, powered bank with
-  gating off, which no test runs.
-- ``alp_pwrmgr_file.v``, ``others_live`` set while another thread holds live
-  registers in the same bank. It is reachable on the large build when both
-  threads hold registers in one bank, which the power manager unit
-  testbench has to drive, because the manager is not connected at the top
-  level.
+  gating off (or of an idle one with retention off), which no test runs.
+  They are not excluded.

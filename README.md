@@ -137,15 +137,16 @@ not been run.
 Line and branch coverage of `rtl/core`, from `make coverage` on the counts
 of `make test` (`doc/coverage.rst` gives the exclusions and the points not
 reached). The target is 90% of each, per build and merged. The large build
-has not yet been measured whole: its unit testbenches did not finish a
-coverage run, so the merged row counts the small build whole and the
-passing top-level tests of the large build.
+has not yet been measured whole: of its unit testbenches only the power
+manager's finished a coverage run. Its row and the merged row therefore
+count the large build's top-level tests and power manager unit alone, and
+are lower bounds.
 
 | Counts | Line | Branch | Measured by |
 |---|---|---|---|
 | Small build | 98.9% (543/549) | 96.5% (438/454) | `COVERAGE_BUILDS=small dv/coverage/run.sh`, as `make coverage` runs it |
-| Large build | not measured | not measured | |
-| Both builds (large top-level tests only) | 100.0% (549/549) | 99.3% (451/454) | the same script on the merged counts |
+| Large build, top-level tests and power manager unit only | 98.5% (541/549) | 98.0% (445/454) | the same script's merge on those counts |
+| Both builds, as above | 100.0% (549/549) | 99.6% (452/454) | the same |
 
 Wall times of the CI targets, measured one target at a time on the 8-core
 machine while other jobs kept its load average between 15 and 44, with the
@@ -217,7 +218,7 @@ no build time.
 - The eqy proofs of M05, M10 and M16 used its SAT strategy. That strategy was
   found unable to fail on partitions holding registers without reset, so
   whether those proofs hold has not been re-checked.
-- Coverage of the large build has not been measured whole, and three branch
+- Coverage of the large build has not been measured whole, and two branch
   points of the power manager are reached by no test (`doc/coverage.rst`).
   The seventeen power cover points named by `--need-` options are not hit
   while the power manager is not connected, and are listed in
