@@ -4,7 +4,8 @@
 #   formal   the formal proofs
 #   mutants  the mutants, each against its test
 # Prints one line per case and the totals. JOBS caps the threads in use at
-# once (nproc by default), JOB_TIMEOUT limits each job (seconds).
+# once (nproc by default), JOB_TIMEOUT limits each job (seconds), and
+# TEST_COVERAGE=0 builds the top-level models without coverage.
 set -u
 out=${1:?usage: dv/run_tests.sh OUTDIR [test|formal|mutants]}
 set_name=${2:-test}
