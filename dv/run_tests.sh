@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Usage: dv/run_tests.sh OUTDIR [test|formal|mutants]
+# Usage: dv/run_tests.sh OUTDIR [test|coverage|formal|mutants]
 #   test     unit testbenches and top-level tests of both builds (default)
+#   coverage line, branch and cover-point coverage, on the top-level counts
+#            of the make test run in TEST_DIR when they are of these sources
 #   formal   the formal proofs
 #   mutants  the mutants, each against its test
 # Prints one line per case and the totals. JOBS caps the threads in use at
 # once (nproc by default), JOB_TIMEOUT limits each job (seconds), and
 # TEST_COVERAGE=0 builds the top-level models without coverage.
 set -u
-out=${1:?usage: dv/run_tests.sh OUTDIR [test|formal|mutants]}
+out=${1:?usage: dv/run_tests.sh OUTDIR [test|coverage|formal|mutants]}
 set_name=${2:-test}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
