@@ -90,8 +90,17 @@ run_job() {
   local name=$1 start status
   shift
   start=$(date +%s)
-  timeout --kill-after=60 "$job_timeout" "$@" > "$out/$name.log" 2>&1
+  # Each job runs in a session of its own. Inner time-outs start process
+  # groups of their own, so whatever is left in the session when the job
+  # ends is stopped by its session id.
+  setsid --wait bash -c 'echo $$ > "$1"; shift; exec timeout --kill-after=60 "$@"' _ \
+    "$out/$name.sid" "$job_timeout" "$@" > "$out/$name.log" 2>&1
   status=$?
+  sid=$(cat "$out/$name.sid" 2> /dev/null)
+  if [ -n "$sid" ]; then
+    ps -eo pid=,sid= | awk -v s="$sid" '$2 == s { print $1 }' | xargs -r kill -KILL 2> /dev/null
+  fi
+  rm -f "$out/$name.sid"
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "JOB-TIMEOUT $name after $job_timeout s" >> "$out/$name.log"
   fi
