@@ -120,7 +120,9 @@ Figures
 Measured with ``dv/coverage/run.sh`` as ``make coverage`` runs it, on the
 counts of ``make test``. Both builds have not yet been measured in one run.
 The small build ran whole (``COVERAGE_BUILDS=small JOBS=1 dv/coverage/run.sh
-build/cov-small build/test``). Of the large build, the 36 passing top-level
+build/cov-small build/test``), and its counts were merged again with
+``COVERAGE_MERGE_ONLY=1`` once the reset-list exclusion was added (branch
+figure 96.3% before it). Of the large build, the 36 passing top-level
 tests and the power manager unit testbench have counts, and the other seven
 large unit scripts did not finish their coverage run in time. The large and
 merged rows are therefore lower bounds, merged with the same selection and

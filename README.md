@@ -144,7 +144,7 @@ are lower bounds.
 
 | Counts | Line | Branch | Measured by |
 |---|---|---|---|
-| Small build | 98.9% (543/549) | 96.5% (438/454) | `COVERAGE_BUILDS=small dv/coverage/run.sh`, as `make coverage` runs it |
+| Small build | 98.9% (543/549) | 96.5% (438/454) | `COVERAGE_BUILDS=small dv/coverage/run.sh`, as `make coverage` runs it, merged again with `COVERAGE_MERGE_ONLY=1` after the second exclusion was added |
 | Large build, top-level tests and power manager unit only | 98.5% (541/549) | 98.0% (445/454) | the same script's merge on those counts |
 | Both builds, as above | 100.0% (549/549) | 99.6% (452/454) | the same |
 
