@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it cycle by
 cycle and reported the faults they could show. A second reading of the plan
-against the requirements found six more cases (RV-1 to RV-6). The table keeps
+against the requirements found six more cases (RV-1 to RV-6). A later change
+added the allocation reserve and the group capacity and reworked the bank
+power rules, and it was reviewed the same way before design work (DR-10 to
+DR-14). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -166,3 +169,66 @@ waits for.
        per-thread holding register, so the other thread keeps renaming, and
        each thread keeps ``CKPT_RESERVE`` checkpoints available to itself.
      - Rename unit ``long_miss_ckpt_hold`` and ``walk_other_thread``, checkpoint unit ``reserve_rule``
+   * - DR-10
+     - The reserve of two registers per bank was first applied across the
+       whole bank order, so registers beyond the reserve of an empty bank or
+       of the other thread's banks were offered before the reserve of the
+       thread's own banks. A powered empty bank was then written in every
+       cycle and never gated (3 of 8 banks gated or retained where the plain
+       packing order gave 4), and a stalled thread's banks became mixed and
+       could not be retained.
+     - High
+     - The reserve orders registers within each step of the bank order only,
+       so a thread's own banks give up their reserve before an empty bank is
+       opened.
+     - Top level ``measure_long_miss`` on both builds, and ``measure_rename``
+       with gating and retention disabled and with the reset policy;
+       allocator unit cases of the reserve order
+   * - DR-11
+     - Replay fills were held in the shared FP cache. Four three-source
+       micro-ops replayed in a row hold all eight FP entries of the small
+       build, and an older fifth one, retried first by an oldest-first issue
+       side, finds no victim and is replayed for ever.
+     - High
+     - Each FP read slot owns two fill entries beside the cache, kept until
+       its micro-op is served on the retry or its thread is redirected. The
+       issue side retries a replayed three-source micro-op in its slot before
+       it issues another three-source micro-op there.
+     - Top level ``dr11_fp3_fills``, ``dr11_fp3_fills_every_cycle`` and
+       ``dr11_fp3_fills_cache_off`` on both builds, register cache unit
+       ``fill_slots_full`` and ``fill_free_race``, arbiter unit
+       ``split_back_to_back``, ``split_cache_off`` and ``split_squash``, the
+       bounded retry assertion of ``alp_rdarb_sva``
+   * - DR-12
+     - A group parked for checkpoints survived a mispredict of its thread,
+       renamed against the restored map once checkpoints were freed, and
+       reached the issue side as correct-path work.
+     - High
+     - A redirect of a thread empties its holding register in the same cycle
+       as the two rename stages.
+     - Top level ``dr12_parked_redirect`` on both builds (a mispredict, an
+       exception and a flush of a parked thread while the other thread
+       renames), with every operand and release checked
+   * - DR-13
+     - Reset in mid-traffic with a switch that acknowledges eight cycles after
+       its enable. The stale high acknowledge passes the synchronizer after
+       reset, the bank is taken as on, a result is written while the switch
+       then turns the supply off, and a later read returns a scrambled value.
+     - High
+     - Four-phase switch handshake. An enable rises only after the
+       acknowledge reads low, and a bank is on only after the acknowledge has
+       risen since.
+     - Top level ``dr13_reset_slow_switch`` and ``reset_under_gating`` on both
+       builds with every operand checked, the handshake order assertions of
+       ``alp_pwrmgr_sva`` and ``alp_top_sva``, power manager unit cases with a
+       stale acknowledge after reset
+   * - DR-14
+     - The headroom test counted powered banks only, so the registers of a
+       waking bank were missed and two or three more banks were woken for
+       one shortfall.
+     - Medium
+     - Headroom counts the free registers of powered and waking banks, as the
+       group capacity does, and one shortfall wakes only as many gated banks
+       as restore both.
+     - Top level ``dr14_one_shortfall`` on both builds (wake count checked
+       against the model), ``measure_long_miss``
