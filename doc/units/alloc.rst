@@ -86,16 +86,41 @@ held in either of the two cycles before. A taken offer is held for one cycle,
 but only its first ``rn_pick_need`` candidates, because RN2 takes candidates
 in order and never more than the need.
 The offer therefore never holds the zero tag, a live register, a register
-freed in cycle Y, or a register held by RN2. The offer is maximal under these
-rules: each bank in order gives the smaller of two and its offerable registers
-until eight candidates are found.
+freed in cycle Y, or a register held by RN2.
+
+The last two offerable registers of a bank are its reserve. Within each step
+of the order above, the picker first offers the registers beyond the reserve
+of every bank of the step, most occupied bank first, and then the reserve
+registers of the same banks, most occupied first. Only then does it move to
+the next step. A bank gives at most two in all:
+
+=================  ===============  ============
+Offerable          Beyond reserve   From reserve
+=================  ===============  ============
+4 or more          2                0
+3                  1                1
+2                  0                2
+1                  0                1
+=================  ===============  ============
+
+The thread's own banks therefore give up their reserve before an empty bank
+is opened, and a full group is covered while every powered bank keeps two
+offerable registers. The offer is maximal under these rules: it stops only at
+eight candidates or when no bank has more to give.
 
 The search for free entries is pipelined. At the end of each cycle the picker
 keeps the first four entries of every bank whose count will be zero in the
-next cycle, leaving out the candidates RN2 holds at that time. In the pick
-cycle the kept entries are checked again against the current free test, and
-the first two that pass are offered. Two of the four can be held by RN2, so
-two remain whenever the bank has them.
+next cycle, leaving out the candidates RN2 holds at that time, and counts
+these entries up to six. The held registers of each bank are counted from the
+offer at the same time. In the pick cycle a bank's offerable count is the kept
+count less its held registers, which is exact up to four because RN2 holds at
+most two per bank. The first two kept entries that RN2 does not hold are
+offered. Counts and slot numbers are thermometer coded in the picker, so each
+sum is a balanced tree of AND-OR levels.
+
+This relies on rename sharing only a register with a nonzero count or one
+allocated by the same group. A register free by its count then has no
+pending share, and the picker does not test for one.
 
 We exclude a held candidate for two cycles, not one, because the kept entries
 are computed before RN2 says which candidates it used. A held candidate that
@@ -140,6 +165,11 @@ from the ports and asserts that:
 * every offered candidate is a register with zero stored count, no pending
   increment, in a bank that is on or waking, and not held,
 * the offer is thermometer coded, has no tag twice and at most two per bank,
+* no candidate has a nonzero effective count (stored plus pending),
+* ``al_group_cap`` equals the capacity computed from the checker's own copy
+  of the held candidates, registered like the output,
+* every share names a register with a nonzero effective count or one
+  allocated in the same cycle,
 * every allocated tag was free and held,
 * every free broadcast names a tag whose count went to zero, once, and every
   such tag is broadcast.
@@ -150,9 +180,9 @@ Testbench
 ``dv/unit/alloc/run.sh BUILD OUTDIR`` builds the unit for both classes with
 assertions on and runs every case on three seeds. The C++ harness holds a
 reference model of counts, pending update, frees, owner, written bits,
-occupancy and the pick rules, and checks every output in every cycle. The
-offer is checked for legality and for the exact bank sequence that the rules
-give. The data flops start from random values.
+occupancy, the pick rules and the capacity, and checks every output in every
+cycle. The offer is checked for legality and for the exact bank sequence that
+the rules give, reserve order included. The data flops start from random values.
 
 ============  ============================================================
 Case          Stimulus
@@ -167,6 +197,11 @@ held          Back-to-back picks with take and a nearly full file
 banks         Frequent changes of on, waking and off banks
 reset         Resets in mid-traffic and a pick right after each
 fill          Allocation without release until the file is full, then drain
+reserve       Fill and drain by one thread, full groups: the own banks'
+              reserve ahead of an empty bank, and full groups while every
+              bank keeps two
+capacity      Fill and drain with frequent bank changes, capacity checked
+              against waking banks and short files
 ============  ============================================================
 
 Each case also checks that its events happened often enough, and fails

@@ -256,17 +256,49 @@ module alp_alloc (
     al_held_tag_q <= cand_tag;
   end
 
+  // Held registers per bank are counted from the offer, so the picker starts
+  // the next cycle from flops.
+  reg [NUM_BANKS-1:0] take_one;
+  reg [NUM_BANKS-1:0] take_two;
+  reg [NUM_BANKS-1:0] al_held_one_q;
+  reg [NUM_BANKS-1:0] al_held_two_q;
+  reg take_here;
+  integer c;
+
+  always @* begin
+    take_one = {NUM_BANKS{1'b0}};
+    take_two = {NUM_BANKS{1'b0}};
+    for (c = 0; c < RN_WIDTH; c = c + 1) begin
+      for (m = 0; m < NUM_BANKS; m = m + 1) begin
+        take_here = cand_valid[c] && need_mask[c] &&
+                    (cand_tag[c*TAG_W+ENTRY_W+:BANK_W] == m[BANK_W-1:0]);
+        take_two[m] = take_two[m] | (take_one[m] & take_here);
+        take_one[m] = take_one[m] | take_here;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_held_one_q <= {NUM_BANKS{1'b0}};
+      al_held_two_q <= {NUM_BANKS{1'b0}};
+    end else if (rn_pick_valid && rn_pick_take) begin
+      al_held_one_q <= take_one;
+      al_held_two_q <= take_two;
+    end else begin
+      al_held_one_q <= {NUM_BANKS{1'b0}};
+      al_held_two_q <= {NUM_BANKS{1'b0}};
+    end
+  end
+
   reg [TAG_SPACE-1:0] held;
-  reg [NUM_BANKS-1:0] held_bank;
   integer h;
 
   always @* begin
-    held      = {TAG_SPACE{1'b0}};
-    held_bank = {NUM_BANKS{1'b0}};
+    held = {TAG_SPACE{1'b0}};
     for (h = 0; h < RN_WIDTH; h = h + 1) begin
       if (al_held_valid_q[h]) begin
         held[al_held_tag_q[h*TAG_W+:TAG_W]] = 1'b1;
-        held_bank[al_held_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
       end
     end
   end
@@ -275,8 +307,8 @@ module alp_alloc (
   // The next-cycle free set leaves out this cycle's held candidates, because
   // their allocations only become pending at the end of this cycle. A held
   // candidate that RN2 does not use therefore returns one cycle later than a
-  // freed register.
-  wire [TAG_SPACE-1:0] pick_free;
+  // freed register. RN2 shares only registers with a nonzero count, so a
+  // register free by the count is free of pending shares too.
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
@@ -289,7 +321,6 @@ module alp_alloc (
     end
   end
 
-  assign pick_free = reg_valid & ~al_live & ~held;
   assign next_free = reg_valid & eff_zero & ~held;
 
   alp_alloc_pick u_pick (
@@ -298,7 +329,10 @@ module alp_alloc (
       .al_next_free  (next_free),
       .rn_pick_valid (rn_pick_valid),
       .rn_pick_tid   (rn_pick_tid),
-      .al_pick_free  (pick_free),
+      .al_held_valid (al_held_valid_q),
+      .al_held_tag   (al_held_tag_q),
+      .al_held_one   (al_held_one_q),
+      .al_held_two   (al_held_two_q),
       .pm_bank_on    (pm_bank_on),
       .pm_bank_waking(pm_bank_waking),
       .al_occ_owned  (al_occ_owned),
@@ -311,7 +345,7 @@ module alp_alloc (
 
   assign al_cand_valid = cand_valid;
   assign al_cand_tag = cand_tag;
-  assign al_offer_bank = pick_bank | held_bank;
+  assign al_offer_bank = pick_bank | al_held_one_q;
 
   // GROUP CAPACITY
   // The offer size before the slot limit is the capacity, since it sums the

@@ -5,7 +5,10 @@ module alp_alloc_pick (
     al_next_free,
     rn_pick_valid,
     rn_pick_tid,
-    al_pick_free,
+    al_held_valid,
+    al_held_tag,
+    al_held_one,
+    al_held_two,
     pm_bank_on,
     pm_bank_waking,
     al_occ_owned,
@@ -24,22 +27,26 @@ module alp_alloc_pick (
   localparam BANK_STRIDE = 1 << ENTRY_W;
   localparam NODES = 2 * BANK_STRIDE - 1;  // merge tree over one bank
   localparam KEEP = 4;  // entries kept per bank
-  localparam NODE_NUM_W = 3;  // entries found under a node, 0 to KEEP
   localparam START_W = BANK_W + 2;  // first slot of a bank, up to 2 * (NUM_BANKS - 1)
   localparam NUM_W = 2;  // free registers found in a bank, 0 to 2
+  localparam FREE_LEVELS = 6;  // free count limit, KEEP plus two held
 
-  // BANK CLASSES IN OFFER ORDER
-  localparam [1:0] CAT_OWN = 2'd0;  // owned by the thread, or mixed
-  localparam [1:0] CAT_EMPTY = 2'd1;
-  localparam [1:0] CAT_WAKING = 2'd2;
-  localparam [1:0] CAT_OTHER = 2'd3;  // owned by the other thread
+  // BANK CLASSES IN OFFER ORDER, ONE-HOT
+  localparam CLASSES = 4;
+  localparam CLS_OWN = 0;  // owned by the thread, or mixed
+  localparam CLS_EMPTY = 1;
+  localparam CLS_WAKING = 2;
+  localparam CLS_OTHER = 3;  // owned by the other thread
 
   input clk;
   input rst_n;
   input [TAG_SPACE-1:0] al_next_free;
   input rn_pick_valid;
   input [THREAD_W-1:0] rn_pick_tid;
-  input [TAG_SPACE-1:0] al_pick_free;
+  input [RN_WIDTH-1:0] al_held_valid;
+  input [RN_WIDTH*TAG_W-1:0] al_held_tag;
+  input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
+  input [NUM_BANKS-1:0] al_held_two;  // two held
 
   // BANK STATE
   input [NUM_BANKS-1:0] pm_bank_on;
@@ -56,40 +63,47 @@ module alp_alloc_pick (
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
   // stored, and keeps the first four entries. Two of them may be held by RN2
-  // in the pick cycle, which leaves two to offer.
-  reg [NODE_NUM_W-1:0] node_num[0:NODES-1];
+  // in the pick cycle, which leaves two to offer. The same tree counts the
+  // free entries up to six, so the count less the held ones is still exact
+  // up to four. Counts are thermometer coded (bit j set for more than j
+  // entries), which keeps every tree level to an AND-OR.
+  reg [FREE_LEVELS-1:0] node_num[0:NODES-1];
   reg [ENTRY_W-1:0] node_idx[0:NODES*KEEP-1];
-  reg [NODE_NUM_W-1:0] keep_num[0:NUM_BANKS-1];
+  reg [FREE_LEVELS-1:0] keep_num[0:NUM_BANKS-1];
   reg [ENTRY_W-1:0] keep_idx[0:NUM_BANKS*KEEP-1];
-  reg [NODE_NUM_W:0] node_sum;
+  reg [FREE_LEVELS:0] left_num;
+  reg [FREE_LEVELS:0] right_num;
   reg [ENTRY_W-1:0] node_pick;
+  reg left_exact;
   integer b;
   integer n;
   integer p;
   integer q;
-  reg [NODE_NUM_W-1:0] node_gap;
+  integer j;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       for (n = 0; n < BANK_STRIDE; n = n + 1) begin
-        node_num[BANK_STRIDE-1+n] = {{(NODE_NUM_W - 1) {1'b0}}, al_next_free[b*BANK_STRIDE+n]};
+        node_num[BANK_STRIDE-1+n] = {{(FREE_LEVELS - 1) {1'b0}}, al_next_free[b*BANK_STRIDE+n]};
         for (p = 0; p < KEEP; p = p + 1) begin
           node_idx[(BANK_STRIDE-1+n)*KEEP+p] = n[ENTRY_W-1:0];
         end
       end
       for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
-        node_sum = {1'b0, node_num[2*n+1]} + {1'b0, node_num[2*n+2]};
-        node_num[n] = (node_sum > KEEP) ? KEEP[NODE_NUM_W-1:0] : node_sum[NODE_NUM_W-1:0];
-        for (p = 0; p < KEEP; p = p + 1) begin
-          node_pick = node_idx[(2*n+2)*KEEP];
-          for (q = 0; q <= p; q = q + 1) begin
-            node_gap = p[NODE_NUM_W-1:0] - q[NODE_NUM_W-1:0];
-            if (node_num[2*n+1] == node_gap) begin
-              node_pick = node_idx[(2*n+2)*KEEP+q];
-            end
+        // Bit 0 of these stands for at least zero entries
+        left_num  = {node_num[2*n+1], 1'b1};
+        right_num = {node_num[2*n+2], 1'b1};
+        for (j = 1; j <= FREE_LEVELS; j = j + 1) begin
+          node_num[n][j-1] = 1'b0;
+          for (q = 0; q <= j; q = q + 1) begin
+            node_num[n][j-1] = node_num[n][j-1] | (left_num[q] & right_num[j-q]);
           end
-          if (node_num[2*n+1] > p[NODE_NUM_W-1:0]) begin
-            node_pick = node_idx[(2*n+1)*KEEP+p];
+        end
+        for (p = 0; p < KEEP; p = p + 1) begin
+          node_pick = {ENTRY_W{left_num[p+1]}} & node_idx[(2*n+1)*KEEP+p];
+          for (q = 0; q <= p; q = q + 1) begin
+            left_exact = left_num[p-q] & ~left_num[p-q+1];
+            node_pick  = node_pick | ({ENTRY_W{left_exact}} & node_idx[(2*n+2)*KEEP+q]);
           end
           node_idx[n*KEEP+p] = node_pick;
         end
@@ -102,13 +116,13 @@ module alp_alloc_pick (
   end
 
   // After reset every register is free, so the kept entries are the first four
-  reg [NODE_NUM_W-1:0] al_keep_num_q[0:NUM_BANKS-1];
+  reg [FREE_LEVELS-1:0] al_keep_num_q[0:NUM_BANKS-1];
   reg [ENTRY_W-1:0] al_keep_idx_q[0:NUM_BANKS*KEEP-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        al_keep_num_q[b] <= KEEP[NODE_NUM_W-1:0];
+        al_keep_num_q[b] <= {FREE_LEVELS{1'b1}};
         for (p = 0; p < KEEP; p = p + 1) begin
           al_keep_idx_q[b*KEEP+p] <= p[ENTRY_W-1:0];
         end
@@ -123,119 +137,243 @@ module alp_alloc_pick (
     end
   end
 
-  // FIRST TWO FREE PER BANK
-  reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];
-  reg [ENTRY_W-1:0] bank_first[0:NUM_BANKS-1];
-  reg [ENTRY_W-1:0] bank_second[0:NUM_BANKS-1];
-  reg kept_free;
+  // HELD BY RN2
+  // Every register RN2 holds was counted free a cycle ago, so the free count
+  // of a bank is its kept count less its held registers. A kept entry is
+  // still free unless RN2 holds it.
+  reg [KEEP-1:0] kept_held[0:NUM_BANKS-1];
+  reg [TAG_W-1:0] held_tag;
+  integer h;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      bank_num[b]    = 2'd0;
+      kept_held[b] = {KEEP{1'b0}};
+      for (h = 0; h < RN_WIDTH; h = h + 1) begin
+        held_tag = al_held_tag[h*TAG_W+:TAG_W];
+        for (p = 0; p < KEEP; p = p + 1) begin
+          if (al_held_valid[h] && (held_tag == {b[BANK_W-1:0], al_keep_idx_q[b*KEEP+p]})) begin
+            kept_held[b][p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // FREE REGISTERS PER BANK
+  // Registers past the last two free ones of a bank are offered first, and
+  // the last two are its reserve.
+  reg [FREE_LEVELS-1:0] kept_num;
+  reg [KEEP-1:0] free_num;  // thermometer, held registers taken off
+  reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];  // offered in all
+  reg [NUM_W-1:0] bank_extra[0:NUM_BANKS-1];  // beyond the reserve
+  reg [NUM_W-1:0] bank_spare[0:NUM_BANKS-1];  // from the reserve
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      kept_num = al_keep_num_q[b];
+      if (al_held_two[b]) begin
+        free_num = kept_num[KEEP+1:2];
+      end else if (al_held_one[b]) begin
+        free_num = kept_num[KEEP:1];
+      end else begin
+        free_num = kept_num[KEEP-1:0];
+      end
+      bank_num[b]   = {free_num[1], free_num[0] & ~free_num[1]};
+      bank_extra[b] = {free_num[3], free_num[2] & ~free_num[3]};
+      bank_spare[b] = bank_num[b] - bank_extra[b];
+    end
+  end
+
+  // FIRST TWO FREE PER BANK
+  reg [ENTRY_W-1:0] bank_first[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] bank_second[0:NUM_BANKS-1];
+  reg [NUM_W-1:0] found;
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      found          = 2'd0;
       bank_first[b]  = al_keep_idx_q[b*KEEP];
       bank_second[b] = al_keep_idx_q[b*KEEP+1];
       for (p = 0; p < KEEP; p = p + 1) begin
-        kept_free = (al_keep_num_q[b] > p[NODE_NUM_W-1:0]) &&
-                    al_pick_free[{b[BANK_W-1:0], al_keep_idx_q[b*KEEP+p]}];
-        if (kept_free && (bank_num[b] == 2'd0)) begin
-          bank_first[b] = al_keep_idx_q[b*KEEP+p];
-          bank_num[b]   = 2'd1;
-        end else if (kept_free && (bank_num[b] == 2'd1)) begin
-          bank_second[b] = al_keep_idx_q[b*KEEP+p];
-          bank_num[b]    = 2'd2;
+        if (al_keep_num_q[b][p] && !kept_held[b][p]) begin
+          if (found == 2'd0) begin
+            bank_first[b] = al_keep_idx_q[b*KEEP+p];
+            found = 2'd1;
+          end else if (found == 2'd1) begin
+            bank_second[b] = al_keep_idx_q[b*KEEP+p];
+            found = 2'd2;
+          end
         end
       end
     end
   end
 
   // BANK CLASS
-  reg [1:0] bank_cat[0:NUM_BANKS-1];
+  reg [CLASSES-1:0] bank_cls[0:NUM_BANKS-1];
   reg [NUM_BANKS-1:0] bank_ok;
   reg [NUM_THREADS-1:0] owners;
-  reg [NUM_THREADS-1:0] self_mask;
+  reg own;
   integer t;
 
   always @* begin
-    for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      self_mask[t] = (rn_pick_tid == t[THREAD_W-1:0]);
-    end
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       owners = al_occ_owned[b*NUM_THREADS+:NUM_THREADS];
-      bank_ok[b] = pm_bank_on[b] || pm_bank_waking[b];
-      if (!pm_bank_on[b]) begin
-        bank_cat[b] = CAT_WAKING;
-      end else if ((owners & self_mask) != {NUM_THREADS{1'b0}}) begin
-        bank_cat[b] = CAT_OWN;
-      end else if (owners == {NUM_THREADS{1'b0}}) begin
-        bank_cat[b] = CAT_EMPTY;
-      end else begin
-        bank_cat[b] = CAT_OTHER;
+      own = 1'b0;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        own = own | (owners[t] & (rn_pick_tid == t[THREAD_W-1:0]));
       end
+      bank_ok[b] = pm_bank_on[b] || pm_bank_waking[b];
+      bank_cls[b] = {CLASSES{1'b0}};
+      bank_cls[b][CLS_OWN] = pm_bank_on[b] & own;
+      bank_cls[b][CLS_EMPTY] = pm_bank_on[b] & (owners == {NUM_THREADS{1'b0}});
+      bank_cls[b][CLS_WAKING] = ~pm_bank_on[b] & pm_bank_waking[b];
+      bank_cls[b][CLS_OTHER] = pm_bank_on[b] & ~own & (owners != {NUM_THREADS{1'b0}});
     end
   end
 
-  // FIRST SLOT OF EACH BANK
-  reg [START_W-1:0] bank_start[0:NUM_BANKS-1];
-  reg ahead;
+  // FIRST SLOTS OF EACH BANK
+  // Within a class the registers beyond the reserve of every bank come
+  // first, then the reserves, each in bank order. Slot numbers are
+  // thermometer coded (bit j set for a slot past j) and summed in a balanced
+  // tree, because a chain of binary adders misses the clock here.
+  localparam SUM_NODES = 2 * NUM_BANKS - 1;
+
+  function [RN_WIDTH-1:0] therm_add;
+    input [RN_WIDTH-1:0] left;
+    input [RN_WIDTH-1:0] right;
+    reg [RN_WIDTH:0] left_at;
+    reg [RN_WIDTH:0] right_at;
+    integer i;
+    integer u;
+    begin
+      left_at  = {left, 1'b1};
+      right_at = {right, 1'b1};
+      for (i = 1; i <= RN_WIDTH; i = i + 1) begin
+        therm_add[i-1] = 1'b0;
+        for (u = 0; u <= i; u = u + 1) begin
+          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
+        end
+      end
+    end
+  endfunction
+
+  function [RN_WIDTH-1:0] therm_of;
+    input [NUM_W-1:0] num;
+    begin
+      therm_of = {RN_WIDTH{1'b0}};
+      therm_of[0] = (num != 2'd0);
+      therm_of[1] = num[1];
+    end
+  endfunction
+
+  reg [RN_WIDTH-1:0] extra_node[0:SUM_NODES-1];
+  reg [RN_WIDTH-1:0] spare_node[0:SUM_NODES-1];
+  reg [RN_WIDTH-1:0] extra_start[0:NUM_BANKS-1];
+  reg [RN_WIDTH-1:0] spare_start[0:NUM_BANKS-1];
+  reg [NUM_W-1:0] extra_ahead;
+  reg [NUM_W-1:0] spare_ahead;
+  reg earlier_class;
+  reg same_class;
+  reg ranked;
   integer a;
+  integer c;
+  integer d;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      bank_start[b] = {START_W{1'b0}};
       for (a = 0; a < NUM_BANKS; a = a + 1) begin
-        ahead = (a != b) && bank_ok[a] &&
-                ((bank_cat[a] < bank_cat[b]) ||
-                 ((bank_cat[a] == bank_cat[b]) && al_occ_before[a*NUM_BANKS+b]));
-        if (ahead) begin
-          bank_start[b] = bank_start[b] + {{(START_W - NUM_W) {1'b0}}, bank_num[a]};
+        earlier_class = 1'b0;
+        same_class = 1'b0;
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          same_class = same_class | (bank_cls[a][c] & bank_cls[b][c]);
+          for (d = c + 1; d < CLASSES; d = d + 1) begin
+            earlier_class = earlier_class | (bank_cls[a][c] & bank_cls[b][d]);
+          end
         end
+        ranked = (a != b) && al_occ_before[a*NUM_BANKS+b];
+        if (earlier_class) begin
+          extra_ahead = bank_num[a];
+          spare_ahead = bank_num[a];
+        end else if (same_class && ranked) begin
+          extra_ahead = bank_extra[a];
+          spare_ahead = bank_num[a];
+        end else if (same_class) begin
+          extra_ahead = 2'd0;
+          spare_ahead = bank_extra[a];
+        end else begin
+          extra_ahead = 2'd0;
+          spare_ahead = 2'd0;
+        end
+        extra_node[NUM_BANKS-1+a] = therm_of(extra_ahead);
+        spare_node[NUM_BANKS-1+a] = therm_of(spare_ahead);
       end
+      for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
+        extra_node[n] = therm_add(extra_node[2*n+1], extra_node[2*n+2]);
+        spare_node[n] = therm_add(spare_node[2*n+1], spare_node[2*n+2]);
+      end
+      extra_start[b] = extra_node[0];
+      spare_start[b] = spare_node[0];
     end
   end
 
   // OFFER SIZE
-  // Summed apart from the slot select, so the wake request skips that path
+  // Summed apart from the slot select. The valid bits come from a
+  // thermometer sum, the wake request and the capacity from a binary one.
+  reg [RN_WIDTH-1:0] total_node[0:SUM_NODES-1];
   reg [START_W-1:0] pick_total;
 
   always @* begin
     pick_total = {START_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      total_node[NUM_BANKS-1+b] = therm_of(bank_ok[b] ? bank_num[b] : 2'd0);
       if (bank_ok[b]) begin
         pick_total = pick_total + {{(START_W - NUM_W) {1'b0}}, bank_num[b]};
       end
+    end
+    for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
+      total_node[n] = therm_add(total_node[2*n+1], total_node[2*n+2]);
     end
   end
 
   assign al_pick_total = pick_total;
 
   // SLOT SELECT
-  // Banks fill the slots from 0 in their strict order, so the valid bits
-  // follow from the offer size alone and rename's count check skips the
-  // slot select.
+  // Banks fill the slots from 0 with no gap, so the valid bits follow from
+  // the offer size alone and rename's count check skips the slot select.
   reg [RN_WIDTH-1:0] cand_valid;
   reg [RN_WIDTH*TAG_W-1:0] cand_tag;
   reg [NUM_BANKS-1:0] pick_bank;
+  reg [RN_WIDTH:0] extra_at;  // bit j set for a start at or past slot j
+  reg [RN_WIDTH:0] spare_at;
+  reg [RN_WIDTH:0] first_at;
   reg take_first;
   reg take_second;
+  reg bank_live;
   integer k;
 
   always @* begin
-    for (k = 0; k < RN_WIDTH; k = k + 1) begin
-      cand_valid[k] = rn_pick_valid && (pick_total > k[START_W-1:0]);
-    end
+    cand_valid = {RN_WIDTH{rn_pick_valid}} & total_node[0];
   end
 
   always @* begin
     cand_tag  = {(RN_WIDTH * TAG_W) {1'b0}};
     pick_bank = {NUM_BANKS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      pick_bank[b] = rn_pick_valid && bank_ok[b] && (bank_num[b] != 2'd0) &&
-                     (bank_start[b] < RN_WIDTH);
+      extra_at = {extra_start[b], 1'b1};
+      spare_at = {spare_start[b], 1'b1};
+      first_at = (bank_extra[b] != 2'd0) ? extra_at : spare_at;
+      bank_live = rn_pick_valid && bank_ok[b];
+      pick_bank[b] = bank_live && (bank_num[b] != 2'd0) && !first_at[RN_WIDTH];
       for (k = 0; k < RN_WIDTH; k = k + 1) begin
-        take_first = rn_pick_valid && bank_ok[b] && (bank_num[b] != 2'd0) &&
-                     (bank_start[b] == k[START_W-1:0]);
-        take_second = rn_pick_valid && bank_ok[b] && (bank_num[b] == 2'd2) &&
-                      (bank_start[b] + 1'b1 == k[START_W-1:0]);
+        take_first = first_at[k] && !first_at[k+1];
+        take_second = (spare_at[k] && !spare_at[k+1] && (bank_extra[b] == 2'd1));
+        if (k > 0) begin
+          take_second = take_second ||
+                        (extra_at[k-1] && !extra_at[k] && (bank_extra[b] == 2'd2)) ||
+                        (spare_at[k-1] && !spare_at[k] && (bank_spare[b] == 2'd2));
+        end
+        take_first = bank_live && (bank_num[b] != 2'd0) && take_first;
+        take_second = bank_live && take_second;
         cand_tag[k*TAG_W+:TAG_W] = cand_tag[k*TAG_W+:TAG_W] |
                                    ({TAG_W{take_first}} & {b[BANK_W-1:0], bank_first[b]}) |
                                    ({TAG_W{take_second}} & {b[BANK_W-1:0], bank_second[b]});

@@ -28,5 +28,6 @@ bind alp_alloc alp_alloc_sva #(
     .al_free_tag     (al_free_tag),
     .al_err_underflow(al_err_underflow),
     .al_err_wfree    (al_err_wfree),
+    .al_group_cap    (al_group_cap),
     .al_count        (al_count)
 );

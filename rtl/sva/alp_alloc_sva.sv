@@ -26,6 +26,7 @@ module alp_alloc_sva (
     al_free_tag,
     al_err_underflow,
     al_err_wfree,
+    al_group_cap,
     al_count
 );
 
@@ -67,6 +68,7 @@ module alp_alloc_sva (
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
   input al_err_underflow;
   input al_err_wfree;
+  input [CAP_W-1:0] al_group_cap;
   input [TAG_SPACE*COUNT_W-1:0] al_count;
 
   // SHADOW OF THE PENDING UPDATE
@@ -77,6 +79,8 @@ module alp_alloc_sva (
   logic [TAG_SPACE-1:0][4:0] dec_q;
   logic [RN_WIDTH-1:0] held_valid_q;
   logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
+  logic [RN_WIDTH-1:0] held_valid_prev_q;
+  logic [RN_WIDTH*TAG_W-1:0] held_tag_prev_q;
   logic [RN_WIDTH-1:0] need_mask;
 
   // RN2 uses at most the first need candidates of a taken offer
@@ -104,7 +108,11 @@ module alp_alloc_sva (
       dec_q <= '0;
       held_valid_q <= '0;
       held_tag_q <= '0;
+      held_valid_prev_q <= '0;
+      held_tag_prev_q <= '0;
     end else begin
+      held_valid_prev_q <= held_valid_q;
+      held_tag_prev_q <= held_tag_q;
       inc_q <= inc_now;
       dec_q <= dec_now;
       held_valid_q <= (rn_pick_valid && rn_pick_take) ? (al_cand_valid & need_mask) : '0;
@@ -255,6 +263,80 @@ module alp_alloc_sva (
 
   a_underflow_real :
   assert property (@(posedge clk) disable iff (!rst_n) !any_under |=> !al_err_underflow);
+
+  // The effective count is the stored count with the pending update
+  logic cand_counted;
+
+  always_comb begin
+    cand_counted = 1'b0;
+    for (int k = 0; k < RN_WIDTH; k++) begin
+      if (al_cand_valid[k] && (next_count[al_cand_tag[k*TAG_W+:TAG_W]] != '0)) cand_counted = 1'b1;
+    end
+  end
+
+  a_cand_eff_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !cand_counted);
+
+  // GROUP CAPACITY
+  // Free here means offerable: zero stored count, no pending increment, and
+  // not held by RN2 in this cycle or the one before.
+  logic [CAP_W-1:0] cap_now;
+  logic [CAP_W-1:0] cap_q;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    int free_in_bank;
+    logic held_any;
+    cap_now = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_in_bank = 0;
+      for (int e = 0; e < BANK_REGS; e++) begin
+        tag = TAG_W'(b * (1 << ENTRY_W) + e);
+        held_any = 1'b0;
+        for (int h = 0; h < RN_WIDTH; h++) begin
+          if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
+          if (held_valid_prev_q[h] && (held_tag_prev_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
+        end
+        if ((stored(tag) == '0) && (inc_q[tag] == '0) && !held_any) free_in_bank++;
+      end
+      if (pm_bank_on[b] || pm_bank_waking[b]) begin
+        cap_now = cap_now + CAP_W'((free_in_bank > 2) ? 2 : free_in_bank);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q <= '0;
+    end else begin
+      cap_q <= cap_now;
+    end
+  end
+
+  a_group_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) al_group_cap == cap_q);
+
+  // A share names a counted register or one allocated by the same group, so
+  // a register free by its count and not held has no pending share, and the
+  // picker need not look for one
+  logic share_free;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic same_group;
+    share_free = 1'b0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      tag = rn_share_tag[i*TAG_W+:TAG_W];
+      same_group = 1'b0;
+      for (int j = 0; j < RN_WIDTH; j++) begin
+        if (rn_alloc_valid[j] && (rn_alloc_tag[j*TAG_W+:TAG_W] == tag)) same_group = 1'b1;
+      end
+      if (rn_share_valid[i] && is_reg(tag) && (next_count[tag] == '0) && !same_group) share_free = 1'b1;
+    end
+  end
+
+  a_share_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) !share_free);
 
   // FREE BROADCAST
   logic [TAG_SPACE-1:0] sent;

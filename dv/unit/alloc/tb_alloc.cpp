@@ -111,6 +111,7 @@ struct Model {
   int held_tid = 0;
   int occ_live[NB][NT];  // registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
+  bool cap_waking_q = false;  // a waking bank added to it
   bool err_under = false;
   bool err_wfree = false;
 
@@ -127,6 +128,7 @@ struct Model {
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
     cap_q = 0;
+    cap_waking_q = false;
     err_under = false;
     err_wfree = false;
   }
@@ -160,6 +162,10 @@ struct Model {
   }
 
   // Banks of the expected offer, one entry per candidate
+  // Coverage of the reserve order, set by offer_banks
+  mutable bool own_reserve_before_empty = false;
+  mutable bool full_at_reserve = false;
+
   std::vector<int> offer_banks(const Inputs& in) const {
     struct Rank {
       int cat, occ, bank;
@@ -187,20 +193,45 @@ struct Model {
       if (x.occ != y.occ) return x.occ > y.occ;
       return x.bank < y.bank;
     });
+    // Within each step, registers beyond the last two free of every bank
+    // first, then those last two, each pass most occupied bank first
     std::vector<int> seq;
+    own_reserve_before_empty = false;
+    full_at_reserve = false;
     if (!in.pick_valid) return seq;
+    bool empty_open = false;
+    bool all_two = true;
+    bool some_drained = false;
     for (const Rank& r : ranks) {
-      int n = 0;
-      for (int e = 0; e < BANK_REGS && n < 2; e++)
-        if (offerable(tag_of(r.bank, e))) n++;
-      for (int i = 0; i < n && (int)seq.size() < RW; i++) seq.push_back(r.bank);
+      int free = bank_free(r.bank);
+      if (r.cat == 1 && free > 0) empty_open = true;
+      if (free < 2) all_two = false;
+      if (r.cat == 0 && free <= 3) some_drained = true;
     }
+    for (int cat = 0; cat < 4; cat++) {
+      for (int pass = 0; pass < 2; pass++) {
+        for (const Rank& r : ranks) {
+          if (r.cat != cat) continue;
+          int free = bank_free(r.bank);
+          int beyond = std::min(std::max(free - 2, 0), 2);
+          int n = pass == 0 ? beyond : std::min(free, 2) - beyond;
+          for (int i = 0; i < n && (int)seq.size() < RW; i++) {
+            seq.push_back(r.bank);
+            if (cat == 0 && pass == 1 && empty_open) own_reserve_before_empty = true;
+          }
+        }
+      }
+    }
+    full_at_reserve = all_two && some_drained && (int)seq.size() == RW;
     return seq;
   }
 
   // End of cycle
   void clock(const Inputs& in, const std::vector<int>& cands) {
     int cap = capacity(in);
+    bool cap_waking = false;
+    for (int b = 0; b < NB; b++)
+      if (!in.on[b] && in.waking[b] && bank_free(b) > 0) cap_waking = true;
     bool under = false;
     for (int t = 0; t < TS; t++)
       if (raw(t) < 0) under = true;
@@ -247,6 +278,7 @@ struct Model {
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
     cap_q = cap;
+    cap_waking_q = cap_waking;
     err_under = under;
     err_wfree = wfree;
   }
@@ -271,6 +303,7 @@ struct Knobs {
   bool hot = false;
   bool saturate = false;
   bool fill = false;
+  bool one_thread = false;
 };
 
 static bool pick_case(const std::string& name, Knobs& k) {
@@ -309,6 +342,19 @@ static bool pick_case(const std::string& name, Knobs& k) {
   } else if (name == "reset") {
     k.p_reset = 0.01;
     k.p_bank = 0.02;
+  } else if (name == "reserve") {
+    k.fill = true;
+    k.one_thread = true;
+    k.p_take = 1.0;
+    k.p_kill = 0.0;
+    k.p_share = 0.05;
+    k.full_need = true;
+    k.cycles = 3000;
+  } else if (name == "capacity") {
+    k.fill = true;
+    k.p_bank = 0.1;
+    k.p_take = 1.0;
+    k.cycles = 2000;
   } else if (name == "fill") {
     k.fill = true;
     k.p_take = 1.0;
@@ -325,7 +371,8 @@ struct Stats {
   long allocs = 0, shares = 0, releases = 0, frees = 0, takes = 0, back_to_back = 0;
   long multi_release = 0, release_share = 0, alloc_release = 0, reads_at_max = 0;
   long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
-  long resets = 0, picks_after_reset = 0, cap_short = 0;
+  long resets = 0, picks_after_reset = 0, cap_short = 0, cap_waking = 0, cap_full = 0;
+  long own_reserve = 0, full_at_reserve = 0;
 };
 
 // HARNESS
@@ -437,7 +484,7 @@ struct Bench {
     }
 
     in.pick_valid = chance(knobs.p_pick);
-    in.tid = below(NT);
+    in.tid = knobs.one_thread ? 0 : below(NT);
     in.need = knobs.full_need ? RW : below(RW + 1);
 
     // Count at the end of the next cycle, before this cycle's events
@@ -609,6 +656,10 @@ struct Bench {
     int cap = (int)dut->al_group_cap;
     if (cap != model.cap_q) fail("group capacity", cap, model.cap_q);
     stats.cap_short += model.cap_q < RW;
+    stats.cap_full += model.cap_q >= RW;
+    stats.cap_waking += model.cap_waking_q;
+    stats.own_reserve += model.own_reserve_before_empty;
+    stats.full_at_reserve += model.full_at_reserve;
 
     // Count read ports
     for (int s = 0; s < RW; s++) {
@@ -722,7 +773,10 @@ struct Bench {
                 c.multi_release, c.release_share, c.alloc_release, c.reads_at_max);
     std::printf("  underflows %ld wfrees %ld wakes %ld waking-offers %ld banks-off %ld resets %ld picks-after-reset %ld\n",
                 c.underflows, c.wfrees, c.wakes, c.waking_offers, c.banks_off, c.resets, c.picks_after_reset);
-    std::printf("  capacity below the width %ld\n", c.cap_short);
+    std::printf("  capacity below the width %ld at the width or more %ld with a waking bank %ld\n", c.cap_short,
+                c.cap_full, c.cap_waking);
+    std::printf("  own reserve before an empty bank %ld full group at the reserve %ld\n", c.own_reserve,
+                c.full_at_reserve);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -748,6 +802,15 @@ struct Bench {
     if (name == "reset") {
       require("resets", c.resets, 3);
       require("picks right after reset", c.picks_after_reset, 3);
+    }
+    if (name == "reserve") {
+      require("own reserve offered before an empty bank", c.own_reserve, 5);
+      require("full groups with every bank at two or more", c.full_at_reserve, 20);
+    }
+    if (name == "capacity") {
+      require("cycles with capacity below the width", c.cap_short, 20);
+      require("cycles with capacity at the width or more", c.cap_full, 20);
+      require("cycles with a waking bank in the capacity", c.cap_waking, 20);
     }
     if (name == "fill") {
       require("wake requests", c.wakes, 20);
