@@ -211,19 +211,36 @@ Timing
 ------
 
 The paths that set the clock are the count update through the kept-entry
-search into the kept registers, and the pick from registered state through
-the bank order to the candidate outputs. The population counts of the update
-are balanced trees for this reason.
+search into the kept registers, the pick from registered state and the bank
+signals through the slot numbers to the candidate outputs, and the count read
+port. We keep them inside the cycle as follows:
 
-==============================  ==========================================
-Run                             Result
-==============================  ==========================================
-Unit synthesis, large build,    Worst setup slack +14 ps, on the kept-entry
-integer class, ASAP7 slow       search (count update to the kept entries);
-corner, 2,500 ps, ports at      about 58,600 cells
-500 ps
-==============================  ==========================================
+* The pending event tags are also stored as three one-hot fields, so the
+  per-register match of the count update is an AND of three flops.
+* The kept-entry search and every sum of the picker are thermometer coded
+  balanced trees.
+* The held registers of each bank are counted from the offer a cycle ahead,
+  so the pick cycle starts from flops and the port inputs.
+* The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
-The margin is small. If it is lost after placement, the kept-entry search is
-the path to split, for example by computing the zero test of the count
-update from the population counts without the clamp.
+Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
+PARAMS=IS_FP=<0|1>`` with the unit constraints (2,500 ps, ports at 500 ps),
+ASAP7 slow corner. The ideal-clock figure is the worst setup slack of the
+synthesizer's timing report, and the layout estimate is its estimate of the
+placed path.
+
+=========  =====  ================  ================  ==================
+Build      Class  Ideal clock (ps)  Layout estimate   Worst estimated
+                                    (ps)              path
+=========  =====  ================  ================  ==================
+Large      int    +131.7            +2.7              count read port
+Large      FP     +85.7             +21.5             count read port
+Small      int    +415.4            +268.1            count read port
+Small      FP     +480.9            +331.9            count read port
+=========  =====  ================  ================  ==================
+
+The group capacity output is registered and takes no part in these paths.
+The layout estimate of the large integer class is small. Its worst path is
+the count read port (``rn_cnt_tag`` to ``al_cnt``), which adds the pending
+events of the read tag to its stored count within the cycle. If the margin
+is lost after placement, that port is the one to split.

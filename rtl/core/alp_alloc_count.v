@@ -93,6 +93,73 @@ module alp_alloc_count (
     al_pend_dec_tag_q <= al_dec_tag;
   end
 
+  // PREDECODED EVENT TAGS
+  // The per-register match reads the tags split into three one-hot fields,
+  // with the valid bit folded into the bank field. Each field bit then fans
+  // out to a slice of the array instead of every register, which takes the
+  // buffer tree off the count update.
+  localparam LO_W = 3;
+  localparam HI_W = ENTRY_W - LO_W;
+  localparam LO_NUM = 1 << LO_W;
+  localparam HI_NUM = 1 << HI_W;
+
+  reg [INC_EVENTS*NUM_BANKS-1:0] al_inc_bank_q;
+  reg [INC_EVENTS*HI_NUM-1:0] al_inc_hi_q;
+  reg [INC_EVENTS*LO_NUM-1:0] al_inc_lo_q;
+  reg [RL_SLOTS*NUM_BANKS-1:0] al_dec_bank_q;
+  reg [RL_SLOTS*HI_NUM-1:0] al_dec_hi_q;
+  reg [RL_SLOTS*LO_NUM-1:0] al_dec_lo_q;
+  reg [INC_EVENTS*NUM_BANKS-1:0] inc_bank;
+  reg [INC_EVENTS*HI_NUM-1:0] inc_hi;
+  reg [INC_EVENTS*LO_NUM-1:0] inc_lo;
+  reg [RL_SLOTS*NUM_BANKS-1:0] dec_bank;
+  reg [RL_SLOTS*HI_NUM-1:0] dec_hi;
+  reg [RL_SLOTS*LO_NUM-1:0] dec_lo;
+  integer v;
+  integer f;
+
+  always @* begin
+    for (v = 0; v < INC_EVENTS; v = v + 1) begin
+      for (f = 0; f < NUM_BANKS; f = f + 1) begin
+        inc_bank[v*NUM_BANKS+f] = al_inc_valid[v] && (al_inc_tag[v*TAG_W+ENTRY_W+:BANK_W] == f[BANK_W-1:0]);
+      end
+      for (f = 0; f < HI_NUM; f = f + 1) begin
+        inc_hi[v*HI_NUM+f] = (al_inc_tag[v*TAG_W+LO_W+:HI_W] == f[HI_W-1:0]);
+      end
+      for (f = 0; f < LO_NUM; f = f + 1) begin
+        inc_lo[v*LO_NUM+f] = (al_inc_tag[v*TAG_W+:LO_W] == f[LO_W-1:0]);
+      end
+    end
+    for (v = 0; v < RL_SLOTS; v = v + 1) begin
+      for (f = 0; f < NUM_BANKS; f = f + 1) begin
+        dec_bank[v*NUM_BANKS+f] = al_dec_valid[v] && (al_dec_tag[v*TAG_W+ENTRY_W+:BANK_W] == f[BANK_W-1:0]);
+      end
+      for (f = 0; f < HI_NUM; f = f + 1) begin
+        dec_hi[v*HI_NUM+f] = (al_dec_tag[v*TAG_W+LO_W+:HI_W] == f[HI_W-1:0]);
+      end
+      for (f = 0; f < LO_NUM; f = f + 1) begin
+        dec_lo[v*LO_NUM+f] = (al_dec_tag[v*TAG_W+:LO_W] == f[LO_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_inc_bank_q <= {(INC_EVENTS * NUM_BANKS) {1'b0}};
+      al_dec_bank_q <= {(RL_SLOTS * NUM_BANKS) {1'b0}};
+    end else begin
+      al_inc_bank_q <= inc_bank;
+      al_dec_bank_q <= dec_bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_inc_hi_q <= inc_hi;
+    al_inc_lo_q <= inc_lo;
+    al_dec_hi_q <= dec_hi;
+    al_dec_lo_q <= dec_lo;
+  end
+
   // PER-REGISTER COUNTS
   wire [  COUNT_W-1:0] count_word[0:TAG_SPACE-1];
   wire [  COUNT_W-1:0] eff_word  [0:TAG_SPACE-1];
@@ -120,10 +187,12 @@ module alp_alloc_count (
           // Net of every event of the cycle
           always @* begin
             for (i = 0; i < INC_EVENTS; i = i + 1) begin
-              inc_hit[i] = al_pend_inc_valid_q[i] && (al_pend_inc_tag_q[i*TAG_W+:TAG_W] == TAG);
+              inc_hit[i] = al_inc_bank_q[i*NUM_BANKS+b] && al_inc_hi_q[i*HI_NUM+(e>>LO_W)] &&
+                           al_inc_lo_q[i*LO_NUM+(e%LO_NUM)];
             end
             for (i = 0; i < RL_SLOTS; i = i + 1) begin
-              dec_hit[i] = al_pend_dec_valid_q[i] && (al_pend_dec_tag_q[i*TAG_W+:TAG_W] == TAG);
+              dec_hit[i] = al_dec_bank_q[i*NUM_BANKS+b] && al_dec_hi_q[i*HI_NUM+(e>>LO_W)] &&
+                           al_dec_lo_q[i*LO_NUM+(e%LO_NUM)];
             end
             inc_bits = 16'd0;
             inc_bits[INC_EVENTS-1:0] = inc_hit;
