@@ -87,7 +87,7 @@ Units
      - ``alp_pwrmgr``
      - ``pm_``
      - 1
-     - Built and unit-tested (``doc/units/pwrmgr.rst``), not yet connected at the top level, where every bank is held on
+     - Bank states, switch handshake, gating and wake policy, clock enables (``doc/units/pwrmgr.rst``)
 
 Wrappers hold the flop arrays (``alp_ram_2r2w``), the clock gates
 (``alp_clkgate``) and the synchronizers (``alp_sync``). Each unit's include

@@ -6,9 +6,9 @@ and 256 FP 64-bit physical registers held in eight banks per file, with
 reference-counted allocation, move elimination and zero idioms, branch
 checkpoints with a commit-map walk, banked 2R2W arrays behind a read-port
 arbiter with replay, a use-based register cache, and a writeback buffer with a
-delayed-write queue. A bank power manager, built and tested as a unit but not
-yet connected at the top level, gates empty banks and holds the banks of a
-thread stalled on a long miss in retention. An APB4 block holds the
+delayed-write queue. A bank power manager gates empty banks, wakes them ahead
+of demand, and holds the banks of a thread stalled on a long miss in
+retention. An APB4 block holds the
 policy enables, thresholds, error status and counters. The RTL is Verilog-2005, with SystemVerilog only in the bound
 checkers under `rtl/sva/`.
 
@@ -127,22 +127,10 @@ not been run.
 
 ## Known issues
 
-- The bank power manager (`alp_pwrmgr`) is built and passes its unit tests
-  on both builds, but it is not connected at the top level. Connected, it
-  broke two top-level tests that passed before (`dr3_one_bank_small` and
-  `dr4_bus_hints_small` no longer reach writeback back-pressure), the
-  longest wake stall on the large build was 16 cycles (29 with slow
-  acknowledges) against the 4-cycle target, and the large-build long-miss run
-  reached half occupancy, so its figure was not taken. On the small build it
-  gave 73% gated or retained integer bank-cycles and a longest wake stall of
-  2 to 3 cycles. Until it is connected, every bank is held on, the power
-  outputs are constant, and `lm_stall`, the gating and retention enables and
-  thresholds have no effect.
-- The twenty top-level power tests (`measure_long_miss`, `wake_latency`,
-  `wake_latency_slow`, `forced_alloc_gated_bank`, `retention_last_writeback`,
-  `retention_read_race`, `retention_results_race`, `late_ack`,
-  `policy_toggle`, `reset_under_gating`, each on both builds) fail because
-  no bank is gated or retained. They are listed in `dv/known_failures.txt`.
+- The bank power manager is connected at the top level. Some top-level power
+  tests still fail or have not completed a run on the large build, and the
+  wake-stall target is missed on the small build during commit holds. They
+  are listed in `dv/known_failures.txt`.
   With the manager connected, `late_ack` and `policy_toggle` also failed on a
   bank-state read that the testbench placed in the first cycle after reset,
   which points at the testbench's reset-cycle tracking.
