@@ -90,7 +90,7 @@ the make target that measured it.
 | The same, two threads | 79.4% | | at least 60% | `make test` (`measure_read_2t`) |
 | Bank-conflict replays per issued micro-op, one thread | 0.11% | 0.15% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.26% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles in a long-miss stall | not measured | 49.8% | at least 40% | `make test` (`measure_long_miss`) |
+| Gated or retained integer bank-cycles in a long-miss stall | not measured | 72.9% | at least 40% | `make test` (`measure_long_miss`) |
 | Worst setup slack of the top level, ideal clock / layout estimate (ps) | -329 / +8 | -59 / +3 | 0 or more at 2,500 ps | `make synth` |
 
 The read mix issues 6.1 micro-ops per cycle with two threads on the large
