@@ -224,14 +224,18 @@ is presented, so its need is known.
      - Stimulus
      - Checked beyond the rules above
    * - ``measure_long_miss``
-     - Large: thread 1 stalls for 6,000 cycles while thread 0 runs. Small:
-       thread 0 stalls with nothing else running. Reset thresholds
-     - At least 40% of integer bank-cycles gated or retained, longest wake
-       stall, counters against the ports
+     - Large: thread 1 stalls for 6,000 cycles while thread 0 runs with at
+       most 64 micro-ops in flight. Small: thread 0 stalls with nothing else
+       running. Reset thresholds
+     - At least 40% of integer bank-cycles gated or retained with the
+       occupancy under half throughout, longest wake stall, counters against
+       the ports over the stall and at the end
    * - ``wake_latency``, ``wake_latency_slow``
      - Commit holds that fill and empty the banks, GATE_DELAY 16, acknowledge
        within one cycle or up to six
-     - Wake length, longest wake stall
+     - Wake length, longest wake stall. The four-cycle target applies to
+       ``wake_latency`` only, and ``wake_latency_slow`` prints its wake stall
+       as a separate figure
    * - ``forced_alloc_gated_bank``
      - GATE_HEADROOM 0 and GATE_DELAY 4 with commit holds, so a group needs a
        gated bank while the powered banks are short

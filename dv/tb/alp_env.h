@@ -68,6 +68,7 @@ struct EnvKnobs {
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
   PowerKnobs power;
   bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
+  bool focus_busiest = false;    // writeback focus on the bank with the most results due, not in rotation
 };
 
 struct EnvStats {
@@ -311,6 +312,7 @@ class AlpEnv {
   bool group_need_[2][2] = {{false, false}, {false, false}};
   bool rename_counted_ = false;
   int power_ack_resets_done_ = 0;
+  int busy_focus_ = 0;
 
   // APB
   std::deque<ApbOp> apb_queue_;

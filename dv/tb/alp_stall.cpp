@@ -27,7 +27,7 @@ int AlpEnv::inflight(int tid) const {
 bool AlpEnv::decode_capped(int tid) const {
   if (stall_on_ && tid == k_.power.lm_thread) return inflight(tid) >= k_.power.lm_inflight;
   // the running threads' window, which sets the occupancy of the long-miss run
-  return k_.power.run_inflight > 0 && inflight(tid) >= k_.power.run_inflight;
+  return measuring_ && k_.power.run_inflight > 0 && inflight(tid) >= k_.power.run_inflight;
 }
 
 void AlpEnv::update_stall() {
