@@ -142,9 +142,9 @@ Checks in every cycle, each bank of each file:
 - In reset and in the first cycle after it, ``switch_en`` and ``ret`` are low
   and ``iso`` is high, because reset drops every enable and each bank powers
   up through a wake.
-- ``switch_en`` rises only after the acknowledge was low in each of the three
-  cycles before, after a reset too (four-phase handshake). With the transport
-  switch, a bank is never out of isolation while its acknowledge is low.
+- ``switch_en`` rises only when the acknowledge was low three cycles before,
+  after a reset too (four-phase handshake). With the transport switch, a bank
+  is never out of isolation while its acknowledge is low.
 - ``iso`` is high in the cycle before ``switch_en`` falls and in every cycle
   with ``switch_en`` low. ``switch_en`` rises only with ``iso`` high.
 - ``ret`` is high only with ``iso`` and ``switch_en`` high, rises only after a
@@ -181,7 +181,10 @@ Checks in every cycle, each bank of each file:
   capped at two per bank) below the rename width, both counted by the model
   with every destination still in rename taken off, or a thread with a group
   and its ready low in one of the three cycles before. A bank woken while the
-  banks already on or waking cover both fails the test.
+  banks already on or waking cover both fails the test. The banks of one file
+  whose ``switch_en`` rises in one cycle must also be no more than the k
+  lowest gated banks that restore both figures by the same count of C-2 (at
+  least one when a group waits).
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.

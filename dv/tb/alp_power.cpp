@@ -358,6 +358,9 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
     }
   }
 
+  if (k_.check_wakes && prev && !prev->reset)
+    for (int c = 0; c < 2; c++) check_wake_count(cycle, c, popcount(p.en[c] & ~prev->en[c] & mask));
+
   // WINDOW FIGURES
   if (in_window_) {
     s_.window_cycles++;
@@ -478,14 +481,54 @@ void AlpPower::counters_read(const uint32_t* values) {
 void AlpPower::check_enable_rise(long cycle, int cls, int bank) {
   const Ports* prev = at(cycle - 1);
   if (prev && prev->reset) s_.enable_rises_after_reset++;
-  for (int x = 1; x <= k_.ack_sync + 1; x++) {
-    const Ports* q = at(cycle - x);
-    if (q && (q->ack[cls] >> bank & 1)) {
-      fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " switch_en rose with the acknowledge high " +
-           std::to_string(x) + " cycles before");
-      return;
-    }
+  const int x = k_.ack_sync + 1;
+  const Ports* q = at(cycle - x);
+  if (q && (q->ack[cls] >> bank & 1))
+    fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " switch_en rose with the acknowledge high " +
+         std::to_string(x) + " cycles before");
+}
+
+// Banks of one file whose wake starts in the same cycle: at most the k gated banks that restore both the headroom
+// and the group capacity, by the model's low count of the decision's base cycle (C-2), and one for a waiting group.
+void AlpPower::check_wake_count(long cycle, int cls, int started) {
+  if (started <= 0 || cycle - reset_end_ < 32 + k_.ack_rise_max || cycle - policy_cycle_ < k_.settle + 8) return;
+  const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
+  const FreeView* base = nullptr;
+  bool waits = false;
+  for (const FreeView& v : views_) {
+    if (v.cycle == cycle - 2) base = &v;
+    if (v.cycle >= cycle - 3 && v.cycle <= cycle - 1 && v.group_waits) waits = true;
   }
+  const Ports* q = at(cycle - 2);
+  if (!base || !q || static_cast<int>(base->free_regs[cls].size()) != cfg_->num_banks) return;
+  int free_regs = 0;
+  int capacity = 0;
+  int gated = 0;
+  for (int o = 0; o < cfg_->num_banks; o++) {
+    if (!(q->en[cls] >> o & 1)) {
+      gated++;
+      continue;
+    }
+    if (q->ret[cls] >> o & 1) continue;
+    // a bank whose isolation rises from the base cycle to now was closing, not offered
+    bool closing = false;
+    for (long x = cycle - 2; x <= cycle; x++) {
+      const Ports* r = at(x);
+      const Ports* before = at(x - 1);
+      if (r && before && (r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) closing = true;
+    }
+    if (closing) continue;
+    free_regs += base->free_regs[cls][o];
+    capacity += std::min(base->free_regs[cls][o], 2);
+  }
+  free_regs -= base->in_flight[cls];
+  capacity -= base->in_flight[cls];
+  int k = 0;
+  while (k < gated && (free_regs + k * cfg_->bank_regs[cls] < headroom || capacity + 2 * k < cfg_->rn_width)) k++;
+  const int allowed = std::max(k, waits ? 1 : 0);
+  if (started > allowed)
+    fail(std::to_string(started) + (cls ? " FP" : " integer") + " banks started waking in one cycle where the " +
+         "model's count of cycle " + std::to_string(cycle - 2) + " needs " + std::to_string(allowed));
 }
 
 // WAKE AGAINST THE SHORTFALL

@@ -222,6 +222,7 @@ class AlpPower {
   int burst_banks_[2] = {0, 0};
   void check_wake(long cycle, int cls, int bank);
   void check_enable_rise(long cycle, int cls, int bank);
+  void check_wake_count(long cycle, int cls, int started);
 };
 
 #endif
