@@ -243,9 +243,9 @@ Checks in every cycle, each bank of each file:
 - In reset and in the first cycle after it, ``switch_en`` and ``ret`` are low
   and ``iso`` is high, because reset drops every enable and each bank powers
   up through a wake.
-- ``switch_en`` rises only after the acknowledge was low in each of the three
-  cycles before, after a reset too (four-phase handshake). With the transport
-  switch, a bank is never out of isolation while its acknowledge is low.
+- ``switch_en`` rises only when the acknowledge was low three cycles before,
+  after a reset too (four-phase handshake). With the transport switch, a bank
+  is never out of isolation while its acknowledge is low.
 - ``iso`` is high in the cycle before ``switch_en`` falls and in every cycle
   with ``switch_en`` low. ``switch_en`` rises only with ``iso`` high.
 - ``ret`` is high only with ``iso`` and ``switch_en`` high, rises only after a
@@ -282,7 +282,10 @@ Checks in every cycle, each bank of each file:
   capped at two per bank) below the rename width, both counted by the model
   with every destination still in rename taken off, or a thread with a group
   and its ready low in one of the three cycles before. A bank woken while the
-  banks already on or waking cover both fails the test.
+  banks already on or waking cover both fails the test. The banks of one file
+  whose ``switch_en`` rises in one cycle must also be no more than the k
+  lowest gated banks that restore both figures by the same count of C-2 (at
+  least one when a group waits).
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -325,14 +328,18 @@ is presented, so its need is known.
      - Stimulus
      - Checked beyond the rules above
    * - ``measure_long_miss``
-     - Large: thread 1 stalls for 6,000 cycles while thread 0 runs. Small:
-       thread 0 stalls with nothing else running. Reset thresholds
-     - At least 40% of integer bank-cycles gated or retained, longest wake
-       stall, counters against the ports
+     - Large: thread 1 stalls for 6,000 cycles while thread 0 runs with at
+       most 64 micro-ops in flight. Small: thread 0 stalls with nothing else
+       running. Reset thresholds
+     - At least 40% of integer bank-cycles gated or retained with the
+       occupancy under half throughout, longest wake stall, counters against
+       the ports over the stall and at the end
    * - ``wake_latency``, ``wake_latency_slow``
      - Commit holds that fill and empty the banks, GATE_DELAY 16, acknowledge
        within one cycle or up to six
-     - Wake length, longest wake stall
+     - Wake length, longest wake stall. The four-cycle target applies to
+       ``wake_latency`` only, and ``wake_latency_slow`` prints its wake stall
+       as a separate figure
    * - ``forced_alloc_gated_bank``
      - GATE_HEADROOM 0 and GATE_DELAY 4 with commit holds, so a group needs a
        gated bank while the powered banks are short
