@@ -95,6 +95,19 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Instruction streams
      - Spike streams of the test programs
 
+``dr3_one_bank`` and ``dr4_bus_hints`` send results for one focus bank at a
+time and hold the others back for up to 40 cycles, to fill that bank's write
+ports and the delayed-write queue until writeback ready falls. The focus used
+to rotate over every bank each 16 cycles, which relied on every bank holding
+registers. With the power manager live, packing leaves banks of the small
+build empty and they are gated, and a gated bank has no results due, so a
+rotating focus on it floods nothing and the held results leave spread over
+the other banks. The small-build tests therefore change the stimulus and take
+the focus every 16 cycles as the bank with the most results due
+(``--focus-busiest``). The policy registers keep their reset
+values, so the tests still run with gating on. The large-build tests keep the
+rotating focus.
+
 Checks and cover points
 -----------------------
 

@@ -189,7 +189,10 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
     for (int b = 0; b < nb; b++) {
       if (!(p.ack[c] >> b & 1)) ack_low_seen_[c][b] = cycle;
       // an enable rising out of reset counts as a rise too
-      if (!in_reset && prev && (p.en[c] >> b & 1) && !(prev->en[c] >> b & 1)) check_enable_rise(cycle, c, b);
+      if (!in_reset && prev && (p.en[c] >> b & 1) && !(prev->en[c] >> b & 1)) {
+        check_enable_rise(cycle, c, b);
+        if (cycle - reset_end_ < 64) s_.enable_rises_after_reset++;
+      }
     }
   // Reset drops every enable, so each bank is isolated with its switch off in reset and in the first cycle after
   // it, and powers up through a wake that waits for its acknowledge to read low.
@@ -480,7 +483,6 @@ void AlpPower::counters_read(const uint32_t* values) {
 // The enable may rise only once the acknowledge has read low through the synchronizer and the output flop.
 void AlpPower::check_enable_rise(long cycle, int cls, int bank) {
   const Ports* prev = at(cycle - 1);
-  if (prev && prev->reset) s_.enable_rises_after_reset++;
   const int x = k_.ack_sync + 1;
   const Ports* q = at(cycle - x);
   if (q && (q->ack[cls] >> bank & 1))

@@ -295,6 +295,28 @@ void AlpEnv::note_group_wait() {
     if (th.walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4 || redirect_[t]) continue;
     group_cover_[t] = group_covered(t, group_need_[t]);
     if (!group_cover_[t]) continue;
+    // a wait is put on the power state only for a class whose banks that are on fall short of the group
+    for (int c = 0; c < 2; c++) {
+      if (!group_need_[t][c]) continue;
+      const uint64_t on = power_.en(c) & ~power_.iso(c);
+      int want = 0;
+      for (auto& p : th.pending)
+        if (p && p->d.dst.valid && p->d.dst.fp == c && !(p->d.zero && model_.zero_en)) want++;
+      if (!th.has_pending) want = cfg_->rn_width;
+      int free_on = 0;
+      int capacity = 0;
+      for (int b = 0; b < cfg_->num_banks; b++) {
+        if (!(on >> b & 1)) continue;
+        int n = 0;
+        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+          const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+          n += r.count == 0 && r.freed <= cycle_ - 3;
+        }
+        free_on += n;
+        capacity += std::min(n, 2);
+      }
+      group_need_[t][c] = free_on < want || capacity < want;
+    }
     covered_any = true;
     covered_ready |= rdy_[t] != 0;
   }
