@@ -30,19 +30,26 @@ PROOFS=(
   "ckpt_large ckpt.sby large 300"
   "wbuf_int wbuf.sby int 300"
   "wbuf_fp wbuf.sby fp 300"
-  "ckpt_small ckpt.sby small 240"
-  "alloc_int alloc.sby int 180"
-  "alloc_fp alloc.sby fp 180"
+  "ckpt_small ckpt.sby small 180"
   "rdarb_fp rdarb.sby fp 120"
   "rdarb_int rdarb.sby int 120"
+  "alloc_int alloc.sby int 120"
+  "alloc_fp alloc.sby fp 120"
   "alloc_int_cover alloc.sby int_cover 60"
   "alloc_fp_cover alloc.sby fp_cover 60"
+)
+
+# Run only when named. The allocator at the four-bank size needs minutes of
+# an idle machine, which the run budget does not have.
+EXTRA=(
+  "alloc_int_banks4 alloc.sby int_banks4 600"
+  "alloc_fp_banks4 alloc.sby fp_banks4 600"
 )
 
 # FORMAL BUILD
 # The small build with three registers in each of four banks, so that tags
 # are four bits wide. Every other constant is the small build's own. The
-# allocator proofs have a smaller build of their own under alloc/.
+# allocator also has a two-bank build of its own under alloc/.
 CFG=$OUT/cfg
 mkdir -p "$CFG"
 sed -e 's/^localparam TAG_W .*/localparam TAG_W           = 4;/' \
@@ -112,8 +119,11 @@ export -f prove
 export OUT HERE
 
 : > "$OUT/selected.txt"
-for entry in "${PROOFS[@]}"; do
+for entry in "${PROOFS[@]}" "${EXTRA[@]}"; do
   read -r name sby task limit <<< "$entry"
+  if [ $# -eq 0 ] && printf '%s\n' "${EXTRA[@]}" | grep -q "^$name "; then
+    continue
+  fi
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$name"; then
     continue
   fi

@@ -297,6 +297,74 @@ module alp_alloc_formal (
   a_free_when_zero :
   assert property (!rst_n || (sent != 3'd0) == went_zero);
 
+  // STRENGTHENING
+  // Relations between the model above and the unit's own flops, which make
+  // the checks inductive. The proof script connects the probes to the flops
+  // once the design is flattened.
+  localparam SUM_W = COUNT_W + RN_CNT_W;  // stored count plus every increment
+
+  wire [TAG_SPACE*COUNT_W-1:0] probe_count;
+  wire [2*RN_WIDTH-1:0] probe_inc_valid;
+  wire [2*RN_WIDTH*TAG_W-1:0] probe_inc_tag;
+  wire [RL_SLOTS-1:0] probe_dec_valid;
+  wire [RL_SLOTS*TAG_W-1:0] probe_dec_tag;
+  wire [RL_SLOTS*COUNT_W-1:0] probe_rel_count;
+  wire [RL_SLOTS*SUM_W-1:0] probe_rel_dec;
+  wire [RL_SLOTS-1:0] probe_rel_first;
+  wire [RN_WIDTH-1:0] probe_held_valid;
+  wire [RN_WIDTH*TAG_W-1:0] probe_held_tag;
+
+  logic [EVENT_W-1:0] unit_inc;
+  logic [EVENT_W-1:0] unit_dec;
+  logic slot_wrong;
+  logic held_wrong;
+  logic [COUNT_W-1:0] unit_count;
+
+  always_comb begin
+    unit_count = probe_count[track_tag*COUNT_W+:COUNT_W];
+    unit_inc = '0;
+    unit_dec = '0;
+    for (int i = 0; i < 2 * RN_WIDTH; i++) begin
+      if (probe_inc_valid[i] && probe_inc_tag[i*TAG_W+:TAG_W] == track_tag) unit_inc = unit_inc + 1'b1;
+    end
+    slot_wrong = 1'b0;
+    for (int slot = 0; slot < RL_SLOTS; slot++) begin
+      if (probe_dec_valid[slot] && probe_dec_tag[slot*TAG_W+:TAG_W] == track_tag) begin
+        if (probe_rel_first[slot] != (unit_dec == '0)) slot_wrong = 1'b1;
+        unit_dec = unit_dec + 1'b1;
+      end
+    end
+    for (int slot = 0; slot < RL_SLOTS; slot++) begin
+      if (probe_dec_valid[slot] && probe_dec_tag[slot*TAG_W+:TAG_W] == track_tag) begin
+        if ({{(EVENT_W - COUNT_W) {1'b0}}, probe_rel_count[slot*COUNT_W+:COUNT_W]} != model_count) slot_wrong = 1'b1;
+        if (probe_rel_dec[slot*SUM_W+:SUM_W] != dec_pending) slot_wrong = 1'b1;
+      end
+    end
+    held_wrong = 1'b0;
+    for (int k = 0; k < RN_WIDTH; k++) begin
+      if (probe_held_valid[k] != held_valid[k]) held_wrong = 1'b1;
+      if (held_valid[k] && probe_held_tag[k*TAG_W+:TAG_W] != held_tag[k*TAG_W+:TAG_W]) held_wrong = 1'b1;
+    end
+  end
+
+  a_model_stored :
+  assert property (!rst_n || model_count == {{(EVENT_W - COUNT_W) {1'b0}}, unit_count});
+
+  a_model_pending :
+  assert property (!rst_n || (inc_pending == unit_inc && dec_pending == unit_dec));
+
+  a_model_bounded :
+  assert property (!rst_n || model_up <= {{(EVENT_W + 2 - COUNT_W) {1'b0}}, COUNT_MAX});
+
+  a_release_slots :
+  assert property (!rst_n || !slot_wrong);
+
+  a_held_copy :
+  assert property (!rst_n || !held_wrong);
+
+  a_held_free :
+  assert property (!rst_n || !held_now || (model_count == '0 && inc_pending == '0));
+
   // REACHABILITY
   // Run in cover mode, so that an over-constrained contract shows up as an
   // unreached cover rather than as an empty proof.
