@@ -298,4 +298,21 @@ module alp_alloc_sva (
   a_wfree_real :
   assert property (@(posedge clk) disable iff (!rst_n) !write_free |=> !al_err_wfree);
 
+  // PROOF INVARIANTS
+  // Concurrent form of a strengthening invariant of the allocator proof. A
+  // held candidate still has a zero count and no pending increment.
+  logic held_busy;
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    held_busy = 1'b0;
+    for (int h = 0; h < RN_WIDTH; h++) begin
+      tag = held_tag_q[h*TAG_W+:TAG_W];
+      if (held_valid_q[h] && ((stored(tag) != '0) || (inc_q[tag] != '0))) held_busy = 1'b1;
+    end
+  end
+
+  a_held_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_busy);
+
 endmodule
