@@ -73,6 +73,7 @@ module alp_alloc_formal (
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   wire [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   wire [NUM_BANKS-1:0] al_offer_bank;
+  wire [CAP_W-1:0] al_group_cap;
   wire al_err_underflow;
   wire al_err_wfree;
 
@@ -110,6 +111,7 @@ module alp_alloc_formal (
       .al_bank_live    (al_bank_live),
       .al_bank_awaiting(al_bank_awaiting),
       .al_offer_bank   (al_offer_bank),
+      .al_group_cap    (al_group_cap),
       .al_err_underflow(al_err_underflow),
       .al_err_wfree    (al_err_wfree)
   );
