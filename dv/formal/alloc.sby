@@ -17,12 +17,15 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
+# The built-in front end reads the count module. Through read_slang the
+# locals of its static population count function get one driver per call.
 read_verilog -formal -sv -I . alp_alloc_count.v alp_alloc_occ.v alp_alloc_pick.v alp_alloc.v alp_alloc_formal.sv
 int_class: chparam -set IS_FP 0 alp_alloc_formal
 fp_class: chparam -set IS_FP 1 alp_alloc_formal
 prep -top alp_alloc_formal
 async2sync
 flatten
+# Probes of the wrapper's strengthening invariants
 connect -set probe_count u_alloc.al_count
 connect -set probe_inc_valid u_alloc.u_count.al_pend_inc_valid_q
 connect -set probe_inc_tag u_alloc.u_count.al_pend_inc_tag_q
