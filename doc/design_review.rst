@@ -67,7 +67,7 @@ waits for.
      - High
      - Count updates are one cycle late by design, and every reader sees the
        stored count plus the pending update.
-     - Top level ``dr5_move_loop``, ``dr5_move_loop_mispredict`` and ``corner_mispredict_saturation``, rename unit ``dr5_move_saturate`` and ``dr5_move_saturate_mispredict``, allocator unit ``saturate``, the count assertions of ``alp_alloc_sva``. The formal proofs ``alloc_int`` and ``alloc_fp`` are written but do not finish within their time limit
+     - Top level ``dr5_move_loop``, ``dr5_move_loop_mispredict`` and ``corner_mispredict_saturation``, rename unit ``dr5_move_saturate`` and ``dr5_move_saturate_mispredict``, allocator unit ``saturate``, the count assertions of ``alp_alloc_sva``. The formal proofs ``alloc_int`` and ``alloc_fp`` prove the counts at a two-bank size
    * - DR-6
      - An ``fmadd.d`` whose three sources sit in one FP bank needs three read
        ports where the bank has two, so it is replayed for ever.
