@@ -11,48 +11,90 @@ specification give. Data flops start from any value. A symbolic tracker picks
 one tag, checkpoint or slot as an arbitrary constant, so a proof about it
 holds for all of them.
 
-``dv/formal/run.sh OUTDIR`` runs every proof with a limit of five minutes
-each and prints one ``PASS`` or ``FAIL`` line per proof. An undecided or
-timed-out proof is a failure.
+Every proved property is also a concurrent assertion in the bound checker of
+its unit (``rtl/sva``). The checkers run with assertions on in every unit
+test and in the top-level runs of both simulators, the small-build run of the
+team simulator included.
+
+Running the proofs
+------------------
+
+``make formal`` calls ``dv/formal/run.sh OUTDIR``, which runs the proofs
+below with a time limit each and prints one ``PASS name`` or ``FAIL name``
+line per proof, with the engine, depth and time, then a closing
+``N passed, N failed`` line. It exits non-zero on any failure. An undecided
+proof, a time-out, a crash, a missing log, or a cover statement that is not
+reached is a failure. Proof names given after ``OUTDIR`` run only those.
+
+``JOBS`` sets how many proofs run at a time. It defaults to the number of
+cores and is capped at 4. The limits are set so that with four at a time the
+run ends within ten minutes even if every proof runs to its limit (460 s
+with the kill margin). With fewer cores the run takes longer. A run with four
+at a time on an idle machine was not measured. The figures below come from a
+run with two at a time.
 
 Sizes
 -----
 
-The writeback buffer, allocator and arbiter proofs use the small build with
-three registers in each of its four banks, so tags are four bits wide. The
-script derives this header from the small build and changes only the tag and
-register constants. Queue depth, bus lanes, write and read ports, slots and
-operands keep their small-build values. The checkpoint proof runs on the
-small build and on the large build (two threads, 16 checkpoints, a reserve
-of 2). Checkpoint maps play no part in ownership and fall out of that proof.
-The writeback proof checks a four-bit slice of the result value, because the
-data path is a set of identical bit slices.
+===============  ===================================================  ==========
+Build            Constants                                            Used by
+===============  ===================================================  ==========
+Formal build     Small build with 3 registers in each of 4 banks,     wbuf, rdarb
+                 so tags are 4 bits wide. Every other constant is
+                 the small build's own.
+Allocator build  2 banks of 3 integer or 2 FP registers (stride 4),   alloc
+                 3-bit tags, 2 rename slots, 2 release slots, 2
+                 integer and 1 FP writeback ports, one thread,
+                 3-bit counts with COUNT_MAX = 7
+Small build      As shipped                                           ckpt_small
+Large build      As shipped (two threads, 16 checkpoints, reserve 2)  ckpt_large
+===============  ===================================================  ==========
+
+The run script derives the formal build from the small build and changes only
+the tag and register constants. The allocator build is a header of its own
+(``dv/formal/alloc/alp_cfg.vh``). Its zero tag falls on a hole of the second
+bank, as it does in both shipped builds. Checkpoint maps play no part in
+ownership and fall out of the checkpoint proof. The writeback proof checks a
+four-bit slice of the result value, because the data path is a set of
+identical bit slices.
+
+The allocator proofs also run at the formal build size (four banks, four
+rename slots, four release slots) as ``alloc_int_banks4`` and
+``alloc_fp_banks4``. They run only when named
+(``dv/formal/run.sh OUTDIR alloc_int_banks4 alloc_fp_banks4``), because they
+take minutes each and would not fit the budget of the run. On this tree both passed by k-induction
+at depth 4, in 360 s (integer) and 377 s (FP), two at a time on the same
+loaded machine as the results below.
 
 Results
 -------
 
-===========  ========================================  ============  ===========  ======
-Proof        Property                                  Engine        Result       Time
-===========  ========================================  ============  ===========  ======
-wbuf_int     Nothing lost or duplicated, no overflow   k-induction   unbounded    107 s
-wbuf_fp      Same, FP class                            k-induction   unbounded    85 s
-alloc_int    Count never wraps, never offered while    abc pdr       undecided    \-
-             live, every free sent once
-alloc_fp     Same, FP class                            abc pdr       not run      \-
-ckpt_small   A live checkpoint is never offered        abc pdr       unbounded    50 s
-ckpt_large   Same, two threads                         abc pdr       unbounded    131 s
-rdarb_int    Retry bound of 4 attempts                 abc pdr       unbounded    8 s
-rdarb_fp     Retry bound of 3 attempts                 abc pdr       unbounded    12 s
-===========  ========================================  ============  ===========  ======
+The table gives the last run of ``make formal`` on this tree, with
+``JOBS=2`` on a shared machine under heavy load (load average near 20 on 8
+cores). The whole run took 247 s. Times are wall-clock times of each proof
+and vary with the load, which is why the limits leave a wide margin.
 
-Times are wall-clock times on a shared, heavily loaded machine. The retry
-bounds are tight for the small integer arbiter (the proof fails with a bound
-of 3). The small FP arbiter, with one slot, meets a bound of 2, below the
-interface figure of 3.
+===============  ========================================  =========  ====================  ==========  ======
+Proof            Property                                  Build      Engine                Result      Time
+===============  ========================================  =========  ====================  ==========  ======
+wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   133 s
+wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   57 s
+alloc_int        Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   10 s
+                 update, never offered while live, every
+                 free sent once
+alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   9 s
+alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     11 s
+                 sharing to COUNT_MAX and frees reachable
+alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     11 s
+ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   30 s
+ckpt_large       Same, two threads                         Large      abc pdr               unbounded   211 s
+rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   7 s
+rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   7 s
+===============  ========================================  =========  ====================  ==========  ======
 
-The k-induction proofs use depth 8. The allocator proof did not finish under
-abc pdr within ten minutes, and it fails in the run script until a bounded
-or strengthened proof replaces it.
+The retry bounds are tight for the small integer arbiter (the proof fails
+with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
+below the interface figure of 3.
 
 Properties
 ----------
@@ -78,6 +120,113 @@ Two offer slots never carry one id.
 Read arbiter. A micro-op presented again in its slot two cycles after each
 replay is not replayed on the attempt at the interface bound.
 
+Strengthening invariants
+------------------------
+
+The allocator proof holds these relations between the wrapper's model and
+the unit's flops, which make the properties inductive at depth 4:
+
+* the stored count of the tracked register equals the model count
+  (``a_model_stored``)
+* the pending increments and decrements that the unit holds for the tracked
+  register equal the model's (``a_model_pending``)
+* the model count plus pending increments is at most COUNT_MAX
+  (``a_model_bounded``)
+* in every release slot that holds the tracked register, the stored count,
+  the number of releases and the first-slot bit taken a cycle early agree
+  with the model (``a_release_slots``)
+* the unit's held candidates equal those kept by the wrapper
+  (``a_held_copy``), and a held tracked register has a zero count and no
+  pending increment (``a_held_free``)
+
+The proof script connects the wrapper's probe wires to the unit's flops
+after flattening. A flop that is renamed or optimized away makes the script
+fail rather than leave a probe free. The writeback proof has the same kind of
+invariants between its tracker and the queue (``a_track_outstanding``,
+``a_track_queue_unique``, ``a_track_gone_when_idle``,
+``a_track_gone_when_done``, ``a_track_not_in_wb1_when_held``).
+
+Checks of the allocator proof
+-----------------------------
+
+To see that the allocator proof can fail, we applied these deliberate test
+bugs, one at a time, to copies of the RTL and ran ``alloc_int`` on each by
+hand. They are not part of the run and not mutants of the mutation table.
+
+=======================  ==============================================  =====================
+File                     Deliberate test bug                             First failing check
+=======================  ==============================================  =====================
+``alp_alloc.v``          Held candidates left in the pick free set       ``a_offer_not_held``
+``alp_alloc_count.v``    Every release slot counted as the first one     ``a_release_slots``
+                         for its tag (``j < s`` made ``j < 0``)
+``alp_alloc_count.v``    Count read ignores pending decrements           ``a_count_read``
+=======================  ==============================================  =====================
+
+Removing the first-slot test altogether leaves the first-slot flop unused,
+so it is optimized away and the proof script stops on the missing probe,
+which the run counts as a failure.
+
+Property and assertion pairs
+----------------------------
+
+Each property of a proof, named by its label in the wrapper, and the
+concurrent assertions in the bound checker that state it. Labels of the
+checkers sit inside generate loops where the property holds per slot, lane,
+entry or operand. The alloc rows hold for alloc_int and alloc_fp, the ckpt
+rows for ckpt_small and ckpt_large, and so on.
+
+=====  =========================  ================  ============================================
+Proof  Property                   Checker           Assertion
+=====  =========================  ================  ============================================
+alloc  a_count_no_wrap            alp_alloc_sva.sv  a_count_no_wrap
+alloc  a_count_read               alp_alloc_sva.sv  a_count_read
+alloc  a_offer_not_live           alp_alloc_sva.sv  a_cand_free
+alloc  a_offer_not_held           alp_alloc_sva.sv  a_cand_once
+alloc  a_alloc_was_free           alp_alloc_sva.sv  a_alloc_was_free
+alloc  a_free_once                alp_alloc_sva.sv  a_free_once
+alloc  a_free_when_zero           alp_alloc_sva.sv  a_free_only_at_zero, a_free_every_zero
+alloc  a_model_stored             alp_alloc_sva.sv  a_count_update
+alloc  a_held_free                alp_alloc_sva.sv  a_held_free
+ckpt   a_live_not_offered         alp_ckpt_sva.sv   a_offer_free
+ckpt   a_offer_distinct           alp_ckpt_sva.sv   a_avail_distinct
+rdarb  a_retry_bounded            alp_rdarb_sva.sv  a_retry_bounded
+wbuf   a_track_in_wb1             alp_wbuf_sva.sv   a_accept_reaches_wb1
+wbuf   a_track_in_queue           alp_wbuf_sva.sv   a_wb1_in_bank_or_queue, a_queue_entry_kept,
+                                                    a_lookup_hit, a_lookup_data
+wbuf   a_track_written_once       alp_wbuf_sva.sv   a_written_not_queued, a_drained_entry_leaves
+wbuf   a_track_write_data         alp_wbuf_sva.sv   a_wb1_in_bank_or_queue,
+                                                    a_written_not_queued, a_queue_entry_kept
+wbuf   a_track_no_second_write    alp_wbuf_sva.sv   a_written_not_queued, a_drained_entry_leaves
+wbuf   a_track_freed_not_written  alp_wbuf_sva.sv   a_freed_wb1_not_written, a_queue_entry_freed
+wbuf   a_track_freed_not_queued   alp_wbuf_sva.sv   a_freed_wb1_not_queued, a_lookup_freed_miss
+wbuf   a_queue_no_overflow        alp_wbuf_sva.sv   a_queue_no_overflow
+wbuf   a_track_queue_unique       alp_wbuf_sva.sv   a_queue_tag_unique
+=====  =========================  ================  ============================================
+
+A checker states a property of the whole unit where the proof follows one
+tracked tag or checkpoint. Some proof invariants have no concurrent twin:
+
+* ``a_model_pending``, ``a_release_slots`` and ``a_held_copy`` compare flops
+  inside the allocator's count pipeline with the wrapper's copies. Their
+  effect at the ports is what ``a_count_read``, the free checks and
+  ``a_cand_once`` state.
+* ``a_model_bounded`` (stored count plus pending increments at most
+  COUNT_MAX) rests on the count check of the interface, which credits no
+  release of the share's own cycle. The allocator unit testbench also
+  credits those releases, which the unit handles correctly, so a checker
+  form of it fires there. The checker keeps ``a_count_no_wrap``, which holds
+  under both.
+* The writeback tracker invariants describe the wrapper's tracker.
+
+The writeback lookup checks (``a_lookup_hit``, ``a_lookup_data``,
+``a_lookup_freed_miss``) and the allocator check ``a_held_free`` were added
+for this pairing. Verilator lint and slang of both builds
+(``make lint-small``, ``make lint-large``) passed with them. On the current
+tree Verilator lint stops only on the unconnected group capacity output of
+the allocator at the top level. The checks did not fire in the small-build
+unit tests of their units (``dv/unit/wbuf/run.sh small``, 32 cases, and
+``dv/unit/alloc/run.sh small``, 72 cases, all passing).
+
 Assumptions
 -----------
 
@@ -90,25 +239,27 @@ Assumptions
   cycle before, within the need. A share reads its root on the count port of
   its slot, names a live root or one allocated in the same group, and leaves
   the count with the group's earlier events at COUNT_MAX or below (rename
-  note, count check). Releases are unconstrained.
+  note, count check). The count read credits no release of the same cycle,
+  as the interface's count check requires. Releases are unconstrained.
 * Checkpoints: rename reserves only offered ids, for a thread of the build.
 * Read arbiter: the first attempt has no bus hint, every retry is the same
   micro-op in the same slot with its banks readable and none of its
   registers freed in its R0 or R1, and the FP cache keeps the fills of the
   attempt before (interface, bounded retry).
 
+The allocator cover tasks (``alloc_int_cover``, ``alloc_fp_cover``) show
+that these assumptions leave the interesting cases reachable: the tracked
+register is offered, allocated, read while live, shared up to COUNT_MAX, and
+freed, also by two releases in one cycle.
+
 What is not proved
 ------------------
 
-* The allocator properties, which rest on the simulation checks until a proof
-  finishes.
 * Progress of the writeback buffer. A result can wait in the queue while its
   bank stays unwritable.
 * Retries that are not two cycles apart, or that meet a bus hint or a closed
   bank, have no bound.
+* The allocator's bank order, packing and wake request. Only the safety of
+  the counts, offers and frees is proved.
 * Rename, the register cache, the register arrays and the control unit have
   no formal proof.
-
-The same properties are concurrent assertions in the bound checkers of each
-unit, which run in every unit and top-level test, the simulator's small-build
-top-level run included.
