@@ -7,13 +7,13 @@ localparam RN_WIDTH        = 2;     // slots per rename group
 localparam RN_CNT_W        = 2;     // holds 0..RN_WIDTH
 
 // TAGS AND BANKS
-localparam TAG_W           = 3;
+localparam TAG_W           = 5;
 localparam BANK_W          = 1;
-localparam ENTRY_W         = 2;
+localparam ENTRY_W         = 4;     // the count update splits entries at bit 3
 localparam NUM_BANKS       = 2;
 localparam INT_BANK_REGS   = 3;
 localparam FP_BANK_REGS    = 2;
-localparam TAG_SPACE       = 8;     // 2**TAG_W
+localparam TAG_SPACE       = 32;    // 2**TAG_W
 localparam [TAG_W-1:0] ZERO_TAG = {TAG_W{1'b1}};
 localparam OCC_W           = 2;     // live registers of one bank
 localparam CAP_W           = 3;     // group capacity, 0..2 * NUM_BANKS
