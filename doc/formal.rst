@@ -42,8 +42,8 @@ Build            Constants                                            Used by
 Formal build     Small build with 3 registers in each of 4 banks,     wbuf, rdarb
                  so tags are 4 bits wide. Every other constant is
                  the small build's own.
-Allocator build  2 banks of 3 integer or 2 FP registers (stride 4),   alloc
-                 3-bit tags, 2 rename slots, 2 release slots, 2
+Allocator build  2 banks of 3 integer or 2 FP registers (stride 16),  alloc
+                 5-bit tags, 2 rename slots, 2 release slots, 2
                  integer and 1 FP writeback ports, one thread,
                  3-bit counts with COUNT_MAX = 7
 Small build      As shipped                                           ckpt_small
@@ -58,38 +58,40 @@ ownership and fall out of the checkpoint proof. The writeback proof checks a
 four-bit slice of the result value, because the data path is a set of
 identical bit slices.
 
-The allocator proofs also run at the formal build size (four banks, four
-rename slots, four release slots) as ``alloc_int_banks4`` and
-``alloc_fp_banks4``. They run only when named
-(``dv/formal/run.sh OUTDIR alloc_int_banks4 alloc_fp_banks4``), because they
-take minutes each and would not fit the budget of the run. On this tree both passed by k-induction
-at depth 4, in 360 s (integer) and 377 s (FP), two at a time on the same
-loaded machine as the results below.
+The allocator build keeps four entry bits, because the count update splits
+the entry number of its predecoded event tags at bit 3. For the same reason
+the allocator proofs at the four-bank formal build (``alloc_int_banks4``,
+``alloc_fp_banks4``, run only when named) no longer build, since that build
+has two entry bits. Before the predecoded count update they passed by
+k-induction at depth 4, in 360 s (integer) and 377 s (FP), two at a time on
+the same loaded machine as the results below.
 
 Results
 -------
 
 The table gives the last run of ``make formal`` on this tree, with
-``JOBS=2`` on a shared machine under heavy load (load average near 20 on 8
-cores). The whole run took 247 s. Times are wall-clock times of each proof
-and vary with the load, which is why the limits leave a wide margin.
+``JOBS=2`` on a machine shared with other jobs. The whole run took 85 s. An
+earlier run of the same set under heavy load (load average near 20 on 8
+cores) took 247 s, with 211 s for ckpt_large. Times are wall-clock times of
+each proof and vary with the load, which is why the limits leave a wide
+margin.
 
 ===============  ========================================  =========  ====================  ==========  ======
 Proof            Property                                  Build      Engine                Result      Time
 ===============  ========================================  =========  ====================  ==========  ======
-wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   133 s
-wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   57 s
+wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   27 s
+wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   18 s
 alloc_int        Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   10 s
                  update, never offered while live, every
                  free sent once
-alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   9 s
-alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     11 s
+alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   10 s
+alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     12 s
                  sharing to COUNT_MAX and frees reachable
-alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     11 s
-ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   30 s
-ckpt_large       Same, two threads                         Large      abc pdr               unbounded   211 s
-rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   7 s
-rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   7 s
+alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     12 s
+ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   12 s
+ckpt_large       Same, two threads                         Large      abc pdr               unbounded   53 s
+rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   6 s
+rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   4 s
 ===============  ========================================  =========  ====================  ==========  ======
 
 The retry bounds are tight for the small integer arbiter (the proof fails
@@ -151,7 +153,9 @@ Checks of the allocator proof
 
 To see that the allocator proof can fail, we applied these deliberate test
 bugs, one at a time, to copies of the RTL and ran ``alloc_int`` on each by
-hand. They are not part of the run and not mutants of the mutation table.
+hand, on the RTL before the predecoded count update and with the earlier
+three-bit tags of the allocator build. They are not part of the run and not
+mutants of the mutation table.
 
 =======================  ==============================================  =====================
 File                     Deliberate test bug                             First failing check
@@ -221,11 +225,12 @@ tracked tag or checkpoint. Some proof invariants have no concurrent twin:
 The writeback lookup checks (``a_lookup_hit``, ``a_lookup_data``,
 ``a_lookup_freed_miss``) and the allocator check ``a_held_free`` were added
 for this pairing. Verilator lint and slang of both builds
-(``make lint-small``, ``make lint-large``) passed with them. On the current
-tree Verilator lint stops only on the unconnected group capacity output of
-the allocator at the top level. The checks did not fire in the small-build
-unit tests of their units (``dv/unit/wbuf/run.sh small``, 32 cases, and
-``dv/unit/alloc/run.sh small``, 72 cases, all passing).
+(``make lint-small``, ``make lint-large``) passed with them. After the group
+capacity output of the allocator was merged, Verilator lint stopped only on
+its unconnected pin at the top level. The checks did not fire in the
+small-build unit tests of their units (``dv/unit/wbuf/run.sh small``, 32
+cases, and ``dv/unit/alloc/run.sh small``, 72 cases, all passing). The
+allocator unit tests ran before the predecoded count update was merged.
 
 Assumptions
 -----------
