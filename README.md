@@ -160,9 +160,9 @@ not been run.
   rename advance decision and the checkpoint offer, allocator counts to the
   picker). Unit misses are listed in the table above. The layout estimate
   meets every unit and both top levels.
-- The allocator proofs pass at a two-bank size only. At four banks they
-  need minutes of an idle machine and are left out of `make formal`
-  (`doc/formal.rst`).
+- The allocator proofs pass at a two-bank size only. The four-bank runs,
+  left out of `make formal`, no longer build since the count update splits
+  entry numbers at bit 3 (`doc/formal.rst`).
 - Continuous integration runs the mutants, the proofs and both top-level
   builds, so a run takes well over the ten minutes aimed at.
 - Four mutants survive their tests: M12 and M26 (rename), M22 and M23
