@@ -198,6 +198,11 @@ no build time.
 - A whole `.ci/run` has not been timed. The parts measured on a loaded
   machine with one or two threads (above) do not show whether the six
   targets meet the half hour aimed at on eight idle cores.
+- The allocator proofs pass at a two-bank size only. The four-bank runs,
+  left out of `make formal`, no longer build since the count update splits
+  entry numbers at bit 3 (`doc/formal.rst`).
+- Continuous integration runs the mutants, the proofs and both top-level
+  builds, so a run takes well over the ten minutes aimed at.
 - Four mutants survive their tests: M12 and M26 (rename), M22 and M23
   (checkpoints). Each is equivalent by reasoning, but no equivalence proof
   finished, so they are listed in `dv/known_failures.txt`. M33 is now killed
