@@ -16,7 +16,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 settled=$root/dv/mutants/settled.tsv
 build=${MUTANT_BUILD:-large}
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-1800}
 case_limit=${MUTANT_CASE_TIMEOUT:-300}
 jobs=${JOBS:-$(nproc)}
 started=$(date +%s)
@@ -154,8 +154,13 @@ mutant() {
         return
     fi
 
-    # the unmutated run of the same test may still be going
+    # The unmutated run of the same test may still be going. A mutant of a
+    # test that already failed unmutated is not run.
     base=$out/baseline/$(echo "$test" | tr '/' '_')
+    if [ -f "$base/missing" ] || { [ -f "$base/exit" ] && [ "$(cat "$base/exit")" != 0 ]; }; then
+        rm -rf "$tree"
+        return
+    fi
     run_test "$tree" "$test" "$dir/test" "$base"
     rm -rf "$tree"
 }
