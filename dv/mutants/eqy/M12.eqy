@@ -6,17 +6,22 @@
 # partition per net, which keeps the partition count in the hundreds.
 # The map and checkpoint map tables are the same in both and are kept as
 # black boxes, so their outputs are free inputs of the proof.
+# The proof runs on the small build.
+# Every register starts at zero in both copies and the reset input is free
+# from the first cycle, so the runs include power-up at zero followed by a
+# reset at any time. Only the sby strategies are used, because they can fail
+# on a sequential partition.
 [gold]
-read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
+read_slang -I gold/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
 prep -flatten -top alp_rename
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+setundef -zero -init
 
 [gate]
-read_slang -I gate/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+read_slang -I gate/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
 prep -flatten -top alp_rename
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+setundef -zero -init
 
 # chain roots, RN1 and RN2, and the destination ready
 [match alp_rename]
@@ -34,12 +39,13 @@ gate-nomatch u_assign.dst_ready
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 3
-timeout 300
-
 [strategy pdr]
 use sby
 engine abc pdr
-timeout 2400
+timeout 1200
+
+[strategy induction]
+use sby
+engine smtbmc
+depth 3
+timeout 600

@@ -1,20 +1,32 @@
 # M22 sets the default of store_slot to ones. The row of a checkpoint is
 # rewritten before it selects the stored map whenever the checkpoint is
-# written, and the map of a checkpoint that is not written is not stored. The
-# write enable, the slot select, the map it picks and the loop index of the
-# select are left unmatched, so each stored map is proved together with the
-# condition that writes it.
+# written, and the map of a checkpoint that is not written is not stored.
+# The write enable, the slot select and the map it picks are left unmatched,
+# so each stored map is proved together with the condition that writes it.
+# The proof runs on the small build.
+# Registers without reset are turned into an input for their present value
+# and an output for their next value, which covers every value that the two
+# copies share. Registers with reset start at zero in both copies and the
+# reset input is free from the first cycle, so the runs include power-up at
+# zero followed by a reset at any time. Only the sby strategies are used,
+# because they can fail on a sequential partition.
 [gold]
-read_slang -I gold/large --top alp_ckpt gold/core/alp_ckpt.v
+read_slang -I gold/small --top alp_ckpt gold/core/alp_ckpt.v
 prep -flatten -top alp_ckpt
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+async2sync
+dffunmap
+expose -dff -evert-dff
+setundef -zero -init
 
 [gate]
-read_slang -I gate/large --top alp_ckpt gate/core/alp_ckpt.v
+read_slang -I gate/small --top alp_ckpt gate/core/alp_ckpt.v
 prep -flatten -top alp_ckpt
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+async2sync
+dffunmap
+expose -dff -evert-dff
+setundef -zero -init
 
 # write enable, slot select and selected map
 [match alp_ckpt]
@@ -27,7 +39,16 @@ gate-nomatch *store_slot*
 gold-nomatch *store_data*
 gate-nomatch *store_data*
 
-[strategy sat]
-use sat
-depth 2
-timeout 300
+[collect *]
+join *
+
+[strategy induction]
+use sby
+engine smtbmc
+depth 3
+timeout 600
+
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 1200

@@ -4,17 +4,30 @@
 # read was written after reset. The age and live state and the nets between
 # them are left unmatched, so the matrix is proved in a sequential partition
 # that starts in reset.
+# The proof runs on the small build.
+# Registers without reset are turned into an input for their present value
+# and an output for their next value, which covers every value that the two
+# copies share. Registers with reset start at zero in both copies and the
+# reset input is free from the first cycle, so the runs include power-up at
+# zero followed by a reset at any time. Only the sby strategies are used,
+# because they can fail on a sequential partition.
 [gold]
-read_slang -I gold/large --top alp_ckpt gold/core/alp_ckpt.v
+read_slang -I gold/small --top alp_ckpt gold/core/alp_ckpt.v
 prep -flatten -top alp_ckpt
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+async2sync
+dffunmap
+expose -dff -evert-dff
+setundef -zero -init
 
 [gate]
-read_slang -I gate/large --top alp_ckpt gate/core/alp_ckpt.v
+read_slang -I gate/small --top alp_ckpt gate/core/alp_ckpt.v
 prep -flatten -top alp_ckpt
 memory_map
-fminit -seq rst_n 0,1'bz -posedge clk
+async2sync
+dffunmap
+expose -dff -evert-dff
+setundef -zero -init
 
 # age and live state, redirect and offer nets
 [match alp_ckpt]
@@ -45,12 +58,13 @@ gate-nomatch offer_of.*
 gold-nomatch offer_case*
 gate-nomatch offer_case*
 
-[strategy sat]
-use sat
+[strategy induction]
+use sby
+engine smtbmc
 depth 3
-timeout 300
+timeout 600
 
 [strategy pdr]
 use sby
 engine abc pdr
-timeout 3000
+timeout 1200

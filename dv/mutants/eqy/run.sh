@@ -1,5 +1,5 @@
 #!/bin/bash
-# Usage: run.sh OUTDIR ID...
+# Usage: run.sh OUTDIR ID...   (an ID is a table row or a row of variants.tsv)
 set -u
 if [ $# -lt 2 ]; then
     echo "usage: $0 OUTDIR ID..." >&2
@@ -10,6 +10,7 @@ shift
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/table.tsv
+variants=$here/variants.tsv
 for tool in git python3 eqy sby yosys; do
     command -v "$tool" >/dev/null 2>&1 || { echo "FAIL eqy: $tool not found"; exit 1; }
 done
@@ -21,23 +22,35 @@ for id in "$@"; do
     dir=$out/$id
     rm -rf "$dir"
     mkdir -p "$dir"
-    # one script per row, and one more per variant (ID_variant.eqy)
-    scripts=$(ls "$here/$id.eqy" "$here/${id}"_*.eqy 2>/dev/null)
-    if [ ! -f "$here/$id.eqy" ]; then
-        echo "FAIL eqy-$id (no script)"
+
+    # A variant applies its own fault under the script of the row it checks,
+    # and passes only when that script finds the two designs unequal.
+    variant=$(awk -F'\t' -v id="$id" '$1 == id' "$variants" 2>/dev/null)
+    if [ -n "$variant" ]; then
+        IFS=$'\t' read -r _ script_id file old new _ <<< "$variant"
+        line=1
+        expect=fail
+    else
+        script_id=$id
+        row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+        if [ -z "$row" ]; then
+            echo "FAIL eqy-$id (no table row or variant)"
+            status=1
+            continue
+        fi
+        IFS=$'\t' read -r _ file line old new _ <<< "$row"
+        expect=pass
+    fi
+    # one script per row, and one more per build or class (ID_NAME.eqy)
+    scripts=$(ls "$here/$script_id.eqy" "$here/${script_id}"_*.eqy 2>/dev/null)
+    if [ ! -f "$here/$script_id.eqy" ]; then
+        echo "FAIL eqy-$id (no script $script_id.eqy)"
         status=1
         continue
     fi
-    row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-    if [ -z "$row" ]; then
-        echo "FAIL eqy-$id (no table row)"
-        status=1
-        continue
-    fi
-    IFS=$'\t' read -r _ file line old new _ <<< "$row"
 
     # GOLD AND GATE TREES
-    # gold is the committed tree, gate the same tree with the row applied
+    # gold is the committed tree, gate the same tree with the fault applied
     git -C "$root" archive HEAD rtl | tar -x -C "$dir" && mv "$dir/rtl" "$dir/gold"
     git -C "$root" rev-parse --short HEAD > "$dir/commit"
     cp -a "$dir/gold" "$dir/gate"
@@ -53,15 +66,30 @@ for id in "$@"; do
     fi
 
     # PROOF
-    # Only a proved run passes; a failed, unknown or timed-out partition fails.
+    # Only a proved run passes a row; a failed, unknown or timed-out
+    # partition fails it. A variant passes only on a failed partition, which
+    # shows that the script can find a difference.
     for script in $scripts; do
         name=$(basename "$script" .eqy)
-        (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${JOBS:-4}" -f "$script" -d "work_$name") > "$dir/$name.log" 2>&1
+        label=$id
+        [ "$name" != "$script_id" ] && label="$id${name#"$script_id"}"
+        (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${JOBS:-$(nproc)}" -f "$script" -d "work_$name") > "$dir/$name.log" 2>&1
         code=$?
+        proved=0
+        unequal=0
         if [ $code -eq 0 ] && [ -f "$dir/work_$name/PASS" ] && grep -q "Successfully proved designs equivalent" "$dir/$name.log"; then
-            echo "PASS eqy-$name (commit $(cat "$dir/commit"))"
+            proved=1
+        fi
+        if grep -q "partitions not equivalent" "$dir/$name.log"; then
+            unequal=1
+        fi
+        if [ $expect = pass ] && [ $proved -eq 1 ]; then
+            echo "PASS eqy-$label proved (commit $(cat "$dir/commit"))"
+        elif [ $expect = fail ] && [ $unequal -eq 1 ]; then
+            echo "PASS eqy-$label found unequal as expected (commit $(cat "$dir/commit"))"
+            grep "partitions not equivalent" "$dir/$name.log" | head -3 | sed 's/^/    /'
         else
-            echo "FAIL eqy-$name (exit $code, see $dir/$name.log)"
+            echo "FAIL eqy-$label (exit $code, see $dir/$name.log)"
             tail -5 "$dir/$name.log" | sed 's/^/    /'
             status=1
         fi
