@@ -27,6 +27,9 @@ dffunmap
 expose -dff -evert-dff
 setundef -zero -init
 
+[collect *]
+join *
+
 [strategy induction]
 use sby
 engine smtbmc

@@ -36,6 +36,9 @@ gate-nomatch *ra_from_bank_r1*
 gold-nomatch *b_select.sel*
 gate-nomatch *b_select.sel*
 
+[collect *]
+join *
+
 [strategy induction]
 use sby
 engine smtbmc

@@ -58,6 +58,9 @@ gate-nomatch offer_of.*
 gold-nomatch offer_case*
 gate-nomatch offer_case*
 
+[collect *]
+join *
+
 [strategy induction]
 use sby
 engine smtbmc
