@@ -90,20 +90,32 @@ module wbuf_harness (
       .wb_bank_req     (wb_bank_req)
   );
 
+  // Bank clock enables as the power manager drives them: a powered bank
+  // with a write in the cycle
+  wire [NUM_BANKS-1:0] pm_bank_clk_en;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_clk_en
+      assign pm_bank_clk_en[bank] = pm_bank_on[bank] & (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+    end
+  endgenerate
+
   alp_regfile #(
       .IS_FP(IS_FP)
   ) u_regfile (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wb_wr_en     (wb_wr_en),
-      .wb_wr_entry  (wb_wr_entry),
-      .wb_wr_data   (wb_wr_data),
-      .ra_rd_en     (ra_rd_en),
-      .ra_rd_entry  (ra_rd_entry),
-      .rf_rd_data   (rf_rd_data),
-      .pm_bank_on   (pm_bank_on),
-      .pm_switch_ack(pm_switch_ack),
-      .pm_iso       (pm_iso)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wb_wr_en       (wb_wr_en),
+      .wb_wr_entry    (wb_wr_entry),
+      .wb_wr_data     (wb_wr_data),
+      .ra_rd_en       (ra_rd_en),
+      .ra_rd_entry    (ra_rd_entry),
+      .rf_rd_data     (rf_rd_data),
+      .pm_bank_on     (pm_bank_on),
+      .pm_bank_clk_en (pm_bank_clk_en),
+      .pm_switch_ack  (pm_switch_ack),
+      .pm_iso         (pm_iso)
   );
 
 endmodule
