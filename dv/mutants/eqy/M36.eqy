@@ -1,8 +1,8 @@
 # M36 sets the write permission of an unmapped word. Such a word is answered
 # with an error whatever its permission, and the counter clear needs a mapped
 # word, so the permission of an unmapped word is never used. The permission
-# net is left unmatched, so it is proved together with the error and clear
-# registers that read it.
+# and mapped nets are left unmatched, so they are proved together with the
+# error and clear registers that read them.
 # Registers without reset are turned into an input for their present value
 # and an output for their next value, which covers every value that the two
 # copies share. Registers with reset start at zero in both copies and the
@@ -30,6 +30,8 @@ setundef -zero -init
 [match alp_csr]
 gold-nomatch writable
 gate-nomatch writable
+gold-nomatch mapped
+gate-nomatch mapped
 gold-nomatch b_decode.*
 gate-nomatch b_decode.*
 
