@@ -125,6 +125,24 @@ and the estimate is its own figure after an estimate of wires, clock tree and
 port buffers. Neither is a sign-off figure. Place and route (`make pnr`) has
 not been run.
 
+### Mutants
+
+We plant one-line faults drawn with `shuf` across the units and run each
+against the test its row names (`dv/mutants/table.tsv`; the faults are
+deliberate test bugs and are applied only to copies of the tree). A row is
+caught when a case that passes on the design fails, when eqy proves it
+equivalent, or when it is one of the two waived rows. `dv/mutants/README.rst`
+describes the draw, the runner and the proofs.
+
+| Live rows | Killed | Proved equivalent | Waived | Not settled | Measured by |
+|---|---|---|---|---|---|
+| 35 | 25 | 3 | 2 | 5 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
+
+Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
+for it. After the power manager was merged, only the checkpoint, control
+register, writeback and power manager rows were run again. Five rows are
+neither killed nor settled (see the known issues).
+
 ## Known issues
 
 - The bank power manager (`alp_pwrmgr`) is built and passes its unit tests
@@ -167,14 +185,28 @@ not been run.
   proofs pass (`make formal`, `doc/formal.rst`).
 - Continuous integration runs the mutants, the proofs and both top-level
   builds, so a run takes well over the ten minutes aimed at.
-- Four mutants survive their tests: M12 and M26 (rename), M22 and M23
-  (checkpoints). Each is equivalent by reasoning, but no equivalence proof
-  finished, so they are listed in `dv/known_failures.txt`. M33 is now killed
-  by the writeback case `write_unpowered`. Three more are recorded as proved
-  equivalent by eqy and two are waived, as `dv/mutants/results.tsv` gives.
-- The eqy proofs of M05, M10 and M16 used its SAT strategy. That strategy was
-  found unable to fail on partitions holding registers without reset, so
-  whether those proofs hold has not been re-checked.
+- Five mutants are neither killed nor settled, so `make mutants` fails on
+  them and they are listed in `dv/known_failures.txt`. Each survives its
+  unit testbench. M05 (rename) and M10 (arbiter) were proved earlier with
+  eqy's SAT strategy, which cannot fail on partitions that hold registers
+  without reset, and their scripts with the sby strategies have not been
+  run. The proofs of M22 and M23 (checkpoints) and M26 (rename) did not
+  finish: M22 stopped in the partition of the checkpoint store, and M26
+  proved 86 of 248 partitions before its source tag partition ran past the
+  limit.
+- The proof of M12 holds from power-up with every register at zero followed
+  by a reset at any time, not from other power-up values of the registers
+  without reset. It runs on the small build.
+- `make mutants` is meant to take 10 to 12 minutes on 8 cores. That was not
+  measured: the machine was shared and loaded (load average 20 to 38 on 8
+  cores), and there a single register cache run took over 900 s and an
+  allocator run 388 to 930 s. Most rows were last run on earlier commits,
+  as `dv/mutants/results.tsv` gives.
+- The register file has no mutant row since the line of M33 was rewritten
+  (M39 replaces it in the writeback buffer). A later draw would give the
+  register file one control and one datapath row, which the draw script
+  points at the top-level test, because the register file has no unit
+  testbench of its own.
 - Line and branch coverage has not been measured and `make coverage` is not
   part of continuous integration: the instrumented top-level builds did not
   finish on a loaded machine. Only the checkpoint and control units were
