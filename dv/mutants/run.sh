@@ -182,7 +182,7 @@ cut -f6 "$out/run.tsv" | sort -u > "$out/tests.txt"
         cat "$out/mutants.txt"
     fi
 } > "$out/pool.txt"
-awk '{ print $1, $2 }' "$out/pool.txt" | xargs -P "$jobs" -L 1 bash -c '"$1" "$2"' _
+awk '{ print $1, $2 }' "$out/pool.txt" | xargs -r -P "$jobs" -L 1 bash -c '"$1" "$2"' _
 
 # VERDICTS
 judge() {
