@@ -136,11 +136,11 @@ describes the draw, the runner and the proofs.
 
 | Live rows | Killed | Proved equivalent | Waived | Not settled | Measured by |
 |---|---|---|---|---|---|
-| 35 | 25 | 4 | 2 | 4 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
+| 35 | 25 | 5 | 2 | 3 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
 
 Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
 for it. After the power manager was merged, only the checkpoint, control
-register, writeback, rename and power manager rows were run again. Four
+register, writeback, rename and power manager rows were run again. Three
 rows are neither killed nor settled (see the known issues).
 
 ## Known issues
@@ -185,14 +185,12 @@ rows are neither killed nor settled (see the known issues).
   proofs pass (`make formal`, `doc/formal.rst`).
 - Continuous integration runs the mutants, the proofs and both top-level
   builds, so a run takes well over the ten minutes aimed at.
-- Four mutants are neither killed nor settled, so `make mutants` fails on
+- Three mutants are neither killed nor settled, so `make mutants` fails on
   them and they are listed in `dv/known_failures.txt`. Each survives its
-  unit testbench. M05 (rename) was proved earlier with eqy's SAT strategy,
-  which cannot fail on partitions that hold registers without reset, and
-  its script with the sby strategies has not finished. The proofs of M22 and M23 (checkpoints) and M26 (rename) did not
-  finish: M22 stopped in the partition of the checkpoint store, and M26
-  proved 86 of 248 partitions before its source tag partition ran past the
-  limit.
+  unit testbench, and the proofs of M22 and M23 (checkpoints) and M26
+  (rename) did not finish. M22 stopped in the partition of the checkpoint
+  store, and M26 proved 86 of 248 partitions before its source tag
+  partition ran past the limit.
 - The proof of M12 holds from power-up with every register at zero followed
   by a reset at any time, not from other power-up values of the registers
   without reset. It and the proof of M10 run on the small build.
