@@ -140,7 +140,7 @@ describes the draw, the runner and the proofs.
 
 Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
 for it. After the power manager was merged, only the checkpoint, control
-register, writeback, rename and power manager rows were run again. Three
+register, writeback, rename, arbiter and power manager rows were run again. Three
 rows are neither killed nor settled (see the known issues).
 
 ## Known issues
