@@ -139,9 +139,9 @@ describes the draw, the runner and the proofs.
 | 35 | 25 | 5 | 2 | 3 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
 
 Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
-for it. After the power manager was merged, only the checkpoint, control
-register, writeback, rename, arbiter and power manager rows were run again. Three
-rows are neither killed nor settled (see the known issues).
+for it. After the power manager was merged, every row was run again except
+those of the allocator and the register cache. Three rows are neither
+killed nor settled (see the known issues).
 
 ## Known issues
 
@@ -197,8 +197,8 @@ rows are neither killed nor settled (see the known issues).
 - `make mutants` is meant to take 10 to 12 minutes on 8 cores. That was not
   measured: the machine was shared and loaded (load average 20 to 38 on 8
   cores), and there a single register cache run took over 900 s and an
-  allocator run 388 to 930 s. Most rows were last run on earlier commits,
-  as `dv/mutants/results.tsv` gives.
+  allocator run 388 to 930 s. The allocator and register cache rows were
+  last run on earlier commits, as `dv/mutants/results.tsv` gives.
 - The register file has no mutant row since the line of M33 was rewritten
   (M39 replaces it in the writeback buffer). A later draw would give the
   register file one control and one datapath row, which the draw script
