@@ -139,9 +139,10 @@ describes the draw, the runner and the proofs.
 | 35 | 25 | 5 | 2 | 3 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
 
 Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
-for it. After the power manager was merged, every row was run again except
-those of the allocator and the register cache. Three rows are neither
-killed nor settled (see the known issues).
+for it. After the power manager was merged, the killed rows were run again,
+except those of the allocator and the register cache. The surviving rows
+were not, and three of them are neither killed nor settled (see the known
+issues).
 
 ## Known issues
 
