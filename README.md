@@ -166,6 +166,24 @@ With 2 build jobs the small coverage model took 514 s of compiler and
 Verilator CPU time, against 589 s for the plain model that `make test` built
 before, so sharing one model between `make test` and `make coverage` costs
 no build time.
+### Mutants
+
+We plant one-line faults drawn with `shuf` across the units and run each
+against the test its row names (`dv/mutants/table.tsv`; the faults are
+deliberate test bugs and are applied only to copies of the tree). A row is
+caught when a case that passes on the design fails, when eqy proves it
+equivalent, or when it is one of the two waived rows. `dv/mutants/README.rst`
+describes the draw, the runner and the proofs.
+
+| Live rows | Killed | Proved equivalent | Waived | Not settled | Measured by |
+|---|---|---|---|---|---|
+| 35 | 25 | 5 | 2 | 3 | `make mutants` (`dv/mutants/run.sh --ci`) and `dv/mutants/eqy/run.sh` |
+
+Each verdict was measured on the commit that `dv/mutants/results.tsv` gives
+for it. After the power manager was merged, the killed rows were run again,
+except those of the allocator and the register cache. The surviving rows
+were not, and three of them are neither killed nor settled (see the known
+issues).
 
 ## Known issues
 
@@ -216,6 +234,29 @@ no build time.
   The seventeen power cover points named by `--need-` options are not hit
   while the power manager is not connected, and are listed in
   `dv/known_failures.txt`.
+- Three mutants are neither killed nor settled, so `make mutants` fails on
+  them and they are listed in `dv/known_failures.txt`. Each survives its
+  unit testbench, and the proofs of M22 and M23 (checkpoints) and M26
+  (rename) did not finish. M22 stopped in the partition of the checkpoint
+  store, and M26 proved 86 of 248 partitions before its source tag
+  partition ran past the limit.
+- The proof of M12 holds from power-up with every register at zero followed
+  by a reset at any time, not from other power-up values of the registers
+  without reset. It and the proof of M10 run on the small build.
+- `make mutants` is meant to take 10 to 12 minutes on 8 cores. That was not
+  measured: the machine was shared and loaded (load average 20 to 38 on 8
+  cores), and there a single register cache run took over 900 s and an
+  allocator run 388 to 930 s. The allocator and register cache rows were
+  last run on earlier commits, as `dv/mutants/results.tsv` gives.
+- The register file has no mutant row since the line of M33 was rewritten
+  (M39 replaces it in the writeback buffer). A later draw would give the
+  register file one control and one datapath row, which the draw script
+  points at the top-level test, because the register file has no unit
+  testbench of its own.
+- Line and branch coverage has not been measured and `make coverage` is not
+  part of continuous integration: the instrumented top-level builds did not
+  finish on a loaded machine. Only the checkpoint and control units were
+  measured (100% of their line and branch points, `doc/coverage.rst`).
 - A micro-op's retry bound on the FP port assumes its cache fills are kept
   until the retry. A served read of the same tag by another micro-op releases
   the hold, and the entry can then be replaced, so the retry may need more
