@@ -81,31 +81,10 @@ void AlpEnv::end_stall() {
   if (stall_index_ != 0 || !power_.in_window()) return;
   power_.window(false);
   if (!k_.power.measure) return;
-  // freeze the counters, read the power ones, then let them run again
-  ApbOp freeze;
-  freeze.write = true;
-  freeze.addr = kCntCtrl;
-  freeze.data = 1;
-  freeze.done = [this](uint32_t, bool) { power_.counters_stop(cycle_); };
-  apb(freeze);
-  for (int i = 0; i < 5; i++) {
-    ApbOp r;
-    r.addr = 0x100 + 4 * (kFirstPowerCounter + i);
-    r.done = [this, i](uint32_t data, bool) {
-      power_counters_[i] = data;
-      if (i == 4) power_.counters_read(power_counters_);
-    };
-    apb(r);
-  }
-  ApbOp run;
-  run.write = true;
-  run.addr = kCntCtrl;
-  run.data = 0;
-  run.done = [this](uint32_t, bool) { power_.counters_resume(cycle_); };
-  apb(run);
+  queue_power_counters();
 }
 
-// end of test: freeze, read the power counters against the ports, run again
+// freeze, read the power counters against the ports, run again
 void AlpEnv::queue_power_counters() {
   ApbOp freeze;
   freeze.write = true;
