@@ -53,7 +53,8 @@ waits for.
        accepted in this cycle plus the worst overflow of a full next batch.
        Results come no earlier than three cycles after rename, so waking banks
        normally see none.
-     - Top level ``dr3_one_bank``, writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped or written twice, unbounded at reduced size)
+     - Top level ``dr3_one_bank`` (on the small build it no longer reaches
+       writeback back-pressure, a known issue), writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped or written twice, unbounded at reduced size)
    * - DR-4
      - A hint that the producer will be on the bus in R1 cannot be kept,
        because writeback may be held back in that cycle, and a wrong value
@@ -61,7 +62,8 @@ waits for.
      - High
      - The bus hint names R0 only. It is matched against the results accepted
        in R0, and the slot is replayed when nothing matches.
-     - Top level ``dr4_bus_hints``, arbiter unit ``bus_hints``
+     - Top level ``dr4_bus_hints`` (on the small build it no longer reaches
+       writeback back-pressure, a known issue), arbiter unit ``bus_hints``
    * - DR-5
      - With the count update one cycle late, a count of 5 with two
        eliminations pending lets the next group eliminate two more, the
@@ -86,9 +88,9 @@ waits for.
      - Retention is allowed while registers await results, after an idle
        time. A result for a retained bank is queued and starts the exit, and
        the writeback ready rule counts such registers.
-     - Power manager unit tests. The top-level tests ``measure_long_miss``
-       and ``retention_last_writeback`` are written but fail until the
-       manager is connected at the top level (known issue)
+     - Power manager unit tests, and the top-level tests
+       ``measure_long_miss`` (the gated or retained share of integer
+       bank-cycles) and ``retention_last_writeback`` on both builds
    * - DR-8
      - Packing puts each group's destinations two at a time into the same
        four banks, so one running thread's reads concentrate there. An
@@ -115,9 +117,9 @@ waits for.
      - The power manager closes a bank to new reads one cycle before
        isolation (``pm_bank_rd_ok`` falls first), so R0 replays new reads
        while granted ones finish in R1.
-     - The read-closing assertion of ``alp_pwrmgr_sva`` and the power
-       manager unit tests. The top-level test ``retention_read_race`` fails
-       until the manager is connected (known issue)
+     - The read-closing assertion of ``alp_pwrmgr_sva``, the power manager
+       unit tests and the top-level test ``retention_read_race`` on both
+       builds
    * - RV-2
      - Retention entry after writeback ready was given. Six results for a
        bank are accepted while it is still on, the bank enters retention
@@ -128,9 +130,10 @@ waits for.
        powered (``pm_bank_closing``).
      - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, the
        deferral and closing assertions of ``alp_pwrmgr_sva``, the formal
-       proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped). The
-       top-level test ``retention_results_race`` fails until the manager is
-       connected (known issue)
+       proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped), the
+       top-level test ``retention_results_race`` (passes on the small build;
+       on the large build its stimulus no longer reaches the bunched results,
+       a known issue)
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source
@@ -157,9 +160,9 @@ waits for.
        (``alp_sync``), and the interface specification asks the switch to
        acknowledge within one cycle so the wake still takes four.
      - Power manager unit tests with random acknowledge delays of zero to
-       six cycles. The top-level tests ``wake_latency``,
-       ``wake_latency_slow`` and ``late_ack`` fail until the manager is
-       connected (known issue)
+       six cycles, and the top-level tests ``wake_latency``,
+       ``wake_latency_slow``, ``late_ack`` and ``dr13_reset_slow_switch`` on
+       both builds
    * - RV-6
      - A thread stalled on a long miss can hold every checkpoint. Its next
        group with a branch stalls in the first rename stage, which held both
@@ -231,4 +234,6 @@ waits for.
        group capacity does, and one shortfall wakes only as many gated banks
        as restore both.
      - Top level ``dr14_one_shortfall`` on both builds (wake count checked
-       against the model), ``measure_long_miss``
+       against the model; on the large build a gated FP bank still starts
+       waking without a shortfall by the model's count, a known issue),
+       ``measure_long_miss``

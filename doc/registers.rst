@@ -57,8 +57,9 @@ Registers
      - GATE_HEADROOM
      - RW
      - 16
-     - 9:0 HEADROOM, free registers in powered banks below which a gated bank
-       is woken (bits 8:0 in the small build)
+     - 9:0 HEADROOM, free registers in powered and waking banks below which
+       gated banks are woken, and which a bank may be gated only if the rest
+       keep (bits 8:0 in the small build)
    * - 0x010
      - GATE_DELAY
      - RW

@@ -112,12 +112,9 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.park_wait = static_cast<long>(o.num("park-wait", k.park_wait));
   k.park_release = static_cast<long>(o.num("park-release", k.park_release));
   k.park_settle = static_cast<int>(o.num("park-settle", k.park_settle));
-  bool fp3_traffic = false;
-  for (const char* g : {"gen", "gen0", "gen1"}) {
-    const std::string kind = o.str(g, "");
-    fp3_traffic |= kind == "fp3" || kind == "fp3-bank";
-  }
-  k.fp3_slot_rule = o.num("fp3-slot-rule", fp3_traffic) != 0;
+  // The interface's issue rule for replayed three-source micro-ops holds in
+  // every test; only a test of the rule's breach turns it off.
+  k.fp3_slot_rule = o.num("fp3-slot-rule", 1) != 0;
   k.fp3_bound = static_cast<int>(o.num("fp3-bound", k.fp3_bound));
   k.watchdog = static_cast<long>(o.num("watchdog", k.watchdog));
   k.release_free_at = static_cast<long>(o.num("release-free-at", k.release_free_at));
