@@ -170,9 +170,11 @@ follows the slot rule of the interface specification:
   until the owner is served, or until the cycle after a redirect of its
   thread squashes it. Micro-ops with fewer sources may use the slot meanwhile.
 
-The rule is on by default whenever a thread runs the ``fp3`` or ``fp3-bank``
-generator (``--fp3-slot-rule``), so ``dr6_fp3_cache_on``,
-``dr6_fp3_cache_off`` and ``retry_bound_fp3`` follow it too.
+The rule is on in every test (``--fp3-slot-rule 0`` turns it off), because
+it binds the issue side. With it off, ``dr5_move_loop_large`` moved a
+replayed three-source micro-op to the other FP slot, the first slot's fill
+entries stayed held, and the next one-bank three-source micro-op there was
+replayed until the retry-bound assertion stopped the run.
 
 ``dr11_fp3_fills`` retries each replayed micro-op in its slot two cycles after
 the issue, and checks the bound of the interface specification: a three-source
