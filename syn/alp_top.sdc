@@ -1,6 +1,13 @@
 # Core clock, 400 MHz
 create_clock -name clk -period 2500 [get_ports clk]
-set_clock_uncertainty 100 [get_clocks clk]
+
+# Hold is checked with 20 ps of uncertainty in place of the 100 ps of setup.
+# Cycle-to-cycle jitter and the skew of a clock tree not yet built make up
+# the setup figure. Hold compares launch and capture on one edge, so jitter
+# cancels, and after the clock tree is built the real skew is timed, which
+# leaves only on-chip variation of the tree for the hold margin.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # The flops across every port sit on the core's clock tree, so port paths
 # start and end at the same latency as the flops inside. An ideal latency
@@ -12,6 +19,11 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set switch_acks [get_ports {pw_int_switch_ack* pw_fp_switch_ack*}]
 
 # Input delays
+# The reset's delays only complete the constraints, because its paths are
+# timed as false below.
+set_input_delay -max 500 -clock clk [get_ports rst_n]
+set_input_delay -min 50 -clock clk [get_ports rst_n]
+
 # The decode, issue, execution and commit blocks launch from their own flops
 # on the core clock, with a fifth of the period on their side of the border.
 # The earliest change is a flop's clock-to-output delay.

@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Prints one row per layout run from the flow's reports and fails on a failing or unreadable run."""
+import json
+import pathlib
+import re
+import sys
+
+COLUMNS = ["run", "cells", "area_um2", "util_%", "setup_WC", "hold_WC",
+           "setup_BC", "hold_BC", "drc", "unrouted", "equiv", "result"]
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_json(path, keys):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    try:
+        data = json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}")
+    missing = [key for key in keys if key not in data]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return data
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    values = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(setup_ws|hold_ws) (WC|BC) (-?[0-9.]+)", line)
+        if match:
+            values[f"{match[1]} {match[2]}"] = float(match[3])
+            continue
+        match = re.fullmatch(r"unrouted_nets (\d+)", line)
+        if match:
+            values["unrouted"] = int(match[1])
+            continue
+        raise ReportError(f"{path}: unparsed line '{line}'")
+    wanted = ["setup_ws WC", "hold_ws WC", "setup_ws BC", "hold_ws BC", "unrouted"]
+    missing = [key for key in wanted if key not in values]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return values
+
+
+def read_equivalence(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    match = re.fullmatch(r"exit (\d+)", path.read_text().strip())
+    if not match:
+        raise ReportError(f"{path}: unparsed")
+    return "PASS" if match[1] == "0" else f"exit{match[1]}"
+
+
+def read_run(run_dir):
+    equivalence = read_equivalence(run_dir / "eq" / "result.txt")
+    run_dir = run_dir / "flow"
+    logs = list((run_dir / "logs" / "asap7").glob("*/base"))
+    reports = list((run_dir / "reports" / "asap7").glob("*/base"))
+    if len(logs) != 1 or len(reports) != 1:
+        raise ReportError(f"{run_dir}: expected one layout, found {len(logs)} log and {len(reports)} report folders")
+    finish = read_json(logs[0] / "6_report.json", [
+        "finish__design__instance__count__stdcell",
+        "finish__design__instance__area__stdcell",
+        "finish__design__instance__utilization"])
+    route = read_json(logs[0] / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    corners = read_corners(reports[0] / "pnr_corners.rpt")
+    row = {
+        "cells": int(finish["finish__design__instance__count__stdcell"]),
+        "area_um2": float(finish["finish__design__instance__area__stdcell"]),
+        "util_%": 100.0 * float(finish["finish__design__instance__utilization"]),
+        "setup_WC": corners["setup_ws WC"],
+        "hold_WC": corners["hold_ws WC"],
+        "setup_BC": corners["setup_ws BC"],
+        "hold_BC": corners["hold_ws BC"],
+        "drc": int(route["detailedroute__route__drc_errors"]),
+        "unrouted": corners["unrouted"],
+        "equiv": equivalence,
+    }
+    passed = (min(row["setup_WC"], row["hold_WC"], row["setup_BC"], row["hold_BC"]) >= 0
+              and row["drc"] == 0 and row["unrouted"] == 0 and equivalence == "PASS")
+    row["result"] = "PASS" if passed else "FAIL"
+    return row
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_table.py TABLE RUN_DIR... (each with flow/ and eq/ below it)")
+    lines = [" ".join(f"{column:>10}" for column in COLUMNS)]
+    status = 0
+    for run in sys.argv[2:]:
+        run_dir = pathlib.Path(run)
+        try:
+            row = read_run(run_dir)
+        except ReportError as error:
+            print(f"ERROR {error}", file=sys.stderr)
+            row = {"result": "NOREPORT"}
+        row["run"] = run_dir.name
+        if row["result"] != "PASS":
+            status = 1
+        cells = []
+        for column in COLUMNS:
+            value = row.get(column, "-")
+            cells.append(f"{value:>10.1f}" if isinstance(value, float) else f"{value:>10}")
+        lines.append(" ".join(cells))
+    table = "\n".join(lines) + "\n"
+    pathlib.Path(sys.argv[1]).write_text(table)
+    print(table, end="")
+    sys.exit(status)
+
+
+if __name__ == "__main__":
+    main()
