@@ -66,3 +66,101 @@ $(OUT)/synth/top/%/summary.txt: $(SYNTH_INPUTS) \
 
 synth: $(foreach build,$(BUILDS),$(OUT)/synth/top/alp_top.$(build)/summary.txt)
 	@tools/synth_table.sh $(OUT)/synth/top.txt $^
+
+# PLACE AND ROUTE
+# gatesyn, then laypnr under the stock OpenROAD-flow-scripts, then eqcheck of
+# the routed netlist against the RTL. A run is named <top>-<build>, with -int
+# or -fp for a class unit, e.g. alp_top-small or alp_alloc-int-large. make pnr
+# runs them all, one at a time, and PNR_RUN=<run> selects one.
+LAYPNR ?= /usr/local/bin/laypnr
+EQCHECK ?= eqcheck
+NUM_CORES ?= 2
+PNR_UNITS := alp_csr alp_pwrmgr alp_rcache-fp alp_rcache-int alp_wbuf-fp alp_wbuf-int \
+    alp_rdarb-fp alp_rdarb-int alp_ckpt alp_alloc-fp alp_alloc-int alp_rename \
+    alp_regfile-fp alp_regfile-int
+PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
+PNR_RUN ?= alp_top-small $(addsuffix -large,$(PNR_UNITS))
+PNR_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,\
+    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
+pnr_top = $(firstword $(subst -, ,$(1)))
+pnr_build = $(lastword $(subst -, ,$(1)))
+pnr_kind = $(if $(filter alp_top,$(call pnr_top,$(1))),top,unit)
+pnr_params = $(if $(findstring -int-,$(1)),IS_FP=0,$(if $(findstring -fp-,$(1)),IS_FP=1,))
+pnr_dir = $(abspath $(OUT))/pnr/$(1)
+
+.PHONY: pnr $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_RUNS)))
+
+# Runs go one after the other to keep memory in bounds; the table fails when a run fails
+pnr:
+	@for run in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$run || echo "FAIL pnr-$$run"; done
+	@syn/pnr_table.py $(OUT)/pnr/table.txt $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@$(MAKE) --no-print-directory pnr-synth-$*
+	@$(MAKE) --no-print-directory pnr-layout-$*
+	@$(MAKE) --no-print-directory pnr-eq-$*
+
+$(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
+	@rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/synth
+	@echo "SYNTH $*"
+	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(call pnr_dir,$*)/synth/stages \
+	    $(GATESYN) tools/synth.tcl $(call pnr_top,$*) rtl/alp_$(call pnr_build,$*).f \
+	    $(call pnr_dir,$*)/synth syn/alp_$(call pnr_kind,$*).sdc $(call pnr_params,$*) \
+	    > $(call pnr_dir,$*)/synth/synth.log 2>&1 \
+	    || { tail -30 $(call pnr_dir,$*)/synth/synth.log; exit 1; }
+	@grep '^SYNTH' $(call pnr_dir,$*)/synth/synth.log
+
+$(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
+	@rm -rf $(call pnr_dir,$*)/flow $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/flow
+	@echo "LAYOUT $*"
+	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
+	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) PNR_DESIGN=$(call pnr_top,$*) \
+	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
+	    > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
+	    OPENROAD_EXE=$(LAYPNR) PNR_DESIGN=$(call pnr_top,$*) \
+	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
+	    run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) > corners.log 2>&1 \
+	    || { tail -30 corners.log; exit 1; }
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs are copied one folder below it.
+.PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
+$(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
+	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
+	@echo "EQUIVALENCE $*"
+	@cp $(call pnr_dir,$*)/flow/results/asap7/$(subst -,_,$*)/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
+	@cp -r $(call pnr_dir,$*)/synth/stages $(call pnr_dir,$*)/eq/in/st
+	@$(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(PNR_LIBS)) -D ALP_CLKGATE_CELL \
+	    $(addprefix -G ,$(call pnr_params,$*)) -o $(call pnr_dir,$*)/eq/in/ref.v \
+	    --findings $(call pnr_dir,$*)/eq/findings.txt -f rtl/alp_$(call pnr_build,$*).f \
+	    > $(call pnr_dir,$*)/eq/ref.log 2>&1 || { tail -20 $(call pnr_dir,$*)/eq/ref.log; exit 1; }
+	@printf '%s\n' \
+	    "input_paths:" \
+	    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	    "  - ['in/net.v', 'in/ref.v.boxes']" \
+	    "verilog_design1_top: '$(call pnr_top,$*)'" \
+	    "verilog_design2_top: '$(call pnr_top,$*)'" \
+	    "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_LIBS),'$(lib)'))]" \
+	    "mode: replace" \
+	    "golden_x: free" \
+	    "coarse_cells: true" \
+	    "clock: ['clk']" \
+	    "hints: ['in/st']" \
+	    "budget_wall_s: 1800" \
+	    "threads: $(NUM_CORES)" \
+	    "report_json: report.json" \
+	    > $(call pnr_dir,$*)/eq/job.yaml
+	@cd $(call pnr_dir,$*)/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	    status=$$?; tail -3 eqcheck.log; echo "exit $$status" > result.txt; \
+	    if [ $$status -eq 0 ]; then echo "PASS equivalence $*"; \
+	    else echo "FAIL equivalence $* (exit $$status)"; exit 1; fi

@@ -49,7 +49,12 @@ link_design $top
 read_sdc $sdc_file
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 
-synthesize -effort medium
+# SYNTH_STAGES keeps the stage files that the equivalence check takes as hints
+if {[info exists ::env(SYNTH_STAGES)]} {
+    synthesize -effort medium -stages $::env(SYNTH_STAGES)
+} else {
+    synthesize -effort medium
+}
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt
