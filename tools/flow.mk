@@ -164,3 +164,31 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	    status=$$?; tail -3 eqcheck.log; echo "exit $$status" > result.txt; \
 	    if [ $$status -eq 0 ]; then echo "PASS equivalence $*"; \
 	    else echo "FAIL equivalence $* (exit $$status)"; exit 1; fi
+
+# GATE-LEVEL SIMULATION
+# The small build's synthesized netlist from the layout run, with the
+# platform's cell models. gatesim-test builds the C++ testbench against it
+# with poppy verilate and runs one top-level test with data checked.
+# gatesim-reset starts the netlist from X in poppy's four-state simulation
+# and checks that every control output is known after reset.
+GATE_NETLIST ?= $(call pnr_dir,alp_top-small)/synth/alp_top.v
+GATE_TEST ?= rand_init_small
+CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS := $(wildcard $(CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v) $(CELL_MODELS)/empty.v
+
+.PHONY: gatesim gatesim-test gatesim-reset
+
+gatesim: gatesim-reset gatesim-test
+
+gatesim-test:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim-test: no netlist $(GATE_NETLIST), run make pnr-synth-alp_top-small"; exit 1; }
+	@CELL_MODELS=$(CELL_MODELS) dv/gate/run_test.sh $(GATE_NETLIST) poppy $(OUT)/gate/test $(GATE_TEST)
+
+gatesim-reset:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim-reset: no netlist $(GATE_NETLIST), run make pnr-synth-alp_top-small"; exit 1; }
+	@mkdir -p $(OUT)/gate/reset
+	@$(POPPY) sim -nospecify --top alp_gate_reset_tb +incdir+rtl/small \
+	    $(addprefix -v ,$(GATE_CELLS)) $(GATE_NETLIST) dv/gate/alp_gate_reset_tb.v \
+	    > $(OUT)/gate/reset/sim.log 2>&1; status=$$?; grep -E '^(PASS|ERROR|FAIL)' $(OUT)/gate/reset/sim.log | tail -20; \
+	    if [ $$status -eq 0 ] && grep -q '^PASS gate_reset_small' $(OUT)/gate/reset/sim.log; then \
+	    echo "PASS gatesim-reset"; else echo "FAIL gatesim-reset"; exit 1; fi
