@@ -71,13 +71,14 @@ synth: $(foreach build,$(BUILDS),$(OUT)/synth/top/alp_top.$(build)/summary.txt)
 # gatesyn, then laypnr under the stock OpenROAD-flow-scripts, then eqcheck of
 # the routed netlist against the RTL. A run is named <top>-<build>, with -int
 # or -fp for a class unit, e.g. alp_top-small or alp_alloc-int-large. make pnr
-# runs them all, one at a time, and PNR_RUN=<run> selects one.
+# runs them all, one at a time and the units smallest first, and
+# PNR_RUN=<run> selects one.
 LAYPNR ?= /usr/local/bin/laypnr
 EQCHECK ?= eqcheck
 NUM_CORES ?= 2
-PNR_UNITS := alp_csr alp_pwrmgr alp_rcache-fp alp_rcache-int alp_wbuf-fp alp_wbuf-int \
-    alp_rdarb-fp alp_rdarb-int alp_ckpt alp_alloc-fp alp_alloc-int alp_rename \
-    alp_regfile-fp alp_regfile-int
+PNR_UNITS := alp_csr alp_pwrmgr alp_rdarb-fp alp_wbuf-fp alp_wbuf-int alp_rdarb-int \
+    alp_ckpt alp_alloc-fp alp_rcache-fp alp_alloc-int alp_rename alp_regfile-fp \
+    alp_regfile-int alp_rcache-int
 PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
 PNR_RUN ?= alp_top-small $(addsuffix -large,$(PNR_UNITS))
 PNR_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,\
