@@ -19,3 +19,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.6
 export TNS_END_PERCENT = 100
+
+# Unit ports are many for the core area, so pins take every track of the
+# edge, to avoid a die grown only for its pin count.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
