@@ -96,3 +96,73 @@ models:
 
 Results
 -------
+
+Figures from ``make pnr`` (one ``PNR_RUN`` at a time, ``NUM_CORES=2``) and
+``make gatesim``. Slacks are in ps at the slow (WC) and fast (BC) corners.
+Cells are the placed standard cells without fill, and the area is theirs.
+The commit under each row is the one the run was taken on.
+
+===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
+Run                  Cells     Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
+===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
+alp_top-small        275,884   36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
+alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +17.6    0    0         pass         cb31f1b
+alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
+alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
+===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
+
+The small top level passes at both corners. Its worst setup path runs from
+the operand tag input ``op_int_tag`` to the read arbiter's cache flop
+``u_rdarb_int.ra_cache_r1_q``, and its worst hold path is in the power
+manager's acknowledge synchronizer.
+
+The power manager fails setup by 196 ps on a path that runs through the unit
+from one border to another, from the writeback buffer's write enables
+(``wb_fp_wr_en``) to the bank clock enables of the register file
+(``pm_fp_bank_clk_en``). The unit budget has no room for such a path, so
+the clock enable must be registered in the unit, or taken from a register
+that the writeback buffer already has.
+
+The FP writeback buffer fails setup by 1,152 ps on a path of the same kind,
+from the allocator's free tags (``al_free_tag``) to the array write data
+(``wb_wr_data``).
+
+Synthesis of the other large units against the unit constraints already
+shows paths of the same kind, which will fail in layout until they are
+registered (worst path by the layout estimate, from ``pnr-synth-<run>`` on
+commit ce75711, whose units other than the allocator and register cache are
+unchanged in cb31f1b):
+
+===================  ========  ===================  ==================  ==================
+Unit                 Cells     Estimate slack (ps)  From                To
+===================  ========  ===================  ==================  ==================
+alp_rdarb-fp         14,190    -140                 ``rf_rd_data``      ``ra_fill_data``
+alp_rdarb-int        25,600    -14                  ``op_tag``          ``ra_wq_tag``
+alp_wbuf-fp          15,001    -912                 ``al_free_tag``     ``wb_wr_data``
+alp_wbuf-int         20,764    -969                 ``al_free_tag``     ``wb_wr_data``
+alp_rcache-fp        53,731    -394                 ``ra_rc_tag``       ``rc_data``
+alp_rcache-int       105,091   -511                 ``ra_rc_tag``       ``rc_data``
+===================  ========  ===================  ==================  ==================
+
+The same paths meet timing inside the whole small top level, because there
+the chain of units shares one period with no fixed split.
+
+Gate-level runs on the small build's synthesized netlist, on commits
+ce75711 and cb31f1b:
+
+- ``make gatesim-test``: ``rand_init_small`` passes with 8,393 operands
+  checked and no error on ce75711, and with 8,303 on cb31f1b.
+- ``make gatesim-reset``: every control output is known in each of the 32
+  cycles after reset. Without reset the same bench reports unknown outputs
+  (``irq``, ready, valid and power outputs), so the check can fail.
+
+Not run
+-------
+
+- The small top level on commit cb31f1b, which changed the allocator. Its
+  netlist was synthesized and passed both gate-level runs, but it was not
+  placed and routed again.
+- The large units past the power manager, and the large top level, which is
+  only synthesized (``make synth``).
+- The design rule check of the GDS with a sign-off deck, which the platform
+  does not have beyond the router's own check.

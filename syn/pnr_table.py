@@ -90,7 +90,8 @@ def read_run(run_dir):
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_table.py TABLE RUN_DIR... (each with flow/ and eq/ below it)")
-    lines = [" ".join(f"{column:>10}" for column in COLUMNS)]
+    widths = [20] + [10] * (len(COLUMNS) - 1)
+    lines = [" ".join(f"{column:>{width}}" for column, width in zip(COLUMNS, widths))]
     status = 0
     for run in sys.argv[2:]:
         run_dir = pathlib.Path(run)
@@ -103,9 +104,9 @@ def main():
         if row["result"] != "PASS":
             status = 1
         cells = []
-        for column in COLUMNS:
+        for column, width in zip(COLUMNS, widths):
             value = row.get(column, "-")
-            cells.append(f"{value:>10.1f}" if isinstance(value, float) else f"{value:>10}")
+            cells.append(f"{value:>{width}.1f}" if isinstance(value, float) else f"{value:>{width}}")
         lines.append(" ".join(cells))
     table = "\n".join(lines) + "\n"
     pathlib.Path(sys.argv[1]).write_text(table)
