@@ -131,8 +131,9 @@ taken again.
 
 The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
-port buffers. Neither is a sign-off figure. Place and route (`make pnr`) has
-not been run.
+port buffers. Neither is a sign-off figure. Place and route (`make pnr`) results
+are in `doc/physical.rst`: the small top level passes at both corners, and
+the large units are placed and routed one by one.
 
 Line and branch coverage of `rtl/core`, from `make coverage` on the counts
 of `make test` (`doc/coverage.rst` gives the exclusions and the points not
