@@ -109,6 +109,7 @@ alp_top-small        275,884   36,003.2    56.4%  +44.4     +39.0    +1,053.5  +
 alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +17.6    0    0         pass         cb31f1b
 alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
 alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
+alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -123,7 +124,8 @@ from one border to another, from the writeback buffer's write enables
 the clock enable must be registered in the unit, or taken from a register
 that the writeback buffer already has.
 
-The FP writeback buffer fails setup by 1,152 ps on a path of the same kind,
+The writeback buffers fail setup by 1,152 ps (FP) and 1,201 ps (integer) on
+paths of the same kind,
 from the allocator's free tags (``al_free_tag``) to the array write data
 (``wb_wr_data``).
 
