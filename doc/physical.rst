@@ -97,8 +97,10 @@ models:
 Results
 -------
 
-Figures from ``make pnr`` (one ``PNR_RUN`` at a time, ``NUM_CORES=2``) and
-``make gatesim``. Slacks are in ps at the slow (WC) and fast (BC) corners.
+Figures from the steps of ``make pnr``, run one at a time as
+``make pnr-<run>`` with ``NUM_CORES=2`` and read by ``syn/pnr_table.py``,
+and from ``make gatesim``. A whole ``make pnr`` over every run has not been
+run. Slacks are in ps at the slow (WC) and fast (BC) corners.
 Cells are the placed standard cells without fill, and the area is theirs.
 The commit under each row is the one the run was taken on.
 
