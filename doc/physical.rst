@@ -112,6 +112,7 @@ alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +
 alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
 alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
 alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
+alp_rdarb-int-large  40,491    4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -131,6 +132,13 @@ paths of the same kind,
 from the allocator's free tags (``al_free_tag``) to the array write data
 (``wb_wr_data``).
 
+The integer read arbiter fails setup by 163 ps from the operand tags
+(``op_tag``) to the write queue lookup tags (``ra_wq_tag``). Note that the
+arbiter's ``op_tag`` is wired to the top-level port ``op_int_tag`` under
+another name, so the unit constraints give it the unit border budget and
+not the top-level one. Matching ports by name misses such ports, and the
+constraint has to list them by unit.
+
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
 registered (worst path by the layout estimate, from ``pnr-synth-<run>`` on
@@ -141,7 +149,6 @@ unchanged in cb31f1b):
 Unit                 Cells     Estimate slack (ps)  From                To
 ===================  ========  ===================  ==================  ==================
 alp_rdarb-fp         14,190    -140                 ``rf_rd_data``      ``ra_fill_data``
-alp_rdarb-int        25,600    -14                  ``op_tag``          ``ra_wq_tag``
 alp_wbuf-fp          15,001    -912                 ``al_free_tag``     ``wb_wr_data``
 alp_wbuf-int         20,764    -969                 ``al_free_tag``     ``wb_wr_data``
 alp_rcache-fp        53,731    -394                 ``ra_rc_tag``       ``rc_data``
