@@ -173,7 +173,11 @@ Not run
 - The small top level on commit cb31f1b, which changed the allocator. Its
   netlist was synthesized and passed both gate-level runs, but it was not
   placed and routed again.
-- The large units past the power manager, and the large top level, which is
-  only synthesized (``make synth``).
+- The large units ``alp_ckpt``, ``alp_alloc`` (both), ``alp_rcache``
+  (both), ``alp_rename`` and ``alp_regfile`` (both), and the large top
+  level, which is only synthesized (``make synth``).
+- The FP read arbiter's first layout stopped at pin placement, because its
+  3,753 ports did not fit the die edge at every second track. The unit
+  layout now places pins on every track.
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
