@@ -112,6 +112,7 @@ alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +
 alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
 alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
 alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
+alp_rdarb-fp-large   22,023    2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
 alp_rdarb-int-large  40,491    4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
@@ -132,6 +133,10 @@ paths of the same kind,
 from the allocator's free tags (``al_free_tag``) to the array write data
 (``wb_wr_data``).
 
+The FP read arbiter fails setup by 277 ps from the array read data
+(``rf_rd_data``) to the register cache fill data (``ra_fill_data``), a path
+through the unit from the register file to the register cache.
+
 The integer read arbiter fails setup by 163 ps from the operand tags
 (``op_tag``) to the write queue lookup tags (``ra_wq_tag``). Note that the
 arbiter's ``op_tag`` is wired to the top-level port ``op_int_tag`` under
@@ -148,7 +153,6 @@ unchanged in cb31f1b):
 ===================  ========  ===================  ==================  ==================
 Unit                 Cells     Estimate slack (ps)  From                To
 ===================  ========  ===================  ==================  ==================
-alp_rdarb-fp         14,190    -140                 ``rf_rd_data``      ``ra_fill_data``
 alp_wbuf-fp          15,001    -912                 ``al_free_tag``     ``wb_wr_data``
 alp_wbuf-int         20,764    -969                 ``al_free_tag``     ``wb_wr_data``
 alp_rcache-fp        53,731    -394                 ``ra_rc_tag``       ``rc_data``
@@ -178,6 +182,7 @@ Not run
   level, which is only synthesized (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
-  layout now places pins on every track.
+  layout now places pins on every track, and the row above is from the
+  second run. The other unit rows were taken before that setting.
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
