@@ -183,6 +183,7 @@ Not run
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
   layout now places pins on every track, and the row above is from the
-  second run. The other unit rows were taken before that setting.
+  second run. The rows of ``alp_csr``, ``alp_pwrmgr`` and the FP
+  ``alp_wbuf`` were taken before that setting.
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
