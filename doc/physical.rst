@@ -129,9 +129,8 @@ the clock enable must be registered in the unit, or taken from a register
 that the writeback buffer already has.
 
 The writeback buffers fail setup by 1,152 ps (FP) and 1,201 ps (integer) on
-paths of the same kind,
-from the allocator's free tags (``al_free_tag``) to the array write data
-(``wb_wr_data``).
+paths of the same kind, from the allocator's free tags (``al_free_tag``) to
+the array write data (``wb_wr_data``).
 
 The FP read arbiter fails setup by 277 ps from the array read data
 (``rf_rd_data``) to the register cache fill data (``ra_fill_data``), a path
@@ -153,14 +152,12 @@ unchanged in cb31f1b):
 ===================  ========  ===================  ==================  ==================
 Unit                 Cells     Estimate slack (ps)  From                To
 ===================  ========  ===================  ==================  ==================
-alp_wbuf-fp          15,001    -912                 ``al_free_tag``     ``wb_wr_data``
-alp_wbuf-int         20,764    -969                 ``al_free_tag``     ``wb_wr_data``
 alp_rcache-fp        53,731    -394                 ``ra_rc_tag``       ``rc_data``
 alp_rcache-int       105,091   -511                 ``ra_rc_tag``       ``rc_data``
 ===================  ========  ===================  ==================  ==================
 
-The same paths meet timing inside the whole small top level, because there
-the chain of units shares one period with no fixed split.
+Inside the whole small top level the same chains of units meet timing,
+because there they share one period with no fixed split.
 
 Gate-level runs on the small build's synthesized netlist, on commits
 ce75711 and cb31f1b:
