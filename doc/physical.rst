@@ -114,6 +114,7 @@ alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +
 alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
 alp_rdarb-fp-large   22,023    2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
 alp_rdarb-int-large  40,491    4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
+alp_ckpt-large       71,496    9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         not taken    cb31f1b
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -142,6 +143,11 @@ arbiter's ``op_tag`` is wired to the top-level port ``op_int_tag`` under
 another name, so the unit constraints give it the unit border budget and
 not the top-level one. Matching ports by name misses such ports, and the
 constraint has to list them by unit.
+
+The checkpoint unit fails setup by 216 ps from the rename thread
+(``rn_ck_tid``) to the checkpoint-available output (``ck_avail_valid``), a
+path through the unit from rename back to rename. Its equivalence proof had
+not finished when these notes were written, and counts as not passed.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
@@ -174,7 +180,7 @@ Not run
 - The small top level on commit cb31f1b, which changed the allocator. Its
   netlist was synthesized and passed both gate-level runs, but it was not
   placed and routed again.
-- The large units ``alp_ckpt``, ``alp_alloc`` (both), ``alp_rcache``
+- The large units ``alp_alloc`` (both), ``alp_rcache``
   (both), ``alp_rename`` and ``alp_regfile`` (both), and the large top
   level, which is only synthesized (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its
