@@ -114,7 +114,7 @@ alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +
 alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
 alp_rdarb-fp-large   22,023    2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
 alp_rdarb-int-large  40,491    4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
-alp_ckpt-large       71,496    9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         not taken    cb31f1b
+alp_ckpt-large       71,496    9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         pass         cb31f1b
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -146,8 +146,7 @@ constraint has to list them by unit.
 
 The checkpoint unit fails setup by 216 ps from the rename thread
 (``rn_ck_tid``) to the checkpoint-available output (``ck_avail_valid``), a
-path through the unit from rename back to rename. Its equivalence proof had
-not finished when these notes were written, and counts as not passed.
+path through the unit from rename back to rename.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
