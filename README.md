@@ -167,7 +167,27 @@ The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
 port buffers. The top level (`make synth`) was last run before the power
 manager was connected: -329 / +8 ps on the large build, and -72 / +4 ps on
-the small build. `doc/physical.rst` gives the layout runs.
+the small build.
+
+Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
+equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
+commit of each run. Only the runs below were taken; the other large units
+have not been laid out.
+
+| Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|
+| alp_top small, whole | 275,884 | +44.4 | +9.6 | 0 | 0 | proved |
+| alp_csr large | 5,024 | +882.9 | +17.6 | 0 | 0 | proved |
+| alp_pwrmgr large | 7,904 | -196.0 | +8.4 | 0 | 0 | proved |
+| alp_rdarb fp large | 22,023 | -277.0 | +8.8 | 0 | 0 | proved |
+| alp_wbuf fp large | 20,612 | -1,152.0 | +11.8 | 0 | 0 | proved |
+| alp_wbuf int large | 29,972 | -1,200.9 | +8.5 | 0 | 0 | proved |
+| alp_rdarb int large | 40,491 | -162.9 | +13.5 | 0 | 0 | proved |
+| alp_ckpt large | 71,496 | -215.5 | +15.2 | 0 | 0 | proved |
+
+The synthesized netlist of the small build passes the top-level test
+`rand_init_small` with every operand checked, and leaves reset from unknown
+values with every control output known (`make gatesim`).
 
 ### Verification
 
@@ -206,8 +226,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   its thread's redirect or the cycle after can trip it.
 - Timing is not closed on ideal clocks at the top level (paths from the
   allocator into the rename advance decision and the checkpoint offer), nor
-  for `alp_wbuf` int on the large build (-13 ps). The layout estimate meets
-  every unit.
+  for `alp_wbuf` int on the large build (-13 ps). Six large units fail setup
+  in layout on paths that run through the unit from one border to another,
+  which the unit border budget of 1,250 ps per side has no room for (table
+  above, `dv/known_failures.txt`). The large allocator, register cache,
+  rename and register file units have not been laid out.
 - Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
   its unit testbench and its equivalence proof did not finish. The M12 proof
   holds from power-up with every register at zero, not from other power-up
