@@ -117,16 +117,9 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured with ``dv/coverage/run.sh`` as ``make coverage`` runs it, on the
-counts of ``make test``. Both builds have not yet been measured in one run.
-The small build ran whole (``COVERAGE_BUILDS=small JOBS=1 dv/coverage/run.sh
-build/cov-small build/test``), and its counts were merged again with
-``COVERAGE_MERGE_ONLY=1`` once the reset-list exclusion was added (branch
-figure 96.3% before it). Of the large build, the 36 passing top-level
-tests and the power manager unit testbench have counts, and the other seven
-large unit scripts did not finish their coverage run in time. The large and
-merged rows are therefore lower bounds, merged with the same selection and
-exclusions.
+Measured by ``make coverage`` in one ``.ci/run`` on an 8-core machine, on
+the counts of that run's ``make test`` (both builds, every unit testbench and
+every top-level test) with the exclusions above. The run took 1,144 s.
 
 .. list-table::
    :header-rows: 1
@@ -134,25 +127,18 @@ exclusions.
    * - Counts
      - Line points
      - Branch points
-   * - Small build, 8 unit scripts and 37 top-level tests
-     - 98.9% (543/549)
-     - 96.5% (438/454)
-   * - Large build, top-level tests and power manager unit only
-     - 98.5% (541/549)
-     - 98.0% (445/454)
-   * - Both builds, as above
-     - 100.0% (549/549)
-     - 99.6% (452/454)
+   * - Large build
+     - 100.0% (601/601)
+     - 99.4% (475/478)
+   * - Small build
+     - 99.2% (596/601)
+     - 96.7% (462/478)
+   * - Both builds
+     - 100.0% (601/601)
+     - 99.6% (476/478)
 
-The ten power tests of each build are known failures while the power
-manager is not connected at the top level, so they add no counts, and the
-power manager is counted from its unit testbench alone. Their seventeen
-``--need-`` cover points are therefore not hit, and each is listed in
-``dv/known_failures.txt``. Six of the seven cover points of the test plan
-were hit in the small-build run. The seventh, a full group of one thread
-during the other's walk, needs two threads, and the passing large-build
-top-level tests hit it 1,530 times (summed from their ``COVER`` lines by
-hand, because no run of both builds has finished).
+Every cover point of the test plan and every ``--need-`` option of the
+top-level tests was hit by a passing test in the same run.
 
 Points not reached
 ------------------

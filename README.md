@@ -195,7 +195,7 @@ values with every control output known (`make gatesim`).
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
 | Mutants | 35 live rows: 25 killed, 5 proved equivalent, 2 waived, 3 open | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core` | see `doc/coverage.rst` | `make coverage` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.7%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`).
@@ -238,7 +238,8 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - The allocator proofs run at a two-bank size only; the four-bank runs no
   longer build since the count update splits entry numbers at bit 3.
 - Two branch points of the power manager (the saturated arms of its idle
-  counters) are reached only after 65,535 cycles and no test runs that long.
+  counters) are reached only after 65,535 cycles and no test runs that long
+  (`doc/coverage.rst`).
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
 - The register cache invalidates an entry one cycle after its tag is
