@@ -194,7 +194,7 @@ values with every control output known (`make gatesim`).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
-| Mutants | 35 live rows: 25 killed, 5 proved equivalent, 2 waived, 3 open | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 35 live rows: 26 killed, 5 proved equivalent, 1 waived, 3 open | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.7%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -234,7 +234,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
   its unit testbench and its equivalence proof did not finish. The M12 proof
   holds from power-up with every register at zero, not from other power-up
-  values. The register file has no mutant row since its line was rewritten.
+  values. The register file has no mutant row since its line was rewritten,
+  and M13, M21 (allocator) and M29 (register cache) left the table when
+  their lines were rewritten (M40 to M42 replace them, all killed).
 - The allocator proofs run at a two-bank size only; the four-bank runs no
   longer build since the count update splits entry numbers at bit 3.
 - Two branch points of the power manager (the saturated arms of its idle
