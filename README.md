@@ -117,6 +117,18 @@ coverage` takes the counts of the `make test` run in the same `OUT` folder.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
+Wall times of one `.ci/run` on an 8-core machine (`build/ci/times.txt`):
+
+| Target | Wall time |
+|---|---|
+| `make lint` | 163 s |
+| `make elab` | 17 s |
+| `make test` | 1,228 s |
+| `make coverage` | 1,144 s |
+| `make formal` | 41 s |
+| `make mutants` | 1,050 s |
+| Whole run | about 61 minutes, twice the half hour aimed at |
+
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
@@ -247,5 +259,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - The register cache invalidates an entry one cycle after its tag is
   allocated. A lookup in that window can hit only if a result was written to
   a free register, which is an error of the execution side.
+- A whole `.ci/run` takes about an hour on 8 cores, against the half hour
+  aimed at. The coverage target builds every unit testbench again with
+  coverage, and the register cache testbench and its mutants are the
+  longest single jobs.
 - Some testbench helpers are repeated between unit testbenches and could move
   into one shared header.
