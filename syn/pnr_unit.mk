@@ -1,24 +1,8 @@
-# Layout of one design unit on ASAP7
+# Layout of one design unit on ASAP7, with the top level's settings
 # PNR_DESIGN, PNR_NICKNAME and PNR_NETLIST name the run and its synthesized netlist.
-LAYOUT_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))pnr_top.mk
 
-export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_DESIGN)
-export DESIGN_NICKNAME = $(PNR_NICKNAME)
-export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_unit.sdc
-
-# CORNERS
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.6
-export TNS_END_PERCENT = 100
 
 # Unit ports are many for the core area, so pins take every track of the
 # edge, to avoid a die grown only for its pin count.
