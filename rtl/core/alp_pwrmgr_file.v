@@ -56,6 +56,8 @@ module alp_pwrmgr_file (
   localparam [CAP_SUM_W-1:0] GROUP_CAP = RN_WIDTH;
   localparam [CAP_SUM_W-1:0] BANK_CAP = 2;
   localparam RANK_W = BANK_W + 1;  // gated banks below a bank
+  localparam WB1_CNT_W = 4;  // results of one bank in the writeback stage
+  localparam [WB1_CNT_W-1:0] WB1_PORTS = WR_PORTS;
 
   input clk;
   input rst_n;
@@ -344,14 +346,42 @@ module alp_pwrmgr_file (
   endgenerate
 
   // BANK CLOCKS
-  // A bank is clocked only in a cycle in which it is written, and only
-  // while it may be written, never while isolated or before its wake ends.
-  genvar gc;
-  generate
-    for (gc = 0; gc < NUM_BANKS; gc = gc + 1) begin : g_clk
-      assign pm_bank_clk_en[gc] = pm_bank_wr_ok[gc] && (|wb_wr_en[gc*WR_PORTS+:WR_PORTS]);
+  // Registered, because the write enables come late from the writeback
+  // stage. A bank that may be written is clocked after a cycle with a result
+  // for it on the bus, in the queue, or in the writeback stage without a
+  // write port, which covers every write.
+  reg [NUM_BANKS-1:0] write_soon;
+  reg [NUM_BANKS-1:0] write_soon_q;
+  reg [WB1_CNT_W-1:0] wb1_count;
+
+  always @* begin
+    write_soon = wb_bank_req;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      wb1_count = {WB1_CNT_W{1'b0}};
+      for (port = 0; port < WB_PORTS; port = port + 1) begin
+        if (wb_acc_valid[port] && wb_acc_tag[port*TAG_W+:TAG_W] != ZERO_TAG &&
+            wb_acc_tag[port*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
+          write_soon[bank] = 1'b1;
+        end
+        if (wb_wb1_valid[port] && wb_wb1_tag[port*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
+          wb1_count = wb1_count + 1'b1;
+        end
+      end
+      if (wb1_count != {WB1_CNT_W{1'b0}} && (!pm_bank_wr_ok[bank] || wb1_count > WB1_PORTS)) begin
+        write_soon[bank] = 1'b1;
+      end
     end
-  endgenerate
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_soon_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      write_soon_q <= write_soon;
+    end
+  end
+
+  assign pm_bank_clk_en = pm_bank_wr_ok & write_soon_q;
 
   // EVENTS
   always @* begin

@@ -25,5 +25,7 @@ bind alp_pwrmgr_file alp_pwrmgr_sva u_pwrmgr_sva (
     .bank_owned     (bank_owned),
     .bank_gated     (bank_gated),
     .bank_retained  (bank_retained),
-    .gate_go        (gate_go)
+    .gate_go        (gate_go),
+    .wb_wr_en       (wb_wr_en),
+    .pm_bank_clk_en (pm_bank_clk_en)
 );

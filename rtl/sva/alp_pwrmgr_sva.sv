@@ -25,7 +25,9 @@ module alp_pwrmgr_sva (
     bank_owned,
     bank_gated,
     bank_retained,
-    gate_go
+    gate_go,
+    wb_wr_en,
+    pm_bank_clk_en
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -61,6 +63,8 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
   input [NUM_BANKS-1:0] gate_go;
+  input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
+  input [NUM_BANKS-1:0] pm_bank_clk_en;
 
   // ONE DECISION AT A TIME
   a_one_gate_start :
@@ -288,6 +292,15 @@ module alp_pwrmgr_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           bank_retained[bank] && (!cs_ret_en || !bank_owned[bank] || bank_req[bank]) |=>
           !pw_ret[bank] && pm_bank_state[bank*3+:3] == BANK_EXITING);
+
+      // CLOCK ENABLES
+      a_write_clocked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          |wb_wr_en[bank*WR_PORTS+:WR_PORTS] |-> pm_bank_clk_en[bank]);
+
+      a_clock_powered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_clk_en[bank] |-> pm_bank_wr_ok[bank] && pm_bank_on[bank] && pw_switch_en[bank] && !pw_iso[bank]);
 
       a_exit_length :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -473,6 +473,7 @@ struct FileEnv {
   int awaiting[16];
   int queued[16];
   int fake_queued[16];  // protocol errors: results queued for an empty bank
+  int fake_new[16];     // the same, entered this cycle and drained from the next
   bool held[16];        // banks of the candidates held this cycle
   std::vector<Alloc> allocs;
   bool wb1_valid[MAX_WBP];
@@ -502,6 +503,7 @@ struct FileEnv {
       awaiting[b] = 0;
       queued[b] = 0;
       fake_queued[b] = 0;
+      fake_new[b] = 0;
       held[b] = false;
       req_next[b] = false;
       sw_rise[b] = -1;
@@ -536,7 +538,7 @@ struct Stats {
   long resets = 0, after_reset_access = 0;
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
-  long stale_acks = 0, clk_en = 0, ack_pulses = 0;
+  long stale_acks = 0, clk_en = 0, clk_idle = 0, ack_pulses = 0;
 };
 
 // HARNESS
@@ -551,6 +553,7 @@ struct Bench {
   Policy pol;
   bool stall[2] = {false, false};
   bool stall_q[2] = {false, false};
+  bool soon_q[2][16] = {};  // a write may come in the next cycle
   Stats stats;
 
   Bench(Valp_pwrmgr* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
@@ -796,7 +799,8 @@ struct Bench {
 
     // writeback stage of the results accepted in the cycle before
     int ports_used[16] = {};
-    for (int b = 0; b < NB; b++) in.wb_bank_req[b] = e.queued[b] + e.fake_queued[b] > 0;
+    // a queue entry always passes the writeback stage first, so an injected one is shown a cycle before it drains
+    for (int b = 0; b < NB; b++) in.wb_bank_req[b] = e.queued[b] + e.fake_queued[b] + e.fake_new[b] > 0;
     for (int w = 0; w < wbp; w++) {
       in.wb1_valid[w] = e.wb1_valid[w];
       in.wb1_tag[w] = e.wb1_tag[w];
@@ -816,6 +820,8 @@ struct Bench {
         else
           e.fake_queued[b]--;
       }
+      e.fake_queued[b] += e.fake_new[b];
+      e.fake_new[b] = 0;
     }
 
     // results accepted on the bus
@@ -886,7 +892,7 @@ struct Bench {
         if (chance(0.5))
           e.req_next[b] = true;
         else
-          e.fake_queued[b]++;
+          e.fake_new[b]++;
       }
     }
   }
@@ -988,6 +994,8 @@ struct Bench {
       }
     }
     stall_q[0] = stall_q[1] = false;
+    for (int c = 0; c < 2; c++)
+      for (int b = 0; b < NB; b++) soon_q[c][b] = false;
     dut->rst_n = 1;
   }
 
@@ -1043,15 +1051,26 @@ struct Bench {
       apply(in);
       dut->eval();
 
-      // clock enables: a bank is clocked only in a cycle it may be and is written
+      // clock enables: a bank that may be written is clocked after a cycle with a result for it on the bus, in
+      // the queue, or in the writeback stage without a write port; every write must find its bank clocked
       for (int c = 0; c < 2; c++) {
         const uint64_t en = c ? uint64_t(dut->pm_fp_bank_clk_en) : uint64_t(dut->pm_int_bank_clk_en);
+        bool soon[16] = {};
+        int wb1_count[16] = {};
+        for (int w = 0; w < WBP[c]; w++) {
+          if (in[c].acc_valid[w] && in[c].acc_tag[w] != ZERO_TAG) soon[in[c].acc_tag[w] >> EW] = true;
+          if (in[c].wb1_valid[w]) wb1_count[in[c].wb1_tag[w] >> EW]++;
+        }
         for (int b = 0; b < NB; b++) {
-          const bool want = model[c].wr_ok[b] && (in[c].wr_en[b][0] || in[c].wr_en[b][1]);
+          const bool written = in[c].wr_en[b][0] || in[c].wr_en[b][1];
+          const bool want = model[c].wr_ok[b] && soon_q[c][b];
           if (bit_get(en, b) != want)
             fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " clock enable " +
                  std::to_string(bit_get(en, b)) + ", model " + std::to_string(want));
+          if (written && !want) fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " written unclocked");
           stats.clk_en += want;
+          stats.clk_idle += want && !written;
+          soon_q[c][b] = soon[b] || in[c].wb_bank_req[b] || (wb1_count[b] > 0 && (!model[c].wr_ok[b] || wb1_count[b] > WRP));
         }
       }
 
@@ -1107,9 +1126,9 @@ struct Bench {
                 stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
     std::printf("  capacity wakes %ld, cycles with several wakes %ld, waiting-group wakes in a settling cycle %ld, "
                 "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; rises finished after reset %ld; "
-                "clocked bank-cycles %ld\n",
+                "clocked bank-cycles %ld (%ld without a write)\n",
                 s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.ack_pulses,
-                stats.clk_en);
+                stats.clk_en, stats.clk_idle);
     require("gating entries", s.gate, 20);
     require("clocked bank-cycles", stats.clk_en, 100);
     require("fast wakes", stats.wakes_fast, 5);
