@@ -203,8 +203,20 @@ module alp_pwrmgr_file (
   // HEADROOM AND CAPACITY
   // room_ok[k] tells whether free registers and group capacity both meet
   // their floors with k more empty banks, each adding a whole bank and two.
+  // The threshold is taken a cycle after the register, so the wake decision
+  // starts from flops only.
+  reg [TAG_W:0] headroom_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headroom_q <= {(TAG_W + 1) {1'b0}};
+    end else begin
+      headroom_q <= cs_gate_headroom;
+    end
+  end
+
   wire [ROOM_W-1:0] free_room = {1'b0, free_sum_q};
-  wire [ROOM_W-1:0] headroom = {1'b0, cs_gate_headroom};
+  wire [ROOM_W-1:0] headroom = {1'b0, headroom_q};
   wire [CAP_SUM_W-1:0] group_cap = {1'b0, al_group_cap};
   wire room_to_gate = free_room >= headroom + BANK_ROOM && group_cap >= GROUP_CAP + BANK_CAP;
   wire [NUM_BANKS:0] room_ok;

@@ -142,6 +142,7 @@ struct FileModel {
   bool served_q;
   bool hold_q;
   int free_q;
+  int headroom_q;  // GATE_HEADROOM of the cycle before
   Causes causes;
 
   void reset() {
@@ -162,6 +163,7 @@ struct FileModel {
     served_q = false;
     hold_q = false;
     free_q = 0;
+    headroom_q = 0;
   }
 
   FileOut out() const {
@@ -222,8 +224,8 @@ struct FileModel {
     // decisions
     // Free registers (a cycle late) and group capacity must stay at their
     // floors with one empty bank less, and k more empty banks restore them.
-    auto room_ok = [&](int k) { return free_q + k * regs >= p.headroom && in.group_cap + 2 * k >= RW; };
-    const bool room_gate = free_q >= p.headroom + regs && in.group_cap >= RW + 2;
+    auto room_ok = [&](int k) { return free_q + k * regs >= headroom_q && in.group_cap + 2 * k >= RW; };
+    const bool room_gate = free_q >= headroom_q + regs && in.group_cap >= RW + 2;
     const bool alloc_wake = wake_req_q && !served_q;
     int gate_bank = -1, exit_bank = -1, gated = 0;
     int wake_room_n = 0, wake_alloc_n = 0;  // lowest gated banks to wake
@@ -292,7 +294,7 @@ struct FileModel {
               if (hold_q) causes.wake_wait_hold++;
             } else {
               causes.wake_room++;
-              if (free_q >= p.headroom) causes.wake_cap++;
+              if (free_q >= headroom_q) causes.wake_cap++;
             }
           }
           break;
@@ -361,6 +363,7 @@ struct FileModel {
     }
     served_q = alloc_wake && (gated > 0 || exit_bank >= 0);
     wake_req_q = in.wake_req;
+    headroom_q = p.headroom;
     hold_q = any;
     free_q = free_now;
   }
