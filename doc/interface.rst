@@ -728,9 +728,13 @@ BANK_STATE_FP. The ports show them as follows.
      - 0
      - Offered, but neither read nor written
 
-A bank array is clocked only in a cycle in which it is written. It is written
-only while on or in the first two cycles of an entry (see below), so it is
-never clocked while isolated, gated, retained or waking.
+A bank array is written only while on or in the first two cycles of an
+entry (see below). Its clock enable comes from a flop and runs in every cycle
+in which the bank may be written and, in the cycle before, a result for it was
+accepted on the writeback bus, waited in the delayed-write queue, or sat in the
+writeback stage without a free write port. Every write is therefore clocked.
+The clock may also run in a cycle without a write, but never while the bank is
+isolated, gated, retained or waking.
 
 Reset
 ~~~~~
@@ -837,7 +841,8 @@ Headroom and group capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two figures of each file steer gating and wakes. Both count the banks that are
-offered (on) or waking, and both are taken from the cycle before:
+offered (on) or waking, and both are taken from the cycle before, as is the
+value of GATE_HEADROOM that they are compared with:
 
 - The free registers, the registers of those banks less their live registers.
   The floor is GATE_HEADROOM.

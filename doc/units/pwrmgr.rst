@@ -159,11 +159,24 @@ same four cycles as one that acknowledges a cycle later.
 Clock enables
 -------------
 
-``pm_bank_clk_en`` is ``pm_bank_wr_ok`` and any write port of the bank in the
-cycle. A bank is clocked only in cycles in which it is written and may be
-written, so never while isolated, gated, retained or waking. The two closing
-cycles of an entry still take the writes that the closing rule admits, and
-their clock runs for them.
+The clock enables come from flops, because the write enables are decided
+late in the writeback stage and a path from them to the register file would
+cross the unit from one border to the other. ``write_soon_q`` is set for a
+bank after a cycle in which any of these held:
+
+- a result for the bank was accepted on the writeback bus,
+- the queue held a result for the bank (``wb_bank_req``),
+- WB1 held a result for the bank that the bank could not take, because
+  ``pm_bank_wr_ok`` was low or WB1 held more results for it than it has write
+  ports.
+
+``pm_bank_clk_en`` is ``write_soon_q`` and ``pm_bank_wr_ok``. A write in WB1
+comes from a result accepted in the cycle before, and a queue drain from an
+entry that was in the queue or in WB1 in the cycle before, so every write
+finds its bank clocked. The clock can run in a cycle without a write (a
+queued result that drained a cycle early, a result freed in WB1), which
+costs power only. It never runs while the bank is isolated, gated, retained
+or waking, because ``pm_bank_wr_ok`` is low then.
 
 Policy
 ------
@@ -177,6 +190,8 @@ which are registered:
 - ``al_wake_req``, which comes late from the picker,
 - the sum of free registers over the banks that are offered or waking,
 - the group capacity, registered in the allocator,
+- GATE_HEADROOM, taken a cycle after the register so that the floors are
+  compared with flops only,
 - the flag that a decision was taken in the cycle before (``hold_q``),
 - the flag that a waiting group's wake or exit was decided in the cycle before
   (``wake_served_q``).
@@ -232,17 +247,34 @@ allocator's live counts, which are population counts of registered state:
 - free-sum flop, ``room_ok`` comparators, rank select, next state, output
   flops.
 
-The wake request, the stall input, the free sum and the capacity are flops, so
-the picker path of the allocator does not continue into this unit. The
-decisions use the writeback bus tags of the current cycle, which are module
-inputs at the top. The clock enable is one AND gate after the write enables of
-the writeback buffer.
+The wake request, the stall input, the free sum, the capacity and the
+headroom are flops, so the picker path of the allocator does not continue
+into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
+port, and GATE_DELAY now starts the worst path. The decisions use the writeback
+bus tags of the current cycle, which are module inputs at the top. The clock
+enable is an AND of two flops, so no path runs through the unit from the
+writeback buffer to the register file.
 
-The unit synthesis figures of the earlier policy (a single wake per cycle, no
-capacity input) were worst setup slack +471 ps on the large build and +911 ps
-on the small build, at the ASAP7 slow corner, 2,500 ps, ports at 500 ps. The
-unit has not been synthesized again since the capacity and multi-bank wake
-logic were added.
+Synthesis of the unit alone (``make synth-unit UNIT=alp_pwrmgr BUILD=large``,
+slow corner, 2,500 ps, unit border budget) gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Version
+     - Worst setup slack, ideal clocks (ps)
+     - Estimate of the layout (ps)
+     - Worst path
+   * - Clock enable from flops, headroom taken at the port
+     - +0.6
+     - +0.4
+     - ``cs_gate_headroom`` to a bank state flop
+   * - Clock enable from flops, headroom registered
+     - +37.1
+     - +9.6
+     - ``cs_gate_delay`` to a bank state flop
+
+The unit layout has not been run again since these changes.
 
 Checks
 ------
@@ -274,13 +306,15 @@ for every bank:
   cycle, or when no bank is gated, brings a retained bank out,
 - outside a settling cycle a shortfall wakes at least as many gated banks as
   restore both floors, and no bank wakes without a shortfall, a request or a
-  waiting group.
+  waiting group,
+- every write finds its bank clocked, and a clocked bank may be written and
+  is on and not isolated.
 
 The top-level checker ``alp_top_sva`` repeats the handshake order on the raw
 ports, where the synchronizer makes the acknowledge three cycles old, checks in
 every cycle, reset included, that no bank whose switch is off holds a live
-register, and checks that a bank clock runs only with a write into a bank that
-is on and not isolated.
+register, and checks that every written bank is clocked and that a clocked
+bank is on and not isolated.
 
 Testbench
 ---------
@@ -296,8 +330,10 @@ bank request in R1), and the power switches, whose acknowledge follows the
 enable after 0 to 6 cycles at random and is still high after a reset when the
 switch was on. A reference model of the bank states and decisions, written
 from the interface specification, is compared with every output in every
-cycle, and the clock enables are compared with the model's write permission
-and the write ports. Apart from the model, the harness measures every wake and
+cycle. The clock enables are compared with the model's write permission and
+the results it presented in the cycle before, and every write port in use
+must find its bank clocked. A queued result injected as a protocol error is
+shown in the queue a cycle before it can drain, as a real one would be. Apart from the model, the harness measures every wake and
 exit at the ports and checks its length (``max(4, D+3)`` cycles for an
 acknowledge D cycles late, one exiting cycle), and checks that no bank is
 switched off while the harness holds a live or pending register in it.
