@@ -215,12 +215,27 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 ## Known issues
 
 - Rename misses its rate target by a little with gating and retention
-  enabled: 7.98 and 3.99 micro-ops per counted cycle against 8 and 4. Ready
-  falls in one or two counted cycles, whose cause has not been traced. With
-  gating and retention off the target is met.
-- `dr14_one_shortfall_large` fails: a gated FP bank starts waking although,
-  by the testbench's count, the powered and waking banks covered the
-  headroom and the group capacity in the cycles before. Not analyzed yet.
+  enabled: 7.98 and 3.99 micro-ops per counted cycle against 8 and 4. With
+  gating and retention off the target is met. On the large build the one
+  counted cycle with ready low was traced. The group capacity was 9 after the
+  candidates held by the group in the second rename stage, so no bank was
+  woken ahead of demand. The next group needed 7 registers in a cycle where
+  the offer had dropped to 6 (the free registers of the on banks sat in three
+  banks), so it waited, and the gated bank that the power manager woke for it
+  a cycle later was offered a cycle after that. The gating rule keeps the
+  capacity at one rename width, taken a cycle late, while rename can take a
+  whole width in every cycle, so a wait of two cycles is possible under the
+  policy as specified. The two cycles of the small build were not traced.
+- `dr14_one_shortfall_large` fails. The power manager wakes a gated FP bank
+  for a capacity shortfall that the testbench does not see. The capacity
+  that the allocator registers is its offer after the candidates held by
+  the second rename stage. When that group is killed by a mispredict, its
+  held candidates still count as taken in the kill cycle (and in the next,
+  because the free list is built a cycle ahead), although they are free by
+  the interface's definition. In the traced case the FP banks held 28, 3, 8,
+  0 and 32 free registers (capacity 8), a killed group held two candidates,
+  and the registered capacity read 7. The wake is early, never late, so no
+  data is at risk.
 - `dr3_one_bank_small` and `dr4_bus_hints_small` no longer reach writeback
   back-pressure, their cover point, since the allocation reserve spreads a
   group's destinations over more banks. They passed before that change, and
