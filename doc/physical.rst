@@ -98,7 +98,8 @@ Results
 -------
 
 Figures from the steps of ``make pnr``, run one at a time as
-``make pnr-<run>`` with ``NUM_CORES=2`` and read by ``syn/pnr_table.py``,
+``make pnr-<run>`` with ``NUM_CORES=2`` (``NUM_CORES=1`` for the power
+manager) and read by ``syn/pnr_table.py``,
 and from ``make gatesim``. A whole ``make pnr`` over every run has not been
 run. Slacks are in ps at the slow (WC) and fast (BC) corners.
 Cells are the placed standard cells without fill, and the area is theirs.
@@ -109,7 +110,7 @@ Run                  Cells     Area (um2)  Util.  Setup WC  Hold WC  Setup BC  H
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 alp_top-small        275,884   36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
 alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +17.6    0    0         pass         cb31f1b
-alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
+alp_pwrmgr-large     8,135     996.4       56.5%  +197.3    +42.9    +705.2    +9.2     0    0         pass         35b2e35
 alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
 alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
 alp_rdarb-fp-large   22,023    2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
@@ -122,12 +123,12 @@ the operand tag input ``op_int_tag`` to the read arbiter's cache flop
 ``u_rdarb_int.ra_cache_r1_q``, and its worst hold path is in the power
 manager's acknowledge synchronizer.
 
-The power manager fails setup by 196 ps on a path that runs through the unit
-from one border to another, from the writeback buffer's write enables
-(``wb_fp_wr_en``) to the bank clock enables of the register file
-(``pm_fp_bank_clk_en``). The unit budget has no room for such a path, so
-the clock enable must be registered in the unit, or taken from a register
-that the writeback buffer already has.
+The power manager passes at both corners. It failed setup by 196 ps before
+on a path through the unit from the writeback buffer's write enables
+(``wb_fp_wr_en``) to the bank clock enables (``pm_fp_bank_clk_en``). The
+clock enables now come from flops that are set a cycle ahead of every write,
+and GATE_HEADROOM is taken a cycle late, so its worst setup path starts at
+the GATE_DELAY input.
 
 The writeback buffers fail setup by 1,152 ps (FP) and 1,201 ps (integer) on
 paths of the same kind, from the allocator's free tags (``al_free_tag``) to
@@ -185,7 +186,7 @@ Not run
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
   layout now places pins on every track, and the row above is from the
-  second run. The rows of ``alp_csr``, ``alp_pwrmgr`` and the FP
-  ``alp_wbuf`` were taken before that setting.
+  second run. The rows of ``alp_csr`` and the FP ``alp_wbuf`` were taken
+  before that setting.
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.

@@ -190,7 +190,7 @@ have not been laid out.
 |---|---|---|---|---|---|---|
 | alp_top small, whole | 275,884 | +44.4 | +9.6 | 0 | 0 | proved |
 | alp_csr large | 5,024 | +882.9 | +17.6 | 0 | 0 | proved |
-| alp_pwrmgr large | 7,904 | -196.0 | +8.4 | 0 | 0 | proved |
+| alp_pwrmgr large | 8,135 | +197.3 | +9.2 | 0 | 0 | proved |
 | alp_rdarb fp large | 22,023 | -277.0 | +8.8 | 0 | 0 | proved |
 | alp_wbuf fp large | 20,612 | -1,152.0 | +11.8 | 0 | 0 | proved |
 | alp_wbuf int large | 29,972 | -1,200.9 | +8.5 | 0 | 0 | proved |
@@ -253,7 +253,7 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   its thread's redirect or the cycle after can trip it.
 - Timing is not closed on ideal clocks at the top level (paths from the
   allocator into the rename advance decision and the checkpoint offer), nor
-  for `alp_wbuf` int on the large build (-13 ps). Six large units fail setup
+  for `alp_wbuf` int on the large build (-13 ps). Five large units fail setup
   in layout on paths that run through the unit from one border to another,
   which the unit border budget of 1,250 ps per side has no room for (table
   above, `dv/known_failures.txt`). The large allocator, register cache,
