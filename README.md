@@ -225,7 +225,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   a cycle later was offered a cycle after that. The gating rule keeps the
   capacity at one rename width, taken a cycle late, while rename can take a
   whole width in every cycle, so a wait of two cycles is possible under the
-  policy as specified. The two cycles of the small build were not traced.
+  policy as specified. On the small build one of the two cycles came with
+  two integer banks on, whose capacity of four is exactly one group, and the
+  wait ended a cycle later without a wake. The other came with every bank
+  on, so the power policy had no part in it. Their picker state was not
+  traced.
 - `dr14_one_shortfall_large` fails. The power manager wakes a gated FP bank
   for a capacity shortfall that the testbench does not see. The capacity
   that the allocator registers is its offer after the candidates held by
