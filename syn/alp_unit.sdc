@@ -16,17 +16,112 @@ set_clock_latency 0 [get_clocks clk]
 
 # Unit borders
 # A path that crosses a border starts in one unit and ends in the next, in
-# one period. The driving unit times its side against the output delay and
-# the receiving unit against the input delay, so the two maximum delays
-# must add up to at least the period. At 1,250 ps each, either side has
-# 1,150 ps after the uncertainty, and 1,150 + 1,150 + 100 of uncertainty
-# leaves 100 ps for the wire at the top level. A path that runs through a
-# unit from one border to another has no budget and fails here, so it must
-# be registered in the unit.
-#
-# A unit port that carries the name of a top-level port is wired to it, and
-# its other side is outside the subsystem. It keeps the top level's budget
-# of a fifth of the period, the same as in the top-level constraints.
+# one period. Each net between two units has a split time t. The driving
+# unit has an output delay of the period less t and the receiving unit an
+# input delay of t, so the two sides add up to the period on every border.
+# The default split is half the period. A net driven straight from a flop
+# gets a small t (clock tree, clock to output and the wire), a net that ends
+# in a flop or an array write of its receiver gets a large t, and a net on
+# a path that runs through a unit gets the t that the chain needs. Both
+# sides of a net must use the same t, which syn/pnr_borders.py checks
+# against the top level's connections (make pnr-borders).
+set period 2500
+set default_split 1250
+
+# unit, port, t in ps, reason
+set border_split {
+    alp_alloc al_free_tag 700 {allocator release tag flops, straight to the port}
+    alp_wbuf al_free_tag 700 {allocator release tag flops, straight to the port}
+    alp_rcache al_free_tag 700 {allocator release tag flops, straight to the port}
+    alp_rdarb al_free_tag 700 {allocator release tag flops, straight to the port}
+    alp_alloc al_free_valid 1000 {release count compare after the allocator flops}
+    alp_wbuf al_free_valid 1000 {release count compare after the allocator flops}
+    alp_rcache al_free_valid 1000 {release count compare after the allocator flops}
+    alp_rdarb al_free_valid 1000 {release count compare after the allocator flops}
+    alp_pwrmgr pm_int_bank_wr_ok 900 {bank state flops}
+    alp_pwrmgr pm_fp_bank_wr_ok 900 {bank state flops}
+    alp_pwrmgr pm_int_bank_closing 900 {bank state flops}
+    alp_pwrmgr pm_fp_bank_closing 900 {bank state flops}
+    alp_pwrmgr pm_int_bank_rd_ok 900 {bank state flops}
+    alp_pwrmgr pm_fp_bank_rd_ok 900 {bank state flops}
+    alp_wbuf pm_bank_wr_ok 900 {bank state flops of the power manager}
+    alp_wbuf pm_bank_closing 900 {bank state flops of the power manager}
+    alp_rdarb pm_bank_rd_ok 900 {bank state flops of the power manager}
+    alp_wbuf wb_wb1_valid 900 {WB1 flops}
+    alp_wbuf wb_wb1_tag 900 {WB1 flops}
+    alp_wbuf wb_wb1_data 900 {WB1 flops}
+    alp_rcache wb_wb1_valid 900 {WB1 flops of the writeback buffer}
+    alp_rcache wb_wb1_tag 900 {WB1 flops of the writeback buffer}
+    alp_rcache wb_wb1_data 900 {WB1 flops of the writeback buffer}
+    alp_rdarb wb_wb1_valid 900 {WB1 flops of the writeback buffer}
+    alp_rdarb wb_wb1_tag 900 {WB1 flops of the writeback buffer}
+    alp_rdarb wb_wb1_data 900 {WB1 flops of the writeback buffer}
+    alp_pwrmgr wb_int_wb1_valid 900 {WB1 flops of the writeback buffer}
+    alp_pwrmgr wb_int_wb1_tag 900 {WB1 flops of the writeback buffer}
+    alp_pwrmgr wb_fp_wb1_valid 900 {WB1 flops of the writeback buffer}
+    alp_pwrmgr wb_fp_wb1_tag 900 {WB1 flops of the writeback buffer}
+    alp_wbuf wb_wr_en 2150 {ends in the array write decode and the bank clock enable flops}
+    alp_wbuf wb_wr_entry 2150 {ends in the array write decode}
+    alp_wbuf wb_wr_data 2150 {ends in the array write data mux}
+    alp_regfile wb_wr_en 2150 {through the writeback buffer from the release bus}
+    alp_regfile wb_wr_entry 2150 {through the writeback buffer from the release bus}
+    alp_regfile wb_wr_data 2150 {through the writeback buffer from the release bus}
+    alp_pwrmgr wb_int_wr_en 2150 {through the writeback buffer from the release bus}
+    alp_pwrmgr wb_fp_wr_en 2150 {through the writeback buffer from the release bus}
+    alp_rdarb ra_rd_en 900 {R1 port flops}
+    alp_rdarb ra_rd_entry 900 {R1 port flops}
+    alp_regfile ra_rd_en 900 {R1 port flops of the read arbiter}
+    alp_regfile ra_rd_entry 900 {R1 port flops of the read arbiter}
+    alp_pwrmgr ra_int_rd_en 900 {R1 port flops of the read arbiter}
+    alp_pwrmgr ra_fp_rd_en 900 {R1 port flops of the read arbiter}
+    alp_regfile rf_rd_data 1200 {bank read mux after the R1 port flops}
+    alp_rdarb rf_rd_data 1200 {bank read mux after the R1 port flops}
+    alp_rdarb ra_bank_req 900 {R1 flops}
+    alp_pwrmgr ra_int_bank_req 900 {R1 flops of the read arbiter}
+    alp_pwrmgr ra_fp_bank_req 900 {R1 flops of the read arbiter}
+    alp_rdarb ra_served_valid 900 {R1 flops}
+    alp_rdarb ra_served_tag 900 {R1 flops}
+    alp_rdarb ra_served_cache 900 {R1 flops}
+    alp_rcache ra_served_valid 900 {R1 flops of the read arbiter}
+    alp_rcache ra_served_tag 900 {R1 flops of the read arbiter}
+    alp_rcache ra_served_cache 900 {R1 flops of the read arbiter}
+    alp_rdarb ra_fill_valid 900 {R1 flops}
+    alp_rdarb ra_fill_tag 900 {R1 flops}
+    alp_rdarb ra_fill_tid 900 {R1 flops}
+    alp_rcache ra_fill_valid 900 {R1 flops of the read arbiter}
+    alp_rcache ra_fill_tag 900 {R1 flops of the read arbiter}
+    alp_rcache ra_fill_tid 900 {R1 flops of the read arbiter}
+    alp_rdarb ra_fill_data 1700 {through the read arbiter from the bank read, ends in the cache fill}
+    alp_rcache ra_fill_data 1700 {through the read arbiter from the bank read, ends in the cache fill}
+    alp_rdarb ra_rc_tag 850 {operand tag input wired straight through}
+    alp_rdarb ra_wq_tag 850 {operand tag input wired straight through}
+    alp_rcache ra_rc_tag 850 {operand tag of the read arbiter, wired straight through}
+    alp_wbuf ra_wq_tag 850 {operand tag of the read arbiter, wired straight through}
+    alp_rcache rc_hit 1400 {through the cache lookup from the operand tag}
+    alp_rcache rc_data 1400 {through the cache lookup from the operand tag}
+    alp_rdarb rc_hit 1400 {through the cache lookup from the operand tag}
+    alp_rdarb rc_data 1400 {through the cache lookup from the operand tag}
+    alp_wbuf wb_wq_hit 1400 {through the queue lookup from the operand tag}
+    alp_wbuf wb_wq_data 1400 {through the queue lookup from the operand tag}
+    alp_rdarb wb_wq_hit 1400 {through the queue lookup from the operand tag}
+    alp_rdarb wb_wq_data 1400 {through the queue lookup from the operand tag}
+}
+
+# Unit ports wired to a top-level port under another name, or to glue logic
+# of the top level that reads one, per unit. Their other side is outside the
+# subsystem, so they keep the top-level budget like the ports named below.
+set top_level_aliases {
+    alp_wbuf {wb_valid wb_tag wb_data wb_ready}
+    alp_rdarb {op_valid op_tid op_retry op_opnd_valid op_tag op_hint op_replay op_data_valid op_data wb_acc_valid wb_acc_tag}
+    alp_alloc {wb_acc_valid wb_acc_tag}
+    alp_rename {wb_int_acc_valid wb_int_acc_tag wb_fp_acc_valid wb_fp_acc_tag}
+    alp_pwrmgr {wb_int_acc_valid wb_fp_acc_valid}
+    alp_regfile {pm_switch_ack pm_iso}
+}
+
+# A unit port that carries the name of a top-level port is wired to it. Such
+# ports and the aliases above have a fifth of the period outside the
+# subsystem, the same as in the top-level constraints.
 set top_level_names {
     rn_in_valid rn_in_tid rn_in_slot_valid rn_in_dst_valid rn_in_dst_fp
     rn_in_dst_lreg rn_in_src_valid rn_in_src_fp rn_in_src_lreg rn_in_move
@@ -45,17 +140,44 @@ set top_level_names {
     pw_fp_switch_ack pw_fp_iso pw_fp_ret PSEL PENABLE PWRITE PADDR PWDATA
     PSTRB PPROT PRDATA PREADY PSLVERR irq
 }
-set outer_ports [get_ports -quiet $top_level_names]
+
+# Current unit: the layout flow names it, synthesis takes the linked design
+if {[info exists ::env(DESIGN_NAME)]} {
+    set unit $::env(DESIGN_NAME)
+} else {
+    set unit [get_name [current_design]]
+}
+
 set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set outer_ports [get_ports -quiet $top_level_names]
+foreach {alias_unit alias_ports} $top_level_aliases {
+    if {$alias_unit eq $unit} {
+        set outer_ports [concat $outer_ports [get_ports $alias_ports]]
+    }
+}
 set inner_inputs [delete_from_list $unit_inputs $outer_ports]
 set outer_inputs [delete_from_list $unit_inputs $inner_inputs]
 set inner_outputs [delete_from_list [all_outputs] $outer_ports]
 set outer_outputs [delete_from_list [all_outputs] $inner_outputs]
 
-set_input_delay -max 1250 -clock clk $inner_inputs
-set_output_delay -max 1250 -clock clk $inner_outputs
+set_input_delay -max $default_split -clock clk $inner_inputs
+set_output_delay -max [expr {$period - $default_split}] -clock clk $inner_outputs
 set_input_delay -max 500 -clock clk $outer_inputs
 set_output_delay -max 500 -clock clk $outer_outputs
+
+# Split times of this unit replace the default on their ports
+foreach line [split [string trim $border_split] "\n"] {
+    lassign $line split_unit split_port split_time
+    if {$split_unit ne $unit} {
+        continue
+    }
+    set port [get_ports $split_port]
+    if {[get_property [lindex $port 0] direction] eq "input"} {
+        set_input_delay -max $split_time -clock clk $port
+    } else {
+        set_output_delay -max [expr {$period - $split_time}] -clock clk $port
+    }
+}
 
 # The minimum delays meet at the border too. A driving unit holds its
 # outputs until 30 ps and the hold uncertainty after the edge, and the
