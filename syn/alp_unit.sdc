@@ -44,6 +44,9 @@ set border_split {
     alp_pwrmgr pm_fp_bank_closing 900 {bank state flops}
     alp_pwrmgr pm_int_bank_rd_ok 900 {bank state flops}
     alp_pwrmgr pm_fp_bank_rd_ok 900 {bank state flops}
+    alp_pwrmgr pm_int_bank_clk_en 900 {bank state and write flops through one gate}
+    alp_pwrmgr pm_fp_bank_clk_en 900 {bank state and write flops through one gate}
+    alp_regfile pm_bank_clk_en 900 {bank state and write flops of the power manager through one gate}
     alp_wbuf pm_bank_wr_ok 900 {bank state flops of the power manager}
     alp_wbuf pm_bank_closing 900 {bank state flops of the power manager}
     alp_rdarb pm_bank_rd_ok 900 {bank state flops of the power manager}
