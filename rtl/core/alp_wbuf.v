@@ -288,7 +288,9 @@ module alp_wbuf (
   reg [RANK_W-1:0] acc_over;  // exact overflow of this batch
   reg [AWAIT_W-1:0] await_unsafe;
   reg [RANK_W-1:0] next_over;  // worst overflow of a full batch
-  reg [NEED_W-1:0] queue_need;
+  reg [NEED_W-1:0] batch_need;  // overflow of this batch and the next
+  reg [NEED_W-1:0] queue_room;
+  reg batch_fits;
 
   always @* begin
     acc_over = {RANK_W{1'b0}};
@@ -321,15 +323,19 @@ module alp_wbuf (
       next_over = BATCH_OVER_MIN;
     end
 
-    queue_need = {{(NEED_W - WQ_CNT_W) {1'b0}}, q_count_next} + {{(NEED_W - RANK_W) {1'b0}}, acc_over} +
-        {{(NEED_W - RANK_W) {1'b0}}, next_over};
+    // The queue count settles last, after the frees and the port
+    // assignment, so the batches are taken off the queue size first and the
+    // count meets a single comparator.
+    batch_need = {{(NEED_W - RANK_W) {1'b0}}, acc_over} + {{(NEED_W - RANK_W) {1'b0}}, next_over};
+    batch_fits = batch_need <= QUEUE_SIZE;
+    queue_room = QUEUE_SIZE - batch_need;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_ready <= 1'b0;
     end else begin
-      wb_ready <= queue_need <= QUEUE_SIZE;
+      wb_ready <= batch_fits && {{(NEED_W - WQ_CNT_W) {1'b0}}, q_count_next} <= queue_room;
     end
   end
 
