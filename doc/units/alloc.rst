@@ -48,10 +48,13 @@ increment. The result is clamped to 0 to 7.
 * A count above 7 is a protocol error of rename (its saturation check must
   prevent it). The count holds 7 and the bound checker fires.
 
-The owner thread and the written bit change at the end of the RN2 cycle, one
-cycle ahead of the count. An allocation clears the written bit and wins over
-a result for the same tag in that cycle. A result sets the bit at the end of
-the cycle in which it is accepted.
+The owner thread and the written bit are stored from the pending update, at
+the end of X+1 like the count. In X+1 a pending allocation already overrides
+both, so every reader sees the new owner and a clear written bit from X+1 on,
+as if they had changed at the end of the RN2 cycle. A result accepted in X+1
+sets the written bit over the pending allocation. A result accepted in X, which
+can only be for a free register, is cleared by the allocation. A result sets
+the bit at the end of the cycle in which it is accepted.
 
 Occupancy
 ---------
@@ -216,7 +219,12 @@ signals through the slot numbers to the candidate outputs, and the count read
 port. We keep them inside the cycle as follows:
 
 * The pending event tags are also stored as three one-hot fields, so the
-  per-register match of the count update is an AND of three flops.
+  per-register match of the count update is an AND of three flops. The owner
+  and written bits take the allocation from the same matches, so no tag of
+  RN2 is decoded against every register in the RN2 cycle.
+* The free broadcast compares the pending increments of a released tag with
+  the room left below its release total, both thermometer coded, so no sum of
+  increments lies ahead of the units that drop a freed register.
 * The kept-entry search and every sum of the picker are thermometer coded
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,

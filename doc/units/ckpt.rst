@@ -51,9 +51,11 @@ Reservation
 -----------
 
 The offer is computed from the next state at the end of each cycle and
-registered, so ``ck_avail_valid`` and ``ck_avail_id`` are only a thread select
-away from flops. ``ck_avail_id`` holds the lowest free ids in slot order and
-``ck_avail_valid`` is a thermometer.
+registered. ``ck_avail_id`` holds the lowest free ids in slot order and is
+shared by both threads. ``ck_avail_valid`` holds one thermometer per thread
+(bits ``t*CKPT_PER_GROUP`` up) and comes straight from flops, and rename picks
+the thread's word itself. No path runs through the unit from ``rn_ck_tid`` to
+an output.
 
 A thread may take checkpoints only while the free count after taking them
 still covers the reserve owed to every other thread. The reserve owed to

@@ -116,6 +116,7 @@ module alp_alloc (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   wire [TAG_SPACE-1:0] al_live;
+  wire [TAG_SPACE-1:0] pend_alloc;
   wire al_underflow;
 
   alp_alloc_count #(
@@ -130,6 +131,7 @@ module alp_alloc (
       .al_count     (al_count),
       .al_count_eff (al_count_eff),
       .al_live      (al_live),
+      .al_pend_alloc(pend_alloc),
       .al_read_tag  (rn_cnt_tag),
       .al_read_count(al_cnt),
       .al_free_valid(al_free_valid),
@@ -141,8 +143,16 @@ module alp_alloc (
   wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
   // OWNER AND WRITTEN BITS
-  // Both change at the end of the RN2 cycle, a cycle ahead of the count, so
-  // occupancy and awaiting counts see the new register as soon as it is live.
+  // Both take an allocation from the pending events, in the cycle after RN2,
+  // which keeps the tag decode of every register off RN2's path. Until the
+  // flops catch up, a pending allocation overrides them, so occupancy and
+  // awaiting counts see the new register in the same cycle as the count.
+  reg [THREAD_W-1:0] al_pend_tid_q;
+
+  always @(posedge clk) begin
+    al_pend_tid_q <= rn_alloc_tid;
+  end
+
   wire [TAG_SPACE*THREAD_W-1:0] al_owner;
   wire [TAG_SPACE-1:0] written;
   wire [TAG_SPACE-1:0] reg_valid;
@@ -159,15 +169,10 @@ module alp_alloc (
         if (e < BANK_REGS) begin : g_reg
           reg [THREAD_W-1:0] owner_q;
           reg written_q;
-          reg alloc_hit;
           reg result_hit;
           integer i;
 
           always @* begin
-            alloc_hit = 1'b0;
-            for (i = 0; i < RN_WIDTH; i = i + 1) begin
-              alloc_hit = alloc_hit || (rn_alloc_valid[i] && (rn_alloc_tag[i*TAG_W+:TAG_W] == TAG));
-            end
             result_hit = 1'b0;
             for (i = 0; i < WB_PORTS; i = i + 1) begin
               result_hit = result_hit || (wb_acc_valid[i] && (wb_acc_tag[i*TAG_W+:TAG_W] == TAG));
@@ -175,25 +180,26 @@ module alp_alloc (
           end
 
           always @(posedge clk) begin
-            if (alloc_hit) begin
-              owner_q <= rn_alloc_tid;
+            if (pend_alloc[TAG]) begin
+              owner_q <= al_pend_tid_q;
             end
           end
 
-          // Allocation wins over a result in the same cycle, which can only be
-          // a result for a free register.
+          // A result in the pending cycle comes after the allocation, so it
+          // wins over the clear. One in the RN2 cycle can only be for a free
+          // register, and the pending allocation still clears it.
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               written_q <= 1'b0;
-            end else if (alloc_hit) begin
-              written_q <= 1'b0;
             end else if (result_hit) begin
               written_q <= 1'b1;
+            end else if (pend_alloc[TAG]) begin
+              written_q <= 1'b0;
             end
           end
 
-          assign al_owner[TAG*THREAD_W+:THREAD_W] = owner_q;
-          assign written[TAG] = written_q;
+          assign al_owner[TAG*THREAD_W+:THREAD_W] = pend_alloc[TAG] ? al_pend_tid_q : owner_q;
+          assign written[TAG] = written_q & ~pend_alloc[TAG];
           assign reg_valid[TAG] = 1'b1;
         end else begin : g_hole
           assign al_owner[TAG*THREAD_W+:THREAD_W] = {THREAD_W{1'b0}};

@@ -9,6 +9,7 @@ module alp_alloc_count (
     al_count,
     al_count_eff,
     al_live,
+    al_pend_alloc,
     al_read_tag,
     al_read_count,
     al_free_valid,
@@ -41,6 +42,7 @@ module alp_alloc_count (
   output [TAG_SPACE*COUNT_W-1:0] al_count;
   output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   output [TAG_SPACE-1:0] al_live;
+  output [TAG_SPACE-1:0] al_pend_alloc;  // allocated by the pending events
 
   // COUNT READS
   input [RN_WIDTH*TAG_W-1:0] al_read_tag;
@@ -224,6 +226,7 @@ module alp_alloc_count (
           assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
           assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (|inc_hit);
+          assign al_pend_alloc[TAG] = |inc_hit[RN_WIDTH-1:0];
         end else begin : g_hole
           assign count_word[TAG] = {COUNT_W{1'b0}};
           assign eff_word[TAG] = {COUNT_W{1'b0}};
@@ -231,6 +234,7 @@ module alp_alloc_count (
           assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_live[TAG] = 1'b0;
+          assign al_pend_alloc[TAG] = 1'b0;
         end
       end
     end
@@ -315,26 +319,72 @@ module alp_alloc_count (
     al_rel_first_q <= rel_first;
   end
 
+  // The free test compares the increments against the room the stored
+  // count leaves below the release total, both thermometer coded. A sum of
+  // the increments would put a ripple of adders ahead of every unit that
+  // drops a freed register in the same cycle.
+  function [RL_SLOTS-1:0] therm_add;
+    input [RL_SLOTS-1:0] left;
+    input [RL_SLOTS-1:0] right;
+    reg [RL_SLOTS:0] left_at;
+    reg [RL_SLOTS:0] right_at;
+    integer i;
+    integer u;
+    begin
+      left_at  = {left, 1'b1};
+      right_at = {right, 1'b1};
+      for (i = 1; i <= RL_SLOTS; i = i + 1) begin
+        therm_add[i-1] = 1'b0;
+        for (u = 0; u <= i; u = u + 1) begin
+          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
+        end
+      end
+    end
+  endfunction
+
+  localparam MATCH_NODES = 2 * INC_EVENTS - 1;
+
   reg [RL_SLOTS-1:0] free_valid;
   reg [RL_SLOTS-1:0] slot_under;
+  reg [INC_EVENTS-1:0] slot_match;
+  reg [15:0] slot_match_bits;
+  reg [RL_SLOTS-1:0] match_node[0:MATCH_NODES-1];  // bit j set for more than j
+  reg [RL_SLOTS:0] slot_room;  // bit j set while j increments still free it
+  reg slot_fits;
   reg [COUNT_W-1:0] slot_count;
   reg [SUM_W-1:0] slot_total;
   reg [SUM_W-1:0] slot_dec;
+  integer n;
 
   always @* begin
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
       slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
-      slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count};
-      for (j = 0; j < INC_EVENTS; j = j + 1) begin
-        slot_total = slot_total + {{(SUM_W - 1) {1'b0}},
-                                   al_pend_inc_valid_q[j] &&
-                                   (al_pend_inc_tag_q[j*TAG_W+:TAG_W] ==
-                                    al_pend_dec_tag_q[s*TAG_W+:TAG_W])};
-      end
       slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
+      for (j = 0; j < INC_EVENTS; j = j + 1) begin
+        slot_match[j] = al_pend_inc_valid_q[j] &&
+                        (al_pend_inc_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W]);
+        match_node[INC_EVENTS-1+j] = {{(RL_SLOTS - 1) {1'b0}}, slot_match[j]};
+      end
+      for (n = INC_EVENTS - 2; n >= 0; n = n - 1) begin
+        match_node[n] = therm_add(match_node[2*n+1], match_node[2*n+2]);
+      end
+      slot_room = {(RL_SLOTS + 1) {1'b0}};
+      for (j = 0; j < RL_SLOTS; j = j + 1) begin
+        slot_room[j] = (slot_count != {COUNT_W{1'b0}}) &&
+                       ({{(SUM_W - COUNT_W) {1'b0}}, slot_count} + j[SUM_W-1:0] <= slot_dec);
+      end
+      slot_fits = slot_room[0];
+      for (j = 0; j < RL_SLOTS; j = j + 1) begin
+        slot_fits = slot_fits & (~match_node[0][j] | slot_room[j+1]);
+      end
+      free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
+
+      // Underflow goes to an error flop, so a plain sum serves
+      slot_match_bits = 16'd0;
+      slot_match_bits[INC_EVENTS-1:0] = slot_match;
+      slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count} +
+                   {{(SUM_W - 5) {1'b0}}, ones16(slot_match_bits)};
       slot_under[s] = al_pend_dec_valid_q[s] && (slot_total < slot_dec);
-      free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] &&
-                      (slot_count != {COUNT_W{1'b0}}) && (slot_total <= slot_dec);
     end
   end
 

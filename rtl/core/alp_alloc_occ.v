@@ -38,13 +38,46 @@ module alp_alloc_occ (
   output [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
   output [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
 
+  // Balanced population count over the entries of a bank. The counts feed
+  // the write buffer's ready and the power manager in the same cycle, where
+  // a chain of adders does not fit.
+  function [6:0] ones64;
+    input [63:0] bits;
+    reg [63:0] pair;
+    reg [47:0] quad;
+    reg [31:0] oct;
+    reg [19:0] hex;
+    reg [11:0] half;
+    integer i;
+    begin
+      for (i = 0; i < 32; i = i + 1) begin
+        pair[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      end
+      for (i = 0; i < 16; i = i + 1) begin
+        quad[3*i+:3] = {1'b0, pair[4*i+:2]} + {1'b0, pair[4*i+2+:2]};
+      end
+      for (i = 0; i < 8; i = i + 1) begin
+        oct[4*i+:4] = {1'b0, quad[6*i+:3]} + {1'b0, quad[6*i+3+:3]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        hex[5*i+:5] = {1'b0, oct[8*i+:4]} + {1'b0, oct[8*i+4+:4]};
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        half[6*i+:6] = {1'b0, hex[10*i+:5]} + {1'b0, hex[10*i+5+:5]};
+      end
+      ones64 = {1'b0, half[5:0]} + {1'b0, half[11:6]};
+    end
+  endfunction
+
   // LIVE COUNTS
   reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] bank_live;
   reg [NUM_BANKS*OCC_W-1:0] bank_awaiting;
   reg [TOTAL_W-1:0] bank_total[0:NUM_BANKS-1];
   reg [NUM_BANKS*NUM_THREADS-1:0] bank_owned;
   reg [OCC_W-1:0] live_count;
-  reg [OCC_W-1:0] await_count;
+  reg [63:0] live_bits;
+  reg [63:0] await_bits;
+  reg [6:0] bits_count;
   integer b;
   integer t;
   integer e;
@@ -56,21 +89,23 @@ module alp_alloc_occ (
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       bank_total[b] = {TOTAL_W{1'b0}};
       for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        live_count = {OCC_W{1'b0}};
+        live_bits = 64'd0;
         for (e = 0; e < BANK_REGS; e = e + 1) begin
-          live_count = live_count + {{(OCC_W - 1) {1'b0}},
-                                     al_live[b*BANK_STRIDE+e] &&
-                                     (al_owner[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])};
+          live_bits[e] = al_live[b*BANK_STRIDE+e] &&
+                         (al_owner[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
         end
+        bits_count = ones64(live_bits);
+        live_count = bits_count[OCC_W-1:0];
         bank_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = live_count;
         bank_owned[b*NUM_THREADS+t] = (live_count != {OCC_W{1'b0}});
         bank_total[b] = bank_total[b] + {1'b0, live_count};
       end
-      await_count = {OCC_W{1'b0}};
+      await_bits = 64'd0;
       for (e = 0; e < BANK_REGS; e = e + 1) begin
-        await_count = await_count + {{(OCC_W - 1) {1'b0}}, al_live[b*BANK_STRIDE+e] && !al_written[b*BANK_STRIDE+e]};
+        await_bits[e] = al_live[b*BANK_STRIDE+e] && !al_written[b*BANK_STRIDE+e];
       end
-      bank_awaiting[b*OCC_W+:OCC_W] = await_count;
+      bits_count = ones64(await_bits);
+      bank_awaiting[b*OCC_W+:OCC_W] = bits_count[OCC_W-1:0];
     end
   end
 

@@ -56,7 +56,7 @@ module alp_ckpt (
 
   // RESERVATION
   input [THREAD_W-1:0] rn_ck_tid;
-  output [CKPT_PER_GROUP-1:0] ck_avail_valid;
+  output [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;  // per thread
   output [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   input [CKPT_PER_GROUP-1:0] rn_ck_reserve;
 
@@ -507,7 +507,7 @@ module alp_ckpt (
   endgenerate
 
   // OUTPUTS
-  assign ck_avail_valid = avail_valid;
+  assign ck_avail_valid = ck_offer_ok_q;
   assign ck_avail_id = ck_offer_id_q;
   assign ck_restore_valid = restore_valid;
   assign ck_walk_busy = ck_walk_active_q | walk_start;

@@ -182,7 +182,7 @@ module alp_rename (
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_acc_tag;
 
   // CHECKPOINTS
-  input [CKPT_PER_GROUP-1:0] ck_avail_valid;
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;  // per thread
   input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   output [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   output [CKPT_PER_GROUP-1:0] rn_ck_write;
@@ -350,9 +350,17 @@ module alp_rename (
   // The candidate need is an upper bound, so no map or count read is on
   // this path. Offers and checkpoint ids are thermometer coded.
   reg [RN_CREDIT_W-1:0] credit_q;
+  reg [CKPT_PER_GROUP-1:0] ck_avail;
   reg int_ok;
   reg fp_ok;
   reg ck_ok;
+
+  always @* begin
+    ck_avail = ck_avail_valid[0+:CKPT_PER_GROUP];
+    for (t = 1; t < NUM_THREADS; t = t + 1) begin
+      if (pick_tid == t[THREAD_W-1:0]) ck_avail = ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+    end
+  end
 
   always @* begin
     int_ok = 1'b1;
@@ -363,7 +371,7 @@ module alp_rename (
       if ((rn1_need_fp > k[RN_CNT_W-1:0]) && !al_fp_cand_valid[k]) fp_ok = 1'b0;
     end
     for (k = 0; k < CKPT_PER_GROUP; k = k + 1) begin
-      if ((rn1_branches > k[BR_CNT_W-1:0]) && !ck_avail_valid[k]) ck_ok = 1'b0;
+      if ((rn1_branches > k[BR_CNT_W-1:0]) && !ck_avail[k]) ck_ok = 1'b0;
     end
   end
   wire credit_ok = (credit_q != {RN_CREDIT_W{1'b0}});

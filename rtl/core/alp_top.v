@@ -286,7 +286,7 @@ module alp_top (
   wire al_fp_err_wfree;
 
   // CHECKPOINTS
-  wire [CKPT_PER_GROUP-1:0] ck_avail_valid;
+  wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
   wire [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   wire [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   wire [CKPT_PER_GROUP-1:0] rn_ck_write;

@@ -3,7 +3,7 @@ bind alp_ckpt alp_ckpt_sva u_ckpt_sva (
     .clk             (clk),
     .rst_n           (rst_n),
     .rn_ck_tid       (rn_ck_tid),
-    .ck_avail_valid  (ck_avail_valid),
+    .ck_avail_valid  (avail_valid),
     .ck_avail_id     (ck_avail_id),
     .rn_ck_reserve   (rn_ck_reserve),
     .rn_ck_write     (rn_ck_write),

@@ -57,6 +57,7 @@ module alp_ckpt_formal (
   // Map contents play no part in ownership, so the checkpoint maps written
   // are left open and fall out of the proof.
   wire [CKPT_PER_GROUP*MAP_BITS-1:0] rn_ck_write_map;
+  wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_ok;
   wire [CKPT_PER_GROUP-1:0] ck_avail_valid;
   wire [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   wire [NUM_THREADS-1:0] ck_restore_valid;
@@ -69,12 +70,13 @@ module alp_ckpt_formal (
   wire ck_err;
 
   assign rn_ck_write_map = '0;
+  assign ck_avail_valid = ck_avail_ok[rn_ck_tid*CKPT_PER_GROUP+:CKPT_PER_GROUP];
 
   alp_ckpt u_ckpt (
       .clk             (clk),
       .rst_n           (rst_n),
       .rn_ck_tid       (rn_ck_tid),
-      .ck_avail_valid  (ck_avail_valid),
+      .ck_avail_valid  (ck_avail_ok),
       .ck_avail_id     (ck_avail_id),
       .rn_ck_reserve   (rn_ck_reserve),
       .rn_ck_write     (rn_ck_write),

@@ -156,7 +156,7 @@ class Bench {
   int dut_offer_count() {
     settle();
     int n = 0;
-    for (int i = 0; i < CKPT_PER_GROUP; i++) n += (int)get(dut->ck_avail_valid, i, 1);
+    for (int i = 0; i < CKPT_PER_GROUP; i++) n += (int)get(dut->ck_avail_valid, in.tid * CKPT_PER_GROUP + i, 1);
     return n;
   }
   int dut_offer_id(int i) {
@@ -200,7 +200,7 @@ class Bench {
     CkOut e = model.outputs(in);
     int n = (int)e.avail_id.size();
     for (int i = 0; i < CKPT_PER_GROUP; i++) {
-      bool dv = get(dut->ck_avail_valid, i, 1) != 0;
+      bool dv = get(dut->ck_avail_valid, in.tid * CKPT_PER_GROUP + i, 1) != 0;
       if (dv != (i < n)) fail("ck_avail_valid[%d] %d, model %d (thread %d)", i, dv, i < n, in.tid);
       int id = (int)get(dut->ck_avail_id, i * CKPT_W, CKPT_W);
       if (dv && i < n && id != e.avail_id[i]) fail("ck_avail_id[%d] %d, model %d", i, id, e.avail_id[i]);

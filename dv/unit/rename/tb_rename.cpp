@@ -766,7 +766,7 @@ struct Bench {
                     bool res = gb(d.rn_ck_reserve, c, 1);
                     int id = (int)gb(d.ck_avail_id, c * CKPT_W, CKPT_W);
                     CHECK(res == (c < nbr), "reserve %d is %d for %d branches", c, res, nbr);
-                    CHECK(!res || gb(d.ck_avail_valid, c, 1), "reserve of an id not offered");
+                    CHECK(!res || gb(d.ck_avail_valid, pick_tid * CPG + c, 1), "reserve of an id not offered");
                     rn2_ck[c] = id;
                     if (res) {
                         CHECK(!live_ck.count(id), "checkpoint %d reserved while live", id);

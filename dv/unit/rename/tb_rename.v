@@ -160,7 +160,7 @@ module tb_rename (
   input [RL_SLOTS-1:0] rl_fp;
   input [RL_SLOTS*LREG_W-1:0] rl_lreg;
   input [RL_SLOTS*TAG_W-1:0] rl_tag;
-  output [CKPT_PER_GROUP-1:0] ck_avail_valid;
+  output [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
   output [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   output [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   output [NUM_THREADS-1:0] ck_walk_busy;
