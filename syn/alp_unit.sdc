@@ -50,6 +50,10 @@ set border_split {
     alp_wbuf pm_bank_wr_ok 900 {bank state flops of the power manager}
     alp_wbuf pm_bank_closing 900 {bank state flops of the power manager}
     alp_rdarb pm_bank_rd_ok 900 {bank state flops of the power manager}
+    alp_ckpt ck_avail_valid 900 {checkpoint offer flops}
+    alp_ckpt ck_avail_id 900 {checkpoint offer flops}
+    alp_rename ck_avail_valid 900 {checkpoint offer flops}
+    alp_rename ck_avail_id 900 {checkpoint offer flops}
     alp_wbuf wb_wb1_valid 900 {WB1 flops}
     alp_wbuf wb_wb1_tag 900 {WB1 flops}
     alp_wbuf wb_wb1_data 900 {WB1 flops}
