@@ -81,7 +81,9 @@ every eighth cycle. The considered group advances when all of these hold:
 
 - each class has at least as many candidates as its need, the slots with a
   destination of that class that are not zero idioms
-- the checkpoint unit offers as many ids as the group has branches
+- the checkpoint unit offers the thread as many ids as the group has branches
+  (the offer of each thread comes from flops, and rename selects it by the
+  picked thread)
 - a credit is free
 - its thread has no redirect in this cycle and is not walking
 

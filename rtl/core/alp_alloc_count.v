@@ -243,6 +243,10 @@ module alp_alloc_count (
   // COUNT READ PORT
   // A read matches its own tag against the pending events and adds them to
   // the stored count, so it does not wait for the update of every register.
+  // The sum is worked out for every stored value while the stored count is
+  // still on its way through the read mux, which then picks one at the end.
+  localparam COUNT_VALUES = 1 << COUNT_W;
+
   reg [RN_WIDTH*COUNT_W-1:0] read_count;
   reg [TAG_W-1:0] read_tag;
   reg [15:0] read_inc_bits;
@@ -250,9 +254,12 @@ module alp_alloc_count (
   reg [SUM_W-1:0] read_inc;
   reg [SUM_W-1:0] read_dec;
   reg [SUM_W-1:0] read_total;
+  reg [COUNT_W-1:0] read_stored;
+  reg [COUNT_W-1:0] read_case;
   reg [COUNT_W-1:0] read_eff;
   integer rd;
   integer ev;
+  integer cv;
 
   always @* begin
     for (rd = 0; rd < RN_WIDTH; rd = rd + 1) begin
@@ -265,15 +272,25 @@ module alp_alloc_count (
       for (ev = 0; ev < RL_SLOTS; ev = ev + 1) begin
         read_dec_bits[ev] = al_pend_dec_valid_q[ev] && (al_pend_dec_tag_q[ev*TAG_W+:TAG_W] == read_tag);
       end
-      read_inc   = {{(SUM_W - 5) {1'b0}}, ones16(read_inc_bits)};
-      read_dec   = {{(SUM_W - 5) {1'b0}}, ones16(read_dec_bits)};
-      read_total = {{(SUM_W - COUNT_W) {1'b0}}, count_word[read_tag]} + read_inc;
-      if (!is_reg[read_tag] || (read_total < read_dec)) begin
+      read_inc = {{(SUM_W - 5) {1'b0}}, ones16(read_inc_bits)};
+      read_dec = {{(SUM_W - 5) {1'b0}}, ones16(read_dec_bits)};
+      read_stored = count_word[read_tag];
+      read_eff = {COUNT_W{1'b0}};
+      for (cv = 0; cv < COUNT_VALUES; cv = cv + 1) begin
+        read_total = cv[SUM_W-1:0] + read_inc;
+        if (read_total < read_dec) begin
+          read_case = {COUNT_W{1'b0}};
+        end else if (read_total - read_dec > {{(SUM_W - COUNT_W) {1'b0}}, COUNT_MAX}) begin
+          read_case = COUNT_MAX;
+        end else begin
+          read_case = read_total[COUNT_W-1:0] - read_dec[COUNT_W-1:0];
+        end
+        if (read_stored == cv[COUNT_W-1:0]) begin
+          read_eff = read_case;
+        end
+      end
+      if (!is_reg[read_tag]) begin
         read_eff = {COUNT_W{1'b0}};
-      end else if (read_total - read_dec > {{(SUM_W - COUNT_W) {1'b0}}, COUNT_MAX}) begin
-        read_eff = COUNT_MAX;
-      end else begin
-        read_eff = read_total[COUNT_W-1:0] - read_dec[COUNT_W-1:0];
       end
       read_count[rd*COUNT_W+:COUNT_W] = read_eff;
     end

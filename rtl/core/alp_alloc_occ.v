@@ -38,34 +38,54 @@ module alp_alloc_occ (
   output [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
   output [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
 
-  // Balanced population count over the entries of a bank. The counts feed
-  // the write buffer's ready and the power manager in the same cycle, where
-  // a chain of adders does not fit.
-  function [6:0] ones64;
+  // Population count over the entries of a bank as a carry-save tree, so
+  // that each level is one full adder deep and only the last add carries.
+  // The counts feed the write buffer's ready and the power manager in the
+  // same cycle, where a chain or a tree of ripple adders does not fit.
+  localparam SUM_BITS = OCC_W;  // sums modulo 64 are exact up to the bank size
+  localparam TREE_LEVELS = 10;  // three words to two per level, 64 down to 2
+
+  function [SUM_BITS-1:0] ones64;
     input [63:0] bits;
-    reg [63:0] pair;
-    reg [47:0] quad;
-    reg [31:0] oct;
-    reg [19:0] hex;
-    reg [11:0] half;
-    integer i;
+    reg [64*SUM_BITS-1:0] word;
+    reg [64*SUM_BITS-1:0] next;
+    reg [SUM_BITS-1:0] first;
+    reg [SUM_BITS-1:0] second;
+    reg [SUM_BITS-1:0] third;
+    integer words;
+    integer groups;
+    integer level;
+    integer k;
     begin
-      for (i = 0; i < 32; i = i + 1) begin
-        pair[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      word = {(64 * SUM_BITS) {1'b0}};
+      for (k = 0; k < 64; k = k + 1) begin
+        word[k*SUM_BITS] = bits[k];
       end
-      for (i = 0; i < 16; i = i + 1) begin
-        quad[3*i+:3] = {1'b0, pair[4*i+:2]} + {1'b0, pair[4*i+2+:2]};
+      words = BANK_REGS;
+      for (level = 0; level < TREE_LEVELS; level = level + 1) begin
+        next   = {(64 * SUM_BITS) {1'b0}};
+        groups = 0;
+        for (k = 0; k < 21; k = k + 1) begin
+          if (3 * k + 2 < words) groups = k + 1;
+        end
+        for (k = 0; k < 21; k = k + 1) begin
+          if (k < groups) begin
+            first = word[(3*k)*SUM_BITS+:SUM_BITS];
+            second = word[(3*k+1)*SUM_BITS+:SUM_BITS];
+            third = word[(3*k+2)*SUM_BITS+:SUM_BITS];
+            next[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+            next[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+          end
+        end
+        for (k = 0; k < 64; k = k + 1) begin
+          if ((k >= 3 * groups) && (k < words)) begin
+            next[(k-groups)*SUM_BITS+:SUM_BITS] = word[k*SUM_BITS+:SUM_BITS];
+          end
+        end
+        words = words - groups;
+        word  = next;
       end
-      for (i = 0; i < 8; i = i + 1) begin
-        oct[4*i+:4] = {1'b0, quad[6*i+:3]} + {1'b0, quad[6*i+3+:3]};
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        hex[5*i+:5] = {1'b0, oct[8*i+:4]} + {1'b0, oct[8*i+4+:4]};
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        half[6*i+:6] = {1'b0, hex[10*i+:5]} + {1'b0, hex[10*i+5+:5]};
-      end
-      ones64 = {1'b0, half[5:0]} + {1'b0, half[11:6]};
+      ones64 = word[0+:SUM_BITS] + word[SUM_BITS+:SUM_BITS];
     end
   endfunction
 
@@ -77,7 +97,6 @@ module alp_alloc_occ (
   reg [OCC_W-1:0] live_count;
   reg [63:0] live_bits;
   reg [63:0] await_bits;
-  reg [6:0] bits_count;
   integer b;
   integer t;
   integer e;
@@ -94,8 +113,7 @@ module alp_alloc_occ (
           live_bits[e] = al_live[b*BANK_STRIDE+e] &&
                          (al_owner[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
         end
-        bits_count = ones64(live_bits);
-        live_count = bits_count[OCC_W-1:0];
+        live_count = ones64(live_bits);
         bank_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = live_count;
         bank_owned[b*NUM_THREADS+t] = (live_count != {OCC_W{1'b0}});
         bank_total[b] = bank_total[b] + {1'b0, live_count};
@@ -104,8 +122,7 @@ module alp_alloc_occ (
       for (e = 0; e < BANK_REGS; e = e + 1) begin
         await_bits[e] = al_live[b*BANK_STRIDE+e] && !al_written[b*BANK_STRIDE+e];
       end
-      bits_count = ones64(await_bits);
-      bank_awaiting[b*OCC_W+:OCC_W] = bits_count[OCC_W-1:0];
+      bank_awaiting[b*OCC_W+:OCC_W] = ones64(await_bits);
     end
   end
 

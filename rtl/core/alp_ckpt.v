@@ -368,16 +368,47 @@ module alp_ckpt (
   end
 
   // CHECKPOINT STORE WRITE
-  // Only a checkpoint that its writer's thread holds is written.
+  // A write is checked against the owner in the cycle it arrives and lands
+  // in the store one cycle later. The maps come out of RN2 late in the
+  // cycle and the store select fans out to every checkpoint, so the two are
+  // kept in separate cycles. Only a checkpoint that its writer's thread
+  // holds is written.
+  reg [CKPT_PER_GROUP-1:0] write_ok;
+  reg [CKPT_PER_GROUP-1:0] ck_wr_valid_q;
+  reg [CKPT_PER_GROUP*CKPT_W-1:0] ck_wr_id_q;
+  reg [CKPT_PER_GROUP*MAP_BITS-1:0] ck_wr_map_q;
+
+  always @* begin : b_write_check
+    integer s;
+    reg [CKPT_W-1:0] id;
+    for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+      id = rn_ck_write_id[s*CKPT_W+:CKPT_W];
+      write_ok[s] = rn_ck_write[s] && ck_live_q[id] &&
+                    (ck_owner_q[id*THREAD_W+:THREAD_W] == rn_ck_write_tid);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_wr_valid_q <= {CKPT_PER_GROUP{1'b0}};
+    end else begin
+      ck_wr_valid_q <= write_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    ck_wr_id_q  <= rn_ck_write_id;
+    ck_wr_map_q <= rn_ck_write_map;
+  end
+
   always @* begin : b_store_write
     integer s;
     reg [CKPT_W-1:0] id;
     store_we   = {NUM_CKPTS{1'b0}};
     store_slot = {(NUM_CKPTS * CKPT_PER_GROUP) {1'b0}};
     for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
-      id = rn_ck_write_id[s*CKPT_W+:CKPT_W];
-      if (rn_ck_write[s] && ck_live_q[id] &&
-          (ck_owner_q[id*THREAD_W+:THREAD_W] == rn_ck_write_tid)) begin
+      id = ck_wr_id_q[s*CKPT_W+:CKPT_W];
+      if (ck_wr_valid_q[s]) begin
         store_we[id] = 1'b1;
         store_slot[id*CKPT_PER_GROUP+:CKPT_PER_GROUP] = {CKPT_PER_GROUP{1'b0}};
         store_slot[id*CKPT_PER_GROUP+s] = 1'b1;
@@ -454,10 +485,10 @@ module alp_ckpt (
       reg [MAP_BITS-1:0] store_data;
       integer gk;
       always @* begin
-        store_data = rn_ck_write_map[0+:MAP_BITS];
+        store_data = ck_wr_map_q[0+:MAP_BITS];
         for (gk = 0; gk < CKPT_PER_GROUP; gk = gk + 1) begin
           if (store_slot[gc*CKPT_PER_GROUP+gk]) begin
-            store_data = rn_ck_write_map[gk*MAP_BITS+:MAP_BITS];
+            store_data = ck_wr_map_q[gk*MAP_BITS+:MAP_BITS];
           end
         end
       end
@@ -501,8 +532,21 @@ module alp_ckpt (
         end
       end
 
-      assign ck_restore_map[gt*MAP_BITS+:MAP_BITS] =
-          ck_map_q[redir_ckpt[gt*CKPT_W+:CKPT_W]*MAP_BITS+:MAP_BITS];
+      // A restore in the cycle before the store write takes the map from
+      // the write register.
+      reg [MAP_BITS-1:0] restore_map;
+      integer gw;
+
+      always @* begin
+        restore_map = ck_map_q[redir_ckpt[gt*CKPT_W+:CKPT_W]*MAP_BITS+:MAP_BITS];
+        for (gw = 0; gw < CKPT_PER_GROUP; gw = gw + 1) begin
+          if (ck_wr_valid_q[gw] && (ck_wr_id_q[gw*CKPT_W+:CKPT_W] == redir_ckpt[gt*CKPT_W+:CKPT_W])) begin
+            restore_map = ck_wr_map_q[gw*MAP_BITS+:MAP_BITS];
+          end
+        end
+      end
+
+      assign ck_restore_map[gt*MAP_BITS+:MAP_BITS] = restore_map;
     end
   endgenerate
 
