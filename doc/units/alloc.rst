@@ -225,6 +225,9 @@ port. We keep them inside the cycle as follows:
 * The free broadcast compares the pending increments of a released tag with
   the room left below its release total, both thermometer coded, so no sum of
   increments lies ahead of the units that drop a freed register.
+* The occupancy and awaiting counts of a bank are carry-save trees of full
+  adders with one carry add at the end, because the write buffer and the
+  power manager use them in the same cycle.
 * The kept-entry search and every sum of the picker are thermometer coded
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,
@@ -250,5 +253,8 @@ Small      FP     +480.9            +331.9            count read port
 The group capacity output is registered and takes no part in these paths.
 The layout estimate of the large integer class is small. Its worst path is
 the count read port (``rn_cnt_tag`` to ``al_cnt``), which adds the pending
-events of the read tag to its stored count within the cycle. If the margin
-is lost after placement, that port is the one to split.
+events of the read tag to its stored count within the cycle. The port works
+out the result for each of the eight stored values while the stored count
+passes the read multiplexer, and the stored count then selects one. The unit
+figures above were taken before that change and before the occupancy counts
+became carry-save trees, and were not run again.

@@ -74,8 +74,12 @@ Write, resolve and restore
 --------------------------
 
 ``rn_ck_write[i]`` stores ``rn_ck_write_map`` slot ``i`` into checkpoint
-``rn_ck_write_id[i]`` at the edge, but only when that checkpoint is live and
-owned by ``rn_ck_write_tid``.
+``rn_ck_write_id[i]``, but only when that checkpoint is live and owned by
+``rn_ck_write_tid`` in the cycle of the write. The check is made in that
+cycle and the map is held in a write register for one cycle before it enters
+the store, because the maps leave RN2 late in the cycle. A restore of the
+checkpoint in the cycle after the write takes its map from the write
+register, so the delay cannot be seen at the ports.
 
 A resolution (``br_valid[i]``) frees its checkpoint at the edge. Up to
 ``BR_RESOLVE`` resolutions are taken per cycle.
@@ -184,4 +188,6 @@ The longest path runs from ``redir_ckpt`` through the age-matrix row select,
 the free mask, the next live vector, the free-id search and the reserve
 arithmetic into the offer registers, about 25 gate levels. The restore map is
 a 16-to-1 multiplexer of 576 bits per thread on the way to the rename map
-tables.
+tables, with the write register ahead of it. The store write starts from the
+write register, so the late maps of RN2 and the store select, which fans out
+to every checkpoint, sit in separate cycles.
