@@ -54,6 +54,8 @@ set border_split {
     alp_ckpt ck_avail_id 900 {checkpoint offer flops}
     alp_rename ck_avail_valid 900 {checkpoint offer flops}
     alp_rename ck_avail_id 900 {checkpoint offer flops}
+    alp_ckpt ck_restore_map 1600 {ends in the rename map flops}
+    alp_rename ck_restore_map 1600 {ends in the rename map flops, through the checkpoint restore mux}
     alp_wbuf wb_wb1_valid 900 {WB1 flops}
     alp_wbuf wb_wb1_tag 900 {WB1 flops}
     alp_wbuf wb_wb1_data 900 {WB1 flops}
