@@ -189,12 +189,12 @@ have not been laid out.
 | Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|
 | alp_top small, whole | 275,884 | +44.4 | +9.6 | 0 | 0 | proved |
-| alp_csr large | 5,024 | +882.9 | +17.6 | 0 | 0 | proved |
-| alp_pwrmgr large | 7,904 | -196.0 | +8.4 | 0 | 0 | proved |
-| alp_rdarb fp large | 22,023 | -277.0 | +8.8 | 0 | 0 | proved |
-| alp_wbuf fp large | 20,612 | -1,152.0 | +11.8 | 0 | 0 | proved |
-| alp_wbuf int large | 29,972 | -1,200.9 | +8.5 | 0 | 0 | proved |
-| alp_rdarb int large | 40,491 | -162.9 | +13.5 | 0 | 0 | proved |
+| alp_csr large | 5,046 | +884.9 | +15.8 | 0 | 0 | proved |
+| alp_pwrmgr large | 8,306 | +57.0 | +8.7 | 0 | 0 | proved |
+| alp_rdarb fp large | 20,128 | +103.7 | +11.1 | 0 | 0 | proved |
+| alp_wbuf fp large | 18,920 | +28.7 | +12.3 | 0 | 0 | proved |
+| alp_wbuf int large | 29,525 | +14.3 | +13.1 | 0 | 0 | proved |
+| alp_rdarb int large | 42,460 | +46.6 | +16.4 | 0 | 0 | proved |
 | alp_ckpt large | 71,496 | -215.5 | +15.2 | 0 | 0 | proved |
 
 The synthesized netlist of the small build passes the top-level test
@@ -238,11 +238,12 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   its thread's redirect or the cycle after can trip it.
 - Timing is not closed on ideal clocks at the top level (paths from the
   allocator into the rename advance decision and the checkpoint offer), nor
-  for `alp_wbuf` int on the large build (-13 ps). Six large units fail setup
-  in layout on paths that run through the unit from one border to another,
-  which the unit border budget of 1,250 ps per side has no room for (table
-  above, `dv/known_failures.txt`). The large allocator, register cache,
-  rename and register file units have not been laid out.
+  for `alp_wbuf` int on the small build against the unit border splits
+  (-27.7 ps). The allocator's release valid bits settle later than their
+  border split, so the chain from the allocator through the writeback buffer
+  into the register file does not fit one period (`dv/known_failures.txt`).
+  The large allocator, register cache, rename and register file units have
+  not been laid out.
 - Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
   its unit testbench and its equivalence proof did not finish. The M12 proof
   holds from power-up with every register at zero, not from other power-up
