@@ -73,7 +73,8 @@ and follow three rules:
 - A net driven straight from a flop gets a small t (700 to 900 ps), which
   leaves the driver room for its clock tree, clock to output and fan-out.
 - A net that ends in a flop or an array write of the receiver gets a large
-  t (2,150 ps for the array write ports).
+  t (2,150 ps for the array write ports, 1,600 ps for the checkpoint
+  restore maps, which end in the rename map flops).
 - A net on a path that runs through a unit gets the t that the chain needs.
   The operand tags pass straight through the read arbiter to the register
   cache and the write queue (t = 850 ps), whose lookups answer at
@@ -139,6 +140,7 @@ alp_wbuf-fp-large    18,920    2,281.8     61.0%  +28.7     +35.8    +223.0    +
 alp_wbuf-int-large   29,525    3,504.7     61.7%  +14.3     +44.1    +210.3    +13.1    0    0         pass         04122ad
 alp_rdarb-fp-large   20,128    2,341.3     64.9%  +103.7    +30.9    +181.1    +11.1    0    0         pass         04122ad
 alp_rdarb-int-large  42,460    4,811.7     69.0%  +46.6     +57.0    +164.8    +16.4    0    0         pass         04122ad
+alp_ckpt-large       73,438    9,947.7     60.4%  +221.5    +64.5    +445.5    +18.7    0    0         pass         bb3a4b1
 ===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -158,6 +160,11 @@ With the split table each of them fits, and the units pass at both corners.
 The power manager failed by 196 ps from the write enables to the bank clock
 enables. The clock enables now come from flops that are set a cycle ahead
 of every write, and the unit passes.
+
+The checkpoint unit failed by 216 ps from the rename thread to the
+checkpoint-available output, a path from rename back to rename. The offers
+now come from flops, one set per thread, and the restore maps, which end in
+the rename map flops, have a split of 1,600 ps. The unit passes.
 
 The integer writeback buffer missed the ideal-clock figure of unit
 synthesis from the release valid bits to its ready flop (-18.9 ps with the

@@ -195,7 +195,7 @@ have not been laid out.
 | alp_wbuf fp large | 18,920 | +28.7 | +12.3 | 0 | 0 | proved |
 | alp_wbuf int large | 29,525 | +14.3 | +13.1 | 0 | 0 | proved |
 | alp_rdarb int large | 42,460 | +46.6 | +16.4 | 0 | 0 | proved |
-| alp_ckpt large | 71,496 | -215.5 | +15.2 | 0 | 0 | proved |
+| alp_ckpt large | 73,438 | +221.5 | +18.7 | 0 | 0 | proved |
 
 The synthesized netlist of the small build passes the top-level test
 `rand_init_small` with every operand checked, and leaves reset from unknown
