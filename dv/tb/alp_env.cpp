@@ -306,11 +306,15 @@ void AlpEnv::observe_replays() {
     bool replayed = false;
     bool conflict = false;
     bool miss = false;
+    bool held = false;
     for (auto& sr : rec.slots) {
       if (sr.u != p) continue;
       const bool r = (replay[sr.cls] >> sr.slot) & 1;
       bool slot_miss = false;
-      for (auto& op : sr.ops) slot_miss |= op.bus_miss;
+      for (auto& op : sr.ops) {
+        slot_miss |= op.bus_miss;
+        held |= op.held;
+      }
       if (slot_miss && !r)
         fail("slot " + std::to_string(sr.slot) + " with an unmatched bus hint not replayed (seq " +
              std::to_string(p->seq) + ")");
@@ -326,6 +330,7 @@ void AlpEnv::observe_replays() {
       stats_.replays++;
       if (conflict) stats_.conflict_replays++;
       if (miss) stats_.hint_replays++;
+      if (held) stats_.hint_replays_held++;
       u.attempts++;
       u.issue_cycle = -1;
       const int bound = retry_bound(u);
@@ -402,6 +407,48 @@ void AlpEnv::observe_data() {
 }
 
 // WRITEBACK
+// Results of one bank are held until wb_bunch of them are ready, or the oldest
+// has waited wb_bunch_wait cycles, and then go out ahead of every other result
+// on all ports until none is left. The bank is then the one with the most
+// registers awaiting results.
+void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
+  const int bank = bunch_bank_[cls];
+  int held = 0;
+  long oldest = cycle_;
+  for (auto& p : list)
+    if (cfg_->bank_of(p->dst_tag) == bank) {
+      held++;
+      oldest = std::min(oldest, p->exec_ready);
+    }
+  if (bunch_open_[cls] && held == 0) {
+    bunch_open_[cls] = false;
+    std::vector<int> due(cfg_->num_banks, 0);
+    for (auto& p : exec_)
+      if (!p->squashed && p->wb_cycle < 0 && p->d.dst.fp == cls && cfg_->tag_in_range(cls, p->dst_tag))
+        due[cfg_->bank_of(p->dst_tag)]++;
+    bunch_bank_[cls] = static_cast<int>(std::max_element(due.begin(), due.end()) - due.begin());
+    return;
+  }
+  if (!bunch_open_[cls] && held > 0 && (held >= k_.wb_bunch || cycle_ - oldest >= k_.wb_bunch_wait)) {
+    bunch_open_[cls] = true;
+    stats_.wb_bunches++;
+    stats_.wb_bunch_max = std::max<long>(stats_.wb_bunch_max, held);
+  }
+  if (bunch_open_[cls])
+    std::stable_partition(list.begin(), list.end(), [&](const UopP& p) { return cfg_->bank_of(p->dst_tag) == bank; });
+}
+
+// In a burst of the stalled thread, the bank with the most of its results goes first
+void AlpEnv::burst_order(std::vector<UopP>& list) {
+  std::vector<int> count(cfg_->num_banks, 0);
+  for (auto& p : list)
+    if (p->tid == k_.power.lm_thread) count[cfg_->bank_of(p->dst_tag) % cfg_->num_banks]++;
+  const int bank = static_cast<int>(std::max_element(count.begin(), count.end()) - count.begin());
+  std::stable_partition(list.begin(), list.end(), [&](const UopP& p) {
+    return p->tid == k_.power.lm_thread && cfg_->bank_of(p->dst_tag) == bank;
+  });
+}
+
 void AlpEnv::drive_writeback() {
   accepted_now_.clear();
   accepted_results_.clear();
@@ -432,10 +479,14 @@ void AlpEnv::drive_writeback() {
     std::sort(list.begin(), list.end(), [](const UopP& a, const UopP& b) {
       return a->exec_ready != b->exec_ready ? a->exec_ready < b->exec_ready : a->seq < b->seq;
     });
+    if (k_.wb_bunch > 0) bunch_order(c, list);
+    if (stall_on_ && k_.power.lm_wb_burst > 0 && k_.power.lm_burst_bank) burst_order(list);
     int port = 0;
     for (auto& p : list) {
       if (port >= cfg_->wb_ports[c]) break;
-      if (chance(k_.wb_hold)) continue;
+      const bool bunched = k_.wb_bunch > 0 && cfg_->bank_of(p->dst_tag) == bunch_bank_[c];
+      if (bunched && !bunch_open_[c]) continue;
+      if (!bunched && chance(k_.wb_hold)) continue;
       if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
       if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
       if (c)
@@ -450,6 +501,7 @@ void AlpEnv::drive_writeback() {
         put_field(top_->wb_int_data, port * 64, 64, p->d.value);
       }
       port++;
+      if (!wb_rdy_[c]) presented_wb_.push_back({c, p->dst_tag});
       if (wb_rdy_[c]) {
         accepted_now_.insert({c, p->dst_tag});
         accepted_results_.push_back(p);
@@ -887,6 +939,13 @@ void AlpEnv::drive_issue() {
       } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
         op.hint = 1;
         op.bus_miss = true;
+      } else if (std::find(presented_wb_.begin(), presented_wb_.end(), std::make_pair(cls, tag)) !=
+                     presented_wb_.end() &&
+                 chance(k_.held_bus_hint)) {
+        // producer on the bus while writeback ready is low
+        op.hint = 1;
+        op.bus_miss = true;
+        op.held = true;
       } else if (prod && prod->exec_ready >= cycle_ + 1 && prod->exec_ready <= cycle_ + 2 && chance(k_.exec_hint)) {
         op.hint = 2;
       } else {

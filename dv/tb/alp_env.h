@@ -37,6 +37,7 @@ struct EnvKnobs {
   bool wb_present_not_ready = true;
   double bus_hint = 0.7;
   double spec_bus_hint = 0.5;    // bus hint for a producer due but held
+  double held_bus_hint = 0.0;    // bus hint for a producer on the bus while writeback ready is low
   double exec_hint = 0.1;
   double zero_request = 0.3;
   int int_issue_limit = 99;
@@ -50,6 +51,7 @@ struct EnvKnobs {
   int max_attempts = 12;
   bool retry_timed = false;      // replayed micro-ops retried two cycles after issue, same slots
   bool cache_fp = true;
+  long cache_fp_toggle = 0;      // FP cache enable flipped over APB every N cycles, 0 off
   // parked rename groups
   int park_thread = -1;          // thread driven into checkpoint stalls, -1 off
   long park_wait = 800;          // longest wait for the parked state
@@ -77,6 +79,8 @@ struct EnvKnobs {
   PowerKnobs power;
   bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
   bool focus_busiest = false;    // writeback focus on the bank with the most results due, not in rotation
+  int wb_bunch = 0;              // results of one bank held back and sent together, 0 off
+  long wb_bunch_wait = 64;       // longest hold of a bunched result, cycles
 };
 
 struct EnvStats {
@@ -90,6 +94,7 @@ struct EnvStats {
   long replays = 0;
   long conflict_replays = 0;     // replays with no unmatched bus hint
   long hint_replays = 0;
+  long hint_replays_held = 0;    // ... with the producer presented while writeback ready was low
   long operands = 0;             // requested, excluding execution hints
   long operands_exec = 0;
   long operands_zero = 0;
@@ -109,6 +114,9 @@ struct EnvStats {
   long ckpt_stalls = 0;
   long resets = 0;
   long wb_ready_low = 0;         // cycles with writeback ready low
+  long wb_bunches = 0;           // bunches of one bank's results let go
+  long wb_bunch_max = 0;         // most results in one bunch when it was let go
+  long cache_fp_toggles = 0;
   long ready_low_cycles = 0;     // decode had no ready thread
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
@@ -199,6 +207,7 @@ class AlpEnv {
     int hint;
     bool bus_miss;
     long producer_wb;
+    bool held = false;           // producer presented while writeback ready is low
   };
   struct SlotRec {
     int cls;
@@ -225,6 +234,8 @@ class AlpEnv {
   void observe_replays();
   void observe_data();
   void drive_writeback();
+  void bunch_order(int cls, std::vector<UopP>& list);
+  void burst_order(std::vector<UopP>& list);
   void drive_redirects_and_commits();
   void drive_resolutions();
   void drive_decode();
@@ -347,6 +358,8 @@ class AlpEnv {
   bool rename_counted_ = false;
   int power_ack_resets_done_ = 0;
   int busy_focus_ = 0;
+  int bunch_bank_[2] = {0, 0};
+  bool bunch_open_[2] = {false, false};
 
   // APB
   std::deque<ApbOp> apb_queue_;

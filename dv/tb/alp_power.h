@@ -34,6 +34,7 @@ struct PowerKnobs {
   double lm_issue = 1.0;         // chance per cycle that the stalled thread issues
   int lm_result_early = 0;       // missing result arrives this many cycles before the stall ends
   long lm_wb_burst = 0;          // stalled thread's results held and sent together every N cycles
+  bool lm_burst_bank = false;    // ... the bank with the most of them first
   long hold_period = 0;          // commits of every thread held for hold_len of every hold_period cycles
   long hold_len = 0;
   long policy_toggle = 0;        // CTRL power enables rewritten every N cycles

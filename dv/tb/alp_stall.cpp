@@ -11,6 +11,7 @@ const uint32_t kBankStateFp = 0x024;
 const uint32_t kCntCtrl = 0x02C;
 const uint32_t kGateEn = 0x10;
 const uint32_t kRetEn = 0x20;
+const uint32_t kCacheFp = 0x08;
 const int kFirstPowerCounter = 14;
 }  // namespace
 
@@ -139,6 +140,26 @@ void AlpEnv::power_traffic() {
   hold_now_ = measuring_ && pk.hold_period > 0 && rel % pk.hold_period < pk.hold_len;
   if (!measuring_ || !traffic_) return;
   if (pk.state_reads > 0 && rel % pk.state_reads == 0 && apb_idle()) queue_state_read(false);
+  if (k_.cache_fp_toggle > 0 && rel > 0 && rel % k_.cache_fp_toggle == 0 && apb_idle()) {
+    // FP cache enable flipped, then read back
+    ctrl_value ^= kCacheFp;
+    const bool on = ctrl_value & kCacheFp;
+    ApbOp w;
+    w.write = true;
+    w.addr = kCtrl;
+    w.data = ctrl_value;
+    w.done = [this, on](uint32_t, bool) { k_.cache_fp = on; };
+    apb(w);
+    ApbOp r;
+    r.addr = kCtrl;
+    const uint32_t want = ctrl_value;
+    r.done = [this, want](uint32_t data, bool) {
+      if (data != want) fail("CTRL reads " + std::to_string(data) + " after the FP cache toggle, expected " +
+                             std::to_string(want));
+    };
+    apb(r);
+    stats_.cache_fp_toggles++;
+  }
   if (pk.policy_toggle > 0 && rel > 0 && rel % pk.policy_toggle == 0 && apb_idle()) {
     // both off, on, gating off, on, retention off, on
     static const int kPattern[6] = {0, 3, 2, 3, 1, 3};

@@ -58,6 +58,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.wb_present_not_ready = o.num("wb-present-not-ready", k.wb_present_not_ready) != 0;
   k.bus_hint = o.num("bus-hint", k.bus_hint);
   k.spec_bus_hint = o.num("spec-bus-hint", k.spec_bus_hint);
+  k.held_bus_hint = o.num("held-bus-hint", k.held_bus_hint);
   k.exec_hint = o.num("exec-hint", k.exec_hint);
   k.zero_request = o.num("zero-request", k.zero_request);
   k.int_issue_limit = static_cast<int>(o.num("int-issue", k.int_issue_limit));
@@ -87,6 +88,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   p.lm_issue = o.num("lm-issue", p.lm_issue);
   p.lm_result_early = static_cast<int>(o.num("lm-result-early", p.lm_result_early));
   p.lm_wb_burst = static_cast<long>(o.num("lm-wb-burst", p.lm_wb_burst));
+  p.lm_burst_bank = o.num("lm-burst-bank", 0) != 0;
   p.hold_period = static_cast<long>(o.num("hold-period", p.hold_period));
   p.hold_len = static_cast<long>(o.num("hold-len", p.hold_len));
   p.policy_toggle = static_cast<long>(o.num("policy-toggle", p.policy_toggle));
@@ -103,10 +105,13 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
     p.ack_fall_min = p.ack_fall_max = p.ack_transport;
   }
   k.focus_busiest = o.num("focus-busiest", 0) != 0;
+  k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
+  k.wb_bunch_wait = static_cast<long>(o.num("wb-bunch-wait", k.wb_bunch_wait));
   k.form_early = o.num("measure-rename", 0) != 0 || p.measure || o.num("measure-wake", 0) != 0;
   k.max_attempts = static_cast<int>(o.num("max-attempts", k.max_attempts));
   k.retry_timed = o.num("retry-timed", 0) != 0;
   k.cache_fp = o.num("cache-fp", 1) != 0;
+  k.cache_fp_toggle = static_cast<long>(o.num("cache-fp-toggle", k.cache_fp_toggle));
   // parked rename groups, three-source FP slot rule
   k.park_thread = static_cast<int>(o.num("park-thread", k.park_thread));
   k.park_wait = static_cast<long>(o.num("park-wait", k.park_wait));
@@ -186,6 +191,11 @@ int main(int argc, char** argv) {
   auto top = std::make_unique<Valp_top>(ctx.get());
   EnvKnobs knobs;
   apply_knobs(o, knobs);
+  if (knobs.cache_fp_toggle > 0 && knobs.power.policy_toggle > 0) {
+    std::printf("FAIL %s: --cache-fp-toggle and --policy-toggle both rewrite CTRL and cannot be combined\n",
+                name.c_str());
+    return 2;
+  }
   AlpEnv env(ctx.get(), top.get(), &cfg, knobs, seed);
   env.model().move_en = o.num("move-en", 1) != 0;
   env.model().zero_en = o.num("zero-en", 1) != 0;
@@ -232,11 +242,12 @@ int main(int argc, char** argv) {
               s.cycles, s.groups_out, s.uops_out, s.commits, s.squashes, s.results, s.mispredicts, s.exceptions,
               s.resets);
   std::printf("STATS eliminated %ld saturated %ld zero_idioms %ld reallocations %ld operands_checked %ld "
-              "replays %ld conflict_replays %ld hint_replays %ld\n",
+              "replays %ld conflict_replays %ld hint_replays %ld hint_replays_held %ld\n",
               m.eliminated_moves, m.saturated_moves, m.zero_idioms, m.reallocations, s.operands_checked, s.replays,
-              s.conflict_replays, s.hint_replays);
-  std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld wb_ready_low_cycles %ld\n",
-              s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low);
+              s.conflict_replays, s.hint_replays, s.hint_replays_held);
+  std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld wb_ready_low_cycles %ld wb_bunches %ld "
+              "wb_bunch_max %ld cache_fp_toggles %ld\n",
+              s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low, s.wb_bunches, s.wb_bunch_max, s.cache_fp_toggles);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 
@@ -257,6 +268,7 @@ int main(int argc, char** argv) {
   need_cover("need-timed-retry", s.timed_retries, "retry in the same slots two cycles after issue");
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
+  need_cover("need-hint-held", s.hint_replays_held, "replay on a bus hint for a result held by writeback ready");
 
   // PARKED GROUPS AND THREE-SOURCE FP SLOTS
   if (knobs.park_thread >= 0) {
