@@ -53,8 +53,7 @@ waits for.
        accepted in this cycle plus the worst overflow of a full next batch.
        Results come no earlier than three cycles after rename, so waking banks
        normally see none.
-     - Top level ``dr3_one_bank`` (on the small build it no longer reaches
-       writeback back-pressure, a known issue), writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped or written twice, unbounded at reduced size)
+     - Top level ``dr3_one_bank``, writeback unit ``one_bank_flood`` and ``waking_bank``, queue overflow assertion in ``alp_wbuf_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped or written twice, unbounded at reduced size)
    * - DR-4
      - A hint that the producer will be on the bus in R1 cannot be kept,
        because writeback may be held back in that cycle, and a wrong value
@@ -62,8 +61,7 @@ waits for.
      - High
      - The bus hint names R0 only. It is matched against the results accepted
        in R0, and the slot is replayed when nothing matches.
-     - Top level ``dr4_bus_hints`` (on the small build it no longer reaches
-       writeback back-pressure, a known issue), arbiter unit ``bus_hints``
+     - Top level ``dr4_bus_hints``, arbiter unit ``bus_hints``
    * - DR-5
      - With the count update one cycle late, a count of 5 with two
        eliminations pending lets the next group eliminate two more, the

@@ -97,18 +97,26 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Instruction streams
      - Spike streams of the test programs
 
-``dr3_one_bank`` and ``dr4_bus_hints`` send results for one focus bank at a
-time and hold the others back for up to 40 cycles, to fill that bank's write
-ports and the delayed-write queue until writeback ready falls. The focus used
-to rotate over every bank each 16 cycles, which relied on every bank holding
-registers. With the power manager live, packing leaves banks of the small
-build empty and they are gated, and a gated bank has no results due, so a
-rotating focus on it floods nothing and the held results leave spread over
-the other banks. The small-build tests therefore change the stimulus and take
-the focus every 16 cycles as the bank with the most results due
-(``--focus-busiest``). The policy registers keep their reset
-values, so the tests still run with gating on. The large-build tests keep the
-rotating focus.
+``dr3_one_bank`` and ``dr4_bus_hints`` fill the write ports of one bank and
+the delayed-write queue until writeback ready falls. On the large build the
+harness sends results for one focus bank at a time, rotating over the banks
+every 16 cycles, and holds the others back for up to 40 cycles. On the small
+build the allocation reserve spreads each group's destinations over more
+banks, so results for one bank never come due fast enough for that. There the
+harness bunches the results of one integer bank (``--wb-bunch 20``). It holds
+them back until 20 are ready, or until the oldest has waited 48 cycles, and
+then presents them ahead of every other result on all three integer ports
+until none is left. Three results a cycle for a bank with two write ports
+fill the queue by one entry a cycle. While no result of the chosen bank is
+ready, the choice moves to the bank with the most registers awaiting results.
+The small tests use integer destinations only and take few sources from
+recent results, so that fewer micro-ops wait behind the held results. The
+policy registers keep their reset values, so gating stays on.
+
+``dr4_bus_hints`` also gives a bus hint to a source whose producer is presented
+in R0 while writeback ready is low (``--held-bus-hint``), which is the case of
+the design review. The slot must be replayed, and the small test needs such a
+replay as a cover point (``--need-hint-held``).
 
 Checks and cover points
 -----------------------
@@ -188,8 +196,12 @@ attempts applies and the longest series is printed.
 ``dr11_fp3_fills_cache_off`` is ``dr11_fp3_fills`` with the FP cache
 disabled, so the fill entries are the only entries left. On the small build
 the enabled cache supplies at least one source of nearly every micro-op, so
-few micro-ops need three ports and the back-to-back cover is required there
-of the cache-off test only.
+few micro-ops need three ports. The small ``dr11_fp3_fills_every_cycle``
+therefore clears and sets the FP cache enable over APB every 250 cycles
+(``--cache-fp-toggle``) and reads CTRL back after each write. While the cache
+is disabled, every micro-op with its three sources in one bank needs three
+ports. The small ``dr11_fp3_fills`` keeps the cache enabled and does not
+require the back-to-back cover.
 
 .. list-table::
    :header-rows: 1
@@ -211,8 +223,8 @@ of the cache-off test only.
    * - Such a micro-op in the cycle its slot's previous owner was served, or
        the next, on every FP slot
      - ``--need-fp3-back-to-back``
-     - ``dr11_fp3_fills_cache_off``, and on the large build
-       ``dr11_fp3_fills`` and ``dr11_fp3_fills_every_cycle``
+     - ``dr11_fp3_fills_cache_off``, ``dr11_fp3_fills_every_cycle``, and on
+       the large build ``dr11_fp3_fills``
    * - Such a micro-op replayed and served on a retry
      - ``--need-fp3-fill``
      - every ``dr11_fp3_fills`` test

@@ -409,8 +409,8 @@ void AlpEnv::observe_data() {
 // WRITEBACK
 // Results of one bank are held until wb_bunch of them are ready, or the oldest
 // has waited wb_bunch_wait cycles, and then go out ahead of every other result
-// on all ports until none is left. The bank is then the one with the most
-// registers awaiting results.
+// on all ports until none is left. While none is ready the bank is the one
+// with the most registers awaiting results.
 void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
   const int bank = bunch_bank_[cls];
   int held = 0;
@@ -420,7 +420,7 @@ void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
       held++;
       oldest = std::min(oldest, p->exec_ready);
     }
-  if (bunch_open_[cls] && held == 0) {
+  if (held == 0) {
     bunch_open_[cls] = false;
     std::vector<int> due(cfg_->num_banks, 0);
     for (auto& p : exec_)

@@ -221,14 +221,8 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - `dr14_one_shortfall_large` fails: a gated FP bank starts waking although,
   by the testbench's count, the powered and waking banks covered the
   headroom and the group capacity in the cycles before. Not analyzed yet.
-- `dr3_one_bank_small` and `dr4_bus_hints_small` no longer reach writeback
-  back-pressure, their cover point, since the allocation reserve spreads a
-  group's destinations over more banks. They passed before that change, and
-  no data error is seen. Longer runs and other option sets reached it in only
-  0 to 2 cycles, so the stimulus needs a new way to flood one bank.
 - `retention_results_race_large` no longer bunches results on one bank around
-  a retention entry (cover point), and `dr11_fp3_fills_every_cycle_small`
-  sees too few replays on the small build to hit its cover points.
+  a retention entry (cover point).
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
