@@ -129,9 +129,7 @@ waits for.
      - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, the
        deferral and closing assertions of ``alp_pwrmgr_sva``, the formal
        proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped), the
-       top-level test ``retention_results_race`` (passes on the small build;
-       on the large build its stimulus no longer reaches the bunched results,
-       a known issue)
+       top-level test ``retention_results_race``
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source

@@ -382,7 +382,11 @@ is presented, so its need is known.
      - Read issued in the six cycles before ``ret`` rises
    * - ``retention_results_race``
      - RET_IDLE 6, the stalled thread's results sent in bursts every nine
-       cycles
+       cycles. On the large build a bank that the stalled thread holds alone
+       keeps its results until four (three FP) are ready and gets them in one
+       cycle, one to four cycles after the earliest cycle in which its
+       retention can be decided (``--lm-burst-aim``), and 40% of destinations
+       are FP
      - Results bunched on one bank around a retention entry
    * - ``late_ack``
      - Acknowledge up to six cycles late, forced allocations as above

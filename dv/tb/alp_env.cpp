@@ -438,15 +438,40 @@ void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
     std::stable_partition(list.begin(), list.end(), [&](const UopP& p) { return cfg_->bank_of(p->dst_tag) == bank; });
 }
 
-// In a burst of the stalled thread, the bank with the most of its results goes first
-void AlpEnv::burst_order(std::vector<UopP>& list) {
-  std::vector<int> count(cfg_->num_banks, 0);
-  for (auto& p : list)
-    if (p->tid == k_.power.lm_thread) count[cfg_->bank_of(p->dst_tag) % cfg_->num_banks]++;
-  const int bank = static_cast<int>(std::max_element(count.begin(), count.end()) - count.begin());
-  std::stable_partition(list.begin(), list.end(), [&](const UopP& p) {
-    return p->tid == k_.power.lm_thread && cfg_->bank_of(p->dst_tag) == bank;
-  });
+// A bank held by the stalled thread alone keeps that thread's results until at
+// least four (every port of a narrower file) are ready, and gets them all in one
+// cycle, one to four cycles after the earliest cycle in which its retention can
+// be decided. The array is idle from the cycle after its last read or write, so
+// that cycle is RET_IDLE plus two cycles after the last access.
+void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
+  const long idle = k_.power.ret_idle >= 0 ? k_.power.ret_idle : 256;
+  for (int c = 0; c < 2; c++) {
+    aim_owned_[c] = 0;
+    aim_release_[c] = -1;
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks)
+                           : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
+    std::vector<int> held(cfg_->num_banks, 0);
+    for (auto& p : ready)
+      if (p->tid == k_.power.lm_thread && p->d.dst.fp == c) held[cfg_->bank_of(p->dst_tag)]++;
+    const int need = std::min(4, cfg_->wb_ports[c]);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      int owners = 0;
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+        if (r.count > 0) owners |= 1 << r.owner;
+      }
+      if (owners != 1 << k_.power.lm_thread) continue;
+      aim_owned_[c] |= 1ULL << b;
+      const long due = power_.last_access(c, b) + idle + 3 + aim_jitter_[c][b];
+      if (aim_release_[c] < 0 && (en >> b & 1) && !(ret >> b & 1) && cycle_ >= due && held[b] >= need) {
+        aim_release_[c] = b;
+        aim_jitter_[c][b] = rnd(0, 3);
+        stats_.aimed_bursts++;
+      }
+    }
+  }
 }
 
 void AlpEnv::drive_writeback() {
@@ -454,14 +479,24 @@ void AlpEnv::drive_writeback() {
   accepted_results_.clear();
   presented_wb_.clear();
   std::vector<UopP> ready[2];
+  std::vector<UopP> due;
   for (auto& p : exec_)
-    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_ && p->miss_until <= cycle_) {
-      // the stalled thread's results go out together in bursts
-      if (stall_on_ && k_.power.lm_wb_burst > 0 && p->tid == k_.power.lm_thread &&
-          (cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3)
+    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_ && p->miss_until <= cycle_) due.push_back(p);
+  const bool aim = stall_on_ && k_.power.lm_wb_burst > 0 && k_.power.lm_burst_aim;
+  if (aim) aim_banks(due);
+  for (auto& p : due) {
+    // the stalled thread's results go out together in bursts
+    if (stall_on_ && k_.power.lm_wb_burst > 0 && p->tid == k_.power.lm_thread) {
+      const int c = p->d.dst.fp;
+      const int b = cfg_->bank_of(p->dst_tag);
+      if (aim && (aim_owned_[c] >> b & 1)) {
+        if (aim_release_[c] != b) continue;
+      } else if ((cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3) {
         continue;
-      ready[p->d.dst.fp].push_back(p);
+      }
     }
+    ready[p->d.dst.fp].push_back(p);
+  }
 
   // focus bank changes every 16 cycles
   int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
@@ -480,13 +515,16 @@ void AlpEnv::drive_writeback() {
       return a->exec_ready != b->exec_ready ? a->exec_ready < b->exec_ready : a->seq < b->seq;
     });
     if (k_.wb_bunch > 0) bunch_order(c, list);
-    if (stall_on_ && k_.power.lm_wb_burst > 0 && k_.power.lm_burst_bank) burst_order(list);
+    const auto aimed = [&](const UopP& p) {
+      return aim && p->tid == k_.power.lm_thread && cfg_->bank_of(p->dst_tag) == aim_release_[c];
+    };
+    if (aim && aim_release_[c] >= 0) std::stable_partition(list.begin(), list.end(), aimed);
     int port = 0;
     for (auto& p : list) {
       if (port >= cfg_->wb_ports[c]) break;
       const bool bunched = k_.wb_bunch > 0 && cfg_->bank_of(p->dst_tag) == bunch_bank_[c];
       if (bunched && !bunch_open_[c]) continue;
-      if (!bunched && chance(k_.wb_hold)) continue;
+      if (!bunched && !aimed(p) && chance(k_.wb_hold)) continue;
       if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
       if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
       if (c)

@@ -117,6 +117,7 @@ struct EnvStats {
   long wb_bunches = 0;           // bunches of one bank's results let go
   long wb_bunch_max = 0;         // most results in one bunch when it was let go
   long cache_fp_toggles = 0;
+  long aimed_bursts = 0;         // held results of a stalled thread's bank let go at once
   long ready_low_cycles = 0;     // decode had no ready thread
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
@@ -235,7 +236,7 @@ class AlpEnv {
   void observe_data();
   void drive_writeback();
   void bunch_order(int cls, std::vector<UopP>& list);
-  void burst_order(std::vector<UopP>& list);
+  void aim_banks(const std::vector<UopP>& ready);
   void drive_redirects_and_commits();
   void drive_resolutions();
   void drive_decode();
@@ -360,6 +361,9 @@ class AlpEnv {
   int busy_focus_ = 0;
   int bunch_bank_[2] = {0, 0};
   bool bunch_open_[2] = {false, false};
+  uint64_t aim_owned_[2] = {0, 0};    // banks held by the stalled thread alone
+  int aim_release_[2] = {-1, -1};     // bank whose held results go out this cycle
+  int aim_jitter_[2][64] = {};
 
   // APB
   std::deque<ApbOp> apb_queue_;

@@ -88,7 +88,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   p.lm_issue = o.num("lm-issue", p.lm_issue);
   p.lm_result_early = static_cast<int>(o.num("lm-result-early", p.lm_result_early));
   p.lm_wb_burst = static_cast<long>(o.num("lm-wb-burst", p.lm_wb_burst));
-  p.lm_burst_bank = o.num("lm-burst-bank", 0) != 0;
+  p.lm_burst_aim = o.num("lm-burst-aim", 0) != 0;
   p.hold_period = static_cast<long>(o.num("hold-period", p.hold_period));
   p.hold_len = static_cast<long>(o.num("hold-len", p.hold_len));
   p.policy_toggle = static_cast<long>(o.num("policy-toggle", p.policy_toggle));
@@ -246,8 +246,9 @@ int main(int argc, char** argv) {
               m.eliminated_moves, m.saturated_moves, m.zero_idioms, m.reallocations, s.operands_checked, s.replays,
               s.conflict_replays, s.hint_replays, s.hint_replays_held);
   std::printf("STATS ready_low_cycles %ld ready_low_with_ample_resources %ld wb_ready_low_cycles %ld wb_bunches %ld "
-              "wb_bunch_max %ld cache_fp_toggles %ld\n",
-              s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low, s.wb_bunches, s.wb_bunch_max, s.cache_fp_toggles);
+              "wb_bunch_max %ld cache_fp_toggles %ld aimed_bursts %ld\n",
+              s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low, s.wb_bunches, s.wb_bunch_max, s.cache_fp_toggles,
+              s.aimed_bursts);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 

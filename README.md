@@ -221,8 +221,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - `dr14_one_shortfall_large` fails: a gated FP bank starts waking although,
   by the testbench's count, the powered and waking banks covered the
   headroom and the group capacity in the cycles before. Not analyzed yet.
-- `retention_results_race_large` no longer bunches results on one bank around
-  a retention entry (cover point).
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
