@@ -218,9 +218,13 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   enabled: 7.98 and 3.99 micro-ops per counted cycle against 8 and 4. Ready
   falls in one or two counted cycles, whose cause has not been traced. With
   gating and retention off the target is met.
-- `dr14_one_shortfall_large` fails: a gated FP bank starts waking although,
-  by the testbench's count, the powered and waking banks covered the
-  headroom and the group capacity in the cycles before. Not analyzed yet.
+- `dr14_one_shortfall_large` fails: FP bank 5 starts waking in cycle 7639
+  although FP banks 0 to 4 are on (BANK_STATE_FP agrees in every cycle from
+  7628), hold 71 free registers and a group capacity of exactly 8, no FP
+  register was freed in the cycles before, no group is in rename and both
+  rename readies are high. None of the wake causes of the interface
+  specification holds, so the fault is in the design. Its cause inside the
+  power manager has not been traced.
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
