@@ -219,10 +219,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   falls in one or two counted cycles, whose cause has not been traced. With
   gating and retention off the target is met.
 - `dr14_one_shortfall_large` fails: FP bank 5 starts waking in cycle 7639
-  although FP banks 0 to 4 are on (BANK_STATE_FP agrees in every cycle from
-  7628), hold 71 free registers and a group capacity of exactly 8, no FP
-  register was freed in the cycles before, no group is in rename and both
-  rename readies are high. None of the wake causes of the interface
+  although FP banks 0 to 4 are on, hold 71 free registers and a group
+  capacity of exactly 8, no FP register was freed in the cycles before, no
+  group is in rename and both rename readies are high. BANK_STATE_FP, read in
+  every cycle from 7627 to 7638 in a rerun with the same traffic, shows banks
+  0 to 4 on and never closing. None of the wake causes of the interface
   specification holds, so the fault is in the design. Its cause inside the
   power manager has not been traced.
 - A replayed three-source FP micro-op that the issue side retries in another
