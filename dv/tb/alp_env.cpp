@@ -499,16 +499,7 @@ void AlpEnv::drive_writeback() {
   }
 
   // focus bank changes every 16 cycles
-  int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
-  if (k_.focus_busiest && cycle_ % 16 == 0) {
-    // the bank with the most results due, so a gated bank is never the focus
-    std::vector<int> due(cfg_->num_banks, 0);
-    for (int c = 0; c < 2; c++)
-      for (auto& p : ready[c])
-        if (cfg_->tag_in_range(c, p->dst_tag)) due[cfg_->bank_of(p->dst_tag)]++;
-    busy_focus_ = static_cast<int>(std::max_element(due.begin(), due.end()) - due.begin());
-  }
-  if (k_.focus_busiest) focus = busy_focus_;
+  const int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
   for (int c = 0; c < 2; c++) {
     auto& list = ready[c];
     std::sort(list.begin(), list.end(), [](const UopP& a, const UopP& b) {

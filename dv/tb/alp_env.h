@@ -78,7 +78,6 @@ struct EnvKnobs {
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
   PowerKnobs power;
   bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
-  bool focus_busiest = false;    // writeback focus on the bank with the most results due, not in rotation
   int wb_bunch = 0;              // results of one bank held back and sent together, 0 off
   long wb_bunch_wait = 64;       // longest hold of a bunched result, cycles
 };
@@ -358,7 +357,6 @@ class AlpEnv {
   bool group_need_[2][2] = {{false, false}, {false, false}};
   bool rename_counted_ = false;
   int power_ack_resets_done_ = 0;
-  int busy_focus_ = 0;
   int bunch_bank_[2] = {0, 0};
   bool bunch_open_[2] = {false, false};
   uint64_t aim_owned_[2] = {0, 0};    // banks held by the stalled thread alone

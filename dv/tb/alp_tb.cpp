@@ -104,7 +104,6 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
     p.ack_rise_min = p.ack_rise_max = p.ack_transport;
     p.ack_fall_min = p.ack_fall_max = p.ack_transport;
   }
-  k.focus_busiest = o.num("focus-busiest", 0) != 0;
   k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
   k.wb_bunch_wait = static_cast<long>(o.num("wb-bunch-wait", k.wb_bunch_wait));
   k.form_early = o.num("measure-rename", 0) != 0 || p.measure || o.num("measure-wake", 0) != 0;
