@@ -306,11 +306,15 @@ void AlpEnv::observe_replays() {
     bool replayed = false;
     bool conflict = false;
     bool miss = false;
+    bool held = false;
     for (auto& sr : rec.slots) {
       if (sr.u != p) continue;
       const bool r = (replay[sr.cls] >> sr.slot) & 1;
       bool slot_miss = false;
-      for (auto& op : sr.ops) slot_miss |= op.bus_miss;
+      for (auto& op : sr.ops) {
+        slot_miss |= op.bus_miss;
+        held |= op.held;
+      }
       if (slot_miss && !r)
         fail("slot " + std::to_string(sr.slot) + " with an unmatched bus hint not replayed (seq " +
              std::to_string(p->seq) + ")");
@@ -326,6 +330,7 @@ void AlpEnv::observe_replays() {
       stats_.replays++;
       if (conflict) stats_.conflict_replays++;
       if (miss) stats_.hint_replays++;
+      if (held) stats_.hint_replays_held++;
       u.attempts++;
       u.issue_cycle = -1;
       const int bound = retry_bound(u);
@@ -402,40 +407,115 @@ void AlpEnv::observe_data() {
 }
 
 // WRITEBACK
+// Results of one bank are held until wb_bunch of them are ready, or the oldest
+// has waited wb_bunch_wait cycles, and then go out ahead of every other result
+// on all ports until none is left. While none is ready the bank is the one
+// with the most registers awaiting results.
+void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
+  const int bank = bunch_bank_[cls];
+  int held = 0;
+  long oldest = cycle_;
+  for (auto& p : list)
+    if (cfg_->bank_of(p->dst_tag) == bank) {
+      held++;
+      oldest = std::min(oldest, p->exec_ready);
+    }
+  if (held == 0) {
+    bunch_open_[cls] = false;
+    std::vector<int> due(cfg_->num_banks, 0);
+    for (auto& p : exec_)
+      if (!p->squashed && p->wb_cycle < 0 && p->d.dst.fp == cls && cfg_->tag_in_range(cls, p->dst_tag))
+        due[cfg_->bank_of(p->dst_tag)]++;
+    bunch_bank_[cls] = static_cast<int>(std::max_element(due.begin(), due.end()) - due.begin());
+    return;
+  }
+  if (!bunch_open_[cls] && held > 0 && (held >= k_.wb_bunch || cycle_ - oldest >= k_.wb_bunch_wait)) {
+    bunch_open_[cls] = true;
+    stats_.wb_bunches++;
+    stats_.wb_bunch_max = std::max<long>(stats_.wb_bunch_max, held);
+  }
+  if (bunch_open_[cls])
+    std::stable_partition(list.begin(), list.end(), [&](const UopP& p) { return cfg_->bank_of(p->dst_tag) == bank; });
+}
+
+// A bank held by the stalled thread alone keeps that thread's results until at
+// least four (every port of a narrower file) are ready, and gets them all in one
+// cycle, one to four cycles after the earliest cycle in which its retention can
+// be decided. The array is idle from the cycle after its last read or write, so
+// that cycle is RET_IDLE plus two cycles after the last access.
+void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
+  const long idle = k_.power.ret_idle >= 0 ? k_.power.ret_idle : 256;
+  for (int c = 0; c < 2; c++) {
+    aim_owned_[c] = 0;
+    aim_release_[c] = -1;
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
+                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
+    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks)
+                           : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
+    std::vector<int> held(cfg_->num_banks, 0);
+    for (auto& p : ready)
+      if (p->tid == k_.power.lm_thread && p->d.dst.fp == c) held[cfg_->bank_of(p->dst_tag)]++;
+    const int need = std::min(4, cfg_->wb_ports[c]);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      int owners = 0;
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+        if (r.count > 0) owners |= 1 << r.owner;
+      }
+      if (owners != 1 << k_.power.lm_thread) continue;
+      aim_owned_[c] |= 1ULL << b;
+      const long due = power_.last_access(c, b) + idle + 3 + aim_jitter_[c][b];
+      if (aim_release_[c] < 0 && (en >> b & 1) && !(ret >> b & 1) && cycle_ >= due && held[b] >= need) {
+        aim_release_[c] = b;
+        aim_jitter_[c][b] = rnd(0, 3);
+        stats_.aimed_bursts++;
+      }
+    }
+  }
+}
+
 void AlpEnv::drive_writeback() {
   accepted_now_.clear();
   accepted_results_.clear();
   presented_wb_.clear();
   std::vector<UopP> ready[2];
+  std::vector<UopP> due;
   for (auto& p : exec_)
-    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_ && p->miss_until <= cycle_) {
-      // the stalled thread's results go out together in bursts
-      if (stall_on_ && k_.power.lm_wb_burst > 0 && p->tid == k_.power.lm_thread &&
-          (cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3)
+    if (!p->squashed && p->wb_cycle < 0 && p->exec_ready <= cycle_ && p->miss_until <= cycle_) due.push_back(p);
+  const bool aim = stall_on_ && k_.power.lm_wb_burst > 0 && k_.power.lm_burst_aim;
+  if (aim) aim_banks(due);
+  for (auto& p : due) {
+    // the stalled thread's results go out together in bursts
+    if (stall_on_ && k_.power.lm_wb_burst > 0 && p->tid == k_.power.lm_thread) {
+      const int c = p->d.dst.fp;
+      const int b = cfg_->bank_of(p->dst_tag);
+      if (aim && (aim_owned_[c] >> b & 1)) {
+        if (aim_release_[c] != b) continue;
+      } else if ((cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3) {
         continue;
-      ready[p->d.dst.fp].push_back(p);
+      }
     }
+    ready[p->d.dst.fp].push_back(p);
+  }
 
   // focus bank changes every 16 cycles
-  int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
-  if (k_.focus_busiest && cycle_ % 16 == 0) {
-    // the bank with the most results due, so a gated bank is never the focus
-    std::vector<int> due(cfg_->num_banks, 0);
-    for (int c = 0; c < 2; c++)
-      for (auto& p : ready[c])
-        if (cfg_->tag_in_range(c, p->dst_tag)) due[cfg_->bank_of(p->dst_tag)]++;
-    busy_focus_ = static_cast<int>(std::max_element(due.begin(), due.end()) - due.begin());
-  }
-  if (k_.focus_busiest) focus = busy_focus_;
+  const int focus = static_cast<int>((cycle_ / 16) % cfg_->num_banks);
   for (int c = 0; c < 2; c++) {
     auto& list = ready[c];
     std::sort(list.begin(), list.end(), [](const UopP& a, const UopP& b) {
       return a->exec_ready != b->exec_ready ? a->exec_ready < b->exec_ready : a->seq < b->seq;
     });
+    if (k_.wb_bunch > 0) bunch_order(c, list);
+    const auto aimed = [&](const UopP& p) {
+      return aim && p->tid == k_.power.lm_thread && cfg_->bank_of(p->dst_tag) == aim_release_[c];
+    };
+    if (aim && aim_release_[c] >= 0) std::stable_partition(list.begin(), list.end(), aimed);
     int port = 0;
     for (auto& p : list) {
       if (port >= cfg_->wb_ports[c]) break;
-      if (chance(k_.wb_hold)) continue;
+      const bool bunched = k_.wb_bunch > 0 && cfg_->bank_of(p->dst_tag) == bunch_bank_[c];
+      if (bunched && !bunch_open_[c]) continue;
+      if (!bunched && !aimed(p) && chance(k_.wb_hold)) continue;
       if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
       if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
       if (c)
@@ -450,6 +530,7 @@ void AlpEnv::drive_writeback() {
         put_field(top_->wb_int_data, port * 64, 64, p->d.value);
       }
       port++;
+      if (!wb_rdy_[c]) presented_wb_.push_back({c, p->dst_tag});
       if (wb_rdy_[c]) {
         accepted_now_.insert({c, p->dst_tag});
         accepted_results_.push_back(p);
@@ -887,6 +968,13 @@ void AlpEnv::drive_issue() {
       } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
         op.hint = 1;
         op.bus_miss = true;
+      } else if (std::find(presented_wb_.begin(), presented_wb_.end(), std::make_pair(cls, tag)) !=
+                     presented_wb_.end() &&
+                 chance(k_.held_bus_hint)) {
+        // producer on the bus while writeback ready is low
+        op.hint = 1;
+        op.bus_miss = true;
+        op.held = true;
       } else if (prod && prod->exec_ready >= cycle_ + 1 && prod->exec_ready <= cycle_ + 2 && chance(k_.exec_hint)) {
         op.hint = 2;
       } else {

@@ -240,14 +240,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   0 and 32 free registers (capacity 8), a killed group held two candidates,
   and the registered capacity read 7. The wake is early, never late, so no
   data is at risk.
-- `dr3_one_bank_small` and `dr4_bus_hints_small` no longer reach writeback
-  back-pressure, their cover point, since the allocation reserve spreads a
-  group's destinations over more banks. They passed before that change, and
-  no data error is seen. Longer runs and other option sets reached it in only
-  0 to 2 cycles, so the stimulus needs a new way to flood one bank.
-- `retention_results_race_large` no longer bunches results on one bank around
-  a retention entry (cover point), and `dr11_fp3_fills_every_cycle_small`
-  sees too few replays on the small build to hit its cover points.
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
