@@ -41,10 +41,12 @@ for id in "$@"; do
         IFS=$'\t' read -r _ file line old new _ <<< "$row"
         expect=pass
     fi
-    # one script per row, and one more per build or class (ID_NAME.eqy)
-    scripts=$(ls "$here/$script_id.eqy" "$here/${script_id}"_*.eqy 2>/dev/null)
-    if [ ! -f "$here/$script_id.eqy" ]; then
-        echo "FAIL eqy-$id (no script $script_id.eqy)"
+    # One script per row, and one more per build or class (ID_NAME.eqy). A
+    # row may instead have a miter proof of its own, a yosys script (ID.ys)
+    # or a SymbiYosys file (ID.sby).
+    scripts=$(ls "$here/$script_id".eqy "$here/${script_id}"_*.eqy "$here/$script_id".ys "$here/$script_id".sby 2>/dev/null)
+    if [ -z "$scripts" ]; then
+        echo "FAIL eqy-$id (no script $script_id.eqy, $script_id.ys or $script_id.sby)"
         status=1
         continue
     fi
@@ -69,25 +71,65 @@ for id in "$@"; do
     # Only a proved run passes a row; a failed, unknown or timed-out
     # partition fails it. A variant passes only on a failed partition, which
     # shows that the script can find a difference.
+    # The miter proofs at reduced sizes use the small build with 2-bit tags.
+    for tree in gold gate; do
+        mkdir -p "$dir/$tree/reduced"
+        sed -e 's/^localparam TAG_W *= *[0-9]*;/localparam TAG_W           = 2;/' \
+            -e 's/^localparam TAG_SPACE *= *[0-9]*;.*/localparam TAG_SPACE       = 4;/' \
+            "$dir/$tree/small/alp_cfg.vh" > "$dir/$tree/reduced/alp_cfg.vh"
+    done
+    if ! grep -q '^localparam TAG_W           = 2;' "$dir/gold/reduced/alp_cfg.vh" ||
+        ! grep -q '^localparam TAG_SPACE       = 4;' "$dir/gold/reduced/alp_cfg.vh"; then
+        echo "FAIL eqy-$id (reduced build not derived from the small build)"
+        status=1
+        continue
+    fi
+
     for script in $scripts; do
-        name=$(basename "$script" .eqy)
+        kind=${script##*.}
+        name=$(basename "$script" ."$kind")
         label=$id
         [ "$name" != "$script_id" ] && label="$id${name#"$script_id"}"
-        (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${JOBS:-$(nproc)}" -f "$script" -d "work_$name") > "$dir/$name.log" 2>&1
-        code=$?
         proved=0
         unequal=0
-        if [ $code -eq 0 ] && [ -f "$dir/work_$name/PASS" ] && grep -q "Successfully proved designs equivalent" "$dir/$name.log"; then
-            proved=1
-        fi
-        if grep -q "partitions not equivalent" "$dir/$name.log"; then
-            unequal=1
-        fi
+        case $kind in
+            eqy)
+                (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${JOBS:-$(nproc)}" -f "$script" -d "work_$name") > "$dir/$name.log" 2>&1
+                code=$?
+                if [ $code -eq 0 ] && [ -f "$dir/work_$name/PASS" ] && grep -q "Successfully proved designs equivalent" "$dir/$name.log"; then
+                    proved=1
+                fi
+                if grep -q "partitions not equivalent" "$dir/$name.log"; then
+                    unequal=1
+                fi
+                ;;
+            ys)
+                (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" yosys -q -l "$name.log" -s "$script") > "$dir/$name.out" 2>&1
+                code=$?
+                if [ $code -eq 0 ] && grep -q "SAT proof finished - no model found: SUCCESS" "$dir/$name.log"; then
+                    proved=1
+                fi
+                if grep -q "SAT proof finished - model found: FAIL" "$dir/$name.log"; then
+                    unequal=1
+                fi
+                ;;
+            sby)
+                cp "$script" "$dir/$name.sby"
+                (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" sby -f "$name.sby" -d "work_$name") > "$dir/$name.log" 2>&1
+                code=$?
+                if [ $code -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$dir/$name.log"; then
+                    proved=1
+                fi
+                if grep -q "DONE (FAIL" "$dir/$name.log"; then
+                    unequal=1
+                fi
+                ;;
+        esac
         if [ $expect = pass ] && [ $proved -eq 1 ]; then
             echo "PASS eqy-$label proved (commit $(cat "$dir/commit"))"
         elif [ $expect = fail ] && [ $unequal -eq 1 ]; then
             echo "PASS eqy-$label found unequal as expected (commit $(cat "$dir/commit"))"
-            grep "partitions not equivalent" "$dir/$name.log" | head -3 | sed 's/^/    /'
+            grep -E "partitions not equivalent|model found: FAIL|Assert failed|DONE \(FAIL" "$dir/$name.log" | head -3 | sed 's/^/    /'
         else
             echo "FAIL eqy-$label (exit $code, see $dir/$name.log)"
             tail -5 "$dir/$name.log" | sed 's/^/    /'
