@@ -206,7 +206,7 @@ values with every control output known (`make gatesim`).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
-| Mutants | 35 live rows: 26 killed, 5 proved equivalent, 1 waived, 3 open | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived, 1 open | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.7%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -243,12 +243,14 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   which the unit border budget of 1,250 ps per side has no room for (table
   above, `dv/known_failures.txt`). The large allocator, register cache,
   rename and register file units have not been laid out.
-- Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
-  its unit testbench and its equivalence proof did not finish. The M12 proof
-  holds from power-up with every register at zero, not from other power-up
-  values. The register file has no mutant row since its line was rewritten,
-  and M13, M21 (allocator) and M29 (register cache) left the table when
-  their lines were rewritten (M40 to M42 replace them, all killed).
+- Mutant M26 (rename) is open: it survives the rename testbench, and neither
+  its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
+  has decided it. The M12 and M23 proofs hold from power-up with their kept
+  registers at zero, not from other power-up values. The register file has
+  no mutant row, because no operator of the list applies to its only logic
+  line, and M13, M21 (allocator) and M29 (register cache) left the table when
+  their lines were rewritten (M40 to M42 replace them, all killed, and M43
+  and M44 give the allocator its rows again, both killed).
 - The allocator proofs run at a two-bank size only; the four-bank runs no
   longer build since the count update splits entry numbers at bit 3.
 - Two branch points of the power manager (the saturated arms of its idle
