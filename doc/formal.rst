@@ -257,6 +257,57 @@ that these assumptions leave the interesting cases reachable: the tracked
 register is offered, allocated, read while live, shared up to COUNT_MAX, and
 freed, also by two releases in one cycle.
 
+Mutant equivalence proofs
+-------------------------
+
+A mutant that survives its unit testbench is settled by a proof that the
+mutated unit equals the design at its ports (``dv/mutants/README.rst``).
+Most of them are eqy runs. Three did not finish as eqy partitions (M22,
+M23, M26), so each has a miter of its own instead: the design and the mutant
+read side by side, their inputs tied together, and one assertion that every
+output is equal. ``dv/mutants/eqy/run.sh OUTDIR ID`` runs them
+like the eqy scripts. A register can be cut, which turns it into an input
+for its present value and an output for its next value in both copies, so
+the proof covers every value that the copies share. A register that is kept
+starts at zero in both copies, and reset is a free input from the first
+cycle.
+
+Each proof is checked against a variant, a fault with a reachable
+difference that the unit testbench kills (``eqy/variants.tsv``). The same
+script must find the variant unequal.
+
+=====  ===========================  ================================  ==========================  =========  ========
+Row    Build                        Registers                         Method                      Result     Time
+=====  ===========================  ================================  ==========================  =========  ========
+M22    Small                        All cut, with and without reset   SAT on the combinational    proved     1433 s
+                                                                      miter (yosys ``sat``)
+M23    Small, with 2-bit tags       Checkpoint store cut, the rest    ``abc pdr``, unbounded      proved     322 s
+                                    kept
+=====  ===========================  ================================  ==========================  =========  ========
+
+The variants were found unequal by the same scripts: V22 (the second
+checkpoint of a group stores the map of the first slot) by the SAT call, and
+V23 (a new checkpoint marked older than free ones and those of other
+threads) by ``abc pdr`` with a counterexample.
+
+M26 is not settled. Its miter (``eqy/M26.sby``) runs the whole rename unit
+at the small build with 2-bit tags. The RN2 source producer and forward
+selects and the root selects are kept as registers, because the equivalence
+rests on what they hold after each load, and every other register and the
+map tables are cut. ``abc pdr`` did not get past its first frame in about
+three minutes and was stopped. ABC's ``dprove`` (signal correspondence, then
+induction and pdr) on the same miter shrank it to 108 latches and about
+4,900 AND nodes and left it undecided after 97 s.
+
+M22 needs no reset argument, because every register is cut and the faulty
+line lies outside every reset branch. M23 rests on the reset, because the
+age bits differ between the copies until each checkpoint is reserved. The
+tag width plays no part in the age logic, since tags only pass through the
+commit maps and the checkpoint store, so the M23 proof runs with 2-bit tags
+to keep the maps small. The M22 SAT call has about 1.05 million variables
+and 3.0 million clauses. The times were measured on a machine shared with
+other jobs (load average near 21 on 8 cores).
+
 What is not proved
 ------------------
 
