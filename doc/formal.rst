@@ -297,7 +297,8 @@ rests on what they hold after each load, and every other register and the
 map tables are cut. ``abc pdr`` did not get past its first frame in about
 three minutes and was stopped. ABC's ``dprove`` (signal correspondence, then
 induction and pdr) on the same miter shrank it to 108 latches and about
-4,900 AND nodes and left it undecided after 97 s.
+4,900 AND nodes and left it undecided after 97 s, and ``pdr`` after the
+same signal correspondence was undecided at its limit of 600 s.
 
 M22 needs no reset argument, because every register is cut and the faulty
 line lies outside every reset branch. M23 rests on the reset, because the
