@@ -3,8 +3,9 @@
 #   Runs the unit and top-level tests of both builds with line and branch
 #   coverage, merges the counts and checks rtl/core against the coverage
 #   target, per build and merged, then counts the cover points of the test
-#   plan. TESTDIR is the folder of a make test run: its top-level counts,
-#   logs and streams are taken when its stamp matches the present sources.
+#   plan. TESTDIR is the folder of a make test run: the counts, logs and
+#   streams of each of its unit and top-level runs are taken when that run's
+#   stamp matches the present sources.
 #   JOBS caps the threads in use at once (nproc by default), and
 #   COVERAGE_BUILDS names fewer builds for a partial run.
 set -u
@@ -43,41 +44,35 @@ if [ "${COVERAGE_MERGE_ONLY:-0}" != 1 ]; then
   mkdir -p "$OUT/unit" "$OUT/top"
 
   # UNIT TESTS
-  # The writer of alp_cov_dump.sv is bound into each unit testbench top, so
-  # the unit scripts need no change. A harness that never calls final() gets
-  # its counts written every 50 clocks instead of every 1000. A unit script
-  # builds its two classes side by side, so each takes two threads.
+  # make test runs every unit script with coverage through unit.sh, so its
+  # counts are taken when the digest matches this tree. The others run here,
+  # each script building its two classes side by side on two threads.
   : > "$OUT/unit/jobs.txt"
+  : > "$OUT/unit/need.txt"
   for run in dv/unit/*/run.sh; do
     unit=$(basename "$(dirname "$run")")
-    top=$(grep -o -- '--top-module [A-Za-z_0-9]*' "$run" | head -n 1 | awk '{print $2}')
-    if [ -z "$top" ]; then
-      echo "FAIL coverage/unit-$unit (no --top-module in $run)"
-      continue
-    fi
-    period=1000
-    grep -q 'final()' "dv/unit/$unit"/*.cpp || period=50
     for build in $BUILDS; do
-      echo "$unit $build $top $period" >> "$OUT/unit/jobs.txt"
+      echo "$unit $build" >> "$OUT/unit/jobs.txt"
+      from=$TESTDIR/unit-$unit-$build
+      want=$("$HERE/unit.sh" --stamp "$unit" "$build")
+      if [ -n "$TESTDIR" ] && [ -f "$from/stamp" ] && [ "$(cat "$from/stamp")" = "$want" ]; then
+        ln -sfn "$from" "$OUT/unit/$unit-$build"
+        echo "unit counts of $unit-$build taken from $from"
+      else
+        [ -n "$TESTDIR" ] && echo "unit counts of $unit-$build not taken from $from (no run of these sources)"
+        echo "$unit $build" >> "$OUT/unit/need.txt"
+      fi
     done
   done
   unit_job() {
-    unit=$1
-    build=$2
-    top=$3
-    period=$4
-    dir=$OUT/unit/$unit-$build
-    mkdir -p "$dir/dat"
-    ALP_COV_DIR=$dir/dat ALP_COV_PREFIX=$unit-$build ALP_COV_PERIOD=$period UNIT_JOBS=1 \
-      UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --output-groups 0 --coverage-line +define+ALP_COV_TOP=$top \
-        $HERE/alp_cov.vlt $HERE/alp_cov_dump.sv $HERE/alp_cov_dump.cpp" \
-      timeout "${UNIT_TIMEOUT:-3600}" "dv/unit/$unit/run.sh" "$build" "$dir" > "$dir.log" 2>&1
+    dir=$OUT/unit/$1-$2
+    timeout "${UNIT_TIMEOUT:-3600}" "$HERE/unit.sh" "$1" "$2" "$dir" > "$dir.log" 2>&1
     echo "exit $?" >> "$dir.log"
     rm -rf "$dir"/obj* "$dir"/*_int "$dir"/*_fp
   }
   export -f unit_job
   export OUT HERE
-  xargs -P "$((budget / 2 > 0 ? budget / 2 : 1))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/jobs.txt"
+  xargs -r -P "$((budget / 2 > 0 ? budget / 2 : 1))" -L 1 bash -c 'unit_job "$@"' _ < "$OUT/unit/need.txt"
 
   # TOP-LEVEL TESTS
   # make test runs the top-level tests on the coverage model, so its counts
@@ -127,14 +122,14 @@ failed=0
 for build in $BUILDS; do
   : > "$OUT/merge/dat-$build.txt"
 done
-while read -r unit build _; do
-  log=$OUT/unit/$unit-$build.log
-  dats=$(find "$OUT/unit/$unit-$build/dat" -name '*.dat' 2> /dev/null | wc -l)
-  if grep -qs '^exit 0$' "$log" && [ "$dats" -gt 0 ]; then
+while read -r unit build; do
+  dir=$OUT/unit/$unit-$build
+  dats=$(find -L "$dir/dat" -name '*.dat' 2> /dev/null | wc -l)
+  if [ "$(cat "$dir/exit" 2> /dev/null)" = 0 ] && [ "$dats" -gt 0 ]; then
     echo "PASS coverage/unit-$unit-$build ($dats count files)"
-    find "$OUT/unit/$unit-$build/dat" -name '*.dat' >> "$OUT/merge/dat-$build.txt"
+    find -L "$dir/dat" -name '*.dat' >> "$OUT/merge/dat-$build.txt"
   else
-    echo "FAIL coverage/unit-$unit-$build (not counted, $dats count files; see $log)"
+    echo "FAIL coverage/unit-$unit-$build (not counted, $dats count files; see $dir.log or the make test log)"
     failed=$((failed + 1))
   fi
 done < "$OUT/unit/jobs.txt"
