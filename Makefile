@@ -27,8 +27,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "PASS lint-slang-$*"
 
 # TESTS
-# Unit testbenches and top-level tests of both builds. The top-level models
-# are the coverage builds, so make coverage takes their counts.
+# Unit testbenches and top-level tests of both builds. Both run on coverage
+# builds, so make coverage takes their counts.
 test:
 	dv/run_tests.sh $(OUT)/test test
 

@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
 # Usage: dv/run_tests.sh OUTDIR [test|coverage|formal|mutants]
 #   test     unit testbenches and top-level tests of both builds (default)
-#   coverage line, branch and cover-point coverage, on the top-level counts
-#            of the make test run in TEST_DIR when they are of these sources
+#   coverage line, branch and cover-point coverage, on the unit and
+#            top-level counts of the make test run in TEST_DIR where they
+#            are of these sources
 #   formal   the formal proofs
 #   mutants  the mutants, each against its test
 # Prints one line per case and the totals. JOBS caps the threads in use at
-# once (nproc by default), JOB_TIMEOUT limits each job (seconds), and
-# TEST_COVERAGE=0 builds the top-level models without coverage.
+# once (nproc by default), JOB_TIMEOUT limits each job (seconds),
+# TEST_COVERAGE=0 builds the unit and top-level models without coverage, and
+# NO_CCACHE=1 builds without the compiler cache.
 set -u
 out=${1:?usage: dv/run_tests.sh OUTDIR [test|coverage|formal|mutants]}
 set_name=${2:-test}
@@ -15,7 +17,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-rm -f "$out"/*.log "$out"/jobs.txt "$out"/times.txt
+rm -f "$out"/*.log "$out"/jobs.txt
+[ -s "$out/times.txt" ] && mv "$out/times.txt" "$out/times.prev"
+rm -f "$out/times.txt"
 
 # THREAD BUDGET
 # Every job states how many threads it may use at once, and a job starts
@@ -29,13 +33,32 @@ fit() {
   if [ "$1" -lt "$budget" ]; then echo "$1"; else echo "$budget"; fi
 }
 top_threads=$(fit 4)
-# A unit script builds and runs its two register classes side by side. With
-# single-threaded builds and one case of a class at a time it uses two
-# threads. A single build job would otherwise make Verilator join the whole
-# model into one C++ file, so the output groups are turned off.
+# Unit builds are single-threaded and a unit runs one case of a class at a
+# time. The allocator and register cache scripts build and run their two
+# classes side by side, so they take two threads and the others one. A
+# single build job would otherwise make Verilator join the whole model into
+# one C++ file, so the output groups are turned off.
 unit_threads=$(fit 2)
+unit_weight() {
+  case $1 in
+    alloc | rcache) echo "$unit_threads" ;;
+    *) echo 1 ;;
+  esac
+}
 export UNIT_JOBS=1
 export UNIT_VFLAGS="--build-jobs 1 --verilate-jobs 1 --output-groups 0"
+
+# COMPILER CACHE
+# Every model build compiles the same Verilator runtime and, for a mutant,
+# mostly the same model files. With ccache installed the builds of one
+# OUT folder share a cache, keyed on the preprocessed source and the
+# compiler options, so a hit gives the object the compiler would give.
+if command -v ccache > /dev/null 2>&1 && [ "${NO_CCACHE:-0}" != 1 ]; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$out")/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+fi
 # A job that runs past its limit is stopped and fails. The default limit is
 # 90 minutes on eight threads and grows as the budget shrinks.
 job_timeout=${JOB_TIMEOUT:-$((43200 / budget))}
@@ -58,16 +81,31 @@ case $set_name in
       add "top-poppy-small $(fit 2) env BUILD_JOBS=$(fit 2) TOP_JOBS=$(fit 2) STREAMS_DIR=$streams" \
         "dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list"
     fi
-    for run in dv/unit/*/run.sh; do
-      unit=$(basename "$(dirname "$run")")
+    # Unit scripts run with coverage through dv/coverage/unit.sh, which
+    # leaves the counts and a digest for make coverage to take. They are
+    # listed by the size of their models, largest first.
+    units=$({
+      for unit in alloc rcache wbuf rename rdarb ckpt pwrmgr csr; do
+        [ -f "dv/unit/$unit/run.sh" ] && echo "$unit"
+      done
+      for run in dv/unit/*/run.sh; do
+        basename "$(dirname "$run")"
+      done
+    } | awk '!seen[$0]++')
+    for unit in $units; do
+      run=dv/unit/$unit/run.sh
       for build in large small; do
-        add "unit-$unit-$build $unit_threads $run $build $out/unit-$unit-$build"
+        if [ "${TEST_COVERAGE:-1}" = 1 ]; then
+          add "unit-$unit-$build $(unit_weight "$unit") dv/coverage/unit.sh $unit $build $out/unit-$unit-$build"
+        else
+          add "unit-$unit-$build $(unit_weight "$unit") $run $build $out/unit-$unit-$build"
+        fi
       done
     done
     ;;
   coverage)
-    # The top-level counts of a make test run in TEST_DIR are taken when they
-    # are of the present sources.
+    # The unit and top-level counts of a make test run in TEST_DIR are taken
+    # where they are of the present sources.
     add "coverage $budget env JOBS=$budget dv/coverage/run.sh $out/coverage ${TEST_DIR:-}"
     ;;
   formal)
@@ -84,6 +122,17 @@ case $set_name in
     exit 1
     ;;
 esac
+
+# JOB ORDER
+# The pool starts the first job in the list that fits its threads, so the
+# list runs longest first. A job that ran before in this folder is placed by
+# its wall time then, and a new one goes ahead of them in the order above.
+if [ -s "$out/times.prev" ]; then
+  awk 'NR == FNR { seconds[$1] = $2; next }
+       { print (($1 in seconds) ? seconds[$1] : 1000000) "\t" FNR "\t" $0 }' \
+    "$out/times.prev" "$out/jobs.txt" | sort -t "$(printf '\t')" -k1,1nr -k2,2n | cut -f3- > "$out/jobs.sorted"
+  mv "$out/jobs.sorted" "$out/jobs.txt"
+fi
 
 # RUN
 run_job() {
