@@ -30,7 +30,8 @@ MDIR=$OUT/obj
 if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} --timing -Wno-fatal --x-assign unique --x-initial unique \
     --public-flat-rw \
     --top-module alp_csr "+incdir+$ROOT/rtl/$BUILD" \
-    -CFLAGS "-O1 -I$OUT -I$ROOT/dv/unit/csr" --Mdir "$MDIR" -o tb_csr \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -CFLAGS "-I$OUT -I$ROOT/dv/unit/csr" --Mdir "$MDIR" -o tb_csr \
     $RTL "$ROOT/dv/unit/csr/tb_csr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL csr_${BUILD}_build (see $OUT/build.log)"
   exit 1

@@ -31,7 +31,8 @@ status=0
 MDIR=$OUT/obj
 if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
     --top-module alp_pwrmgr "+incdir+$ROOT/rtl/$BUILD" \
-    -CFLAGS "-O1 -I$OUT" --Mdir "$MDIR" -o tb_pwrmgr \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -CFLAGS "-I$OUT" --Mdir "$MDIR" -o tb_pwrmgr \
     $RTL "$ROOT/dv/unit/pwrmgr/tb_pwrmgr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL pwrmgr_${BUILD}_build (see $OUT/build.log)"
   exit 1

@@ -20,10 +20,15 @@ run_class() {
     local class=$1 is_fp=0 obj rc
     [ "$class" = fp ] && is_fp=1
     obj="$out/obj_${build}_${class}"
-    if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
+    # Loops are unrolled up to eight passes only. Fully unrolled, the per-tag
+    # use counters of the large build gave 83 MB of C++ per class and 12 CPU
+    # minutes of compile, against 18 MB and under 3 minutes, for 15 s more
+    # run time.
+    if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 --unroll-count 8 \
         +incdir+"$root/rtl/$build" -GIS_FP=$is_fp --top-module alp_rcache \
         -Mdir "$obj" -o tb_rcache \
-        -CFLAGS "-O1 -std=c++17 -I$here -DTB_LARGE=$large -DTB_FP=$is_fp" \
+        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+        -CFLAGS "-std=c++17 -I$here -DTB_LARGE=$large -DTB_FP=$is_fp" \
         $rtl $sva "$here/tb_rcache.cpp" > "$out/build_${class}.log" 2>&1; then
         tail -20 "$out/build_${class}.log"
         echo "FAIL ${build}_${class}_build (see $out/build_${class}.log)"

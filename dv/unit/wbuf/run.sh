@@ -37,7 +37,8 @@ for class in int fp; do
         -Wno-fatal -Wno-lint -Wno-style \
         -GIS_FP=$is_fp +incdir+"$root/rtl/$build" \
         --top-module wbuf_harness -Mdir "$obj" -o tb_wbuf \
-        -CFLAGS "-O1 $defines" \
+        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+        -CFLAGS "$defines" \
         "$root/rtl/core/alp_wbuf.v" "$root/rtl/core/alp_wbuf_queue.v" \
         "$root/rtl/core/alp_regfile.v" "$root/rtl/core/alp_ram_2r2w.v" \
         "$root/rtl/core/alp_clkgate.v" \
