@@ -23,10 +23,14 @@ How it is measured
   those counts when the digest matches the present tree. Otherwise it builds
   both models and runs the top-level tests itself, with the streams of the
   instruction-set simulator made once for both builds.
-- Every unit script in ``dv/unit`` runs for both builds with the coverage
-  flags in ``UNIT_VFLAGS``. The module in ``dv/coverage/alp_cov_dump.sv`` is
-  bound into the unit testbench top and writes the counts through DPI when
-  the model's ``final()`` is called. The register block and rename
+- ``make test`` runs every unit script in ``dv/unit`` for both builds
+  through ``dv/coverage/unit.sh``, which adds the coverage flags to
+  ``UNIT_VFLAGS`` and leaves the counts, the exit status and a digest of the
+  unit's sources and options in the run folder. The coverage run takes those
+  counts when the digest matches and runs the script itself otherwise. The
+  module in ``dv/coverage/alp_cov_dump.sv`` is bound into the unit testbench
+  top and writes the counts through DPI when the model's ``final()`` is
+  called. The register block and rename
   testbenches never call ``final()``, so their counts are written every 50
   clocks instead, and up to 49 clocks at the end of each of their runs are
   not counted.
