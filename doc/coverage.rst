@@ -30,10 +30,9 @@ How it is measured
   counts when the digest matches and runs the script itself otherwise. The
   module in ``dv/coverage/alp_cov_dump.sv`` is bound into the unit testbench
   top and writes the counts through DPI when the model's ``final()`` is
-  called. The register block and rename
-  testbenches never call ``final()``, so their counts are written every 50
-  clocks instead, and up to 49 clocks at the end of each of their runs are
-  not counted.
+  called. The register block and rename testbenches never call
+  ``final()``, so their counts are written every 50 clocks instead, and up
+  to 49 clocks at the end of each of their runs are not counted.
 - Counts are only taken from top-level tests that pass and from unit scripts
   whose every case passes. A test listed as a known failure adds no counts.
 - ``dv/coverage/select.py`` keeps the points of ``rtl/core``, drops the
