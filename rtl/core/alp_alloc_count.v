@@ -329,17 +329,22 @@ module alp_alloc_count (
   reg [RL_SLOTS*COUNT_W-1:0] al_rel_count_q;
   reg [RL_SLOTS*SUM_W-1:0] al_rel_dec_q;
   reg [RL_SLOTS-1:0] al_rel_first_q;
+  reg [RL_SLOTS*TAG_W-1:0] al_rel_tag_q;  // copy of the pending tags for the free test
 
   always @(posedge clk) begin
     al_rel_count_q <= rel_count;
     al_rel_dec_q   <= rel_dec;
     al_rel_first_q <= rel_first;
+    al_rel_tag_q   <= al_dec_tag;
   end
 
-  // The free test compares the increments against the room the stored
-  // count leaves below the release total, both thermometer coded. A sum of
-  // the increments would put a ripple of adders ahead of every unit that
-  // drops a freed register in the same cycle.
+  // The free test compares the pending shares of a released tag with the
+  // room its stored count leaves below the release total, both thermometer
+  // coded. A sum would put a ripple of adders ahead of every unit that drops
+  // a freed register in the same cycle. Pending allocations are left out,
+  // because only a register with a zero count is allocated and such a
+  // register is never freed. The tags compared are a private copy, which
+  // keeps the fan-out of the broadcast tags off this path.
   function [RL_SLOTS-1:0] therm_add;
     input [RL_SLOTS-1:0] left;
     input [RL_SLOTS-1:0] right;
@@ -359,11 +364,11 @@ module alp_alloc_count (
     end
   endfunction
 
-  localparam MATCH_NODES = 2 * INC_EVENTS - 1;
+  localparam MATCH_NODES = 2 * RN_WIDTH - 1;
 
   reg [RL_SLOTS-1:0] free_valid;
   reg [RL_SLOTS-1:0] slot_under;
-  reg [INC_EVENTS-1:0] slot_match;
+  reg [RN_WIDTH-1:0] share_match;
   reg [15:0] slot_match_bits;
   reg [RL_SLOTS-1:0] match_node[0:MATCH_NODES-1];  // bit j set for more than j
   reg [RL_SLOTS:0] slot_room;  // bit j set while j increments still free it
@@ -377,12 +382,12 @@ module alp_alloc_count (
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
       slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
       slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
-      for (j = 0; j < INC_EVENTS; j = j + 1) begin
-        slot_match[j] = al_pend_inc_valid_q[j] &&
-                        (al_pend_inc_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W]);
-        match_node[INC_EVENTS-1+j] = {{(RL_SLOTS - 1) {1'b0}}, slot_match[j]};
+      for (j = 0; j < RN_WIDTH; j = j + 1) begin
+        share_match[j] = al_pend_inc_valid_q[RN_WIDTH+j] &&
+                         (al_pend_inc_tag_q[(RN_WIDTH+j)*TAG_W+:TAG_W] == al_rel_tag_q[s*TAG_W+:TAG_W]);
+        match_node[RN_WIDTH-1+j] = {{(RL_SLOTS - 1) {1'b0}}, share_match[j]};
       end
-      for (n = INC_EVENTS - 2; n >= 0; n = n - 1) begin
+      for (n = RN_WIDTH - 2; n >= 0; n = n - 1) begin
         match_node[n] = therm_add(match_node[2*n+1], match_node[2*n+2]);
       end
       slot_room = {(RL_SLOTS + 1) {1'b0}};
@@ -396,9 +401,12 @@ module alp_alloc_count (
       end
       free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
 
-      // Underflow goes to an error flop, so a plain sum serves
+      // Underflow goes to an error flop, so a plain sum over every event serves
       slot_match_bits = 16'd0;
-      slot_match_bits[INC_EVENTS-1:0] = slot_match;
+      for (j = 0; j < INC_EVENTS; j = j + 1) begin
+        slot_match_bits[j] = al_pend_inc_valid_q[j] &&
+                             (al_pend_inc_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W]);
+      end
       slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count} +
                    {{(SUM_W - 5) {1'b0}}, ones16(slot_match_bits)};
       slot_under[s] = al_pend_dec_valid_q[s] && (slot_total < slot_dec);

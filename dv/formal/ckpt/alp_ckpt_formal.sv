@@ -70,7 +70,17 @@ module alp_ckpt_formal (
   wire ck_err;
 
   assign rn_ck_write_map = '0;
-  assign ck_avail_valid = ck_avail_ok[rn_ck_tid*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+  // Offer of the reserving thread
+  logic [CKPT_PER_GROUP-1:0] avail_of_tid;
+
+  always @* begin
+    avail_of_tid = ck_avail_ok[0+:CKPT_PER_GROUP];
+    for (int t = 1; t < NUM_THREADS; t++) begin
+      if (rn_ck_tid == t[THREAD_W-1:0]) avail_of_tid = ck_avail_ok[t*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+    end
+  end
+
+  assign ck_avail_valid = avail_of_tid;
 
   alp_ckpt u_ckpt (
       .clk             (clk),
