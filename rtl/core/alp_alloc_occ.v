@@ -38,54 +38,86 @@ module alp_alloc_occ (
   output [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
   output [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
 
-  // Population count over the entries of a bank as a carry-save tree, so
-  // that each level is one full adder deep and only the last add carries.
-  // The counts feed the write buffer's ready and the power manager in the
-  // same cycle, where a chain or a tree of ripple adders does not fit.
-  localparam SUM_BITS = OCC_W;  // sums modulo 64 are exact up to the bank size
-  localparam TREE_LEVELS = 10;  // three words to two per level, 64 down to 2
+  // Population count over the entries of a bank. Nibble counts are summed in
+  // a carry-save tree, so that each level is one full adder deep and only the
+  // last add carries. The counts feed the write buffer's ready and the power
+  // manager in the same cycle, where a chain or a tree of ripple adders does
+  // not fit. Sums are taken modulo 64, which is exact up to the bank size.
+  localparam SUM_BITS = OCC_W;
 
   function [SUM_BITS-1:0] ones64;
     input [63:0] bits;
-    reg [64*SUM_BITS-1:0] word;
-    reg [64*SUM_BITS-1:0] next;
+    reg [16*SUM_BITS-1:0] word16;
+    reg [11*SUM_BITS-1:0] word11;
+    reg [8*SUM_BITS-1:0] word8;
+    reg [6*SUM_BITS-1:0] word6;
+    reg [4*SUM_BITS-1:0] word4;
+    reg [3*SUM_BITS-1:0] word3;
+    reg [2*SUM_BITS-1:0] word2;
     reg [SUM_BITS-1:0] first;
     reg [SUM_BITS-1:0] second;
     reg [SUM_BITS-1:0] third;
-    integer words;
-    integer groups;
-    integer level;
     integer k;
     begin
-      word = {(64 * SUM_BITS) {1'b0}};
-      for (k = 0; k < 64; k = k + 1) begin
-        word[k*SUM_BITS] = bits[k];
+      for (k = 0; k < 16; k = k + 1) begin
+        word16[k*SUM_BITS+:SUM_BITS] = {{(SUM_BITS - 3) {1'b0}}, ({2'b00, bits[4*k]} + {2'b00, bits[4*k+1]}) +
+                                                                  ({2'b00, bits[4*k+2]} + {2'b00, bits[4*k+3]})};
       end
-      words = BANK_REGS;
-      for (level = 0; level < TREE_LEVELS; level = level + 1) begin
-        next   = {(64 * SUM_BITS) {1'b0}};
-        groups = 0;
-        for (k = 0; k < 21; k = k + 1) begin
-          if (3 * k + 2 < words) groups = k + 1;
-        end
-        for (k = 0; k < 21; k = k + 1) begin
-          if (k < groups) begin
-            first = word[(3*k)*SUM_BITS+:SUM_BITS];
-            second = word[(3*k+1)*SUM_BITS+:SUM_BITS];
-            third = word[(3*k+2)*SUM_BITS+:SUM_BITS];
-            next[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
-            next[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
-          end
-        end
-        for (k = 0; k < 64; k = k + 1) begin
-          if ((k >= 3 * groups) && (k < words)) begin
-            next[(k-groups)*SUM_BITS+:SUM_BITS] = word[k*SUM_BITS+:SUM_BITS];
-          end
-        end
-        words = words - groups;
-        word  = next;
+      // 16 to 11
+      for (k = 0; k < 5; k = k + 1) begin
+        first = word16[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word16[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word16[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word11[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word11[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
-      ones64 = word[0+:SUM_BITS] + word[SUM_BITS+:SUM_BITS];
+      word11[10*SUM_BITS+:SUM_BITS] = word16[15*SUM_BITS+:SUM_BITS];
+      // 11 to 8
+      for (k = 0; k < 3; k = k + 1) begin
+        first = word11[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word11[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word11[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word8[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word8[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word8[6*SUM_BITS+:SUM_BITS] = word11[9*SUM_BITS+:SUM_BITS];
+      word8[7*SUM_BITS+:SUM_BITS] = word11[10*SUM_BITS+:SUM_BITS];
+      // 8 to 6
+      for (k = 0; k < 2; k = k + 1) begin
+        first = word8[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word8[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word8[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word6[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word6[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word6[4*SUM_BITS+:SUM_BITS] = word8[6*SUM_BITS+:SUM_BITS];
+      word6[5*SUM_BITS+:SUM_BITS] = word8[7*SUM_BITS+:SUM_BITS];
+      // 6 to 4
+      for (k = 0; k < 2; k = k + 1) begin
+        first = word6[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word6[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word6[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word4[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word4[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      // 4 to 3
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word4[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word4[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word4[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word3[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word3[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word3[2*SUM_BITS+:SUM_BITS] = word4[3*SUM_BITS+:SUM_BITS];
+      // 3 to 2
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word3[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word3[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word3[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word2[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word2[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      ones64 = word2[0+:SUM_BITS] + word2[SUM_BITS+:SUM_BITS];
     end
   endfunction
 
