@@ -38,19 +38,25 @@ module alp_alloc_occ (
   output [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
   output [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
 
-  // Population count over the entries of a bank. Nibble counts are summed in
-  // a carry-save tree, so that each level is one full adder deep and only the
-  // last add carries. The counts feed the write buffer's ready and the power
-  // manager in the same cycle, where a chain or a tree of ripple adders does
-  // not fit. Sums are taken modulo 64, which is exact up to the bank size.
+  // Population count over the entries of a bank as a carry-save tree, so
+  // that each level is one full adder deep and only the last add carries.
+  // The counts feed the write buffer's ready and the power manager in the
+  // same cycle, where a chain or a tree of ripple adders does not fit.
+  // Entries past the bank size are zero and fold away, which leaves about
+  // eight levels for a bank of 40. Sums are taken modulo 64, which is exact
+  // up to the bank size.
   localparam SUM_BITS = OCC_W;
 
   function [SUM_BITS-1:0] ones64;
     input [63:0] bits;
-    reg [16*SUM_BITS-1:0] word16;
-    reg [11*SUM_BITS-1:0] word11;
-    reg [8*SUM_BITS-1:0] word8;
-    reg [6*SUM_BITS-1:0] word6;
+    reg [64*SUM_BITS-1:0] word64;
+    reg [43*SUM_BITS-1:0] word43;
+    reg [29*SUM_BITS-1:0] word29;
+    reg [20*SUM_BITS-1:0] word20;
+    reg [14*SUM_BITS-1:0] word14;
+    reg [10*SUM_BITS-1:0] word10;
+    reg [7*SUM_BITS-1:0] word7;
+    reg [5*SUM_BITS-1:0] word5;
     reg [4*SUM_BITS-1:0] word4;
     reg [3*SUM_BITS-1:0] word3;
     reg [2*SUM_BITS-1:0] word2;
@@ -59,47 +65,85 @@ module alp_alloc_occ (
     reg [SUM_BITS-1:0] third;
     integer k;
     begin
-      for (k = 0; k < 16; k = k + 1) begin
-        word16[k*SUM_BITS+:SUM_BITS] = {{(SUM_BITS - 3) {1'b0}}, ({2'b00, bits[4*k]} + {2'b00, bits[4*k+1]}) +
-                                                                  ({2'b00, bits[4*k+2]} + {2'b00, bits[4*k+3]})};
+      for (k = 0; k < 64; k = k + 1) begin
+        word64[k*SUM_BITS+:SUM_BITS] = {{(SUM_BITS - 1) {1'b0}}, bits[k]};
       end
-      // 16 to 11
-      for (k = 0; k < 5; k = k + 1) begin
-        first = word16[(3*k)*SUM_BITS+:SUM_BITS];
-        second = word16[(3*k+1)*SUM_BITS+:SUM_BITS];
-        third = word16[(3*k+2)*SUM_BITS+:SUM_BITS];
-        word11[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
-        word11[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      // 64 to 43
+      for (k = 0; k < 21; k = k + 1) begin
+        first = word64[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word64[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word64[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word43[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word43[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
-      word11[10*SUM_BITS+:SUM_BITS] = word16[15*SUM_BITS+:SUM_BITS];
-      // 11 to 8
+      word43[42*SUM_BITS+:SUM_BITS] = word64[63*SUM_BITS+:SUM_BITS];
+      // 43 to 29
+      for (k = 0; k < 14; k = k + 1) begin
+        first = word43[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word43[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word43[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word29[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word29[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word29[28*SUM_BITS+:SUM_BITS] = word43[42*SUM_BITS+:SUM_BITS];
+      // 29 to 20
+      for (k = 0; k < 9; k = k + 1) begin
+        first = word29[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word29[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word29[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word20[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word20[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word20[18*SUM_BITS+:SUM_BITS] = word29[27*SUM_BITS+:SUM_BITS];
+      word20[19*SUM_BITS+:SUM_BITS] = word29[28*SUM_BITS+:SUM_BITS];
+      // 20 to 14
+      for (k = 0; k < 6; k = k + 1) begin
+        first = word20[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word20[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word20[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word14[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word14[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word14[12*SUM_BITS+:SUM_BITS] = word20[18*SUM_BITS+:SUM_BITS];
+      word14[13*SUM_BITS+:SUM_BITS] = word20[19*SUM_BITS+:SUM_BITS];
+      // 14 to 10
+      for (k = 0; k < 4; k = k + 1) begin
+        first = word14[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word14[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word14[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word10[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word10[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word10[8*SUM_BITS+:SUM_BITS] = word14[12*SUM_BITS+:SUM_BITS];
+      word10[9*SUM_BITS+:SUM_BITS] = word14[13*SUM_BITS+:SUM_BITS];
+      // 10 to 7
       for (k = 0; k < 3; k = k + 1) begin
-        first = word11[(3*k)*SUM_BITS+:SUM_BITS];
-        second = word11[(3*k+1)*SUM_BITS+:SUM_BITS];
-        third = word11[(3*k+2)*SUM_BITS+:SUM_BITS];
-        word8[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
-        word8[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+        first = word10[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word10[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word10[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word7[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word7[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
-      word8[6*SUM_BITS+:SUM_BITS] = word11[9*SUM_BITS+:SUM_BITS];
-      word8[7*SUM_BITS+:SUM_BITS] = word11[10*SUM_BITS+:SUM_BITS];
-      // 8 to 6
+      word7[6*SUM_BITS+:SUM_BITS] = word10[9*SUM_BITS+:SUM_BITS];
+      // 7 to 5
       for (k = 0; k < 2; k = k + 1) begin
-        first = word8[(3*k)*SUM_BITS+:SUM_BITS];
-        second = word8[(3*k+1)*SUM_BITS+:SUM_BITS];
-        third = word8[(3*k+2)*SUM_BITS+:SUM_BITS];
-        word6[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
-        word6[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+        first = word7[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word7[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word7[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word5[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word5[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
-      word6[4*SUM_BITS+:SUM_BITS] = word8[6*SUM_BITS+:SUM_BITS];
-      word6[5*SUM_BITS+:SUM_BITS] = word8[7*SUM_BITS+:SUM_BITS];
-      // 6 to 4
-      for (k = 0; k < 2; k = k + 1) begin
-        first = word6[(3*k)*SUM_BITS+:SUM_BITS];
-        second = word6[(3*k+1)*SUM_BITS+:SUM_BITS];
-        third = word6[(3*k+2)*SUM_BITS+:SUM_BITS];
+      word5[4*SUM_BITS+:SUM_BITS] = word7[6*SUM_BITS+:SUM_BITS];
+      // 5 to 4
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word5[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word5[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word5[(3*k+2)*SUM_BITS+:SUM_BITS];
         word4[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
         word4[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
+      word4[2*SUM_BITS+:SUM_BITS] = word5[3*SUM_BITS+:SUM_BITS];
+      word4[3*SUM_BITS+:SUM_BITS] = word5[4*SUM_BITS+:SUM_BITS];
       // 4 to 3
       for (k = 0; k < 1; k = k + 1) begin
         first = word4[(3*k)*SUM_BITS+:SUM_BITS];
