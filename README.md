@@ -177,9 +177,9 @@ are from their last change, the others from an earlier tree.
 
 The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
-port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -298 /
-+3 ps on the large build (628,782 cells) and -141 / +12 ps on the small build
-(230,936 cells), so it does not yet meet timing on ideal clocks.
+port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -343 /
++15 ps on the large build (628,800 cells) and -40 / +15 ps on the small build
+(230,204 cells), so it does not yet meet timing on ideal clocks.
 
 Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
 equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
@@ -237,13 +237,15 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   `alp_rdarb_sva` cannot see redirects, so a micro-op issued in the cycle of
   its thread's redirect or the cycle after can trip it.
 - Timing is not closed on ideal clocks at the top level. On the large build
-  the worst paths run from the allocator's pending events through the bank
-  occupancy counts into the power manager (-298 ps), and from the RN2 count
-  read through the elimination decision and the candidate assignment back
-  into the registered move root tag of the next group (-245 ps). On the small
-  build they run from `redir_ckpt` into the checkpoint offer registers
-  (-141 ps) and through the same rename loop (-92 ps). Nor is timing closed
-  for `alp_wbuf` int on the large build (-13 ps). Six large units fail setup
+  every failing path in the report runs from the RN2 count read through the
+  elimination decision and the candidate assignment, either back into the
+  registered move root tag of the next group (-343 ps) or into the rename
+  map table (-293 ps). On the small build they run from the allocator's free
+  broadcast through the write buffer into the register file (-40 ps). Runs
+  of the same design with small changes moved these figures by up to 100 ps,
+  and also showed the occupancy counts into the power manager and
+  `redir_ckpt` into the checkpoint offer registers failing. Nor is timing
+  closed for `alp_wbuf` int on the large build (-13 ps). Six large units fail setup
   in layout on paths that run through the unit from one border to another,
   which the unit border budget of 1,250 ps per side has no room for (table
   above, `dv/known_failures.txt`). The large allocator, register cache,
