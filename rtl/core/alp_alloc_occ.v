@@ -42,50 +42,126 @@ module alp_alloc_occ (
   // that each level is one full adder deep and only the last add carries.
   // The counts feed the write buffer's ready and the power manager in the
   // same cycle, where a chain or a tree of ripple adders does not fit.
-  localparam SUM_BITS = OCC_W;  // sums modulo 64 are exact up to the bank size
-  localparam TREE_LEVELS = 10;  // three words to two per level, 64 down to 2
+  // Entries past the bank size are zero and fold away, which leaves about
+  // eight levels for a bank of 40. Sums are taken modulo 64, which is exact
+  // up to the bank size.
+  localparam SUM_BITS = OCC_W;
 
   function [SUM_BITS-1:0] ones64;
     input [63:0] bits;
-    reg [64*SUM_BITS-1:0] word;
-    reg [64*SUM_BITS-1:0] next;
+    reg [64*SUM_BITS-1:0] word64;
+    reg [43*SUM_BITS-1:0] word43;
+    reg [29*SUM_BITS-1:0] word29;
+    reg [20*SUM_BITS-1:0] word20;
+    reg [14*SUM_BITS-1:0] word14;
+    reg [10*SUM_BITS-1:0] word10;
+    reg [7*SUM_BITS-1:0] word7;
+    reg [5*SUM_BITS-1:0] word5;
+    reg [4*SUM_BITS-1:0] word4;
+    reg [3*SUM_BITS-1:0] word3;
+    reg [2*SUM_BITS-1:0] word2;
     reg [SUM_BITS-1:0] first;
     reg [SUM_BITS-1:0] second;
     reg [SUM_BITS-1:0] third;
-    integer words;
-    integer groups;
-    integer level;
     integer k;
     begin
-      word = {(64 * SUM_BITS) {1'b0}};
       for (k = 0; k < 64; k = k + 1) begin
-        word[k*SUM_BITS] = bits[k];
+        word64[k*SUM_BITS+:SUM_BITS] = {{(SUM_BITS - 1) {1'b0}}, bits[k]};
       end
-      words = BANK_REGS;
-      for (level = 0; level < TREE_LEVELS; level = level + 1) begin
-        next   = {(64 * SUM_BITS) {1'b0}};
-        groups = 0;
-        for (k = 0; k < 21; k = k + 1) begin
-          if (3 * k + 2 < words) groups = k + 1;
-        end
-        for (k = 0; k < 21; k = k + 1) begin
-          if (k < groups) begin
-            first = word[(3*k)*SUM_BITS+:SUM_BITS];
-            second = word[(3*k+1)*SUM_BITS+:SUM_BITS];
-            third = word[(3*k+2)*SUM_BITS+:SUM_BITS];
-            next[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
-            next[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
-          end
-        end
-        for (k = 0; k < 64; k = k + 1) begin
-          if ((k >= 3 * groups) && (k < words)) begin
-            next[(k-groups)*SUM_BITS+:SUM_BITS] = word[k*SUM_BITS+:SUM_BITS];
-          end
-        end
-        words = words - groups;
-        word  = next;
+      // 64 to 43
+      for (k = 0; k < 21; k = k + 1) begin
+        first = word64[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word64[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word64[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word43[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word43[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
       end
-      ones64 = word[0+:SUM_BITS] + word[SUM_BITS+:SUM_BITS];
+      word43[42*SUM_BITS+:SUM_BITS] = word64[63*SUM_BITS+:SUM_BITS];
+      // 43 to 29
+      for (k = 0; k < 14; k = k + 1) begin
+        first = word43[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word43[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word43[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word29[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word29[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word29[28*SUM_BITS+:SUM_BITS] = word43[42*SUM_BITS+:SUM_BITS];
+      // 29 to 20
+      for (k = 0; k < 9; k = k + 1) begin
+        first = word29[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word29[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word29[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word20[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word20[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word20[18*SUM_BITS+:SUM_BITS] = word29[27*SUM_BITS+:SUM_BITS];
+      word20[19*SUM_BITS+:SUM_BITS] = word29[28*SUM_BITS+:SUM_BITS];
+      // 20 to 14
+      for (k = 0; k < 6; k = k + 1) begin
+        first = word20[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word20[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word20[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word14[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word14[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word14[12*SUM_BITS+:SUM_BITS] = word20[18*SUM_BITS+:SUM_BITS];
+      word14[13*SUM_BITS+:SUM_BITS] = word20[19*SUM_BITS+:SUM_BITS];
+      // 14 to 10
+      for (k = 0; k < 4; k = k + 1) begin
+        first = word14[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word14[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word14[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word10[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word10[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word10[8*SUM_BITS+:SUM_BITS] = word14[12*SUM_BITS+:SUM_BITS];
+      word10[9*SUM_BITS+:SUM_BITS] = word14[13*SUM_BITS+:SUM_BITS];
+      // 10 to 7
+      for (k = 0; k < 3; k = k + 1) begin
+        first = word10[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word10[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word10[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word7[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word7[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word7[6*SUM_BITS+:SUM_BITS] = word10[9*SUM_BITS+:SUM_BITS];
+      // 7 to 5
+      for (k = 0; k < 2; k = k + 1) begin
+        first = word7[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word7[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word7[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word5[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word5[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word5[4*SUM_BITS+:SUM_BITS] = word7[6*SUM_BITS+:SUM_BITS];
+      // 5 to 4
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word5[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word5[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word5[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word4[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word4[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word4[2*SUM_BITS+:SUM_BITS] = word5[3*SUM_BITS+:SUM_BITS];
+      word4[3*SUM_BITS+:SUM_BITS] = word5[4*SUM_BITS+:SUM_BITS];
+      // 4 to 3
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word4[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word4[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word4[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word3[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word3[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      word3[2*SUM_BITS+:SUM_BITS] = word4[3*SUM_BITS+:SUM_BITS];
+      // 3 to 2
+      for (k = 0; k < 1; k = k + 1) begin
+        first = word3[(3*k)*SUM_BITS+:SUM_BITS];
+        second = word3[(3*k+1)*SUM_BITS+:SUM_BITS];
+        third = word3[(3*k+2)*SUM_BITS+:SUM_BITS];
+        word2[(2*k)*SUM_BITS+:SUM_BITS] = first ^ second ^ third;
+        word2[(2*k+1)*SUM_BITS+:SUM_BITS] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      ones64 = word2[0+:SUM_BITS] + word2[SUM_BITS+:SUM_BITS];
     end
   endfunction
 

@@ -197,9 +197,9 @@ are from their last change, the others from an earlier tree.
 
 The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
-port buffers. The top level (`make synth`) was last run before the power
-manager was connected: -329 / +8 ps on the large build, and -72 / +4 ps on
-the small build.
+port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -343 /
++15 ps on the large build (628,800 cells) and -40 / +15 ps on the small build
+(230,204 cells), so it does not yet meet timing on ideal clocks.
 
 Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
 equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
@@ -267,14 +267,20 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   testbench follows the rule in every test. The retry-bound assertion of
   `alp_rdarb_sva` cannot see redirects, so a micro-op issued in the cycle of
   its thread's redirect or the cycle after can trip it.
-- Timing is not closed on ideal clocks at the top level (paths from the
-  allocator into the rename advance decision and the checkpoint offer), nor
-  for `alp_wbuf` int on the small build against the unit border splits
-  (-27.7 ps). The allocator's release valid bits settle later than their
-  border split, so the chain from the allocator through the writeback buffer
-  into the register file does not fit one period (`dv/known_failures.txt`).
-  The large allocator, register cache, rename and register file units have
-  not been laid out.
+- Timing is not closed on ideal clocks at the top level. On the large build
+  every failing path in the report runs from the RN2 count read through the
+  elimination decision and the candidate assignment, either back into the
+  registered move root tag of the next group (-343 ps) or into the rename
+  map table (-293 ps). On the small build they run from the allocator's free
+  broadcast through the write buffer into the register file (-40 ps). Runs
+  of the same design with small changes moved these figures by up to 100 ps,
+  and also showed the occupancy counts into the power manager and
+  `redir_ckpt` into the checkpoint offer registers failing. Nor is timing
+  closed for `alp_wbuf` int on the small build against the unit border
+  splits (-27.7 ps). The allocator's release valid bits settle later than
+  their border split, so the chain from the allocator through the writeback
+  buffer into the register file does not fit one period
+  (`dv/known_failures.txt`).
 - Mutant M26 (rename) is open: it survives the rename testbench, and neither
   its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
   has decided it. The M12 and M23 proofs hold from power-up with their kept
