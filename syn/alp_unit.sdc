@@ -44,9 +44,16 @@ set border_split {
     alp_pwrmgr pm_fp_bank_closing 900 {bank state flops}
     alp_pwrmgr pm_int_bank_rd_ok 900 {bank state flops}
     alp_pwrmgr pm_fp_bank_rd_ok 900 {bank state flops}
+    alp_pwrmgr pm_int_bank_clk_en 900 {bank state and write flops through one gate}
+    alp_pwrmgr pm_fp_bank_clk_en 900 {bank state and write flops through one gate}
+    alp_regfile pm_bank_clk_en 900 {bank state and write flops of the power manager through one gate}
     alp_wbuf pm_bank_wr_ok 900 {bank state flops of the power manager}
     alp_wbuf pm_bank_closing 900 {bank state flops of the power manager}
     alp_rdarb pm_bank_rd_ok 900 {bank state flops of the power manager}
+    alp_ckpt ck_avail_valid 900 {checkpoint offer flops}
+    alp_ckpt ck_avail_id 900 {checkpoint offer flops}
+    alp_rename ck_avail_valid 900 {checkpoint offer flops}
+    alp_rename ck_avail_id 900 {checkpoint offer flops}
     alp_wbuf wb_wb1_valid 900 {WB1 flops}
     alp_wbuf wb_wb1_tag 900 {WB1 flops}
     alp_wbuf wb_wb1_data 900 {WB1 flops}
