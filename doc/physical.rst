@@ -104,18 +104,19 @@ run. Slacks are in ps at the slow (WC) and fast (BC) corners.
 Cells are the placed standard cells without fill, and the area is theirs.
 The commit under each row is the one the run was taken on.
 
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
-Run                  Cells     Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
-alp_top-small        275,884   36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
-alp_csr-large        5,024     649.5       57.7%  +882.9    +31.2    +1,016.6  +17.6    0    0         pass         cb31f1b
-alp_pwrmgr-large     7,904     971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
-alp_wbuf-fp-large    20,612    2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
-alp_wbuf-int-large   29,972    3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
-alp_rdarb-fp-large   22,023    2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
-alp_rdarb-int-large  40,491    4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
-alp_ckpt-large       71,496    9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         pass         cb31f1b
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
+alp_top-small          275,884  36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
+alp_csr-large          5,024    649.5       57.7%  +882.9    +31.2    +1,016.6  +17.6    0    0         pass         cb31f1b
+alp_pwrmgr-large       7,904    971.8       56.6%  -196.0    +42.2    -144.9    +8.4     0    0         pass         cb31f1b
+alp_wbuf-fp-large      20,612   2,423.2     61.6%  -1,152.0  +40.7    -624.8    +11.8    0    0         pass         cb31f1b
+alp_wbuf-int-large     29,972   3,664.3     63.9%  -1,200.9  +26.1    -637.5    +8.5     0    0         pass         cb31f1b
+alp_rdarb-fp-large     22,023   2,647.9     67.4%  -277.0    +25.6    -187.6    +8.8     0    0         pass         cb31f1b
+alp_rdarb-int-large    40,491   4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
+alp_ckpt-large         71,496   9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         pass         cb31f1b
+alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
 the operand tag input ``op_int_tag`` to the read arbiter's cache flop
@@ -147,6 +148,26 @@ constraint has to list them by unit.
 The checkpoint unit fails setup by 216 ps from the rename thread
 (``rn_ck_tid``) to the checkpoint-available output (``ck_avail_valid``), a
 path through the unit from rename back to rename.
+
+Rows on commit b72a211 and later are timed with the per-net border split
+times of the unit constraints. The rows above them used one split of
+1,250 ps on every border.
+
+The integer register file fails setup by 261 ps at WC (35 ps at BC) on the
+bank read, from the read entry (``ra_rd_entry``, split 900 ps) to the read
+data (``rf_rd_data``, split 1,200 ps). The read mux is combinational, so the
+path runs through the unit from the read arbiter back to it. The splits
+leave it 200 ps after the uncertainty, and it takes about 460 ps at WC.
+
+The same run fails hold by 219 ps at WC (122 ps at BC) from the write data
+(``wb_wr_data``) to the array flops, on 14,463 endpoints at WC. The input may
+change 50 ps after the ideal edge, while the array flops are clocked about
+300 ps late, behind the bank clock gate and its tree. Hold repair stopped at
+its buffer limit after 15,892 buffers at clock tree synthesis and 21,750
+after global routing, which is why the routed unit has 71% more cells than
+its netlist (77,628). In the assembled subsystem the writeback buffer
+launches these nets from flops on the same tree, so the minimum input delay
+of such ports has to count the driving unit's clock latency.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
