@@ -165,9 +165,9 @@ change 50 ps after the ideal edge, while the array flops are clocked about
 300 ps late, behind the bank clock gate and its tree. Hold repair stopped at
 its buffer limit after 15,892 buffers at clock tree synthesis and 21,750
 after global routing, which is why the routed unit has 71% more cells than
-its netlist (77,628). In the assembled subsystem the writeback buffer
-launches these nets from flops on the same tree, so the minimum input delay
-of such ports has to count the driving unit's clock latency.
+its netlist (77,628). In the assembled subsystem these nets start at flops
+on the same clock tree, so the minimum input delay of such ports has to
+count the clock latency on the driving side.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
