@@ -116,6 +116,7 @@ alp_rdarb-fp-large     22,023   2,647.9     67.4%  -277.0    +25.6    -187.6    
 alp_rdarb-int-large    40,491   4,763.9     66.6%  -162.9    +20.6    -130.2    +13.5    0    0         pass         cb31f1b
 alp_ckpt-large         71,496   9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         pass         cb31f1b
 alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
+alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -168,6 +169,16 @@ after global routing, which is why the routed unit has 71% more cells than
 its netlist (77,628). In the assembled subsystem these nets start at flops
 on the same clock tree, so the minimum input delay of such ports has to
 count the clock latency on the driving side.
+
+The integer register cache fails setup by 571 ps at WC (302 ps at BC) from
+the cache enable (``cs_rc_en``) to the lookup data (``rc_data``, split
+1,400 ps). The enable comes straight from a control register flop but has
+the default split of 1,250 ps, which leaves the lookup 50 ps where it takes
+about 620 ps. From the lookup tag (``ra_rc_tag``, split 850 ps) the same
+outputs miss by 490 ps at WC (20 ps at BC), with about 940 ps of compare and
+select against 450 ps. Both run through the unit from one border to
+another. Inside the unit, the writeback tag (``wb_wb1_tag``) misses the
+victim list flops (``u_victim.rc_list_good``) by 27 ps at WC. Hold passes.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
