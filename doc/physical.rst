@@ -117,6 +117,7 @@ alp_rdarb-int-large    40,491   4,763.9     66.6%  -162.9    +20.6    -130.2    
 alp_ckpt-large         71,496   9,463.6     61.2%  -215.5    +41.6    -156.0    +15.2    0    0         pass         cb31f1b
 alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
 alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
+alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -179,6 +180,16 @@ outputs miss by 490 ps at WC (20 ps at BC), with about 940 ps of compare and
 select against 450 ps. Both run through the unit from one border to
 another. Inside the unit, the writeback tag (``wb_wb1_tag``) misses the
 victim list flops (``u_victim.rc_list_good``) by 27 ps at WC. Hold passes.
+
+The integer allocator, taken on the tree with its timing changes, fails
+setup by 984 ps at WC (536 ps at BC) from the count lookup tags
+(``rn_cnt_tag``) to the counts (``al_cnt``), and by 977 ps at WC from the
+rename pick thread (``rn_pick_tid``) to the candidate tags
+(``al_cand_tag``). Both run through the unit from rename back to rename on
+the default split, which leaves them no time, and take about 880 ps at WC.
+Inside the unit, the count flops (``u_count.al_inc_lo_q``) miss the bank
+live output (``al_bank_live``) by 583 ps at WC. Flop-to-flop paths pass
+(+21 ps at WC), and so does hold.
 
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
