@@ -222,9 +222,9 @@ Not run
 - The small top level on commit cb31f1b, which changed the allocator. Its
   netlist was synthesized and passed both gate-level runs, but it was not
   placed and routed again.
-- The large units ``alp_alloc`` (both), ``alp_rcache``
-  (both), ``alp_rename`` and ``alp_regfile`` (both), and the large top
-  level, which is only synthesized (``make synth``).
+- The large units ``alp_alloc-fp``, ``alp_rcache-fp``, ``alp_rename`` and
+  ``alp_regfile-fp``, and the large top level, which is only synthesized
+  (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
   layout now places pins on every track, and the row above is from the
