@@ -118,6 +118,7 @@ alp_ckpt-large         71,496   9,463.6     61.2%  -215.5    +41.6    -156.0    
 alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
 alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
 alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
+alp_alloc-fp-large     69,658   8,293.0     61.5%  -989.6    +55.9    -561.4    +14.8    0    0         pass         ee8d760
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -191,6 +192,11 @@ Inside the unit, the count flops (``u_count.al_inc_lo_q``) miss the bank
 live output (``al_bank_live``) by 583 ps at WC. Flop-to-flop paths pass
 (+21 ps at WC), and so does hold.
 
+The FP allocator fails on the same paths: by 990 ps at WC (561 ps at BC)
+from ``rn_cnt_tag`` to ``al_cnt``, by 987 ps at WC from ``rn_pick_tid`` to
+``al_cand_tag``, and by 639 ps at WC from the count flops
+(``u_count.al_inc_bank_q``) to ``al_bank_live``.
+
 Synthesis of the other large units against the unit constraints already
 shows paths of the same kind, which will fail in layout until they are
 registered (worst path by the layout estimate, from ``pnr-synth-<run>`` on
@@ -222,9 +228,8 @@ Not run
 - The small top level on commit cb31f1b, which changed the allocator. Its
   netlist was synthesized and passed both gate-level runs, but it was not
   placed and routed again.
-- The large units ``alp_alloc-fp``, ``alp_rcache-fp``, ``alp_rename`` and
-  ``alp_regfile-fp``, and the large top level, which is only synthesized
-  (``make synth``).
+- The large units ``alp_rcache-fp``, ``alp_rename`` and ``alp_regfile-fp``,
+  and the large top level, which is only synthesized (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
   layout now places pins on every track, and the row above is from the

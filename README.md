@@ -199,6 +199,7 @@ have not been laid out.
 | alp_regfile int large | 132,953 | -261.2 | -121.5 | 0 | 0 | proved |
 | alp_rcache int large | 133,516 | -571.3 | +24.7 | 0 | 0 | proved |
 | alp_alloc int large | 81,513 | -983.7 | +15.2 | 0 | 0 | proved |
+| alp_alloc fp large | 69,658 | -989.6 | +14.8 | 0 | 0 | proved |
 
 The synthesized netlist of the small build passes the top-level test
 `rand_init_small` with every operand checked, and leaves reset from unknown
@@ -245,9 +246,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   in layout on paths that run through the unit from one border to another,
   which the unit border budget of 1,250 ps per side has no room for (table
   above, `dv/known_failures.txt`). With the per-net border split times, the
-  large integer register file, register cache and allocator fail setup on
-  such paths too, and the register file also fails hold on its array write
-  ports. The large FP allocator, register cache and register file and the
+  large integer register file and register cache and both allocators fail
+  setup on such paths too, and the register file also fails hold on its
+  array write ports. The large FP register cache and register file and the
   rename unit have not been laid out.
 - Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
   its unit testbench and its equivalence proof did not finish. The M12 proof
