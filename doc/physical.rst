@@ -119,6 +119,7 @@ alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     
 alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
 alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
 alp_alloc-fp-large     69,658   8,293.0     61.5%  -989.6    +55.9    -561.4    +14.8    0    0         pass         ee8d760
+alp_rcache-fp-large    67,078   7,477.0     58.9%  -362.5    +55.2    -162.8    +14.5    0    0         pass         ee8d760
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
@@ -182,6 +183,10 @@ select against 450 ps. Both run through the unit from one border to
 another. Inside the unit, the writeback tag (``wb_wb1_tag``) misses the
 victim list flops (``u_victim.rc_list_good``) by 27 ps at WC. Hold passes.
 
+The FP register cache fails setup by 363 ps at WC (163 ps at BC) from
+``cs_rc_en`` to ``rc_data``, and by 219 ps at WC from ``ra_rc_tag`` to
+``rc_data`` (105 ps to spare at BC). Paths that end inside the unit pass.
+
 The integer allocator, taken on the tree with its timing changes, fails
 setup by 984 ps at WC (536 ps at BC) from the count lookup tags
 (``rn_cnt_tag``) to the counts (``al_cnt``), and by 977 ps at WC from the
@@ -228,8 +233,8 @@ Not run
 - The small top level on commit cb31f1b, which changed the allocator. Its
   netlist was synthesized and passed both gate-level runs, but it was not
   placed and routed again.
-- The large units ``alp_rcache-fp``, ``alp_rename`` and ``alp_regfile-fp``,
-  and the large top level, which is only synthesized (``make synth``).
+- The large units ``alp_rename`` and ``alp_regfile-fp``, and the large top
+  level, which is only synthesized (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. The unit
   layout now places pins on every track, and the row above is from the

@@ -200,6 +200,7 @@ have not been laid out.
 | alp_rcache int large | 133,516 | -571.3 | +24.7 | 0 | 0 | proved |
 | alp_alloc int large | 81,513 | -983.7 | +15.2 | 0 | 0 | proved |
 | alp_alloc fp large | 69,658 | -989.6 | +14.8 | 0 | 0 | proved |
+| alp_rcache fp large | 67,078 | -362.5 | +14.5 | 0 | 0 | proved |
 
 The synthesized netlist of the small build passes the top-level test
 `rand_init_small` with every operand checked, and leaves reset from unknown
@@ -246,10 +247,10 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   in layout on paths that run through the unit from one border to another,
   which the unit border budget of 1,250 ps per side has no room for (table
   above, `dv/known_failures.txt`). With the per-net border split times, the
-  large integer register file and register cache and both allocators fail
-  setup on such paths too, and the register file also fails hold on its
-  array write ports. The large FP register cache and register file and the
-  rename unit have not been laid out.
+  large integer register file, both register caches and both allocators
+  fail setup on such paths too, and the register file also fails hold on
+  its array write ports. The large FP register file and the rename unit
+  have not been laid out.
 - Three mutants are open (M22, M23 checkpoints, M26 rename): each survives
   its unit testbench and its equivalence proof did not finish. The M12 proof
   holds from power-up with every register at zero, not from other power-up
