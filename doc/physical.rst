@@ -120,12 +120,19 @@ alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    
 alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
 alp_alloc-fp-large     69,658   8,293.0     61.5%  -989.6    +55.9    -561.4    +14.8    0    0         pass         ee8d760
 alp_rcache-fp-large    67,078   7,477.0     58.9%  -362.5    +55.2    -162.8    +14.5    0    0         pass         ee8d760
+alp_top-small          278,257  36,291.0    55.7%  +162.1    +37.1    +1,081.5  +9.0     0    0         pass         ee8d760
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The small top level passes at both corners. Its worst setup path runs from
 the operand tag input ``op_int_tag`` to the read arbiter's cache flop
 ``u_rdarb_int.ra_cache_r1_q``, and its worst hold path is in the power
 manager's acknowledge synchronizer.
+
+The small top level passes again on commit ee8d760, with the allocator,
+checkpoint and power manager timing changes. Its worst setup path at WC
+runs from the operand valid input ``op_int_valid`` to the read arbiter's
+queue flop ``u_rdarb_int.ra_queue_r1_q``, and its worst hold path is again
+in the power manager's acknowledge synchronizer.
 
 The power manager fails setup by 196 ps on a path that runs through the unit
 from one border to another, from the writeback buffer's write enables
@@ -230,9 +237,6 @@ ce75711 and cb31f1b:
 Not run
 -------
 
-- The small top level on commit cb31f1b, which changed the allocator. Its
-  netlist was synthesized and passed both gate-level runs, but it was not
-  placed and routed again.
 - The large units ``alp_rename`` and ``alp_regfile-fp``, and the large top
   level, which is only synthesized (``make synth``).
 - The FP read arbiter's first layout stopped at pin placement, because its

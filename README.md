@@ -188,7 +188,7 @@ have not been laid out.
 
 | Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|
-| alp_top small, whole | 275,884 | +44.4 | +9.6 | 0 | 0 | proved |
+| alp_top small, whole | 278,257 | +162.1 | +9.0 | 0 | 0 | proved |
 | alp_csr large | 5,024 | +882.9 | +17.6 | 0 | 0 | proved |
 | alp_pwrmgr large | 7,904 | -196.0 | +8.4 | 0 | 0 | proved |
 | alp_rdarb fp large | 22,023 | -277.0 | +8.8 | 0 | 0 | proved |
