@@ -34,16 +34,16 @@ listed in ``tools/README.rst``.
 Configuration
 -------------
 
-=====================  ==================================================
-File                   Contents
-=====================  ==================================================
-``syn/pnr_top.mk``     Layout settings of a top level
-``syn/pnr_unit.mk``    Layout settings of a unit
-``syn/alp_top.sdc``    Top-level constraints
-``syn/alp_unit.sdc``   Unit constraints
-``syn/pnr_corners.tcl`` Worst slack per corner and unrouted nets after
-                       the flow's last step
-=====================  ==================================================
+=======================  ===================================================================
+File                     Contents
+=======================  ===================================================================
+``syn/pnr_top.mk``       Layout settings of a top level
+``syn/pnr_unit.mk``      Layout settings of a unit
+``syn/alp_top.sdc``      Top-level constraints
+``syn/alp_unit.sdc``     Unit constraints and the border split table
+``syn/pnr_borders.py``   Check that both sides of every unit border get one split time
+``syn/pnr_corners.tcl``  Worst slack per corner and unrouted nets after the flow's last step
+=======================  ===================================================================
 
 Both layouts start at 50% core utilization with a placement density of 0.6,
 and repair timing on every failing endpoint.
@@ -131,23 +131,32 @@ run. Slacks are in ps at the slow (WC) and fast (BC) corners.
 Cells are the placed standard cells without fill, and the area is theirs.
 The commit under each row is the one the run was taken on.
 
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
-Run                  Cells     Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
-alp_top-small        275,884   36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
-alp_csr-large        5,046     648.6       57.6%  +884.9    +26.1    +1,017.8  +15.8    0    0         pass         5fc6b9f
-alp_pwrmgr-large     8,306     1,010.2     56.7%  +57.0     +30.3    +167.8    +8.7     0    0         pass         04122ad
-alp_wbuf-fp-large    18,920    2,281.8     61.0%  +28.7     +35.8    +223.0    +12.3    0    0         pass         04122ad
-alp_wbuf-int-large   29,525    3,504.7     61.7%  +14.3     +44.1    +210.3    +13.1    0    0         pass         04122ad
-alp_rdarb-fp-large   20,128    2,341.3     64.9%  +103.7    +30.9    +181.1    +11.1    0    0         pass         04122ad
-alp_rdarb-int-large  42,460    4,811.7     69.0%  +46.6     +57.0    +164.8    +16.4    0    0         pass         04122ad
-alp_ckpt-large       73,438    9,947.7     60.4%  +221.5    +64.5    +445.5    +18.7    0    0         pass         bb3a4b1
-===================  ========  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  ========
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
+alp_top-small          278,257  36,291.0    55.7%  +162.1    +37.1    +1,081.5  +9.0     0    0         pass         ee8d760
+alp_top-small          275,884  36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
+alp_csr-large          5,046    648.6       57.6%  +884.9    +26.1    +1,017.8  +15.8    0    0         pass         5fc6b9f
+alp_pwrmgr-large       8,306    1,010.2     56.7%  +57.0     +30.3    +167.8    +8.7     0    0         pass         04122ad
+alp_wbuf-fp-large      18,920   2,281.8     61.0%  +28.7     +35.8    +223.0    +12.3    0    0         pass         04122ad
+alp_wbuf-int-large     29,525   3,504.7     61.7%  +14.3     +44.1    +210.3    +13.1    0    0         pass         04122ad
+alp_rdarb-fp-large     20,128   2,341.3     64.9%  +103.7    +30.9    +181.1    +11.1    0    0         pass         04122ad
+alp_rdarb-int-large    42,460   4,811.7     69.0%  +46.6     +57.0    +164.8    +16.4    0    0         pass         04122ad
+alp_ckpt-large         73,438   9,947.7     60.4%  +221.5    +64.5    +445.5    +18.7    0    0         pass         bb3a4b1
+alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
+alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
+alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
+alp_alloc-fp-large     69,658   8,293.0     61.5%  -989.6    +55.9    -561.4    +14.8    0    0         pass         ee8d760
+alp_rcache-fp-large    67,078   7,477.0     58.9%  -362.5    +55.2    -162.8    +14.5    0    0         pass         ee8d760
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
-The small top level passes at both corners. Its worst setup path runs from
-the operand tag input ``op_int_tag`` to the read arbiter's cache flop
-``u_rdarb_int.ra_cache_r1_q``, and its worst hold path is in the power
-manager's acknowledge synchronizer.
+The small top level passes again on commit ee8d760, with the allocator,
+checkpoint and power manager timing changes. Its worst setup path at WC
+runs from the operand valid input ``op_int_valid`` to the read arbiter's
+queue flop ``u_rdarb_int.ra_queue_r1_q``, and its worst hold path is in
+the power manager's acknowledge synchronizer. The row on ce75711 is the
+earlier run, with its worst setup path from ``op_int_tag`` to the read
+arbiter's cache flop ``u_rdarb_int.ra_cache_r1_q``.
 
 The large unit rows are taken with the split times of the border table.
 With one fixed split of 1,250 ps on every unit port, the writeback buffers
@@ -189,6 +198,52 @@ Two chains are tight:
   period until the allocator registers these bits, and it is listed in
   ``dv/known_failures.txt``.
 
+
+The integer register file fails setup by 261 ps at WC (35 ps at BC) on the
+bank read, from the read entry (``ra_rd_entry``, split 900 ps) to the read
+data (``rf_rd_data``, split 1,200 ps). The read mux is combinational, so the
+path runs through the unit from the read arbiter back to it. The splits
+leave it 200 ps after the uncertainty, and it takes about 460 ps at WC.
+
+The same run fails hold by 219 ps at WC (122 ps at BC) from the write data
+(``wb_wr_data``) to the array flops, on 14,463 endpoints at WC. The input may
+change 50 ps after the ideal edge, while the array flops are clocked about
+300 ps late, behind the bank clock gate and its tree. Hold repair stopped at
+its buffer limit after 15,892 buffers at clock tree synthesis and 21,750
+after global routing, which is why the routed unit has 71% more cells than
+its netlist (77,628). In the assembled subsystem these nets start at flops
+on the same clock tree, so the minimum input delay of such ports has to
+count the clock latency on the driving side.
+
+The integer register cache fails setup by 571 ps at WC (302 ps at BC) from
+the cache enable (``cs_rc_en``) to the lookup data (``rc_data``, split
+1,400 ps). The enable comes straight from a control register flop but has
+the default split of 1,250 ps, which leaves the lookup 50 ps where it takes
+about 620 ps. From the lookup tag (``ra_rc_tag``, split 850 ps) the same
+outputs miss by 490 ps at WC (20 ps at BC), with about 940 ps of compare and
+select against 450 ps. Both run through the unit from one border to
+another. Inside the unit, the writeback tag (``wb_wb1_tag``) misses the
+victim list flops (``u_victim.rc_list_good``) by 27 ps at WC. Hold passes.
+
+The FP register cache fails setup by 363 ps at WC (163 ps at BC) from
+``cs_rc_en`` to ``rc_data``, and by 219 ps at WC from ``ra_rc_tag`` to
+``rc_data`` (105 ps to spare at BC). Paths that end inside the unit pass.
+
+The integer allocator, taken on the tree with its timing changes, fails
+setup by 984 ps at WC (536 ps at BC) from the count lookup tags
+(``rn_cnt_tag``) to the counts (``al_cnt``), and by 977 ps at WC from the
+rename pick thread (``rn_pick_tid``) to the candidate tags
+(``al_cand_tag``). Both run through the unit from rename back to rename on
+the default split, which leaves them no time, and take about 880 ps at WC.
+Inside the unit, the count flops (``u_count.al_inc_lo_q``) miss the bank
+live output (``al_bank_live``) by 583 ps at WC. Flop-to-flop paths pass
+(+21 ps at WC), and so does hold.
+
+The FP allocator fails on the same paths: by 990 ps at WC (561 ps at BC)
+from ``rn_cnt_tag`` to ``al_cnt``, by 987 ps at WC from ``rn_pick_tid`` to
+``al_cand_tag``, and by 639 ps at WC from the count flops
+(``u_count.al_inc_bank_q``) to ``al_bank_live``.
+
 Inside the whole small top level the same chains of units meet timing,
 because there they share one period with no fixed split.
 
@@ -204,12 +259,9 @@ ce75711 and cb31f1b:
 Not run
 -------
 
-- The small top level on commit cb31f1b, which changed the allocator. Its
-  netlist was synthesized and passed both gate-level runs, but it was not
-  placed and routed again.
-- The large units ``alp_alloc`` (both), ``alp_rcache``
-  (both), ``alp_rename`` and ``alp_regfile`` (both), and the large top
+- The large units ``alp_rename`` and ``alp_regfile-fp``, and the large top
   level, which is only synthesized (``make synth``).
+- ``make gatesim`` on the netlist of commit ee8d760.
 - The FP read arbiter's first layout stopped at pin placement, because its
   3,753 ports did not fit the die edge at every second track. Unit layouts
   now place pins on every track, and every large row above was taken with

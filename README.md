@@ -208,7 +208,7 @@ have not been laid out.
 
 | Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|
-| alp_top small, whole | 275,884 | +44.4 | +9.6 | 0 | 0 | proved |
+| alp_top small, whole | 278,257 | +162.1 | +9.0 | 0 | 0 | proved |
 | alp_csr large | 5,046 | +884.9 | +15.8 | 0 | 0 | proved |
 | alp_pwrmgr large | 8,306 | +57.0 | +8.7 | 0 | 0 | proved |
 | alp_rdarb fp large | 20,128 | +103.7 | +11.1 | 0 | 0 | proved |
@@ -216,6 +216,11 @@ have not been laid out.
 | alp_wbuf int large | 29,525 | +14.3 | +13.1 | 0 | 0 | proved |
 | alp_rdarb int large | 42,460 | +46.6 | +16.4 | 0 | 0 | proved |
 | alp_ckpt large | 73,438 | +221.5 | +18.7 | 0 | 0 | proved |
+| alp_regfile int large | 132,953 | -261.2 | -121.5 | 0 | 0 | proved |
+| alp_rcache int large | 133,516 | -571.3 | +24.7 | 0 | 0 | proved |
+| alp_alloc int large | 81,513 | -983.7 | +15.2 | 0 | 0 | proved |
+| alp_alloc fp large | 69,658 | -989.6 | +14.8 | 0 | 0 | proved |
+| alp_rcache fp large | 67,078 | -362.5 | +14.5 | 0 | 0 | proved |
 
 The synthesized netlist of the small build passes the top-level test
 `rand_init_small` with every operand checked, and leaves reset from unknown
@@ -281,6 +286,15 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   their border split, so the chain from the allocator through the writeback
   buffer into the register file does not fit one period
   (`dv/known_failures.txt`).
+- Five large units fail setup in layout with the per-net border split
+  times, on paths that run through the unit from one border to another:
+  both allocators (the count lookup and the candidate tags, about -985 ps),
+  both register caches (the lookup, -571 ps integer and -363 ps FP) and
+  the integer register file (the bank read, -261 ps). The integer register
+  file also fails hold on its array write ports (-219 ps), whose minimum
+  input delay does not count the clock latency of the driving side. The
+  large FP register file and the rename unit have not been laid out
+  (`doc/physical.rst`).
 - Mutant M26 (rename) is open: it survives the rename testbench, and neither
   its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
   has decided it. The M12 and M23 proofs hold from power-up with their kept
