@@ -8,6 +8,10 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
+Version 1.0. The register map has no version field, and the ID register
+reads the constant 0x414C5001 (`doc/registers.rst`). The layout and timing
+targets that this version does not meet are listed under known issues.
+
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
                   |  ^       |  ^
@@ -203,8 +207,10 @@ port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -343 /
 
 Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
 equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
-commit of each run. Only the runs below were taken; the other large units
-have not been laid out.
+commit of each run. The small build is laid out whole and the large build
+unit by unit, with the per-net border split times of `syn/alp_unit.sdc`.
+The large rename unit and FP register file have not been laid out, and a
+whole `make pnr` has not been run.
 
 | Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|
