@@ -85,7 +85,8 @@ within each step:
 
 A bank with neither signal is never offered. A register is offered only if
 its stored count is zero, no increment for it is pending, and it was not
-held in either of the two cycles before. A taken offer is held for one cycle,
+held in either of the two cycles before, unless the group that held it was
+killed in RN2 (see below). A taken offer is held for one cycle,
 but only its first ``rn_pick_need`` candidates, because RN2 takes candidates
 in order and never more than the need.
 The offer therefore never holds the zero tag, a live register, a register
@@ -127,7 +128,13 @@ pending share, and the picker does not test for one.
 
 We exclude a held candidate for two cycles, not one, because the kept entries
 are computed before RN2 says which candidates it used. A held candidate that
-RN2 did not allocate is offered again in the third cycle after the take. A
+RN2 did not allocate is offered again in the third cycle after the take.
+The exception is a group killed in RN2. A redirect (``redir_valid``) of the
+thread that took the offer, in the cycle after the take, kills the group, and
+rename then allocates none of its candidates. The kill is known early from
+the redirect port, so the held candidates return to the free set in the kill
+cycle and are offered again in the next one. They are still left out of the
+offer in the kill cycle itself, which keeps the redirect off the slot select. A
 candidate past the need is not held and stays on offer in the next cycle. A
 freed register is offered from the cycle after its free.
 
@@ -142,10 +149,20 @@ Group capacity
 ``al_group_cap`` is the largest group the picker can cover. It is the sum,
 over the banks with ``pm_bank_on`` or ``pm_bank_waking``, of each bank's
 offerable registers capped at two, which is the offer size before the limit
-of eight. It does not depend on ``rn_pick_valid``. The capacity is
+of eight. It does not depend on ``rn_pick_valid``. In the cycle of a kill in
+RN2 the held candidates of the killed group count as free, as the interface
+defines the capacity, so the capacity is summed apart from the offer size
+with the held registers of every bank set to zero on a kill. The capacity is
 registered, so the value seen in cycle Y was computed from the state and the
 bank signals of cycle Y-1. This keeps the picker's sums off the power
 manager's decision paths. It reads zero in the first cycle after reset.
+
+Candidates held for a move that RN2 eliminates are not allocated either, but
+the allocator learns this only from RN2's allocation valid bits late in the
+RN2 cycle. Those candidates therefore still count as taken in the capacity
+computed in the RN2 cycle and in the cycle after, and the capacity can be
+low by up to two per bank for those two cycles. The error only makes a wake
+early, never late.
 
 Reset
 -----
@@ -170,7 +187,9 @@ from the ports and asserts that:
 * the offer is thermometer coded, has no tag twice and at most two per bank,
 * no candidate has a nonzero effective count (stored plus pending),
 * ``al_group_cap`` equals the capacity computed from the checker's own copy
-  of the held candidates, registered like the output,
+  of the held candidates, registered like the output, with the candidates of
+  a group killed in RN2 counted free from the kill cycle,
+* a group killed in RN2 allocates nothing,
 * every share names a register with a nonzero effective count or one
   allocated in the same cycle,
 * every allocated tag was free and held,
@@ -205,6 +224,8 @@ reserve       Fill and drain by one thread, full groups: the own banks'
               bank keeps two
 capacity      Fill and drain with frequent bank changes, capacity checked
               against waking banks and short files
+kill          Fill and drain with full groups and held groups killed by a
+              redirect of their thread, capacity checked in the kill cycle
 ============  ============================================================
 
 Each case also checks that its events happened often enough, and fails
@@ -232,6 +253,9 @@ port. We keep them inside the cycle as follows:
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,
   so the pick cycle starts from flops and the port inputs.
+* A kill in RN2 is the redirect bit of the held group's thread, selected by
+  a flop. It masks the held set ahead of the free set and selects each bank's
+  capacity term, and it takes no part in the offer.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>

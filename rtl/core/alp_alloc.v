@@ -13,6 +13,7 @@ module alp_alloc (
     rn_alloc_tag,
     rn_share_valid,
     rn_share_tag,
+    redir_valid,
     rn_cnt_tag,
     al_cnt,
     rl_valid,
@@ -65,6 +66,9 @@ module alp_alloc (
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+
+  // REDIRECTS
+  input [NUM_THREADS-1:0] redir_valid;
 
   // COUNT READS
   input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
@@ -262,6 +266,24 @@ module alp_alloc (
     al_held_tag_q <= cand_tag;
   end
 
+  // A redirect of the held group's thread kills the group in RN2, so its
+  // candidates are never allocated. They count as free in the capacity and
+  // go back to the free set in the same cycle.
+  reg [THREAD_W-1:0] al_held_tid_q;
+  reg held_kill;
+  integer r;
+
+  always @(posedge clk) begin
+    al_held_tid_q <= rn_pick_tid;
+  end
+
+  always @* begin
+    held_kill = 1'b0;
+    for (r = 0; r < NUM_THREADS; r = r + 1) begin
+      held_kill = held_kill | (redir_valid[r] & (al_held_tid_q == r[THREAD_W-1:0]));
+    end
+  end
+
   // Held registers per bank are counted from the offer, so the picker starts
   // the next cycle from flops.
   reg [NUM_BANKS-1:0] take_one;
@@ -318,6 +340,7 @@ module alp_alloc (
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
+  wire [CAP_W-1:0] cap_total;
   reg [TAG_SPACE-1:0] eff_zero;
   integer z;
 
@@ -327,7 +350,7 @@ module alp_alloc (
     end
   end
 
-  assign next_free = reg_valid & eff_zero & ~held;
+  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}});
 
   alp_alloc_pick u_pick (
       .clk           (clk),
@@ -339,6 +362,7 @@ module alp_alloc (
       .al_held_tag   (al_held_tag_q),
       .al_held_one   (al_held_one_q),
       .al_held_two   (al_held_two_q),
+      .al_held_kill  (held_kill),
       .pm_bank_on    (pm_bank_on),
       .pm_bank_waking(pm_bank_waking),
       .al_occ_owned  (al_occ_owned),
@@ -346,7 +370,8 @@ module alp_alloc (
       .al_cand_valid (cand_valid),
       .al_cand_tag   (cand_tag),
       .al_pick_bank  (pick_bank),
-      .al_pick_total (pick_total)
+      .al_pick_total (pick_total),
+      .al_cap_total  (cap_total)
   );
 
   assign al_cand_valid = cand_valid;
@@ -355,15 +380,17 @@ module alp_alloc (
 
   // GROUP CAPACITY
   // The offer size before the slot limit is the capacity, since it sums the
-  // free registers of powered and waking banks capped at two. Registered,
-  // so the power manager sees it a cycle late and takes no picker path.
+  // free registers of powered and waking banks capped at two. The picker
+  // sums it apart from the offer, with a killed group's candidates counted
+  // free. Registered, so the power manager sees it a cycle late and takes
+  // no picker path.
   reg [CAP_W-1:0] al_group_cap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_group_cap_q <= {CAP_W{1'b0}};
     end else begin
-      al_group_cap_q <= pick_total[CAP_W-1:0];
+      al_group_cap_q <= cap_total;
     end
   end
 

@@ -9,6 +9,7 @@ module alp_alloc_pick (
     al_held_tag,
     al_held_one,
     al_held_two,
+    al_held_kill,
     pm_bank_on,
     pm_bank_waking,
     al_occ_owned,
@@ -16,7 +17,8 @@ module alp_alloc_pick (
     al_cand_valid,
     al_cand_tag,
     al_pick_bank,
-    al_pick_total
+    al_pick_total,
+    al_cap_total
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -47,6 +49,7 @@ module alp_alloc_pick (
   input [RN_WIDTH*TAG_W-1:0] al_held_tag;
   input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
   input [NUM_BANKS-1:0] al_held_two;  // two held
+  input al_held_kill;  // held group killed in RN2
 
   // BANK STATE
   input [NUM_BANKS-1:0] pm_bank_on;
@@ -59,6 +62,7 @@ module alp_alloc_pick (
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   output [NUM_BANKS-1:0] al_pick_bank;
   output [START_W-1:0] al_pick_total;
+  output [CAP_W-1:0] al_cap_total;
 
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
@@ -336,6 +340,27 @@ module alp_alloc_pick (
   end
 
   assign al_pick_total = pick_total;
+
+  // GROUP CAPACITY
+  // As the offer size, except that a killed group holds nothing. The offer
+  // itself still leaves the killed group's candidates out, which keeps the
+  // redirect off the slot select.
+  reg [NUM_W-1:0] cap_kept;  // thermometer, first two levels
+  reg [NUM_W-1:0] cap_num;
+  reg [CAP_W-1:0] cap_total;
+
+  always @* begin
+    cap_total = {CAP_W{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      cap_kept = al_keep_num_q[b][NUM_W-1:0];
+      cap_num  = al_held_kill ? {cap_kept[1], cap_kept[0] & ~cap_kept[1]} : bank_num[b];
+      if (bank_ok[b]) begin
+        cap_total = cap_total + {{(CAP_W - NUM_W) {1'b0}}, cap_num};
+      end
+    end
+  end
+
+  assign al_cap_total = cap_total;
 
   // SLOT SELECT
   // Banks fill the slots from 0 with no gap, so the valid bits follow from

@@ -3,6 +3,7 @@ module alp_alloc_sva (
     clk,
     rst_n,
     rn_pick_valid,
+    rn_pick_tid,
     rn_pick_take,
     rn_pick_need,
     al_cand_valid,
@@ -11,6 +12,7 @@ module alp_alloc_sva (
     rn_alloc_tag,
     rn_share_valid,
     rn_share_tag,
+    redir_valid,
     rn_cnt_tag,
     al_cnt,
     rl_valid,
@@ -45,6 +47,7 @@ module alp_alloc_sva (
   input clk;
   input rst_n;
   input rn_pick_valid;
+  input [THREAD_W-1:0] rn_pick_tid;
   input rn_pick_take;
   input [RN_CNT_W-1:0] rn_pick_need;
   input [RN_WIDTH-1:0] al_cand_valid;
@@ -53,6 +56,7 @@ module alp_alloc_sva (
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+  input [NUM_THREADS-1:0] redir_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
   input [RN_WIDTH*COUNT_W-1:0] al_cnt;
   input [RL_SLOTS-1:0] rl_valid;
@@ -81,6 +85,10 @@ module alp_alloc_sva (
   logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
   logic [RN_WIDTH-1:0] held_valid_prev_q;
   logic [RN_WIDTH*TAG_W-1:0] held_tag_prev_q;
+  logic [THREAD_W-1:0] held_tid_q;
+  logic held_kill;  // held group killed in RN2
+  logic held_kill_prev_q;
+  logic took_q;
   logic [RN_WIDTH-1:0] need_mask;
 
   // RN2 uses at most the first need candidates of a taken offer
@@ -110,15 +118,27 @@ module alp_alloc_sva (
       held_tag_q <= '0;
       held_valid_prev_q <= '0;
       held_tag_prev_q <= '0;
+      held_tid_q <= '0;
+      held_kill_prev_q <= 1'b0;
+      took_q <= 1'b0;
     end else begin
       held_valid_prev_q <= held_valid_q;
       held_tag_prev_q <= held_tag_q;
+      held_kill_prev_q <= held_kill;
+      took_q <= rn_pick_valid && rn_pick_take;
+      if (rn_pick_valid && rn_pick_take) held_tid_q <= rn_pick_tid;
       inc_q <= inc_now;
       dec_q <= dec_now;
       held_valid_q <= (rn_pick_valid && rn_pick_take) ? (al_cand_valid & need_mask) : '0;
       held_tag_q <= al_cand_tag;
     end
   end
+
+  assign held_kill = took_q && redir_valid[held_tid_q];
+
+  // A killed group allocates nothing from its held candidates
+  a_kill_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) held_kill |-> (rn_alloc_valid == '0));
 
   function automatic logic [COUNT_W-1:0] stored(input logic [TAG_W-1:0] tag);
     return al_count[tag*COUNT_W+:COUNT_W];
@@ -279,7 +299,8 @@ module alp_alloc_sva (
 
   // GROUP CAPACITY
   // Free here means offerable: zero stored count, no pending increment, and
-  // not held by RN2 in this cycle or the one before.
+  // not held by RN2 in this cycle or the one before, unless the holding
+  // group was killed in RN2.
   logic [CAP_W-1:0] cap_now;
   logic [CAP_W-1:0] cap_q;
 
@@ -294,8 +315,9 @@ module alp_alloc_sva (
         tag = TAG_W'(b * (1 << ENTRY_W) + e);
         held_any = 1'b0;
         for (int h = 0; h < RN_WIDTH; h++) begin
-          if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
-          if (held_valid_prev_q[h] && (held_tag_prev_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
+          if (held_valid_q[h] && !held_kill && (held_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
+          if (held_valid_prev_q[h] && !held_kill_prev_q && (held_tag_prev_q[h*TAG_W+:TAG_W] == tag))
+            held_any = 1'b1;
         end
         if ((stored(tag) == '0) && (inc_q[tag] == '0) && !held_any) free_in_bank++;
       end

@@ -10,6 +10,7 @@ module alp_alloc_formal (
     rn_alloc_tag,
     rn_share_valid,
     rn_share_tag,
+    redir_valid,
     rn_cnt_tag,
     rl_valid,
     rl_commit,
@@ -42,6 +43,7 @@ module alp_alloc_formal (
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
+  input [NUM_THREADS-1:0] redir_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
   input [RL_SLOTS-1:0] rl_valid;
   input [RL_SLOTS-1:0] rl_commit;
@@ -93,6 +95,7 @@ module alp_alloc_formal (
       .rn_alloc_tag    (rn_alloc_tag),
       .rn_share_valid  (rn_share_valid),
       .rn_share_tag    (rn_share_tag),
+      .redir_valid     (redir_valid),
       .rn_cnt_tag      (rn_cnt_tag),
       .al_cnt          (al_cnt),
       .rl_valid        (rl_valid),
@@ -133,6 +136,8 @@ module alp_alloc_formal (
   logic [RN_WIDTH-1:0] held_valid;
   logic [RN_WIDTH*TAG_W-1:0] held_tag;
   logic [RN_WIDTH-1:0] need_mask;
+  logic [THREAD_W-1:0] held_tid;
+  logic took;
 
   always_comb begin
     for (int k = 0; k < RN_WIDTH; k++) need_mask[k] = rn_pick_need > k;
@@ -141,11 +146,15 @@ module alp_alloc_formal (
   always_ff @(posedge clk) begin
     if (!rst_n) held_valid <= '0;
     else held_valid <= (rn_pick_valid && rn_pick_take) ? (al_cand_valid & need_mask) : '0;
+    if (!rst_n) took <= 1'b0;
+    else took <= rn_pick_valid && rn_pick_take;
     held_tag <= al_cand_tag;
+    if (rn_pick_valid && rn_pick_take) held_tid <= rn_pick_tid;
   end
 
   // RENAME CONTRACT
-  // Allocations name distinct held candidates. A share reads its root on the
+  // A redirect of the held group's thread kills it in RN2, and a killed
+  // group allocates nothing. Allocations name distinct held candidates. A share reads its root on the
   // count port of its slot and is made only when the root is live and the
   // count after it, with the group's earlier allocations and shares of the
   // same root, stays at COUNT_MAX or below.
@@ -178,6 +187,7 @@ module alp_alloc_formal (
 
   always_comb begin
     assume (rn_pick_need <= RN_WIDTH);
+    if (rst_n && took && redir_valid[held_tid]) assume (rn_alloc_valid == '0);
     if (rst_n) begin
       for (int i = 0; i < RN_WIDTH; i++) begin
         if (rn_alloc_valid[i]) begin

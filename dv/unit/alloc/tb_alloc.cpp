@@ -95,6 +95,7 @@ struct Inputs {
   int wb_tag[WBP] = {};
   bool on[NB] = {};
   bool waking[NB] = {};
+  bool redir[NT] = {};
 };
 
 // REFERENCE MODEL
@@ -109,9 +110,11 @@ struct Model {
   std::vector<int> held;       // taken in the cycle before
   std::vector<int> held_prev;  // taken two cycles before
   int held_tid = 0;
+  bool held_prev_killed = false;  // held_prev was killed in RN2
   int occ_live[NB][NT];  // registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
   bool cap_waking_q = false;  // a waking bank added to it
+  bool kill_cap_q = false;    // a kill in RN2 raised it
   bool err_under = false;
   bool err_wfree = false;
 
@@ -125,10 +128,12 @@ struct Model {
     held.clear();
     held_prev.clear();
     held_tid = 0;
+    held_prev_killed = false;
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
     cap_q = 0;
     cap_waking_q = false;
+    kill_cap_q = false;
     err_under = false;
     err_wfree = false;
   }
@@ -140,24 +145,30 @@ struct Model {
     return sum < 0 ? 0 : (sum > COUNT_MAX ? COUNT_MAX : sum);
   }
   bool live(int t) const { return is_reg(t) && (cnt[t] != 0 || pend_inc[t] > 0); }
-  // A taken offer stays out of the next two offers
-  bool is_held(int t) const {
-    return std::find(held.begin(), held.end(), t) != held.end() ||
-           std::find(held_prev.begin(), held_prev.end(), t) != held_prev.end();
+  // A taken offer stays out of the next two offers. A group killed in RN2
+  // allocates nothing, and its candidates are offered again from the cycle
+  // after the kill.
+  bool killed_now(const Inputs& in) const { return !held.empty() && in.redir[held_tid]; }
+  bool is_held(int t, bool now_killed) const {
+    return (!now_killed && std::find(held.begin(), held.end(), t) != held.end()) ||
+           (!held_prev_killed && std::find(held_prev.begin(), held_prev.end(), t) != held_prev.end());
   }
-  bool offerable(int t) const { return is_reg(t) && !live(t) && !is_held(t); }
-  int bank_free(int b) const {
+  bool offerable(int t, bool now_killed = false) const {
+    return is_reg(t) && !live(t) && !is_held(t, now_killed);
+  }
+  int bank_free(int b, bool now_killed = false) const {
     int n = 0;
     for (int e = 0; e < BANK_REGS; e++)
-      if (offerable(tag_of(b, e))) n++;
+      if (offerable(tag_of(b, e), now_killed)) n++;
     return n;
   }
 
-  // Free registers of powered and waking banks, at most two per bank
-  int capacity(const Inputs& in) const {
+  // Free registers of powered and waking banks, at most two per bank. The
+  // candidates of a group killed in RN2 count as free in the kill cycle.
+  int capacity(const Inputs& in, bool now_killed) const {
     int cap = 0;
     for (int b = 0; b < NB; b++)
-      if (in.on[b] || in.waking[b]) cap += std::min(bank_free(b), 2);
+      if (in.on[b] || in.waking[b]) cap += std::min(bank_free(b, now_killed), 2);
     return cap;
   }
 
@@ -228,7 +239,9 @@ struct Model {
 
   // End of cycle
   void clock(const Inputs& in, const std::vector<int>& cands) {
-    int cap = capacity(in);
+    bool kill = killed_now(in);
+    int cap = capacity(in, kill);
+    kill_cap_q = kill && cap != capacity(in, false);
     bool cap_waking = false;
     for (int b = 0; b < NB; b++)
       if (!in.on[b] && in.waking[b] && bank_free(b) > 0) cap_waking = true;
@@ -270,6 +283,7 @@ struct Model {
     }
     // RN2 uses at most the first need candidates, and only those are held
     held_prev = held;
+    held_prev_killed = kill;
     held.clear();
     if (in.pick_valid && in.take) {
       held.assign(cands.begin(), cands.begin() + std::min<size_t>(cands.size(), in.need));
@@ -290,6 +304,8 @@ struct Knobs {
   double p_pick = 0.85;
   double p_take = 0.85;
   double p_kill = 0.1;
+  double p_kill_redir = 0.5;  // a dropped RN2 group is a redirect of its thread
+  double p_redir = 0.02;      // redirect of a thread with no held group
   double p_share = 0.3;
   double p_rel = 0.5;
   double p_wb = 0.4;
@@ -355,6 +371,15 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_bank = 0.1;
     k.p_take = 1.0;
     k.cycles = 2000;
+  } else if (name == "kill") {
+    k.fill = true;
+    k.p_pick = 1.0;
+    k.p_take = 1.0;
+    k.p_kill = 0.3;
+    k.p_kill_redir = 0.8;
+    k.p_bank = 0.02;
+    k.full_need = true;
+    k.cycles = 3000;
   } else if (name == "fill") {
     k.fill = true;
     k.p_take = 1.0;
@@ -372,7 +397,7 @@ struct Stats {
   long multi_release = 0, release_share = 0, alloc_release = 0, reads_at_max = 0;
   long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
   long resets = 0, picks_after_reset = 0, cap_short = 0, cap_waking = 0, cap_full = 0;
-  long own_reserve = 0, full_at_reserve = 0;
+  long own_reserve = 0, full_at_reserve = 0, kills = 0, kill_cap = 0;
 };
 
 // HARNESS
@@ -435,6 +460,7 @@ struct Bench {
       bit_put(dut->pm_bank_on, b, in.on[b]);
       bit_put(dut->pm_bank_waking, b, in.waking[b]);
     }
+    for (int t = 0; t < NT; t++) bit_put(dut->redir_valid, t, in.redir[t]);
   }
 
   void step_banks() {
@@ -499,7 +525,11 @@ struct Bench {
     // RN2 allocations from the held offer
     in.alloc_tid = model.held_tid;
     bool used[RW] = {};
-    if (!model.held.empty() && !chance(knobs.p_kill)) {
+    bool dropped = !model.held.empty() && chance(knobs.p_kill);
+    for (int t = 0; t < NT; t++)
+      in.redir[t] = (model.held.empty() || t != model.held_tid) && chance(knobs.p_redir);
+    if (dropped && chance(knobs.p_kill_redir)) in.redir[model.held_tid] = true;
+    if (!model.held.empty() && !dropped) {
       int take = chance(0.7) ? (int)model.held.size() : below(model.held.size() + 1);
       std::vector<int> slots;
       for (int s = 0; s < RW; s++) slots.push_back(s);
@@ -658,6 +688,8 @@ struct Bench {
     stats.cap_short += model.cap_q < RW;
     stats.cap_full += model.cap_q >= RW;
     stats.cap_waking += model.cap_waking_q;
+    stats.kill_cap += model.kill_cap_q;
+    stats.kills += model.killed_now(in);
     stats.own_reserve += model.own_reserve_before_empty;
     stats.full_at_reserve += model.full_at_reserve;
 
@@ -777,6 +809,7 @@ struct Bench {
                 c.cap_full, c.cap_waking);
     std::printf("  own reserve before an empty bank %ld full group at the reserve %ld\n", c.own_reserve,
                 c.full_at_reserve);
+    std::printf("  held groups killed %ld capacity raised by a kill %ld\n", c.kills, c.kill_cap);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -811,6 +844,10 @@ struct Bench {
       require("cycles with capacity below the width", c.cap_short, 20);
       require("cycles with capacity at the width or more", c.cap_full, 20);
       require("cycles with a waking bank in the capacity", c.cap_waking, 20);
+    }
+    if (name == "kill") {
+      require("held groups killed in RN2", c.kills, cyc / 30);
+      require("capacity raised by a kill in RN2", c.kill_cap, 20);
     }
     if (name == "fill") {
       require("wake requests", c.wakes, 20);
