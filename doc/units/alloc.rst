@@ -269,7 +269,7 @@ Build      Class  Ideal clock (ps)  Layout estimate   Worst estimated
                                     (ps)              path
 =========  =====  ================  ================  ==================
 Large      int    +131.7            +2.7              count read port
-Large      FP     +85.7             +21.5             count read port
+Large      FP     -1059.9           -842.8            count read port
 Small      int    +415.4            +268.1            count read port
 Small      FP     +480.9            +331.9            count read port
 =========  =====  ================  ================  ==================
@@ -279,6 +279,14 @@ The layout estimate of the large integer class is small. Its worst path is
 the count read port (``rn_cnt_tag`` to ``al_cnt``), which adds the pending
 events of the read tag to its stored count within the cycle. The port works
 out the result for each of the eight stored values while the stored count
-passes the read multiplexer, and the stored count then selects one. The unit
-figures above were taken before that change and before the occupancy counts
-became carry-save trees, and were not run again.
+passes the read multiplexer, and the stored count then selects one. The integer
+and small figures above were taken before that change, before the occupancy
+counts became carry-save trees and before the unit constraints split each
+border between the units, and were not run again. The large FP row was run
+with the current constraints, which give ports inside the subsystem an
+input delay of half the period (1,250 ps) unless the constraints name
+another split. Its worst ideal-clock path runs from ``rn_pick_tid`` to
+``al_cand_tag`` and its worst estimated path from ``rn_cnt_tag`` to
+``al_cnt``, and neither meets the period. The capacity sum added for
+kills in RN2 left both figures within noise (-1097.3 ps and -844.3 ps
+before it).

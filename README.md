@@ -250,16 +250,13 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   wait ended a cycle later without a wake. The other came with every bank
   on, so the power policy had no part in it. Their picker state was not
   traced.
-- `dr14_one_shortfall_large` fails. The power manager wakes a gated FP bank
-  for a capacity shortfall that the testbench does not see. The capacity
-  that the allocator registers is its offer after the candidates held by
-  the second rename stage. When that group is killed by a mispredict, its
-  held candidates still count as taken in the kill cycle (and in the next,
-  because the free list is built a cycle ahead), although they are free by
-  the interface's definition. In the traced case the FP banks held 28, 3, 8,
-  0 and 32 free registers (capacity 8), a killed group held two candidates,
-  and the registered capacity read 7. The wake is early, never late, so no
-  data is at risk.
+- The allocator's group capacity counts the candidates held for a move that
+  the second rename stage eliminates as taken, in the capacity of that cycle
+  and of the next. Only the stage's allocation valid bits, which settle late
+  in the cycle, tell which held candidates were used, so the capacity does
+  not wait for them. A wake can therefore come early, never late, and no
+  data is at risk. Candidates of a group killed by a redirect in that stage
+  are counted free from the kill cycle.
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
