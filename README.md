@@ -179,31 +179,38 @@ mix issues 6.2 micro-ops per cycle with two threads on the large build, and
 slower than the interface states (`wake_latency_slow`) the longest stall was
 5 cycles on the large build and 1 on the small build.
 
-Synthesis per unit at the slow corner with `syn/alp_unit.sdc` (500 ps on each
-unit port), from `make synth-unit`. The allocator and FP register cache rows
-are from their last change, the others from an earlier tree.
+Synthesis per unit at the slow corner with `syn/alp_unit.sdc` and its
+per-net border split times (`make synth-units`, slacks in ps). The allocator
+rows are from the final tree, the others from the tree before its last
+allocator change, which touched no other unit. A unit fails where a path
+runs through it from one border to another on the default split of
+1,250 ps, which leaves it no time (the allocator's count lookup and
+candidate tags, the register file's bank read, the register cache's lookup
+and enable, rename's count read).
 
-| Unit | Large slack, ideal / estimate (ps) | Small slack, ideal / estimate (ps) |
+| Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
-| alp_rename | +133 / +8 | +380 / +195 |
-| alp_ckpt | +77 / +87 | +218 / +127 |
-| alp_alloc int | +132 / +3 | +415 / +268 |
-| alp_alloc fp | +86 / +22 | +481 / +332 |
-| alp_regfile int | +531 / +473 | +323 / +217 |
-| alp_regfile fp | +495 / +392 | +620 / +554 |
-| alp_wbuf int | -13 / +10 | +36 / +11 |
-| alp_wbuf fp | +12 / +1 | +137 / +22 |
-| alp_rcache int | +11 / +13 | +228 / +59 |
-| alp_rcache fp | +308 / +74 | +312 / +132 |
-| alp_rdarb int | +167 / +15 | +489 / +332 |
-| alp_rdarb fp | +267 / +27 | +717 / +635 |
-| alp_csr | +659 / +709 | +542 / +574 |
+| alp_rename | -1,120 / -769 (64,400) | -745 / -518 (22,828) |
+| alp_ckpt | -116 / +15 (53,251) | +276 / +49 (20,711) |
+| alp_alloc int | -1,064 / -850 (63,141) | -862 / -674 (19,332) |
+| alp_alloc fp | -1,060 / -843 (54,158) | -899 / -686 (16,208) |
+| alp_regfile int | -358 / -255 (82,941) | -345 / -267 (46,755) |
+| alp_regfile fp | -311 / -252 (76,007) | -353 / -242 (38,145) |
+| alp_wbuf int | +41 / +1 (20,705) | -28 / +0 (9,756) |
+| alp_wbuf fp | +63 / +3 (13,929) | +66 / +2 (7,145) |
+| alp_rcache int | -581 / -403 (104,507) | -384 / -292 (29,150) |
+| alp_rcache fp | -446 / -302 (53,428) | -292 / -224 (14,844) |
+| alp_rdarb int | +43 / +3 (25,029) | +45 / +18 (7,377) |
+| alp_rdarb fp | +38 / +3 (13,036) | +112 / +80 (4,142) |
+| alp_csr | +654 / +699 (3,826) | +526 / +560 (3,434) |
 
 The ideal-clock figure is the synthesizer's timing before layout buffering,
 and the estimate is its own figure after an estimate of wires, clock tree and
-port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -343 /
-+15 ps on the large build (628,800 cells) and -40 / +15 ps on the small build
-(230,204 cells), so it does not yet meet timing on ideal clocks.
+port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -497 /
++3 ps on the large build (627,823 cells) and -148 / +12 ps on the small build
+(231,080 cells) on the final tree, so it does not meet timing on ideal
+clocks. The best figures measured on the way were -343 / +15 ps (large) and
+-40 / +15 ps (small), on the tree before the allocator's capacity fix.
 
 Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
 equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
@@ -275,28 +282,34 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   testbench follows the rule in every test. The retry-bound assertion of
   `alp_rdarb_sva` cannot see redirects, so a micro-op issued in the cycle of
   its thread's redirect or the cycle after can trip it.
-- Timing is not closed on ideal clocks at the top level. On the large build
-  every failing path in the report runs from the RN2 count read through the
-  elimination decision and the candidate assignment, either back into the
-  registered move root tag of the next group (-343 ps) or into the rename
-  map table (-293 ps). On the small build they run from the allocator's free
-  broadcast through the write buffer into the register file (-40 ps). Runs
-  of the same design with small changes moved these figures by up to 100 ps,
-  and also showed the occupancy counts into the power manager and
-  `redir_ckpt` into the checkpoint offer registers failing. Nor is timing
-  closed for `alp_wbuf` int on the small build against the unit border
-  splits (-27.7 ps). The allocator's release valid bits settle later than
-  their border split, so the chain from the allocator through the writeback
-  buffer into the register file does not fit one period
-  (`dv/known_failures.txt`).
-- Five large units fail setup in layout with the per-net border split
-  times, on paths that run through the unit from one border to another:
-  both allocators (the count lookup and the candidate tags, about -985 ps),
-  both register caches (the lookup, -571 ps integer and -363 ps FP) and
-  the integer register file (the bank read, -261 ps). The integer register
-  file also fails hold on its array write ports (-219 ps), whose minimum
-  input delay does not count the clock latency of the driving side. The
-  large FP register file and the rename unit have not been laid out
+- Timing is not closed on ideal clocks. The top level misses by 497 ps
+  (large) and 148 ps (small) on the final tree (`make synth`), with the
+  layout estimate met. Two rounds of pipelining moved the rename-side paths
+  (owner bits from the pending update, thermometer free test, count read by
+  stored value, carry-save occupancy counts, checkpoint offers from flops,
+  checkpoint store written a cycle after its check) and gave -343 / -40 ps at
+  best. The failing paths run from the allocator's counts through rename's
+  count read, elimination decision and candidate assignment into the
+  allocated tags, the rename map and the register file, and from the
+  allocator's free broadcast through the writeback buffer into the register
+  file. A trial that registered the move root forward of rename as a slot
+  select gave -308 ps with the estimate at -10 ps and was not taken. The
+  figures move by up to 100 ps between runs of nearly the same design.
+- Unit synthesis against the per-net border split times fails for rename,
+  the checkpoint unit, both allocators, both register files, both register
+  caches and the small integer writeback buffer (table above). The split
+  table has default entries for several chains that pass through a unit
+  (the count lookup and candidate tags of the allocator, the bank read, the
+  cache lookup and its enable), and the allocator's release valid bits
+  settle later than their split (`dv/known_failures.txt`).
+- Five large units fail setup in layout on such paths: both allocators (the
+  count lookup and the candidate tags, about -985 ps), both register caches
+  (the lookup, -571 ps integer and -363 ps FP) and the integer register file
+  (the bank read, -261 ps). The integer register file also fails hold on its
+  array write ports (-219 ps), whose minimum input delay does not count the
+  clock latency of the driving side. The large FP register file and the
+  rename unit have not been laid out, a whole `make pnr` has not been run,
+  and `make gatesim` was not run again on the last small netlist
   (`doc/physical.rst`).
 - Mutant M26 (rename) is open: it survives the rename testbench, and neither
   its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
@@ -321,4 +334,5 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   coverage, and the register cache testbench and its mutants are the
   longest single jobs.
 - Some testbench helpers are repeated between unit testbenches and could move
-  into one shared header.
+  into one shared header, and the thermometer adder function is written out
+  in both `alp_alloc_count.v` and `alp_alloc_pick.v`.
