@@ -266,12 +266,10 @@ Not run
   3,753 ports did not fit the die edge at every second track. Unit layouts
   now place pins on every track, and every large row above was taken with
   that setting.
-- ``make synth-units`` with the split table. Only the writeback buffers,
-  the read arbiters and the integer allocator of the large build, and the
-  integer writeback buffer of the small build, were synthesized against it.
-  The small integer writeback buffer misses the ideal-clock figure by
-  27.7 ps from the release valid bits to the array write data (estimate
-  +0.5 ps). The small build is laid out whole, against the top-level
-  constraints.
+- A second round on the units that fail. ``make synth-units`` with the
+  split table shows the same paths in unit synthesis (README, table of unit
+  synthesis), so the split table needs entries for the chains that run
+  through the allocator, the register file and the register cache, or
+  those units need registers on them.
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
