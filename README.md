@@ -156,8 +156,8 @@ Wall times of one `.ci/run` on an 8-core machine (`build/ci/times.txt`):
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
-the make target that measured it. The top-level figures come from one
-`.ci/run` on an 8-core machine.
+the make target that measured it. The top-level figures come from the
+`make test` stage of one `.ci/run` of the final tree on an 8-core machine.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -165,19 +165,19 @@ the make target that measured it. The top-level figures come from one
 | The same with the reset power policy | 7.98 | 3.99 | 8 / 4 | `make test` (`measure_rename_gating`) |
 | Operand reads served by bypass, cache or queue, one thread | 86.1% | 79.1% | at least 60% | `make test` (`measure_read_1t`) |
 | The same, two threads | 78.8% | | at least 60% | `make test` (`measure_read_2t`) |
-| Bank-conflict replays per issued micro-op, one thread | 0.15% | 0.16% | under 2% | `make test` (`measure_read_1t`) |
+| Bank-conflict replays per issued micro-op, one thread | 0.13% | 0.16% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.21% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall | 45.7% (occupancy 30%, at most 36%) | 72.7% (occupancy 43%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank | 3 cycles | 4 cycles | at most 4 | `make test` (`wake_latency`, `measure_long_miss`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall | 45.5% (occupancy 30%, at most 38%) | 72.7% (occupancy 43%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Longest rename stall on a waking bank | 1 cycle | 4 cycles | at most 4 | `make test` (`wake_latency`, `measure_long_miss`) |
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the file's free
 registers cover the group. With the reset policy ready fell in 1 of 429
-counted cycles on the large build and 2 of 1,241 on the small build. The read
-mix issues 6.2 micro-ops per cycle with two threads on the large build, and
-56 to 66% of operands are produced within three cycles. With acknowledges
-slower than the interface states (`wake_latency_slow`) the longest stall was
-5 cycles on the large build and 1 on the small build.
+counted cycles on the large build and 2 of 1,241 on the small build (known
+issues). The read mix issues 6.2 micro-ops per cycle with two threads on the
+large build, and 56 to 66% of operands are produced within three cycles.
+With acknowledges slower than the interface states (`wake_latency_slow`) the
+longest stall was 2 cycles on the large build and 1 on the small build.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc` and its
 per-net border split times (`make synth-units`, slacks in ps). The allocator
