@@ -122,7 +122,8 @@ Figures
 
 Measured by ``make coverage`` in one ``.ci/run`` on an 8-core machine, on
 the counts of that run's ``make test`` (both builds, every unit testbench and
-every top-level test) with the exclusions above. The run took 1,144 s.
+every top-level test) with the exclusions above. It takes the counts that
+``make test`` left and built nothing itself, in 19 s.
 
 .. list-table::
    :header-rows: 1
@@ -131,14 +132,14 @@ every top-level test) with the exclusions above. The run took 1,144 s.
      - Line points
      - Branch points
    * - Large build
-     - 100.0% (601/601)
-     - 99.4% (475/478)
+     - 100.0% (639/639)
+     - 99.4% (501/504)
    * - Small build
-     - 99.2% (596/601)
-     - 96.7% (462/478)
+     - 99.2% (634/639)
+     - 96.4% (486/504)
    * - Both builds
-     - 100.0% (601/601)
-     - 99.6% (476/478)
+     - 100.0% (639/639)
+     - 99.6% (502/504)
 
 Every cover point of the test plan and every ``--need-`` option of the
 top-level tests was hit by a passing test in the same run.

@@ -245,7 +245,7 @@ values with every control output known (`make gatesim`).
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
 | Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived, 1 open | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.7%); every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.4%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`).
