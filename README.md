@@ -141,17 +141,18 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` on an 8-core machine (`build/ci/times.txt`):
+Wall times of one `.ci/run` of the final tree on a clean clone, on an 8-core
+machine (`build/ci/times.txt`):
 
-| Target | Wall time |
-|---|---|
-| `make lint` | 163 s |
-| `make elab` | 17 s |
-| `make test` | 1,228 s |
-| `make coverage` | 1,144 s |
-| `make formal` | 41 s |
-| `make mutants` | 1,050 s |
-| Whole run | about 61 minutes, twice the half hour aimed at |
+| Target | Result | Wall time |
+|---|---|---|
+| `make lint` | 4 passed | 193 s |
+| `make elab` | 2 passed | 9 s |
+| `make test` | 647 passed, 1 known failure | 829 s |
+| `make coverage` | 70 passed | 18 s |
+| `make formal` | 10 passed | 64 s |
+| `make mutants` | 36 passed, 1 known failure (M26) | 642 s |
+| Whole run, with the package installs | 769 passed, 0 failed | 29 min 15 s |
 
 ## Measured results
 
@@ -244,7 +245,7 @@ values with every control output known (`make gatesim`).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
-| Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived, 1 open | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived (M28), 1 open (M26) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.4%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -334,10 +335,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - The register cache invalidates an entry one cycle after its tag is
   allocated. A lookup in that window can hit only if a result was written to
   a free register, which is an error of the execution side.
-- A whole `.ci/run` takes about an hour on 8 cores, against the half hour
-  aimed at. The coverage target builds every unit testbench again with
-  coverage, and the register cache testbench and its mutants are the
-  longest single jobs.
 - Some testbench helpers are repeated between unit testbenches and could move
   into one shared header, and the thermometer adder function is written out
   in both `alp_alloc_count.v` and `alp_alloc_pick.v`.
