@@ -56,19 +56,19 @@ set border_split {
     alp_rename ck_avail_id 900 {checkpoint offer flops}
     alp_ckpt ck_restore_map 1600 {ends in the rename map flops}
     alp_rename ck_restore_map 1600 {ends in the rename map flops, through the checkpoint restore mux}
-    alp_wbuf wb_wb1_valid 900 {WB1 flops}
-    alp_wbuf wb_wb1_tag 900 {WB1 flops}
-    alp_wbuf wb_wb1_data 900 {WB1 flops}
-    alp_rcache wb_wb1_valid 900 {WB1 flops of the writeback buffer}
-    alp_rcache wb_wb1_tag 900 {WB1 flops of the writeback buffer}
-    alp_rcache wb_wb1_data 900 {WB1 flops of the writeback buffer}
-    alp_rdarb wb_wb1_valid 900 {WB1 flops of the writeback buffer}
-    alp_rdarb wb_wb1_tag 900 {WB1 flops of the writeback buffer}
-    alp_rdarb wb_wb1_data 900 {WB1 flops of the writeback buffer}
-    alp_pwrmgr wb_int_wb1_valid 900 {WB1 flops of the writeback buffer}
-    alp_pwrmgr wb_int_wb1_tag 900 {WB1 flops of the writeback buffer}
-    alp_pwrmgr wb_fp_wb1_valid 900 {WB1 flops of the writeback buffer}
-    alp_pwrmgr wb_fp_wb1_tag 900 {WB1 flops of the writeback buffer}
+    alp_wbuf wb_wb1_valid 700 {WB1 flops, straight to the port}
+    alp_wbuf wb_wb1_tag 700 {WB1 flops, straight to the port}
+    alp_wbuf wb_wb1_data 700 {WB1 flops, straight to the port}
+    alp_rcache wb_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_rcache wb_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_rcache wb_wb1_data 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_rdarb wb_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_rdarb wb_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_rdarb wb_wb1_data 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_pwrmgr wb_int_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_pwrmgr wb_int_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_pwrmgr wb_fp_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
+    alp_pwrmgr wb_fp_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
     alp_wbuf wb_wr_en 2150 {ends in the array write decode and the bank clock enable flops}
     alp_wbuf wb_wr_entry 2150 {ends in the array write decode}
     alp_wbuf wb_wr_data 2150 {ends in the array write data mux}
@@ -77,14 +77,14 @@ set border_split {
     alp_regfile wb_wr_data 2150 {through the writeback buffer from the release bus}
     alp_pwrmgr wb_int_wr_en 2150 {through the writeback buffer from the release bus}
     alp_pwrmgr wb_fp_wr_en 2150 {through the writeback buffer from the release bus}
-    alp_rdarb ra_rd_en 900 {R1 port flops}
-    alp_rdarb ra_rd_entry 900 {R1 port flops}
-    alp_regfile ra_rd_en 900 {R1 port flops of the read arbiter}
-    alp_regfile ra_rd_entry 900 {R1 port flops of the read arbiter}
-    alp_pwrmgr ra_int_rd_en 900 {R1 port flops of the read arbiter}
-    alp_pwrmgr ra_fp_rd_en 900 {R1 port flops of the read arbiter}
-    alp_regfile rf_rd_data 1200 {bank read mux after the R1 port flops}
-    alp_rdarb rf_rd_data 1200 {bank read mux after the R1 port flops}
+    alp_rdarb ra_rd_en 700 {R1 port flops, straight to the port}
+    alp_rdarb ra_rd_entry 700 {R1 port flops, straight to the port}
+    alp_regfile ra_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
+    alp_regfile ra_rd_entry 700 {R1 port flops of the read arbiter, straight to the port}
+    alp_pwrmgr ra_int_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
+    alp_pwrmgr ra_fp_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
+    alp_regfile rf_rd_data 1400 {bank read mux after the R1 port flops}
+    alp_rdarb rf_rd_data 1400 {bank read mux after the R1 port flops of the read arbiter}
     alp_rdarb ra_bank_req 900 {R1 flops}
     alp_pwrmgr ra_int_bank_req 900 {R1 flops of the read arbiter}
     alp_pwrmgr ra_fp_bank_req 900 {R1 flops of the read arbiter}
@@ -100,20 +100,46 @@ set border_split {
     alp_rcache ra_fill_valid 900 {R1 flops of the read arbiter}
     alp_rcache ra_fill_tag 900 {R1 flops of the read arbiter}
     alp_rcache ra_fill_tid 900 {R1 flops of the read arbiter}
-    alp_rdarb ra_fill_data 1700 {through the read arbiter from the bank read, ends in the cache fill}
-    alp_rcache ra_fill_data 1700 {through the read arbiter from the bank read, ends in the cache fill}
+    alp_rdarb ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
+    alp_rcache ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
     alp_rdarb ra_rc_tag 850 {operand tag input wired straight through}
     alp_rdarb ra_wq_tag 850 {operand tag input wired straight through}
     alp_rcache ra_rc_tag 850 {operand tag of the read arbiter, wired straight through}
     alp_wbuf ra_wq_tag 850 {operand tag of the read arbiter, wired straight through}
     alp_rcache rc_hit 1400 {through the cache lookup from the operand tag}
-    alp_rcache rc_data 1400 {through the cache lookup from the operand tag}
+    alp_rcache rc_data 2000 {through the cache lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
     alp_rdarb rc_hit 1400 {through the cache lookup from the operand tag}
-    alp_rdarb rc_data 1400 {through the cache lookup from the operand tag}
+    alp_rdarb rc_data 2000 {ends in the R1 data flops after a four-way select}
     alp_wbuf wb_wq_hit 1400 {through the queue lookup from the operand tag}
-    alp_wbuf wb_wq_data 1400 {through the queue lookup from the operand tag}
+    alp_wbuf wb_wq_data 2000 {through the queue lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
     alp_rdarb wb_wq_hit 1400 {through the queue lookup from the operand tag}
-    alp_rdarb wb_wq_data 1400 {through the queue lookup from the operand tag}
+    alp_rdarb wb_wq_data 2000 {ends in the R1 data flops after a four-way select}
+    alp_csr cs_rc_int_en 700 {control register flop, straight to the port}
+    alp_csr cs_rc_fp_en 700 {control register flop, straight to the port}
+    alp_rcache cs_rc_en 700 {control register flop of the control block}
+    alp_rename rn_pick_tid 800 {thread choice from registered state through a few gates}
+    alp_alloc rn_pick_tid 800 {rename thread choice from registered state through a few gates}
+    alp_ckpt rn_ck_tid 800 {rename thread choice from registered state through a few gates}
+    alp_alloc al_cand_tag 2150 {ends in the rename RN2 candidate flops}
+    alp_rename al_int_cand_tag 2150 {ends in the RN2 candidate flops}
+    alp_rename al_fp_cand_tag 2150 {ends in the RN2 candidate flops}
+    alp_rename rn_int_cnt_tag 700 {RN2 root tag flops, straight to the port}
+    alp_rename rn_fp_cnt_tag 700 {RN2 root tag flops, straight to the port}
+    alp_alloc rn_cnt_tag 700 {RN2 root tag flops of rename}
+    alp_alloc al_cnt 1650 {count read from the RN2 root tag, then the sharing check in rename}
+    alp_rename al_int_cnt 1650 {count read of the allocator from the RN2 root tag}
+    alp_rename al_fp_cnt 1650 {count read of the allocator from the RN2 root tag}
+    alp_pwrmgr pm_int_bank_offer 700 {bank state flops, straight to the port}
+    alp_pwrmgr pm_fp_bank_offer 700 {bank state flops, straight to the port}
+    alp_pwrmgr pm_int_bank_waking 700 {bank state flops, straight to the port}
+    alp_pwrmgr pm_fp_bank_waking 700 {bank state flops, straight to the port}
+    alp_alloc pm_bank_on 700 {bank state flops of the power manager}
+    alp_alloc pm_bank_waking 700 {bank state flops of the power manager}
+    alp_alloc al_offer_bank 1700 {bank pick from the bank states, then the gating choice of the power manager}
+    alp_pwrmgr al_int_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
+    alp_pwrmgr al_fp_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
+    alp_rename rn_ck_write_map 2150 {ends in the checkpoint write map flops}
+    alp_ckpt rn_ck_write_map 2150 {ends in the write map flops}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic
@@ -188,11 +214,46 @@ foreach line [split [string trim $border_split] "\n"] {
     }
 }
 
-# The minimum delays meet at the border too. A driving unit holds its
-# outputs until 30 ps and the hold uncertainty after the edge, and the
-# receiving unit counts on no change before 50 ps.
-set_input_delay -min 50 -clock clk $unit_inputs
-set_output_delay -min -30 -clock clk [all_outputs]
+# The minimum delays meet at the border too. Each net has a hold time m: the
+# driving unit holds its output until m after the edge (an output minimum
+# delay of the hold uncertainty less m) and the receiving unit counts on no
+# change before m (an input minimum delay of m). The default is 50 ps. The
+# write ports of the register arrays get a later m: the array flops are
+# clocked behind the bank clock gate and the bank's own tree, about 300 ps
+# after the edge at the slow corner, so a write that changes at 50 ps must
+# be delayed on its way to every array flop. Their driver, the writeback
+# buffer, has a few hundred such nets where the array has some 14,000 flop
+# inputs, so the delay is taken on the driving side. Top-level ports keep
+# 50 ps. syn/pnr_borders.py checks that both sides of a net take one m.
+set hold_uncertainty 20
+set default_hold_time 50
+
+# unit, port, m in ps, reason
+set border_hold {
+    alp_wbuf wb_wr_en 300 {array write enable, ends at bank-gated array flops}
+    alp_wbuf wb_wr_entry 300 {array write entry, ends at bank-gated array flops}
+    alp_wbuf wb_wr_data 300 {array write data, ends at bank-gated array flops}
+    alp_regfile wb_wr_en 300 {ends at the bank-gated array flops}
+    alp_regfile wb_wr_entry 300 {ends at the bank-gated array flops}
+    alp_regfile wb_wr_data 300 {ends at the bank-gated array flops}
+    alp_pwrmgr wb_int_wr_en 300 {array write enable, held for the register file}
+    alp_pwrmgr wb_fp_wr_en 300 {array write enable, held for the register file}
+}
+
+set_input_delay -min $default_hold_time -clock clk $unit_inputs
+set_output_delay -min [expr {$hold_uncertainty - $default_hold_time}] -clock clk [all_outputs]
+foreach line [split [string trim $border_hold] "\n"] {
+    lassign $line hold_unit hold_port hold_time
+    if {$hold_unit ne $unit} {
+        continue
+    }
+    set port [get_ports $hold_port]
+    if {[get_property [lindex $port 0] direction] eq "input"} {
+        set_input_delay -min $hold_time -clock clk $port
+    } else {
+        set_output_delay -min [expr {$hold_uncertainty - $hold_time}] -clock clk $port
+    }
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs

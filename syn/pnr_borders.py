@@ -6,6 +6,7 @@ import sys
 
 PERIOD = 2500
 DEFAULT_SPLIT = 1250
+DEFAULT_HOLD = 50
 LITERAL = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_]+")
 KEYWORDS = {"assign", "always", "begin", "end", "if", "else", "for", "integer", "reg", "wire"}
 
@@ -39,26 +40,34 @@ def module_ports(path):
     return header[1], directions
 
 
-def read_split_table(sdc):
-    """Split time of each unit port and the ports wired to top-level ports, from the unit constraints."""
-    text = sdc.read_text()
-    block = re.search(r"^set border_split \{\n(.*?)^\}", text, re.S | re.M)
-    aliases = re.search(r"^set top_level_aliases \{\n(.*?)^\}", text, re.S | re.M)
-    names = re.search(r"^set top_level_names \{\n(.*?)^\}", text, re.S | re.M)
-    if not block or not aliases or not names:
-        raise BorderError(f"{sdc}: border_split, top_level_aliases or top_level_names not found")
-    splits = {}
-    for line in block[1].splitlines():
+def read_times(sdc, block, kind):
+    """Time in ps of each unit port listed in one table of the unit constraints."""
+    times = {}
+    for line in block.splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
             continue
         match = re.fullmatch(r"(\w+)\s+(\w+)\s+(\d+)\s+\{[^{}]+\}", line)
         if not match:
-            raise BorderError(f"{sdc}: unparsed split line '{line}'")
+            raise BorderError(f"{sdc}: unparsed {kind} line '{line}'")
         key = (match[1], match[2])
-        if key in splits:
-            raise BorderError(f"{sdc}: {key[0]} {key[1]} listed twice")
-        splits[key] = int(match[3])
+        if key in times:
+            raise BorderError(f"{sdc}: {kind} {key[0]} {key[1]} listed twice")
+        times[key] = int(match[3])
+    return times
+
+
+def read_split_table(sdc):
+    """Split time of each unit port and the ports wired to top-level ports, from the unit constraints."""
+    text = sdc.read_text()
+    block = re.search(r"^set border_split \{\n(.*?)^\}", text, re.S | re.M)
+    hold_block = re.search(r"^set border_hold \{\n(.*?)^\}", text, re.S | re.M)
+    aliases = re.search(r"^set top_level_aliases \{\n(.*?)^\}", text, re.S | re.M)
+    names = re.search(r"^set top_level_names \{\n(.*?)^\}", text, re.S | re.M)
+    if not block or not hold_block or not aliases or not names:
+        raise BorderError(f"{sdc}: border_split, border_hold, top_level_aliases or top_level_names not found")
+    splits = read_times(sdc, block[1], "split")
+    holds = read_times(sdc, hold_block[1], "hold")
     alias_ports = set()
     for line in aliases[1].splitlines():
         line = line.strip()
@@ -68,7 +77,7 @@ def read_split_table(sdc):
         if not match:
             raise BorderError(f"{sdc}: unparsed alias line '{line}'")
         alias_ports.update((match[1], port) for port in match[2].split())
-    return splits, alias_ports, set(names[1].split())
+    return splits, holds, alias_ports, set(names[1].split())
 
 
 def read_top(path):
@@ -100,7 +109,7 @@ def main():
     sdc = root / "syn" / "alp_unit.sdc"
     top = root / "rtl" / "core" / "alp_top.v"
     try:
-        splits, alias_ports, top_names = read_split_table(sdc)
+        splits, holds, alias_ports, top_names = read_split_table(sdc)
         top_ports, instances, glue = read_top(top)
         directions = {}
         for module in {instance[0] for instance in instances}:
@@ -112,7 +121,7 @@ def main():
 
     errors = []
     known = {(module, port) for module, _, connections in instances for port in connections}
-    for key in sorted(set(splits) | alias_ports):
+    for key in sorted(set(splits) | set(holds) | alias_ports):
         if key not in known:
             errors.append(f"{key[0]}.{key[1]} is listed in the constraints but is no port of an instance")
 
@@ -136,6 +145,9 @@ def main():
     def split_of(module, port):
         return splits.get((module, port), DEFAULT_SPLIT)
 
+    def hold_of(module, port):
+        return holds.get((module, port), DEFAULT_HOLD)
+
     def is_top_level(module, port):
         return port in top_names or (module, port) in alias_ports
 
@@ -154,7 +166,9 @@ def main():
             for module, instance, port in sides:
                 if not is_top_level(module, port):
                     errors.append(f"{net}: {instance}.{port} is wired to a top-level port but keeps a border budget")
-            rows.append((net, "top", sides))
+                if (module, port) in holds:
+                    errors.append(f"{net}: {instance}.{port} is wired to a top-level port but has a border hold time")
+            rows.append((net, "top", "top", sides))
             continue
         for module, instance, port in sides:
             if is_top_level(module, port):
@@ -169,9 +183,16 @@ def main():
             listed = ", ".join(f"{instance}.{port} {split_of(module, port)}"
                                for module, instance, port in net_drivers + receivers.get(net, []))
             errors.append(f"{net}: split times differ ({listed})")
-        rows.append((net, "/".join(str(t) for t in sorted(split_set)), net_drivers + receivers.get(net, [])))
-    for net, split, sides in rows:
-        print(f"{net:24} {split:>9}  " + " ".join(f"{instance}.{port}" for _, instance, port in sides))
+        hold_set = {hold_of(module, port) for module, _, port in net_drivers + receivers.get(net, [])}
+        if len(hold_set) != 1:
+            listed = ", ".join(f"{instance}.{port} {hold_of(module, port)}"
+                               for module, instance, port in net_drivers + receivers.get(net, []))
+            errors.append(f"{net}: hold times differ ({listed})")
+        rows.append((net, "/".join(str(t) for t in sorted(split_set)),
+                     "/".join(str(t) for t in sorted(hold_set)), net_drivers + receivers.get(net, [])))
+    print(f"{'net':24} {'split':>9} {'hold':>5}  ports")
+    for net, split, hold, sides in rows:
+        print(f"{net:24} {split:>9} {hold:>5}  " + " ".join(f"{instance}.{port}" for _, instance, port in sides))
     if not rows:
         errors.append("no nets found")
     for error in errors:
@@ -179,7 +200,7 @@ def main():
     if errors:
         print(f"FAIL borders: {len(errors)} errors")
         return 1
-    print(f"PASS borders: {len(rows)} nets, periods add up to {PERIOD} ps on every border")
+    print(f"PASS borders: {len(rows)} nets, periods add up to {PERIOD} ps and hold times match on every border")
     return 0
 
 
