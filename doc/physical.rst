@@ -72,14 +72,22 @@ and follow three rules:
 
 - A net driven straight from a flop gets a small t (700 to 900 ps), which
   leaves the driver room for its clock tree, clock to output and fan-out.
+  Examples are the WB1 outputs of the writeback buffer, the read arbiter's
+  bank read entries, the bank states of the power manager, the cache
+  enables of the control block and rename's RN2 root tags.
 - A net that ends in a flop or an array write of the receiver gets a large
-  t (2,150 ps for the array write ports, 1,600 ps for the checkpoint
-  restore maps, which end in the rename map flops).
+  t (2,150 ps for the array write ports, the allocator's candidate tags and
+  rename's checkpoint write maps, 2,000 ps for the cache and queue lookup
+  data, which pass a four-way select into the read arbiter's R1 data flops,
+  1,600 ps for the checkpoint restore maps, which end in the rename map
+  flops).
 - A net on a path that runs through a unit gets the t that the chain needs.
   The operand tags pass straight through the read arbiter to the register
-  cache and the write queue (t = 850 ps), whose lookups answer at
-  t = 1,400 ps. The bank read data leave the register file at 1,200 ps and
-  the FP fill data the read arbiter at 1,700 ps.
+  cache and the write queue (t = 850 ps), whose hit bits answer at
+  t = 1,400 ps. The bank read data leave the register file at 1,400 ps and
+  the FP fill data the read arbiter at 1,900 ps. The allocator's counts
+  answer rename's root tags at 1,650 ps, and its bank pick reaches the
+  power manager's gating choice at 1,700 ps.
 
 ``make pnr-borders`` (run first by ``make pnr``) reads the top level's
 connections and fails when the two sides of a net get different split
@@ -95,9 +103,17 @@ writeback valid bits), are listed by unit in the constraint file, for
 example the read arbiter's ``op_tag`` (``op_int_tag``) and the writeback
 buffer's ``wb_tag`` (``wb_int_tag``).
 
-Minimum delays match across a border: a unit holds its outputs for 30 ps
-plus the hold uncertainty, and the receiving unit counts on no change
-before 50 ps.
+Minimum delays match across a border in the same way. Each net has a hold
+time m. The driving unit holds its output until m after the edge (an output
+minimum delay of the 20 ps hold uncertainty less m), and the receiving unit
+counts on no change before m (an input minimum delay of m). The default is
+50 ps. The write ports of the register arrays (``wb_wr_en``,
+``wb_wr_entry``, ``wb_wr_data``) have m = 300 ps, because the array flops
+are clocked behind the bank clock gate and the bank's own tree, about
+300 ps after the edge at the slow corner. The hold delay is then added in
+the writeback buffer, on a few hundred nets, and not at the array's 14,000
+or so flop inputs. ``make pnr-borders`` checks the hold times of both
+sides as it does the split times.
 
 The timing exceptions are the asynchronous reset, which is timed once its
 tree is built, and the power switch acknowledges, which have no timing
