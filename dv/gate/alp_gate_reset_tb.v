@@ -14,6 +14,8 @@ module alp_gate_reset_tb;
   reg rst_n;
   integer cycle;
   integer errors;
+  integer checks;
+  reg skip_reset;
 
   // OUTPUTS
   wire [NUM_THREADS-1:0] rn_in_ready;
@@ -47,44 +49,44 @@ module alp_gate_reset_tb;
       .rn_in_slot_valid({RN_WIDTH{1'b0}}),
       .rn_in_dst_valid({RN_WIDTH{1'b0}}),
       .rn_in_dst_fp({RN_WIDTH{1'b0}}),
-      .rn_in_dst_lreg({RN_WIDTH*LREG_W{1'b0}}),
-      .rn_in_src_valid({RN_WIDTH*NUM_SRCS{1'b0}}),
-      .rn_in_src_fp({RN_WIDTH*NUM_SRCS{1'b0}}),
-      .rn_in_src_lreg({RN_WIDTH*NUM_SRCS*LREG_W{1'b0}}),
+      .rn_in_dst_lreg({RN_WIDTH * LREG_W{1'b0}}),
+      .rn_in_src_valid({RN_WIDTH * NUM_SRCS{1'b0}}),
+      .rn_in_src_fp({RN_WIDTH * NUM_SRCS{1'b0}}),
+      .rn_in_src_lreg({RN_WIDTH * NUM_SRCS * LREG_W{1'b0}}),
       .rn_in_move({RN_WIDTH{1'b0}}),
       .rn_in_zero({RN_WIDTH{1'b0}}),
       .rn_in_branch({RN_WIDTH{1'b0}}),
       .rn_out_credit(1'b0),
       .op_int_valid({INT_RD_SLOTS{1'b0}}),
-      .op_int_tid({INT_RD_SLOTS*THREAD_W{1'b0}}),
+      .op_int_tid({INT_RD_SLOTS * THREAD_W{1'b0}}),
       .op_int_retry({INT_RD_SLOTS{1'b0}}),
       .op_int_opnd_valid({INT_OPNDS{1'b0}}),
-      .op_int_tag({INT_OPNDS*TAG_W{1'b0}}),
-      .op_int_hint({INT_OPNDS*2{1'b0}}),
+      .op_int_tag({INT_OPNDS * TAG_W{1'b0}}),
+      .op_int_hint({INT_OPNDS * 2{1'b0}}),
       .op_fp_valid({FP_RD_SLOTS{1'b0}}),
-      .op_fp_tid({FP_RD_SLOTS*THREAD_W{1'b0}}),
+      .op_fp_tid({FP_RD_SLOTS * THREAD_W{1'b0}}),
       .op_fp_retry({FP_RD_SLOTS{1'b0}}),
       .op_fp_opnd_valid({FP_OPNDS{1'b0}}),
-      .op_fp_tag({FP_OPNDS*TAG_W{1'b0}}),
-      .op_fp_hint({FP_OPNDS*2{1'b0}}),
+      .op_fp_tag({FP_OPNDS * TAG_W{1'b0}}),
+      .op_fp_hint({FP_OPNDS * 2{1'b0}}),
       .wb_int_valid({INT_WB_PORTS{1'b0}}),
-      .wb_int_tag({INT_WB_PORTS*TAG_W{1'b0}}),
-      .wb_int_data({INT_WB_PORTS*DATA_W{1'b0}}),
+      .wb_int_tag({INT_WB_PORTS * TAG_W{1'b0}}),
+      .wb_int_data({INT_WB_PORTS * DATA_W{1'b0}}),
       .wb_fp_valid({FP_WB_PORTS{1'b0}}),
-      .wb_fp_tag({FP_WB_PORTS*TAG_W{1'b0}}),
-      .wb_fp_data({FP_WB_PORTS*DATA_W{1'b0}}),
+      .wb_fp_tag({FP_WB_PORTS * TAG_W{1'b0}}),
+      .wb_fp_data({FP_WB_PORTS * DATA_W{1'b0}}),
       .rl_valid({RL_SLOTS{1'b0}}),
       .rl_commit({RL_SLOTS{1'b0}}),
-      .rl_tid({RL_SLOTS*THREAD_W{1'b0}}),
+      .rl_tid({RL_SLOTS * THREAD_W{1'b0}}),
       .rl_fp({RL_SLOTS{1'b0}}),
-      .rl_lreg({RL_SLOTS*LREG_W{1'b0}}),
-      .rl_tag({RL_SLOTS*TAG_W{1'b0}}),
-      .rl_prev_tag({RL_SLOTS*TAG_W{1'b0}}),
+      .rl_lreg({RL_SLOTS * LREG_W{1'b0}}),
+      .rl_tag({RL_SLOTS * TAG_W{1'b0}}),
+      .rl_prev_tag({RL_SLOTS * TAG_W{1'b0}}),
       .redir_valid({NUM_THREADS{1'b0}}),
-      .redir_kind({NUM_THREADS*2{1'b0}}),
-      .redir_ckpt({NUM_THREADS*CKPT_W{1'b0}}),
+      .redir_kind({NUM_THREADS * 2{1'b0}}),
+      .redir_ckpt({NUM_THREADS * CKPT_W{1'b0}}),
       .br_valid({BR_RESOLVE{1'b0}}),
-      .br_ckpt({BR_RESOLVE*CKPT_W{1'b0}}),
+      .br_ckpt({BR_RESOLVE * CKPT_W{1'b0}}),
       .lm_stall({NUM_THREADS{1'b0}}),
       .pw_int_switch_ack(pw_int_switch_en),
       .pw_fp_switch_ack(pw_fp_switch_en),
@@ -126,6 +128,7 @@ module alp_gate_reset_tb;
     input [8*24-1:0] name;
     input known;
     begin
+      checks = checks + 1;
       if (!known) begin
         $display("ERROR cycle %0d: %0s is unknown", cycle, name);
         errors = errors + 1;
@@ -133,9 +136,13 @@ module alp_gate_reset_tb;
     end
   endtask
 
+  // +no_reset keeps reset released from the start, so the same checks must
+  // fail on a netlist whose state is still unknown.
   initial begin
     errors = 0;
-    rst_n = 1'b0;
+    checks = 0;
+    skip_reset = $test$plusargs("no_reset");
+    rst_n = skip_reset;
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) @(negedge clk);
     rst_n = 1'b1;
     for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
@@ -162,9 +169,11 @@ module alp_gate_reset_tb;
       check_known("irq", ^irq !== 1'bx);
     end
     if (errors == 0) begin
-      $display("PASS gate_reset_small");
+      $display("PASS gate_reset_small: %0d output checks known over %0d cycles", checks,
+               CHECK_CYCLES);
     end else begin
-      $error("FAIL gate_reset_small: %0d unknown outputs", errors);
+      $error("FAIL gate_reset_small: %0d of %0d output checks unknown%0s", errors, checks,
+             skip_reset ? " without reset" : "");
     end
     $finish;
   end
