@@ -177,7 +177,8 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 # platform's cell models. gatesim-test builds the C++ testbench against it
 # with poppy verilate and runs one top-level test with data checked.
 # gatesim-reset starts the netlist from X in poppy's four-state simulation
-# and checks that every control output is known after reset.
+# and checks that every control output is known after reset, then runs the
+# same bench with +no_reset, which must report unknown outputs.
 GATE_NETLIST ?= $(call pnr_dir,alp_top-small)/synth/alp_top.v
 GATE_TEST ?= rand_init_small
 CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -199,3 +200,9 @@ gatesim-reset:
 	    > $(OUT)/gate/reset/sim.log 2>&1; status=$$?; grep -E '^(PASS|ERROR|FAIL)' $(OUT)/gate/reset/sim.log | tail -20; \
 	    if [ $$status -eq 0 ] && grep -q '^PASS gate_reset_small' $(OUT)/gate/reset/sim.log; then \
 	    echo "PASS gatesim-reset"; else echo "FAIL gatesim-reset"; exit 1; fi
+	@$(POPPY) sim -nospecify --top alp_gate_reset_tb +incdir+rtl/small +no_reset \
+	    $(addprefix -v ,$(GATE_CELLS)) $(GATE_NETLIST) dv/gate/alp_gate_reset_tb.v \
+	    > $(OUT)/gate/reset/no_reset.log 2>&1; status=$$?; grep -E 'FAIL gate_reset_small' $(OUT)/gate/reset/no_reset.log; \
+	    if [ $$status -ne 0 ] && grep -q 'FAIL gate_reset_small: [0-9]* of [0-9]* output checks unknown without reset' \
+	    $(OUT)/gate/reset/no_reset.log; then echo "PASS gatesim-reset without reset reports unknown outputs"; \
+	    else echo "FAIL gatesim-reset: the bench finds no unknown output without reset"; exit 1; fi
