@@ -772,7 +772,7 @@ UopP AlpEnv::next_uop(int tid) {
   auto u = std::make_shared<Uop>();
   if (th.wrong) {
     if (th.wrong_len >= k_.wrong_path_max) return nullptr;
-    wrong_mix_.fp = 0.25;
+    wrong_mix_.fp = k_.thread_fp[tid] >= 0 ? k_.thread_fp[tid] : 0.25;
     u->d = wrong_path_uop(rng_, wrong_mix_, th.lval);
     if (k_.wrong_moves && rng_() % 4) {
       // wrong paths of the move loop pile more references on x5

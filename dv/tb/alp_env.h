@@ -80,6 +80,7 @@ struct EnvKnobs {
   bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
   int wb_bunch = 0;              // results of one bank held back and sent together, 0 off
   long wb_bunch_wait = 64;       // longest hold of a bunched result, cycles
+  double thread_fp[2] = {-1, -1}; // FP destination share of one thread, stream and wrong paths, -1 for the defaults
 };
 
 struct EnvStats {

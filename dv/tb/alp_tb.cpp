@@ -104,6 +104,8 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
     p.ack_rise_min = p.ack_rise_max = p.ack_transport;
     p.ack_fall_min = p.ack_fall_max = p.ack_transport;
   }
+  // --mix-fp0 and --mix-fp1 set the FP destination share of one thread, its wrong paths included
+  for (int t = 0; t < 2; t++) k.thread_fp[t] = o.num("mix-fp" + std::to_string(t), -1);
   k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
   k.wb_bunch_wait = static_cast<long>(o.num("wb-bunch-wait", k.wb_bunch_wait));
   k.form_early = o.num("measure-rename", 0) != 0 || p.measure || o.num("measure-wake", 0) != 0;
@@ -221,7 +223,9 @@ int main(int argc, char** argv) {
       }
     } else {
       const std::string kind = o.str("gen" + std::to_string(t), o.str("gen", "random"));
-      streams[t].set_random(seed * 7919 + t, mix, stream_kind(kind));
+      MixKnobs own = mix;
+      own.fp = knobs.thread_fp[t] >= 0 ? knobs.thread_fp[t] : mix.fp;
+      streams[t].set_random(seed * 7919 + t, own, stream_kind(kind));
     }
     env.set_stream(t, &streams[t]);
   }
