@@ -117,6 +117,12 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   apb_phase_ = 0;
   review_reset();
   for (int c = 0; c < 2; c++) {
+    aim_[c].clear();
+    aim_release_[c] = -1;
+    aim_wake_[c].reset();
+  }
+  rename_empty_since_ = -1;
+  for (int c = 0; c < 2; c++) {
     std::fill(last_read_alloc_[c].begin(), last_read_alloc_[c].end(), -1);
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
   }
@@ -438,42 +444,6 @@ void AlpEnv::bunch_order(int cls, std::vector<UopP>& list) {
     std::stable_partition(list.begin(), list.end(), [&](const UopP& p) { return cfg_->bank_of(p->dst_tag) == bank; });
 }
 
-// A bank held by the stalled thread alone keeps that thread's results until at
-// least four (every port of a narrower file) are ready, and gets them all in one
-// cycle, one to four cycles after the earliest cycle in which its retention can
-// be decided. The array is idle from the cycle after its last read or write, so
-// that cycle is RET_IDLE plus two cycles after the last access.
-void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
-  const long idle = k_.power.ret_idle >= 0 ? k_.power.ret_idle : 256;
-  for (int c = 0; c < 2; c++) {
-    aim_owned_[c] = 0;
-    aim_release_[c] = -1;
-    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, cfg_->num_banks)
-                          : get_field(top_->pw_int_switch_en, 0, cfg_->num_banks);
-    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks)
-                           : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
-    std::vector<int> held(cfg_->num_banks, 0);
-    for (auto& p : ready)
-      if (p->tid == k_.power.lm_thread && p->d.dst.fp == c) held[cfg_->bank_of(p->dst_tag)]++;
-    const int need = std::min(4, cfg_->wb_ports[c]);
-    for (int b = 0; b < cfg_->num_banks; b++) {
-      int owners = 0;
-      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
-        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
-        if (r.count > 0) owners |= 1 << r.owner;
-      }
-      if (owners != 1 << k_.power.lm_thread) continue;
-      aim_owned_[c] |= 1ULL << b;
-      const long due = power_.last_access(c, b) + idle + 3 + aim_jitter_[c][b];
-      if (aim_release_[c] < 0 && (en >> b & 1) && !(ret >> b & 1) && cycle_ >= due && held[b] >= need) {
-        aim_release_[c] = b;
-        aim_jitter_[c][b] = rnd(0, 3);
-        stats_.aimed_bursts++;
-      }
-    }
-  }
-}
-
 void AlpEnv::drive_writeback() {
   accepted_now_.clear();
   accepted_results_.clear();
@@ -490,7 +460,7 @@ void AlpEnv::drive_writeback() {
       const int c = p->d.dst.fp;
       const int b = cfg_->bank_of(p->dst_tag);
       if (aim && (aim_owned_[c] >> b & 1)) {
-        if (aim_release_[c] != b) continue;
+        if (aim_release_[c] != b && p != aim_wake_[c]) continue;
       } else if ((cycle_ - stall_start_) % k_.power.lm_wb_burst >= 3) {
         continue;
       }
@@ -507,9 +477,10 @@ void AlpEnv::drive_writeback() {
     });
     if (k_.wb_bunch > 0) bunch_order(c, list);
     const auto aimed = [&](const UopP& p) {
-      return aim && p->tid == k_.power.lm_thread && cfg_->bank_of(p->dst_tag) == aim_release_[c];
+      return aim && p->tid == k_.power.lm_thread &&
+             (cfg_->bank_of(p->dst_tag) == aim_release_[c] || p == aim_wake_[c]);
     };
-    if (aim && aim_release_[c] >= 0) std::stable_partition(list.begin(), list.end(), aimed);
+    if (aim && (aim_release_[c] >= 0 || aim_wake_[c])) std::stable_partition(list.begin(), list.end(), aimed);
     int port = 0;
     for (auto& p : list) {
       if (port >= cfg_->wb_ports[c]) break;
@@ -848,7 +819,7 @@ bool AlpEnv::form_group(int tid) {
 
 void AlpEnv::drive_decode() {
   presented_tid_ = -1;
-  if (!decode_on_ || hold_decode_ || chance(k_.decode_idle)) return;
+  if (!decode_on_ || hold_decode_ || aim_pause_ || chance(k_.decode_idle)) return;
   std::vector<int> order;
   for (int t = 0; t < k_.threads; t++)
     if (!decode_capped(t)) order.push_back(t);
@@ -1324,6 +1295,7 @@ bool AlpEnv::step() {
   update_stall();
   power_traffic();
   if (on_cycle) on_cycle(*this);
+  if (k_.power.lm_burst_aim) aim_track();
   if (traffic_) {
     drive_writeback();
     drive_redirects_and_commits();
@@ -1377,6 +1349,7 @@ bool AlpEnv::step() {
   // TRANSFERS AT THE EDGE
   for (auto& p : accepted_results_) {
     power_.on_result(cycle_, p->d.dst.fp, p->dst_tag);
+    if (k_.power.lm_burst_aim) aim_result(p);
     p->wb_cycle = cycle_;
     p->executed = true;
     p->done_cycle = cycle_;

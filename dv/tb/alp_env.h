@@ -118,6 +118,10 @@ struct EnvStats {
   long wb_bunch_max = 0;         // most results in one bunch when it was let go
   long cache_fp_toggles = 0;
   long aimed_bursts = 0;         // held results of a stalled thread's bank let go at once
+  long aimed_at[5] = {};         // ... by cycles after the retention decision seen at the ports, 0 for none, 4 later
+  long aimed_no_entry = 0;       // ... with no retention entry in the eight cycles after them
+  long aim_wakes = 0;            // single held results let go to bring a retained bank out
+  long aim_pause_cycles = 0;     // decode held so that rename offers no register in the aimed bank
   long ready_low_cycles = 0;     // decode had no ready thread
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
@@ -237,6 +241,9 @@ class AlpEnv {
   void drive_writeback();
   void bunch_order(int cls, std::vector<UopP>& list);
   void aim_banks(const std::vector<UopP>& ready);
+  void aim_track();
+  void aim_result(const UopP& p);
+  long aim_decision(int cls, int bank) const;
   void drive_redirects_and_commits();
   void drive_resolutions();
   void drive_decode();
@@ -362,7 +369,26 @@ class AlpEnv {
   bool bunch_open_[2] = {false, false};
   uint64_t aim_owned_[2] = {0, 0};    // banks held by the stalled thread alone
   int aim_release_[2] = {-1, -1};     // bank whose held results go out this cycle
-  int aim_jitter_[2][64] = {};
+  UopP aim_wake_[2];                  // single result let go into a retained bank this cycle
+  struct AimBank {
+    long owned_since = -1;            // the stalled thread alone has live registers in it
+    long on_since = -1;               // on at the ports
+    long last_write = -1000;          // last array write, from the results accepted
+    int queued = 0;                   // its results waiting in the delayed-write queue
+    long plan = -1;                   // retention decision expected in this cycle
+    int offset = 1;                   // held results let go this many cycles after the decision
+    long entry = -1;                  // decision cycle seen at the ports, three before iso rose
+    long released = -1;               // last aimed release, waiting for its entry
+    bool woken = false;               // a single result was let go to bring it out of retention
+  };
+  std::vector<AimBank> aim_[2];
+  std::vector<int> aim_accepted_[2];  // results accepted in the cycle before, per bank
+  int aim_sent_[2] = {0, 0};          // held results of the aimed bank accepted in the cycle before
+  uint64_t aim_iso_[2] = {0, 0};      // iso of the cycle before
+  long rename_empty_since_ = -1;      // no group of either thread inside rename since
+  bool aim_pause_ = false;            // decode holds this cycle
+  int aim_pause_run_ = 0;
+  long aim_pause_rest_ = -1;          // decode not held again before this cycle
 
   // APB
   std::deque<ApbOp> apb_queue_;

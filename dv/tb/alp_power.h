@@ -35,7 +35,7 @@ struct PowerKnobs {
   double lm_issue = 1.0;         // chance per cycle that the stalled thread issues
   int lm_result_early = 0;       // missing result arrives this many cycles before the stall ends
   long lm_wb_burst = 0;          // stalled thread's results held and sent together every N cycles
-  bool lm_burst_aim = false;     // ... all at once for a bank of the thread whose retention is due
+  bool lm_burst_aim = false;     // ... all at once while a bank of the thread closes for retention
   long hold_period = 0;          // commits of every thread held for hold_len of every hold_period cycles
   long hold_len = 0;
   long policy_toggle = 0;        // CTRL power enables rewritten every N cycles
@@ -119,6 +119,7 @@ class AlpPower {
   void on_result(long cycle, int cls, int tag);
   void on_read(long cycle, int cls, int tag);
   long last_access(int cls, int bank) const { return std::max(last_result_[cls][bank], last_read_[cls][bank]); }
+  long last_read(int cls, int bank) const { return last_read_[cls][bank]; }
   // A group waits at the input while registers, credit and checkpoints allow; classes it writes
   void on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst);
 

@@ -364,3 +364,213 @@ void AlpEnv::note_wait() {
   }
   power_.on_wait(cycle_, waiting, need[0], need[1]);
 }
+
+// AIMED RESULT BURSTS
+// A bank that the stalled thread holds alone keeps that thread's results until
+// at least four (every port of a narrower file) are ready, and gets them all in
+// one cycle, one to three cycles after the cycle in which its retention is
+// decided, while it closes and before ret rises. The harness works out that
+// cycle from the retention rules: the bank is on, owned, idle for RET_IDLE
+// cycles and has no result on the way, the stall input was high in the cycle
+// before, and rename holds no group, so that no candidate is offered in the
+// bank and no group waits. Decode is held for the few cycles before it to empty
+// rename. The estimate is never early, because every read counts as an array
+// read and writes follow the two write ports of the bank with the queue behind
+// them. When it is late, iso rising three cycles after the decision gives the
+// cycle.
+void AlpEnv::aim_track() {
+  const int nb = cfg_->num_banks;
+  aim_pause_ = false;
+  bool empty = true;
+  for (int t = 0; t < 2; t++) empty = empty && threads_[t].accepted.empty();
+  if (!empty)
+    rename_empty_since_ = -1;
+  else if (rename_empty_since_ < 0)
+    rename_empty_since_ = cycle_;
+
+  for (int c = 0; c < 2; c++) {
+    if (aim_[c].empty()) {
+      aim_[c].assign(nb, AimBank());
+      aim_accepted_[c].assign(nb, 0);
+    }
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, nb) : get_field(top_->pw_int_switch_en, 0, nb);
+    const uint64_t iso = c ? get_field(top_->pw_fp_iso, 0, nb) : get_field(top_->pw_int_iso, 0, nb);
+    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, nb) : get_field(top_->pw_int_ret, 0, nb);
+
+    // release of the cycle before
+    if (aim_release_[c] >= 0 && aim_sent_[c] > 0) {
+      AimBank& a = aim_[c][aim_release_[c]];
+      stats_.aimed_bursts++;
+      a.plan = -1;
+      a.released = cycle_ - 1;
+      if (k_.trace)
+        std::printf("TRACE %ld aimed burst of %d %s results for bank %d\n", cycle_ - 1, aim_sent_[c], c ? "FP" : "integer",
+                    aim_release_[c]);
+    }
+    aim_release_[c] = -1;
+    aim_wake_[c].reset();
+    aim_sent_[c] = 0;
+
+    for (int b = 0; b < nb; b++) {
+      AimBank& a = aim_[c][b];
+      const bool on = (en >> b & 1) && !(iso >> b & 1) && !(ret >> b & 1);
+
+      // results accepted in the cycle before take the two write ports, the rest queue and drain after them
+      const int wb1 = aim_accepted_[c][b];
+      aim_accepted_[c][b] = 0;
+      if (on) {
+        const int now = std::min(wb1, 2);
+        const int drain = std::min(a.queued, 2 - now);
+        a.queued += wb1 - now - drain;
+        if (now + drain > 0) a.last_write = cycle_;
+      } else {
+        a.queued += wb1;
+      }
+      if (!on)
+        a.on_since = -1;
+      else if (a.on_since < 0)
+        a.on_since = cycle_;
+      if (on) a.woken = false;
+
+      int owners = 0;
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+        if (r.count > 0) owners |= 1 << r.owner;
+      }
+      if (k_.power.lm_thread < 0 || owners != 1 << k_.power.lm_thread)
+        a.owned_since = -1;
+      else if (a.owned_since < 0)
+        a.owned_since = cycle_;
+
+      // An entry rises iso three cycles after its decision. A bank with live registers is never gated.
+      if ((iso >> b & 1) && !(aim_iso_[c] >> b & 1) && (en >> b & 1) && !(ret >> b & 1) && owners) {
+        a.entry = cycle_ - 3;
+        if (a.released >= 0) {
+          const long offset = a.released - a.entry;
+          stats_.aimed_at[std::max(0L, std::min(4L, offset))]++;
+          a.released = -1;
+        }
+      } else if (on && a.entry >= 0 && cycle_ > a.entry + 3) {
+        a.entry = -1;
+      }
+      if (a.released >= 0 && a.entry >= 0 && a.released > a.entry && a.released <= a.entry + 3) {
+        stats_.aimed_at[a.released - a.entry]++;
+        a.released = -1;
+      }
+      if (a.released >= 0 && cycle_ > a.released + 8) {
+        stats_.aimed_no_entry++;
+        a.released = -1;
+      }
+    }
+    aim_iso_[c] = iso;
+  }
+}
+
+void AlpEnv::aim_result(const UopP& p) {
+  const int c = p->d.dst.fp;
+  if (!cfg_->tag_in_range(c, p->dst_tag) || aim_accepted_[c].empty()) return;
+  const int b = cfg_->bank_of(p->dst_tag);
+  aim_accepted_[c][b]++;
+  if (!stall_on_ || p->tid != k_.power.lm_thread) return;
+  if (b == aim_release_[c]) aim_sent_[c]++;
+  if (p == aim_wake_[c]) {
+    aim_[c][b].woken = true;
+    stats_.aim_wakes++;
+  }
+}
+
+// earliest cycle in which the bank can enter retention, by what the harness has seen
+long AlpEnv::aim_decision(int c, int b) const {
+  const AimBank& a = aim_[c][b];
+  if (a.queued > 0 || a.on_since < 0 || a.owned_since < 0) return cycle_ + 1000;
+  const long idle = k_.power.ret_idle >= 0 ? k_.power.ret_idle : 256;
+  // a read issued in R0 uses its port in R1
+  const long access = std::max(a.last_write, power_.last_read(c, b) + 1);
+  long x = access + idle + 1;
+  x = std::max(x, a.on_since + idle);
+  x = std::max(x, stall_start_ + 1);
+  // the model frees a register up to two cycles before the block counts it free
+  x = std::max(x, a.owned_since + 3);
+  // no group in rename in the cycle before and in the cycle itself
+  x = std::max(x, rename_empty_since_ < 0 ? cycle_ + 2 : rename_empty_since_ + 1);
+  return x;
+}
+
+void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
+  const int nb = cfg_->num_banks;
+  bool hold = false;
+  for (int c = 0; c < 2; c++) {
+    aim_owned_[c] = 0;
+    aim_release_[c] = -1;
+    aim_wake_[c].reset();
+    const uint64_t en = c ? get_field(top_->pw_fp_switch_en, 0, nb) : get_field(top_->pw_int_switch_en, 0, nb);
+    const uint64_t iso = c ? get_field(top_->pw_fp_iso, 0, nb) : get_field(top_->pw_int_iso, 0, nb);
+    const uint64_t ret = c ? get_field(top_->pw_fp_ret, 0, nb) : get_field(top_->pw_int_ret, 0, nb);
+    std::vector<int> held(nb, 0);
+    std::vector<UopP> oldest(nb);
+    for (auto& p : ready) {
+      if (p->tid != k_.power.lm_thread || p->d.dst.fp != c || !cfg_->tag_in_range(c, p->dst_tag)) continue;
+      const int b = cfg_->bank_of(p->dst_tag);
+      held[b]++;
+      if (!oldest[b] || p->exec_ready < oldest[b]->exec_ready) oldest[b] = p;
+    }
+    const int need = std::min(4, cfg_->wb_ports[c]);
+    for (int b = 0; b < nb; b++) {
+      AimBank& a = aim_[c][b];
+      if (a.owned_since < 0) {
+        a.plan = -1;
+        continue;
+      }
+      aim_owned_[c] |= 1ULL << b;
+      const bool on = (en >> b & 1) && !(iso >> b & 1) && !(ret >> b & 1);
+      const bool entering = a.entry >= 0 && cycle_ <= a.entry + 3;
+
+      // The decision cycle is reached: fix it and draw the release offset. Held results that became ready just
+      // after the decision still go out in the three cycles after it.
+      if (a.plan < 0 && !entering && on && held[b] >= need && (ctrl_value & kRetEn)) {
+        const long x = aim_decision(c, b);
+        if (x - cycle_ <= 4) hold = true;
+        if (x <= cycle_) {
+          a.plan = std::max(x, cycle_ - 3);
+          a.offset = rnd(1, 3);
+        }
+      }
+      if (a.plan >= 0) {
+        // The window ends with the cycle before ret rises, since results from then on are for a retained bank.
+        // Seeing iso rise gives the decision cycle when the estimate was late.
+        long at = a.plan + a.offset;
+        long last = a.plan + 3;
+        if (a.entry >= a.plan - 4) {
+          at = a.entry + 3;
+          last = a.entry + 3;
+        }
+        if (cycle_ <= a.plan + 1) hold = true;
+        if (held[b] < need || cycle_ > last) {
+          a.plan = -1;
+        } else if (cycle_ >= at && (en >> b & 1) && !(ret >> b & 1) && wb_rdy_[c] && aim_release_[c] < 0) {
+          aim_release_[c] = b;
+        }
+        continue;
+      }
+
+      // A retained bank with held results gets one of them, which brings it out, and the rest wait for its next
+      // entry. Otherwise the thread's work behind those results would wait for the end of the stall.
+      if ((ret >> b & 1) && !entering && !a.woken && held[b] > 0 && !aim_wake_[c]) aim_wake_[c] = oldest[b];
+    }
+    // an aimed release takes every port
+    if (aim_release_[c] >= 0) aim_wake_[c].reset();
+  }
+
+  // decode holds for at most 24 cycles in a row, then runs for 16
+  if (hold && cycle_ >= aim_pause_rest_) {
+    aim_pause_ = true;
+    stats_.aim_pause_cycles++;
+    if (++aim_pause_run_ > 24) {
+      aim_pause_ = false;
+      aim_pause_run_ = 0;
+      aim_pause_rest_ = cycle_ + 16;
+    }
+  } else {
+    aim_pause_run_ = 0;
+  }
+}
