@@ -104,6 +104,8 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
     p.ack_rise_min = p.ack_rise_max = p.ack_transport;
     p.ack_fall_min = p.ack_fall_max = p.ack_transport;
   }
+  // --mix-fp0 and --mix-fp1 set the FP destination share of one thread, its wrong paths included
+  for (int t = 0; t < 2; t++) k.thread_fp[t] = o.num("mix-fp" + std::to_string(t), -1);
   k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
   k.wb_bunch_wait = static_cast<long>(o.num("wb-bunch-wait", k.wb_bunch_wait));
   k.form_early = o.num("measure-rename", 0) != 0 || p.measure || o.num("measure-wake", 0) != 0;
@@ -221,7 +223,9 @@ int main(int argc, char** argv) {
       }
     } else {
       const std::string kind = o.str("gen" + std::to_string(t), o.str("gen", "random"));
-      streams[t].set_random(seed * 7919 + t, mix, stream_kind(kind));
+      MixKnobs own = mix;
+      own.fp = knobs.thread_fp[t] >= 0 ? knobs.thread_fp[t] : mix.fp;
+      streams[t].set_random(seed * 7919 + t, own, stream_kind(kind));
     }
     env.set_stream(t, &streams[t]);
   }
@@ -248,6 +252,11 @@ int main(int argc, char** argv) {
               "wb_bunch_max %ld cache_fp_toggles %ld aimed_bursts %ld\n",
               s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low, s.wb_bunches, s.wb_bunch_max, s.cache_fp_toggles,
               s.aimed_bursts);
+  if (knobs.power.lm_burst_aim)
+    std::printf("COVER aimed_bursts %ld after_decision_1 %ld after_2 %ld after_3 %ld later %ld not_after %ld "
+                "no_entry %ld retained_bank_wakes %ld decode_hold_cycles %ld\n",
+                s.aimed_bursts, s.aimed_at[1], s.aimed_at[2], s.aimed_at[3], s.aimed_at[4], s.aimed_at[0],
+                s.aimed_no_entry, s.aim_wakes, s.aim_pause_cycles);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 
