@@ -129,7 +129,8 @@ waits for.
      - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, the
        deferral and closing assertions of ``alp_pwrmgr_sva``, the formal
        proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped), the
-       top-level test ``retention_results_race``
+       top-level tests ``retention_results_race`` and
+       ``retention_results_race_fp``
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source

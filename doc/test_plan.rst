@@ -382,11 +382,17 @@ is presented, so its need is known.
      - Read issued in the six cycles before ``ret`` rises
    * - ``retention_results_race``
      - RET_IDLE 6, the stalled thread's results sent in bursts every nine
-       cycles. On the large build a bank that the stalled thread holds alone
-       keeps its results until four (three FP) are ready and gets them in one
-       cycle, one to four cycles after the earliest cycle in which its
-       retention can be decided (``--lm-burst-aim``), and 40% of destinations
-       are FP
+       cycles. On the large build the running thread writes one register
+       class only (``--mix-fp0``, ``--mix-fp1``), so every live bank of the
+       other class belongs to the stalled thread alone. The testbench
+       predicts from the retention rules the cycle in which such a bank's
+       retention is decided, never early, holds decode for a few cycles
+       before it so that no group waits on the bank, and releases the bank's
+       held results together one to three cycles after it
+       (``--lm-burst-aim``). A retained bank with held results gets one of
+       them, which brings it out so that its next entry can be aimed. The
+       integer variant writes integer results on the stalled thread only,
+       and ``retention_results_race_fp`` does the same for FP.
      - Results bunched on one bank around a retention entry
    * - ``late_ack``
      - Acknowledge up to six cycles late, forced allocations as above

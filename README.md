@@ -276,11 +276,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   not wait for them. A wake can therefore come early, never late, and no
   data is at risk. Candidates of a group killed by a redirect in that stage
   are counted free from the kill cycle.
-- `retention_results_race_large` misses its cover point, results of one bank
-  sent together within a few cycles of that bank's retention entry. The
-  testbench aims such bursts, but whether one lands in the window depends on
-  the allocation order, so the point is hit on some seeds only (0 to 3 times
-  per run). No data error is seen.
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
