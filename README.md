@@ -276,6 +276,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   not wait for them. A wake can therefore come early, never late, and no
   data is at risk. Candidates of a group killed by a redirect in that stage
   are counted free from the kill cycle.
+- The top-level testbench does not check the retention idle rule (no
+  array access to the bank in the RET_IDLE on-cycles before an entry),
+  because it cannot see from the ports which reads use an array port or when
+  the queue drains. The power manager's unit testbench checks every entry
+  against its model of the rule (`dv/unit/pwrmgr`).
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
