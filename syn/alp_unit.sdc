@@ -102,13 +102,13 @@ set border_split {
     alp_rcache ra_fill_tid 900 {R1 flops of the read arbiter}
     alp_rdarb ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
     alp_rcache ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
-    alp_rdarb ra_rc_tag 850 {operand tag input wired straight through}
+    alp_rdarb ra_rc_tag 800 {operand tag input wired straight through, early for the cache lookup behind it}
     alp_rdarb ra_wq_tag 850 {operand tag input wired straight through}
-    alp_rcache ra_rc_tag 850 {operand tag of the read arbiter, wired straight through}
+    alp_rcache ra_rc_tag 800 {operand tag of the read arbiter, wired straight through}
     alp_wbuf ra_wq_tag 850 {operand tag of the read arbiter, wired straight through}
-    alp_rcache rc_hit 1400 {through the cache lookup from the operand tag}
+    alp_rcache rc_hit 1450 {through the cache lookup from the operand tag, the longest step of the operand tag chain}
     alp_rcache rc_data 2000 {through the cache lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
-    alp_rdarb rc_hit 1400 {through the cache lookup from the operand tag}
+    alp_rdarb rc_hit 1450 {through the cache lookup from the operand tag, then the grant}
     alp_rdarb rc_data 2000 {ends in the R1 data flops after a four-way select}
     alp_wbuf wb_wq_hit 1400 {through the queue lookup from the operand tag}
     alp_wbuf wb_wq_data 2000 {through the queue lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
