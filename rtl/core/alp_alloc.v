@@ -119,7 +119,6 @@ module alp_alloc (
   wire [TAG_SPACE*COUNT_W-1:0] al_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TAG_SPACE*COUNT_W-1:0] al_count_eff;
-  wire [TAG_SPACE-1:0] al_live;
   wire [TAG_SPACE-1:0] pend_alloc;
   wire al_underflow;
 
@@ -134,7 +133,6 @@ module alp_alloc (
       .al_dec_tag   (rel_tag),
       .al_count     (al_count),
       .al_count_eff (al_count_eff),
-      .al_live      (al_live),
       .al_pend_alloc(pend_alloc),
       .al_read_tag  (rn_cnt_tag),
       .al_read_count(al_cnt),
@@ -149,8 +147,8 @@ module alp_alloc (
   // OWNER AND WRITTEN BITS
   // Both take an allocation from the pending events, in the cycle after RN2,
   // which keeps the tag decode of every register off RN2's path. Until the
-  // flops catch up, a pending allocation overrides them, so occupancy and
-  // awaiting counts see the new register in the same cycle as the count.
+  // flops catch up, a pending allocation overrides them, so the written
+  // bits see the new register in the same cycle as the count.
   reg [THREAD_W-1:0] al_pend_tid_q;
 
   always @(posedge clk) begin
@@ -159,6 +157,7 @@ module alp_alloc (
 
   wire [TAG_SPACE*THREAD_W-1:0] al_owner;
   wire [TAG_SPACE-1:0] written;
+  wire [TAG_SPACE-1:0] written_next;
   wire [TAG_SPACE-1:0] reg_valid;
 
   genvar b;
@@ -204,10 +203,12 @@ module alp_alloc (
 
           assign al_owner[TAG*THREAD_W+:THREAD_W] = pend_alloc[TAG] ? al_pend_tid_q : owner_q;
           assign written[TAG] = written_q & ~pend_alloc[TAG];
+          assign written_next[TAG] = result_hit | written[TAG];
           assign reg_valid[TAG] = 1'b1;
         end else begin : g_hole
           assign al_owner[TAG*THREAD_W+:THREAD_W] = {THREAD_W{1'b0}};
           assign written[TAG] = 1'b0;
+          assign written_next[TAG] = 1'b0;
           assign reg_valid[TAG] = 1'b0;
         end
       end
@@ -217,17 +218,33 @@ module alp_alloc (
   assign al_written = written;
 
   // OCCUPANCY
+  // The owner and written bits above are the values their flops take at
+  // the edge, with the pending allocations applied.
+  reg [TAG_SPACE-1:0] eff_zero;
+  integer z;
+
+  always @* begin
+    for (z = 0; z < TAG_SPACE; z = z + 1) begin
+      eff_zero[z] = (eff_word[z] == {COUNT_W{1'b0}});
+    end
+  end
+
+  wire [TAG_SPACE-1:0] stored_next = reg_valid & ~eff_zero;
+
   wire [NUM_BANKS*NUM_THREADS-1:0] al_occ_owned;
-  wire [  NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
+  wire [NUM_BANKS*NUM_BANKS-1:0] al_occ_before;
 
   alp_alloc_occ #(
       .IS_FP(IS_FP)
   ) u_occ (
       .clk             (clk),
       .rst_n           (rst_n),
-      .al_live         (al_live),
-      .al_owner        (al_owner),
-      .al_written      (written),
+      .al_stored_next  (stored_next),
+      .al_owner_next   (al_owner),
+      .al_written_next (written_next),
+      .al_alloc_valid  (rn_alloc_valid),
+      .al_alloc_tag    (rn_alloc_tag),
+      .al_alloc_tid    (rn_alloc_tid),
       .al_bank_live    (al_bank_live),
       .al_bank_awaiting(al_bank_awaiting),
       .al_occ_owned    (al_occ_owned),
@@ -341,14 +358,6 @@ module alp_alloc (
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
   wire [CAP_W-1:0] cap_total;
-  reg [TAG_SPACE-1:0] eff_zero;
-  integer z;
-
-  always @* begin
-    for (z = 0; z < TAG_SPACE; z = z + 1) begin
-      eff_zero[z] = (eff_word[z] == {COUNT_W{1'b0}});
-    end
-  end
 
   assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}});
 

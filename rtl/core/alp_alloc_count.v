@@ -8,7 +8,6 @@ module alp_alloc_count (
     al_dec_tag,
     al_count,
     al_count_eff,
-    al_live,
     al_pend_alloc,
     al_read_tag,
     al_read_count,
@@ -41,7 +40,6 @@ module alp_alloc_count (
   // COUNT STATE
   output [TAG_SPACE*COUNT_W-1:0] al_count;
   output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
-  output [TAG_SPACE-1:0] al_live;
   output [TAG_SPACE-1:0] al_pend_alloc;  // allocated by the pending events
 
   // COUNT READS
@@ -163,9 +161,7 @@ module alp_alloc_count (
   end
 
   // PER-REGISTER COUNTS
-  wire [  COUNT_W-1:0] count_word[0:TAG_SPACE-1];
-  wire [  COUNT_W-1:0] eff_word  [0:TAG_SPACE-1];
-  wire [TAG_SPACE-1:0] is_reg;
+  wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
   genvar b;
   genvar e;
@@ -220,20 +216,14 @@ module alp_alloc_count (
             end
           end
 
-          assign count_word[TAG] = count_q;
           assign eff_word[TAG] = eff;
-          assign is_reg[TAG] = 1'b1;
           assign al_count[TAG*COUNT_W+:COUNT_W] = count_q;
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = eff;
-          assign al_live[TAG] = (count_q != {COUNT_W{1'b0}}) || (|inc_hit);
           assign al_pend_alloc[TAG] = |inc_hit[RN_WIDTH-1:0];
         end else begin : g_hole
-          assign count_word[TAG] = {COUNT_W{1'b0}};
           assign eff_word[TAG] = {COUNT_W{1'b0}};
-          assign is_reg[TAG] = 1'b0;
           assign al_count[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
           assign al_count_eff[TAG*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
-          assign al_live[TAG] = 1'b0;
           assign al_pend_alloc[TAG] = 1'b0;
         end
       end
@@ -241,58 +231,15 @@ module alp_alloc_count (
   endgenerate
 
   // COUNT READ PORT
-  // A read matches its own tag against the pending events and adds them to
-  // the stored count, so it does not wait for the update of every register.
-  // The sum is worked out for every stored value while the stored count is
-  // still on its way through the read mux, which then picks one at the end.
-  localparam COUNT_VALUES = 1 << COUNT_W;
-
+  // A read takes the effective count of its register, which already holds
+  // the pending events. The tag selects while the counts settle, so the
+  // read does not match its tag against every pending event.
   reg [RN_WIDTH*COUNT_W-1:0] read_count;
-  reg [TAG_W-1:0] read_tag;
-  reg [15:0] read_inc_bits;
-  reg [15:0] read_dec_bits;
-  reg [SUM_W-1:0] read_inc;
-  reg [SUM_W-1:0] read_dec;
-  reg [SUM_W-1:0] read_total;
-  reg [COUNT_W-1:0] read_stored;
-  reg [COUNT_W-1:0] read_case;
-  reg [COUNT_W-1:0] read_eff;
   integer rd;
-  integer ev;
-  integer cv;
 
   always @* begin
     for (rd = 0; rd < RN_WIDTH; rd = rd + 1) begin
-      read_tag = al_read_tag[rd*TAG_W+:TAG_W];
-      read_inc_bits = 16'd0;
-      read_dec_bits = 16'd0;
-      for (ev = 0; ev < INC_EVENTS; ev = ev + 1) begin
-        read_inc_bits[ev] = al_pend_inc_valid_q[ev] && (al_pend_inc_tag_q[ev*TAG_W+:TAG_W] == read_tag);
-      end
-      for (ev = 0; ev < RL_SLOTS; ev = ev + 1) begin
-        read_dec_bits[ev] = al_pend_dec_valid_q[ev] && (al_pend_dec_tag_q[ev*TAG_W+:TAG_W] == read_tag);
-      end
-      read_inc = {{(SUM_W - 5) {1'b0}}, ones16(read_inc_bits)};
-      read_dec = {{(SUM_W - 5) {1'b0}}, ones16(read_dec_bits)};
-      read_stored = count_word[read_tag];
-      read_eff = {COUNT_W{1'b0}};
-      for (cv = 0; cv < COUNT_VALUES; cv = cv + 1) begin
-        read_total = cv[SUM_W-1:0] + read_inc;
-        if (read_total < read_dec) begin
-          read_case = {COUNT_W{1'b0}};
-        end else if (read_total - read_dec > {{(SUM_W - COUNT_W) {1'b0}}, COUNT_MAX}) begin
-          read_case = COUNT_MAX;
-        end else begin
-          read_case = read_total[COUNT_W-1:0] - read_dec[COUNT_W-1:0];
-        end
-        if (read_stored == cv[COUNT_W-1:0]) begin
-          read_eff = read_case;
-        end
-      end
-      if (!is_reg[read_tag]) begin
-        read_eff = {COUNT_W{1'b0}};
-      end
-      read_count[rd*COUNT_W+:COUNT_W] = read_eff;
+      read_count[rd*COUNT_W+:COUNT_W] = eff_word[al_read_tag[rd*TAG_W+:TAG_W]];
     end
   end
 

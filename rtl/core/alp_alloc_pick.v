@@ -212,8 +212,11 @@ module alp_alloc_pick (
     end
   end
 
-  // BANK CLASS
-  reg [CLASSES-1:0] bank_cls[0:NUM_BANKS-1];
+  // BANK CLASS FOR EACH THREAD
+  // Classes and the slot sums below are worked out for every thread, and
+  // the picked thread selects the sums at the end. The thread choice comes
+  // late from rename, so it only passes the final select.
+  reg [CLASSES-1:0] bank_cls[0:NUM_THREADS*NUM_BANKS-1];
   reg [NUM_BANKS-1:0] bank_ok;
   reg [NUM_THREADS-1:0] owners;
   reg own;
@@ -222,16 +225,15 @@ module alp_alloc_pick (
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       owners = al_occ_owned[b*NUM_THREADS+:NUM_THREADS];
-      own = 1'b0;
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        own = own | (owners[t] & (rn_pick_tid == t[THREAD_W-1:0]));
-      end
       bank_ok[b] = pm_bank_on[b] || pm_bank_waking[b];
-      bank_cls[b] = {CLASSES{1'b0}};
-      bank_cls[b][CLS_OWN] = pm_bank_on[b] & own;
-      bank_cls[b][CLS_EMPTY] = pm_bank_on[b] & (owners == {NUM_THREADS{1'b0}});
-      bank_cls[b][CLS_WAKING] = ~pm_bank_on[b] & pm_bank_waking[b];
-      bank_cls[b][CLS_OTHER] = pm_bank_on[b] & ~own & (owners != {NUM_THREADS{1'b0}});
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        own = owners[t];
+        bank_cls[t*NUM_BANKS+b] = {CLASSES{1'b0}};
+        bank_cls[t*NUM_BANKS+b][CLS_OWN] = pm_bank_on[b] & own;
+        bank_cls[t*NUM_BANKS+b][CLS_EMPTY] = pm_bank_on[b] & (owners == {NUM_THREADS{1'b0}});
+        bank_cls[t*NUM_BANKS+b][CLS_WAKING] = ~pm_bank_on[b] & pm_bank_waking[b];
+        bank_cls[t*NUM_BANKS+b][CLS_OTHER] = pm_bank_on[b] & ~own & (owners != {NUM_THREADS{1'b0}});
+      end
     end
   end
 
@@ -272,8 +274,8 @@ module alp_alloc_pick (
 
   reg [RN_WIDTH-1:0] extra_node[0:SUM_NODES-1];
   reg [RN_WIDTH-1:0] spare_node[0:SUM_NODES-1];
-  reg [RN_WIDTH-1:0] extra_start[0:NUM_BANKS-1];
-  reg [RN_WIDTH-1:0] spare_start[0:NUM_BANKS-1];
+  reg [RN_WIDTH-1:0] thread_extra_start[0:NUM_THREADS*NUM_BANKS-1];
+  reg [RN_WIDTH-1:0] thread_spare_start[0:NUM_THREADS*NUM_BANKS-1];
   reg [NUM_W-1:0] extra_ahead;
   reg [NUM_W-1:0] spare_ahead;
   reg earlier_class;
@@ -284,58 +286,105 @@ module alp_alloc_pick (
   integer d;
 
   always @* begin
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      for (a = 0; a < NUM_BANKS; a = a + 1) begin
-        earlier_class = 1'b0;
-        same_class = 1'b0;
-        for (c = 0; c < CLASSES; c = c + 1) begin
-          same_class = same_class | (bank_cls[a][c] & bank_cls[b][c]);
-          for (d = c + 1; d < CLASSES; d = d + 1) begin
-            earlier_class = earlier_class | (bank_cls[a][c] & bank_cls[b][d]);
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        for (a = 0; a < NUM_BANKS; a = a + 1) begin
+          earlier_class = 1'b0;
+          same_class = 1'b0;
+          for (c = 0; c < CLASSES; c = c + 1) begin
+            same_class = same_class | (bank_cls[t*NUM_BANKS+a][c] & bank_cls[t*NUM_BANKS+b][c]);
+            for (d = c + 1; d < CLASSES; d = d + 1) begin
+              earlier_class = earlier_class | (bank_cls[t*NUM_BANKS+a][c] & bank_cls[t*NUM_BANKS+b][d]);
+            end
           end
+          ranked = (a != b) && al_occ_before[a*NUM_BANKS+b];
+          if (earlier_class) begin
+            extra_ahead = bank_num[a];
+            spare_ahead = bank_num[a];
+          end else if (same_class && ranked) begin
+            extra_ahead = bank_extra[a];
+            spare_ahead = bank_num[a];
+          end else if (same_class) begin
+            extra_ahead = 2'd0;
+            spare_ahead = bank_extra[a];
+          end else begin
+            extra_ahead = 2'd0;
+            spare_ahead = 2'd0;
+          end
+          extra_node[NUM_BANKS-1+a] = therm_of(extra_ahead);
+          spare_node[NUM_BANKS-1+a] = therm_of(spare_ahead);
         end
-        ranked = (a != b) && al_occ_before[a*NUM_BANKS+b];
-        if (earlier_class) begin
-          extra_ahead = bank_num[a];
-          spare_ahead = bank_num[a];
-        end else if (same_class && ranked) begin
-          extra_ahead = bank_extra[a];
-          spare_ahead = bank_num[a];
-        end else if (same_class) begin
-          extra_ahead = 2'd0;
-          spare_ahead = bank_extra[a];
-        end else begin
-          extra_ahead = 2'd0;
-          spare_ahead = 2'd0;
+        for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
+          extra_node[n] = therm_add(extra_node[2*n+1], extra_node[2*n+2]);
+          spare_node[n] = therm_add(spare_node[2*n+1], spare_node[2*n+2]);
         end
-        extra_node[NUM_BANKS-1+a] = therm_of(extra_ahead);
-        spare_node[NUM_BANKS-1+a] = therm_of(spare_ahead);
+        thread_extra_start[t*NUM_BANKS+b] = extra_node[0];
+        thread_spare_start[t*NUM_BANKS+b] = spare_node[0];
       end
-      for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
-        extra_node[n] = therm_add(extra_node[2*n+1], extra_node[2*n+2]);
-        spare_node[n] = therm_add(spare_node[2*n+1], spare_node[2*n+2]);
+    end
+  end
+
+  // Thread select
+  reg [RN_WIDTH-1:0] extra_start[0:NUM_BANKS-1];
+  reg [RN_WIDTH-1:0] spare_start[0:NUM_BANKS-1];
+
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      extra_start[b] = thread_extra_start[b];
+      spare_start[b] = thread_spare_start[b];
+      for (t = 1; t < NUM_THREADS; t = t + 1) begin
+        if (rn_pick_tid == t[THREAD_W-1:0]) begin
+          extra_start[b] = thread_extra_start[t*NUM_BANKS+b];
+          spare_start[b] = thread_spare_start[t*NUM_BANKS+b];
+        end
       end
-      extra_start[b] = extra_node[0];
-      spare_start[b] = spare_node[0];
     end
   end
 
   // OFFER SIZE
   // Summed apart from the slot select. The valid bits come from a
   // thermometer sum, the wake request and the capacity from a binary one.
-  reg [RN_WIDTH-1:0] total_node[0:SUM_NODES-1];
+  // The power states arrive late from the power manager, so each half of
+  // the banks has its sum ready for every pattern of usable banks, and the
+  // states only select a sum per half before the last add.
+  localparam HALF_BANKS = NUM_BANKS / 2;
+  localparam PATTERNS = 1 << HALF_BANKS;
+
+  reg [RN_WIDTH-1:0] half_sum[0:2*PATTERNS-1];
+  reg [RN_WIDTH-1:0] half_total[0:1];
+  reg [RN_WIDTH-1:0] offer_num;
   reg [START_W-1:0] pick_total;
+  integer half;
+  integer pattern;
+  integer member;
+
+  always @* begin
+    for (half = 0; half < 2; half = half + 1) begin
+      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+        half_sum[half*PATTERNS+pattern] = {RN_WIDTH{1'b0}};
+        for (member = 0; member < HALF_BANKS; member = member + 1) begin
+          if (pattern[member]) begin
+            half_sum[half*PATTERNS+pattern] = therm_add(half_sum[half*PATTERNS+pattern],
+                                                        therm_of(bank_num[half*HALF_BANKS+member]));
+          end
+        end
+      end
+      half_total[half] = {RN_WIDTH{1'b0}};
+      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
+          half_total[half] = half_sum[half*PATTERNS+pattern];
+        end
+      end
+    end
+    offer_num = therm_add(half_total[0], half_total[1]);
+  end
 
   always @* begin
     pick_total = {START_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      total_node[NUM_BANKS-1+b] = therm_of(bank_ok[b] ? bank_num[b] : 2'd0);
       if (bank_ok[b]) begin
         pick_total = pick_total + {{(START_W - NUM_W) {1'b0}}, bank_num[b]};
       end
-    end
-    for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
-      total_node[n] = therm_add(total_node[2*n+1], total_node[2*n+2]);
     end
   end
 
@@ -377,7 +426,7 @@ module alp_alloc_pick (
   integer k;
 
   always @* begin
-    cand_valid = {RN_WIDTH{rn_pick_valid}} & total_node[0];
+    cand_valid = {RN_WIDTH{rn_pick_valid}} & offer_num;
   end
 
   always @* begin

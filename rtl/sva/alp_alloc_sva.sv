@@ -210,14 +210,20 @@ module alp_alloc_sva (
   // ALLOCATIONS
   logic alloc_busy;
   logic alloc_not_held;
+  logic alloc_twice;
 
   always_comb begin
     logic [TAG_W-1:0] tag;
     logic found;
     alloc_busy = 1'b0;
     alloc_not_held = 1'b0;
+    alloc_twice = 1'b0;
     for (int i = 0; i < RN_WIDTH; i++) begin
       tag = rn_alloc_tag[i*TAG_W+:TAG_W];
+      for (int m = 0; m < i; m++) begin
+        if (rn_alloc_valid[i] && rn_alloc_valid[m] && (rn_alloc_tag[m*TAG_W+:TAG_W] == tag))
+          alloc_twice = 1'b1;
+      end
       if (rn_alloc_valid[i] && (!is_reg(tag) || (stored(tag) != '0) || (inc_q[tag] != '0)))
         alloc_busy = 1'b1;
       found = 1'b0;
@@ -234,6 +240,10 @@ module alp_alloc_sva (
   // Candidates past the need go back on offer, so RN2 must not use them
   a_alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_not_held);
+
+  // The occupancy counts add each pending allocation as one new register
+  a_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_twice);
 
   // COUNTS
   // The net change of a cycle must keep every count inside three bits. An
