@@ -136,6 +136,11 @@ set border_split {
     alp_alloc pm_bank_on 700 {bank state flops of the power manager}
     alp_alloc pm_bank_waking 700 {bank state flops of the power manager}
     alp_alloc al_offer_bank 1700 {bank pick from the bank states, then the gating choice of the power manager}
+    alp_rename rn_pick_valid 800 {RN1 valid flops through one gate}
+    alp_alloc rn_pick_valid 800 {rename RN1 valid flops through one gate}
+    alp_alloc al_wake_req 2150 {ends in the wake request flop of the power manager}
+    alp_pwrmgr al_int_wake_req 2150 {ends in the wake request flop}
+    alp_pwrmgr al_fp_wake_req 2150 {ends in the wake request flop}
     alp_pwrmgr al_int_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
     alp_pwrmgr al_fp_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
     alp_rename rn_ck_write_map 2150 {ends in the checkpoint write map flops}
