@@ -218,26 +218,28 @@ foreach line [split [string trim $border_split] "\n"] {
 # driving unit holds its output until m after the edge (an output minimum
 # delay of the hold uncertainty less m) and the receiving unit counts on no
 # change before m (an input minimum delay of m). The default is 50 ps. The
-# write ports of the register arrays get a later m: the array flops are
-# clocked behind the bank clock gate and the bank's own tree, about 300 ps
-# after the edge at the slow corner, so a write that changes at 50 ps must
-# be delayed on its way to every array flop. Their driver, the writeback
-# buffer, has a few hundred such nets where the array has some 14,000 flop
-# inputs, so the delay is taken on the driving side. Top-level ports keep
-# 50 ps. syn/pnr_borders.py checks that both sides of a net take one m.
+# write ports of the register arrays get a later m, because the array flops
+# are clocked behind the bank clock gate and the bank's own tree, up to about
+# 300 ps after the edge at the slow corner and 180 ps at the fast one. One m
+# serves both corners, and the writeback buffer's write outputs pass a wide
+# mux whose every leg would need its own delay, so m is set to 170 ps, near
+# what the array needs at the fast corner. The register file delays its write
+# data for the rest at the slow corner, where hold repair shares the delay
+# among the flops of a port. Top-level ports keep 50 ps. syn/pnr_borders.py
+# checks that both sides of a net take one m.
 set hold_uncertainty 20
 set default_hold_time 50
 
 # unit, port, m in ps, reason
 set border_hold {
-    alp_wbuf wb_wr_en 300 {array write enable, ends at bank-gated array flops}
-    alp_wbuf wb_wr_entry 300 {array write entry, ends at bank-gated array flops}
-    alp_wbuf wb_wr_data 300 {array write data, ends at bank-gated array flops}
-    alp_regfile wb_wr_en 300 {ends at the bank-gated array flops}
-    alp_regfile wb_wr_entry 300 {ends at the bank-gated array flops}
-    alp_regfile wb_wr_data 300 {ends at the bank-gated array flops}
-    alp_pwrmgr wb_int_wr_en 300 {array write enable, held for the register file}
-    alp_pwrmgr wb_fp_wr_en 300 {array write enable, held for the register file}
+    alp_wbuf wb_wr_en 170 {array write enable, ends at bank-gated array flops}
+    alp_wbuf wb_wr_entry 170 {array write entry, ends at bank-gated array flops}
+    alp_wbuf wb_wr_data 170 {array write data, ends at bank-gated array flops}
+    alp_regfile wb_wr_en 170 {ends at the bank-gated array flops}
+    alp_regfile wb_wr_entry 170 {ends at the bank-gated array flops}
+    alp_regfile wb_wr_data 170 {ends at the bank-gated array flops}
+    alp_pwrmgr wb_int_wr_en 170 {array write enable, held for the register file}
+    alp_pwrmgr wb_fp_wr_en 170 {array write enable, held for the register file}
 }
 
 set_input_delay -min $default_hold_time -clock clk $unit_inputs
