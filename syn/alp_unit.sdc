@@ -145,6 +145,30 @@ set border_split {
     alp_pwrmgr al_fp_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
     alp_rename rn_ck_write_map 2150 {ends in the checkpoint write map flops}
     alp_ckpt rn_ck_write_map 2150 {ends in the write map flops}
+    alp_ckpt ck_walk_busy 900 {walk flop, or the redirect port through a few gates}
+    alp_rename ck_walk_busy 900 {walk flop of the checkpoint unit, or the redirect port through a few gates}
+    alp_rename rn_ck_reserve 1800 {ends in the checkpoint live and age flops after the reservation decode}
+    alp_ckpt rn_ck_reserve 1800 {ends in the live and age flops after the reservation decode}
+    alp_rename rn_ck_write 2000 {ends in the checkpoint write valid flops after one gate}
+    alp_ckpt rn_ck_write 2000 {ends in the write valid flops after one gate}
+    alp_csr cs_ev_count 2150 {ends in the event flops ahead of the counter add}
+    alp_pwrmgr pm_ev_gated_int 2150 {ends in the event flops of the control block}
+    alp_pwrmgr pm_ev_gated_fp 2150 {ends in the event flops of the control block}
+    alp_pwrmgr pm_ev_ret_int 2150 {ends in the event flops of the control block}
+    alp_pwrmgr pm_ev_ret_fp 2150 {ends in the event flops of the control block}
+    alp_pwrmgr pm_ev_wake 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_req 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_array 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_bypass 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_cache 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_queue 2150 {ends in the event flops of the control block}
+    alp_rdarb ra_ev_replay 2150 {ends in the event flops of the control block}
+    alp_rename rn_ev_uops 2150 {ends in the event flops of the control block}
+    alp_rename rn_ev_stall 2150 {ends in the event flops of the control block}
+    alp_csr cs_move_en 700 {control register flop, straight to the port}
+    alp_csr cs_zero_en 700 {control register flop, straight to the port}
+    alp_rename cs_move_en 700 {control register flop of the control block}
+    alp_rename cs_zero_en 700 {control register flop of the control block}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic
