@@ -73,21 +73,22 @@ and follow three rules:
 - A net driven straight from a flop gets a small t (700 to 900 ps), which
   leaves the driver room for its clock tree, clock to output and fan-out.
   Examples are the WB1 outputs of the writeback buffer, the read arbiter's
-  bank read entries, the bank states of the power manager, the cache
-  enables of the control block and rename's RN2 root tags.
+  bank read entries, the bank states of the power manager, the control
+  block's enables and rename's thread choice and RN2 root tags.
 - A net that ends in a flop or an array write of the receiver gets a large
-  t (2,150 ps for the array write ports, the allocator's candidate tags and
-  rename's checkpoint write maps, 2,000 ps for the cache and queue lookup
-  data, which pass a four-way select into the read arbiter's R1 data flops,
-  1,600 ps for the checkpoint restore maps, which end in the rename map
-  flops).
+  t. The array write ports, the allocator's candidate tags and wake
+  requests, rename's checkpoint write maps and the event nets of the
+  counters have 2,150 ps. The cache and queue lookup data have 2,000 ps,
+  because they pass a four-way select into the read arbiter's R1 data flops,
+  and the checkpoint restore maps 1,600 ps, because they end in the rename
+  map flops.
 - A net on a path that runs through a unit gets the t that the chain needs.
   The operand tags pass straight through the read arbiter to the register
-  cache and the write queue (t = 850 ps), whose hit bits answer at
-  t = 1,400 ps. The bank read data leave the register file at 1,400 ps and
-  the FP fill data the read arbiter at 1,900 ps. The allocator's counts
-  answer rename's root tags at 1,650 ps, and its bank pick reaches the
-  power manager's gating choice at 1,700 ps.
+  cache (t = 800 ps) and the write queue (850 ps), whose hit bits answer at
+  1,450 ps and 1,400 ps. The bank read data leave the register file at
+  1,400 ps and the FP fill data the read arbiter at 1,900 ps. The
+  allocator's counts answer rename's root tags at 1,650 ps, and its bank
+  pick reaches the power manager's gating choice at 1,700 ps.
 
 ``make pnr-borders`` (run first by ``make pnr``) reads the top level's
 connections and fails when the two sides of a net get different split
@@ -107,13 +108,22 @@ Minimum delays match across a border in the same way. Each net has a hold
 time m. The driving unit holds its output until m after the edge (an output
 minimum delay of the 20 ps hold uncertainty less m), and the receiving unit
 counts on no change before m (an input minimum delay of m). The default is
-50 ps. The write ports of the register arrays (``wb_wr_en``,
-``wb_wr_entry``, ``wb_wr_data``) have m = 300 ps, because the array flops
-are clocked behind the bank clock gate and the bank's own tree, about
-300 ps after the edge at the slow corner. The hold delay is then added in
-the writeback buffer, on a few hundred nets, and not at the array's 14,000
-or so flop inputs. ``make pnr-borders`` checks the hold times of both
-sides as it does the split times.
+50 ps. ``make pnr-borders`` checks the hold times of both sides as it does
+the split times.
+
+The write ports of the register arrays (``wb_wr_en``, ``wb_wr_entry``,
+``wb_wr_data``) have m = 170 ps. The array flops are clocked behind the bank
+clock gate and the bank's own tree, 230 to 310 ps after the edge at the slow
+corner and 130 to 180 ps at the fast one, while the writeback buffer's flops
+see 90 to 140 ps and 50 to 80 ps. With the default of 50 ps the integer
+register file failed hold by 219 ps on some 14,000 array flop inputs, and
+hold repair stopped at its buffer limit. With m = 300 ps both register files
+passed, but the writeback buffers failed hold by 114 ps (integer) and
+153 ps (FP) at the fast corner, because each write output leaves a mux of
+11 to 14 legs that would each need their own delay, and one m serves both
+corners. At 170 ps, near what the arrays need at the fast corner, the
+writeback buffers pass and the register files add the rest at the slow
+corner.
 
 The timing exceptions are the asynchronous reset, which is timed once its
 tree is built, and the power switch acknowledges, which have no timing
