@@ -123,7 +123,7 @@ Figures
 Measured by ``make coverage`` in one ``.ci/run`` on an 8-core machine, on
 the counts of that run's ``make test`` (both builds, every unit testbench and
 every top-level test) with the exclusions above. It takes the counts that
-``make test`` left and built nothing itself, in 19 s.
+``make test`` left and built nothing itself, in 20 s.
 
 .. list-table::
    :header-rows: 1
@@ -132,14 +132,14 @@ every top-level test) with the exclusions above. It takes the counts that
      - Line points
      - Branch points
    * - Large build
-     - 100.0% (639/639)
-     - 99.4% (501/504)
+     - 100.0% (650/650)
+     - 99.4% (507/510)
    * - Small build
-     - 99.2% (634/639)
-     - 96.4% (486/504)
+     - 99.1% (644/650)
+     - 96.1% (490/510)
    * - Both builds
-     - 100.0% (639/639)
-     - 99.6% (502/504)
+     - 100.0% (650/650)
+     - 99.6% (508/510)
 
 Every cover point of the test plan and every ``--need-`` option of the
 top-level tests was hit by a passing test in the same run.
@@ -154,6 +154,11 @@ thread in ``alp_ckpt.v``, the banks owned by another thread in
 ``alp_alloc_pick.v`` and the other thread's live registers in
 ``alp_pwrmgr_file.v``. The large build reaches them all, the last one in the
 power manager unit testbench.
+
+The list above was drawn up before the allocator's last change (count read
+by effective count, occupancy a cycle ahead, slot sums per thread). On the
+final tree the small build misses one line point and two branch points more
+than before, and they have not been looked up one by one.
 
 Two branch points are reached by no test in either build:
 
