@@ -150,152 +150,139 @@ Results
 -------
 
 Figures from the steps of ``make pnr``, run one at a time as
-``make pnr-<run>`` with ``NUM_CORES=2`` (``NUM_CORES=1`` for the power
-manager) and read by ``syn/pnr_table.py``,
+``make pnr-<run>`` with ``NUM_CORES=2`` (``NUM_CORES=1`` for the control
+block, power manager and checkpoint unit, 4 for one of the top-level runs) and read by ``syn/pnr_table.py``,
 and from ``make gatesim``. A whole ``make pnr`` over every run has not been
-run. Slacks are in ps at the slow (WC) and fast (BC) corners.
+run in one call. Slacks are in ps at the slow (WC) and fast (BC) corners.
 Cells are the placed standard cells without fill, and the area is theirs.
-The commit under each row is the one the run was taken on.
+The commit of each row is the tree the run was taken on. Later commits
+changed no RTL of that unit and no constraint of its ports other than to
+give it more time, so each row holds for the constraints of the release.
 
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
-alp_top-small          278,257  36,291.0    55.7%  +162.1    +37.1    +1,081.5  +9.0     0    0         pass         ee8d760
-alp_top-small          275,884  36,003.2    56.4%  +44.4     +39.0    +1,053.5  +9.6     0    0         pass         ce75711
-alp_csr-large          5,046    648.6       57.6%  +884.9    +26.1    +1,017.8  +15.8    0    0         pass         5fc6b9f
-alp_pwrmgr-large       8,306    1,010.2     56.7%  +57.0     +30.3    +167.8    +8.7     0    0         pass         04122ad
-alp_wbuf-fp-large      18,920   2,281.8     61.0%  +28.7     +35.8    +223.0    +12.3    0    0         pass         04122ad
-alp_wbuf-int-large     29,525   3,504.7     61.7%  +14.3     +44.1    +210.3    +13.1    0    0         pass         04122ad
-alp_rdarb-fp-large     20,128   2,341.3     64.9%  +103.7    +30.9    +181.1    +11.1    0    0         pass         04122ad
-alp_rdarb-int-large    42,460   4,811.7     69.0%  +46.6     +57.0    +164.8    +16.4    0    0         pass         04122ad
-alp_ckpt-large         73,438   9,947.7     60.4%  +221.5    +64.5    +445.5    +18.7    0    0         pass         bb3a4b1
-alp_regfile-int-large  132,953  17,548.9    68.6%  -261.2    -218.8   -35.0     -121.5   0    0         pass         b72a211
-alp_rcache-int-large   133,516  15,550.9    60.8%  -571.3    +96.5    -301.5    +24.7    0    0         pass         b72a211
-alp_alloc-int-large    81,513   9,601.1     62.4%  -983.7    +56.4    -536.1    +15.2    0    0         pass         ee8d760
-alp_alloc-fp-large     69,658   8,293.0     61.5%  -989.6    +55.9    -561.4    +14.8    0    0         pass         ee8d760
-alp_rcache-fp-large    67,078   7,477.0     58.9%  -362.5    +55.2    -162.8    +14.5    0    0         pass         ee8d760
+alp_top-small          273,169  35,679.0    55.5%  +110.5    +43.5    +1,086.8  +9.2     0    0         pass         c34534d
+alp_top-small          282,074  36,506.6    56.3%  +108.4    +41.7    +1,080.8  +8.9     0    0         pass         1b4fcba
+alp_csr-large          4,951    644.6       57.3%  +195.0    +31.2    +231.3    +14.8    0    0         pass         26d7b16
+alp_pwrmgr-large       8,275    1,010.1     56.6%  +115.1    +41.5    +194.9    +7.7     0    0         pass         26d7b16
+alp_rdarb-fp-large     20,089   2,370.7     65.3%  +120.0    +36.8    +161.4    +10.9    0    0         pass         eb24d69
+alp_wbuf-fp-large      21,316   2,455.7     65.8%  +33.3     +27.8    +254.0    +9.5     0    0         pass         23c0f32
+alp_wbuf-int-large     30,679   3,578.8     64.4%  +34.4     +25.4    +255.6    +2.5     0    0         pass         23c0f32
+alp_rdarb-int-large    41,286   4,758.9     68.1%  +31.3     +44.4    +120.7    +12.0    0    0         pass         eb24d69
+alp_ckpt-large         73,318   9,948.4     60.4%  +67.9     +62.3    +198.0    +19.2    0    0         pass         c34534d
+alp_alloc-fp-large     66,830   7,689.8     58.6%  +56.2     +53.2    +209.6    +13.6    0    0         pass         83c306e
+alp_rcache-fp-large    64,514   7,100.3     56.8%  +93.2     +25.3    +225.5    +11.2    0    0         pass         eb24d69
+alp_alloc-int-large    77,379   8,886.7     58.6%  +48.8     +52.8    +217.8    +13.3    0    0         pass         83c306e
+alp_rename-large       94,392   10,809.8    64.3%  -1,309.8  +50.5    -896.8    +14.1    0    0         pass         c34534d
+alp_regfile-fp-large   86,276   12,282.8    56.3%  +6.3      +24.1    +143.9    +14.4    0    0         pass         23c0f32
+alp_regfile-int-large  96,705   13,895.3    57.0%  +7.8      +21.3    +141.0    +16.9    0    0         pass         23c0f32
+alp_rcache-int-large   131,288  14,555.3    58.1%  +31.9     +87.0    +199.5    +31.0    0    0         pass         eb24d69
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 
-The small top level passes again on commit ee8d760, with the allocator,
-checkpoint and power manager timing changes. Its worst setup path at WC
-runs from the operand valid input ``op_int_valid`` to the read arbiter's
-queue flop ``u_rdarb_int.ra_queue_r1_q``, and its worst hold path is in
-the power manager's acknowledge synchronizer. The row on ce75711 is the
-earlier run, with its worst setup path from ``op_int_tag`` to the read
-arbiter's cache flop ``u_rdarb_int.ra_cache_r1_q``.
+Every run passes except the large rename unit, which fails setup at both
+corners (below). Hold passes everywhere, every net is routed, the router
+reports no DRC violation, and every routed netlist is proved equal to its
+RTL.
 
-The large unit rows are taken with the split times of the border table.
-With one fixed split of 1,250 ps on every unit port, the writeback buffers
-failed setup by 1,152 ps (FP) and 1,201 ps (integer) from the allocator's
-release bus to the array write ports, the FP read arbiter by 277 ps from the
-bank read data to the cache fill data, and the integer read arbiter by
-163 ps on the operand tags that it passes to the write queue (commit
-cb31f1b). These paths run through the unit from one border to another.
-With the split table each of them fits, and the units pass at both corners.
+The small top level passes on commit c34534d, which carries the allocator's
+RTL change, with ``NUM_CORES=2``. Its worst setup path at WC runs from the
+redirect checkpoint input (``redir_ckpt``) to the checkpoint unit's offer
+flop (``u_ckpt.ck_offer_id_q``). The row on 1b4fcba is the run before that
+change, with ``NUM_CORES=4`` (31.5 minutes of layout and 9.3 minutes of
+equivalence), whose worst setup path ran from ``op_int_tag`` to the read
+arbiter's cache flop and whose worst hold path is in the power manager's
+acknowledge synchronizer.
 
-The power manager failed by 196 ps from the write enables to the bank clock
-enables. The clock enables now come from flops that are set a cycle ahead
-of every write, and the unit passes.
+Large units
+~~~~~~~~~~~
 
-The checkpoint unit failed by 216 ps from the rename thread to the
-checkpoint-available output, a path from rename back to rename. The offers
-now come from flops, one set per thread, and the restore maps, which end in
-the rename map flops, have a split of 1,600 ps. The unit passes.
+The first round of unit layouts failed in the allocators (about -985 ps),
+the register caches (-571 ps integer, -363 ps FP) and the integer register
+file (-261 ps setup, -219 ps hold). Most of those paths ran from one border
+of the unit to another on the default split of 1,250 ps, which leaves such
+a path no time. The second round gave those nets split times by what drives
+and ends them (Constraints), and the allocator's RTL was changed:
 
-The integer writeback buffer missed the ideal-clock figure of unit
-synthesis from the release valid bits to its ready flop (-18.9 ps with the
-split table, ``make synth-unit UNIT=alp_wbuf BUILD=large PARAMS=IS_FP=0``).
-The ready rule now takes both batches off the queue size before it meets
-the queue count, so the count passes one comparator, and the figure is
-+40.7 ps (estimate +0.8 ps).
+- The count read selects each register's effective count (stored count and
+  pending events) by tag, in place of a match of the tag against every
+  pending event, and answers about 630 ps after the root tag in place of
+  810 ps.
+- The bank occupancy (``al_bank_live``, ``al_bank_awaiting``) is counted a
+  cycle ahead from the next-state counts, owners and written bits and then
+  registered, and only the pending allocations are added after the flops.
+- The candidate slot sums are formed for each thread and the rename thread
+  choice selects at the end. The offer size is precomputed per half of the
+  banks for every pattern of usable banks, so the bank states drive a
+  select and one add.
 
-Two chains are tight:
+The allocator's release valid bits now settle about 840 ps after the edge at
+WC, inside their split of 1,000 ps. In the register caches the lookup tag
+arrives 50 ps earlier and the hit 50 ps later than in the first table,
+which moves the operand tag chain's slack from the read arbiter to the
+cache lookup. A one-hot tag compare for the hit was tried and synthesized
+slower than the 9-bit equality, so it was not taken. The register files pass
+their bank read with about 45 ps at WC, and their array writes with the
+hold times of the Constraints section, at a cost of 5 to 8% more cells in
+hold buffers.
 
-- The operand tag passes from the top-level port through the read arbiter
-  to the register cache and the write queue, whose answers return to the
-  arbiter's grant in the same cycle. Each of the three steps meets its
-  split with a few picoseconds of estimate slack, and the chain has no
-  room for a wider build.
-- The allocator's release valid bits (``al_free_valid``) have a split time
-  of 1,000 ps. The allocator's synthesis estimate on commit 04122ad gives
-  them about 1,350 ps after its flops, and the writeback buffer needs them
-  by 1,000 ps to meet the array write split. The chain from the allocator
-  through the writeback buffer into the register file does not fit one
-  period until the allocator registers these bits, and it is listed in
-  ``dv/known_failures.txt``.
+The register files meet the array write setup only because the array flops
+are clocked late. In an assembled layout whose clock tree balances the
+array flops with the writeback buffer's flops, the write chain from the
+allocator's release bus through the writeback buffer into the arrays would
+miss by about 230 ps (the ideal-clock unit synthesis of the register files
+gives -229 ps and -223 ps), so it would need a pipeline stage or new split
+and hold times. This is listed in ``dv/known_failures.txt``.
 
+The large rename unit fails setup by 1,309.8 ps at WC and 896.8 ps at BC.
+Its worst path at WC runs from ``al_int_cnt`` to ``rn_int_use_valid``. The
+failing paths start at the allocator's counts (``al_int_cnt``,
+``al_fp_cnt``, split 1,650 ps) and run through the sharing check,
+elimination and candidate choice of the second rename stage to rename's
+outputs to the allocator, the register cache and the checkpoint unit, and
+to its own root tag and map flops. After the count there are about 600 ps
+of logic (some 13 gates) and about 250 ps of buffering to the 250 or so
+loads of the destination tags, where 300 to 400 ps are left. A rewrite of
+the sharing check and candidate choice as late selects on the count was
+proved equal to the original by SAT at the small build and for the large
+sharing check, passed the rename unit tests, and synthesized slower
+(-686 ps in place of -546 ps on ideal clocks), so it was not taken. With
+further split rows for rename's outputs that end in flops of the allocator
+and the register cache (use, allocation and share events at 2,050 to
+2,150 ps, the pick take at 1,900 ps, the written bits at 900 ps), the rename
+layout reached -535.9 ps at WC and -115.2 ps at BC on the same RTL. Those
+rows give both allocators and both caches later inputs, and those units
+pass on the release constraints but were not laid out again with the rows,
+so the rows are not in the release constraints. The
+count chain needs either an interface change, in which rename sends its
+sharing threshold with the count tag and the allocator returns one compare
+bit, or one more cycle for the allocator events and the checkpoint write.
 
-The integer register file fails setup by 261 ps at WC (35 ps at BC) on the
-bank read, from the read entry (``ra_rd_entry``, split 900 ps) to the read
-data (``rf_rd_data``, split 1,200 ps). The read mux is combinational, so the
-path runs through the unit from the read arbiter back to it. The splits
-leave it 200 ps after the uncertainty, and it takes about 460 ps at WC.
+Other runs
+~~~~~~~~~~
 
-The same run fails hold by 219 ps at WC (122 ps at BC) from the write data
-(``wb_wr_data``) to the array flops, on 14,463 endpoints at WC. The input may
-change 50 ps after the ideal edge, while the array flops are clocked about
-300 ps late, behind the bank clock gate and its tree. Hold repair stopped at
-its buffer limit after 15,892 buffers at clock tree synthesis and 21,750
-after global routing, which is why the routed unit has 71% more cells than
-its netlist (77,628). In the assembled subsystem these nets start at flops
-on the same clock tree, so the minimum input delay of such ports has to
-count the clock latency on the driving side.
+The power manager and the checkpoint unit pass with their own flop
+changes of the first round (bank clock enables set a cycle ahead of every
+write, checkpoint offers from flops per thread). The writeback buffers pass
+with the array write hold time of 170 ps, with their write outputs changing
+no earlier than 330 ps after the edge at WC and 173 ps at BC.
 
-The integer register cache fails setup by 571 ps at WC (302 ps at BC) from
-the cache enable (``cs_rc_en``) to the lookup data (``rc_data``, split
-1,400 ps). The enable comes straight from a control register flop but has
-the default split of 1,250 ps, which leaves the lookup 50 ps where it takes
-about 620 ps. From the lookup tag (``ra_rc_tag``, split 850 ps) the same
-outputs miss by 490 ps at WC (20 ps at BC), with about 940 ps of compare and
-select against 450 ps. Both run through the unit from one border to
-another. Inside the unit, the writeback tag (``wb_wb1_tag``) misses the
-victim list flops (``u_victim.rc_list_good``) by 27 ps at WC. Hold passes.
+Gate-level runs on the small build's synthesized netlist of commit 26d7b16
+(``make gatesim``):
 
-The FP register cache fails setup by 363 ps at WC (163 ps at BC) from
-``cs_rc_en`` to ``rc_data``, and by 219 ps at WC from ``ra_rc_tag`` to
-``rc_data`` (105 ps to spare at BC). Paths that end inside the unit pass.
-
-The integer allocator, taken on the tree with its timing changes, fails
-setup by 984 ps at WC (536 ps at BC) from the count lookup tags
-(``rn_cnt_tag``) to the counts (``al_cnt``), and by 977 ps at WC from the
-rename pick thread (``rn_pick_tid``) to the candidate tags
-(``al_cand_tag``). Both run through the unit from rename back to rename on
-the default split, which leaves them no time, and take about 880 ps at WC.
-Inside the unit, the count flops (``u_count.al_inc_lo_q``) miss the bank
-live output (``al_bank_live``) by 583 ps at WC. Flop-to-flop paths pass
-(+21 ps at WC), and so does hold.
-
-The FP allocator fails on the same paths: by 990 ps at WC (561 ps at BC)
-from ``rn_cnt_tag`` to ``al_cnt``, by 987 ps at WC from ``rn_pick_tid`` to
-``al_cand_tag``, and by 639 ps at WC from the count flops
-(``u_count.al_inc_bank_q``) to ``al_bank_live``.
-
-Inside the whole small top level the same chains of units meet timing,
-because there they share one period with no fixed split.
-
-Gate-level runs on the small build's synthesized netlist, on commits
-ce75711 and cb31f1b:
-
-- ``make gatesim-test``: ``rand_init_small`` passes with 8,393 operands
-  checked and no error on ce75711, and with 8,303 on cb31f1b.
+- ``make gatesim-test``: ``rand_init_small`` passes with 8,303 operands
+  checked over 3,495 cycles and no error.
 - ``make gatesim-reset``: every control output is known in each of the 32
-  cycles after reset. Without reset the same bench reports unknown outputs
-  (``irq``, ready, valid and power outputs), so the check can fail.
+  cycles after reset (640 checks). The target also runs the bench without
+  reset and requires that run to fail. It does, with 448 of the 640 checks
+  unknown (``irq``, ``rn_in_ready``, the rename valid outputs, the writeback
+  ready outputs and the power switch, isolation and retention outputs).
 
 Not run
 -------
 
-- The large units ``alp_rename`` and ``alp_regfile-fp``, and the large top
-  level, which is only synthesized (``make synth``).
-- ``make gatesim`` on the netlist of commit ee8d760.
-- The FP read arbiter's first layout stopped at pin placement, because its
-  3,753 ports did not fit the die edge at every second track. Unit layouts
-  now place pins on every track, and every large row above was taken with
-  that setting.
-- A second round on the units that fail. ``make synth-units`` with the
-  split table shows the same paths in unit synthesis (README, table of unit
-  synthesis), so the split table needs entries for the chains that run
-  through the allocator, the register file and the register cache, or
-  those units need registers on them.
+- A single ``make pnr`` call over every run. Every run of the table was
+  taken with its own ``make pnr-<run>`` on the commit given.
+- The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.

@@ -141,18 +141,18 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of the final tree on a clean clone, on an 8-core
-machine (`build/ci/times.txt`):
+Wall times of one `.ci/run` of the final code on a clean clone, on an 8-core
+machine that ran three layouts at the same time (`build/ci/times.txt`):
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 193 s |
-| `make elab` | 2 passed | 9 s |
-| `make test` | 647 passed, 1 known failure | 829 s |
-| `make coverage` | 70 passed | 18 s |
-| `make formal` | 10 passed | 64 s |
-| `make mutants` | 36 passed, 1 known failure (M26) | 642 s |
-| Whole run, with the package installs | 769 passed, 0 failed | 29 min 15 s |
+| `make lint` | 4 passed | 171 s |
+| `make elab` | 2 passed | 7 s |
+| `make test` | 649 passed | 1,003 s |
+| `make coverage` | 70 passed | 20 s |
+| `make formal` | 10 passed | 67 s |
+| `make mutants` | 36 passed, 1 known failure (M26) | 639 s |
+| Whole run, with the package installs | 771 passed, 0 failed | 31 min 48 s |
 
 ## Measured results
 
@@ -181,64 +181,66 @@ With acknowledges slower than the interface states (`wake_latency_slow`) the
 longest stall was 2 cycles on the large build and 1 on the small build.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc` and its
-per-net border split times (`make synth-units`, slacks in ps). The allocator
-rows are from the final tree, the others from the tree before its last
-allocator change, which touched no other unit. A unit fails where a path
-runs through it from one border to another on the default split of
-1,250 ps, which leaves it no time (the allocator's count lookup and
-candidate tags, the register file's bank read, the register cache's lookup
-and enable, rename's count read).
+per-net border split and hold times (`make synth-units` on the final tree,
+slacks in ps). The ideal-clock figure is the synthesizer's timing before
+layout buffering, and the estimate is its own figure after an estimate of
+wires, clock tree and port buffers. Units that miss here but pass in layout
+(below) are closed by the layout's timing repair, and the register files by
+the late clock of their arrays (known issues).
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
-| alp_rename | -1,120 / -769 (64,400) | -745 / -518 (22,828) |
-| alp_ckpt | -116 / +15 (53,251) | +276 / +49 (20,711) |
-| alp_alloc int | -1,064 / -850 (63,141) | -862 / -674 (19,332) |
-| alp_alloc fp | -1,060 / -843 (54,158) | -899 / -686 (16,208) |
-| alp_regfile int | -358 / -255 (82,941) | -345 / -267 (46,755) |
-| alp_regfile fp | -311 / -252 (76,007) | -353 / -242 (38,145) |
-| alp_wbuf int | +41 / +1 (20,705) | -28 / +0 (9,756) |
-| alp_wbuf fp | +63 / +3 (13,929) | +66 / +2 (7,145) |
-| alp_rcache int | -581 / -403 (104,507) | -384 / -292 (29,150) |
-| alp_rcache fp | -446 / -302 (53,428) | -292 / -224 (14,844) |
-| alp_rdarb int | +43 / +3 (25,029) | +45 / +18 (7,377) |
-| alp_rdarb fp | +38 / +3 (13,036) | +112 / +80 (4,142) |
-| alp_csr | +654 / +699 (3,826) | +526 / +560 (3,434) |
+| alp_rename | -1,465 / -754 (65,209) | -991 / -458 (22,406) |
+| alp_ckpt | -170 / +18 (53,160) | +86 / +46 (20,713) |
+| alp_alloc int | +13 / +10 (61,881) | +125 / +72 (19,036) |
+| alp_alloc fp | +23 / +20 (53,183) | +144 / +58 (15,315) |
+| alp_regfile int | -229 / -145 (77,308) | -200 / -138 (44,557) |
+| alp_regfile fp | -223 / -146 (70,665) | -219 / -126 (34,748) |
+| alp_wbuf int | -100 / +1 (20,605) | +30 / +2 (9,696) |
+| alp_wbuf fp | +82 / +20 (14,046) | +64 / +2 (7,113) |
+| alp_rcache int | -62 / +6 (104,840) | +81 / +17 (26,789) |
+| alp_rcache fp | -23 / -8 (53,523) | +64 / +3 (14,614) |
+| alp_rdarb int | +50 / +12 (25,014) | +29 / +1 (7,385) |
+| alp_rdarb fp | +34 / -2 (12,764) | +63 / +34 (4,138) |
+| alp_csr | +214 / +164 (3,756) | +214 / +164 (3,757) |
 
-The ideal-clock figure is the synthesizer's timing before layout buffering,
-and the estimate is its own figure after an estimate of wires, clock tree and
-port buffers. The top level (`make synth`, `syn/alp_top.sdc`) gives -497 /
-+3 ps on the large build (627,823 cells) and -148 / +12 ps on the small build
-(231,080 cells) on the final tree, so it does not meet timing on ideal
-clocks. The best figures measured on the way were -343 / +15 ps (large) and
--40 / +15 ps (small), on the tree before the allocator's capacity fix.
+The top level (`make synth`, `syn/alp_top.sdc`) gives -222.7 / +55.0 ps on
+the large build (624,362 cells) and -153.9 / +6.9 ps on the small build
+(228,657 cells) on the final tree, so it does not meet timing on ideal
+clocks (known issues). The large build's worst path runs from the FP
+allocator's occupancy flops to rename's root tag flops, and the small
+build's from the integer allocator's release tag flops to an FP array flop.
 
 Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
-equivalence of each routed netlist to its RTL. `doc/physical.rst` gives the
-commit of each run. The small build is laid out whole and the large build
-unit by unit, with the per-net border split times of `syn/alp_unit.sdc`.
-The large rename unit and FP register file have not been laid out, and a
-whole `make pnr` has not been run.
+equivalence of each routed netlist to its RTL, each run by its own
+`make pnr-<run>`. The small build is laid out whole and the large build unit
+by unit, with the per-net border split and hold times of `syn/alp_unit.sdc`.
+`doc/physical.rst` gives the commit of each run and its worst paths. Every
+run passes except the large rename unit.
 
-| Run | Cells | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|
-| alp_top small, whole | 278,257 | +162.1 | +9.0 | 0 | 0 | proved |
-| alp_csr large | 5,046 | +884.9 | +15.8 | 0 | 0 | proved |
-| alp_pwrmgr large | 8,306 | +57.0 | +8.7 | 0 | 0 | proved |
-| alp_rdarb fp large | 20,128 | +103.7 | +11.1 | 0 | 0 | proved |
-| alp_wbuf fp large | 18,920 | +28.7 | +12.3 | 0 | 0 | proved |
-| alp_wbuf int large | 29,525 | +14.3 | +13.1 | 0 | 0 | proved |
-| alp_rdarb int large | 42,460 | +46.6 | +16.4 | 0 | 0 | proved |
-| alp_ckpt large | 73,438 | +221.5 | +18.7 | 0 | 0 | proved |
-| alp_regfile int large | 132,953 | -261.2 | -121.5 | 0 | 0 | proved |
-| alp_rcache int large | 133,516 | -571.3 | +24.7 | 0 | 0 | proved |
-| alp_alloc int large | 81,513 | -983.7 | +15.2 | 0 | 0 | proved |
-| alp_alloc fp large | 69,658 | -989.6 | +14.8 | 0 | 0 | proved |
-| alp_rcache fp large | 67,078 | -362.5 | +14.5 | 0 | 0 | proved |
+| Run | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| alp_top small, whole | 273,169 | +110.5 | +43.5 | +1,086.8 | +9.2 | 0 | 0 | proved |
+| alp_csr large | 4,951 | +195.0 | +31.2 | +231.3 | +14.8 | 0 | 0 | proved |
+| alp_pwrmgr large | 8,275 | +115.1 | +41.5 | +194.9 | +7.7 | 0 | 0 | proved |
+| alp_rdarb fp large | 20,089 | +120.0 | +36.8 | +161.4 | +10.9 | 0 | 0 | proved |
+| alp_wbuf fp large | 21,316 | +33.3 | +27.8 | +254.0 | +9.5 | 0 | 0 | proved |
+| alp_wbuf int large | 30,679 | +34.4 | +25.4 | +255.6 | +2.5 | 0 | 0 | proved |
+| alp_rdarb int large | 41,286 | +31.3 | +44.4 | +120.7 | +12.0 | 0 | 0 | proved |
+| alp_ckpt large | 73,318 | +67.9 | +62.3 | +198.0 | +19.2 | 0 | 0 | proved |
+| alp_alloc fp large | 66,830 | +56.2 | +53.2 | +209.6 | +13.6 | 0 | 0 | proved |
+| alp_rcache fp large | 64,514 | +93.2 | +25.3 | +225.5 | +11.2 | 0 | 0 | proved |
+| alp_alloc int large | 77,379 | +48.8 | +52.8 | +217.8 | +13.3 | 0 | 0 | proved |
+| alp_rename large | 94,392 | -1,309.8 | +50.5 | -896.8 | +14.1 | 0 | 0 | proved |
+| alp_regfile fp large | 86,276 | +6.3 | +24.1 | +143.9 | +14.4 | 0 | 0 | proved |
+| alp_regfile int large | 96,705 | +7.8 | +21.3 | +141.0 | +16.9 | 0 | 0 | proved |
+| alp_rcache int large | 131,288 | +31.9 | +87.0 | +199.5 | +31.0 | 0 | 0 | proved |
 
-The synthesized netlist of the small build passes the top-level test
-`rand_init_small` with every operand checked, and leaves reset from unknown
-values with every control output known (`make gatesim`).
+The synthesized netlist of the small build on the final tree passes the
+top-level test `rand_init_small` with 8,303 operands checked, and leaves
+reset from unknown values with every control output known in each of 32
+cycles, where the same bench without reset finds 448 of its 640 checks
+unknown (`make gatesim`).
 
 ### Verification
 
@@ -246,7 +248,7 @@ values with every control output known (`make gatesim`).
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
 | Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived (M28), 1 open (M26) | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.2% / 96.4%); every cover point of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.1% / 96.1%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`).
@@ -288,35 +290,35 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   testbench follows the rule in every test. The retry-bound assertion of
   `alp_rdarb_sva` cannot see redirects, so a micro-op issued in the cycle of
   its thread's redirect or the cycle after can trip it.
-- Timing is not closed on ideal clocks. The top level misses by 497 ps
-  (large) and 148 ps (small) on the final tree (`make synth`), with the
-  layout estimate met. Two rounds of pipelining moved the rename-side paths
-  (owner bits from the pending update, thermometer free test, count read by
-  stored value, carry-save occupancy counts, checkpoint offers from flops,
-  checkpoint store written a cycle after its check) and gave -343 / -40 ps at
-  best. The failing paths run from the allocator's counts through rename's
-  count read, elimination decision and candidate assignment into the
-  allocated tags, the rename map and the register file, and from the
-  allocator's free broadcast through the writeback buffer into the register
-  file. A trial that registered the move root forward of rename as a slot
-  select gave -308 ps with the estimate at -10 ps and was not taken. The
-  figures move by up to 100 ps between runs of nearly the same design.
-- Unit synthesis against the per-net border split times fails for rename,
-  the checkpoint unit, both allocators, both register files, both register
-  caches and the small integer writeback buffer (table above). The split
-  table has default entries for several chains that pass through a unit
-  (the count lookup and candidate tags of the allocator, the bank read, the
-  cache lookup and its enable), and the allocator's release valid bits
-  settle later than their split (`dv/known_failures.txt`).
-- Five large units fail setup in layout on such paths: both allocators (the
-  count lookup and the candidate tags, about -985 ps), both register caches
-  (the lookup, -571 ps integer and -363 ps FP) and the integer register file
-  (the bank read, -261 ps). The integer register file also fails hold on its
-  array write ports (-219 ps), whose minimum input delay does not count the
-  clock latency of the driving side. The large FP register file and the
-  rename unit have not been laid out, a whole `make pnr` has not been run,
-  and `make gatesim` was not run again on the last small netlist
-  (`doc/physical.rst`).
+- Timing is not closed on ideal clocks. The top level misses by 222.7 ps
+  (large) and 153.9 ps (small) on the final tree (`make synth`), with the
+  layout estimate met. The worst paths run from the allocator's counts
+  through rename's sharing check, elimination and candidate choice into the
+  root tag and map flops. The allocator now reads counts by tag from the
+  effective counts and counts its occupancy a cycle ahead, which took the
+  large build from -497 ps to about -220 ps. A rewrite of rename's sharing
+  check and candidate choice as late selects on the count synthesized
+  slower and was not taken. The count chain needs an interface change (the
+  allocator answering a compare against a threshold that rename sends) or
+  one more cycle for the allocator events. The small build's whole layout
+  passes at both corners.
+- The large rename unit fails setup in layout by 1,309.8 ps at WC and
+  896.8 ps at BC on the same count chain (`doc/physical.rst`). Split rows
+  for rename's event nets into the allocator and the register cache gave
+  -535.9 ps and -115.2 ps, but they tighten both allocators and both caches,
+  which pass on the release constraints and were not laid out again with
+  them, so they are not in `syn/alp_unit.sdc`.
+- Unit synthesis against the per-net border split times still misses on
+  ideal clocks for several units whose layouts pass (table above), because
+  the layout's timing repair and clock tree change the picture. The register
+  files meet their array write setup in layout only because the bank-gated
+  array flops are clocked 230 to 310 ps after the edge at WC, against 90 to
+  140 ps for the writeback buffer's flops. An assembled layout whose clock
+  tree balances the two would miss by about 230 ps on the write chain from
+  the release bus through the writeback buffer into the arrays, and would
+  need that chain pipelined or new split and hold times on the write ports.
+- A single `make pnr` call over every run has not been made. Each row of the
+  layout table was taken with its own `make pnr-<run>`.
 - Mutant M26 (rename) is open: it survives the rename testbench, and neither
   its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
   has decided it. The M12 and M23 proofs hold from power-up with their kept
