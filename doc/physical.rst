@@ -162,19 +162,19 @@ give it more time, so each row holds for the constraints of the release.
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
-alp_top-small          273,169  35,679.0    55.5%  +110.5    +43.5    +1,086.8  +9.2     0    0         pass         c34534d
+alp_top-small          273,169  35,679.0    55.5%  +110.5    +43.5    +1,086.8  +9.2     0    0         pass         05d1c3d
 alp_top-small          282,074  36,506.6    56.3%  +108.4    +41.7    +1,080.8  +8.9     0    0         pass         1b4fcba
-alp_csr-large          4,951    644.6       57.3%  +195.0    +31.2    +231.3    +14.8    0    0         pass         26d7b16
-alp_pwrmgr-large       8,275    1,010.1     56.6%  +115.1    +41.5    +194.9    +7.7     0    0         pass         26d7b16
+alp_csr-large          4,951    644.6       57.3%  +195.0    +31.2    +231.3    +14.8    0    0         pass         6733234
+alp_pwrmgr-large       8,275    1,010.1     56.6%  +115.1    +41.5    +194.9    +7.7     0    0         pass         6733234
 alp_rdarb-fp-large     20,089   2,370.7     65.3%  +120.0    +36.8    +161.4    +10.9    0    0         pass         eb24d69
 alp_wbuf-fp-large      21,316   2,455.7     65.8%  +33.3     +27.8    +254.0    +9.5     0    0         pass         23c0f32
 alp_wbuf-int-large     30,679   3,578.8     64.4%  +34.4     +25.4    +255.6    +2.5     0    0         pass         23c0f32
 alp_rdarb-int-large    41,286   4,758.9     68.1%  +31.3     +44.4    +120.7    +12.0    0    0         pass         eb24d69
-alp_ckpt-large         73,318   9,948.4     60.4%  +67.9     +62.3    +198.0    +19.2    0    0         pass         c34534d
+alp_ckpt-large         73,318   9,948.4     60.4%  +67.9     +62.3    +198.0    +19.2    0    0         pass         05d1c3d
 alp_alloc-fp-large     66,830   7,689.8     58.6%  +56.2     +53.2    +209.6    +13.6    0    0         pass         83c306e
 alp_rcache-fp-large    64,514   7,100.3     56.8%  +93.2     +25.3    +225.5    +11.2    0    0         pass         eb24d69
 alp_alloc-int-large    77,379   8,886.7     58.6%  +48.8     +52.8    +217.8    +13.3    0    0         pass         83c306e
-alp_rename-large       94,392   10,809.8    64.3%  -1,309.8  +50.5    -896.8    +14.1    0    0         pass         c34534d
+alp_rename-large       94,392   10,809.8    64.3%  -1,309.8  +50.5    -896.8    +14.1    0    0         pass         05d1c3d
 alp_regfile-fp-large   86,276   12,282.8    56.3%  +6.3      +24.1    +143.9    +14.4    0    0         pass         23c0f32
 alp_regfile-int-large  96,705   13,895.3    57.0%  +7.8      +21.3    +141.0    +16.9    0    0         pass         23c0f32
 alp_rcache-int-large   131,288  14,555.3    58.1%  +31.9     +87.0    +199.5    +31.0    0    0         pass         eb24d69
@@ -185,7 +185,7 @@ corners (below). Hold passes everywhere, every net is routed, the router
 reports no DRC violation, and every routed netlist is proved equal to its
 RTL.
 
-The small top level passes on commit c34534d, which carries the allocator's
+The small top level passes on commit 05d1c3d, which carries the allocator's
 RTL change, with ``NUM_CORES=2``. Its worst setup path at WC runs from the
 redirect checkpoint input (``redir_ckpt``) to the checkpoint unit's offer
 flop (``u_ckpt.ck_offer_id_q``). The row on 1b4fcba is the run before that
@@ -267,7 +267,7 @@ write, checkpoint offers from flops per thread). The writeback buffers pass
 with the array write hold time of 170 ps, with their write outputs changing
 no earlier than 330 ps after the edge at WC and 173 ps at BC.
 
-Gate-level runs on the small build's synthesized netlist of commit 26d7b16
+Gate-level runs on the small build's synthesized netlist of commit 6733234
 (``make gatesim``):
 
 - ``make gatesim-test``: ``rand_init_small`` passes with 8,303 operands
