@@ -267,7 +267,7 @@ write, checkpoint offers from flops per thread). The writeback buffers pass
 with the array write hold time of 170 ps, with their write outputs changing
 no earlier than 330 ps after the edge at WC and 173 ps at BC.
 
-Gate-level runs on the small build's synthesized netlist of commit 6733234
+Gate-level runs on the small build's synthesized netlist of commit 05d1c3d
 (``make gatesim``):
 
 - ``make gatesim-test``: ``rand_init_small`` passes with 8,303 operands
