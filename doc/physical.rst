@@ -150,14 +150,16 @@ Results
 -------
 
 Figures from the steps of ``make pnr``, run one at a time as
-``make pnr-<run>`` with ``NUM_CORES=2`` (``NUM_CORES=1`` for the control
-block, power manager and checkpoint unit, 4 for one of the top-level runs) and read by ``syn/pnr_table.py``,
-and from ``make gatesim``. A whole ``make pnr`` over every run has not been
-run in one call. Slacks are in ps at the slow (WC) and fast (BC) corners.
-Cells are the placed standard cells without fill, and the area is theirs.
-The commit of each row is the tree the run was taken on. Later commits
-changed no RTL of that unit and no constraint of its ports other than to
-give it more time, so each row holds for the constraints of the release.
+``make pnr-<run>`` with ``NUM_CORES=2`` (1 for the control block, power
+manager and checkpoint unit, 4 for the earlier top-level run) and read by
+``syn/pnr_table.py``, and from ``make gatesim``. A whole ``make pnr`` over
+every run has not been run in one call. Slacks are in ps at the slow (WC)
+and fast (BC) corners. Cells are the placed standard cells without fill,
+and the area is theirs. The commit of each row is the tree the run was
+taken on. Later commits changed no RTL of that unit and no constraint of
+its ports other than to give it more time, so each row holds for the
+release. The one exception is the small top-level row on 1b4fcba, which is
+kept for comparison and was taken before the allocator's RTL change.
 
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
