@@ -141,18 +141,18 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of the final code on a clean clone, on an 8-core
-machine that ran three layouts at the same time (`build/ci/times.txt`):
+Wall times of one `.ci/run` of the final tree on a clean clone, on an 8-core
+machine (`build/ci/times.txt`):
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 171 s |
+| `make lint` | 4 passed | 159 s |
 | `make elab` | 2 passed | 7 s |
-| `make test` | 649 passed | 1,003 s |
-| `make coverage` | 70 passed | 20 s |
-| `make formal` | 10 passed | 67 s |
-| `make mutants` | 36 passed, 1 known failure (M26) | 639 s |
-| Whole run, with the package installs | 771 passed, 0 failed | 31 min 48 s |
+| `make test` | 649 passed | 655 s |
+| `make coverage` | 70 passed | 16 s |
+| `make formal` | 10 passed | 46 s |
+| `make mutants` | 36 passed, 1 known failure (M26) | 468 s |
+| Whole run, with the package installs | 771 passed, 0 failed | 22 min 31 s |
 
 ## Measured results
 
