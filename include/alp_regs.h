@@ -61,7 +61,8 @@
 #define ALP_ERR_CKPT              0x00000040u
 #define ALP_ERR_CREDIT            0x00000080u
 #define ALP_ERR_RENAME            0x00000100u
-#define ALP_ERR_MASK              0x000001FFu
+#define ALP_ERR_FILL_SLOT         0x00000200u
+#define ALP_ERR_MASK              0x000003FFu
 
 /* BANK_STATE_INT and BANK_STATE_FP, three bits per bank */
 #define ALP_BANK_STATE_SHIFT(b)   (3 * (b))

@@ -22,7 +22,9 @@ module alp_rcache (
     ra_fill_tag,
     ra_fill_data,
     ra_fill_tid,
-    redir_valid
+    ra_fill_first,
+    redir_valid,
+    rc_err_fill
 );
 
   // Build constants are shared by every unit, so not all are used here.
@@ -78,8 +80,12 @@ module alp_rcache (
   input [FP_FILLS*TAG_W-1:0] ra_fill_tag;
   input [FP_FILLS*DATA_W-1:0] ra_fill_data;
   input [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
+  input [FP_RD_SLOTS-1:0] ra_fill_first;
   input [NUM_THREADS-1:0] redir_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ERRORS
+  output rc_err_fill;
 
   integer i;
   integer o;
@@ -242,19 +248,42 @@ module alp_rcache (
     end
   end
 
+  // SLOT RULE R1
+  // A first attempt of a three-source micro-op in a slot that still keeps
+  // fills breaks the issue rule. It takes the slot over, so its own fills
+  // replace the kept ones and a slot is never blocked past one violation.
+  reg [FP_RD_SLOTS-1:0] rc_fill_busy;
+  reg [FP_RD_SLOTS-1:0] rc_fill_takeover;
+  reg rc_err_fill_q;
+
+  always @* begin
+    for (s = 0; s < FP_RD_SLOTS; s = s + 1) begin
+      rc_fill_busy[s] = |rc_fill_valid_q[s*RC_FILL_SLOT+:RC_FILL_SLOT];
+      rc_fill_takeover[s] = (IS_FP != 0) && ra_fill_first[s] && rc_fill_busy[s];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_err_fill_q <= 1'b0;
+    end else begin
+      rc_err_fill_q <= |rc_fill_takeover;
+    end
+  end
+
+  assign rc_err_fill = rc_err_fill_q;
+
   // FILL RELEASE R1
   // A slot's fills are released when all three operands of the slot are
   // served and the served tags cover every fill the slot keeps, which under
-  // the issue rule is the retry of the micro-op that filled them, or when
-  // that micro-op's thread is redirected.
-  reg [FP_RD_SLOTS-1:0] rc_fill_busy;
+  // the issue rule is the retry of the micro-op that filled them, when that
+  // micro-op's thread is redirected, or when the slot is taken over.
   reg [FP_RD_SLOTS-1:0] rc_fill_release;
   reg rc_fill_covered;
   reg rc_fill_seen;
 
   always @* begin
     for (s = 0; s < FP_RD_SLOTS; s = s + 1) begin
-      rc_fill_busy[s] = |rc_fill_valid_q[s*RC_FILL_SLOT+:RC_FILL_SLOT];
       rc_fill_covered = &ra_served_valid[s*FP_RD_OPS+:FP_RD_OPS];
       for (f = 0; f < RC_FILL_SLOT; f = f + 1) begin
         rc_fill_seen = 1'b0;
@@ -269,7 +298,7 @@ module alp_rcache (
         end
       end
 
-      rc_fill_release[s] = rc_fill_covered;
+      rc_fill_release[s] = rc_fill_covered || rc_fill_takeover[s];
       for (t = 0; t < NUM_THREADS; t = t + 1) begin
         if (redir_valid[t] && rc_fill_tid_q[s*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]) begin
           rc_fill_release[s] = 1'b1;
@@ -279,9 +308,9 @@ module alp_rcache (
   end
 
   // FILL TAKE R1
-  // A fill is taken only into a slot that kept no fill at the start of the
-  // cycle. A split micro-op that finds its slot still held is replayed as
-  // usual, and its values are not kept.
+  // A fill is taken into a slot that kept no fill at the start of the cycle
+  // or that its micro-op takes over. A retry that finds its slot still held
+  // is replayed as usual, and its values are not kept.
   reg [FP_FILLS-1:0] rc_fill_take;
   reg [FP_FILLS-1:0] rc_fill_kill;
   reg rc_fill_stale;
@@ -316,7 +345,8 @@ module alp_rcache (
         end
       end
 
-      rc_fill_take[f] = (IS_FP != 0) && ra_fill_valid[f] && !rc_fill_busy[f/RC_FILL_SLOT] &&
+      rc_fill_take[f] = (IS_FP != 0) && ra_fill_valid[f] &&
+          (!rc_fill_busy[f/RC_FILL_SLOT] || rc_fill_takeover[f/RC_FILL_SLOT]) &&
           !rc_fill_stale && !rc_fill_late && ra_fill_tag[f*TAG_W+:TAG_W] != ZERO_TAG;
     end
   end

@@ -34,6 +34,8 @@ module alp_rdarb (
     ra_fill_tag,
     ra_fill_data,
     ra_fill_tid,
+    ra_fill_first,
+    redir_valid,
     al_free_valid,
     al_free_tag,
     al_written,
@@ -121,6 +123,13 @@ module alp_rdarb (
   output [FP_FILLS*TAG_W-1:0] ra_fill_tag;
   output [FP_FILLS*DATA_W-1:0] ra_fill_data;
   output [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
+  output [FP_RD_SLOTS-1:0] ra_fill_first;  // R1, first attempts of three-source slots
+
+  // REDIRECTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bound checker reads the redirects, to restart its retry counts.
+  input [NUM_THREADS-1:0] redir_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ALLOCATOR
   /* verilator lint_off UNUSEDSIGNAL */
@@ -440,7 +449,9 @@ module alp_rdarb (
       reg [FP_FILLS*TAG_W-1:0] ra_fill_tag_r1_q;
       reg [FP_FILLS*PORT_SEL_W-1:0] ra_fill_sel_r1_q;
       reg [FP_FILLS*THREAD_W-1:0] ra_fill_tid_r1_q;
+      reg [FP_RD_SLOTS-1:0] ra_fill_first_r1_q;
       reg [FP_FILLS*DATA_W-1:0] fill_data;
+      reg [FP_RD_SLOTS-1:0] fill_first;
 
       // pick the granted sources of split slots
       always @* begin : b_fill_pick
@@ -492,6 +503,14 @@ module alp_rdarb (
         end
       end
 
+      // The cache checks the slot rule against these in R1.
+      always @* begin : b_fill_first
+        integer s;
+        for (s = 0; s < FP_RD_SLOTS; s = s + 1) begin
+          fill_first[s] = op_valid[s] & ~op_retry[s] & (&op_opnd_valid[s*FP_RD_OPS+:FP_RD_OPS]);
+        end
+      end
+
       // Drop a fill whose register is freed in R0; the cache drops one freed
       // in R1 itself, so a fill never brings back a freed tag. Every source
       // is compared, so the compare runs beside the grant rather than after it.
@@ -514,11 +533,13 @@ module alp_rdarb (
           ra_fill_tag_r1_q   <= {(FP_FILLS * TAG_W) {1'b0}};
           ra_fill_sel_r1_q   <= {(FP_FILLS * PORT_SEL_W) {1'b0}};
           ra_fill_tid_r1_q   <= {(FP_FILLS * THREAD_W) {1'b0}};
+          ra_fill_first_r1_q <= {FP_RD_SLOTS{1'b0}};
         end else begin
           ra_fill_valid_r1_q <= fill_valid;
           ra_fill_tag_r1_q   <= fill_tag;
           ra_fill_sel_r1_q   <= fill_sel;
           ra_fill_tid_r1_q   <= fill_tid;
+          ra_fill_first_r1_q <= fill_first;
         end
       end
 
@@ -535,11 +556,13 @@ module alp_rdarb (
       assign ra_fill_tag   = ra_fill_tag_r1_q;
       assign ra_fill_data  = fill_data;
       assign ra_fill_tid   = ra_fill_tid_r1_q;
+      assign ra_fill_first = ra_fill_first_r1_q;
     end else begin : g_no_fill
       assign ra_fill_valid = {FP_FILLS{1'b0}};
       assign ra_fill_tag   = {(FP_FILLS * TAG_W) {1'b0}};
       assign ra_fill_data  = {(FP_FILLS * DATA_W) {1'b0}};
       assign ra_fill_tid   = {(FP_FILLS * THREAD_W) {1'b0}};
+      assign ra_fill_first = {FP_RD_SLOTS{1'b0}};
     end
   endgenerate
 

@@ -351,6 +351,8 @@ module alp_top (
   wire [FP_FILLS*TAG_W-1:0] ra_int_fill_tag;
   wire [FP_FILLS*DATA_W-1:0] ra_int_fill_data;
   wire [FP_FILLS*THREAD_W-1:0] ra_int_fill_tid;
+  wire [FP_RD_SLOTS-1:0] ra_int_fill_first;
+  wire rc_int_err_fill;
   wire [EV_W-1:0] ra_int_ev_req;
   wire [EV_W-1:0] ra_int_ev_array;
   wire [EV_W-1:0] ra_int_ev_bypass;
@@ -384,6 +386,8 @@ module alp_top (
   wire [FP_FILLS*TAG_W-1:0] ra_fp_fill_tag;
   wire [FP_FILLS*DATA_W-1:0] ra_fp_fill_data;
   wire [FP_FILLS*THREAD_W-1:0] ra_fp_fill_tid;
+  wire [FP_RD_SLOTS-1:0] ra_fp_fill_first;
+  wire rc_fp_err_fill;
   wire [EV_W-1:0] ra_fp_ev_req;
   wire [EV_W-1:0] ra_fp_ev_array;
   wire [EV_W-1:0] ra_fp_ev_bypass;
@@ -708,7 +712,9 @@ module alp_top (
       .ra_fill_tag    (ra_int_fill_tag),
       .ra_fill_data   (ra_int_fill_data),
       .ra_fill_tid    (ra_int_fill_tid),
-      .redir_valid    (redir_act)
+      .ra_fill_first  (ra_int_fill_first),
+      .redir_valid    (redir_act),
+      .rc_err_fill    (rc_int_err_fill)
   );
 
   alp_rcache #(
@@ -736,7 +742,9 @@ module alp_top (
       .ra_fill_tag    (ra_fp_fill_tag),
       .ra_fill_data   (ra_fp_fill_data),
       .ra_fill_tid    (ra_fp_fill_tid),
-      .redir_valid    (redir_act)
+      .ra_fill_first  (ra_fp_fill_first),
+      .redir_valid    (redir_act),
+      .rc_err_fill    (rc_fp_err_fill)
   );
 
   // READ-PORT ARBITERS
@@ -777,6 +785,8 @@ module alp_top (
       .ra_fill_tag    (ra_int_fill_tag),
       .ra_fill_data   (ra_int_fill_data),
       .ra_fill_tid    (ra_int_fill_tid),
+      .ra_fill_first  (ra_int_fill_first),
+      .redir_valid    (redir_act),
       .al_free_valid  (al_int_free_valid),
       .al_free_tag    (al_int_free_tag),
       .al_written     (al_int_written),
@@ -826,6 +836,8 @@ module alp_top (
       .ra_fill_tag    (ra_fp_fill_tag),
       .ra_fill_data   (ra_fp_fill_data),
       .ra_fill_tid    (ra_fp_fill_tid),
+      .ra_fill_first  (ra_fp_fill_first),
+      .redir_valid    (redir_act),
       .al_free_valid  (al_fp_free_valid),
       .al_free_tag    (al_fp_free_tag),
       .al_written     (al_fp_written),
@@ -935,6 +947,7 @@ module alp_top (
   assign cs_err_set[ERR_CKPT] = ck_err;
   assign cs_err_set[ERR_CREDIT] = rn_err_credit;
   assign cs_err_set[ERR_RENAME] = rn_err_proto;
+  assign cs_err_set[ERR_FILL_SLOT] = rc_int_err_fill | rc_fp_err_fill;
 
   // CONTROL AND COUNTERS
   alp_csr u_csr (

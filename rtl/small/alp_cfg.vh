@@ -113,4 +113,5 @@ localparam ERR_NOVALUE_FP    = 5;
 localparam ERR_CKPT          = 6;
 localparam ERR_CREDIT        = 7;
 localparam ERR_RENAME        = 8;
-localparam NUM_ERRS          = 9;
+localparam ERR_FILL_SLOT     = 9;
+localparam NUM_ERRS          = 10;

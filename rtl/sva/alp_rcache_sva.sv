@@ -19,7 +19,10 @@ module alp_rcache_sva (
     rc_fill_tag_q,
     rc_fill_data_q,
     rc_fill_take,
-    rc_fill_tag_d
+    rc_fill_tag_d,
+    rc_fill_takeover,
+    ra_fill_first,
+    rc_err_fill
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -55,6 +58,9 @@ module alp_rcache_sva (
   input [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
   input [FP_FILLS-1:0] rc_fill_take;
   input [FP_FILLS*TAG_W-1:0] rc_fill_tag_d;
+  input [FP_RD_SLOTS-1:0] rc_fill_takeover;
+  input [FP_RD_SLOTS-1:0] ra_fill_first;
+  input rc_err_fill;
 
   // STALE TAGS
   // A tag is stale from its free until an entry, use-based or fill, is
@@ -147,30 +153,34 @@ module alp_rcache_sva (
   endgenerate
 
   // FILL ENTRIES
-  // A fill entry is taken only into a slot that keeps no fill, is never
-  // written again while it is valid (so use-based insertion never takes it),
-  // and never outlives a free of its tag.
+  // A fill entry is taken only into a slot that keeps no fill or that a
+  // first attempt takes over, is never written again while it is valid
+  // otherwise (so use-based insertion never takes it), and never outlives a
+  // free of its tag.
   generate
     for (i = 0; i < FP_FILLS; i++) begin : g_fill
       a_fill_not_replaced :
-      assert property (@(posedge clk) disable iff (!rst_n) rc_fill_valid_q[i] |-> !rc_fill_take[i])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_valid_q[i] && !rc_fill_takeover[i/RC_FILL_SLOT] |-> !rc_fill_take[i])
       else $error("rcache: fill entry overwritten");
-
       a_fill_slot_free :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rc_fill_take[i] |-> rc_fill_valid_q[(i/RC_FILL_SLOT)*RC_FILL_SLOT+:RC_FILL_SLOT] == '0)
+          rc_fill_take[i] && !rc_fill_takeover[i/RC_FILL_SLOT] |->
+          rc_fill_valid_q[(i/RC_FILL_SLOT)*RC_FILL_SLOT+:RC_FILL_SLOT] == '0)
       else $error("rcache: fill taken into a slot that keeps fills");
-
+      a_fill_takeover_clears :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_takeover[i/RC_FILL_SLOT] && !rc_fill_take[i] |=> !rc_fill_valid_q[i])
+      else $error("rcache: fill entry kept past a take-over of its slot");
       a_fill_not_freed :
       assert property (@(posedge clk) disable iff (!rst_n)
           rc_fill_valid_q[i] |-> !stale_q[rc_fill_tag_q[i*TAG_W+:TAG_W]])
       else $error("rcache: fill entry holds a freed tag");
-
       a_fill_freed_dropped :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rc_fill_valid_q[i] && freed_now[rc_fill_tag_q[i*TAG_W+:TAG_W]] |=> !rc_fill_valid_q[i])
+          rc_fill_valid_q[i] && freed_now[rc_fill_tag_q[i*TAG_W+:TAG_W]] && !rc_fill_take[i] |=>
+          !rc_fill_valid_q[i])
       else $error("rcache: fill entry kept after the free of its tag");
-
       for (j = 0; j < RC_ENTRIES; j++) begin : g_same
         a_fill_same_value :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +191,28 @@ module alp_rcache_sva (
       end
     end
   endgenerate
+
+  // SLOT RULE
+  // A take-over happens exactly when a first attempt finds its slot keeping
+  // fills, and it raises the error in the next cycle.
+  generate
+    for (i = 0; i < FP_RD_SLOTS; i++) begin : g_slot
+      a_takeover_when_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rc_fill_takeover[i] == (IS_FP != 0 && ra_fill_first[i] &&
+          rc_fill_valid_q[i*RC_FILL_SLOT+:RC_FILL_SLOT] != '0))
+      else $error("rcache: slot take-over does not match the slot rule");
+    end
+  endgenerate
+
+  a_fill_error :
+  assert property (@(posedge clk) disable iff (!rst_n) (rc_fill_takeover != '0) |=> rc_err_fill)
+  else $error("rcache: slot take-over without an error");
+  a_fill_error_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_err_fill |-> $past(
+      rc_fill_takeover != '0
+  ))
+  else $error("rcache: fill slot error without a take-over");
 
   a_fill_fp_only :
   assert property (@(posedge clk) disable iff (!rst_n) IS_FP != 0 || rc_fill_valid_q == '0)

@@ -89,6 +89,7 @@ module alp_rdarb_formal (
   wire [FP_FILLS*TAG_W-1:0] ra_fill_tag;
   wire [FP_FILLS*DATA_W-1:0] ra_fill_data;
   wire [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
+  wire [FP_RD_SLOTS-1:0] ra_fill_first;
   wire [EV_W-1:0] ra_ev_req;
   wire [EV_W-1:0] ra_ev_array;
   wire [EV_W-1:0] ra_ev_bypass;
@@ -134,6 +135,8 @@ module alp_rdarb_formal (
       .ra_fill_tag    (ra_fill_tag),
       .ra_fill_data   (ra_fill_data),
       .ra_fill_tid    (ra_fill_tid),
+      .ra_fill_first  (ra_fill_first),
+      .redir_valid    ({NUM_THREADS{1'b0}}),
       .al_free_valid  (al_free_valid),
       .al_free_tag    (al_free_tag),
       .al_written     (al_written),
