@@ -5,6 +5,7 @@ bind alp_rdarb alp_rdarb_sva #(
     .clk            (clk),
     .rst_n          (rst_n),
     .op_valid       (op_valid),
+    .op_tid         (op_tid),
     .op_retry       (op_retry),
     .op_opnd_valid  (op_opnd_valid),
     .op_tag         (op_tag),
@@ -24,5 +25,6 @@ bind alp_rdarb alp_rdarb_sva #(
     .ra_fill_valid  (ra_fill_valid),
     .ra_fill_tag    (ra_fill_tag),
     .al_free_valid  (al_free_valid),
-    .al_free_tag    (al_free_tag)
+    .al_free_tag    (al_free_tag),
+    .redir_valid    (redir_valid)
 );

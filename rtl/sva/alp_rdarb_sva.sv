@@ -3,6 +3,7 @@ module alp_rdarb_sva (
     clk,
     rst_n,
     op_valid,
+    op_tid,
     op_retry,
     op_opnd_valid,
     op_tag,
@@ -22,7 +23,8 @@ module alp_rdarb_sva (
     ra_fill_valid,
     ra_fill_tag,
     al_free_valid,
-    al_free_tag
+    al_free_tag,
+    redir_valid
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -53,6 +55,7 @@ module alp_rdarb_sva (
   input clk;
   input rst_n;
   input [SLOTS-1:0] op_valid;
+  input [SLOTS*THREAD_W-1:0] op_tid;
   input [SLOTS-1:0] op_retry;
   input [OPNDS-1:0] op_opnd_valid;
   input [OPNDS*TAG_W-1:0] op_tag;
@@ -76,6 +79,7 @@ module alp_rdarb_sva (
   /* verilator lint_on UNUSEDSIGNAL */
   input [RL_SLOTS-1:0] al_free_valid;
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  input [NUM_THREADS-1:0] redir_valid;
 
   // R0 VIEW FROM THE PORTS
   logic [OPNDS-1:0] req;
@@ -88,6 +92,8 @@ module alp_rdarb_sva (
   logic [SLOTS-1:0] bus_miss;
   logic [SLOTS-1:0] freed_now;
   logic [SLOTS-1:0] freed_late;  // same for the attempt of the cycle prior
+  logic [SLOTS-1:0] redir_now;  // thread redirected in this cycle or the one before
+  logic [SLOTS-1:0] redir_late;  // thread of the attempt of the cycle prior redirected now
 
   // ATTEMPT HISTORY
   logic [SLOTS-1:0] att_valid_q1;
@@ -98,6 +104,8 @@ module alp_rdarb_sva (
   logic [OPNDS-1:0] att_opnd_q2;
   logic [OPNDS*TAG_W-1:0] att_tag_q1;
   logic [OPNDS*TAG_W-1:0] att_tag_q2;
+  logic [SLOTS*THREAD_W-1:0] att_tid_q1;
+  logic [NUM_THREADS-1:0] redir_q1;
   logic [SLOTS*CNT_W-1:0] att_cnt_q1;
   logic [SLOTS*CNT_W-1:0] att_cnt_q2;
   logic [SLOTS*CNT_W-1:0] att_cnt;
@@ -133,7 +141,10 @@ module alp_rdarb_sva (
         bus_miss[s] = bus_miss[s] | (bus[s*OPS+o] & ~matched &
             (op_tag[(s*OPS+o)*TAG_W+:TAG_W] != ZERO_TAG));
       end
-      freed_now[s]  = 1'b0;
+      redir_now[s] = redir_valid[op_tid[s*THREAD_W+:THREAD_W]] |
+          redir_q1[op_tid[s*THREAD_W+:THREAD_W]];
+      redir_late[s] = redir_valid[att_tid_q1[s*THREAD_W+:THREAD_W]];
+      freed_now[s] = 1'b0;
       freed_late[s] = 1'b0;
       for (int o = 0; o < OPS; o++) begin
         for (int r = 0; r < RL_SLOTS; r++) begin
@@ -336,11 +347,15 @@ module alp_rdarb_sva (
   // A micro-op is followed by its tag set, under the assumption that the
   // issue side presents it again in the same slot two cycles after each
   // attempt. Attempts held back by a bus hint, a bank that cannot be read or
-  // a free of one of its registers start a new count. A micro-op that broke
-  // the issue rule on any attempt is followed but not bounded.
+  // a free of one of its registers start a new count. A redirect of the
+  // thread in R0 or R1 of an attempt, or in the cycle before its R0, does
+  // the same, because the cache drops the fills of those attempts. A
+  // micro-op that broke the issue rule on any attempt, or whose slot was
+  // taken over between two of its attempts, is followed but not bounded.
   logic [SLOTS-1:0] att_exempt;
   logic [SLOTS-1:0] att_exempt_q1;
   logic [SLOTS-1:0] att_exempt_q2;
+  logic [SLOTS-1:0] breaks_rule_q1;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -350,7 +365,8 @@ module alp_rdarb_sva (
       chain = op_valid[s] & op_retry[s] & att_valid_q2[s] & att_clean_q2[s] & replay_r2_q[s] &
           (op_opnd_valid[s*OPS+:OPS] == att_opnd_q2[s*OPS+:OPS]) &
           (op_tag[s*OPS*TAG_W+:OPS*TAG_W] == att_tag_q2[s*OPS*TAG_W+:OPS*TAG_W]);
-      att_exempt[s] = breaks_rule[s] || (chain && att_exempt_q2[s]);
+      att_exempt[s] = breaks_rule[s] || redir_now[s] ||
+          (chain && (att_exempt_q2[s] || breaks_rule_q1[s]));
       if (!op_valid[s]) begin
         att_cnt[s*CNT_W+:CNT_W] = '0;
       end else if (chain && prior != {CNT_W{1'b1}}) begin
@@ -363,8 +379,9 @@ module alp_rdarb_sva (
     end
   end
 
-  // An attempt is clean only if no free of its registers is seen in R0 or R1,
-  // which is when its fills are still on the way.
+  // An attempt is clean only if no free of its registers and no redirect of
+  // its thread is seen in R0 or R1, which is when its fills are still on the
+  // way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       att_valid_q1 <= '0;
@@ -379,11 +396,14 @@ module alp_rdarb_sva (
       att_cnt_q2 <= '0;
       att_exempt_q1 <= '0;
       att_exempt_q2 <= '0;
+      att_tid_q1 <= '0;
+      redir_q1 <= '0;
+      breaks_rule_q1 <= '0;
     end else begin
       att_valid_q1 <= op_valid;
       att_valid_q2 <= att_valid_q1;
-      att_clean_q1 <= clean & ~freed_now;
-      att_clean_q2 <= att_clean_q1 & ~freed_late;
+      att_clean_q1 <= clean & ~freed_now & ~redir_now;
+      att_clean_q2 <= att_clean_q1 & ~freed_late & ~redir_late;
       att_opnd_q1 <= op_opnd_valid;
       att_opnd_q2 <= att_opnd_q1;
       att_tag_q1 <= op_tag;
@@ -392,6 +412,9 @@ module alp_rdarb_sva (
       att_cnt_q2 <= att_cnt_q1;
       att_exempt_q1 <= att_exempt;
       att_exempt_q2 <= att_exempt_q1;
+      att_tid_q1 <= op_tid;
+      redir_q1 <= redir_valid;
+      breaks_rule_q1 <= breaks_rule;
     end
   end
 
