@@ -11,6 +11,8 @@ namespace csr {
 const int kEvents = CFG_NUM_EVENTS;
 const int kErrs = CFG_NUM_ERRS;
 const uint32_t kErrMask = (1u << kErrs) - 1;
+const int kErrFillSlot = 9;            // FILL_SLOT of ERR_STATUS and ERR_ENABLE
+const uint32_t kErrFields = 0x3FF;     // ERR_STATUS bits 9:0
 const uint32_t kHeadroomMask = (1u << (CFG_TAG_W + 1)) - 1;
 
 // REGISTER TABLE

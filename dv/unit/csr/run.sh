@@ -10,7 +10,7 @@ BUILD=$1
 OUT=$2
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 CFG=$ROOT/rtl/$BUILD/alp_cfg.vh
-CASES="reset_values read_write strobes read_only unmapped status errors counters freeze clear
+CASES="reset_values read_write strobes read_only unmapped status errors fill_slot counters freeze clear
        reset_traffic back_to_back random wrap"
 SEEDS=${CSR_SEEDS:-"1 2 3"}
 
@@ -31,7 +31,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} --timing -Wno-fatal 
     --public-flat-rw \
     --top-module alp_csr "+incdir+$ROOT/rtl/$BUILD" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-I$OUT -I$ROOT/dv/unit/csr" --Mdir "$MDIR" -o tb_csr \
+    -CFLAGS "-I$OUT -I$ROOT/dv/unit/csr -I$ROOT/include" --Mdir "$MDIR" -o tb_csr \
     $RTL "$ROOT/dv/unit/csr/tb_csr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL csr_${BUILD}_build (see $OUT/build.log)"
   exit 1

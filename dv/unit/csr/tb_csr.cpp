@@ -9,6 +9,7 @@
 
 #include "Valp_csr.h"
 #include "Valp_csr___024root.h"
+#include "alp_regs.h"
 #include "csr_model.h"
 #include "verilated.h"
 
@@ -472,6 +473,60 @@ static void case_errors(Bench& b) {
   b.run_until_idle();
 }
 
+// FILL_SLOT: set by the slot rule input of the build, sticky, cleared by a
+// write of one in byte lane 1, and reported by the interrupt once enabled
+static void case_fill_slot(Bench& b) {
+  b.reset();
+  const uint32_t bit = 1u << csr::kErrFillSlot;
+  b.expect_read(csr::kErrStatus, 0, "ERR_STATUS after reset");
+  if (bit != ALP_ERR_FILL_SLOT || (ALP_ERR_MASK & bit) == 0 || ALP_ERR_MASK != csr::kErrFields)
+    b.fail("register header and ERR_STATUS fields disagree on FILL_SLOT");
+  if (csr::kErrMask != csr::kErrFields) b.fail("build has a different number of error bits");
+
+  Inputs pulse = b.base;
+  pulse.err_set = 1u << CFG_ERR_FILL_SLOT;
+  b.cycle(true, &pulse);
+  b.cycle();
+  b.expect_read(csr::kErrStatus, bit, "FILL_SLOT after one pulse");
+  for (int i = 0; i < 20; i++) b.cycle();
+  b.expect_read(csr::kErrStatus, bit, "FILL_SLOT sticky");
+  b.write(csr::kErrStatus, csr::kErrFields & ~bit, 0xF);
+  b.expect_read(csr::kErrStatus, bit, "clear of the other bits");
+  b.write(csr::kErrStatus, bit, 0x1);
+  b.expect_read(csr::kErrStatus, bit, "byte lane 0 leaves it set");
+
+  // the interrupt follows once the bit is enabled
+  b.write(csr::kErrEnable, bit, 0x2);
+  b.expect_read(csr::kErrEnable, bit, "FILL_SLOT enable");
+  for (int i = 0; i < 3; i++) b.cycle();
+  b.write(csr::kErrStatus, bit, 0x2);
+  b.expect_read(csr::kErrStatus, 0, "cleared by byte lane 1");
+  for (int i = 0; i < 3; i++) b.cycle();
+
+  // pulses back to back, and a pulse in the access cycle of its clear
+  b.cycle(true, &pulse);
+  b.cycle(true, &pulse);
+  b.cycle();
+  b.expect_read(csr::kErrStatus, bit, "after two pulses");
+  Transfer t;
+  t.write = true;
+  t.addr = csr::kErrStatus;
+  t.data = bit;
+  t.strobe = 0xF;
+  b.master().push(t);
+  b.cycle();
+  b.cycle(true, &pulse);
+  b.expect_read(csr::kErrStatus, bit, "set wins over the clear");
+
+  // every field of ERR_ENABLE is writable, nothing above it
+  b.write(csr::kErrEnable, 0xFFFFFFFFu, 0xF);
+  b.expect_read(csr::kErrEnable, csr::kErrFields, "ERR_ENABLE fields");
+  b.write(csr::kErrEnable, 0, 0xF);
+  b.write(csr::kErrStatus, csr::kErrFields, 0xF);
+  b.expect_read(csr::kErrStatus, 0, "cleared");
+  b.run_until_idle();
+}
+
 static void case_counters(Bench& b) {
   b.reset();
   b.random_events = true;
@@ -619,6 +674,7 @@ int main(int argc, char** argv) {
   else if (name == "unmapped") case_unmapped(b);
   else if (name == "status") case_status(b);
   else if (name == "errors") case_errors(b);
+  else if (name == "fill_slot") case_fill_slot(b);
   else if (name == "counters") case_counters(b);
   else if (name == "freeze") case_freeze(b);
   else if (name == "clear") case_clear(b);

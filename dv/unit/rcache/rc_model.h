@@ -52,6 +52,7 @@ struct RcInputs {
   std::vector<uint32_t> fill_tag;
   std::vector<uint64_t> fill_data;
   std::vector<int> fill_tid;
+  std::vector<bool> fill_first;  // per FP read slot, first attempt of a three-source micro-op in R1
   std::vector<bool> redir;
 
   void clear(const RcConfig& c) {
@@ -73,6 +74,7 @@ struct RcInputs {
     fill_tag.assign(c.fill_ports, 0);
     fill_data.assign(c.fill_ports, 0);
     fill_tid.assign(c.fill_ports, 0);
+    fill_first.assign(c.fill_ports / c.fill_slot, false);
     redir.assign(c.num_threads, false);
   }
 };
@@ -108,7 +110,11 @@ class RcModel {
     pend_served.clear();
     redir_hist[0].assign(cfg.num_threads, false);
     redir_hist[1].assign(cfg.num_threads, false);
+    err_fill = false;
   }
+
+  // Error output of the slot rule, registered: a slot taken over last cycle
+  bool fill_error() const { return err_fill; }
 
   // Lookup of the current state, as seen at the ports in R0.
   bool lookup(const RcInputs& in, uint32_t tag, uint64_t* data) const {
@@ -235,6 +241,7 @@ class RcModel {
 
     // fill entries of each FP read slot
     std::vector<Fill> fill_next = fill;
+    bool takeover_any = false;
     for (int s = 0; s < cfg.fill_slots(); s++) {
       // the retry of the filling micro-op: three operands served, every
       // kept fill among their tags
@@ -250,22 +257,28 @@ class RcModel {
         for (int q = 0; q < cfg.ops; q++) seen = seen || in.served_tag[s * cfg.ops + q] == f.tag;
         covered = covered && seen;
       }
-      bool release = covered || in.redir[fill_tid[s]];
+      // a first attempt that finds the slot keeping fills breaks the slot
+      // rule and takes the slot over: the kept fills go, its own come in
+      bool takeover = kept && in.fill_first[s];
+      takeover_any = takeover_any || takeover;
+      bool release = covered || in.redir[fill_tid[s]] || takeover;
       for (int k = 0; k < cfg.fill_slot; k++) {
         int f = s * cfg.fill_slot + k;
         bool kill = fill[f].valid && freed(fill[f].tag);
         fill_next[f].valid = fill[f].valid && !release && !kill;
       }
-      // new fills only into a slot that kept none at the start of the cycle
+      // new fills only into a slot that kept none at the start of the
+      // cycle, or that this micro-op takes over
       for (int k = 0; k < cfg.fill_slot; k++) {
         int f = s * cfg.fill_slot + k;
-        if (kept || !in.fill_valid[f]) continue;
+        if ((kept && !takeover) || !in.fill_valid[f]) continue;
         if (in.fill_tag[f] == cfg.zero_tag() || freed(in.fill_tag[f]) || redirected(in.fill_tid[f])) continue;
         fill_next[f] = {true, in.fill_tag[f], in.fill_data[f]};
         fill_tid[s] = in.fill_tid[f];
       }
     }
     fill = fill_next;
+    err_fill = takeover_any;
 
     // victim list for the next cycle, ranked on this cycle's state
     std::vector<int> order;
@@ -324,6 +337,7 @@ class RcModel {
   std::vector<uint32_t> pend_alloc;
   std::vector<uint32_t> pend_served;
   std::vector<bool> redir_hist[2];
+  bool err_fill = false;
 };
 
 #endif

@@ -194,6 +194,7 @@ class Bench {
       setf(dut->ra_fill_data, k * DATA_W, DATA_W, in.fill_data[k]);
       setf(dut->ra_fill_tid, k * THREAD_W, THREAD_W, in.fill_tid[k]);
     }
+    for (int s = 0; s < FP_FILLS / 2; s++) setf(dut->ra_fill_first, s, 1, in.fill_first[s]);
     for (int t = 0; t < NUM_THREADS; t++) setf(dut->redir_valid, t, 1, in.redir[t]);
   }
 
@@ -217,6 +218,8 @@ class Bench {
       prev_look[o] = in.look_tag[o];
       prev_hit[o] = want;
     }
+    if ((dut->rc_err_fill != 0) != model.fill_error())
+      fail("fill slot error %d, model %d", dut->rc_err_fill, model.fill_error());
     for (auto& check : checks) check();
     checks.clear();
     dut->clk = 1;
@@ -263,6 +266,8 @@ class Bench {
     in.fill_data[f] = data;
     in.fill_tid[f] = tid;
   }
+  // first attempt of a three-source micro-op in FP read slot s, in R1
+  void first(int s) { in.fill_first[s] = true; }
   // the three operands of FP read slot s served in R1
   void serve_slot(int s, uint32_t a, uint32_t b, uint32_t c, bool cache) {
     const uint32_t tags[3] = {a, b, c};
@@ -346,6 +351,7 @@ struct Knobs {
   double redir = 0.02;
   double serve = 0.6;
   double retry = 0.1;  // an FP slot's kept fills served as a retry
+  double first = 0.0;  // an FP slot in R1 with a first attempt of a three-source micro-op
   double en_toggle = 0.0;
   double recent = 0.7;
   int pool = 0;  // zero: twice the entries plus eight
@@ -422,6 +428,9 @@ static void random_inputs(Bench& b, std::mt19937_64& rng, const Knobs& kn, Traff
   }
   for (int t = 0; t < NUM_THREADS; t++)
     if (chance(kn.redir)) in.redir[t] = true;
+  if (kn.first > 0)
+    for (int s = 0; s < b.cfg.fills / 2; s++)
+      if (chance(kn.first)) b.first(s);
   // retries of split micro-ops, served from the slot's kept fills
   std::vector<bool> slot_retry(b.cfg.fills / 2, false);
   for (int s = 0; s < b.cfg.fills / 2; s++) {
@@ -987,6 +996,232 @@ static bool case_fill_redirect_window(Bench& b) {
   return b.finish();
 }
 
+// A first attempt of a three-source micro-op in a slot that keeps fills
+// breaks the slot rule: the error pulses and its own fills replace the kept
+// ones. A retry that finds the slot held keeps the old behaviour.
+static bool case_fill_takeover(Bench& b) {
+  b.start("fill_takeover");
+  const int slots = b.cfg.fills / 2;
+  const int other = NUM_THREADS > 1 ? 1 : 0;
+  const uint32_t a0 = b.tag_of(0, 24), a1 = b.tag_of(0, 25), a2 = b.tag_of(0, 26);
+  const uint32_t c0 = b.tag_of(1, 24), c1 = b.tag_of(1, 25), c2 = b.tag_of(1, 26);
+  const uint32_t d0 = b.tag_of(2, 24), d1 = b.tag_of(2, 25);
+  auto error_now = [&](bool want, const char* what) {
+    std::string label = what;
+    b.checks.push_back([&b, want, label]() {
+      if ((b.dut->rc_err_fill != 0) != want) b.fail("%s: fill slot error %d", label.c_str(), b.dut->rc_err_fill);
+    });
+  };
+
+  // a first attempt into a free slot is no error
+  b.fill_slot(0, 0, a0, 0x700, 0);
+  b.fill_slot(0, 1, a1, 0x701, 0);
+  b.first(0);
+  b.tick();
+  error_now(false, "first attempt into a free slot");
+  b.expect(0, a0, true, 0x700, "owner fill kept");
+  b.tick();
+
+  // a retry of another micro-op in the held slot: not kept, no error
+  b.fill_slot(0, 0, c0, 0x710, other);
+  b.fill_slot(0, 1, c1, 0x711, other);
+  b.tick();
+  error_now(false, "retry into a held slot");
+  b.expect(0, c0, false, 0, "retry fill not kept");
+  b.expect(1, a1, true, 0x701, "owner fill still kept");
+  b.tick();
+
+  // a first attempt with fills of its own takes the slot over
+  b.fill_slot(0, 0, c0, 0x720, other);
+  b.fill_slot(0, 1, c1, 0x721, other);
+  b.first(0);
+  b.expect(0, a0, true, 0x700, "owner fill in the take-over cycle");
+  b.tick();
+  error_now(true, "take-over with fills");
+  b.expect(0, a0, false, 0, "owner fill gone");
+  b.expect(1, a1, false, 0, "owner fill gone");
+  b.expect(2, c0, true, 0x720, "new fill kept");
+  b.tick();
+  error_now(false, "error is a pulse");
+  b.expect(0, c1, true, 0x721, "new fill kept");
+  b.tick();
+
+  // the first owner retries in the slot and is not kept; the new owner's
+  // retry releases the slot, after which the first owner fills again
+  b.fill_slot(0, 0, a0, 0x700, 0);
+  b.fill_slot(0, 1, a1, 0x701, 0);
+  b.tick();
+  b.expect(0, a0, false, 0, "old owner not kept");
+  b.tick();
+  b.serve_slot(0, c2, c1, c0, true);
+  b.tick();
+  b.fill_slot(0, 0, a0, 0x700, 0);
+  b.fill_slot(0, 1, a1, 0x701, 0);
+  b.first(0);  // R0 in the cycle the release is seen: legal
+  b.tick();
+  error_now(false, "first attempt after the retry was served");
+  b.expect(0, a0, true, 0x700, "old owner fills again");
+  b.expect(1, c0, false, 0, "released by its retry");
+  b.tick();
+
+  // a first attempt without fills takes the slot over and leaves it empty
+  b.first(0);
+  b.tick();
+  error_now(true, "take-over without fills");
+  b.expect(0, a0, false, 0, "released by the take-over");
+  b.tick();
+  if (b.model.slot_fills(0) != 0) b.fail("model keeps %d fills", b.model.slot_fills(0));
+
+  // take-over in the cycle its owner's thread is redirected, and a lane of
+  // the new micro-op whose tag is freed in that cycle
+  b.fill_slot(0, 0, a0, 0x700, 0);
+  b.fill_slot(0, 1, a1, 0x701, 0);
+  b.tick();
+  b.idle(3);
+  b.in.redir[0] = true;
+  b.fill_slot(0, 0, d0, 0x730, other);
+  b.fill_slot(0, 1, d1, 0x731, other);
+  b.free_tag(d0);
+  b.first(0);
+  b.tick();
+  error_now(true, "take-over in the redirect cycle");
+  b.expect(0, a0, false, 0, "released");
+  b.expect(1, d0, false, 0, "freed lane dropped");
+  if (other != 0) b.expect(2, d1, true, 0x731, "other thread's lane kept");
+  b.tick();
+  b.idle(3);
+  for (int t = 0; t < NUM_THREADS; t++) b.in.redir[t] = true;
+  b.tick();
+  b.idle(3);
+
+  // violations in every slot at once, and none in a slot next to it
+  for (int s = 0; s < slots; s++) {
+    b.fill_slot(s, 0, b.tag_of(3, 20 + 2 * s), 0x740 + s, 0);
+    b.fill_slot(s, 1, b.tag_of(3, 21 + 2 * s), 0x750 + s, 0);
+  }
+  b.tick();
+  for (int s = 0; s < slots; s++) {
+    b.fill_slot(s, 0, b.tag_of(2, 10 + s), 0x760 + s, 0);
+    if (s % 2 == 0) b.first(s);
+  }
+  b.tick();
+  error_now(true, "take-over in even slots");
+  for (int s = 0; s < slots; s++) {
+    if (s % 2 == 0)
+      b.expect(s, b.tag_of(2, 10 + s), true, 0x760 + s, "taken over");
+    else
+      b.expect(s, b.tag_of(3, 20 + 2 * s), true, 0x740 + s, "kept");
+  }
+  b.tick();
+
+  std::mt19937_64 rng(31);
+  Knobs kn;
+  kn.fill = 0.4;
+  kn.first = 0.1;
+  kn.retry = 0.2;
+  kn.redir = 0.01;
+  random_traffic(b, rng, kn, 3000);
+  return b.finish();
+}
+
+// The free reaches the cache from a flop, a cycle after the count reaches
+// zero, and rename's allocation and use events come from its output
+// register. A result in WB1 between the two is inserted and then removed by
+// the free, a fill in flight is dropped, and the new value after the
+// reallocation hits with the use count of its own group.
+static bool case_free_registered(Bench& b) {
+  b.start("free_registered");
+  const uint32_t t = b.tag_of(1, 12);
+  const uint32_t u = b.tag_of(2, 12);
+  const uint32_t f0 = b.tag_of(3, 12), f1 = b.tag_of(3, 13);
+
+  // count reaches zero in cycle z with a result of the tag in WB1; the
+  // free follows in z+1 with the tag looked up
+  b.alloc(t);
+  b.use(t, 2);
+  b.idle(4);
+  b.wb(t, 0x1234);  // z
+  b.tick();
+  b.free_tag(t);  // z+1
+  b.expect(0, t, false, 0, "lookup in the registered free cycle");
+  b.tick();
+  b.expect(0, t, false, 0, "lookup after the free");
+  b.tick();
+
+  // a result of the tag in WB1 in the free cycle is not inserted
+  b.alloc(u);
+  b.use(u, 1);
+  b.idle(4);
+  b.free_tag(u);
+  b.wb(u, 0x2345);
+  b.tick();
+  b.expect(0, u, false, 0, "result in the free cycle");
+  b.tick();
+
+  if (IS_FP) {
+    // fills read before the free are kept, and the free removes the one of
+    // its tag; a fill landing in the free cycle of its tag is dropped
+    b.fill_slot(0, 0, f0, 0x3456, 0);
+    b.fill_slot(0, 1, f1, 0x4567, 0);
+    b.tick();
+    b.free_tag(f0);
+    b.expect(0, f0, false, 0, "kept fill in the free cycle");
+    b.expect(1, f1, true, 0x4567, "other fill in the free cycle");
+    b.tick();
+    b.expect(0, f0, false, 0, "kept fill after the free");
+    b.expect(1, f1, true, 0x4567, "other fill kept");
+    b.tick();
+    b.serve_slot(0, f1, f0, u, true);
+    b.tick();
+    b.free_tag(f0);
+    b.fill_slot(0, 0, f0, 0x3457, 0);
+    b.tick();
+    b.expect(0, f0, false, 0, "fill in flight of a freed tag");
+    b.tick();
+    b.idle(2);
+  }
+
+  // reallocation four cycles after the free, from the output register:
+  // the allocation and the uses of its group come together, a younger
+  // group's use a cycle later, and the result three cycles after that
+  b.free_tag(t);
+  b.tick();
+  b.idle(3);
+  b.alloc(t);
+  b.use(t, 1);
+  b.expect(0, t, false, 0, "allocation cycle");
+  b.tick();
+  b.use(t, 1);
+  b.tick();
+  b.idle(2);
+  b.expect(0, t, false, 0, "before the new result");
+  b.wb(t, 0x5678);
+  b.tick();
+  b.expect(0, t, true, 0x5678, "new value");
+  b.tick();
+  if (b.model.use_count(t) != 2) b.fail("model use count %d, expected 2", b.model.use_count(t));
+  b.serve(t, true);
+  b.expect(0, t, true, 0x5678, "new value served");
+  b.tick();
+  b.serve(t, true);
+  b.tick();
+  b.idle(2);
+
+  // the same with the free in the cycle the count reaches zero
+  b.free_tag(t);
+  b.expect(0, t, false, 0, "lookup of the value in its free cycle");
+  b.tick();
+  b.idle(2);
+
+  std::mt19937_64 rng(37);
+  Knobs kn;
+  kn.free = 0.15;
+  kn.alloc = 0.25;
+  kn.pool = 24;
+  random_traffic(b, rng, kn, 3000);
+  return b.finish();
+}
+
 // Reset in the middle of traffic, with a lookup in the first cycle after.
 static bool case_reset_mid(Bench& b) {
   b.start("reset_mid");
@@ -1035,6 +1270,8 @@ int main(int argc, char** argv) {
   if (IS_FP) failed += !case_fill_redirect_window(b);
   if (IS_FP) failed += !case_fill_slots_full(b);
   if (IS_FP) failed += !case_fill_free_race(b);
+  if (IS_FP) failed += !case_fill_takeover(b);
+  failed += !case_free_registered(b);
   failed += !case_reset_mid(b);
 
   Knobs base;
@@ -1053,6 +1290,14 @@ int main(int argc, char** argv) {
   sparse.en_toggle = 0.02;
   sparse.pool = 4 * b.cfg.entries;
   failed += !case_random(b, "random_churn", 3, sparse, 5000);
+  if (IS_FP) {
+    Knobs rule;
+    rule.fill = 0.5;
+    rule.first = 0.05;
+    rule.retry = 0.2;
+    rule.free = 0.1;
+    failed += !case_random(b, "random_slot_rule", 4, rule, 5000);
+  }
   }
   delete ctx;
   return failed ? 1 : 0;

@@ -17,7 +17,8 @@ SOURCES="rtl/core/alp_rdarb.v rtl/core/alp_rdarb_grant.v rtl/core/alp_rdarb_sele
 COMMON="dv/unit/rdarb/run_cases.txt"
 failed=0
 
-for class in int fp; do
+# RDARB_CLASSES narrows the run to some classes, RDARB_CASES to some cases.
+for class in ${RDARB_CLASSES:-int fp}; do
     fp=0
     [ "$class" = fp ] && fp=1
     obj="$out/obj_$class"
@@ -35,6 +36,7 @@ for class in int fp; do
     while read -r classes case_name seed; do
         case $classes in \#*|"") continue ;; esac
         case ",$classes," in *",$class,"*) ;; *) continue ;; esac
+        case " ${RDARB_CASES:-$case_name} " in *" $case_name "*) ;; *) continue ;; esac
         name="${class}_${case_name}_s${seed}"
         log="$out/$name.log"
         timeout 600 "$obj/tb_rdarb" "$case_name" "$seed" > "$log" 2>&1

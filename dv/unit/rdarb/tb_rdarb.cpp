@@ -102,6 +102,7 @@ struct Profile {
     int retry_random_pct = 5;  // retry bit on a new micro-op
     int split_pct = 0;         // FP slot with three sources in one bank
     bool follow_rule = false;  // no new three-source micro-op in a slot whose replay waits
+    int cut_in_pct = 0;        // new micro-op in a slot whose replay waits, which retries later
     bool check_bound = false;
 };
 
@@ -134,6 +135,7 @@ struct Expect {
     std::vector<bool> fill_valid;
     std::vector<uint32_t> fill_tag;
     std::vector<int> fill_tid;
+    uint32_t fill_first = 0;  // FP slots with a first attempt of a three-source micro-op
     // R2
     std::vector<bool> data_valid;
     std::vector<int> src;
@@ -153,6 +155,7 @@ struct FillEntry {
     bool valid = false;
     uint32_t tag = 0;
     uint64_t data = 0;
+    int tid = 0;
 };
 
 class Bench {
@@ -226,6 +229,7 @@ class Bench {
         if (getf(dut_->ra_fill_valid, 0, FP_FILLS)) fail("fill during reset");
         if (getf(dut_->ra_served_valid, 0, OPNDS)) fail("served during reset");
         if (dut_->ra_bank_req || dut_->ra_err_novalue) fail("request or error during reset");
+        if (getf(dut_->ra_fill_first, 0, FP_FILLS / 2)) fail("first attempt flag during reset");
         if (dut_->ra_ev_req || dut_->ra_ev_array || dut_->ra_ev_replay) fail("events during reset");
     }
 
@@ -390,6 +394,7 @@ class Bench {
         }
         dut_->al_free_valid = fv;
         for (uint32_t t = 0; t < (1u << TAG_W); t++) setf(dut_->al_written, (int)t, 1, written_[t]);
+        dut_->redir_valid = redir_;
     }
 
     // Cache and queue answer the lookup tags the arbiter drives
@@ -525,6 +530,15 @@ class Bench {
             }
         }
 
+        // first attempts of three-source micro-ops, which the cache checks
+        // against the slot rule
+        if (IS_FP) {
+            for (int s = 0; s < SLOTS; s++) {
+                const Slot& sl = slots[s];
+                if (sl.v && !sl.retry && sl.op[0].v && sl.op[1].v && sl.op[2].v) x.fill_first |= 1u << s;
+            }
+        }
+
         // split FP slots fill what they read
         if (IS_FP) {
             for (int s = 0; s < SLOTS; s++) {
@@ -584,13 +598,15 @@ class Bench {
         if (!x.valid) {
             if (replay || getf(dut_->ra_rd_en, 0, NUM_BANKS * RD_PORTS) ||
                 getf(dut_->ra_served_valid, 0, OPNDS) || getf(dut_->ra_fill_valid, 0, FP_FILLS) || bank_req ||
-                dut_->ra_err_novalue)
+                dut_->ra_err_novalue || getf(dut_->ra_fill_first, 0, FP_FILLS / 2))
                 fail("R1 activity with no request");
             return;
         }
         if (replay != x.replay) fail("replay %x expected %x", replay, x.replay);
         if (bank_req != x.bank_req) fail("bank request %x expected %x", bank_req, x.bank_req);
         if ((bool)dut_->ra_err_novalue != x.err) fail("no-value error %d expected %d", dut_->ra_err_novalue, x.err);
+        uint32_t first = (uint32_t)getf(dut_->ra_fill_first, 0, FP_FILLS / 2);
+        if (first != x.fill_first) fail("first attempt flags %x expected %x", first, x.fill_first);
         for (int k = 0; k < NUM_BANKS * RD_PORTS; k++) {
             bool en = getf(dut_->ra_rd_en, k, 1);
             int e = (int)getf(dut_->ra_rd_entry, k * ENTRY_W, ENTRY_W);
@@ -718,6 +734,23 @@ class Bench {
         for (int f = 0; f < FP_FILLS; f++) kept_at_start[f / 2] = kept_at_start[f / 2] || fills_[f].valid;
         for (auto& f : fills_)
             if (f.valid && freed.count(f.tag)) f.valid = false;
+        // a redirect releases the fills of its thread; a first attempt that
+        // finds its slot keeping fills takes the slot over
+        std::vector<bool> takeover(FP_FILLS / 2 + 1, false);
+        for (int s = 0; s < FP_FILLS / 2; s++) {
+            for (int k = 0; k < 2; k++) {
+                FillEntry& f = fills_[s * 2 + k];
+                if (f.valid && ((redir_ >> f.tid) & 1)) f.valid = false;
+            }
+            takeover[s] = kept_at_start[s] && getf(dut_->ra_fill_first, s, 1);
+            if (takeover[s]) {
+                takeovers_++;
+                fills_[s * 2].valid = fills_[s * 2 + 1].valid = false;
+            }
+        }
+        const uint32_t redir_recent = redir_ | redir_q1_ | redir_q2_;
+        redir_q2_ = redir_q1_;
+        redir_q1_ = redir_;
         // a slot's fills are released when its three operands are served
         // and their tags cover every fill the slot keeps
         for (int s = 0; s < FP_FILLS / 2; s++) {
@@ -746,11 +779,16 @@ class Bench {
                 fills_dropped_++;
                 continue;
             }
-            if (kept_at_start[f / 2]) {
+            int tid = (int)getf(dut_->ra_fill_tid, f * THREAD_W, THREAD_W);
+            if ((redir_recent >> tid) & 1) {
+                fills_late_++;
+                continue;
+            }
+            if (kept_at_start[f / 2] && !takeover[f / 2]) {
                 fills_refused_++;
                 continue;
             }
-            fills_[f] = {true, t, getf(dut_->ra_fill_data, f * 64, 64)};
+            fills_[f] = {true, t, getf(dut_->ra_fill_data, f * 64, 64), tid};
         }
         // replacement and drain, also of entries hit in this cycle
         for (int n = 0; n < prof_.churn; n++) {
@@ -808,7 +846,15 @@ class Bench {
         Slot slots[8];
         uint32_t shown = (uint32_t)getf(dut_->op_replay, 0, SLOTS);
         for (int s = 0; s < SLOTS; s++) {
-            if (pending_[s].v && pct(prof_.retry_prompt_pct)) {
+            if (pending_[s].v && prof_.cut_in_pct && pct(prof_.cut_in_pct)) {
+                // the waiting micro-op steps aside for a new one and retries later
+                if (deferred_[s].v) attempts_.erase(deferred_[s].uop);
+                deferred_[s] = pending_[s];
+                slots[s] = new_slot(s);
+            } else if (!pending_[s].v && deferred_[s].v) {
+                slots[s] = deferred_[s];
+                deferred_[s] = Slot();
+            } else if (pending_[s].v && pct(prof_.retry_prompt_pct)) {
                 slots[s] = pending_[s];
             } else {
                 // a micro-op dropped by the issue side is taken as squashed,
@@ -853,6 +899,11 @@ class Bench {
     int fills_seen_ = 0;
     int fills_dropped_ = 0;
     int fills_refused_ = 0;  // slot still kept the fills of another micro-op
+    int fills_late_ = 0;     // fills of a thread redirected in the last three cycles
+    int takeovers_ = 0;      // slots taken over by a first attempt
+    uint32_t redir_ = 0;     // redirects of this cycle, by thread
+    uint32_t redir_q1_ = 0;
+    uint32_t redir_q2_ = 0;
     std::map<int, int> delivered_;
     std::map<int, int> attempts_;  // replays so far of micro-ops in flight
     Expect exp1_, exp2_;
@@ -865,6 +916,7 @@ class Bench {
     std::vector<uint32_t> frees_;
     uint32_t rdok_ = (1u << NUM_BANKS) - 1;
     std::vector<Slot> pending_;
+    std::vector<Slot> deferred_ = std::vector<Slot>(8);
 };
 
 // CASES
@@ -873,9 +925,10 @@ static bool finish(Bench& b, const std::string& name, bool extra_ok, const char*
         fprintf(stderr, "[%s] %s\n", name.c_str(), why);
         b.errors_++;
     }
-    printf("%s %s (cycles %d, errors %d, max attempts %d, fills %d, fills dropped %d, refused %d)\n",
+    printf("%s %s (cycles %d, errors %d, max attempts %d, fills %d, fills dropped %d, refused %d, "
+           "taken over %d)\n",
            b.errors_ ? "FAIL" : "PASS", name.c_str(), b.cycle_, b.errors_, b.max_attempts_, b.fills_seen_,
-           b.fills_dropped_, b.fills_refused_);
+           b.fills_dropped_, b.fills_refused_, b.takeovers_);
     return b.errors_ == 0;
 }
 
@@ -972,6 +1025,22 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
         p.retry_random_pct = 0;
         p.follow_rule = true;
         p.check_bound = true;
+    } else if (what == "slot_takeover") {
+        // new three-source micro-ops cut in ahead of waiting retries
+        p.split_pct = 80;
+        p.slot_pct = 100;
+        p.bank_lo = 0;
+        p.bank_hi = 1;
+        p.bus_pct = p.exec_pct = p.zero_pct = 0;
+        p.wb1_pct = p.queue_pct = 0;
+        p.cache_pct = 10;
+        p.churn = 2;
+        p.bus_noise = 0;
+        p.retry_prompt_pct = 100;
+        p.retry_random_pct = 0;
+        p.cut_in_pct = 30;
+    } else if (what == "redirect_retry") {
+        // directed below
     } else if (what == "frees_racing_fills") {
         p.split_pct = 80;
         p.bank_lo = 0;
@@ -1012,6 +1081,46 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
         }
         b.drain();
         return finish(b, name, true, "");
+    }
+
+    if (what == "redirect_retry") {
+        // A three-source micro-op of thread 0 with its sources in one bank,
+        // retried in its slot two cycles after each attempt, while thread 0
+        // is redirected in every cycle by younger branches. The cache keeps
+        // none of its fills until the redirects stop, so it is replayed far
+        // more often than the bound, which counts from the first attempt
+        // clear of redirects.
+        Slot u = make_slot(0, {{mk(0, 1), HINT_NONE}, {mk(0, 2), HINT_NONE}, {mk(0, 3), HINT_NONE}});
+        u.uop = 1000000;
+        b.cache_.clear();
+        b.queue_.clear();
+        const int stop = 6 * ATTEMPT_BOUND;
+        int attempts = 0, clear_attempts = 0;
+        bool served = false;
+        for (int c = 0; c < stop + 4 * ATTEMPT_BOUND && !served; c++) {
+            b.redir_ = c < stop ? 1u : 0u;
+            Slot s[8];
+            if (c % 2 == 0) {
+                s[0] = u;
+                s[0].retry = attempts > 0;
+                attempts++;
+                if (c >= stop + 2) clear_attempts++;
+            }
+            b.acc_.clear();
+            b.wb1_.clear();
+            b.frees_.clear();
+            b.pending_[0] = Slot();
+            b.step(s, false);
+            if (c % 2 == 1 && attempts > 0 && !b.pending_[0].v) served = true;
+        }
+        b.redir_ = 0;
+        b.pending_[0] = Slot();
+        b.drain();
+        bool ok = served && attempts > ATTEMPT_BOUND && clear_attempts <= ATTEMPT_BOUND;
+        if (!ok)
+            fprintf(stderr, "[%s] served %d after %d attempts, %d clear of redirects\n", name.c_str(), served,
+                    attempts, clear_attempts);
+        return finish(b, name, ok, "not served within the bound once the redirects stopped");
     }
 
     if (what == "source_order") {
@@ -1100,6 +1209,10 @@ static bool run_case(const std::string& cls, const std::string& what, uint32_t s
             extra = false;
             why = "no fill met a free in the cache";
         }
+    }
+    if (what == "slot_takeover") {
+        extra = b.fills_seen_ > 50 && b.takeovers_ > 20;
+        why = "too few fills or slot take-overs";
     }
     if (what == "split_back_to_back" && b.fills_refused_ != 0) {
         extra = false;
