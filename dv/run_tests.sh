@@ -4,7 +4,7 @@
 #   coverage line, branch and cover-point coverage, on the unit and
 #            top-level counts of the make test run in TEST_DIR where they
 #            are of these sources
-#   formal   the formal proofs
+#   formal   the formal proofs, and the bound assertions on their test bugs
 #   mutants  the mutants, each against its test
 # Prints one line per case and the totals. JOBS caps the threads in use at
 # once (nproc by default), JOB_TIMEOUT limits each job (seconds),
@@ -111,6 +111,9 @@ case $set_name in
   formal)
     # A proof by induction runs its base case and its step side by side.
     add "formal $budget env FORMAL_JOBS=$((budget / 2 > 0 ? budget / 2 : 1)) dv/formal/run.sh $out/formal"
+    # Bound assertions shown to fire on the deliberate test bugs they are
+    # there for, each applied to a copy of the tree
+    add "sva-selftest $unit_threads dv/sva/selftest.sh $out/sva-selftest"
     ;;
   mutants)
     # Each mutant runs one unit script, which may use unit_threads threads.
