@@ -448,10 +448,26 @@ The issue side must follow this rule for three-source FP micro-ops. Once the
 replay of a three-source micro-op in FP slot ``s`` is shown (``op_fp_replay``
 in R1), the issue side presents that micro-op again in slot ``s`` before it
 presents any other three-source micro-op there, that cycle included. One- and
-two-source micro-ops may use the slot meanwhile. If the rule is broken, a
-three-source micro-op whose sources need three ports of one bank and whose
-slot still keeps the fills of another micro-op is replayed without a fill.
-It never receives a wrong value, but its attempts are no longer bounded.
+two-source micro-ops may use the slot meanwhile.
+
+In cycles, a micro-op whose split attempt in R0 cycle a leaves fills holds
+the slot's fill entries from a+2. They are released at the end of the R1 cycle of its
+served retry in the slot, at the end of a cycle in which its thread is
+redirected, or by a take-over. A first attempt (``op_fp_retry`` low) of a
+three-source micro-op presented in slot ``s`` in R0 cycle b breaks the rule
+when the slot's entries are still held in b+1. This includes b = a+1, the
+cycle in which the replay is shown. A first attempt in the cycle after the
+owner's retry does not break it when that retry is served, because the
+entries are released at the end of the retry's R1.
+
+A micro-op that breaks the rule sets ``FILL_SLOT`` in the error status at
+the end of cycle b+2 and takes the slot over. The held entries are dropped at the end of b+1, and if
+the new micro-op is split itself its own fills are kept in their place, owned
+by it. It never receives a wrong value, and no slot stays blocked for longer
+than one such violation. The micro-op that lost its fills retries as usual.
+A retry that finds its slot holding the fills of another micro-op (for example
+an owner retried in another slot) is replayed without a fill and sets no
+error.
 
 A micro-op that the issue side presents again in the same slot two cycles
 after each replay, with no bus hint, no bank closed to reads and no free of
@@ -460,9 +476,9 @@ number of attempts, the first included: 8 for the large integer port, 4 for
 the small integer port, 7 for the large FP port and 3 for the small FP port.
 The FP figures also need no redirect of the micro-op's thread from the cycle
 before its first attempt on, because the fills of micro-ops presented in the
-cycle of a redirect or the cycle after are not kept. Retries at other times
-have no fixed bound, but retried slots keep their priority over first
-attempts.
+cycle of a redirect or the cycle after are not kept, and no take-over of its
+slot between its attempts. Retries at other times have no fixed bound, but
+retried slots keep their priority over first attempts.
 
 The value chosen in R0 is the value delivered, even if the cache entry or
 queue entry that held it is replaced or drained at the end of R0.
@@ -1087,6 +1103,12 @@ Where requests meet
    * - A register is freed and an operand request names it
      - Protocol error of the issue side. A register cache lookup never hits a
        freed tag
+   * - A count reaches zero and a cache lookup names the register in that
+       cycle or the next
+     - The free reaches the cache from a flop a cycle after the count reaches
+       zero. A lookup in the cycle of the free and later misses. A lookup in
+       the cycle the count reaches zero can still hit the last value, which
+       no request that follows the protocol asks for
    * - A register is freed, allocated again and read through the cache
      - The new value or a replay, never the old value
    * - Mispredict of thread t and a move elimination of t in the second rename
@@ -1121,9 +1143,17 @@ Where requests meet
      - No match, so the slot is replayed
    * - Cache insertion and a hit on the victim entry
      - The hit is delivered, then the entry is replaced
-   * - Three-source FP split in a slot that keeps the fills of another
-       micro-op
+   * - Retry of a three-source FP split in a slot that keeps the fills of
+       another micro-op
      - Replayed without a fill, never a wrong value
+   * - First attempt of a three-source FP micro-op in a slot whose fill
+       entries are held
+     - ``FILL_SLOT`` is set, the held fills are dropped and the new
+       micro-op's own fills are kept
+   * - Take-over of a slot and a redirect of the owner's thread in the same
+       cycle
+     - The error is set and the new micro-op's fills are kept, unless its own
+       thread was redirected in that cycle or the two before
    * - Redirect of thread t and kept FP fills of t's micro-op
      - The fills are released. A surviving micro-op fills again on its retry
    * - Free of a register and a kept FP fill of it, or a fill of it in
@@ -1196,6 +1226,10 @@ register and raise ``irq`` if enabled. The block then carries on as stated.
    * - More than two branches in a group, or integer ``x0`` as a destination
      - ``RENAME``
      - As given under the rename bus
+   * - First attempt of a three-source FP micro-op in an FP read slot whose
+       fill entries are held
+     - ``FILL_SLOT``
+     - The micro-op takes the slot's fill entries over
 
 A group presented while its thread's ready is low, or a result presented while
 writeback ready is low, is not an error. It is simply not accepted.

@@ -145,6 +145,11 @@ Error status
    * - 8
      - RENAME
      - A rename protocol error (x0 destination, too many branches)
+   * - 9
+     - FILL_SLOT
+     - A first attempt of a three-source FP micro-op in an FP read slot whose
+       fill entries are still held (the slot rule of the operand request
+       port)
 
 A bit is set at the end of any cycle in which its unit reports the error. It
 stays set until software writes a one to it. ``irq`` is high in the cycle after

@@ -41,12 +41,14 @@ Unit testbenches
      - first_cycle_after_reset, reset_mid_traffic, source_order,
        replaced_in_r0, random_mix, heavy_conflicts, same_tag_sharing,
        bus_hints, blocked_banks, novalue, bounded_retry, split_fill (FP),
-       frees_racing_fills (FP)
+       frees_racing_fills (FP), split_back_to_back (FP), split_cache_off
+       (FP), split_squash (FP), slot_takeover (FP), redirect_retry (FP)
    * - Register cache, int and FP
      - ``dv/unit/rcache/run.sh``
      - free_realloc, insert_by_use, victim_order, enable_toggle,
-       alloc_invalidate, reset_mid, random (base, heavy, churn), FP fills held
-       and released by redirect
+       alloc_invalidate, free_registered, reset_mid, random (base, heavy,
+       churn), FP fills held and released by redirect, fill_takeover (FP),
+       random_slot_rule (FP)
    * - Writeback buffer with the arrays, int and FP
      - ``dv/unit/wbuf/run.sh``
      - random_mix, one_bank_flood, closed_bank_then_open, waking_bank,
@@ -54,7 +56,8 @@ Unit testbenches
    * - Control block
      - ``dv/unit/csr/run.sh``
      - reset_values, read_write, strobes, read_only, unmapped, status, errors,
-       counters, freeze, clear, reset_traffic, back_to_back, random, wrap
+       fill_slot, counters, freeze, clear, reset_traffic, back_to_back,
+       random, wrap
 
 Top-level tests
 ---------------

@@ -44,7 +44,10 @@ Errors and interrupt
 ``ERR_STATUS`` takes ``cs_err_set`` at every edge. A write of ones clears bits
 at the edge of the write, but a bit set by ``cs_err_set`` in the same cycle
 stays set. ``irq`` is registered from ``ERR_STATUS`` and ``ERR_ENABLE`` and
-follows them by one cycle.
+follows them by one cycle. The register is ``NUM_ERRS`` (10) bits wide in
+both builds. Bit 9, ``FILL_SLOT``, is driven by the FP register cache when a
+first attempt takes over an FP read slot's fill entries, and the top level
+ORs in the integer cache's output, which is always low.
 
 Checks
 ------
@@ -88,6 +91,11 @@ case itself.
    * - errors
      - Sticky bits, write-one-to-clear, a set and a clear of every bit in one
        cycle, interrupt, random error pulses under traffic
+   * - fill_slot
+     - ``FILL_SLOT`` at bit 9 as the register header has it, set from the
+       build's ``ERR_FILL_SLOT`` input, sticky, cleared only by a one in
+       byte lane 1, interrupt once enabled, a set in the access cycle of its
+       clear, and no ``ERR_ENABLE`` bit above it
    * - counters
      - Random event counts and counter reads
    * - freeze
@@ -107,5 +115,10 @@ case itself.
 
 The wrap case loads the counters through the simulator because counting to
 2^32 at 31 per cycle takes about 1.4 x 10^8 cycles, over four minutes per
-build. In this release all 42 runs pass in each build, in about 30 seconds
-per build.
+build. All 45 runs pass in each build (``dv/unit/csr/run.sh large`` and
+``small``).
+
+Synthesized alone with the unit constraints (``make synth-unit UNIT=alp_csr
+BUILD=large SYNTH_THREADS=2``, and ``BUILD=small``), the block has a setup
+slack of +213.5 ps on ideal clocks and +163.4 ps (large) and +163.5 ps
+(small) on the layout estimate, with 3,659 and 3,721 cells.

@@ -62,13 +62,13 @@ have no counter and read as zero.
    * - Event
      - Port
      - Effect
-   * - Source renamed to the register (RN2)
+   * - Source renamed to the register (rename output register)
      - ``rn_use_valid``, ``rn_use_tag``
      - +1 each
    * - Request served, from any source (R1)
      - ``ra_served_valid``, ``ra_served_tag``
      - -1 each
-   * - Register allocated (RN2)
+   * - Register allocated (rename output register)
      - ``rn_alloc_valid``, ``rn_alloc_tag``
      - Clear
 
@@ -86,7 +86,10 @@ tag in one cycle combine as follows:
 The second rule is right because a source renamed in the allocation cycle can
 only name the new register (an earlier slot of the same group produces it).
 A served request in that cycle can only belong to the register's previous
-life.
+life. Rename sends these events from its output register, a cycle after the
+group left its second stage, and a result of the group's producers reaches
+WB1 no earlier than four cycles after that, so the count is in place in time
+for the insert.
 
 Insertion
 ---------
@@ -169,23 +172,35 @@ cache with them.
 
 A fill lane is taken when all of these hold:
 
-- the slot keeps no fill entry at the start of the cycle,
+- the slot keeps no fill entry at the start of the cycle, or its micro-op
+  takes the slot over (below),
 - its tag is not freed in the same cycle and was not allocated in the cycle
   before,
 - its thread was not redirected in this cycle or one of the two before,
 - its tag is not ``ZERO_TAG``.
 
 Both lanes of one split come in the same cycle, so a slot keeps the fills of
-one micro-op at a time. A split micro-op that finds its slot still kept is
-replayed as it would be anyway, and its fill is dropped. It never gets a
-wrong value, only another attempt.
+one micro-op at a time. A retried split micro-op that finds its slot still
+kept is replayed as it would be anyway, and its fill is dropped. It never
+gets a wrong value, only another attempt.
+
+The arbiter also reports in R1, per FP slot, whether the slot held the first
+attempt of a three-source micro-op (``ra_fill_first``). Such a micro-op in a
+slot that keeps fills at the start of its R1 cycle breaks the issue rule of
+the interface specification. The cache then takes the slot over for it: the
+kept fills are released at the end of the cycle, the lanes of the new
+micro-op are taken under the other conditions above, and ``rc_err_fill``
+pulses in the next cycle. The control block keeps it as ``FILL_SLOT``. A
+slot is therefore held for at most one violation, and an owner retried in
+another slot no longer blocks its first slot until a redirect.
 
 A slot's fill entries are released at the end of a cycle in which:
 
 - all three operands of the slot are served (``ra_served_valid`` in R1) and
   every kept fill tag is among their tags, which under the issue rule is the
   retry of the micro-op that filled them,
-- the slot's thread is redirected (``redir_valid``, any kind), or
+- the slot's thread is redirected (``redir_valid``, any kind),
+- the slot is taken over, or
 - for one entry alone, its tag is freed, or was allocated in the cycle
   before.
 
@@ -212,6 +227,17 @@ A free (``al_free_valid``, up to ``RL_SLOTS`` per cycle) invalidates the entry
 of its tag at the end of the cycle. Together with the lookup rule and the
 insert rule above, a stale tag never hits: not in the free cycle, not after
 it, and not after the tag is allocated again, until a new value is inserted.
+
+The allocator sends the free from a flop, a cycle after the count reaches
+zero. A result of the register in WB1 in the cycle the count reaches zero is
+then inserted and removed again by the free in the next cycle, and a lookup
+in that next cycle misses. A fill read in R0 of the cycle the count reaches
+zero arrives with the free and is dropped, and one read a cycle earlier is
+kept for a cycle and dropped by the free. The register is offered again from
+the cycle after the free and reaches the rename output no earlier than two
+cycles later, so the entry is gone before the tag is renamed again. The cache
+is also correct for a free in the cycle the count reaches zero, which is how
+it is tested as well.
 
 An allocation (``rn_alloc_valid``) also invalidates the entry of its tag, one
 cycle late, at the end of the cycle after the allocation, and an insert of the
@@ -253,6 +279,12 @@ Where events meet
      - Update in place, value and remaining uses replaced
    * - Fill into a slot that keeps fills, and the slot's release
      - Fill dropped. The release clears the slot at the end of the cycle
+   * - First attempt of a three-source micro-op in a slot that keeps fills
+     - Kept fills released, the new lanes taken, ``rc_err_fill`` in the next
+       cycle
+   * - Take-over and a redirect of the owner's thread
+     - As a take-over. The new lanes are dropped only for a redirect of their
+       own thread in the window
    * - Fill and redirect of its thread, in that cycle or one of the two
        before
      - Fill dropped
@@ -303,24 +335,32 @@ in both classes, and the integer cache ignores them.
      - Results to insert
    * - ``rn_use_valid``, ``rn_use_tag``
      - in
-     - RN2
+     - rename output
      - Use increments, ``RN_WIDTH x NUM_SRCS``
    * - ``rn_alloc_valid``, ``rn_alloc_tag``
      - in
-     - RN2
+     - rename output
      - Allocations
    * - ``al_free_valid``, ``al_free_tag``
      - in
      - any
-     - Frees
+     - Frees, registered in the allocator
    * - ``ra_fill_valid``, ``ra_fill_tag``, ``ra_fill_data``, ``ra_fill_tid``
      - in
      - R1
      - Replay fills (FP only)
+   * - ``ra_fill_first``
+     - in
+     - R1
+     - First attempt of a three-source micro-op per FP slot (FP only)
    * - ``redir_valid``
      - in
      - any
      - Redirect per thread, releases fills (FP only)
+   * - ``rc_err_fill``
+     - out
+     - R1+1
+     - A slot was taken over, from a flop (always low in the integer cache)
 
 Reset clears every valid bit of entries and fill entries, the slot threads,
 the remaining-use counts, the use table, the event stage, the redirect
@@ -351,9 +391,17 @@ The bound checker ``alp_rcache_sva`` holds these properties.
    * - ``a_rem_no_wrap``
      - Remaining uses never grow except by a write, so they never wrap
    * - ``a_fill_not_replaced``
-     - A valid fill entry is never written again, so insertion never takes it
+     - A valid fill entry is never written again outside a take-over, so
+       insertion never takes it
    * - ``a_fill_slot_free``
-     - A fill is taken only into a slot that keeps no fill
+     - A fill is taken only into a slot that keeps no fill or is taken over
+   * - ``a_fill_takeover_clears``
+     - A taken-over slot keeps no old fill past the cycle
+   * - ``a_takeover_when_held``
+     - A take-over happens exactly for a first attempt in a slot that keeps
+       fills
+   * - ``a_fill_error``, ``a_fill_error_cause``
+     - ``rc_err_fill`` follows every take-over and nothing else
    * - ``a_fill_not_freed``
      - A valid fill entry never holds a tag freed since it was written
    * - ``a_fill_freed_dropped``
@@ -377,12 +425,11 @@ The fill entries add a tag compare per fill entry to every lookup, beside
 the entry compares, and a small R1 decision per slot (release, take) that
 reads only flops, the served report and the fill lanes.
 
-We synthesized each instance alone for ASAP7 at the slow corner, with the
-unit constraints (2,500 ps clock, 500 ps on every unit input and output),
-using ``make synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=1
-SYNTH_THREADS=2 OUT=build`` and the same with ``BUILD=small``. The read-port
-arbiter's FP instances, which send the fills, were run the same way with
-``UNIT=alp_rdarb`` and are listed here too.
+We synthesized each instance alone for ASAP7 at the slow corner with the
+unit constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make
+synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=1 SYNTH_THREADS=2``, and
+the same for the integer instance and the small build. A separate ``OUT`` was
+given per instance, because the run folder is named by unit and build only.
 
 .. list-table::
    :header-rows: 1
@@ -391,34 +438,30 @@ arbiter's FP instances, which send the fills, were run the same way with
      - Cells
      - Setup slack, ideal clock
      - Setup slack, layout estimate
+   * - Cache, large integer
+     - 104,440
+     - -92.4 ps
+     - +18.5 ps
    * - Cache, large FP
-     - 53,587
-     - +308 ps
-     - +74 ps
+     - 53,592
+     - -20.1 ps
+     - -10.7 ps
+   * - Cache, small integer
+     - 26,813
+     - +91.5 ps
+     - +19.0 ps
    * - Cache, small FP
-     - 14,593
-     - +312 ps
-     - +132 ps
-   * - Arbiter, large FP
-     - 12,515
-     - +267 ps
-     - +27 ps
-   * - Arbiter, small FP
-     - 4,120
-     - +717 ps
-     - +635 ps
-   * - Cache, large integer (earlier RTL, before the fill entries)
-     - 104,721
-     - -83 ps
-     - +12 ps
+     - 14,681
+     - +77.4 ps
+     - +17.8 ps
 
-The worst path of the large FP cache runs from the WB1 tags through the
-use-table read to the remaining-use registers (ideal clock), and from the WB1
-tags through the victim choice to the entry value registers (layout
-estimate). The integer cache was not synthesized again for this change. Its
-row is from an earlier state of the RTL, in which it missed timing at the
-ideal-clock report on the same two kinds of path. The fill entries are tied
-off in the integer instance.
+Both large instances miss on ideal clocks. The integer cache's worst paths
+are the R0 lookup (``cs_rc_en`` and ``ra_rc_tag`` to ``rc_hit``, which ends
+in the arbiter's grant) and the victim list from the WB1 tags. The same
+runs of the tree before the take-over gave -61.8 ps (integer) and -22.8 ps
+(FP). The integer instance carries no take-over logic, and its worst path is
+the same lookup path in both runs, so the 30 ps between them is not a path
+that the change added. The miss is in the known-issues list.
 
 Verification
 ------------
@@ -470,13 +513,29 @@ serves the kept fills of a slot as a retry now and then.
      - FP only. A free in the fill cycle, a free of a kept fill with a lookup
        in the free cycle, the slot free again after the frees, an allocation
        of a kept tag, random traffic with many frees
+   * - ``fill_takeover``
+     - FP only. A first attempt into a free slot (no error), a retry into a
+       held slot (not kept, no error), a take-over with fills and without,
+       the old owner retrying after it, a first attempt in the cycle after
+       the owner's served retry (no error), a take-over in the cycle of the
+       owner's redirect with a lane freed in that cycle, take-overs in some
+       slots beside kept slots, random traffic with first attempts
+   * - ``free_registered``
+     - A result in WB1 in the cycle the count reaches zero with the free a
+       cycle later, a result in the free cycle, fills read before the free
+       and in flight at it, reallocation from the rename output register
+       four cycles after the free with the uses of its own group and of the
+       next, and random traffic with many frees
    * - ``reset_mid``
      - Reset under random traffic, lookups in the first cycle after reset
    * - ``random_base``, ``random_heavy``, ``random_churn``
      - Random traffic on fixed seeds, 5,000 cycles each
+   * - ``random_slot_rule``
+     - FP only. Random traffic with first attempts in held slots, 5,000
+       cycles
 
-All 22 cases (9 integer and 13 FP) pass in both builds with no assertion
-failure, on ``dv/unit/rcache/run.sh large`` and ``dv/unit/rcache/run.sh
-small``. The
+The model also predicts ``rc_err_fill`` in every cycle. All 26 cases (10
+integer and 16 FP) pass in both builds with no assertion failure, on
+``dv/unit/rcache/run.sh large`` and ``dv/unit/rcache/run.sh small``. The
 team simulator (see tools/) has not run this testbench, and no coverage was
-measured for it.
+measured for it here.

@@ -147,12 +147,20 @@ the value read in R1 and the slot's thread.
      - The arbiter drops the fill
    * - A free names the fill's tag in R1
      - The fill is presented, and the cache drops it
-   * - The slot keeps the fills of another micro-op
+   * - The slot keeps the fills of another micro-op, on a retry
      - The cache drops the fill, and the slot is replayed without one
+   * - The slot keeps the fills of another micro-op, on a first attempt
+     - The cache takes the slot over for the new fill and flags the error
    * - A redirect of the fill's thread, in R1 or the two cycles before
      - The cache drops the fill. A redirect releases the slot's kept fills
 
-The integer arbiter never fills, and its fill outputs are tied low.
+Beside the fills, ``ra_fill_first`` marks in R1 each FP slot that held the
+first attempt (``op_retry`` low) of a micro-op with all three operands
+requested. The cache checks it against the slot's fill entries to find a
+broken issue rule. It is registered with the fills, so the net leaves a flop.
+
+The integer arbiter never fills, and its fill outputs and ``ra_fill_first``
+are tied low.
 
 Bounded retry
 -------------
@@ -295,6 +303,14 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - out
      - R1
      - FP cache fills
+   * - ``ra_fill_first``
+     - out
+     - R1
+     - First attempt of a three-source micro-op, per FP slot
+   * - ``redir_valid``
+     - in
+     - any
+     - Redirect per thread, read only by the bound checker
    * - ``al_free_valid``, ``al_free_tag``
      - in
      - R0
@@ -330,38 +346,34 @@ end of R0, and the R1 select sees only registered controls.
 The fill cancel compares every free with every FP operand tag beside the
 grant, and the grant only picks which of those results a fill lane takes.
 
-We synthesized the arbiter alone for ASAP7 at the slow corner, with the unit
-constraints (2,500 ps clock, 500 ps on every unit input and output).
+We synthesized the arbiter alone for ASAP7 at the slow corner with the unit
+constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make synth-unit
+UNIT=alp_rdarb BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=2`` and the same with
+``IS_FP=1`` and ``BUILD=small``, each with its own ``OUT``.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Setup slack
      - Cells
-     - Worst path
+     - Setup slack, ideal clock
+     - Setup slack, layout estimate
    * - Large integer
-     - 126 ps
-     - 24,873
-     - ``op_tag`` through the WB1 match to an R1 event register
+     - 25,108
+     - +46.6 ps
+     - +4.4 ps
    * - Large FP
-     - 267 ps
-     - 12,515
-     - ``op_tag`` through the WB1 match to an R1 bypass register
+     - 13,045
+     - +57.8 ps
+     - +12.9 ps
    * - Small integer
-     - 463 ps
-     - 7,315
-     - ``op_tag`` through the lookups to an R1 event register
+     - 7,393
+     - +56.3 ps
+     - +11.3 ps
    * - Small FP
-     - 717 ps
-     - 4,120
-     - ``op_tag`` through the WB1 match to an R1 bypass register
-
-The FP rows were measured with ``make synth-unit UNIT=alp_rdarb BUILD=large
-PARAMS=IS_FP=1 SYNTH_THREADS=2 OUT=build`` (and ``BUILD=small``). The layout
-estimate of the same runs is +27 ps (large FP) and +635 ps (small FP), with
-the large FP worst path from ``op_tag`` through the grant to a fill valid
-register.
+     - 4,142
+     - +63.4 ps
+     - +28.8 ps
 
 Most of the large integer cells are the R1
 operand select (twelve 64-bit selects over sixteen bank ports, the WB1
@@ -395,6 +407,18 @@ releases its slot's fills as a redirect would.
 - ``split_squash`` drops three in ten replayed micro-ops instead of retrying
   them.
 - ``frees_racing_fills`` frees requested registers in R0 and R1.
+- ``slot_takeover`` breaks the issue rule on purpose: in three of ten cycles
+  a waiting retry steps aside for a new micro-op and retries later. The cache
+  model takes slots over as the cache does, and the case needs more than 20
+  take-overs and 50 fills.
+- ``redirect_retry`` retries one split micro-op of thread 0 in its slot two
+  cycles after each attempt while thread 0 is redirected in every cycle, for
+  six times the bound, and then without redirects. The cache model drops the
+  fills in the redirect window, so the micro-op is replayed far more often
+  than the bound, and it must be served within the bound once the redirects
+  stop, with no assertion failure.
+
+Every case also checks ``ra_fill_first`` against the model in every cycle.
 
 The bound checker ``alp_rdarb_sva`` holds these properties:
 
@@ -408,8 +432,11 @@ The bound checker ``alp_rdarb_sva`` holds these properties:
 - under the prompt retry assumption above, no micro-op takes more attempts
   than the bound, unless it broke the issue rule (a three-source micro-op
   presented in a slot while another three-source micro-op's replay waits
-  there). The checker sees no redirect, so it takes a wait with no retry for
-  32 cycles as squashed
+  there) or its slot was taken over between two of its attempts. An attempt
+  in the cycle of a redirect of its thread or the cycle after is not checked
+  and starts a new count, and so does the attempt after one whose R1 meets
+  such a redirect, because the cache keeps none of their fills. A wait with
+  no retry for 32 cycles is taken as squashed
 - a fill is never presented for a tag freed in R0, and always comes from a
   port read, and the integer arbiter never fills
 
@@ -418,10 +445,17 @@ Limits
 
 - The bound needs no redirect of the micro-op's thread from the cycle before
   its first attempt, because the cache drops fills of a thread redirected in
-  their cycle or the two before. The checker does not see redirects, so a
-  live micro-op presented in the cycle of a redirect of its thread or the
-  cycle after splits again and can take more attempts than the checked
-  bound, which the checker then reports. The unit testbench has no
-  redirects.
-- A micro-op that breaks the issue rule can find its slot's fill entries
-  kept and is then replayed without a fill, with no bound on its attempts.
+  their cycle or the two before. The checker restarts its count at such
+  attempts, so it does not report them.
+- A micro-op that breaks the issue rule takes its slot's fill entries over,
+  and the micro-op that held them has no bound on its attempts from then on.
+  A retry that finds the slot held by another micro-op is replayed without a
+  fill, with no bound either.
+
+We showed that the retry-bound assertion still fires when retried slots lose
+their priority. ``dv/sva/selftest.sh`` applies the deliberate test bugs of
+``dv/sva/faults.tsv`` to copies of the tree (here retried slots ranked below
+first attempts) and passes a row only if ``a_retry_bounded`` fails in the
+``bounded_retry`` case of that copy. It runs in ``make formal``. Both rows,
+integer and FP, pass. We also ran ``redirect_retry`` against the checker as
+it was before it saw redirects, and that checker fails it.
