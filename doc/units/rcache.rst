@@ -192,7 +192,8 @@ kept fills are released at the end of the cycle, the lanes of the new
 micro-op are taken under the other conditions above, and ``rc_err_fill``
 pulses in the next cycle. The control block keeps it as ``FILL_SLOT``. A
 slot is therefore held for at most one violation, and an owner retried in
-another slot no longer blocks its first slot until a redirect.
+another slot blocks its first slot only until the next three-source
+micro-op is presented there, not until a redirect.
 
 A slot's fill entries are released at the end of a cycle in which:
 
