@@ -85,6 +85,9 @@ logs of the programs in ``dv/tests/cases/programs``.
        ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``, ``dr11_fp3_fills``,
        ``dr11_fp3_fills_every_cycle``, ``dr11_fp3_fills_cache_off``,
        ``dr12_parked_redirect``
+   * - Timing change
+     - ``dr15_move_chains``, ``dr16_rn2_kills``, ``dr17_empty_bank_gating``,
+       ``read_after_wb``, ``stale_write_realloc``, ``err_fill_slot``
    * - Requirement corner cases
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
        ``corner_walk_other`` (large), ``corner_walk`` (small)
@@ -124,8 +127,9 @@ Checks and cover points
 Every top-level test checks each delivered operand against the model, the
 three invariants of the requirements (every register free, mapped or awaiting
 release exactly once, no reallocation at a nonzero count, no live value in a
-gated bank), a cycle watchdog, and the port timing of the interface
-specification. A directed test also fails when its cover points are not hit.
+gated bank), a cycle watchdog, the port timing of the interface
+specification, and the four-cycle limit on wake stalls (see the wake stall
+section). A directed test also fails when its cover points are not hit.
 The cover points are a replay, a move count saturation, a mispredict, a
 mispredict next to a saturated move, a read of a freed and reallocated tag, a
 full group of one thread during the other's walk, and an exception or flush.
@@ -178,8 +182,8 @@ follows the slot rule of the interface specification:
   until the owner is served, or until the cycle after a redirect of its
   thread squashes it. Micro-ops with fewer sources may use the slot meanwhile.
 
-The rule is on in every test (``--fp3-slot-rule 0`` turns it off), because
-it binds the issue side. With it off, ``dr5_move_loop_large`` moved a
+The rule is on in every test but ``err_fill_slot`` (``--fp3-slot-rule 0``
+turns it off), because it binds the issue side. With it off, ``dr5_move_loop_large`` moved a
 replayed three-source micro-op to the other FP slot, the first slot's fill
 entries stayed held, and the next one-bank three-source micro-op there was
 replayed until the retry-bound assertion stopped the run.
@@ -342,11 +346,9 @@ is presented, so its need is known.
   target result while the occupancy stays under half, and the large build
   caps the running thread at 64 micro-ops in flight for it
   (``--run-inflight``). The test fails when the target is missed.
-- Wake stall. A run of consecutive cycles in which a covered group's thread
-  has its rename ready low and a bank of a file the group writes is not on
-  (gated, waking, closing, retained or exiting). The longest run is the wake
-  stall figure, with a target of at most four cycles. The same wait with
-  every bank of the files on is printed as another rename wait.
+- Wake stall. See the wake stall section below. The longest run is printed by every test
+  (``POWER wake stall longest``), and the tests that measure power also print
+  it as a figure against the four-cycle target.
 
 .. list-table::
    :header-rows: 1
@@ -423,3 +425,167 @@ is presented, so its need is known.
      - Every wake of a gated bank answers a shortfall by the model's count,
        so a shortfall wakes only the banks it needs. The most banks of one
        file that start waking within one wake time is printed
+
+Wake stalls
+~~~~~~~~~~~
+
+A cycle counts as a wake stall when all of these hold, each taken from the
+ports and the model:
+
+- Rename takes no group in the cycle, and a thread has a group at the input
+  with its ``rn_in_ready`` low. The thread is not in a walk and had no
+  redirect in the four cycles before. A cycle in which the other thread's
+  group is accepted is not a stall.
+- The group in the first rename stage is the youngest group accepted and not
+  yet shown, of either thread. Output credit and the free checkpoints cover
+  it as for the rename rate above.
+- The model's free registers of each class it writes, in all banks and less
+  the destinations of the groups ahead of it, cover its destinations that are
+  not zero idioms, so a wait for registers is never taken for a wake stall.
+- In a class it writes, the offer falls short. The offered banks are those
+  with ``switch_en`` high and ``ret`` low whose ``iso`` is low or which are
+  waking or leaving retention. Their free registers capped at two per bank
+  are fewer than the group's destinations, or their free registers less the
+  destinations of the groups ahead are.
+- In that class a bank that is not offered (gated, closing, or retained) has
+  free registers, so a wake or an exit would cover the group.
+
+A register freed in the last three cycles is not counted, as above. A
+closing bank is offered as far as the ports show until its ``iso`` rises, so
+the first two cycles of an entry can hide a stall but never make one. Wait
+cycles that fail any other condition are printed as another rename wait.
+
+A run of more than four consecutive wake stall cycles fails the test. The
+limit holds in every top-level test whose acknowledges follow their enables
+within one cycle on both edges, which is the longest switch delay for the
+four-cycle wake. Tests with slower switches (``--ack-slow``,
+``--ack-transport``) print the figure and do not check it. The first wakes
+after each reset are not counted. The window is the number of cycles,
+counting the first cycle after reset as cycle 0, before ``switch_en`` of the
+first banks rises and rename can take a group (``--reset-window``, 18 by
+default, from the reset section of the interface specification). Stall cycles
+inside the window are printed apart.
+
+Timing change cases
+-------------------
+
+These directed tests follow the review of the timing change. Each runs on both
+builds, checks every operand and the rules above, and fails when a cover point
+it names is missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked beyond the rules above
+   * - ``dr15_move_chains``
+     - Move chains (``--gen move-chain``). A block writes x5 and moves it into
+       S-1 holding registers, so the root's count is S, then runs L groups
+       back to back with one link each. A link reads the link before
+       (``mv x12,x11``) or, in every other block, re-reads the root
+       (``mv x12,x5``), and every third block adds a second move onto the
+       link in the same group. S and L run over 3 to 6. Each chain group ends
+       with a branch, 15% mispredicted, whose wrong path piles moves onto x5.
+       The large build runs a branch-heavy second thread and tries thread 0
+       first 85% of the time (``--prefer0``), so chains stay back to back
+     - The model's count check of every move (eliminated only while the count
+       stays at or below 7, a real copy above). Chains of 3, 4, 5 and 6
+       groups, chains from root counts of 3, 4, 5 and 6, a re-reading chain, a
+       link not eliminated on a full count, a mispredict next to a saturated
+       move
+   * - ``dr16_rn2_kills``
+     - Eight phases (``--kill-phases``). Each starts with nothing in flight,
+       runs 250 cycles of a branch-heavy stream with half of the branches
+       mispredicted, resolutions within four cycles and exceptions, with
+       commits held, and ends with a flush of every thread
+     - The model's free registers equal their count before the phase, and a
+       free register probe (the leak check, run in the middle of the test)
+       finds every one of them offered by the block. At least 60 groups killed
+       two or more cycles after acceptance, eight probes
+   * - ``dr17_empty_bank_gating``
+     - GATE_DELAY 2 and GATE_HEADROOM 0, four logical registers per class
+       and no commit stalls, so few registers are live and banks empty and
+       gate often
+     - The gated-bank invariant (no live register in a bank with
+       ``switch_en`` low, and no new tag in a bank switched off or
+       retained). At least 20 groups whose last new tag is in a bank that
+       held no live register from the gating delay before the second rename
+       stage on
+   * - ``read_after_wb``
+     - Both register caches disabled, no hints, sources mostly from the last
+       three destinations. Each first attempt waits one, two or three cycles
+       after its last producer is accepted (``--read-age-aim``)
+     - At least 200 delivered reads without a hint at each of one, two and
+       three cycles after the producer's result was accepted, so the
+       writeback stage, the array write and the bank read are all crossed
+   * - ``stale_write_realloc``
+     - Two logical registers per class and latencies of 1 to 12 cycles, so a
+       micro-op often finishes before an older one that writes the same
+       register, and both commit in the cycle after the older result
+     - At least five registers freed one or two cycles after their result
+       was accepted, five of them allocated again and five read with the new
+       value
+
+The model eliminates a move exactly when the interface specification's count
+allows it, and a move left as a real copy is an error while that count fits.
+The count leaves out the releases of the cycle before the output. A design
+whose count check also leaves out earlier releases may turn more moves into
+real copies, never fewer, and ``--count-lag N`` accepts a real copy when the
+releases of the N cycles before the output would have been needed (1 by
+default).
+
+Broken FP slot rule
+~~~~~~~~~~~~~~~~~~~
+
+``err_fill_slot`` runs full groups of three-source FP micro-ops
+(``--gen fp3-bank``) with the FP cache disabled, and the issue model breaks
+the slot rule on purpose (``--fp3-breach 0.5``). At each chance an owner of
+fill entries is retried in another FP slot (large build), and a first-attempt
+three-source micro-op is issued in a slot whose entries another micro-op
+holds. An owner served in another slot still holds its first slot's entries
+until a redirect. First attempts wait four cycles after their last producer
+(``--issue-delay``).
+
+The micro-op that takes a slot's entries over becomes their owner for the
+harness, is retried in that slot, and ends the hold when it is served there.
+A retry in a slot that another micro-op holds gets no fill.
+
+The harness counts a breach only where the fill is sure. The owner's replayed
+attempt read three different tags of one bank without hints, each accepted
+at least four cycles before, from a bank that was on, with no tag that fill
+entries may hold and no other FP slot reading that bank. The breaching
+micro-op is a first attempt with three FP operands that need a lookup, in a
+later cycle, and the owner's thread had no redirect since the fill. The
+first such breach sets FILL_SLOT in the expected error status, and the test
+reads ERR_STATUS over APB at the end and expects exactly that. Every operand
+is still checked, the watchdog checks that the thread keeps making progress,
+and a micro-op may take up to 64 attempts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Option
+     - Test
+   * - Chains of 3 to 6 back-to-back groups, from root counts 3 to 6, a
+       re-reading chain, a saturated link
+     - ``--need-chains``
+     - ``dr15_move_chains``
+   * - Groups killed two or more cycles after acceptance, and probes
+     - ``--need-rn2-kills``, ``--need-free-probes``
+     - ``dr16_rn2_kills``
+   * - Last new tag of a group in a bank empty for the gating delay
+     - ``--need-empty-bank-last``
+     - ``dr17_empty_bank_gating``
+   * - Reads one, two and three cycles after the result
+     - ``--need-read-ages``
+     - ``read_after_wb``
+   * - Free one or two cycles after the result, reallocation, read of the new
+       value
+     - ``--need-stale-write``
+     - ``stale_write_realloc``
+   * - Sure breach of the slot rule, and (large) one in the cycle its owner is
+       retried in another slot
+     - ``--need-fp3-breach``, ``--need-fp3-breach-pair``
+     - ``err_fill_slot``

@@ -18,7 +18,7 @@ const uint32_t kUnmapped = 0x030;
 uint32_t counter(int n) { return 0x100 + 4 * n; }
 const uint32_t kIdValue = 0x414C5001;
 const uint32_t kCtrlReset = 0x3F;
-const uint32_t kErrAll = 0x1FF;
+const uint32_t kErrAll = 0x3FF;
 const int kCounters = 19;
 }  // namespace
 

@@ -23,6 +23,8 @@ AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const En
   for (int c = 0; c < 2; c++) {
     last_read_alloc_[c].assign(cfg->tag_space(), -1);
     alloc_cycle_[c].assign(cfg->tag_space(), -1);
+    stale_free_[c].assign(cfg->tag_space(), -1);
+    stale_alloc_[c].assign(cfg->tag_space(), -1);
   }
 }
 
@@ -125,7 +127,13 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   for (int c = 0; c < 2; c++) {
     std::fill(last_read_alloc_[c].begin(), last_read_alloc_[c].end(), -1);
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
+    std::fill(stale_free_[c].begin(), stale_free_[c].end(), -1);
+    std::fill(stale_alloc_[c].begin(), stale_alloc_[c].end(), -1);
+    bank_live_[c].clear();
   }
+  chain_tid_ = -1;
+  chain_len_ = 0;
+  for (int s = 0; s < 8; s++) fp3_sure_[s] = false;
 
   // assert the reset with a falling edge, as the flops reset asynchronously
   top_->rst_n = 1;
@@ -248,8 +256,20 @@ void AlpEnv::observe_rename() {
     x0_done_ |= u.x0_dst;
     third_done_ |= u.no_ckpt;
   }
+  // the last new tag of the group in a bank that held no live register for the whole gating delay
+  const long gate_delay = k_.power.gate_delay < 0 ? 64 : k_.power.gate_delay;
+  for (int s = W - 1; s >= 0; s--) {
+    const UopP& p = g.slots[s];
+    if (!p || !p->d.dst.valid || p->elim || !cfg_->tag_in_range(p->d.dst.fp, p->dst_tag)) continue;
+    const int c = p->d.dst.fp;
+    const int b = cfg_->bank_of(p->dst_tag);
+    if (!bank_live_[c].empty() && bank_live_[c][b] < cycle_ - 2 - gate_delay) stats_.empty_bank_last++;
+    break;
+  }
+  note_chain(tid, g, true);
   const long sat_before = model_.saturated_moves;
   model_.rename_group(cycle_, tid, g.slots);
+  note_chain(tid, g, false);
   if (model_.saturated_moves != sat_before) {
     last_sat_cycle_ = cycle_;
     // the saturating group was in the second rename stage while a mispredict was presented
@@ -264,6 +284,12 @@ void AlpEnv::observe_rename() {
     th.rob.push_back(p);
     if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag)) {
       alloc_cycle_[u.d.dst.fp][u.dst_tag] = cycle_;
+      long& freed = stale_free_[u.d.dst.fp][u.dst_tag];
+      if (freed >= 0) {
+        stats_.stale_reallocs++;
+        stale_alloc_[u.d.dst.fp][u.dst_tag] = cycle_;
+        freed = -1;
+      }
       power_.on_alloc(cycle_, u.d.dst.fp, u.dst_tag);
       // the stalled thread's first destination after the stall starts is the missing load
       if (miss_pending_ && stall_on_ && tid == k_.power.lm_thread) {
@@ -381,6 +407,15 @@ void AlpEnv::observe_data() {
         const bool dv = sr.cls ? get_field(top_->op_fp_data_valid, idx, 1) : get_field(top_->op_int_data_valid, idx, 1);
         const uint64_t expect = op.tag == cfg_->zero_tag ? 0 : sr.u->src_value[op.k];
         stats_.operands_checked++;
+        if (op.tag != cfg_->zero_tag && op.hint == 0) {
+          const long age = rec->cycle - op.producer_wb;
+          if (age >= 1 && age <= 3) stats_.read_age[age]++;
+          long& stale = stale_alloc_[sr.cls][op.tag];
+          if (stale >= 0) {
+            stats_.stale_rereads++;
+            stale = -1;
+          }
+        }
         if (!dv) {
           fail(std::string(sr.cls ? "FP" : "integer") + " operand " + std::to_string(idx) + " of seq " +
                std::to_string(sr.u->seq) + " not delivered");
@@ -574,6 +609,7 @@ void AlpEnv::drive_redirects_and_commits() {
     b->resolved = true;
     stats_.mispredicts++;
     last_mispredict_cycle_ = cycle_;
+    for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
     // cover: a killed group whose moves would saturate a count
     for (auto& g : th.accepted) {
       std::map<int, int> extra;
@@ -659,6 +695,7 @@ void AlpEnv::drive_redirects_and_commits() {
     redirect_kind_[t] = rng_() & 1 ? 1 : 2;
     redirect_ckpt_[t] = 0;
     stats_.exceptions++;
+    for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
     squash_thread(t, 0, true);
     th.pos = restart;
     th.ended = false;
@@ -824,7 +861,10 @@ void AlpEnv::drive_decode() {
   for (int t = 0; t < k_.threads; t++)
     if (!decode_capped(t)) order.push_back(t);
   if (order.empty()) return;
-  if (order.size() == 2 && (rng_() & 1)) std::swap(order[0], order[1]);
+  if (order.size() == 2) {
+    const bool swap = k_.prefer0 == 0.5 ? (rng_() & 1) != 0 : !chance(k_.prefer0);
+    if (swap) std::swap(order[0], order[1]);
+  }
   int pick = -1;
   for (int t : order)
     if (rdy_[t]) {
@@ -954,10 +994,27 @@ void AlpEnv::drive_issue() {
       if (ok) ops[cls].push_back(op);
     }
     if (!ok) continue;
+    // first attempts aimed at one, two or three cycles after the last producer was accepted, or held for a delay
+    if ((k_.read_age_aim || k_.issue_delay > 0) && u.attempts == 0) {
+      long last = -1;
+      for (int c = 0; c < 2; c++)
+        for (auto& op : ops[c])
+          if (op.tag != cfg_->zero_tag && op.hint == 0) last = std::max(last, op.producer_wb);
+      if (last >= 0) {
+        if (u.read_age == 0) u.read_age = k_.read_age_aim ? rnd(1, 3) : k_.issue_delay;
+        if (cycle_ - last < u.read_age) continue;
+      }
+    }
     int need[2];
     for (int c = 0; c < 2; c++) need[c] = (static_cast<int>(ops[c].size()) + cfg_->rd_ops[c] - 1) / cfg_->rd_ops[c];
     if (need[0] > free_slots[0] || need[1] > free_slots[1]) continue;
-    const int fp3_slot = k_.fp3_slot_rule ? fp3_pick_slot(p, static_cast<int>(ops[1].size()), taken[1], held[1]) : -1;
+    int fp3_slot = k_.fp3_slot_rule || k_.fp3_breach > 0
+                       ? fp3_pick_slot(p, static_cast<int>(ops[1].size()), taken[1], held[1])
+                       : -1;
+    if (k_.fp3_breach > 0 && need[1] == 1 && ops[1].size() == 3) {
+      const int breach = fp3_breach_slot(p, taken[1]);
+      if (breach != -1) fp3_slot = breach;
+    }
     if (fp3_slot == -2) continue;
 
     if (need[0] + need[1] == 0) {
@@ -1011,6 +1068,7 @@ void AlpEnv::drive_issue() {
             clean = false;
         sr.u = p;
         for (std::size_t j = i; j < ops[c].size() && j < i + per; j++) sr.ops.push_back(ops[c][j]);
+        if (c == 1 && sr.ops.size() == 3) sr.fp3_sure = fp3_sure_fill(sr);
         free_slots[c]--;
         rec.slots.push_back(sr);
       }
@@ -1029,6 +1087,8 @@ void AlpEnv::drive_issue() {
     u.last_slots[1] = slots_now[1];
     if (k_.fp3_slot_rule && need[1] == 1) fp3_on_attempt(p, ops[1], __builtin_ctzll(slots_now[1]), clean, same);
   }
+
+  if (k_.fp3_breach > 0) fp3_note_breaches(rec);
 
   // drive the ports and collect figures
   for (auto& sr : rec.slots) {
@@ -1360,13 +1420,21 @@ bool AlpEnv::step() {
   if (!accepted_results_.empty())
     exec_.erase(std::remove_if(exec_.begin(), exec_.end(), [](const UopP& p) { return p->wb_cycle >= 0 || p->squashed; }),
                 exec_.end());
+  auto written = [this](int cls, int tag) {
+    return cfg_->tag_in_range(cls, tag) ? model_.reg(cls, tag).written : -1L;
+  };
   for (auto& u : commits_now_) {
     stats_.commits++;
-    if (u->d.dst.valid) model_.commit(cycle_, u->tid, *u);
+    if (!u->d.dst.valid) continue;
+    const long w = written(u->d.dst.fp, u->prev_tag);
+    model_.commit(cycle_, u->tid, *u);
+    note_release(u->d.dst.fp, u->prev_tag, w);
   }
   for (auto& u : squashes_now_) {
     stats_.squashes++;
+    const long w = written(u->d.dst.fp, u->dst_tag);
     model_.squash(cycle_, *u);
+    note_release(u->d.dst.fp, u->dst_tag, w);
   }
   for (int t = 0; t < k_.threads; t++) {
     if (!redirect_[t]) continue;
@@ -1411,6 +1479,7 @@ bool AlpEnv::step() {
   // port checks of the power manager, after this cycle's allocations and releases reach the model
   power_.sample(cycle_, false, get_field(top_->lm_stall, 0, cfg_->num_threads));
   note_wait();
+  note_bank_live();
   if (stall_on_) last_progress_ = cycle_;
 
   if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
@@ -1504,7 +1573,9 @@ bool AlpEnv::run(long cycles) {
   const long end = cycle_ + cycles;
   measuring_ = true;
   traffic_start_ = cycle_;
-  while (cycle_ < end) {
+  for (int i = 0; i < k_.kill_phases; i++)
+    if (!kill_phase()) return false;
+  while (cycle_ < end && k_.kill_phases == 0) {
     if (!step()) return false;
     // file streams that have ended
     bool ended = true;

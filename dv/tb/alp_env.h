@@ -81,6 +81,13 @@ struct EnvKnobs {
   int wb_bunch = 0;              // results of one bank held back and sent together, 0 off
   long wb_bunch_wait = 64;       // longest hold of a bunched result, cycles
   double thread_fp[2] = {-1, -1}; // FP destination share of one thread, stream and wrong paths, -1 for the defaults
+  // directed cases
+  int kill_phases = 0;           // phases of redirects with commits held, each followed by a free register probe
+  long kill_phase_cycles = 300;
+  bool read_age_aim = false;     // first attempts aimed at one, two or three cycles after the last producer
+  int issue_delay = 0;           // first attempts held until this many cycles after the last producer
+  double prefer0 = 0.5;          // chance that decode tries thread 0 first
+  double fp3_breach = 0.0;       // chance that the issue model breaks the three-source slot rule on purpose
 };
 
 struct EnvStats {
@@ -144,6 +151,23 @@ struct EnvStats {
   long rename_counted_cycles = 0;  // a group waits while credit, checkpoints and free registers cover it
   long rename_counted_uops = 0;    // micro-ops accepted in those cycles
   long rename_counted_ready_low = 0;
+  // move chains across back-to-back groups
+  long chain_reach[8] = {};      // chains that reached this many groups
+  long chain_start[8] = {};      // chains of three groups or more by the root's count before the first link
+  long chain_reread = 0;         // ... that re-read the same source register
+  long chain_saturated = 0;      // links not eliminated because the count was full
+  // redirects
+  long rn2_kills = 0;            // groups killed two or more cycles after acceptance
+  long free_probes = 0;          // free register probes after a phase of redirects
+  // power and writeback corners
+  long empty_bank_last = 0;      // last new tag of a group in a bank empty for the whole gating delay
+  long read_age[4] = {};         // reads without a hint one, two and three cycles after the producer was accepted
+  long stale_frees = 0;          // registers freed one or two cycles after their result was accepted
+  long stale_reallocs = 0;       // ... allocated again
+  long stale_rereads = 0;        // ... and read with the new value
+  // broken three-source slot rule
+  long fp3_breaches = 0;         // first attempts in a slot that surely holds fill entries of another micro-op
+  long fp3_breach_pairs = 0;     // ... in the cycle the owner is retried in another slot
 };
 
 class AlpEnv {
@@ -220,6 +244,7 @@ class AlpEnv {
     UopP u;
     std::vector<Operand> ops;
     bool replayed = false;
+    bool fp3_sure = false;       // three reads of one bank that surely need three ports
   };
   struct IssueRec {
     long cycle;
@@ -261,6 +286,11 @@ class AlpEnv {
   int rnd(int lo, int hi) { return lo >= hi ? lo : lo + static_cast<int>(rng_() % (hi - lo + 1)); }
   bool work_left() const;
   bool leak_check();
+  bool kill_phase();
+  bool free_probe();
+  void note_chain(int tid, const Thread::Group& g, bool before);
+  void note_bank_live();
+  void note_release(int cls, int tag, long written);
   // long-miss stall and power policy traffic
   void update_stall();
   void end_stall();
@@ -282,8 +312,12 @@ class AlpEnv {
   void fp3_on_attempt(const UopP& p, const std::vector<Operand>& fp_ops, int slot, bool clean, bool timed);
   void fp3_on_replay(const UopP& p, const IssueRec& rec);
   void fp3_on_served(const UopP& p);
+  int fp3_breach_slot(const UopP& p, uint64_t taken);
+  bool fp3_sure_fill(const SlotRec& sr) const;
+  void fp3_note_breaches(IssueRec& rec);
   bool group_covered(int tid, bool* need);
   void note_group_wait();
+  bool wake_blame();
   void queue_power_counters();
 
   VerilatedContext* ctx_;
@@ -362,7 +396,7 @@ class AlpEnv {
   uint32_t power_counters_[5] = {0, 0, 0, 0, 0};
   bool group_waits_[2] = {false, false};  // this cycle, before the edge
   bool group_cover_[2] = {false, false};
-  bool group_need_[2][2] = {{false, false}, {false, false}};
+  bool group_need_[2][2] = {{false, false}, {false, false}};  // classes the waiting group writes
   bool rename_counted_ = false;
   int power_ack_resets_done_ = 0;
   int bunch_bank_[2] = {0, 0};
@@ -408,7 +442,24 @@ class AlpEnv {
   long park_phase_start_ = 0;
   int parked_run_ = 0;
   bool parked_now_ = false;
+  // move chains
+  int chain_tid_ = -1;
+  long chain_cycle_ = -10;
+  int chain_src_ = -1;           // logical source and destination of the last link
+  int chain_dst_ = -1;
+  int chain_len_ = 0;
+  int chain_mode_ = 0;           // 0 not known, 1 each link reads the one before, 2 each re-reads the same source
+  int chain_link_ = -1;          // slot of the link in the group being shown
+  int chain_count_ = 0;          // root's count before the first link
+  // banks, last cycle with a live register
+  std::vector<long> bank_live_[2];
+  // registers freed just after their result, and allocated again
+  std::vector<long> stale_free_[2];
+  std::vector<long> stale_alloc_[2];
   // three-source FP slot rule
+  bool fp3_sure_[8] = {};        // the owner's replay surely took the slot's fill entries
+  long fp3_fill_at_[8] = {};     // cycle of that replay
+  std::vector<int> fp3_maybe_[8];  // tags that the slot's fill entries may hold
   UopP fp3_owner_[8];
   long fp3_free_at_[8] = {};
   long fp3_served_at_[8] = {-10, -10, -10, -10, -10, -10, -10, -10};

@@ -37,7 +37,7 @@ int AlpModel::free_regs(int cls) const {
 }
 
 void AlpModel::note_dec(long cycle, Reg& r) {
-  const int slot = cycle & 1;
+  const int slot = cycle & 3;
   if (r.dec_cycle[slot] != cycle) {
     r.dec_cycle[slot] = cycle;
     r.dec_count[slot] = 0;
@@ -126,10 +126,14 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
           // count at the second rename stage: releases of the cycle before the output are not yet in it
           const Reg& reg = regs_[cls][src];
           int late = 0;
-          for (int i = 0; i < 2; i++)
+          int lagged = 0;
+          for (int i = 0; i < 4; i++) {
             if (reg.dec_cycle[i] == cycle - 1) late += reg.dec_count[i];
+            if (reg.dec_cycle[i] >= cycle - count_lag && reg.dec_cycle[i] <= cycle - 1) lagged += reg.dec_count[i];
+          }
           const int seen = reg.count + late;
           const bool fits = seen + 1 <= cfg_->count_max;
+          const bool may_copy = reg.count + lagged + 1 > cfg_->count_max;
           if (u.elim) {
             ordinary = false;
             if (u.dst_tag != src)
@@ -141,7 +145,7 @@ int AlpModel::rename_group(long cycle, int tid, std::vector<UopP>& slots) {
             else
               eliminated_moves++;
           } else {
-            if (fits)
+            if (fits && !may_copy)
               error(cycle, where + "move not eliminated, count of tag " + tag_str(src) + " is " +
                                std::to_string(seen) + " at the second rename stage");
             saturated_moves++;

@@ -17,8 +17,8 @@ class AlpModel {
     long written = -1;  // cycle its result was accepted, -1 without a value
     uint64_t value = 0;
     long freed = -1000;  // cycle its count reached zero
-    long dec_cycle[2] = {-1, -1};
-    int dec_count[2] = {0, 0};
+    long dec_cycle[4] = {-1, -1, -1, -1};  // releases of the last four cycles
+    int dec_count[4] = {0, 0, 0, 0};
     UopP producer;
     int owner = 0;  // thread that allocated it
   };
@@ -36,6 +36,8 @@ class AlpModel {
   // Policy seen by the rename stage
   bool move_en = true;
   bool zero_en = true;
+  // Cycles before the output whose releases the count check may leave out, so a move may stay a real copy
+  int count_lag = 1;
 
   // Checks a renamed group and applies it. Returns the number of errors found.
   int rename_group(long cycle, int tid, std::vector<UopP>& slots);

@@ -416,21 +416,16 @@ void AlpPower::on_read(long cycle, int cls, int tag) {
   last_read_[cls][cfg_->bank_of(tag)] = cycle;
 }
 
-// a bank that rename can be waiting on: gated, waking, or leaving retention
-void AlpPower::on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst) {
-  (void)cycle;
-  bool blamed = false;
-  for (int c = 0; c < 2 && waiting; c++) {
-    if (!(c ? fp_dst : int_dst)) continue;
-    for (int b = 0; b < cfg_->num_banks; b++) {
-      const bool en = cur_.en[c] >> b & 1, iso = cur_.iso[c] >> b & 1;
-      if (!en || (iso && trans_[c][b] != NONE)) blamed = true;
-    }
-  }
-  if (waiting && blamed) {
+// A run of blamed cycles longer than the limit fails the test once
+void AlpPower::on_wait(long cycle, bool waiting, bool blamed, bool counted) {
+  if (blamed && !counted) s_.wake_stall_window++;
+  if (blamed && counted) {
     wait_run_++;
     s_.wake_stall_cycles++;
     s_.wake_stall_max = std::max(s_.wake_stall_max, wait_run_);
+    if (k_.wake_stall_limit > 0 && wait_run_ == k_.wake_stall_limit + 1)
+      fail("wake stall of more than " + std::to_string(k_.wake_stall_limit) + " cycles, from cycle " +
+           std::to_string(cycle - wait_run_ + 1));
   } else {
     wait_run_ = 0;
   }
@@ -440,6 +435,11 @@ void AlpPower::on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst) {
   } else {
     other_run_ = 0;
   }
+}
+
+bool AlpPower::offered(int cls, int bank) const {
+  const bool en = cur_.en[cls] >> bank & 1, iso = cur_.iso[cls] >> bank & 1, ret = cur_.ret[cls] >> bank & 1;
+  return en && !ret && (!iso || trans_[cls][bank] != NONE);
 }
 
 void AlpPower::policy(long cycle, bool gate_en, bool ret_en) {
@@ -644,8 +644,10 @@ void AlpPower::report(const std::string& build) const {
               "retention entries %ld\n",
               s_.wakes, s_.wakes_fast, s_.wake_max_fast, s_.wake_max_slow, s_.exits, s_.exit_max, s_.gate_entries,
               s_.ret_entries);
-  std::printf("POWER wake stall longest %d cycles (%ld in all), other rename wait longest %d\n", s_.wake_stall_max,
-              s_.wake_stall_cycles, s_.other_stall_max);
+  std::printf("POWER wake stall longest %d cycles (%ld in all, %ld in reset windows), other rename wait longest %d, "
+              "limit %s\n",
+              s_.wake_stall_max, s_.wake_stall_cycles, s_.wake_stall_window, s_.other_stall_max,
+              k_.wake_stall_limit > 0 ? std::to_string(k_.wake_stall_limit).c_str() : "not checked");
   std::printf("COVER forced_alloc %ld alloc_ack_low %ld wake_results %ld ret_results %ld entry_results %ld "
               "burst_results %ld entry_reads %ld on_ack_low %ld toggles_gated %ld toggles_retained %ld resets_gated %ld "
               "resets_waking %ld resets_retained %ld state_reads %ld\n",

@@ -47,6 +47,8 @@ struct PowerKnobs {
   int ack_transport = 0;         // switch follows every enable change after this many cycles, 0 for the default
   bool check_wakes = false;      // every wake of a gated bank answers a shortfall
   int reset_ack_resets = 0;      // resets taken while a switch acknowledge lags its enable
+  int wake_stall_limit = 4;      // longest wake stall allowed, 0 for no check
+  long reset_window = 18;        // cycles after reset in which rename waits for the first wakes
 };
 
 // FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE
@@ -72,8 +74,9 @@ struct PowerStats {
   int exit_max = 0;
   long gate_entries = 0;
   long ret_entries = 0;
-  int wake_stall_max = 0;        // longest rename wait blamed on a bank that is not on
+  int wake_stall_max = 0;        // longest wake stall, outside the reset windows
   long wake_stall_cycles = 0;
+  long wake_stall_window = 0;    // wake stall cycles inside the reset windows, not checked
   int other_stall_max = 0;       // same wait with every bank of the file on
   long forced_allocs = 0;        // allocation into a bank gated just before, powered banks short
   long alloc_ack_low = 0;        // allocation into a bank whose acknowledge is still low
@@ -120,8 +123,10 @@ class AlpPower {
   void on_read(long cycle, int cls, int tag);
   long last_access(int cls, int bank) const { return std::max(last_result_[cls][bank], last_read_[cls][bank]); }
   long last_read(int cls, int bank) const { return last_read_[cls][bank]; }
-  // A group waits at the input while registers, credit and checkpoints allow; classes it writes
-  void on_wait(long cycle, bool waiting, bool int_dst, bool fp_dst);
+  // A group waits at the input; blamed when the wait is a wake stall, counted outside the reset window
+  void on_wait(long cycle, bool waiting, bool blamed, bool counted);
+  // The bank is offered for allocation as far as the ports show: on, waking or leaving retention
+  bool offered(int cls, int bank) const;
 
   // Windows and policy
   void window(bool on) { in_window_ = on; }

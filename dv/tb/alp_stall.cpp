@@ -295,28 +295,6 @@ void AlpEnv::note_group_wait() {
     if (th.walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4 || redirect_[t]) continue;
     group_cover_[t] = group_covered(t, group_need_[t]);
     if (!group_cover_[t]) continue;
-    // a wait is put on the power state only for a class whose banks that are on fall short of the group
-    for (int c = 0; c < 2; c++) {
-      if (!group_need_[t][c]) continue;
-      const uint64_t on = power_.en(c) & ~power_.iso(c);
-      int want = 0;
-      for (auto& p : th.pending)
-        if (p && p->d.dst.valid && p->d.dst.fp == c && !(p->d.zero && model_.zero_en)) want++;
-      if (!th.has_pending) want = cfg_->rn_width;
-      int free_on = 0;
-      int capacity = 0;
-      for (int b = 0; b < cfg_->num_banks; b++) {
-        if (!(on >> b & 1)) continue;
-        int n = 0;
-        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
-          const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
-          n += r.count == 0 && r.freed <= cycle_ - 3;
-        }
-        free_on += n;
-        capacity += std::min(n, 2);
-      }
-      group_need_[t][c] = free_on < want || capacity < want;
-    }
     covered_any = true;
     covered_ready |= rdy_[t] != 0;
   }
@@ -352,17 +330,118 @@ void AlpEnv::note_group_wait() {
   }
 }
 
-// After the edge: a covered group whose thread's ready is low, blamed on a bank that is not on
+// After the edge: a covered group whose thread's ready is low, and whether the wait is a wake stall
 void AlpEnv::note_wait() {
   bool waiting = false;
-  bool need[2] = {false, false};
+  for (int t = 0; t < k_.threads; t++)
+    if (group_waits_[t] && group_cover_[t] && !rdy_[t]) waiting = true;
+  const bool blamed = wake_blame();
+  // the first wakes after a reset are not counted
+  const bool counted = since_reset_ - 1 >= k_.power.reset_window;
+  power_.on_wait(cycle_, waiting || blamed, blamed, counted);
+}
+
+// WAKE STALL BLAME
+// A cycle is a wake stall when rename takes no group, a thread has a group at
+// the input and its ready low, and the group in the first rename stage waits
+// only because the offer falls short of its destinations in a class while a
+// bank of that class that is not offered has free registers. The group in the
+// first rename stage is the youngest one accepted and not yet shown. Nothing
+// else may hold it: no walk or recent redirect of the waiting thread, credit
+// and checkpoints enough, and the model's free registers in the whole file
+// enough. Free registers are the model's, per bank, freed at least three
+// cycles before, less the destinations of the groups ahead of it. The offered
+// banks are those on, waking or leaving retention at the ports.
+bool AlpEnv::wake_blame() {
+  // rename takes no group in this cycle
+  const int p = presented_tid_;
+  if (p >= 0 && rdy_[p] && !redirect_[p]) return false;
+  bool waiting = false;
   for (int t = 0; t < k_.threads; t++) {
-    if (!group_waits_[t] || !group_cover_[t] || rdy_[t]) continue;
+    if (!group_waits_[t] || rdy_[t]) continue;
+    if (threads_[t].walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4 || redirect_[t]) continue;
     waiting = true;
-    need[0] |= group_need_[t][0];
-    need[1] |= group_need_[t][1];
   }
-  power_.on_wait(cycle_, waiting, need[0], need[1]);
+  if (!waiting) return false;
+
+  const Thread::Group* group = nullptr;
+  int owner = -1;
+  int groups = 0;
+  for (int t = 0; t < 2; t++)
+    for (auto& g : threads_[t].accepted) {
+      if (g.accept_cycle >= cycle_) continue;
+      groups++;
+      if (!group || g.accept_cycle > group->accept_cycle) {
+        group = &g;
+        owner = t;
+      }
+    }
+  if (!group) return false;
+
+  int want[2] = {0, 0};
+  int branches = 0;
+  for (auto& p : group->slots) {
+    if (!p) continue;
+    if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) want[p->d.dst.fp]++;
+    branches += p->d.branch;
+  }
+  int ahead_dst[2] = {0, 0};
+  int ahead_branches[2] = {0, 0};
+  for (int t = 0; t < 2; t++)
+    for (auto& g : threads_[t].accepted) {
+      if (&g == group || g.accept_cycle >= cycle_) continue;
+      for (auto& p : g.slots) {
+        if (!p) continue;
+        ahead_branches[t] += p->d.branch;
+        if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) ahead_dst[p->d.dst.fp]++;
+      }
+    }
+
+  // credit and checkpoints
+  if (credit_granted_ - groups_since_reset_ - groups < 0) return false;
+  int held = model_.live_ckpts(0) + model_.live_ckpts(1) + ahead_branches[0] + ahead_branches[1];
+  int keep = 0;
+  if (k_.threads == 2) {
+    const int other = 1 - owner;
+    keep = std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(other) - ahead_branches[other]);
+  }
+  if (cfg_->num_ckpts - held - keep < branches) return false;
+
+  // registers of the file, then the offer
+  bool blamed = false;
+  for (int c = 0; c < 2; c++) {
+    if (!want[c]) continue;
+    int total = 0;
+    int capacity = 0;
+    int offered = 0;
+    bool usable = false;
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      int n = 0;
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+        n += r.count == 0 && r.freed <= cycle_ - 3;
+      }
+      total += n;
+      if (power_.offered(c, b)) {
+        capacity += std::min(n, 2);
+        offered += n;
+      } else if (n > 0) {
+        usable = true;
+      }
+    }
+    if (total - ahead_dst[c] < want[c]) return false;
+    const bool short_offer = capacity < want[c] || offered - ahead_dst[c] < want[c];
+    if (short_offer && usable) blamed = true;
+    if (k_.trace && short_offer) {
+      std::printf("TRACE %ld %s offer short: need %d capacity %d offered free %d ahead %d file free %d, %s, in rename",
+                  cycle_, c ? "FP" : "integer", want[c], capacity, offered, ahead_dst[c], total,
+                  usable ? "a bank not offered has free registers" : "every bank with free registers offered");
+      for (int t = 0; t < 2; t++)
+        for (auto& g : threads_[t].accepted) std::printf(" %d@%ld", t, g.accept_cycle);
+      std::printf("\n");
+    }
+  }
+  return blamed;
 }
 
 // AIMED RESULT BURSTS

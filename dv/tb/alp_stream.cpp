@@ -145,7 +145,12 @@ bool UopStream::at(long pos, UopDesc& out) {
     out = ops_[pos];
     return true;
   }
-  while (pos >= static_cast<long>(ops_.size())) generate_one();
+  while (pos >= static_cast<long>(ops_.size())) {
+    if (kind_ == MOVE_CHAIN)
+      chain_block();
+    else
+      generate_one();
+  }
   out = ops_[pos];
   return true;
 }
@@ -342,6 +347,76 @@ void UopStream::generate_one() {
       d.value = toy_alu(pos, d.dst.index(), sv);
   }
   push(d);
+}
+
+// MOVE CHAINS
+// One block per call, laid out by group: x5 is written and then moved into S-1
+// holding registers (x21 up), so its count reaches S; a group of fillers
+// follows; then L back-to-back groups each carry one link, mv x(11+j), x(10+j)
+// from the link before, or mv x(11+j), x5 when the block re-reads the root. Every
+// third block adds a second move onto the link in the same group. S and L run
+// over 3 to 6. A branch ends each chain group, so a mispredict restarts at a
+// group boundary and the layout holds.
+void UopStream::chain_block() {
+  const int width = std::max(2, knobs_.group_width);
+  const long block = phase_++;
+  const int start = 3 + static_cast<int>((block / 2) % 4);
+  const int links = 3 + static_cast<int>((block / 8) % 4);
+  const bool reread = block % 2 == 1;
+  const bool pair = block % 3 == 0;
+  auto reg = [](int num) {
+    Lreg r;
+    r.valid = true;
+    r.num = num;
+    return r;
+  };
+  auto value_of = [&](const Lreg& r) -> uint64_t { return r.valid && (r.fp || r.num) ? arch_[r.index()] : 0; };
+  auto emit = [&](UopDesc d) {
+    uint64_t sv[3];
+    for (int k = 0; k < 3; k++) sv[k] = value_of(d.src[k]);
+    if (d.dst.valid) d.value = d.move ? sv[0] : toy_alu(ops_.size(), d.dst.index(), sv);
+    push(d);
+  };
+  auto filler = [&]() {
+    UopDesc d;
+    d.dst = reg(1 + static_cast<int>(rng_() % 4));
+    d.src[0] = reg(1 + static_cast<int>(rng_() % 4));
+    d.src[1] = reg(1 + static_cast<int>(rng_() % 4));
+    emit(d);
+  };
+  auto branch = [&]() {
+    UopDesc d;
+    d.branch = true;
+    d.src[0] = reg(1 + static_cast<int>(rng_() % 4));
+    emit(d);
+  };
+  auto move = [&](int dst, int src) {
+    UopDesc d;
+    d.move = true;
+    d.dst = reg(dst);
+    d.src[0] = reg(src);
+    emit(d);
+  };
+  auto pad = [&]() {
+    while (ops_.size() % width) filler();
+  };
+
+  // root and its holding references
+  UopDesc root;
+  root.dst = reg(5);
+  root.src[0] = reg(1 + static_cast<int>(rng_() % 4));
+  emit(root);
+  for (int i = 1; i < start; i++) move(20 + i, 5);
+  pad();
+  for (int i = 0; i < width; i++) filler();
+
+  // the chain
+  for (int j = 1; j <= links; j++) {
+    move(10 + j, reread ? 5 : (j == 1 ? 5 : 9 + j));
+    if (pair) move(25 + j, 10 + j);
+    while (static_cast<int>(ops_.size() % width) < width - 1) filler();
+    branch();
+  }
 }
 
 UopDesc wrong_path_uop(std::mt19937_64& rng, const MixKnobs& knobs, const uint64_t* values) {

@@ -30,7 +30,7 @@ uint64_t toy_alu(uint64_t pos, int dst, const uint64_t* src);
 // Micro-op stream of one thread, from a file or generated on demand
 class UopStream {
  public:
-  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY, FP3_BANK };
+  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY, FP3_BANK, MOVE_CHAIN };
 
   UopStream() {}
   bool open_file(const std::string& path, std::string& err);
@@ -42,6 +42,7 @@ class UopStream {
 
  private:
   void generate_one();
+  void chain_block();
   void push(const UopDesc& d);
   Lreg pick_src(int fp);
   Lreg pick_dst(int fp);

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -104,6 +105,10 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
     p.ack_rise_min = p.ack_rise_max = p.ack_transport;
     p.ack_fall_min = p.ack_fall_max = p.ack_transport;
   }
+  // The four-cycle wake stall limit holds for switches within the interface's delay, outside the reset windows
+  p.reset_window = static_cast<long>(o.num("reset-window", p.reset_window));
+  p.wake_stall_limit = static_cast<int>(o.num("wake-stall-limit", p.wake_stall_limit));
+  if (p.ack_rise_max > 1 || p.ack_fall_max > 1) p.wake_stall_limit = 0;
   // --mix-fp0 and --mix-fp1 set the FP destination share of one thread, its wrong paths included
   for (int t = 0; t < 2; t++) k.thread_fp[t] = o.num("mix-fp" + std::to_string(t), -1);
   k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
@@ -122,6 +127,14 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   // every test; only a test of the rule's breach turns it off.
   k.fp3_slot_rule = o.num("fp3-slot-rule", 1) != 0;
   k.fp3_bound = static_cast<int>(o.num("fp3-bound", k.fp3_bound));
+  k.fp3_breach = o.num("fp3-breach", k.fp3_breach);
+  if (k.fp3_breach > 0) k.fp3_slot_rule = false;
+  // directed cases
+  k.kill_phases = static_cast<int>(o.num("kill-phases", k.kill_phases));
+  k.kill_phase_cycles = static_cast<long>(o.num("kill-phase-cycles", k.kill_phase_cycles));
+  k.read_age_aim = o.num("read-age-aim", 0) != 0;
+  k.issue_delay = static_cast<int>(o.num("issue-delay", k.issue_delay));
+  k.prefer0 = o.num("prefer0", k.prefer0);
   k.watchdog = static_cast<long>(o.num("watchdog", k.watchdog));
   k.release_free_at = static_cast<long>(o.num("release-free-at", k.release_free_at));
   k.write_free_at = static_cast<long>(o.num("write-free-at", k.write_free_at));
@@ -155,6 +168,7 @@ static UopStream::Kind stream_kind(const std::string& name) {
   if (name == "fp3") return UopStream::FP3;
   if (name == "fp3-bank") return UopStream::FP3_BANK;
   if (name == "branchy") return UopStream::BRANCHY;
+  if (name == "move-chain") return UopStream::MOVE_CHAIN;
   return UopStream::RANDOM;
 }
 
@@ -200,6 +214,7 @@ int main(int argc, char** argv) {
   AlpEnv env(ctx.get(), top.get(), &cfg, knobs, seed);
   env.model().move_en = o.num("move-en", 1) != 0;
   env.model().zero_en = o.num("zero-en", 1) != 0;
+  env.model().count_lag = std::max(1, std::min(4, static_cast<int>(o.num("count-lag", 1))));
 
   // STREAMS
   UopStream streams[2];
@@ -278,6 +293,45 @@ int main(int argc, char** argv) {
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
   need_cover("need-hint-held", s.hint_replays_held, "replay on a bus hint for a result held by writeback ready");
+
+  // DIRECTED CASES
+  // a --need option with a number above one asks for at least that many
+  auto need_count = [&](const char* opt, long value, const char* what) {
+    const long want = static_cast<long>(o.num(opt, 0));
+    if (want > 0 && value < want) {
+      env.fail(std::string("cover point not hit: ") + what + " (" + std::to_string(value) + " of " +
+               std::to_string(want) + ")");
+      ok = false;
+    }
+  };
+  std::printf("COVER chain_reach_3 %ld 4 %ld 5 %ld 6 %ld start_count_3 %ld 4 %ld 5 %ld 6 %ld reread %ld "
+              "saturated_links %ld\n",
+              s.chain_reach[3], s.chain_reach[4], s.chain_reach[5], s.chain_reach[6], s.chain_start[3],
+              s.chain_start[4], s.chain_start[5], s.chain_start[6], s.chain_reread, s.chain_saturated);
+  std::printf("COVER rn2_kills %ld free_probes %ld empty_bank_last %ld read_age_1 %ld 2 %ld 3 %ld stale_frees %ld "
+              "stale_reallocs %ld stale_rereads %ld fp3_breaches %ld fp3_breach_pairs %ld\n",
+              s.rn2_kills, s.free_probes, s.empty_bank_last, s.read_age[1], s.read_age[2], s.read_age[3],
+              s.stale_frees, s.stale_reallocs, s.stale_rereads, s.fp3_breaches, s.fp3_breach_pairs);
+  if (o.num("need-chains", 0) != 0) {
+    for (int n = 3; n <= 6; n++) {
+      const std::string len = std::to_string(n);
+      need_cover("need-chains", s.chain_reach[n], ("move chain of " + len + " back-to-back groups").c_str());
+      need_cover("need-chains", s.chain_start[n], ("move chain from a root count of " + len).c_str());
+    }
+    need_cover("need-chains", s.chain_saturated, "chain link not eliminated on a full count");
+    need_cover("need-chains", s.chain_reread, "chain re-reading one source in back-to-back groups");
+  }
+  need_count("need-rn2-kills", s.rn2_kills, "groups killed in the second rename stage");
+  need_count("need-free-probes", s.free_probes, "free register probes after redirect phases");
+  need_count("need-empty-bank-last", s.empty_bank_last, "last new tag of a group in a bank empty for the gating delay");
+  for (int age = 1; age <= 3; age++)
+    need_count("need-read-ages", s.read_age[age],
+               ("read without a hint " + std::to_string(age) + " cycles after the result").c_str());
+  need_count("need-stale-write", s.stale_frees, "register freed one or two cycles after its result");
+  need_count("need-stale-write", s.stale_reallocs, "such a register allocated again");
+  need_count("need-stale-write", s.stale_rereads, "such a register read with its new value");
+  need_count("need-fp3-breach", s.fp3_breaches, "first attempt in a slot holding another micro-op's fills");
+  need_count("need-fp3-breach-pair", s.fp3_breach_pairs, "... while the owner is retried in another slot");
 
   // PARKED GROUPS AND THREE-SOURCE FP SLOTS
   if (knobs.park_thread >= 0) {

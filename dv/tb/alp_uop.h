@@ -73,6 +73,7 @@ struct Uop {
   int fp3_attempts = 0;    // attempts since its slot's fill entries were free
   bool fp3_timed = false;  // every retry in its slot two cycles after the replay
   bool fp3_one_bank = false;
+  int read_age = 0;        // aimed age of the first attempt, 0 for none
 };
 
 typedef std::shared_ptr<Uop> UopP;
