@@ -160,10 +160,15 @@ by effective count, occupancy a cycle ahead, slot sums per thread). On the
 final tree the small build misses one line point and two branch points more
 than before, and they have not been looked up one by one.
 
-Two branch points are reached by no test in either build:
-
-- ``alp_pwrmgr_bank.v``, the saturated arms of the empty-run and idle-run
-  counters (``empty_run_q`` and ``idle_run_q`` at ``RUN_MAX``). They are
-  reachable, but only after 65,535 cycles of an empty, powered bank with
-  gating off (or of an idle one with retention off), which no test runs.
-  They are not excluded.
+The saturated arms of the empty-run and idle-run counters of
+``alp_pwrmgr_bank.v`` (``empty_run_q`` and ``idle_run_q`` held at
+``RUN_MAX``) need 65,535 cycles of an empty, powered bank with gating off, or
+of an idle one with retention off. The ``idle`` case of the power manager
+testbench runs 66,000 such cycles and then requires banks to be gated and
+retained on the saturated runs, which a counter that wrapped would miss. A
+coverage run of that case alone (``dv/coverage/unit.sh pwrmgr large``, seed
+1) reached both arms. Copies of the RTL with either counter wrapping instead
+of saturating fail the case. ``make test`` runs it on three seeds of each
+build. Timed alone, the testbench built by ``dv/unit/pwrmgr/run.sh`` ran the
+case in about 1.3 s per seed in the large build and 0.9 s in the small build.
+The figures above predate the case.

@@ -365,6 +365,12 @@ switched off while the harness holds a live or pending register in it.
        reset, acknowledges still high after it, rises that the switch
        finishes after it, and a pick, a result and a read in the first cycle
        after each
+   * - idle
+     - Both enables cleared and both thresholds at 65,535, then 66,000
+       cycles without traffic, with thread 0 stalled and only empty banks and
+       banks owned by thread 0 left, so the empty and idle runs saturate.
+       Gating and then retention are enabled, and the banks must be gated and
+       retained on the saturated runs before random traffic resumes
 
 Every case checks that its events happened often enough, and fails otherwise:
 among them capacity wakes, cycles that wake several banks, waiting-group

@@ -391,6 +391,7 @@ struct Knobs {
   int ack_min = 0, ack_max = 6;
   int target_live = 50;       // percent of a file
   bool cap_late = false;      // group capacity of the cycle before, as from a registered sum
+  long idle_cycles = 0;       // cycles without traffic, from cycle 1000
   Policy policy;
 };
 
@@ -450,6 +451,16 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.target_live = 20;
     k.policy.gate_delay = 1;
     k.policy.headroom = 0;
+  } else if (name == "idle") {
+    // the empty and idle runs saturate while both policies are off
+    k.cycles = 80000;
+    k.idle_cycles = 66000;
+    k.p_burst = 0.01;
+    k.target_live = 20;
+    k.policy.gate_en = false;
+    k.policy.ret_en = false;
+    k.policy.gate_delay = 65535;
+    k.policy.ret_idle = 65535;
   } else if (name == "reset") {
     k.p_reset = 0.004;
     k.p_policy = 0.002;
@@ -558,6 +569,9 @@ struct Bench {
   bool stall_q[2] = {false, false};
   bool soon_q[2][16] = {};  // a write may come in the next cycle
   Stats stats;
+  Knobs busy_knobs;
+  long gates_at_open = 0, rets_at_open = 0;
+  long saturated_gates = 0, saturated_rets = 0;
 
   Bench(Valp_pwrmgr* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
     pol = k.policy;
@@ -1017,6 +1031,52 @@ struct Bench {
     }
   }
 
+  // LONG IDLE WINDOW
+  // The case starts with both policies off and their thresholds at 65,535, so
+  // every bank is on. Traffic then stops, thread 0 stalls, and the registers
+  // of the odd banks and of thread 1 are released, so the empty and idle runs
+  // pass 65,535 cycles with empty banks and banks owned by thread 0. Gating is turned on, and retention 100
+  // cycles later, because retained banks leave the capacity that gating must
+  // keep. In these 200 cycles only saturated runs meet the thresholds. Random
+  // traffic then resumes with the thresholds of the other cases.
+  long gates_now() const { return model[0].causes.gate + model[1].causes.gate; }
+  long rets_now() const { return model[0].causes.ret + model[1].causes.ret; }
+
+  void idle_window() {
+    if (knobs.idle_cycles == 0) return;
+    const long start = 1000;
+    const long open = start + knobs.idle_cycles;
+    const long resume = open + 200;
+    if (cycle == start) {
+      busy_knobs = knobs;
+      knobs.p_pick = knobs.p_release = knobs.p_result = knobs.p_read = 0;
+      knobs.p_burst = knobs.p_policy = knobs.p_thresholds = knobs.p_stall_flip = 0;
+      stall[0] = true;
+      if (NT > 1) stall[1] = false;
+    } else if (cycle == start + 10) {
+      for (int c = 0; c < 2; c++) {
+        for (int b = 0; b < NB; b++) {
+          for (int t = 0; t < NT; t++)
+            if (b % 2 == 1 || t == 1) env[c].live[b][t] = 0;
+          env[c].awaiting[b] = std::min(env[c].awaiting[b], env[c].total(b));
+        }
+      }
+    } else if (cycle == open) {
+      pol.gate_en = true;
+      gates_at_open = gates_now();
+      rets_at_open = rets_now();
+    } else if (cycle == open + 100) {
+      pol.ret_en = true;
+    } else if (cycle == resume) {
+      saturated_gates = gates_now() - gates_at_open;
+      saturated_rets = rets_now() - rets_at_open;
+      knobs = busy_knobs;
+      knobs.p_policy = knobs.p_thresholds = 0.002;
+      pol.gate_delay = 8;
+      pol.ret_idle = 12;
+    }
+  }
+
   int run() {
     dut->clk = 0;
     do_reset(3);
@@ -1041,6 +1101,7 @@ struct Bench {
         fail("wake events " + std::to_string(int(dut->pm_ev_wake)) + ", model " + std::to_string(wakes));
 
       // inputs of this cycle
+      idle_window();
       change_policy();
       for (int t = 0; t < NT; t++)
         if (chance(knobs.p_stall_flip)) stall[t] = !stall[t];
@@ -1171,6 +1232,11 @@ struct Bench {
       require("policy exits", s.exit_policy, 5);
     }
     if (name == "errors") require("wakes on a request", s.wake_req, 20);
+    if (name == "idle") {
+      std::printf("  entries on saturated runs: gating %ld retention %ld\n", saturated_gates, saturated_rets);
+      require("gating entries on a saturated empty run", saturated_gates, 1);
+      require("retention entries on a saturated idle run", saturated_rets, 1);
+    }
     if (name == "reset") {
       require("resets", stats.resets, 20);
       require("accesses right after reset", stats.after_reset_access, 20);
