@@ -50,9 +50,9 @@ flags="${UNIT_VFLAGS:-} --coverage-line +define+ALP_COV_TOP=$top $here/alp_cov.v
 stamp() {
   {
     echo "$unit $build $period ${UNIT_JOBS:-} ${flags//$root/.}"
-    env | grep -E '^[A-Z]+_SEEDS=' | sort
+    env | grep -E '^[A-Z]+_(SEEDS|CASES)=' | sort
     verilator --version
-    find "dv/unit/$unit" rtl dv/coverage/alp_cov* -type f | LC_ALL=C sort | xargs sha1sum
+    find "dv/unit/$unit" dv/unit/common rtl dv/coverage/alp_cov* -type f | LC_ALL=C sort | xargs sha1sum
   } | sha1sum | awk '{print $1}'
 }
 if [ $stamp_only = 1 ]; then

@@ -47,7 +47,7 @@ run_class() {
   if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
       --top-module alp_alloc -GIS_FP=$FP "+incdir+$ROOT/rtl/$BUILD" \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-      -CFLAGS "-I$OUT -DIS_FP=$FP" --Mdir "$MDIR" -o tb_alloc \
+      -CFLAGS "-I$OUT -I$ROOT/dv/unit/common -DIS_FP=$FP" --Mdir "$MDIR" -o tb_alloc \
       $RTL "$ROOT/dv/unit/alloc/tb_alloc.cpp" > "$OUT/build_$CLASS.log" 2>&1; then
     echo "FAIL alloc_${BUILD}_${CLASS}_build (see $OUT/build_$CLASS.log)" > "$OUT/$CLASS.build_failed"
     return

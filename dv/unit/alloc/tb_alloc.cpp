@@ -10,6 +10,7 @@
 
 #include "Valp_alloc.h"
 #include "verilated.h"
+#include "unit_tb.h"
 #include "alloc_cfg.h"
 
 #ifndef IS_FP
@@ -32,42 +33,6 @@ static const int WBP = IS_FP ? CFG_FP_WB_PORTS : CFG_INT_WB_PORTS;
 static const int ZERO_TAG = TS - 1;
 static const int COUNT_MAX = (1 << CW) - 1;
 static const int REGS = NB * BANK_REGS;
-
-// PORT ACCESS
-template <typename T>
-static void bit_put(T& sig, int pos, bool val) {
-  if (val) {
-    sig |= (T(1) << pos);
-  } else {
-    sig &= ~(T(1) << pos);
-  }
-}
-template <std::size_t N>
-static void bit_put(VlWide<N>& sig, int pos, bool val) {
-  if (val) {
-    sig[pos >> 5] |= (1u << (pos & 31));
-  } else {
-    sig[pos >> 5] &= ~(1u << (pos & 31));
-  }
-}
-template <typename T>
-static bool bit_get(const T& sig, int pos) {
-  return (sig >> pos) & 1;
-}
-template <std::size_t N>
-static bool bit_get(const VlWide<N>& sig, int pos) {
-  return (sig[pos >> 5] >> (pos & 31)) & 1;
-}
-template <typename T>
-static void field_put(T& sig, int lsb, int width, uint64_t val) {
-  for (int i = 0; i < width; i++) bit_put(sig, lsb + i, (val >> i) & 1);
-}
-template <typename T>
-static uint64_t field_get(const T& sig, int lsb, int width) {
-  uint64_t val = 0;
-  for (int i = 0; i < width; i++) val |= uint64_t(bit_get(sig, lsb + i)) << i;
-  return val;
-}
 
 static int bank_of(int tag) { return tag >> EW; }
 static int entry_of(int tag) { return tag & ((1 << EW) - 1); }

@@ -18,7 +18,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     +incdir+"$root/rtl/$build" --top-module alp_ckpt \
     -Mdir "$out/obj" -o tb_ckpt \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-std=c++17 -I$here -DTB_LARGE=$large" \
+    -CFLAGS "-std=c++17 -I$here -I$root/dv/unit/common -DTB_LARGE=$large" \
     "$root/rtl/core/alp_ckpt.v" "$root/rtl/sva/alp_ckpt_sva.sv" "$root/rtl/sva/alp_ckpt_bind.sv" \
     "$here/tb_ckpt.cpp" > "$out/build.log" 2>&1; then
     tail -20 "$out/build.log"

@@ -31,7 +31,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} --timing -Wno-fatal 
     --public-flat-rw \
     --top-module alp_csr "+incdir+$ROOT/rtl/$BUILD" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-I$OUT -I$ROOT/dv/unit/csr" --Mdir "$MDIR" -o tb_csr \
+    -CFLAGS "-I$OUT -I$ROOT/dv/unit/csr -I$ROOT/dv/unit/common" --Mdir "$MDIR" -o tb_csr \
     $RTL "$ROOT/dv/unit/csr/tb_csr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL csr_${BUILD}_build (see $OUT/build.log)"
   exit 1

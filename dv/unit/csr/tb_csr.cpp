@@ -11,6 +11,7 @@
 #include "Valp_csr___024root.h"
 #include "csr_model.h"
 #include "verilated.h"
+#include "unit_tb.h"
 
 using csr::Inputs;
 using csr::Model;
@@ -236,14 +237,8 @@ class Bench {
     dut_->pm_fp_bank_state = in.bank_fp;
     dut_->ck_free_count = in.ckpt_free;
     dut_->cs_err_set = in.err_set;
-    for (int w = 0; w < int(sizeof(dut_->cs_ev_count) / sizeof(dut_->cs_ev_count[0])); w++)
-      dut_->cs_ev_count[w] = 0;
-    for (int n = 0; n < csr::kEvents; n++) {
-      for (int b = 0; b < CFG_EV_W; b++) {
-        int bit = n * CFG_EV_W + b;
-        if ((in.events[n] >> b) & 1) dut_->cs_ev_count[bit / 32] |= 1u << (bit % 32);
-      }
-    }
+    field_clear(dut_->cs_ev_count);
+    for (int n = 0; n < csr::kEvents; n++) field_put(dut_->cs_ev_count, n * CFG_EV_W, CFG_EV_W, in.events[n]);
   }
 
   // Every output against the model, every cycle

@@ -32,7 +32,7 @@ MDIR=$OUT/obj
 if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
     --top-module alp_pwrmgr "+incdir+$ROOT/rtl/$BUILD" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-I$OUT" --Mdir "$MDIR" -o tb_pwrmgr \
+    -CFLAGS "-I$OUT -I$ROOT/dv/unit/common" --Mdir "$MDIR" -o tb_pwrmgr \
     $RTL "$ROOT/dv/unit/pwrmgr/tb_pwrmgr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL pwrmgr_${BUILD}_build (see $OUT/build.log)"
   exit 1

@@ -10,6 +10,7 @@
 
 #include "Valp_pwrmgr.h"
 #include "verilated.h"
+#include "unit_tb.h"
 #include "pwrmgr_cfg.h"
 
 // BUILD CONSTANTS
@@ -27,42 +28,6 @@ static const int WBP[2] = {CFG_INT_WB_PORTS, CFG_FP_WB_PORTS};
 static const int WRP = CFG_WR_PORTS;
 static const int RDP = CFG_RD_PORTS;
 static const int MAX_WBP = 8;
-
-// PORT ACCESS
-template <typename T>
-static void bit_put(T& sig, int pos, bool val) {
-  if (val) {
-    sig |= (T(1) << pos);
-  } else {
-    sig &= ~(T(1) << pos);
-  }
-}
-template <std::size_t N>
-static void bit_put(VlWide<N>& sig, int pos, bool val) {
-  if (val) {
-    sig[pos >> 5] |= (1u << (pos & 31));
-  } else {
-    sig[pos >> 5] &= ~(1u << (pos & 31));
-  }
-}
-template <typename T>
-static bool bit_get(const T& sig, int pos) {
-  return (sig >> pos) & 1;
-}
-template <std::size_t N>
-static bool bit_get(const VlWide<N>& sig, int pos) {
-  return (sig[pos >> 5] >> (pos & 31)) & 1;
-}
-template <typename T>
-static void field_put(T& sig, int lsb, int width, uint64_t val) {
-  for (int i = 0; i < width; i++) bit_put(sig, lsb + i, (val >> i) & 1);
-}
-template <typename T>
-static uint64_t field_get(const T& sig, int lsb, int width) {
-  uint64_t val = 0;
-  for (int i = 0; i < width; i++) val |= uint64_t(bit_get(sig, lsb + i)) << i;
-  return val;
-}
 
 // BANK STATES OF THE MODEL
 enum State { ON, GCLOSE1, GCLOSE2, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RISO, RETAINED, EXITING, WAKE_WAIT };

@@ -28,7 +28,7 @@ run_class() {
         +incdir+"$root/rtl/$build" -GIS_FP=$is_fp --top-module alp_rcache \
         -Mdir "$obj" -o tb_rcache \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-        -CFLAGS "-std=c++17 -I$here -DTB_LARGE=$large -DTB_FP=$is_fp" \
+        -CFLAGS "-std=c++17 -I$here -I$root/dv/unit/common -DTB_LARGE=$large -DTB_FP=$is_fp" \
         $rtl $sva "$here/tb_rcache.cpp" > "$out/build_${class}.log" 2>&1; then
         tail -20 "$out/build_${class}.log"
         echo "FAIL ${build}_${class}_build (see $out/build_${class}.log)"

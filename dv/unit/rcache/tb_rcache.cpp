@@ -18,6 +18,7 @@
 #include "Valp_rcache.h"
 #include "rc_model.h"
 #include "verilated.h"
+#include "unit_tb.h"
 
 // BUILD CONSTANTS (interface specification, build parameters)
 #if TB_LARGE
@@ -65,39 +66,10 @@ static RcConfig make_config() {
 }
 
 // PORT ACCESS
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-static void setf(T& port, int lsb, int width, uint64_t value) {
-  for (int k = 0; k < width; k++) {
-    T bit = (T)((T)1 << (lsb + k));
-    port = ((value >> k) & 1) ? (T)(port | bit) : (T)(port & ~bit);
-  }
-}
-template <std::size_t N>
-static void setf(VlWide<N>& port, int lsb, int width, uint64_t value) {
-  for (int k = 0; k < width; k++) {
-    int b = lsb + k;
-    uint32_t bit = 1u << (b % 32);
-    if ((value >> k) & 1)
-      port[b / 32] |= bit;
-    else
-      port[b / 32] &= ~bit;
-  }
-}
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-static uint64_t getf(const T& port, int lsb, int width) {
-  uint64_t v = 0;
-  for (int k = 0; k < width; k++) v |= (uint64_t)((port >> (lsb + k)) & 1) << k;
-  return v;
-}
-template <std::size_t N>
-static uint64_t getf(const VlWide<N>& port, int lsb, int width) {
-  uint64_t v = 0;
-  for (int k = 0; k < width; k++) {
-    int b = lsb + k;
-    v |= (uint64_t)((port[b / 32] >> (b % 32)) & 1) << k;
-  }
-  return v;
-}
+template <typename T>
+static void setf(T& port, int lsb, int width, uint64_t value) { field_put(port, lsb, width, value); }
+template <typename T>
+static uint64_t getf(const T& port, int lsb, int width) { return field_get(port, lsb, width); }
 
 // HARNESS
 class Bench {

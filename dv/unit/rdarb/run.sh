@@ -24,7 +24,7 @@ for class in int fp; do
     if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal -j 2 \
         +incdir+rtl/$build --top-module alp_rdarb -GIS_FP=$fp \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-        -CFLAGS "-std=c++17 -DTB_LARGE=$large -DTB_FP=$fp" \
+        -CFLAGS "-std=c++17 -I$root/dv/unit/common -DTB_LARGE=$large -DTB_FP=$fp" \
         --Mdir "$obj" -o tb_rdarb \
         $SOURCES dv/unit/rdarb/tb_rdarb.cpp > "$out/build_$class.log" 2>&1; then
         tail -30 "$out/build_$class.log"

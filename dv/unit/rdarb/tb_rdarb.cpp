@@ -13,6 +13,7 @@
 
 #include "Valp_rdarb.h"
 #include "verilated.h"
+#include "unit_tb.h"
 
 // BUILD CONSTANTS (interface specification, build parameters)
 #if TB_LARGE
@@ -45,36 +46,10 @@ static const int ROT_STEPS = SLOTS | 1;
 static const int ATTEMPT_BOUND = IS_FP ? 2 * ROT_STEPS + 1 : ROT_STEPS + 1;
 
 // PORT ACCESS
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-static void setf(T& port, int lsb, int width, uint64_t value) {
-    for (int k = 0; k < width; k++) {
-        T bit = (T)1 << (lsb + k);
-        port = ((value >> k) & 1) ? (T)(port | bit) : (T)(port & ~bit);
-    }
-}
-template <std::size_t N>
-static void setf(VlWide<N>& port, int lsb, int width, uint64_t value) {
-    for (int k = 0; k < width; k++) {
-        int b = lsb + k;
-        uint32_t bit = 1u << (b % 32);
-        port[b / 32] = ((value >> k) & 1) ? (port[b / 32] | bit) : (port[b / 32] & ~bit);
-    }
-}
-template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
-static uint64_t getf(const T& port, int lsb, int width) {
-    uint64_t v = 0;
-    for (int k = 0; k < width; k++) v |= (uint64_t)((port >> (lsb + k)) & 1) << k;
-    return v;
-}
-template <std::size_t N>
-static uint64_t getf(const VlWide<N>& port, int lsb, int width) {
-    uint64_t v = 0;
-    for (int k = 0; k < width; k++) {
-        int b = lsb + k;
-        v |= (uint64_t)((port[b / 32] >> (b % 32)) & 1) << k;
-    }
-    return v;
-}
+template <typename T>
+static void setf(T& port, int lsb, int width, uint64_t value) { field_put(port, lsb, width, value); }
+template <typename T>
+static uint64_t getf(const T& port, int lsb, int width) { return field_get(port, lsb, width); }
 
 static int bank_of(uint32_t tag) { return (int)(tag >> ENTRY_W); }
 static int entry_of(uint32_t tag) { return (int)(tag & ((1u << ENTRY_W) - 1)); }

@@ -18,7 +18,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     +incdir+"$root/rtl/$build" --top-module tb_rename \
     -Mdir "$out/obj" -o "$out/tb_rename" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-std=c++17 $define" \
+    -CFLAGS "-std=c++17 -I$root/dv/unit/common $define" \
     "$here/tb_rename.v" \
     "$root"/rtl/core/alp_rename*.v "$root/rtl/core/alp_share.v" "$root/rtl/core/alp_ckpt.v" \
     "$root"/rtl/sva/alp_rename_sva.sv "$root"/rtl/sva/alp_rename_bind.sv \

@@ -12,6 +12,7 @@
 
 #include "Vtb_rename.h"
 #include "verilated.h"
+#include "unit_tb.h"
 
 // BUILD CONSTANTS
 #ifdef ALP_SMALL
@@ -30,48 +31,11 @@ static const int TAGS = 1 << TAG_W;
 
 // BIT ACCESS
 template <typename V>
-static uint64_t gb(const V &v, int lo, int w) {
-    uint64_t x = (uint64_t)v >> lo;
-    return w >= 64 ? x : (x & ((1ull << w) - 1));
-}
-template <std::size_t N>
-static uint64_t gb(const VlWide<N> &v, int lo, int w) {
-    uint64_t r = 0;
-    for (int i = 0; i < w; i++) {
-        int b = lo + i;
-        if ((v[b / 32] >> (b % 32)) & 1) r |= 1ull << i;
-    }
-    return r;
-}
+static uint64_t gb(const V &v, int lo, int w) { return field_get(v, lo, w); }
 template <typename V>
-static void sb(V &v, int lo, int w, uint64_t x) {
-    for (int i = 0; i < w; i++) {
-        V m = (V)((V)1 << (lo + i));
-        if ((x >> i) & 1)
-            v = (V)(v | m);
-        else
-            v = (V)(v & ~m);
-    }
-}
-template <std::size_t N>
-static void sb(VlWide<N> &v, int lo, int w, uint64_t x) {
-    for (int i = 0; i < w; i++) {
-        int b = lo + i;
-        uint32_t m = 1u << (b % 32);
-        if ((x >> i) & 1)
-            v[b / 32] |= m;
-        else
-            v[b / 32] &= ~m;
-    }
-}
-template <std::size_t N>
-static void clr(VlWide<N> &v) {
-    for (std::size_t i = 0; i < N; i++) v[i] = 0;
-}
+static void sb(V &v, int lo, int w, uint64_t x) { field_put(v, lo, w, x); }
 template <typename V>
-static void clr(V &v) {
-    v = 0;
-}
+static void clr(V &v) { field_clear(v); }
 
 // STIMULUS TYPES
 struct Slot {

@@ -38,7 +38,7 @@ for class in int fp; do
         -GIS_FP=$is_fp +incdir+"$root/rtl/$build" \
         --top-module wbuf_harness -Mdir "$obj" -o tb_wbuf \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-        -CFLAGS "$defines" \
+        -CFLAGS "-I$root/dv/unit/common $defines" \
         "$root/rtl/core/alp_wbuf.v" "$root/rtl/core/alp_wbuf_queue.v" \
         "$root/rtl/core/alp_regfile.v" "$root/rtl/core/alp_ram_2r2w.v" \
         "$root/rtl/core/alp_clkgate.v" \

@@ -14,6 +14,7 @@
 
 #include "Vwbuf_harness.h"
 #include "verilated.h"
+#include "unit_tb.h"
 
 // BUILD CONSTANTS
 // Sizes come from the build tables of the architecture, passed by run.sh.
@@ -39,50 +40,11 @@ static const int ZERO_TAG = (1 << TAG_W) - 1;
 
 // BIT FIELDS
 template <typename T>
-static typename std::enable_if<std::is_integral<T>::value>::type put(T& sig, int lsb, int width,
-                                                                       uint64_t value) {
-    for (int i = 0; i < width; i++) {
-        T mask = (T)((T)1 << (lsb + i));
-        if ((value >> i) & 1) sig |= mask;
-        else sig &= (T)~mask;
-    }
-}
-
-template <std::size_t N>
-static void put(VlWide<N>& sig, int lsb, int width, uint64_t value) {
-    for (int i = 0; i < width; i++) {
-        int bit = lsb + i;
-        uint32_t mask = 1u << (bit % 32);
-        if ((value >> i) & 1) sig[bit / 32] |= mask;
-        else sig[bit / 32] &= ~mask;
-    }
-}
-
+static void put(T& sig, int lsb, int width, uint64_t value) { field_put(sig, lsb, width, value); }
 template <typename T>
-static typename std::enable_if<std::is_integral<T>::value, uint64_t>::type get(const T& sig, int lsb,
-                                                                              int width) {
-    uint64_t value = 0;
-    for (int i = 0; i < width; i++) value |= (uint64_t)((sig >> (lsb + i)) & 1) << i;
-    return value;
-}
-
-template <std::size_t N>
-static uint64_t get(const VlWide<N>& sig, int lsb, int width) {
-    uint64_t value = 0;
-    for (int i = 0; i < width; i++) {
-        int bit = lsb + i;
-        value |= (uint64_t)((sig[bit / 32] >> (bit % 32)) & 1) << i;
-    }
-    return value;
-}
-
+static uint64_t get(const T& sig, int lsb, int width) { return field_get(sig, lsb, width); }
 template <typename T>
-static typename std::enable_if<std::is_integral<T>::value>::type clear(T& sig) { sig = 0; }
-
-template <std::size_t N>
-static void clear(VlWide<N>& sig) {
-    for (std::size_t i = 0; i < N; i++) sig[i] = 0;
-}
+static void clear(T& sig) { field_clear(sig); }
 
 static int bank_of(int tag) { return tag >> ENTRY_W; }
 static int entry_of(int tag) { return tag & ((1 << ENTRY_W) - 1); }

@@ -329,14 +329,10 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   and M44 give the allocator its rows again, both killed).
 - The allocator proofs run at a two-bank size only; the four-bank runs no
   longer build since the count update splits entry numbers at bit 3.
-- Two branch points of the power manager (the saturated arms of its idle
-  counters) are reached only after 65,535 cycles and no test runs that long
-  (`doc/coverage.rst`).
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
 - The register cache invalidates an entry one cycle after its tag is
   allocated. A lookup in that window can hit only if a result was written to
   a free register, which is an error of the execution side.
-- Some testbench helpers are repeated between unit testbenches and could move
-  into one shared header, and the thermometer adder function is written out
-  in both `alp_alloc_count.v` and `alp_alloc_pick.v`.
+- The thermometer adder function is written out in both `alp_alloc_count.v`
+  and `alp_alloc_pick.v`.
