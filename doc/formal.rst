@@ -268,46 +268,83 @@ read side by side, their inputs tied together, and one assertion that every
 output is equal. ``dv/mutants/eqy/run.sh OUTDIR ID`` runs them
 like the eqy scripts. A register can be cut, which turns it into an input
 for its present value and an output for its next value in both copies, so
-the proof covers every value that the copies share. A register that is kept
-starts at zero in both copies, and reset is a free input from the first
-cycle.
+the proof covers every value that the copies share in every cycle. How the
+kept registers start is given per proof below.
 
 Each proof is checked against a variant, a fault with a reachable
 difference that the unit testbench kills (``eqy/variants.tsv``). The same
-script must find the variant unequal.
+script must find the variant unequal, or fail an assertion.
 
 =====  ===========================  ================================  ==========================  =========  ========
 Row    Build                        Registers                         Method                      Result     Time
 =====  ===========================  ================================  ==========================  =========  ========
 M22    Small                        All cut, with and without reset   SAT on the combinational    proved     1433 s
                                                                       miter (yosys ``sat``)
-M23    Small, with 2-bit tags       Checkpoint store cut, the rest    ``abc pdr``, unbounded      proved     322 s
-                                    kept
+M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
+                                    from their reset values
+M26    Small, with 2-bit tags       Four RN2 selects kept, free and   relation by ``smtbmc``      proved     182 s
+                                    equal at the start, the rest cut  induction of depth 2,
+                                                                      outputs by ``abc bmc3``
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     464 s
+                                    zero, and a start check from      unbounded
+                                    reset
 =====  ===========================  ================================  ==========================  =========  ========
 
 The variants were found unequal by the same scripts: V22 (the second
-checkpoint of a group stores the map of the first slot) by the SAT call, and
-V23 (a new checkpoint marked older than free ones and those of other
-threads) by ``abc pdr`` with a counterexample.
-
-M26 is not settled. Its miter (``eqy/M26.sby``) runs the whole rename unit
-at the small build with 2-bit tags. The RN2 source producer and forward
-selects and the root selects are kept as registers, because the equivalence
-rests on what they hold after each load, and every other register and the
-map tables are cut. ``abc pdr`` did not get past its first frame in about
-three minutes and was stopped. ABC's ``dprove`` (signal correspondence, then
-induction and pdr) on the same miter shrank it to 108 latches and about
-4,900 AND nodes and left it undecided after 97 s, and ``pdr`` after the
-same signal correspondence was undecided at its limit of 600 s.
+checkpoint of a group stores the map of the first slot) by the SAT call, V23
+(a new checkpoint marked older than free ones and those of other threads) by
+``abc pdr`` with a counterexample in 258 s, V26 (the bus match of M03) by
+the output check of M26 in 38 s, and V26L (a source that never forwards from
+the group ahead) by the base case of the M26 relation in 41 s. V12 (the
+fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
+``rn2_src_ready`` in 266 s, and V12S (a
+root outside the group without a select bit) failed the M12 start check in
+32 s. The rename unit testbench fails all 18 of its cases on V12S and on
+V26L.
 
 M22 needs no reset argument, because every register is cut and the faulty
 line lies outside every reset branch. M23 rests on the reset, because the
-age bits differ between the copies until each checkpoint is reserved. The
-tag width plays no part in the age logic, since tags only pass through the
-commit maps and the checkpoint store, so the M23 proof runs with 2-bit tags
-to keep the maps small. The M22 SAT call has about 1.05 million variables
-and 3.0 million clauses. The times were measured on a machine shared with
-other jobs (load average near 21 on 8 cores).
+age bits differ between the copies until each checkpoint is reserved. Its
+miter therefore starts from reset: the checkpoint store and the write
+register ahead of it, which have no reset, are cut, and every register with
+reset takes its reset value from one simulated reset cycle of the miter
+(``sim -w``). The script stops if a register is left without a start value.
+The tag width plays no part in the age logic, since tags only pass through
+the commit maps and the checkpoint store, so the M23 proof runs with 2-bit
+tags to keep the maps small. The M22 SAT call has about 1.05 million
+variables and 3.0 million clauses.
+
+The M12 partitions start the RN2 root registers ``rn2_root_ext_q`` and
+``rn2_root_sel_q`` at zero, though they have no reset. Their power-up value
+never reaches a port, because ``rn2_valid_q`` resets low, every take that
+sets it also loads both registers from RN1, and the output register loads
+only while the RN2 group is live. The loaded values, like the zero start,
+have a select bit for every root outside the group, and M12 changes only the
+ready of a root without one. ``eqy/M12_start.sby`` checks these facts on the
+mutated unit from reset (reset low in the first cycle, every register
+without reset free, every input free) and proved them with ``abc pdr``.
+
+M26 changes only the forward selects of sources that have a producer in
+their own group. The own producer overrides the tag and ready of such a
+source in RN2, and a root outside the group reads its ready from a first
+source that has none. ``eqy/M26_lemmas.sby`` proves by induction of depth 2
+that the kept registers of the two copies keep that relation
+(``eqy/M26_lemmas.sv``): the producer and root selects are equal, and the
+forward selects are equal or differ exactly as M26 makes them. The kept
+registers start free and equal in both copies, and every other register is
+cut. ``eqy/M26.sby`` then checks that every output and every cut register's
+next value are equal in any state with the relation. Its first state is
+free apart from the relation and the check holds within one cycle, so one
+bounded step covers every such state. ``abc bmc3`` proved that step
+unsatisfiable in 174 s, and the relation took 8 s of induction. ``smtbmc``
+with yices had not finished the same step after 15 minutes and was stopped.
+Earlier attempts kept the same registers with no relation stated and were
+left undecided: ``abc pdr`` did not get past its first frame in about three
+minutes, ABC's ``dprove`` gave up after 97 s, and ``pdr`` after signal
+correspondence was undecided at its 600 s limit.
+
+The times were measured with two to four proofs at a time on a machine
+shared with other jobs (load average from 16 to 33 on 8 cores).
 
 What is not proved
 ------------------

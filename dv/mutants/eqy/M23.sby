@@ -2,11 +2,13 @@
 # two live checkpoints of one thread, on a mispredict, and the row and column
 # of a checkpoint are both rewritten when it is reserved, so every bit that is
 # read was written after reset.
-# The proof is a miter of the design and the mutant. The checkpoint store,
-# which has no reset, is cut into an input for its present value and an
-# output for its next value. Every other register starts at zero in both
-# copies and the reset input is free from the first cycle, so the runs
-# include power-up at zero followed by a reset at any time.
+# The proof is a miter of the design and the mutant, started from reset.
+# Every register without reset (the checkpoint store and the write register
+# ahead of it) is cut into an input for its present value and an output for
+# its next value, so it is free in every cycle. Every register with reset
+# starts at its reset value, taken from one simulated reset cycle of the
+# miter, and the script stops if a register is left without a start value.
+# The reset input is free from the first cycle.
 # It runs on the small build with 2-bit tags. Tags only pass through the
 # commit maps and the checkpoint store, which play no part in the age logic.
 [options]
@@ -32,10 +34,11 @@ expose -dff -evert-dff
 miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
 hierarchy -top miter
 opt_clean
+sim -clock in_clk -resetn in_rst_n -n 1 -rstlen 1 -w miter
+select -assert-none t:$dff %co:+[Q] w:* %i a:init %d
 techmap
 opt_clean
 setundef -zero
-setundef -zero -init
 prep -top miter
 
 [files]

@@ -3,19 +3,27 @@
 # of such a source in RN2, and the first source of a move root never has
 # one, so neither the root tag of the count read nor the ready of a root
 # sees the difference.
-# The proof is a miter of the design and the mutant. The source producer and
-# forward selects and the root selects of RN2 are kept as registers, which
-# start at zero in both copies. Every other register, with or without reset,
-# is cut into an input for its present value and an output for its next
-# value, and the map and checkpoint map tables are the same in both and are
-# cut at their ports the same way. Reset is free.
-# The proof runs on the small build with 2-bit tags. Tags pass through the
-# selects unchanged, so their width plays no part in the argument.
+# The proof is a miter of the design and the mutant at the small build with
+# 2-bit tags. Tags pass through the selects unchanged, so their width plays
+# no part in the argument. The RN2 source producer and forward selects and
+# the root selects are kept as registers. Every other register, with or
+# without reset, is cut into an input for its present value and an output
+# for its next value, so it is free in every cycle, and the map and
+# checkpoint map tables are cut at their ports the same way.
+# The proof has two parts. M26_lemmas.sby proves that the kept registers of
+# the two copies keep the relation of M26_lemmas.sv, from a free start that
+# is the same in both copies. This file proves that every output and every
+# cut register's next value are equal in any state that has the relation.
+# Its first state is free apart from the relation and the check holds within
+# one cycle, so a bounded check of that cycle covers every such state. The
+# relation is proved by induction of depth 2, whose base case covers a load
+# of the kept registers.
 [options]
-mode prove
+mode bmc
+depth 1
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I gold/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
@@ -49,12 +57,16 @@ miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
 hierarchy -top miter
 opt_clean
 select -assert-count 8 miter/t:$dff
-techmap
-opt_clean
-setundef -zero
-setundef -zero -init
-prep -top miter
+expose w:gold.rn2_src_prod_q w:gold.rn2_src_fwd_q w:gold.rn2_root_ext_q w:gold.rn2_root_sel_q w:gate.rn2_src_prod_q w:gate.rn2_src_fwd_q w:gate.rn2_root_ext_q w:gate.rn2_root_sel_q
+read_verilog -formal -sv -I gold/reduced -DLEMMAS_ASSUMED M26_lemmas.sv
+hierarchy -top m26_lemmas
+proc
+flatten
+setundef -undriven -anyseq
+prep -top m26_lemmas
+
 
 [files]
 gold
 gate
+M26_lemmas.sv

@@ -43,8 +43,13 @@ for id in "$@"; do
     fi
     # One script per row, and one more per build or class (ID_NAME.eqy). A
     # row may instead have a miter proof of its own, a yosys script (ID.ys)
-    # or a SymbiYosys file (ID.sby).
+    # or a SymbiYosys file (ID.sby). A row also runs the SymbiYosys checks of
+    # its proof's start (ID_NAME.sby), and a variant of such a check names it
+    # as its script.
     scripts=$(ls "$here/$script_id".eqy "$here/${script_id}"_*.eqy "$here/$script_id".ys "$here/$script_id".sby 2>/dev/null)
+    if [ $expect = pass ]; then
+        scripts=$(ls $scripts "$here/${script_id}"_*.sby 2>/dev/null)
+    fi
     if [ -z "$scripts" ]; then
         echo "FAIL eqy-$id (no script $script_id.eqy, $script_id.ys or $script_id.sby)"
         status=1
@@ -115,6 +120,7 @@ for id in "$@"; do
                 ;;
             sby)
                 cp "$script" "$dir/$name.sby"
+                cp "$here/$script_id"*.sv "$dir/" 2>/dev/null
                 (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" sby -f "$name.sby" -d "work_$name") > "$dir/$name.log" 2>&1
                 code=$?
                 if [ $code -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$dir/$name.log"; then

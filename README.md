@@ -247,7 +247,7 @@ unknown (`make gatesim`).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
-| Mutants | 37 live rows: 28 killed, 7 proved equivalent, 1 waived (M28), 1 open (M26) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 28 killed, 8 proved equivalent, 1 waived (M28) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.1% / 96.1%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -319,10 +319,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   need that chain pipelined or new split and hold times on the write ports.
 - A single `make pnr` call over every run has not been made. Each row of the
   layout table was taken with its own `make pnr-<run>`.
-- Mutant M26 (rename) is open: it survives the rename testbench, and neither
-  its eqy run nor its miter proof at 2-bit tags (`dv/mutants/eqy/M26.sby`)
-  has decided it. The M12 and M23 proofs hold from power-up with their kept
-  registers at zero, not from other power-up values. The register file has
+- Mutant M26 (rename) is proved equivalent only at the small build with
+  2-bit tags, by a relation between the kept registers of the two copies
+  (`dv/mutants/eqy/M26_lemmas.sby`). The M12 partitions start two registers
+  without reset at zero, which a start check from reset justifies
+  (`dv/mutants/eqy/M12_start.sby`). The register file has
   no mutant row, because no operator of the list applies to its only logic
   line, and M13, M21 (allocator) and M29 (register cache) left the table when
   their lines were rewritten (M40 to M42 replace them, all killed, and M43
