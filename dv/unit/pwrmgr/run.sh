@@ -10,7 +10,7 @@ BUILD=$1
 OUT=$2
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 CFG=$ROOT/rtl/$BUILD/alp_cfg.vh
-CASES="random gate wake retain abandon policy errors reset"
+CASES=${PWRMGR_CASES:-"random gate wake retain abandon policy errors reset idle"}
 SEEDS=${PWRMGR_SEEDS:-"1 2 3"}
 
 if [ ! -f "$CFG" ]; then
@@ -32,7 +32,7 @@ MDIR=$OUT/obj
 if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
     --top-module alp_pwrmgr "+incdir+$ROOT/rtl/$BUILD" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    -CFLAGS "-I$OUT" --Mdir "$MDIR" -o tb_pwrmgr \
+    -CFLAGS "-I$OUT -I$ROOT/dv/unit/common" --Mdir "$MDIR" -o tb_pwrmgr \
     $RTL "$ROOT/dv/unit/pwrmgr/tb_pwrmgr.cpp" > "$OUT/build.log" 2>&1; then
   echo "FAIL pwrmgr_${BUILD}_build (see $OUT/build.log)"
   exit 1
