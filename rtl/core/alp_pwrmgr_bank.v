@@ -56,6 +56,8 @@ module alp_pwrmgr_bank (
   localparam [STATE_W-1:0] S_RETAINED = 4'd10;
   localparam [STATE_W-1:0] S_EXITING = 4'd11;
   localparam [STATE_W-1:0] S_WAKE_WAIT = 4'd12;  // switch off, waiting for a stale acknowledge to fall
+  localparam [STATE_W-1:0] S_GATE_CLOSE3 = 4'd13;  // last array writes, no new ones
+  localparam [STATE_W-1:0] S_RET_CLOSE3 = 4'd14;
 
   input clk;
   input rst_n;
@@ -114,7 +116,8 @@ module alp_pwrmgr_bank (
         end
       end
       S_GATE_CLOSE1: state_next = pm_abandon ? S_ON : S_GATE_CLOSE2;
-      S_GATE_CLOSE2: state_next = pm_abandon ? S_ON : S_GATE_ISO;
+      S_GATE_CLOSE2: state_next = pm_abandon ? S_ON : S_GATE_CLOSE3;
+      S_GATE_CLOSE3: state_next = pm_abandon ? S_ON : S_GATE_ISO;
       S_GATE_ISO: state_next = S_GATE_OFF;
       S_GATE_OFF: begin
         if (!pm_ack_sync) begin
@@ -137,7 +140,8 @@ module alp_pwrmgr_bank (
         end
       end
       S_RET_CLOSE1: state_next = S_RET_CLOSE2;
-      S_RET_CLOSE2: state_next = S_RET_ISO;
+      S_RET_CLOSE2: state_next = S_RET_CLOSE3;
+      S_RET_CLOSE3: state_next = S_RET_ISO;
       S_RET_ISO: state_next = S_RETAINED;
       S_RETAINED: begin
         if (pm_exit_go) begin
@@ -155,12 +159,15 @@ module alp_pwrmgr_bank (
 
   // STATE AND OUTPUT FLOPS
   // Every output is a flop of its own, so the switch controls never glitch.
+  // Writes stop a cycle before isolation, because the register file takes
+  // the last write of the second closing cycle into the array in the third.
   // Reset drops the switch enable and starts the power-up wake in
   // S_WAKE_WAIT, so an acknowledge still high from before the reset must
   // fall before the enable rises again.
   wire next_on = state_next == S_ON;
   wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
   wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
+  wire next_close3 = state_next == S_GATE_CLOSE3 || state_next == S_RET_CLOSE3;
   wire next_off = state_next == S_GATE_OFF || state_next == S_GATED || state_next == S_WAKE_WAIT;
   wire next_waking = state_next == S_WAKING || state_next == S_EXITING;
   wire next_begin = next_waking && state_next != state_q;
@@ -169,7 +176,7 @@ module alp_pwrmgr_bank (
   always @* begin
     case (state_next)
       S_ON: next_code = BANK_ON;
-      S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
+      S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_CLOSE3, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
       S_GATED, S_WAKE_WAIT: next_code = BANK_GATED;
       S_WAKING: next_code = BANK_WAKING;
       S_EXITING: next_code = BANK_EXITING;
@@ -194,14 +201,14 @@ module alp_pwrmgr_bank (
     end else begin
       state_q <= state_next;
       pm_switch_en <= !next_off;
-      pm_iso <= !(next_on || next_close1 || next_close2);
+      pm_iso <= !(next_on || next_close1 || next_close2 || next_close3);
       pm_ret <= state_next == S_RETAINED;
-      pm_bank_on <= next_on || next_close1 || next_close2;
+      pm_bank_on <= next_on || next_close1 || next_close2 || next_close3;
       pm_bank_offer <= next_on;
       pm_bank_waking <= next_waking;
       pm_bank_rd_ok <= (next_on || next_close1) && pm_ack_sync;
       pm_bank_wr_ok <= (next_on || next_close1 || next_close2) && pm_ack_sync;
-      pm_bank_closing <= next_close1 || next_close2;
+      pm_bank_closing <= next_close1 || next_close2 || next_close3;
       pm_bank_state <= next_code;
       pm_begin <= next_begin;
     end

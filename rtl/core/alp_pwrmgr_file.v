@@ -56,8 +56,6 @@ module alp_pwrmgr_file (
   localparam [CAP_SUM_W-1:0] GROUP_CAP = RN_WIDTH;
   localparam [CAP_SUM_W-1:0] BANK_CAP = 2;
   localparam RANK_W = BANK_W + 1;  // gated banks below a bank
-  localparam WB1_CNT_W = 4;  // results of one bank in the writeback stage
-  localparam [WB1_CNT_W-1:0] WB1_PORTS = WR_PORTS;
 
   input clk;
   input rst_n;
@@ -126,6 +124,28 @@ module alp_pwrmgr_file (
       .q    (ack_sync)
   );
 
+  // ARRAY WRITES
+  // The register file writes its arrays a cycle after the write ports, from
+  // a write register of its own. This copy marks the banks written in that
+  // cycle, for the clock enables, the idle runs and retention entry.
+  wire [NUM_BANKS-1:0] bank_write;
+  reg  [NUM_BANKS-1:0] bank_write_q;
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < NUM_BANKS; gw = gw + 1) begin : g_write
+      assign bank_write[gw] = |wb_wr_en[gw*WR_PORTS+:WR_PORTS];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      bank_write_q <= bank_write;
+    end
+  end
+
   // BANK OCCUPANCY
   reg [NUM_BANKS-1:0] bank_empty;
   reg [NUM_BANKS-1:0] bank_owned;  // one stalled thread alone holds live registers
@@ -154,17 +174,18 @@ module alp_pwrmgr_file (
           bank_owned[bank] = 1'b1;
         end
       end
-      bank_access[bank] = (|ra_rd_en[bank*RD_PORTS+:RD_PORTS]) || (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+      bank_access[bank] = (|ra_rd_en[bank*RD_PORTS+:RD_PORTS]) || bank_write_q[bank];
     end
   end
 
   // RESULTS IN FLIGHT
-  // A result on the bus, in WB1 or in the queue holds off an entry. The zero
-  // register has a tag in the last bank's range but belongs to no bank.
+  // A result on the bus, in WB1, in the array write register or in the queue
+  // holds off an entry. The zero register has a tag in the last bank's range
+  // but belongs to no bank.
   reg [NUM_BANKS-1:0] bank_busy;
 
   always @* begin
-    bank_busy = wb_bank_req;
+    bank_busy = wb_bank_req | bank_write_q;
     for (port = 0; port < WB_PORTS; port = port + 1) begin
       if (wb_acc_valid[port] && wb_acc_tag[port*TAG_W+:TAG_W] != ZERO_TAG) begin
         bank_busy[wb_acc_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
@@ -358,42 +379,10 @@ module alp_pwrmgr_file (
   endgenerate
 
   // BANK CLOCKS
-  // Registered, because the write enables come late from the writeback
-  // stage. A bank that may be written is clocked after a cycle with a result
-  // for it on the bus, in the queue, or in the writeback stage without a
-  // write port, which covers every write.
-  reg [NUM_BANKS-1:0] write_soon;
-  reg [NUM_BANKS-1:0] write_soon_q;
-  reg [WB1_CNT_W-1:0] wb1_count;
-
-  always @* begin
-    write_soon = wb_bank_req;
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      wb1_count = {WB1_CNT_W{1'b0}};
-      for (port = 0; port < WB_PORTS; port = port + 1) begin
-        if (wb_acc_valid[port] && wb_acc_tag[port*TAG_W+:TAG_W] != ZERO_TAG &&
-            wb_acc_tag[port*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
-          write_soon[bank] = 1'b1;
-        end
-        if (wb_wb1_valid[port] && wb_wb1_tag[port*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
-          wb1_count = wb1_count + 1'b1;
-        end
-      end
-      if (wb1_count != {WB1_CNT_W{1'b0}} && (!pm_bank_wr_ok[bank] || wb1_count > WB1_PORTS)) begin
-        write_soon[bank] = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_soon_q <= {NUM_BANKS{1'b0}};
-    end else begin
-      write_soon_q <= write_soon;
-    end
-  end
-
-  assign pm_bank_clk_en = pm_bank_wr_ok & write_soon_q;
+  // A bank is clocked exactly in the cycles its write register writes it.
+  // Both terms are flops, so nothing runs from the writeback buffer through
+  // this unit into the clock gates.
+  assign pm_bank_clk_en = bank_write_q & pm_bank_on;
 
   // EVENTS
   always @* begin

@@ -17,6 +17,7 @@ module alp_ram_2r2w (
 
   localparam RD_PORTS = 2;
   localparam WR_PORTS = 2;
+  localparam INDEX_W = $clog2(DEPTH);  // read index, below ADDR_W for a power-of-two depth
 
   input clk;
   input [WR_PORTS-1:0] wr_en;
@@ -74,18 +75,18 @@ module alp_ram_2r2w (
 `endif
 
   // READ AND ISOLATION CLAMP
+  // Each port reads through a mux tree on its address bits, which buffer
+  // more cheaply than a decoded select per entry. An enabled port always
+  // names an entry below the depth, so the index drops the address bits
+  // above it.
   reg [RD_PORTS*WIDTH-1:0] read_word;
-  integer rd_entry;
+  reg [INDEX_W-1:0] rd_index;
   integer rd_port;
 
   always @* begin
-    read_word = {RD_PORTS * WIDTH{1'b0}};
     for (rd_port = 0; rd_port < RD_PORTS; rd_port = rd_port + 1) begin
-      for (rd_entry = 0; rd_entry < DEPTH; rd_entry = rd_entry + 1) begin
-        if (rd_addr[rd_port*ADDR_W+:ADDR_W] == rd_entry[ADDR_W-1:0]) begin
-          read_word[rd_port*WIDTH+:WIDTH] = mem[rd_entry] ^ {WIDTH{entry_scramble[rd_entry]}};
-        end
-      end
+      rd_index = rd_addr[rd_port*ADDR_W+:INDEX_W];
+      read_word[rd_port*WIDTH+:WIDTH] = mem[rd_index] ^ {WIDTH{entry_scramble[rd_index]}};
     end
   end
 

@@ -24,10 +24,7 @@ module alp_regfile (
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
 
   input clk;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The arrays hold data only; reset reaches just the bound checker.
   input rst_n;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // WRITE PORTS
   input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
@@ -51,6 +48,31 @@ module alp_regfile (
   wire [NUM_BANKS-1:0] rf_bank_clk_en;
   wire [NUM_BANKS-1:0] rf_bank_clk;
 
+  // WRITE REGISTER
+  // The array is written from these flops in the cycle after the writeback
+  // buffer drives its ports, so the write decode and data start from flops.
+  // A read in that cycle still sees the old value, which the read sources
+  // allow for: a result is in the bank from the third cycle after the bus.
+  reg [NUM_BANKS*WR_PORTS-1:0] rf_wr_en_q;
+  reg [NUM_BANKS*WR_PORTS*ENTRY_W-1:0] rf_wr_entry_q;
+  reg [NUM_BANKS*WR_PORTS*DATA_W-1:0] rf_wr_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_wr_en_q <= {NUM_BANKS * WR_PORTS{1'b0}};
+    end else begin
+      rf_wr_en_q <= wb_wr_en;
+    end
+  end
+
+  // The entry and data flops load in every cycle. An enable would put the
+  // late write enable in front of every one of them, and the array ignores
+  // them while the enable flop is low.
+  always @(posedge clk) begin
+    rf_wr_entry_q <= wb_wr_entry;
+    rf_wr_data_q  <= wb_wr_data;
+  end
+
   genvar bank;
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
@@ -71,9 +93,9 @@ module alp_regfile (
           .ADDR_W(ENTRY_W)
       ) u_ram (
           .clk    (rf_bank_clk[bank]),
-          .wr_en  (wb_wr_en[bank*WR_PORTS+:WR_PORTS]),
-          .wr_addr(wb_wr_entry[bank*WR_PORTS*ENTRY_W+:WR_PORTS*ENTRY_W]),
-          .wr_data(wb_wr_data[bank*WR_PORTS*DATA_W+:WR_PORTS*DATA_W]),
+          .wr_en  (rf_wr_en_q[bank*WR_PORTS+:WR_PORTS]),
+          .wr_addr(rf_wr_entry_q[bank*WR_PORTS*ENTRY_W+:WR_PORTS*ENTRY_W]),
+          .wr_data(rf_wr_data_q[bank*WR_PORTS*DATA_W+:WR_PORTS*DATA_W]),
           .rd_en  (ra_rd_en[bank*RD_PORTS+:RD_PORTS]),
           .rd_addr(ra_rd_entry[bank*RD_PORTS*ENTRY_W+:RD_PORTS*ENTRY_W]),
           .rd_data(rf_rd_data[bank*RD_PORTS*DATA_W+:RD_PORTS*DATA_W]),

@@ -294,13 +294,21 @@ module alp_pwrmgr_sva (
           !pw_ret[bank] && pm_bank_state[bank*3+:3] == BANK_EXITING);
 
       // CLOCK ENABLES
+      // The register file writes a bank from its write register in the
+      // cycle after the write ports, and only then is the bank clocked.
       a_write_clocked :
       assert property (@(posedge clk) disable iff (!rst_n)
-          |wb_wr_en[bank*WR_PORTS+:WR_PORTS] |-> pm_bank_clk_en[bank]);
+          |wb_wr_en[bank*WR_PORTS+:WR_PORTS] |=> pm_bank_clk_en[bank]);
+
+      a_clock_only_for_writes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_clk_en[bank] |-> $past(
+          |wb_wr_en[bank*WR_PORTS+:WR_PORTS]
+      ));
 
       a_clock_powered :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_clk_en[bank] |-> pm_bank_wr_ok[bank] && pm_bank_on[bank] && pw_switch_en[bank] && !pw_iso[bank]);
+          pm_bank_clk_en[bank] |-> pm_bank_on[bank] && pw_switch_en[bank] && !pw_iso[bank]);
 
       a_exit_length :
       assert property (@(posedge clk) disable iff (!rst_n)

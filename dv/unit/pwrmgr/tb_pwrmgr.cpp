@@ -65,13 +65,15 @@ static uint64_t field_get(const T& sig, int lsb, int width) {
 }
 
 // BANK STATES OF THE MODEL
-enum State { ON, GCLOSE1, GCLOSE2, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RISO, RETAINED, EXITING, WAKE_WAIT };
+enum State {
+  ON, GCLOSE1, GCLOSE2, GCLOSE3, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RCLOSE3, RISO, RETAINED, EXITING, WAKE_WAIT
+};
 enum Code { C_ON = 0, C_GATING = 1, C_GATED = 2, C_WAKING = 3, C_RETAINED = 4, C_EXITING = 5 };
 
 static int code_of(State s) {
   switch (s) {
     case ON: return C_ON;
-    case GCLOSE1: case GCLOSE2: case GISO: case GOFF: return C_GATING;
+    case GCLOSE1: case GCLOSE2: case GCLOSE3: case GISO: case GOFF: return C_GATING;
     case GATED: case WAKE_WAIT: return C_GATED;
     case WAKING: return C_WAKING;
     case EXITING: return C_EXITING;
@@ -135,6 +137,7 @@ struct FileModel {
   bool begin[16];
   bool rd_ok[16];
   bool wr_ok[16];
+  bool write_q[16];  // array write of the register file in this cycle
   bool ack1[16];
   bool ack2[16];
   bool read_req[16];
@@ -155,6 +158,7 @@ struct FileModel {
       begin[b] = false;
       rd_ok[b] = false;
       wr_ok[b] = false;
+      write_q[b] = false;
       ack1[b] = true;
       ack2[b] = true;
       read_req[b] = false;
@@ -173,14 +177,15 @@ struct FileModel {
     for (int b = 0; b < NB; b++) {
       State s = st[b];
       o.sw[b] = !(s == GOFF || s == GATED || s == WAKE_WAIT);
-      o.on[b] = s == ON || s == GCLOSE1 || s == GCLOSE2 || s == RCLOSE1 || s == RCLOSE2;
+      o.on[b] = s == ON || s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == RCLOSE1 || s == RCLOSE2 ||
+                s == RCLOSE3;
       o.iso[b] = !o.on[b];
       o.ret[b] = s == RETAINED;
       o.offer[b] = s == ON;
       o.waking[b] = s == WAKING || s == EXITING;
       o.rd_ok[b] = rd_ok[b];
       o.wr_ok[b] = wr_ok[b];
-      o.closing[b] = s == GCLOSE1 || s == GCLOSE2 || s == RCLOSE1 || s == RCLOSE2;
+      o.closing[b] = s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == RCLOSE1 || s == RCLOSE2 || s == RCLOSE3;
       o.state[b] = code_of(s);
       o.ev_gated += !o.sw[b];
       o.ev_ret += o.ret[b];
@@ -211,8 +216,10 @@ struct FileModel {
           if (u != t && in.live[b][u]) others = true;
         if (stall[t] && in.live[b][t] && !others) owned[b] = true;
       }
-      access[b] = in.rd_en[b][0] || in.rd_en[b][1] || in.wr_en[b][0] || in.wr_en[b][1];
-      busy[b] = in.wb_bank_req[b];
+      // The arrays are written a cycle after the write ports, so an array
+      // write, and a write still held for the array, is the registered one
+      access[b] = in.rd_en[b][0] || in.rd_en[b][1] || write_q[b];
+      busy[b] = in.wb_bank_req[b] || write_q[b];
       req[b] = read_req[b] || in.ra_bank_req[b] || in.wb_bank_req[b];
       if (o.offer[b] || o.waking[b]) free_now += regs - total;
     }
@@ -262,13 +269,14 @@ struct FileModel {
           }
           break;
         case GCLOSE1:
-        case GCLOSE2: {
+        case GCLOSE2:
+        case GCLOSE3: {
           const bool abandon = !empty[b] || !p.gate_en || wake_req_q || req[b];
           if (abandon) {
             next[b] = ON;
             causes.abandon++;
           } else {
-            next[b] = st[b] == GCLOSE1 ? GCLOSE2 : GISO;
+            next[b] = st[b] == GCLOSE1 ? GCLOSE2 : st[b] == GCLOSE2 ? GCLOSE3 : GISO;
           }
           break;
         }
@@ -306,7 +314,8 @@ struct FileModel {
           if (ack2[b] && wake_cnt[b] == 3) next[b] = ON;
           break;
         case RCLOSE1: next[b] = RCLOSE2; break;
-        case RCLOSE2: next[b] = RISO; break;
+        case RCLOSE2: next[b] = RCLOSE3; break;
+        case RCLOSE3: next[b] = RISO; break;
         case RISO: next[b] = RETAINED; break;
         case RETAINED: {
           const bool by_wait = b == exit_bank && alloc_wake && gated == 0;
@@ -355,6 +364,7 @@ struct FileModel {
       begin[b] = (n == WAKING || n == EXITING) && n != st[b];
       rd_ok[b] = (n == ON || n == GCLOSE1 || n == RCLOSE1) && ack2[b];
       wr_ok[b] = (n == ON || n == GCLOSE1 || n == GCLOSE2 || n == RCLOSE1 || n == RCLOSE2) && ack2[b];
+      write_q[b] = in.wr_en[b][0] || in.wr_en[b][1];
       st[b] = n;
       ack2[b] = ack1[b];
       ack1[b] = in.ack[b];
@@ -541,7 +551,7 @@ struct Stats {
   long resets = 0, after_reset_access = 0;
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
-  long stale_acks = 0, clk_en = 0, clk_idle = 0, ack_pulses = 0;
+  long stale_acks = 0, clk_en = 0, ack_pulses = 0;
 };
 
 // HARNESS
@@ -556,7 +566,6 @@ struct Bench {
   Policy pol;
   bool stall[2] = {false, false};
   bool stall_q[2] = {false, false};
-  bool soon_q[2][16] = {};  // a write may come in the next cycle
   Stats stats;
 
   Bench(Valp_pwrmgr* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
@@ -858,7 +867,7 @@ struct Bench {
     // reads: R1 of the requests presented in the cycle before
     for (int b = 0; b < NB; b++) {
       for (int p = 0; p < WRP; p++)
-        if (in.wr_en[b][p]) e.last_access[b] = cycle;
+        if (in.wr_en[b][p]) e.last_access[b] = cycle + 1;
       for (int p = 0; p < RDP; p++) {
         if (e.rd_next[b][p]) e.last_access[b] = cycle;
         in.rd_en[b][p] = e.rd_next[b][p];
@@ -997,8 +1006,6 @@ struct Bench {
       }
     }
     stall_q[0] = stall_q[1] = false;
-    for (int c = 0; c < 2; c++)
-      for (int b = 0; b < NB; b++) soon_q[c][b] = false;
     dut->rst_n = 1;
   }
 
@@ -1054,26 +1061,19 @@ struct Bench {
       apply(in);
       dut->eval();
 
-      // clock enables: a bank that may be written is clocked after a cycle with a result for it on the bus, in
-      // the queue, or in the writeback stage without a write port; every write must find its bank clocked
+      // clock enables: the register file writes a bank from its write register a cycle after the write
+      // ports, and the bank is clocked in exactly that cycle; it must be on then
       for (int c = 0; c < 2; c++) {
         const uint64_t en = c ? uint64_t(dut->pm_fp_bank_clk_en) : uint64_t(dut->pm_int_bank_clk_en);
-        bool soon[16] = {};
-        int wb1_count[16] = {};
-        for (int w = 0; w < WBP[c]; w++) {
-          if (in[c].acc_valid[w] && in[c].acc_tag[w] != ZERO_TAG) soon[in[c].acc_tag[w] >> EW] = true;
-          if (in[c].wb1_valid[w]) wb1_count[in[c].wb1_tag[w] >> EW]++;
-        }
+        const FileOut mo = model[c].out();
         for (int b = 0; b < NB; b++) {
-          const bool written = in[c].wr_en[b][0] || in[c].wr_en[b][1];
-          const bool want = model[c].wr_ok[b] && soon_q[c][b];
+          const bool written = model[c].write_q[b];
+          const bool want = written && mo.on[b];
           if (bit_get(en, b) != want)
             fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " clock enable " +
                  std::to_string(bit_get(en, b)) + ", model " + std::to_string(want));
-          if (written && !want) fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " written unclocked");
+          if (written && !mo.on[b]) fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " written while not on");
           stats.clk_en += want;
-          stats.clk_idle += want && !written;
-          soon_q[c][b] = soon[b] || in[c].wb_bank_req[b] || (wb1_count[b] > 0 && (!model[c].wr_ok[b] || wb1_count[b] > WRP));
         }
       }
 
@@ -1129,9 +1129,9 @@ struct Bench {
                 stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
     std::printf("  capacity wakes %ld, cycles with several wakes %ld, waiting-group wakes in a settling cycle %ld, "
                 "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; rises finished after reset %ld; "
-                "clocked bank-cycles %ld (%ld without a write)\n",
+                "clocked bank-cycles %ld\n",
                 s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.ack_pulses,
-                stats.clk_en, stats.clk_idle);
+                stats.clk_en);
     require("gating entries", s.gate, 20);
     require("clocked bank-cycles", stats.clk_en, 100);
     require("fast wakes", stats.wakes_fast, 5);

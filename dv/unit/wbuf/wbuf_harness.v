@@ -91,15 +91,20 @@ module wbuf_harness (
   );
 
   // Bank clock enables as the power manager drives them: a powered bank
-  // with a write in the cycle
-  wire [NUM_BANKS-1:0] pm_bank_clk_en;
+  // whose write ports were used in the cycle before
+  reg [NUM_BANKS-1:0] bank_write_q;
+  wire [NUM_BANKS-1:0] pm_bank_clk_en = bank_write_q & pm_bank_on;
+  integer bank;
 
-  genvar bank;
-  generate
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_clk_en
-      assign pm_bank_clk_en[bank] = pm_bank_on[bank] & (|wb_wr_en[bank*WR_PORTS+:WR_PORTS]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        bank_write_q[bank] <= |wb_wr_en[bank*WR_PORTS+:WR_PORTS];
+      end
     end
-  endgenerate
+  end
 
   alp_regfile #(
       .IS_FP(IS_FP)
