@@ -34,14 +34,13 @@ module alp_wbuf (
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam RANK_W = $clog2(WB_PORTS + 1);  // results of one batch
   localparam SLOT_W = $clog2(WQ_ENTRIES);  // queue entries of one bank
-  localparam PORT_W = $clog2(WR_PORTS);
   localparam AWAIT_W = OCC_W + BANK_W;  // sum over all banks
   localparam NEED_W = WQ_CNT_W + 2;  // queue plus two batches
   localparam [RANK_W-1:0] PORT_LIMIT = WR_PORTS[RANK_W-1:0];
   localparam [RANK_W-1:0] BATCH_OVER_MIN = WB_PORTS[RANK_W-1:0] - PORT_LIMIT;
-  localparam [AWAIT_W-1:0] AWAIT_MAX = WB_PORTS[AWAIT_W-1:0];
   localparam [AWAIT_W-1:0] AWAIT_MIN = {{(AWAIT_W - RANK_W) {1'b0}}, BATCH_OVER_MIN};
   localparam [NEED_W-1:0] QUEUE_SIZE = WQ_ENTRIES;
+  localparam OVER_STEPS = WB_PORTS - BATCH_OVER_MIN;  // steps of the worst overflow above its least
 
   input clk;
   input rst_n;
@@ -80,7 +79,7 @@ module alp_wbuf (
   integer entry;
   integer bank;
   integer port;
-  integer slot;
+  integer step;
 
   // ACCEPT
   // The zero register has no bank, so a result for it is taken off the bus
@@ -93,50 +92,20 @@ module alp_wbuf (
     end
   end
 
-  // BUS FREE CHECK
-  // A result accepted in the cycle its tag is freed would reach WB1 for a
-  // free register, so it is dropped here too. The ready rule still counts it.
-  reg [WB_PORTS-1:0] keep_valid;
-
-  always @* begin
-    for (result = 0; result < WB_PORTS; result = result + 1) begin
-      keep_valid[result] = acc_valid[result];
-      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
-        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_tag[result*TAG_W+:TAG_W]) begin
-          keep_valid[result] = 1'b0;
-        end
-      end
-    end
-  end
-
   // WB1 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_wb1_valid <= {WB_PORTS{1'b0}};
     end else begin
-      wb_wb1_valid <= keep_valid;
+      wb_wb1_valid <= acc_valid;
     end
   end
 
   always @(posedge clk) begin
     for (result = 0; result < WB_PORTS; result = result + 1) begin
-      if (keep_valid[result]) begin
+      if (acc_valid[result]) begin
         wb_wb1_tag[result*TAG_W+:TAG_W] <= wb_tag[result*TAG_W+:TAG_W];
         wb_wb1_data[result*DATA_W+:DATA_W] <= wb_data[result*DATA_W+:DATA_W];
-      end
-    end
-  end
-
-  // WB1 FREE CHECK
-  reg [WB_PORTS-1:0] live_wb1;
-
-  always @* begin
-    for (result = 0; result < WB_PORTS; result = result + 1) begin
-      live_wb1[result] = wb_wb1_valid[result];
-      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
-        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_wb1_tag[result*TAG_W+:TAG_W]) begin
-          live_wb1[result] = 1'b0;
-        end
       end
     end
   end
@@ -144,12 +113,14 @@ module alp_wbuf (
   // WB1 PORT ASSIGNMENT
   // New results take the write ports of their bank in port order, and queue
   // drains take what is left. A batch then overflows by the same amount
-  // whatever the queue holds, which the ready rule relies on.
+  // whatever the queue holds, which the ready rule relies on. A free does
+  // not cancel a write: the freed register is reallocated no earlier than
+  // two cycles later and written by its new producer later still.
   reg [WB_PORTS*BANK_W-1:0] bank_wb1;
   reg [WB_PORTS*RANK_W-1:0] rank_wb1;
   reg [WB_PORTS-1:0] write_wb1;
   reg [WB_PORTS-1:0] enq_wb1;
-  reg [NUM_BANKS*RANK_W-1:0] used_wb1;  // ports taken by new results
+  reg [NUM_BANKS*WR_PORTS-1:0] used_wb1;  // ports taken by new results, in port order
 
   always @* begin
     for (result = 0; result < WB_PORTS; result = result + 1) begin
@@ -159,21 +130,25 @@ module alp_wbuf (
     for (result = 0; result < WB_PORTS; result = result + 1) begin
       rank_wb1[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
       for (other = 0; other < result; other = other + 1) begin
-        if (live_wb1[other] && bank_wb1[other*BANK_W+:BANK_W] == bank_wb1[result*BANK_W+:BANK_W]) begin
+        if (wb_wb1_valid[other] && bank_wb1[other*BANK_W+:BANK_W] == bank_wb1[result*BANK_W+:BANK_W]) begin
           rank_wb1[result*RANK_W+:RANK_W] = rank_wb1[result*RANK_W+:RANK_W] + 1'b1;
         end
       end
-      write_wb1[result] = live_wb1[result] && pm_bank_wr_ok[bank_wb1[result*BANK_W+:BANK_W]] &&
+      write_wb1[result] = wb_wb1_valid[result] && pm_bank_wr_ok[bank_wb1[result*BANK_W+:BANK_W]] &&
           rank_wb1[result*RANK_W+:RANK_W] < PORT_LIMIT;
-      enq_wb1[result] = live_wb1[result] && !write_wb1[result];
+      enq_wb1[result] = wb_wb1_valid[result] && !write_wb1[result];
     end
 
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      used_wb1[bank*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-      for (result = 0; result < WB_PORTS; result = result + 1) begin
-        if (write_wb1[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
-          used_wb1[bank*RANK_W+:RANK_W] = used_wb1[bank*RANK_W+:RANK_W] + 1'b1;
+      for (port = 0; port < WR_PORTS; port = port + 1) begin
+        used_wb1[bank*WR_PORTS+port] = 1'b0;
+        for (result = 0; result < WB_PORTS; result = result + 1) begin
+          if (wb_wb1_valid[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
+              rank_wb1[result*RANK_W+:RANK_W] == port[RANK_W-1:0]) begin
+            used_wb1[bank*WR_PORTS+port] = 1'b1;
+          end
         end
+        used_wb1[bank*WR_PORTS+port] = used_wb1[bank*WR_PORTS+port] && pm_bank_wr_ok[bank];
       end
     end
   end
@@ -191,7 +166,7 @@ module alp_wbuf (
   ) u_queue (
       .clk            (clk),
       .rst_n          (rst_n),
-      .wb_new_valid   (live_wb1),
+      .wb_new_valid   (wb_wb1_valid),
       .wb_new_tag     (wb_wb1_tag),
       .wb_new_data    (wb_wb1_data),
       .wb_enq         (enq_wb1),
@@ -209,11 +184,15 @@ module alp_wbuf (
   );
 
   // QUEUE DRAIN
+  // The k-th ready entry of a bank takes port k plus the ports used by new
+  // results. The used ports form a prefix, so each port choice is a match of
+  // the entry's rank against one prefix length, with no adder in the way.
   reg [WQ_ENTRIES*BANK_W-1:0] q_bank;
   reg [WQ_ENTRIES-1:0] q_ready;  // may drain this cycle
   reg [WQ_ENTRIES*SLOT_W-1:0] q_rank;
-  reg [WQ_ENTRIES*(SLOT_W+1)-1:0] q_slot;
-  reg [WQ_ENTRIES*PORT_W-1:0] q_port;
+  reg [WQ_ENTRIES*WR_PORTS-1:0] q_sel;  // drains through this port
+  reg [WR_PORTS+1:0] used_ext;  // used ports with a used port below and a free one above
+  reg [WR_PORTS:0] used_len;  // one-hot count of used ports
 
   always @* begin
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
@@ -228,10 +207,22 @@ module alp_wbuf (
           q_rank[entry*SLOT_W+:SLOT_W] = q_rank[entry*SLOT_W+:SLOT_W] + 1'b1;
         end
       end
-      q_slot[entry*(SLOT_W+1)+:SLOT_W+1] = {1'b0, q_rank[entry*SLOT_W+:SLOT_W]} +
-          {{(SLOT_W + 1 - RANK_W) {1'b0}}, used_wb1[q_bank[entry*BANK_W+:BANK_W]*RANK_W+:RANK_W]};
-      q_drain[entry] = q_ready[entry] && q_slot[entry*(SLOT_W+1)+:SLOT_W+1] < WR_PORTS;
-      q_port[entry*PORT_W+:PORT_W] = q_slot[entry*(SLOT_W+1)+:PORT_W];
+
+      used_ext = {1'b0, used_wb1[q_bank[entry*BANK_W+:BANK_W]*WR_PORTS+:WR_PORTS], 1'b1};
+      for (port = 0; port <= WR_PORTS; port = port + 1) begin
+        used_len[port] = used_ext[port] && !used_ext[port+1];
+      end
+
+      q_drain[entry] = 1'b0;
+      for (port = 0; port < WR_PORTS; port = port + 1) begin
+        q_sel[entry*WR_PORTS+port] = 1'b0;
+        for (other = 0; other <= port; other = other + 1) begin
+          if (used_len[other] && q_rank[entry*SLOT_W+:SLOT_W] == port[SLOT_W-1:0] - other[SLOT_W-1:0]) begin
+            q_sel[entry*WR_PORTS+port] = q_ready[entry];
+          end
+        end
+        q_drain[entry] = q_drain[entry] || q_sel[entry*WR_PORTS+port];
+      end
     end
   end
 
@@ -255,8 +246,7 @@ module alp_wbuf (
           end
         end
         for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
-          if (q_drain[entry] && q_bank[entry*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
-              q_port[entry*PORT_W+:PORT_W] == port[PORT_W-1:0]) begin
+          if (q_sel[entry*WR_PORTS+port] && q_bank[entry*BANK_W+:BANK_W] == bank[BANK_W-1:0]) begin
             wb_wr_en[bank*WR_PORTS+port] = 1'b1;
             wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] =
                 wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] |
@@ -287,10 +277,10 @@ module alp_wbuf (
   reg [WB_PORTS*RANK_W-1:0] acc_rank;
   reg [RANK_W-1:0] acc_over;  // exact overflow of this batch
   reg [AWAIT_W-1:0] await_unsafe;
-  reg [RANK_W-1:0] next_over;  // worst overflow of a full batch
-  reg [NEED_W-1:0] batch_need;  // overflow of this batch and the next
-  reg [NEED_W-1:0] queue_room;
-  reg batch_fits;
+  reg [NEED_W-1:0] step_need;  // overflow of this batch and the next, at one step
+  reg [NEED_W-1:0] step_room;
+  reg step_fits;
+  reg ready_next;
 
   always @* begin
     acc_over = {RANK_W{1'b0}};
@@ -315,27 +305,28 @@ module alp_wbuf (
       end
     end
 
-    if (await_unsafe > AWAIT_MAX) begin
-      next_over = AWAIT_MAX[RANK_W-1:0];
-    end else if (await_unsafe > AWAIT_MIN) begin
-      next_over = await_unsafe[RANK_W-1:0];
-    end else begin
-      next_over = BATCH_OVER_MIN;
+    // The worst overflow of a full batch runs from BATCH_OVER_MIN to
+    // WB_PORTS, so the rule is evaluated for each of those steps and the
+    // awaiting sum only picks the steps that apply. The queue count settles
+    // last, after the frees and the port assignment, so each step takes the
+    // batches off the queue size first and the count meets one comparator.
+    ready_next = 1'b1;
+    for (step = 0; step <= OVER_STEPS; step = step + 1) begin
+      step_need = {{(NEED_W - RANK_W) {1'b0}}, acc_over} + {{(NEED_W - RANK_W) {1'b0}}, BATCH_OVER_MIN} +
+          step[NEED_W-1:0];
+      step_room = QUEUE_SIZE - step_need;
+      step_fits = step_need <= QUEUE_SIZE && {{(NEED_W - WQ_CNT_W) {1'b0}}, q_count_next} <= step_room;
+      if (step == 0 || await_unsafe >= AWAIT_MIN + step[AWAIT_W-1:0]) begin
+        ready_next = ready_next && step_fits;
+      end
     end
-
-    // The queue count settles last, after the frees and the port
-    // assignment, so the batches are taken off the queue size first and the
-    // count meets a single comparator.
-    batch_need = {{(NEED_W - RANK_W) {1'b0}}, acc_over} + {{(NEED_W - RANK_W) {1'b0}}, next_over};
-    batch_fits = batch_need <= QUEUE_SIZE;
-    queue_room = QUEUE_SIZE - batch_need;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_ready <= 1'b0;
     end else begin
-      wb_ready <= batch_fits && {{(NEED_W - WQ_CNT_W) {1'b0}}, q_count_next} <= queue_room;
+      wb_ready <= ready_next;
     end
   end
 

@@ -34,7 +34,7 @@ module alp_wbuf_queue (
   input rst_n;
 
   // WB1 RESULTS
-  input [WB_PORTS-1:0] wb_new_valid;  // live results, freed ones removed
+  input [WB_PORTS-1:0] wb_new_valid;
   input [WB_PORTS*TAG_W-1:0] wb_new_tag;
   input [WB_PORTS*DATA_W-1:0] wb_new_data;
   input [WB_PORTS-1:0] wb_enq;  // results without a write port
@@ -62,17 +62,12 @@ module alp_wbuf_queue (
   integer slot;
   integer operand;
 
-  // DROP ON FREE OR NEWER RESULT
+  // DROP ON NEWER RESULT
   // A newer result for a queued tag only follows a protocol error, but the
   // queue then keeps the newer value and still holds one entry per tag.
   always @* begin
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
       wb_q_drop[entry] = 1'b0;
-      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
-        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_q_tag[entry*TAG_W+:TAG_W]) begin
-          wb_q_drop[entry] = 1'b1;
-        end
-      end
       for (result = 0; result < WB_PORTS; result = result + 1) begin
         if (wb_new_valid[result] && wb_new_tag[result*TAG_W+:TAG_W] == wb_q_tag[entry*TAG_W+:TAG_W]) begin
           wb_q_drop[entry] = 1'b1;
@@ -82,21 +77,54 @@ module alp_wbuf_queue (
     end
   end
 
+  // DROP ON FREE
+  // Entries and WB1 results of a freed tag are dropped at the end of the
+  // free's cycle. An entry may still drain in that cycle, which is harmless
+  // because the tag reaches its next producer much later, and keeps the free
+  // out of the drain path.
+  reg [WQ_ENTRIES-1:0] freed_entry;
+  reg [  WB_PORTS-1:0] freed_new;
+
+  always @* begin
+    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
+      freed_entry[entry] = 1'b0;
+      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
+        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_q_tag[entry*TAG_W+:TAG_W]) begin
+          freed_entry[entry] = 1'b1;
+        end
+      end
+    end
+
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      freed_new[result] = 1'b0;
+      for (slot = 0; slot < RL_SLOTS; slot = slot + 1) begin
+        if (al_free_valid[slot] && al_free_tag[slot*TAG_W+:TAG_W] == wb_new_tag[result*TAG_W+:TAG_W]) begin
+          freed_new[result] = 1'b1;
+        end
+      end
+    end
+  end
+
   // FREE ENTRY MATCH
   // The n-th enqueued result goes to the n-th entry that was empty at the
   // start of the cycle, so every pairing is decided in parallel.
-  reg [WB_PORTS*SLOT_W-1:0] enq_rank;
+  reg [WB_PORTS*WQ_ENTRIES-1:0] enq_rank;  // one-hot
+  reg [WQ_ENTRIES-1:0] lane_rank;
   reg [WQ_ENTRIES*SLOT_W-1:0] free_rank;
   reg [WQ_ENTRIES-1:0] wq_load;
+  reg [WQ_ENTRIES-1:0] wq_load_keep;  // loaded and not freed
   reg [WQ_ENTRIES*TAG_W-1:0] wq_load_tag;
   reg [WQ_ENTRIES*DATA_W-1:0] wq_load_data;
 
   always @* begin
-    for (result = 0; result < WB_PORTS; result = result + 1) begin
-      enq_rank[result*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
-      for (other = 0; other < result; other = other + 1) begin
-        enq_rank[result*SLOT_W+:SLOT_W] = enq_rank[result*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, wb_enq[other]};
-      end
+    // The rank of each result is one-hot, built by a shift per earlier
+    // result. The enqueue bits come late, and the early free rank of an
+    // entry then only selects a bit of it, where a binary count would end
+    // in an adder and a comparator.
+    enq_rank[0+:WQ_ENTRIES] = {{(WQ_ENTRIES - 1) {1'b0}}, 1'b1};
+    for (result = 1; result < WB_PORTS; result = result + 1) begin
+      enq_rank[result*WQ_ENTRIES+:WQ_ENTRIES] = wb_enq[result-1] ?
+          {enq_rank[(result-1)*WQ_ENTRIES+:WQ_ENTRIES-1], 1'b0} : enq_rank[(result-1)*WQ_ENTRIES+:WQ_ENTRIES];
     end
 
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
@@ -107,13 +135,15 @@ module alp_wbuf_queue (
     end
 
     wq_load = {WQ_ENTRIES{1'b0}};
+    wq_load_keep = {WQ_ENTRIES{1'b0}};
     wq_load_tag = {WQ_ENTRIES * TAG_W{1'b0}};
     wq_load_data = {WQ_ENTRIES * DATA_W{1'b0}};
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
       for (result = 0; result < WB_PORTS; result = result + 1) begin
-        if (!wb_q_valid[entry] && wb_enq[result] &&
-            enq_rank[result*SLOT_W+:SLOT_W] == free_rank[entry*SLOT_W+:SLOT_W]) begin
+        lane_rank = enq_rank[result*WQ_ENTRIES+:WQ_ENTRIES];
+        if (!wb_q_valid[entry] && wb_enq[result] && lane_rank[free_rank[entry*SLOT_W+:SLOT_W]]) begin
           wq_load[entry] = 1'b1;
+          wq_load_keep[entry] = !freed_new[result];
           wq_load_tag[entry*TAG_W+:TAG_W] = wq_load_tag[entry*TAG_W+:TAG_W] | wb_new_tag[result*TAG_W+:TAG_W];
           wq_load_data[entry*DATA_W+:DATA_W] = wq_load_data[entry*DATA_W+:DATA_W] |
               wb_new_data[result*DATA_W+:DATA_W];
@@ -123,7 +153,7 @@ module alp_wbuf_queue (
   end
 
   // NEXT STATE
-  wire [WQ_ENTRIES-1:0] wq_valid_next = (wb_q_valid & ~wb_drain & ~wb_q_drop) | wq_load;
+  wire [WQ_ENTRIES-1:0] wq_valid_next = (wb_q_valid & ~wb_drain & ~wb_q_drop & ~freed_entry) | wq_load_keep;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,10 +173,19 @@ module alp_wbuf_queue (
   end
 
   // OCCUPANCY AFTER THIS CYCLE
+  // Counted from the enqueued results rather than from the loaded entries,
+  // which keeps the entry pairing off the path into the ready flop. The two
+  // agree because every enqueued result finds an empty entry.
+  wire [WQ_ENTRIES-1:0] wq_kept = wb_q_valid & ~wb_drain & ~wb_q_drop & ~freed_entry;
+  wire [  WB_PORTS-1:0] wq_added = wb_enq & ~freed_new;
+
   always @* begin
     wb_q_count_next = {WQ_CNT_W{1'b0}};
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
-      wb_q_count_next = wb_q_count_next + {{(WQ_CNT_W - 1) {1'b0}}, wq_valid_next[entry]};
+      wb_q_count_next = wb_q_count_next + {{(WQ_CNT_W - 1) {1'b0}}, wq_kept[entry]};
+    end
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      wb_q_count_next = wb_q_count_next + {{(WQ_CNT_W - 1) {1'b0}}, wq_added[result]};
     end
   end
 

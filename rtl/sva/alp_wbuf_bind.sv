@@ -24,6 +24,7 @@ bind alp_wbuf alp_wbuf_sva #(
     .q_tag          (q_tag),
     .q_data         (q_data),
     .q_drain        (q_drain),
+    .q_count_next   (q_count_next),
     .ra_wq_tag      (ra_wq_tag),
     .wb_wq_hit      (wb_wq_hit),
     .wb_wq_data     (wb_wq_data)

@@ -22,6 +22,7 @@ module alp_wbuf_sva (
     q_tag,
     q_data,
     q_drain,
+    q_count_next,
     ra_wq_tag,
     wb_wq_hit,
     wb_wq_data
@@ -61,6 +62,7 @@ module alp_wbuf_sva (
   input [WQ_ENTRIES*TAG_W-1:0] q_tag;
   input [WQ_ENTRIES*DATA_W-1:0] q_data;
   input [WQ_ENTRIES-1:0] q_drain;
+  input [WQ_CNT_W-1:0] q_count_next;
 
   function automatic logic tag_freed(input logic [TAG_W-1:0] tag);
     tag_freed = 1'b0;
@@ -77,16 +79,6 @@ module alp_wbuf_sva (
           wb_wr_entry[slot*ENTRY_W+:ENTRY_W] == tag[ENTRY_W-1:0] &&
           wb_wr_data[slot*DATA_W+:DATA_W] == data) begin
         port_writes = 1'b1;
-      end
-    end
-  endfunction
-
-  function automatic logic port_names(input logic [TAG_W-1:0] tag);
-    port_names = 1'b0;
-    for (int slot = 0; slot < WR_SLOTS; slot++) begin
-      if (wb_wr_en[slot] && slot / WR_PORTS == int'(tag[TAG_W-1-:BANK_W]) &&
-          wb_wr_entry[slot*ENTRY_W+:ENTRY_W] == tag[ENTRY_W-1:0]) begin
-        port_names = 1'b1;
       end
     end
   endfunction
@@ -123,6 +115,10 @@ module alp_wbuf_sva (
   // QUEUE CAPACITY
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(enq_wb1) <= $countones(~q_valid));
+
+  // The ready rule takes the occupancy from the enqueued results
+  a_count_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $countones(q_valid) == $past(q_count_next));
 
   // ONE ENTRY PER TAG
   genvar first, second;
@@ -197,15 +193,11 @@ module alp_wbuf_sva (
       wire [TAG_W-1:0] tag_bus = wb_tag[lane*TAG_W+:TAG_W];
       wire [TAG_W-1:0] tag_wb1 = wb_wb1_tag[lane*TAG_W+:TAG_W];
       wire [DATA_W-1:0] data_wb1 = wb_wb1_data[lane*DATA_W+:DATA_W];
-      logic freed_bus;
-      always_comb freed_bus = tag_freed(tag_bus);
       logic freed_wb1;
       always_comb freed_wb1 = tag_freed(tag_wb1);
       wire  live_wb1 = wb_wb1_valid[lane] && !freed_wb1;
       logic written_wb1;
       always_comb written_wb1 = port_writes(tag_wb1, data_wb1);
-      logic named_wb1;
-      always_comb named_wb1 = port_names(tag_wb1);
       logic [TAG_W-1:0] tag_prev;
       logic [DATA_W-1:0] data_prev;
       logic held_prev;
@@ -219,7 +211,6 @@ module alp_wbuf_sva (
       end
 
       logic accept_prev;
-      logic freed_bus_prev;
       logic [TAG_W-1:0] tag_bus_prev;
       logic [DATA_W-1:0] data_bus_prev;
       logic lost_prev;
@@ -228,12 +219,10 @@ module alp_wbuf_sva (
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           accept_prev <= 1'b0;
-          freed_bus_prev <= 1'b0;
           lost_prev <= 1'b0;
           freed_wb1_prev <= 1'b0;
         end else begin
-          accept_prev <= wb_valid[lane] && wb_ready && tag_bus != ZERO_TAG && !freed_bus;
-          freed_bus_prev <= wb_valid[lane] && freed_bus;
+          accept_prev <= wb_valid[lane] && wb_ready && tag_bus != ZERO_TAG;
           lost_prev <= live_wb1 && !written_wb1;
           freed_wb1_prev <= wb_wb1_valid[lane] && freed_wb1;
         end
@@ -248,19 +237,12 @@ module alp_wbuf_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           accept_prev |-> wb_wb1_valid[lane] && tag_wb1 == tag_bus_prev && data_wb1 == data_bus_prev);
 
-      a_bus_freed_dropped :
-      assert property (@(posedge clk) disable iff (!rst_n) freed_bus_prev |-> !wb_wb1_valid[lane]);
-
       a_wb1_never_zero_tag :
       assert property (@(posedge clk) disable iff (!rst_n)
           wb_wb1_valid[lane] |-> tag_wb1 != ZERO_TAG);
 
       a_wb1_in_bank_or_queue :
       assert property (@(posedge clk) disable iff (!rst_n) lost_prev |-> held_prev);
-
-      a_freed_wb1_not_written :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          wb_wb1_valid[lane] && freed_wb1 |-> !named_wb1);
 
       a_freed_wb1_not_queued :
       assert property (@(posedge clk) disable iff (!rst_n) freed_wb1_prev |-> !named_prev);
@@ -297,8 +279,6 @@ module alp_wbuf_sva (
       always_comb freed_q = tag_freed(tag_q);
       logic written_q;
       always_comb written_q = port_writes(tag_q, data_q);
-      logic named_q;
-      always_comb named_q = port_names(tag_q);
       logic newer;
 
       always_comb begin
@@ -326,8 +306,9 @@ module alp_wbuf_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           kept_prev |-> q_valid[slot] && tag_q == tag_q_prev && data_q == data_q_prev);
 
+      // A free lets a drain of its own cycle go ahead and then drops the entry
       a_queue_entry_freed :
-      assert property (@(posedge clk) disable iff (!rst_n) q_valid[slot] && freed_q |-> !named_q);
+      assert property (@(posedge clk) disable iff (!rst_n) q_valid[slot] && freed_q |=> !q_valid[slot]);
 
       // A drained entry leaves the queue, so it is written once
       a_drained_entry_leaves :

@@ -146,6 +146,8 @@ module alp_wbuf_formal (
   // INPUT CONTRACT
   // One result per register and allocation: a lane never repeats a tag of
   // its batch, and the tracked tag gets no second result before it is freed.
+  // A result is never presented after its register is released, and the free
+  // follows the release, so a free never meets its result on the bus.
   logic track_outstanding;
   logic [NUM_BANKS*OCC_W-1:0] awaiting_prev;
   logic [NUM_BANKS-1:0] wr_ok_prev;
@@ -175,6 +177,7 @@ module alp_wbuf_formal (
       end
     end
     assume (!(track_outstanding && (|track_on_bus)));
+    assume (!(track_freed && (|(track_on_bus & accepted))));
   end
 
   // Results arrive only for registers counted as awaiting in the cycle
@@ -197,7 +200,7 @@ module alp_wbuf_formal (
   logic [1:0] track_state;
   logic track_start;
 
-  always_comb track_start = track_arm && (|(track_on_bus & accepted)) && !track_freed;
+  always_comb track_start = track_arm && (|(track_on_bus & accepted));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -245,7 +248,7 @@ module alp_wbuf_formal (
   // NOTHING LOST OR DUPLICATED
   // The accepted result sits in WB1 in the next cycle, and from then on it
   // is in the queue until one write port takes it to its bank, unless its
-  // tag is freed first.
+  // tag is freed first. A write in the cycle of the free still goes ahead.
   a_track_in_wb1 :
   assert property (@(posedge clk) !rst_n || track_state != TRACK_WB1 || track_in_wb1);
 
@@ -264,7 +267,7 @@ module alp_wbuf_formal (
   assert property (@(posedge clk) !rst_n || track_state != TRACK_DONE || track_writes == 2'd0);
 
   a_track_freed_not_written :
-  assert property (@(posedge clk) !rst_n || track_state == TRACK_IDLE || !track_freed || track_writes == 2'd0);
+  assert property (@(posedge clk) !rst_n || !freed_prev || track_writes == 2'd0);
 
   a_track_freed_not_queued :
   assert property (@(posedge clk) !rst_n || !freed_prev || !wb_wq_hit[0]);

@@ -125,7 +125,9 @@ struct Reg {
     long reuse_cycle;
 };
 
-enum PowerState { PW_ON, PW_CLOSING, PW_RETAINED, PW_EXITING, PW_GATING, PW_GATED, PW_WAKING };
+// PW_CLOSE_LAST is the last closing cycle, in which the arrays take the
+// writes of the cycle before and take no new ones.
+enum PowerState { PW_ON, PW_CLOSING, PW_CLOSE_LAST, PW_RETAINED, PW_EXITING, PW_GATING, PW_GATED, PW_WAKING };
 
 struct Bank {
     PowerState state;
@@ -165,13 +167,17 @@ class Bench {
     long ready_low_ = 0;
     long probes_ = 0;
 
-    // Expectations for the current cycle, made in the cycle before
-    bool exp_ready_ = false;
+    // Expectations for the current cycle, made in the cycle before. Ready is
+    // checked against the queue occupancy seen this cycle, because which
+    // entries drained in the cycle before is left free.
+    int ready_need_ = -1;  // overflow of the last batch and the next, -1 after reset
     std::vector<Lane> exp_wb1_;
     std::vector<int> exp_count_;
     std::vector<std::set<int>> must_have_;
     std::vector<std::set<int>> may_have_;
     std::vector<std::set<int>> queued_;
+    std::vector<std::set<int>> queued_prev_;  // drained entries reach the array a cycle later
+    std::vector<int> exp_count_min_;
     bool first_after_reset_ = true;
 
     // Inputs of the current cycle
@@ -187,12 +193,14 @@ class Bench {
     bool wr_ok(int b) const {
         return banks_[b].state == PW_ON || banks_[b].state == PW_CLOSING;
     }
-    bool closing(int b) const { return banks_[b].state == PW_CLOSING; }
-    bool powered(int b) const { return wr_ok(b); }
+    bool closing(int b) const {
+        return banks_[b].state == PW_CLOSING || banks_[b].state == PW_CLOSE_LAST;
+    }
+    bool powered(int b) const { return wr_ok(b) || banks_[b].state == PW_CLOSE_LAST; }
     bool ack(int b) const {
         return !(banks_[b].state == PW_GATED || banks_[b].state == PW_WAKING);
     }
-    bool iso(int b) const { return !wr_ok(b); }
+    bool iso(int b) const { return !powered(b); }
     bool allocatable(int b) const {
         return !banks_[b].draining && (banks_[b].state == PW_ON || banks_[b].state == PW_WAKING);
     }
@@ -249,9 +257,11 @@ void Bench::model_reset() {
         bank.exit_at = -1;
         bank.draining = false;
     }
-    exp_ready_ = false;
+    ready_need_ = -1;
     exp_wb1_.clear();
     exp_count_.assign(NUM_BANKS, 0);
+    exp_count_min_.assign(NUM_BANKS, 0);
+    queued_prev_.assign(NUM_BANKS, std::set<int>());
     must_have_.assign(NUM_BANKS, std::set<int>());
     may_have_.assign(NUM_BANKS, std::set<int>());
     queued_.assign(NUM_BANKS, std::set<int>());
@@ -353,8 +363,6 @@ void Bench::choose_inputs() {
                 if (!queued.empty()) tag = queued[rand_int((int)queued.size())];
             } else if (kind < cfg_.free_queued_pct + 10 && !exp_wb1_.empty()) {
                 tag = exp_wb1_[rand_int((int)exp_wb1_.size())].tag;
-            } else if (kind < cfg_.free_queued_pct + 15 && !bus_.empty()) {
-                tag = bus_[rand_int((int)bus_.size())].tag;
             } else if (kind < cfg_.free_queued_pct + 40 && !drain_tags.empty()) {
                 tag = drain_tags[rand_int((int)drain_tags.size())];
             } else if (kind < 97 && !done_tags.empty()) {
@@ -365,6 +373,12 @@ void Bench::choose_inputs() {
             }
             if (tag < 0 || tag == ZERO_TAG) continue;
             if (regs_[tag].state != REG_DONE && regs_[tag].state != REG_AWAITING) continue;
+            // A result is never presented after its register is released, and
+            // the free follows the release, so a free never meets its result
+            // on the bus.
+            bool on_bus = false;
+            for (const Lane& lane : bus_) on_bus |= lane.tag == tag;
+            if (on_bus) continue;
             frees_.insert(tag);
         }
     }
@@ -415,11 +429,6 @@ void Bench::drive_inputs() {
 }
 
 void Bench::check_outputs() {
-    // READY
-    bool ready = dut_->wb_ready;
-    if (ready != exp_ready_) error("wb_ready %d, model %d", ready, exp_ready_);
-    if (!ready) ready_low_++;
-
     // WB1 STAGE
     uint64_t valid = get(dut_->wb_wb1_valid, 0, WB_PORTS);
     uint64_t exp_valid = 0;
@@ -469,8 +478,9 @@ void Bench::probe() {
     // must lie between what had to stay and what could stay.
     uint64_t bank_req = get(dut_->wb_bank_req, 0, NUM_BANKS);
     for (int b = 0; b < NUM_BANKS; b++) {
-        if ((int)seen[b].size() != exp_count_[b]) {
-            error("bank %d has %zu queued results, model %d", b, seen[b].size(), exp_count_[b]);
+        if ((int)seen[b].size() < exp_count_min_[b] || (int)seen[b].size() > exp_count_[b]) {
+            error("bank %d has %zu queued results, model %d to %d", b, seen[b].size(), exp_count_min_[b],
+                  exp_count_[b]);
         }
         for (int tag : must_have_[b]) {
             if (!seen[b].count(tag)) error("tag %d was not queued", tag);
@@ -481,17 +491,31 @@ void Bench::probe() {
         if (((bank_req >> b) & 1) != (uint64_t)!seen[b].empty()) {
             error("wb_bank_req[%d] %d with %zu queued", b, (int)((bank_req >> b) & 1), seen[b].size());
         }
+        queued_prev_[b] = queued_[b];
         queued_[b] = seen[b];
     }
 
+    // READY
+    int seen_total = 0;
+    for (int b = 0; b < NUM_BANKS; b++) seen_total += (int)seen[b].size();
+    bool exp_ready = ready_need_ >= 0 && seen_total + ready_need_ <= WQ_ENTRIES;
+    if ((bool)dut_->wb_ready != exp_ready) {
+        error("wb_ready %d, model %d with %d queued", (int)dut_->wb_ready, exp_ready, seen_total);
+    }
+    if (!dut_->wb_ready) ready_low_++;
+
     // BANK READS OF EVERY WRITTEN RESULT NOT IN THE QUEUE
+    // A result written from WB1 is in the array from the third cycle after
+    // the bus, and a drained entry from the second cycle after it left the
+    // queue. Until then it sits in the write register of the arrays.
     std::vector<std::vector<int>> pending(NUM_BANKS);
     for (int b = 0; b < NUM_BANKS; b++) {
         if (iso(b)) continue;  // checked again once the bank is back on
         for (int e = 0; e < BANK_REGS; e++) {
             int tag = make_tag(b, e);
             const Reg& reg = regs_[tag];
-            if (reg.state == REG_DONE && reg.accept_cycle <= cycle_ - 2 && !seen[b].count(tag)) {
+            if (reg.state == REG_DONE && reg.accept_cycle <= cycle_ - 3 && !seen[b].count(tag) &&
+                !queued_prev_[b].count(tag)) {
                 pending[b].push_back(tag);
             }
         }
@@ -538,32 +562,41 @@ void Bench::predict() {
     bool ready = dut_->wb_ready;
 
     // WB1 BATCH THIS CYCLE, WRITES AND QUEUE
-    std::vector<std::vector<int>> live(NUM_BANKS);
-    for (const Lane& lane : exp_wb1_) {
-        if (frees_.count(lane.tag)) continue;
-        live[bank_of(lane.tag)].push_back(lane.tag);
-    }
+    // A free cancels no write. A freed result in WB1 still takes its port,
+    // and a freed queue entry may still drain in the free's cycle, but
+    // neither is queued or kept after it.
+    std::vector<std::vector<int>> wb1(NUM_BANKS);
+    for (const Lane& lane : exp_wb1_) wb1[bank_of(lane.tag)].push_back(lane.tag);
     int occupancy = 0;
     for (int b = 0; b < NUM_BANKS; b++) {
-        std::set<int> eligible;
-        int dropped = 0;
+        int eligible = 0;
+        int freed = 0;
+        std::set<int> kept;
         for (int tag : queued_[b]) {
             bool newer = false;
-            for (int t : live[b]) newer |= (t == tag);
-            if (frees_.count(tag) || newer) dropped++;
-            else eligible.insert(tag);
+            for (int t : wb1[b]) newer |= (t == tag);
+            if (newer) continue;
+            eligible++;
+            if (frees_.count(tag)) freed++;
+            else kept.insert(tag);
         }
         int written = 0;
         int drained = 0;
         must_have_[b].clear();
         if (wr_ok(b)) {
-            written = std::min((int)live[b].size(), WR_PORTS);
-            drained = std::min((int)eligible.size(), WR_PORTS - written);
+            written = std::min((int)wb1[b].size(), WR_PORTS);
+            drained = std::min(eligible, WR_PORTS - written);
         }
-        for (size_t i = written; i < live[b].size(); i++) must_have_[b].insert(live[b][i]);
-        exp_count_[b] = (int)queued_[b].size() - dropped - drained + (int)must_have_[b].size();
+        for (size_t i = written; i < wb1[b].size(); i++) {
+            if (!frees_.count(wb1[b][i])) must_have_[b].insert(wb1[b][i]);
+        }
+        // Which entries drain is free, so the kept count lies in a range
+        int kept_most = (int)kept.size() - std::max(0, drained - freed);
+        int kept_least = (int)kept.size() - std::min(drained, (int)kept.size());
+        exp_count_[b] = kept_most + (int)must_have_[b].size();
+        exp_count_min_[b] = kept_least + (int)must_have_[b].size();
         enqueued_ += (long)must_have_[b].size();
-        may_have_[b] = eligible;
+        may_have_[b] = kept;
         for (int tag : must_have_[b]) may_have_[b].insert(tag);
         occupancy += exp_count_[b];
     }
@@ -579,14 +612,14 @@ void Bench::predict() {
         bool safe = wr_ok(b) && !closing(b);
         if (!safe || per_bank[b] >= WR_PORTS) over++;
         per_bank[b]++;
-        if (!frees_.count(lane.tag)) next_wb1.push_back(lane);
+        next_wb1.push_back(lane);
     }
     int unsafe_awaiting = 0;
     for (int b = 0; b < NUM_BANKS; b++) {
         if (!(wr_ok(b) && !closing(b))) unsafe_awaiting += awaiting_[b];
     }
     int worst = std::max(WB_PORTS - WR_PORTS, std::min(WB_PORTS, unsafe_awaiting));
-    exp_ready_ = occupancy + over + worst <= WQ_ENTRIES;
+    ready_need_ = over + worst;
 
     // REGISTER STATES AT THE EDGE
     for (const Lane& lane : next_wb1) {
@@ -639,11 +672,12 @@ void Bench::step_power() {
                 break;
             }
             case PW_CLOSING:
-                if (--bank.timer <= 0) {
-                    bank.state = bank.to_gate ? PW_GATING : PW_RETAINED;
-                    bank.timer = 1;
-                    bank.exit_at = -1;
-                }
+                if (--bank.timer <= 0) bank.state = PW_CLOSE_LAST;
+                break;
+            case PW_CLOSE_LAST:
+                bank.state = bank.to_gate ? PW_GATING : PW_RETAINED;
+                bank.timer = 1;
+                bank.exit_at = -1;
                 break;
             case PW_RETAINED:
                 if (requested && bank.exit_at < 0) bank.exit_at = cycle_ + rand_int(cfg_.exit_delay + 1);
