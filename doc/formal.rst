@@ -103,8 +103,9 @@ Properties
 
 Writeback buffer. A result accepted on the bus sits in WB1 in the next
 cycle. From then on it is seen by a queue lookup with its value until exactly
-one write port takes it to its bank, unless its tag is freed first. After a
-free it is neither written nor queued. After its write no port names the
+one write port takes it to its bank, unless its tag is freed first. A write
+in the cycle of the free still takes place, and from the next cycle on the
+result is neither written nor queued. After its write no port names the
 register again. The queue never receives more results than it has empty
 entries.
 
@@ -201,7 +202,7 @@ wbuf   a_track_written_once       alp_wbuf_sva.sv   a_written_not_queued, a_drai
 wbuf   a_track_write_data         alp_wbuf_sva.sv   a_wb1_in_bank_or_queue,
                                                     a_written_not_queued, a_queue_entry_kept
 wbuf   a_track_no_second_write    alp_wbuf_sva.sv   a_written_not_queued, a_drained_entry_leaves
-wbuf   a_track_freed_not_written  alp_wbuf_sva.sv   a_freed_wb1_not_written, a_queue_entry_freed
+wbuf   a_track_freed_not_written  alp_wbuf_sva.sv   a_freed_wb1_not_queued, a_queue_entry_freed
 wbuf   a_track_freed_not_queued   alp_wbuf_sva.sv   a_freed_wb1_not_queued, a_lookup_freed_miss
 wbuf   a_queue_no_overflow        alp_wbuf_sva.sv   a_queue_no_overflow
 wbuf   a_track_queue_unique       alp_wbuf_sva.sv   a_queue_tag_unique
@@ -238,8 +239,9 @@ Assumptions
 * Writeback buffer: ``pm_bank_closing`` is high in the two cycles before
   ``pm_bank_wr_ok`` falls, and the results accepted for a bank never exceed
   its ``al_bank_awaiting`` count of the cycle before (writeback buffer note,
-  ready rule). A batch never repeats a tag, and a register gets no second
-  result before its tag is freed (interface, one result per allocation).
+  ready rule). A batch never repeats a tag, a register gets no second
+  result before its tag is freed (interface, one result per allocation), and
+  no free meets its register's result on the bus (interface, writeback bus).
 * Allocator: RN2 allocates only distinct candidates of the offer taken in the
   cycle before, within the need. A share reads its root on the count port of
   its slot, names a live root or one allocated in the same group, and leaves

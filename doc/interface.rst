@@ -503,8 +503,45 @@ Each allocated register is written exactly once per allocation. A result must
 not be presented earlier than three cycles after its group appears on the
 rename output, and not after the register has been released to a count of
 zero. A result for a free register sets the write-to-free error bit of the
-file and is dropped. The execution side drops the results of squashed
-micro-ops before the reorder buffer releases their registers.
+file and has no effect on any operand delivered for a later allocation of
+the register. The execution side drops the results of squashed micro-ops
+before the reorder buffer releases their registers.
+
+A result accepted in cycle W is in the writeback stage in W+1, where it is
+given a bank write port or placed in the delayed-write queue. The register
+file registers its write ports, so a result with a port is in the array
+write register in W+2 and in the bank from W+3. A queued result drains into
+its bank when the bank is on and has a port left over after the new results
+of that cycle, and it is in the bank from the second cycle after it drains.
+Operand requests without a hint find the result as follows, with every
+request served from the writeback stage, the queue or a bank read in R1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request in R0
+     - Source of the value
+   * - W+1
+     - Writeback stage
+   * - W+2 or later, result written from the writeback stage
+     - Bank, read in R1 (W+3 or later)
+   * - Up to the cycle D in which a queued result drains
+     - Delayed-write queue
+   * - D+1 or later
+     - Bank, read in R1 (D+2 or later)
+
+The register cache, where it holds the value, is taken ahead of the queue and
+the bank, as given under operand requests.
+
+A free never cancels a write. When a register is freed while its result is
+in the writeback stage or in the queue, a write of that result in the cycle
+of the free still takes place, the result is not queued, and a queued entry
+of it is dropped at the end of that cycle. The register reaches its next
+producer no earlier than two cycles after the free, so the stale write lands
+in a free register and is overwritten by the next result. This holds with
+the free in the cycle the count reaches zero and with the free a cycle later.
+A queued result and a new result never name the same register, so their
+order in a bank is free.
 
 Release bus
 -----------
@@ -728,13 +765,10 @@ BANK_STATE_FP. The ports show them as follows.
      - 0
      - Offered, but neither read nor written
 
-A bank array is written only while on or in the first two cycles of an
-entry (see below). Its clock enable comes from a flop and runs in every cycle
-in which the bank may be written and, in the cycle before, a result for it was
-accepted on the writeback bus, waited in the delayed-write queue, or sat in the
-writeback stage without a free write port. Every write is therefore clocked.
-The clock may also run in a cycle without a write, but never while the bank is
-isolated, gated, retained or waking.
+A bank array is written only while on or in the first three cycles of an
+entry (see below). Its clock runs exactly in the cycles in which the register
+file writes it from its write register, a cycle after a write port was used,
+and never while the bank is isolated, gated, retained or waking.
 
 Reset
 ~~~~~
@@ -764,7 +798,7 @@ Entry sequences
 ~~~~~~~~~~~~~~~
 
 Gating and retention are decided in a cycle X in which the bank is on, and
-both begin with the same two closing cycles.
+both begin with the same three closing cycles.
 
 .. list-table::
    :header-rows: 1
@@ -779,22 +813,26 @@ both begin with the same two closing cycles.
      - Reads presented in this cycle are replayed. Written
      - Same
    * - X+3
-     - ``iso`` rises. Neither read nor written
+     - Neither read nor given new writes. The arrays take the writes of X+2
      - Same
    * - X+4
+     - ``iso`` rises
+     - Same
+   * - X+5
      - ``switch_en`` falls
      - ``ret`` rises
-   * - X+4+S+3
+   * - X+5+S+3
      - Gated, where the acknowledge falls S cycles after ``switch_en``
      - (retained since X+1)
 
 A read granted in X+1 is therefore read in X+2 from a bank that is powered and
-not isolated, and a result accepted up to X+1 is written into the bank.
-The state code is 1 (gating) or 4 (retained) from X+1 on. From X+1 the
-writeback ready rule counts the bank as not powered, so results accepted from
-X+2 on, which reach the writeback stage after isolation, fit in the queue.
+not isolated, and a result accepted up to X+1 is written into the bank, the
+last of them by the array write register in X+3. The state code is 1
+(gating) or 4 (retained) from X+1 on. From X+1 the writeback ready rule counts
+the bank as not powered, so results accepted from X+2 on, which reach the
+writeback stage when the bank takes no new writes, fit in the queue.
 
-Gating started in X is abandoned when, in X+1 or X+2, the bank holds a live
+Gating started in X is abandoned when, in X+1, X+2 or X+3, the bank holds a live
 register, gating is disabled, a group waits for registers (see below), or a
 read or queued result names the bank. The bank is then on again from the next
 cycle, with ``iso`` never raised. A retention entry is always completed, and a
@@ -918,11 +956,13 @@ hold:
 - ``lm_stall[t]`` was high in X-1. The input is registered.
 - The bank is on and had no array read or write in X nor in each of the
   RET_IDLE cycles before X, counting only cycles in the on state. An array
-  read is a read port used in R1, an array write is a result written in the
-  writeback stage or drained from the queue.
+  read is a read port used in R1. An array write is the write of the bank
+  from the register file's write register, in the cycle after a result was
+  given a write port in the writeback stage or drained from the queue.
 - The bank is not among the banks of the offered or held candidates in X.
 - No result for the bank is accepted on the writeback bus in X, sits in the
-  writeback stage or waits in the queue. Entry waits while they do.
+  writeback stage, in the array write register or waits in the queue. Entry
+  waits while they do.
 - No group of the file waits for registers (as seen in X-1).
 
 Registers of the bank may still await their results. Several banks may enter
@@ -953,7 +993,9 @@ Events on one bank
      - No gating, since an offered bank is not gated. A bank that becomes
        live while closing abandons the gating
    * - Read presented in X+1 of an entry decided in X
-     - Granted and read in X+2, before ``iso`` rises in X+3
+     - Granted and read in X+2, before ``iso`` rises in X+4
+   * - Result accepted in X+1 for a bank whose entry was decided in X
+     - Written from the writeback stage in X+2, into the array in X+3
    * - Read presented in X+2 of an entry
      - Replayed. For a retention entry, the bank exits once retained
    * - Result accepted for an idle bank whose retention is due
@@ -1113,6 +1155,10 @@ Where requests meet
      - The rest wait in the delayed-write queue. None is dropped
    * - A queued result and a new result for one bank
      - They never name the same register, so their order is free
+   * - A register is freed while its result is in the writeback stage or the
+       queue
+     - A write of the result in that cycle still takes place. The result is
+       not queued, and its queue entry is dropped at the end of the cycle
    * - Read requests for one tag in one cycle
      - They share one bank port
    * - More reads for one bank than its two ports
@@ -1138,7 +1184,7 @@ Where requests meet
    * - A bank meets the retention rules and a result for it is accepted, in
        the writeback stage or queued
      - Retention entry waits until the result is in the bank
-   * - Read of a bank in its second closing cycle, or of a bank that is
+   * - Read of a bank in its second or third closing cycle, or of a bank that is
        retained, gated, waking or exiting
      - The slot is replayed. A retained or gated bank starts its exit or wake
    * - Result for a bank that is closing

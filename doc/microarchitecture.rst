@@ -111,8 +111,9 @@ Pipeline
      - R0 (source choice, port arbitration), R1 (replay shown, bank read,
        select), R2 (operand data shown)
    * - Writeback
-     - W (accept), WB1 (bank write or queue, cache insertion), in a bank or
-       the queue from W+2
+     - W (accept), WB1 (write port or queue, cache insertion), array write
+       register in W+2, in the bank from W+3. A queued result is in the write
+       register in the cycle after it drains and in the bank a cycle later
    * - Counts
      - Allocations, eliminations and releases of cycle X are pending in X+1
        and stored at its end. Readers add the pending update

@@ -54,11 +54,12 @@ Ports to the other units
      - Banks the read arbiter may grant and the writeback buffer may write
    * - ``pm_F_bank_closing``
      - out
-     - Banks in the two closing cycles of an entry, unwritable for the ready
-       rule
+     - Banks in the three closing cycles of an entry, unwritable for the
+       ready rule
    * - ``pm_F_bank_clk_en``
      - out
-     - Clock enable of each bank array
+     - Clock enable of each bank array, in the cycles its write register
+       writes it
    * - ``pm_F_bank_on``, ``pm_F_bank_state``
      - out
      - Powered and not isolated, and the state code read by software
@@ -66,7 +67,7 @@ Ports to the other units
 States
 ------
 
-The bank machine has thirteen states. Six codes are seen by software, and the
+The bank machine has fifteen states. Six codes are seen by software, and the
 other states split the entry sequences into single cycles or wait for the
 switch.
 
@@ -81,7 +82,7 @@ switch.
      - 0
      - ``S_GATE_CLOSE1``, ``S_RET_CLOSE1``
      - Gate or retention decision of the policy block
-   * - ``S_GATE_CLOSE1``, ``S_GATE_CLOSE2``
+   * - ``S_GATE_CLOSE1``, ``S_GATE_CLOSE2``, ``S_GATE_CLOSE3``
      - 1
      - next closing state or ``S_GATE_ISO``, or ``S_ON``
      - Always, or ``S_ON`` when the gating is abandoned
@@ -107,7 +108,7 @@ switch.
      - 3
      - ``S_ON``
      - Synchronized acknowledge high and four waking cycles done
-   * - ``S_RET_CLOSE1``, ``S_RET_CLOSE2``, ``S_RET_ISO``
+   * - ``S_RET_CLOSE1``, ``S_RET_CLOSE2``, ``S_RET_CLOSE3``, ``S_RET_ISO``
      - 4
      - next state, then ``S_RETAINED``
      - Always
@@ -125,6 +126,13 @@ Every output of the bank (``pw_switch_en``, ``pw_iso``, ``pw_ret``,
 ``pm_bank_wr_ok``, ``pm_bank_closing`` and the state code) is a flop loaded
 from the next state. The switch controls therefore never glitch, and the read
 arbiter and the allocator see flops on their critical paths.
+
+``pm_bank_wr_ok`` is high in the first two closing states and low in the
+third, in which the bank is still on and not isolated. The register file
+writes its arrays a cycle after the write ports are used, so a result given a
+port in the second closing cycle reaches the array in the third, before
+isolation rises. Reads stop a cycle earlier still, after the first closing
+cycle.
 
 Switch handshake
 ----------------
@@ -159,24 +167,19 @@ same four cycles as one that acknowledges a cycle later.
 Clock enables
 -------------
 
-The clock enables come from flops, because the write enables are decided
-late in the writeback stage and a path from them to the register file would
-cross the unit from one border to the other. ``write_soon_q`` is set for a
-bank after a cycle in which any of these held:
+The register file writes a bank from its write register in the cycle after
+the writeback buffer used the bank's write ports. The policy block keeps its
+own copy of those enables, one flop per bank (``bank_write_q``, the OR of the
+bank's write enables), and ``pm_bank_clk_en`` is ``bank_write_q`` and
+``pm_bank_on``. The bank is therefore clocked exactly in the cycles in which
+its array is written, and the enable is an AND of two flops, so no path runs
+from the writeback buffer through this unit into the clock gates. The last
+write of an entry reaches the array in the third closing cycle, in which the
+bank is still on.
 
-- a result for the bank was accepted on the writeback bus,
-- the queue held a result for the bank (``wb_bank_req``),
-- WB1 held a result for the bank that the bank could not take, because
-  ``pm_bank_wr_ok`` was low or WB1 held more results for it than it has write
-  ports.
-
-``pm_bank_clk_en`` is ``write_soon_q`` and ``pm_bank_wr_ok``. A write in WB1
-comes from a result accepted in the cycle before, and a queue drain from an
-entry that was in the queue or in WB1 in the cycle before, so every write
-finds its bank clocked. The clock can run in a cycle without a write (a
-queued result that drained a cycle early, a result freed in WB1), which
-costs power only. It never runs while the bank is isolated, gated, retained
-or waking, because ``pm_bank_wr_ok`` is low then.
+The same flop counts as an array access for the idle run and holds off a
+retention entry, so a bank never enters retention while its write register
+holds a write for it.
 
 Policy
 ------
@@ -251,9 +254,10 @@ The wake request, the stall input, the free sum, the capacity and the
 headroom are flops, so the picker path of the allocator does not continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
 port, and GATE_DELAY now starts the worst path. The decisions use the writeback
-bus tags of the current cycle, which are module inputs at the top. The clock
-enable is an AND of two flops, so no path runs through the unit from the
-writeback buffer to the register file.
+bus tags of the current cycle, which are module inputs at the top. The write
+enables of the writeback buffer end in ``bank_write_q``, and the clock enable
+is an AND of two flops, so no path runs through the unit from the writeback
+buffer to the register file.
 
 Synthesis of the unit alone (``make synth-unit UNIT=alp_pwrmgr BUILD=large``,
 slow corner, 2,500 ps, unit border budget) gives the figures below.
@@ -307,14 +311,23 @@ for every bank:
 - outside a settling cycle a shortfall wakes at least as many gated banks as
   restore both floors, and no bank wakes without a shortfall, a request or a
   waiting group,
-- every write finds its bank clocked, and a clocked bank may be written and
-  is on and not isolated.
+- a bank is clocked in the cycle after its write ports are used and only
+  then, and a clocked bank is on and not isolated.
 
 The top-level checker ``alp_top_sva`` repeats the handshake order on the raw
 ports, where the synchronizer makes the acknowledge three cycles old, checks in
 every cycle, reset included, that no bank whose switch is off holds a live
-register, and checks that every written bank is clocked and that a clocked
-bank is on and not isolated.
+register, and checks that every written bank is clocked in the cycle after
+and that a clocked bank is on and not isolated.
+
+The top-level checker ``alp_ret_idle_sva`` holds the retention idle rule on
+the real array enables of each bank of both files: the read arbiter's read
+enables in R1 and the write register of the register file. When ``pw_ret``
+of a bank rises, the entry was decided five cycles earlier, and the checker
+asserts that the bank had no array access in that cycle and in the RET_IDLE
+cycles before it. Its count of access-free cycles starts at zero after reset
+and does not look at the bank state, so it is never stricter than the rule.
+It is bound in every top-level test.
 
 Testbench
 ---------
@@ -330,9 +343,8 @@ bank request in R1), and the power switches, whose acknowledge follows the
 enable after 0 to 6 cycles at random and is still high after a reset when the
 switch was on. A reference model of the bank states and decisions, written
 from the interface specification, is compared with every output in every
-cycle. The clock enables are compared with the model's write permission and
-the results it presented in the cycle before, and every write port in use
-must find its bank clocked. A queued result injected as a protocol error is
+cycle. The clock enables are compared with the model's copy of the write
+ports of the cycle before, and every array write must find its bank on. A queued result injected as a protocol error is
 shown in the queue a cycle before it can drain, as a real one would be. Apart from the model, the harness measures every wake and
 exit at the ports and checks its length (``max(4, D+3)`` cycles for an
 acknowledge D cycles late, one exiting cycle), and checks that no bank is

@@ -20,9 +20,26 @@ in flops and maps to no memory macro.
 Writes and reads
 ----------------
 
-The writeback buffer drives ``wb_wr_en/entry/data`` during WB1, and the
-write takes place at the clock edge that ends WB1. The two ports of a bank
-never name the same entry in one cycle.
+The writeback buffer drives ``wb_wr_en/entry/data`` during WB1. The arrays
+take them into a write register on the ungated clock at the end of WB1 and
+write the bank from that register at the end of the next cycle, so the write
+decode and the write data of the array start from flops. The enables of the
+write register are reset. Its entry and data flops load only with their
+enable and hold no control state. The two ports of a bank never name the
+same entry in one cycle.
+
+=====================  ==========================================
+Cycle                  Result accepted on the bus in W
+=====================  ==========================================
+W+1                    WB1, ``wb_wr_en`` of its port
+W+2                    Write register, bank written at the end
+W+3                    Read from the bank
+=====================  ==========================================
+
+A read in R1 of W+2 still returns the old value, and the write register
+answers no lookup. The read sources of the arbiter cover that cycle: a
+request in R0 of W+1 takes the value from WB1, and a request in R0 of W+2
+reads the bank in R1 of W+3.
 
 The read arbiter registers ``ra_rd_en/entry`` at the end of R0, and
 ``rf_rd_data`` returns combinationally in R1. A port that is not enabled
@@ -33,10 +50,15 @@ would.
 Clock gating
 ------------
 
-The clock of bank ``b`` is enabled only in cycles in which the bank is
-powered (``pm_bank_on[b]``) and at least one of its write ports is used.
+The clock of bank ``b`` runs exactly in the cycles in which its write
+register holds a write and the bank is powered. The power manager computes
+``pm_bank_clk_en[b]`` from its own registered copy of the bank's write
+enables and its bank state flops, so the enable comes from flops and no path
+runs from the writeback buffer into the clock gates. The bank stays powered
+and not isolated in the cycle after its last write port use, because the
+power manager closes a bank for three cycles and stops writes in the third.
 Reads are combinational and need no clock. A write to a bank that is not
-powered is therefore lost, which the checker flags.
+powered is lost, which the checker flags.
 
 The clock gate is a latch that is transparent while the clock is low,
 followed by an AND with the clock. Its test enable is tied low in the arrays.
@@ -64,20 +86,62 @@ Ports
 =====================  ======  =============================================
 Port                   Dir     Meaning
 =====================  ======  =============================================
-wb_wr_en/entry/data    in      Two write ports per bank
+wb_wr_en/entry/data    in      Two write ports per bank, registered
 ra_rd_en/entry         in      Two read ports per bank, R1
 rf_rd_data             out     Read data, combinational
-pm_bank_on             in      Bank powered, enables its clock gate
+pm_bank_on             in      Bank powered, for the checker
+pm_bank_clk_en         in      Bank clock enable, from flops
 pm_switch_ack          in      Power switch acknowledge, simulation model
 pm_iso                 in      Isolation, clamps read data to zero
 =====================  ======  =============================================
 
+Timing
+------
+
+The write register ends the write ports of the writeback buffer in flops on
+the ungated clock, so the array write decode and data start from flops of
+the register file. The longest path left is the bank read, from the read
+arbiter's port flops through the read mux to ``rf_rd_data``. Each port reads
+through a mux tree on its address bits, with the port enable and the
+isolation clamp after it.
+
+Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
+(``make synth-unit UNIT=alp_regfile BUILD=<build> PARAMS=IS_FP=<0|1>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, class
+     - Worst setup slack, ideal clocks (ps)
+     - Estimate of the layout (ps)
+     - Cells
+   * - Large, integer
+     - +5.5
+     - +0.7
+     - 77,266
+   * - Large, FP
+     - +49.1
+     - +3.9
+     - 68,829
+   * - Small, integer
+     - +21.6
+     - -3.0
+     - 42,880
+   * - Small, FP
+     - +57.4
+     - +2.1
+     - 34,234
+
+The worst path of every run is the bank read. The unit layouts have not been
+run again since the write register was added.
+
 Checks
 ------
 
-The bound checker ``alp_regfile_sva`` asserts that the two write ports of a
-bank never name one entry, that a write goes only to a bank that is powered,
-acknowledged and not isolated, that a read names a powered bank that is not
-isolated, and that every enabled port names an entry below the bank size.
+The bound checker ``alp_regfile_sva`` asserts that the write register takes
+every port write, that its two ports of a bank never name one entry, that an
+array write goes only to a bank that is clocked, powered, acknowledged and
+not isolated, that a read names a powered bank that is not isolated, and that
+every enabled port names an entry below the bank size.
 The limit of two reads and two writes per bank is set by the port widths and
 is not asserted. The arrays are exercised by the writeback unit testbench.

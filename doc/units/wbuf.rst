@@ -28,7 +28,14 @@ arbiter and the register cache use as a bypass source.
 In WB1 each result is handed to a write port of its bank. The results of one
 bank take its two ports in lane order. A result that gets no port, or whose
 bank has ``pm_bank_wr_ok`` low, is written into the queue at the end of WB1.
-From W+2 on the value is in the bank or in the queue.
+
+The register arrays register the write ports (see ``doc/units/regfile.rst``),
+so a result written from WB1 is in the arrays' write register in W+2 and in
+the bank from W+3. The write register answers no lookup, and none is needed.
+A request in R0 of W+1 finds the result in WB1. A request in R0 of W+2 reads
+the bank in R1 of W+3, after the write. A queued result is found by the queue
+lookup up to the cycle D in which it drains, and a request in R0 of D+1 reads
+the bank in R1 of D+2, after the write of D+1.
 
 We give new results priority over queue drains. A queued entry drains into
 its bank when ``pm_bank_wr_ok`` is high and a port is left over after the new
@@ -47,7 +54,9 @@ arbiter keeps the value it took there.
 ``wb_bank_req[b]`` is high while at least one queue entry holds a result for
 bank ``b``. It comes from queue state only, so it is known early in the
 cycle. The power manager uses it to bring a retained or waking bank on and to
-defer retention of a bank that still has a queued write.
+defer retention of a bank that still has a queued write. It keeps its own
+registered copy of ``wb_wr_en`` for the bank clock enables and for the write
+register's part in the retention rule.
 
 Ready rule
 ----------
@@ -79,15 +88,28 @@ as safe stays writable until both batches have passed WB1. The checker holds
 this as an assumption. It also relies on a result only arriving for a
 register that was counted in ``al_bank_awaiting`` in the cycle before.
 
+Frees do not enter the rule. They only remove entries, and the occupancy it
+uses is taken after them.
+
 Special cases
 -------------
 
-* A result whose tag is freed (``al_free_valid/tag``) in the cycle it sits in
-  WB1 is neither written nor queued. A result accepted in the cycle its tag
-  is freed is dropped at the bus, so it never reaches WB1. The ready rule
-  still counts it.
-* A queue entry whose tag is freed is dropped in that cycle and never
-  written.
+* A free never cancels a write. A result whose tag is freed
+  (``al_free_valid/tag``) in the cycle it sits in WB1 still takes its write
+  port, but it is not queued if it has none. A queue entry whose tag is freed
+  may still drain in that cycle, and it is dropped at the end of the cycle
+  either way. A stale value written this way lands in a free register: the
+  tag reaches its next producer no earlier than two cycles after the free,
+  and that producer's result reaches the bank later still. Dropping the
+  entries keeps a stale value from draining over the new one.
+* The free is kept out of the write port assignment and the drain choice, so
+  the write ports depend on the WB1 and queue flops and the bank state only.
+  It is used only for the valid bits of the queue, and it works the same
+  whether it comes in the cycle the count reaches zero or from a register a
+  cycle later.
+* A result presented after its register was released, in the cycle of the
+  free or later, is a protocol error (see the interface specification). It
+  is written or queued like any other result, and no free drops it.
 * A result for a tag that the queue already holds replaces the queued entry.
   This only follows a protocol error, but the queue then still holds one
   entry per tag.
@@ -95,6 +117,51 @@ Special cases
 * During reset ``wb_ready`` is low. It is also low in the first cycle after
   reset, because the ready register is loaded at the first clock edge, and a
   result presented in that cycle is not accepted.
+
+Timing
+------
+
+The write ports and the ready flop end the longest paths. Three choices keep
+them short:
+
+- The free only clears valid bits of the queue. It takes no part in the
+  port assignment or the drain choice.
+- A queue entry's port is matched against the prefix of ports used by new
+  results, so the drain choice has no adder after the port assignment.
+- The ready rule is evaluated for each step of the worst overflow of a full
+  batch, and the sum of awaiting registers only picks the steps that apply.
+  The queue occupancy after the cycle is counted from the enqueued results,
+  and a result is paired with its entry through a one-hot rank, so neither
+  the pairing nor a wide adder sits in front of the ready flop.
+
+Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
+(``make synth-unit UNIT=alp_wbuf BUILD=<build> PARAMS=IS_FP=<0|1>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, class
+     - Worst setup slack, ideal clocks (ps)
+     - Estimate of the layout (ps)
+     - Cells
+   * - Large, integer
+     - +63.4
+     - +4.0
+     - 19,084
+   * - Large, FP
+     - +76.3
+     - +4.5
+     - 13,361
+   * - Small, integer
+     - +65.4
+     - +0.2
+     - 9,305
+   * - Small, FP
+     - +62.1
+     - +2.8
+     - 7,182
+
+The unit layouts have not been run again since these changes.
 
 Ports
 -----
@@ -108,7 +175,7 @@ wb_wb1_valid/tag/data  out     WB1 stage, one lane per bus lane
 wb_wr_en/entry/data    out     Two write ports per bank, to the arrays
 ra_wq_tag              in      Queue lookups in R0
 wb_wq_hit/data         out     Lookup results, same cycle
-al_free_valid/tag      in      Tags freed in this cycle
+al_free_valid/tag      in      Freed tags
 al_bank_awaiting       in      Registers per bank awaiting a result
 pm_bank_wr_ok          in      Bank can be written this cycle
 pm_bank_closing        in      Bank will stop taking writes
@@ -121,15 +188,28 @@ Verification
 The bound checker ``alp_wbuf_sva`` asserts that the queue never overflows,
 that it never holds two entries for one tag, that no bank gets more than two
 writes and no port pair names one entry, that every accepted result reaches
-WB1 and then a bank or the queue unless its tag was freed, that a queued
-entry is kept until it is written or dropped, that freed results are never
-written or queued, and that nothing is accepted while ready is low.
+WB1 and then a write port or the queue unless its tag was freed, that a
+queued entry is kept until it is written or dropped, that a freed result is
+never queued and a freed entry leaves the queue in the next cycle, and that
+nothing is accepted while ready is low.
+
+The proof in ``dv/formal/wbuf`` tracks one accepted result at the formal size
+(small build, four banks of three registers) and shows by induction that it
+is in WB1 in the next cycle, then in the queue until exactly one write port
+takes it, that no write of it follows its free, and that the queue never
+overflows. Its input contract is that of the interface specification: one
+result per allocation, a result only for a register awaiting one, no free
+of a register in the cycle its result is on the bus, and closing two cycles
+before the write enable of a bank falls.
 
 The unit testbench in ``dv/unit/wbuf`` runs the buffer with the register
 arrays of the same class against a C++ model written from this note. The
-model predicts ``wb_ready`` every cycle, checks the WB1 stage, the number of
-queued results per bank and ``wb_bank_req``, and looks up every tag in the
-queue and every written result in its bank each cycle. It plays the
+model predicts ``wb_ready`` from the queue occupancy it sees, checks the WB1
+stage, the range of queued results per bank and ``wb_bank_req``, and looks up
+every tag in the queue each cycle. Every written result is read from its bank
+from the third cycle after the bus, and a drained result from the second
+cycle after it left the queue. Its power model closes a bank with a last
+cycle in which the arrays still take the writes of the cycle before. It plays the
 allocator and the power manager, with retention, gating and slow wakes, and
 runs every case on fixed seeds from random initial flop and array contents.
 ``run.sh BUILD OUTDIR`` builds both classes of one build and prints one

@@ -185,8 +185,9 @@ per-net border split and hold times (`make synth-units` on the final tree,
 slacks in ps). The ideal-clock figure is the synthesizer's timing before
 layout buffering, and the estimate is its own figure after an estimate of
 wires, clock tree and port buffers. Units that miss here but pass in layout
-(below) are closed by the layout's timing repair, and the register files by
-the late clock of their arrays (known issues).
+(below) are closed by the layout's timing repair (known issues). The
+register file and writeback buffer rows are from `make synth-unit` of each
+class after the array write was registered, and the other rows predate it.
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
@@ -194,10 +195,10 @@ the late clock of their arrays (known issues).
 | alp_ckpt | -170 / +18 (53,160) | +86 / +46 (20,713) |
 | alp_alloc int | +13 / +10 (61,881) | +125 / +72 (19,036) |
 | alp_alloc fp | +23 / +20 (53,183) | +144 / +58 (15,315) |
-| alp_regfile int | -229 / -145 (77,308) | -200 / -138 (44,557) |
-| alp_regfile fp | -223 / -146 (70,665) | -219 / -126 (34,748) |
-| alp_wbuf int | -100 / +1 (20,605) | +30 / +2 (9,696) |
-| alp_wbuf fp | +82 / +20 (14,046) | +64 / +2 (7,113) |
+| alp_regfile int | +6 / +1 (77,266) | +22 / -3 (42,880) |
+| alp_regfile fp | +49 / +4 (68,829) | +57 / +2 (34,234) |
+| alp_wbuf int | +63 / +4 (19,084) | +65 / +0 (9,305) |
+| alp_wbuf fp | +76 / +4 (13,361) | +62 / +3 (7,182) |
 | alp_rcache int | -62 / +6 (104,840) | +81 / +17 (26,789) |
 | alp_rcache fp | -23 / -8 (53,523) | +64 / +3 (14,614) |
 | alp_rdarb int | +50 / +12 (25,014) | +29 / +1 (7,385) |
@@ -278,11 +279,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   not wait for them. A wake can therefore come early, never late, and no
   data is at risk. Candidates of a group killed by a redirect in that stage
   are counted free from the kill cycle.
-- The top-level testbench does not check the retention idle rule (no
-  array access to the bank in the RET_IDLE on-cycles before an entry),
-  because it cannot see from the ports which reads use an array port or when
-  the queue drains. The power manager's unit testbench checks every entry
-  against its model of the rule (`dv/unit/pwrmgr`).
 - A replayed three-source FP micro-op that the issue side retries in another
   slot breaks the interface's slot rule. The fill entries of its first slot
   then stay held until its thread is redirected, and every later one-bank
@@ -311,12 +307,11 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - Unit synthesis against the per-net border split times still misses on
   ideal clocks for several units whose layouts pass (table above), because
   the layout's timing repair and clock tree change the picture. The register
-  files meet their array write setup in layout only because the bank-gated
-  array flops are clocked 230 to 310 ps after the edge at WC, against 90 to
-  140 ps for the writeback buffer's flops. An assembled layout whose clock
-  tree balances the two would miss by about 230 ps on the write chain from
-  the release bus through the writeback buffer into the arrays, and would
-  need that chain pipelined or new split and hold times on the write ports.
+  files now register their write ports and write the arrays a cycle later,
+  and both they and the writeback buffers meet the period on ideal clocks
+  (`doc/units/regfile.rst`, `doc/units/wbuf.rst`). The unit constraints
+  still time the write ports as ending at the bank-gated array flops, and
+  those units have not been laid out again.
 - A single `make pnr` call over every run has not been made. Each row of the
   layout table was taken with its own `make pnr-<run>`.
 - Mutant M26 (rename) is open: it survives the rename testbench, and neither
