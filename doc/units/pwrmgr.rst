@@ -327,7 +327,10 @@ of a bank rises, the entry was decided five cycles earlier, and the checker
 asserts that the bank had no array access in that cycle and in the RET_IDLE
 cycles before it. Its count of access-free cycles starts at zero after reset
 and does not look at the bank state, so it is never stricter than the rule.
-It is bound in every top-level test.
+It is bound in every top-level test. On a copy of the tree whose idle run
+and entry test ignore array reads, it failed in
+``retention_last_writeback_small`` and ``retention_read_race_small``
+(``dv/run_top.sh small verilator``).
 
 Testbench
 ---------
