@@ -26,7 +26,6 @@ prep -top alp_alloc_formal
 async2sync
 flatten
 # Probes of the wrapper's strengthening invariants
-connect -set probe_count u_alloc.al_count
 connect -set probe_inc_valid u_alloc.u_count.al_pend_inc_valid_q
 connect -set probe_inc_tag u_alloc.u_count.al_pend_inc_tag_q
 connect -set probe_dec_valid u_alloc.u_count.al_pend_dec_valid_q
@@ -36,6 +35,7 @@ connect -set probe_rel_dec u_alloc.u_count.al_rel_dec_q
 connect -set probe_rel_first u_alloc.u_count.al_rel_first_q
 connect -set probe_held_valid u_alloc.al_held_valid_q
 connect -set probe_held_tag u_alloc.al_held_tag_q
+connect -set probe_out_held u_alloc.al_out_held_q
 setundef -undriven -anyseq
 setundef -anyseq
 

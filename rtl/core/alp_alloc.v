@@ -14,8 +14,6 @@ module alp_alloc (
     rn_share_valid,
     rn_share_tag,
     redir_valid,
-    rn_cnt_tag,
-    al_cnt,
     rl_valid,
     rl_commit,
     rl_fp,
@@ -25,6 +23,7 @@ module alp_alloc (
     wb_acc_tag,
     pm_bank_on,
     pm_bank_waking,
+    al_count,
     al_free_valid,
     al_free_tag,
     al_written,
@@ -33,6 +32,8 @@ module alp_alloc (
     al_bank_awaiting,
     al_offer_bank,
     al_group_cap,
+    al_gate_cap,
+    al_held_bank,
     al_err_underflow,
     al_err_wfree
 );
@@ -60,7 +61,7 @@ module alp_alloc (
   output [RN_WIDTH-1:0] al_cand_valid;
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
 
-  // RN2 COUNT EVENTS
+  // RENAME OUTPUT EVENTS
   input [THREAD_W-1:0] rn_alloc_tid;
   input [RN_WIDTH-1:0] rn_alloc_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
@@ -69,10 +70,6 @@ module alp_alloc (
 
   // REDIRECTS
   input [NUM_THREADS-1:0] redir_valid;
-
-  // COUNT READS
-  input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
-  output [RN_WIDTH*COUNT_W-1:0] al_cnt;
 
   // RELEASE BUS
   input [RL_SLOTS-1:0] rl_valid;
@@ -90,6 +87,7 @@ module alp_alloc (
   input [NUM_BANKS-1:0] pm_bank_waking;
 
   // STATUS
+  output [TAG_SPACE*COUNT_W-1:0] al_count;  // stored counts
   output [RL_SLOTS-1:0] al_free_valid;
   output [RL_SLOTS*TAG_W-1:0] al_free_tag;
   output [TAG_SPACE-1:0] al_written;
@@ -98,6 +96,8 @@ module alp_alloc (
   output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   output [NUM_BANKS-1:0] al_offer_bank;
   output [CAP_W-1:0] al_group_cap;
+  output [CAP_W-1:0] al_gate_cap;  // left after one more full offer
+  output [NUM_BANKS-1:0] al_held_bank;
   output al_err_underflow;
   output al_err_wfree;
 
@@ -114,10 +114,6 @@ module alp_alloc (
   end
 
   // COUNTS
-  // Stored counts are read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TAG_SPACE*COUNT_W-1:0] al_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   wire [TAG_SPACE-1:0] pend_alloc;
   wire al_underflow;
@@ -134,8 +130,6 @@ module alp_alloc (
       .al_count     (al_count),
       .al_count_eff (al_count_eff),
       .al_pend_alloc(pend_alloc),
-      .al_read_tag  (rn_cnt_tag),
-      .al_read_count(al_cnt),
       .al_free_valid(al_free_valid),
       .al_free_tag  (al_free_tag),
       .al_underflow (al_underflow)
@@ -145,8 +139,8 @@ module alp_alloc (
   wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
   // OWNER AND WRITTEN BITS
-  // Both take an allocation from the pending events, in the cycle after RN2,
-  // which keeps the tag decode of every register off RN2's path. Until the
+  // Both take an allocation from the pending events, which keeps the tag
+  // decode of every register off the event inputs. Until the
   // flops catch up, a pending allocation overrides them, so the written
   // bits see the new register in the same cycle as the count.
   reg [THREAD_W-1:0] al_pend_tid_q;
@@ -252,12 +246,12 @@ module alp_alloc (
   );
 
   // HELD CANDIDATES
-  // The offer taken by RN1 is held for one cycle while RN2 allocates from
-  // it. After that cycle the allocations are pending and the count covers them.
-  // RN2 takes candidates in order and never more than the need, so only the
-  // first need candidates are held and the rest stay on offer.
-  reg [RN_WIDTH-1:0] al_held_valid_q;
-  reg [RN_WIDTH*TAG_W-1:0] al_held_tag_q;
+  // A taken offer is held while its group is in RN2 and while the group is
+  // on rename's output register with its events on the inputs. From the
+  // cycle after, the events are pending and the counts cover them. RN2 takes
+  // candidates in order and never more than the need, so only the first
+  // need candidates are held and the rest stay on offer.
+  wire pick_take = rn_pick_valid && rn_pick_take;
   wire [RN_WIDTH-1:0] cand_valid;
   wire [RN_WIDTH*TAG_W-1:0] cand_tag;
   reg [RN_WIDTH-1:0] need_mask;
@@ -269,10 +263,15 @@ module alp_alloc (
     end
   end
 
+  // RN2 stage
+  reg [RN_WIDTH-1:0] al_held_valid_q;
+  reg [RN_WIDTH*TAG_W-1:0] al_held_tag_q;
+  reg [THREAD_W-1:0] al_held_tid_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_held_valid_q <= {RN_WIDTH{1'b0}};
-    end else if (rn_pick_valid && rn_pick_take) begin
+    end else if (pick_take) begin
       al_held_valid_q <= cand_valid & need_mask;
     end else begin
       al_held_valid_q <= {RN_WIDTH{1'b0}};
@@ -281,18 +280,14 @@ module alp_alloc (
 
   always @(posedge clk) begin
     al_held_tag_q <= cand_tag;
-  end
-
-  // A redirect of the held group's thread kills the group in RN2, so its
-  // candidates are never allocated. They count as free in the capacity and
-  // go back to the free set in the same cycle.
-  reg [THREAD_W-1:0] al_held_tid_q;
-  reg held_kill;
-  integer r;
-
-  always @(posedge clk) begin
     al_held_tid_q <= rn_pick_tid;
   end
+
+  // A redirect of the RN2 group's thread kills the group, so its candidates
+  // are never allocated. They count as free in the capacity and go back to
+  // the free set in the same cycle.
+  reg held_kill;
+  integer r;
 
   always @* begin
     held_kill = 1'b0;
@@ -302,32 +297,17 @@ module alp_alloc (
   end
 
   // Held registers per bank are counted from the offer, so the picker starts
-  // the next cycle from flops.
-  reg [NUM_BANKS-1:0] take_one;
-  reg [NUM_BANKS-1:0] take_two;
+  // the next cycle from flops
+  wire [NUM_BANKS-1:0] take_one;
+  wire [NUM_BANKS-1:0] take_two;
   reg [NUM_BANKS-1:0] al_held_one_q;
   reg [NUM_BANKS-1:0] al_held_two_q;
-  reg take_here;
-  integer c;
-
-  always @* begin
-    take_one = {NUM_BANKS{1'b0}};
-    take_two = {NUM_BANKS{1'b0}};
-    for (c = 0; c < RN_WIDTH; c = c + 1) begin
-      for (m = 0; m < NUM_BANKS; m = m + 1) begin
-        take_here = cand_valid[c] && need_mask[c] &&
-                    (cand_tag[c*TAG_W+ENTRY_W+:BANK_W] == m[BANK_W-1:0]);
-        take_two[m] = take_two[m] | (take_one[m] & take_here);
-        take_one[m] = take_one[m] | take_here;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_held_one_q <= {NUM_BANKS{1'b0}};
       al_held_two_q <= {NUM_BANKS{1'b0}};
-    end else if (rn_pick_valid && rn_pick_take) begin
+    end else if (pick_take) begin
       al_held_one_q <= take_one;
       al_held_two_q <= take_two;
     end else begin
@@ -348,18 +328,44 @@ module alp_alloc (
     end
   end
 
+  // Output register stage, kept as one bit per register
+  reg [TAG_SPACE-1:0] al_out_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_out_held_q <= {TAG_SPACE{1'b0}};
+    end else begin
+      al_out_held_q <= held & reg_valid & {TAG_SPACE{~held_kill}};
+    end
+  end
+
+  // Banks holding a candidate of either stage, for the gating test
+  reg [NUM_BANKS-1:0] al_held_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_held_bank_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      al_held_bank_q <= (take_one & {NUM_BANKS{pick_take}}) | (al_held_one_q & {NUM_BANKS{~held_kill}});
+    end
+  end
+
+  assign al_held_bank = al_held_bank_q;
+
   // PICKER
-  // The next-cycle free set leaves out this cycle's held candidates, because
-  // their allocations only become pending at the end of this cycle. A held
-  // candidate that RN2 does not use therefore returns one cycle later than a
-  // freed register. RN2 shares only registers with a nonzero count, so a
-  // register free by the count is free of pending shares too.
+  // The next-cycle free set leaves out both stages, because the output
+  // stage's events only become pending at the end of this cycle. A held
+  // candidate that the group does not use therefore returns one cycle later
+  // than a freed register. A share names only a register with a nonzero
+  // count or one allocated by its own group, so a register free by the count
+  // and not held is free of pending shares too.
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
   wire [CAP_W-1:0] cap_total;
+  wire [CAP_W-1:0] gate_total;
 
-  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}});
+  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~al_out_held_q;
 
   alp_alloc_pick u_pick (
       .clk           (clk),
@@ -367,6 +373,7 @@ module alp_alloc (
       .al_next_free  (next_free),
       .rn_pick_valid (rn_pick_valid),
       .rn_pick_tid   (rn_pick_tid),
+      .rn_pick_need  (rn_pick_need),
       .al_held_valid (al_held_valid_q),
       .al_held_tag   (al_held_tag_q),
       .al_held_one   (al_held_one_q),
@@ -379,8 +386,11 @@ module alp_alloc (
       .al_cand_valid (cand_valid),
       .al_cand_tag   (cand_tag),
       .al_pick_bank  (pick_bank),
+      .al_take_one   (take_one),
+      .al_take_two   (take_two),
       .al_pick_total (pick_total),
-      .al_cap_total  (cap_total)
+      .al_cap_total  (cap_total),
+      .al_gate_total (gate_total)
   );
 
   assign al_cand_valid = cand_valid;
@@ -388,22 +398,23 @@ module alp_alloc (
   assign al_offer_bank = pick_bank | al_held_one_q;
 
   // GROUP CAPACITY
-  // The offer size before the slot limit is the capacity, since it sums the
-  // free registers of powered and waking banks capped at two. The picker
-  // sums it apart from the offer, with a killed group's candidates counted
-  // free. Registered, so the power manager sees it a cycle late and takes
-  // no picker path.
+  // Both sums are registered, so the power manager takes them from flops
+  // and sees in the next cycle the capacity that the next group meets.
   reg [CAP_W-1:0] al_group_cap_q;
+  reg [CAP_W-1:0] al_gate_cap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_group_cap_q <= {CAP_W{1'b0}};
+      al_gate_cap_q  <= {CAP_W{1'b0}};
     end else begin
       al_group_cap_q <= cap_total;
+      al_gate_cap_q  <= gate_total;
     end
   end
 
   assign al_group_cap = al_group_cap_q;
+  assign al_gate_cap  = al_gate_cap_q;
 
   // WAKE REQUEST
   assign al_wake_req = rn_pick_valid && (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});

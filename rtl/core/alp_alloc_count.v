@@ -9,8 +9,6 @@ module alp_alloc_count (
     al_count,
     al_count_eff,
     al_pend_alloc,
-    al_read_tag,
-    al_read_count,
     al_free_valid,
     al_free_tag,
     al_underflow
@@ -41,10 +39,6 @@ module alp_alloc_count (
   output [TAG_SPACE*COUNT_W-1:0] al_count;
   output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   output [TAG_SPACE-1:0] al_pend_alloc;  // allocated by the pending events
-
-  // COUNT READS
-  input [RN_WIDTH*TAG_W-1:0] al_read_tag;
-  output [RN_WIDTH*COUNT_W-1:0] al_read_count;
 
   // FREES AND ERRORS
   output [RL_SLOTS-1:0] al_free_valid;
@@ -97,8 +91,9 @@ module alp_alloc_count (
   // The per-register match reads the tags split into three one-hot fields,
   // with the valid bit folded into the bank field. Each field bit then fans
   // out to a slice of the array instead of every register, which takes the
-  // buffer tree off the count update.
-  localparam LO_W = 3;
+  // buffer tree off the count update. Entries of fewer than four bits split
+  // below the top bit, so both fields keep a bit.
+  localparam LO_W = (ENTRY_W > 3) ? 3 : ENTRY_W - 1;
   localparam HI_W = ENTRY_W - LO_W;
   localparam LO_NUM = 1 << LO_W;
   localparam HI_NUM = 1 << HI_W;
@@ -230,21 +225,6 @@ module alp_alloc_count (
     end
   endgenerate
 
-  // COUNT READ PORT
-  // A read takes the effective count of its register, which already holds
-  // the pending events. The tag selects while the counts settle, so the
-  // read does not match its tag against every pending event.
-  reg [RN_WIDTH*COUNT_W-1:0] read_count;
-  integer rd;
-
-  always @* begin
-    for (rd = 0; rd < RN_WIDTH; rd = rd + 1) begin
-      read_count[rd*COUNT_W+:COUNT_W] = eff_word[al_read_tag[rd*TAG_W+:TAG_W]];
-    end
-  end
-
-  assign al_read_count = read_count;
-
   // FREE BROADCAST
   // Each release slot checks its own tag, so the broadcast needs no search of
   // the count array. A tag named by several slots is sent by the lowest one.
@@ -360,8 +340,25 @@ module alp_alloc_count (
     end
   end
 
-  assign al_free_valid = free_valid;
-  assign al_free_tag   = al_pend_dec_tag_q;
+  // Registered, so the cache, the queue and the arbiter take the free from
+  // a flop, a cycle after the count reaches zero
+  reg [RL_SLOTS-1:0] al_free_valid_q;
+  reg [RL_SLOTS*TAG_W-1:0] al_free_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_free_valid_q <= {RL_SLOTS{1'b0}};
+    end else begin
+      al_free_valid_q <= free_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_free_tag_q <= al_pend_dec_tag_q;
+  end
+
+  assign al_free_valid = al_free_valid_q;
+  assign al_free_tag   = al_free_tag_q;
   assign al_underflow  = |slot_under;
 
 endmodule

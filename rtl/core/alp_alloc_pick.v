@@ -5,6 +5,7 @@ module alp_alloc_pick (
     al_next_free,
     rn_pick_valid,
     rn_pick_tid,
+    rn_pick_need,
     al_held_valid,
     al_held_tag,
     al_held_one,
@@ -17,8 +18,11 @@ module alp_alloc_pick (
     al_cand_valid,
     al_cand_tag,
     al_pick_bank,
+    al_take_one,
+    al_take_two,
     al_pick_total,
-    al_cap_total
+    al_cap_total,
+    al_gate_total
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -45,6 +49,7 @@ module alp_alloc_pick (
   input [TAG_SPACE-1:0] al_next_free;
   input rn_pick_valid;
   input [THREAD_W-1:0] rn_pick_tid;
+  input [RN_CNT_W-1:0] rn_pick_need;
   input [RN_WIDTH-1:0] al_held_valid;
   input [RN_WIDTH*TAG_W-1:0] al_held_tag;
   input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
@@ -61,8 +66,11 @@ module alp_alloc_pick (
   output [RN_WIDTH-1:0] al_cand_valid;
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   output [NUM_BANKS-1:0] al_pick_bank;
+  output [NUM_BANKS-1:0] al_take_one;  // one register taken by the need
+  output [NUM_BANKS-1:0] al_take_two;  // two taken
   output [START_W-1:0] al_pick_total;
   output [CAP_W-1:0] al_cap_total;
+  output [CAP_W-1:0] al_gate_total;
 
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
@@ -168,6 +176,7 @@ module alp_alloc_pick (
   // the last two are its reserve.
   reg [FREE_LEVELS-1:0] kept_num;
   reg [KEEP-1:0] free_num;  // thermometer, held registers taken off
+  reg [KEEP-1:0] bank_free[0:NUM_BANKS-1];  // the same, kept per bank
   reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];  // offered in all
   reg [NUM_W-1:0] bank_extra[0:NUM_BANKS-1];  // beyond the reserve
   reg [NUM_W-1:0] bank_spare[0:NUM_BANKS-1];  // from the reserve
@@ -182,6 +191,7 @@ module alp_alloc_pick (
       end else begin
         free_num = kept_num[KEEP-1:0];
       end
+      bank_free[b]  = free_num;
       bank_num[b]   = {free_num[1], free_num[0] & ~free_num[1]};
       bank_extra[b] = {free_num[3], free_num[2] & ~free_num[3]};
       bank_spare[b] = bank_num[b] - bank_extra[b];
@@ -390,27 +400,6 @@ module alp_alloc_pick (
 
   assign al_pick_total = pick_total;
 
-  // GROUP CAPACITY
-  // As the offer size, except that a killed group holds nothing. The offer
-  // itself still leaves the killed group's candidates out, which keeps the
-  // redirect off the slot select.
-  reg [NUM_W-1:0] cap_kept;  // thermometer, first two levels
-  reg [NUM_W-1:0] cap_num;
-  reg [CAP_W-1:0] cap_total;
-
-  always @* begin
-    cap_total = {CAP_W{1'b0}};
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      cap_kept = al_keep_num_q[b][NUM_W-1:0];
-      cap_num  = al_held_kill ? {cap_kept[1], cap_kept[0] & ~cap_kept[1]} : bank_num[b];
-      if (bank_ok[b]) begin
-        cap_total = cap_total + {{(CAP_W - NUM_W) {1'b0}}, cap_num};
-      end
-    end
-  end
-
-  assign al_cap_total = cap_total;
-
   // SLOT SELECT
   // Banks fill the slots from 0 with no gap, so the valid bits follow from
   // the offer size alone and rename's count check skips the slot select.
@@ -420,10 +409,19 @@ module alp_alloc_pick (
   reg [RN_WIDTH:0] extra_at;  // bit j set for a start at or past slot j
   reg [RN_WIDTH:0] spare_at;
   reg [RN_WIDTH:0] first_at;
+  reg [NUM_BANKS-1:0] take_one;
+  reg [NUM_BANKS-1:0] take_two;
+  reg [RN_WIDTH-1:0] need_mask;
   reg take_first;
   reg take_second;
   reg bank_live;
   integer k;
+
+  always @* begin
+    for (k = 0; k < RN_WIDTH; k = k + 1) begin
+      need_mask[k] = (rn_pick_need > k[RN_CNT_W-1:0]);
+    end
+  end
 
   always @* begin
     cand_valid = {RN_WIDTH{rn_pick_valid}} & offer_num;
@@ -432,6 +430,8 @@ module alp_alloc_pick (
   always @* begin
     cand_tag  = {(RN_WIDTH * TAG_W) {1'b0}};
     pick_bank = {NUM_BANKS{1'b0}};
+    take_one  = {NUM_BANKS{1'b0}};
+    take_two  = {NUM_BANKS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       extra_at = {extra_start[b], 1'b1};
       spare_at = {spare_start[b], 1'b1};
@@ -448,6 +448,8 @@ module alp_alloc_pick (
         end
         take_first = bank_live && (bank_num[b] != 2'd0) && take_first;
         take_second = bank_live && take_second;
+        take_one[b] = take_one[b] | (take_first & need_mask[k]);
+        take_two[b] = take_two[b] | (take_second & need_mask[k]);
         cand_tag[k*TAG_W+:TAG_W] = cand_tag[k*TAG_W+:TAG_W] |
                                    ({TAG_W{take_first}} & {b[BANK_W-1:0], bank_first[b]}) |
                                    ({TAG_W{take_second}} & {b[BANK_W-1:0], bank_second[b]});
@@ -458,5 +460,41 @@ module alp_alloc_pick (
   assign al_cand_valid = cand_valid;
   assign al_cand_tag   = cand_tag;
   assign al_pick_bank  = pick_bank;
+  assign al_take_one   = take_one;
+  assign al_take_two   = take_two;
+
+  // GROUP CAPACITY
+  // Each bank gives its free registers less the held ones and less what the
+  // group in RN1 takes of this offer, capped at two. A killed RN2 group
+  // holds nothing. The gating figure assumes one more full offer instead,
+  // two from every bank.
+  reg [KEEP-1:0] cap_free;  // thermometer
+  reg [NUM_W-1:0] cap_left;  // thermometer
+  reg [NUM_W-1:0] gate_left;  // thermometer
+  reg [CAP_W-1:0] cap_total;
+  reg [CAP_W-1:0] gate_total;
+
+  always @* begin
+    cap_total  = {CAP_W{1'b0}};
+    gate_total = {CAP_W{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      cap_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
+      if (take_two[b]) begin
+        cap_left = cap_free[3:2];
+      end else if (take_one[b]) begin
+        cap_left = cap_free[2:1];
+      end else begin
+        cap_left = cap_free[1:0];
+      end
+      gate_left = cap_free[3:2];
+      if (bank_ok[b]) begin
+        cap_total  = cap_total + {{(CAP_W - NUM_W) {1'b0}}, cap_left[1], cap_left[0] & ~cap_left[1]};
+        gate_total = gate_total + {{(CAP_W - NUM_W) {1'b0}}, gate_left[1], gate_left[0] & ~gate_left[1]};
+      end
+    end
+  end
+
+  assign al_cap_total  = cap_total;
+  assign al_gate_total = gate_total;
 
 endmodule

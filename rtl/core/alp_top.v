@@ -250,10 +250,6 @@ module alp_top (
   wire [RN_WIDTH*TAG_W-1:0] rn_int_share_tag;
   wire [RN_WIDTH-1:0] rn_fp_share_valid;
   wire [RN_WIDTH*TAG_W-1:0] rn_fp_share_tag;
-  wire [RN_WIDTH*TAG_W-1:0] rn_int_cnt_tag;
-  wire [RN_WIDTH*COUNT_W-1:0] al_int_cnt;
-  wire [RN_WIDTH*TAG_W-1:0] rn_fp_cnt_tag;
-  wire [RN_WIDTH*COUNT_W-1:0] al_fp_cnt;
   wire [RN_WIDTH*NUM_SRCS-1:0] rn_int_use_valid;
   wire [RN_WIDTH*NUM_SRCS*TAG_W-1:0] rn_int_use_tag;
   wire [RN_WIDTH*NUM_SRCS-1:0] rn_fp_use_valid;
@@ -264,6 +260,8 @@ module alp_top (
   wire rn_err_proto;
 
   // ALLOCATOR OUTPUTS
+  wire [TAG_SPACE*COUNT_W-1:0] al_int_count;
+  wire [TAG_SPACE*COUNT_W-1:0] al_fp_count;
   wire [RL_SLOTS-1:0] al_int_free_valid;
   wire [RL_SLOTS*TAG_W-1:0] al_int_free_tag;
   wire [RL_SLOTS-1:0] al_fp_free_valid;
@@ -274,6 +272,10 @@ module alp_top (
   wire al_fp_wake_req;
   wire [CAP_W-1:0] al_int_group_cap;
   wire [CAP_W-1:0] al_fp_group_cap;
+  wire [CAP_W-1:0] al_int_gate_cap;
+  wire [CAP_W-1:0] al_fp_gate_cap;
+  wire [NUM_BANKS-1:0] al_int_held_bank;
+  wire [NUM_BANKS-1:0] al_fp_held_bank;
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
   wire [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
@@ -531,8 +533,6 @@ module alp_top (
       .rn_share_valid  (rn_int_share_valid),
       .rn_share_tag    (rn_int_share_tag),
       .redir_valid     (redir_act),
-      .rn_cnt_tag      (rn_int_cnt_tag),
-      .al_cnt          (al_int_cnt),
       .rl_valid        (rl_valid),
       .rl_commit       (rl_commit),
       .rl_fp           (rl_fp),
@@ -542,11 +542,14 @@ module alp_top (
       .wb_acc_tag      (wb_int_tag),
       .pm_bank_on      (pm_int_bank_offer),
       .pm_bank_waking  (pm_int_bank_waking),
+      .al_count        (al_int_count),
       .al_free_valid   (al_int_free_valid),
       .al_free_tag     (al_int_free_tag),
       .al_written      (al_int_written),
       .al_wake_req     (al_int_wake_req),
       .al_group_cap    (al_int_group_cap),
+      .al_gate_cap     (al_int_gate_cap),
+      .al_held_bank    (al_int_held_bank),
       .al_bank_live    (al_int_bank_live),
       .al_bank_awaiting(al_int_bank_awaiting),
       .al_offer_bank   (al_int_offer_bank),
@@ -571,8 +574,6 @@ module alp_top (
       .rn_share_valid  (rn_fp_share_valid),
       .rn_share_tag    (rn_fp_share_tag),
       .redir_valid     (redir_act),
-      .rn_cnt_tag      (rn_fp_cnt_tag),
-      .al_cnt          (al_fp_cnt),
       .rl_valid        (rl_valid),
       .rl_commit       (rl_commit),
       .rl_fp           (rl_fp),
@@ -582,11 +583,14 @@ module alp_top (
       .wb_acc_tag      (wb_fp_tag),
       .pm_bank_on      (pm_fp_bank_offer),
       .pm_bank_waking  (pm_fp_bank_waking),
+      .al_count        (al_fp_count),
       .al_free_valid   (al_fp_free_valid),
       .al_free_tag     (al_fp_free_tag),
       .al_written      (al_fp_written),
       .al_wake_req     (al_fp_wake_req),
       .al_group_cap    (al_fp_group_cap),
+      .al_gate_cap     (al_fp_gate_cap),
+      .al_held_bank    (al_fp_held_bank),
       .al_bank_live    (al_fp_bank_live),
       .al_bank_awaiting(al_fp_bank_awaiting),
       .al_offer_bank   (al_fp_offer_bank),

@@ -15,8 +15,6 @@ bind alp_alloc alp_alloc_sva #(
     .rn_share_valid  (rn_share_valid),
     .rn_share_tag    (rn_share_tag),
     .redir_valid     (redir_valid),
-    .rn_cnt_tag      (rn_cnt_tag),
-    .al_cnt          (al_cnt),
     .rl_valid        (rl_valid),
     .rl_commit       (rl_commit),
     .rl_fp           (rl_fp),
@@ -31,5 +29,7 @@ bind alp_alloc alp_alloc_sva #(
     .al_err_underflow(al_err_underflow),
     .al_err_wfree    (al_err_wfree),
     .al_group_cap    (al_group_cap),
+    .al_gate_cap     (al_gate_cap),
+    .al_held_bank    (al_held_bank),
     .al_count        (al_count)
 );

@@ -13,8 +13,6 @@ module alp_alloc_sva (
     rn_share_valid,
     rn_share_tag,
     redir_valid,
-    rn_cnt_tag,
-    al_cnt,
     rl_valid,
     rl_commit,
     rl_fp,
@@ -29,6 +27,8 @@ module alp_alloc_sva (
     al_err_underflow,
     al_err_wfree,
     al_group_cap,
+    al_gate_cap,
+    al_held_bank,
     al_count
 );
 
@@ -57,8 +57,6 @@ module alp_alloc_sva (
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
   input [NUM_THREADS-1:0] redir_valid;
-  input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
-  input [RN_WIDTH*COUNT_W-1:0] al_cnt;
   input [RL_SLOTS-1:0] rl_valid;
   input [RL_SLOTS-1:0] rl_commit;
   input [RL_SLOTS-1:0] rl_fp;
@@ -73,6 +71,8 @@ module alp_alloc_sva (
   input al_err_underflow;
   input al_err_wfree;
   input [CAP_W-1:0] al_group_cap;
+  input [CAP_W-1:0] al_gate_cap;
+  input [NUM_BANKS-1:0] al_held_bank;
   input [TAG_SPACE*COUNT_W-1:0] al_count;
 
   // SHADOW OF THE PENDING UPDATE
@@ -81,13 +81,17 @@ module alp_alloc_sva (
   logic [TAG_SPACE-1:0][4:0] dec_now;
   logic [TAG_SPACE-1:0][4:0] inc_q;
   logic [TAG_SPACE-1:0][4:0] dec_q;
+  // A taken offer is held while its group is in RN2 (held) and while the
+  // group is on rename's output register (out). The group before that has
+  // its events pending (last).
   logic [RN_WIDTH-1:0] held_valid_q;
   logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
-  logic [RN_WIDTH-1:0] held_valid_prev_q;
-  logic [RN_WIDTH*TAG_W-1:0] held_tag_prev_q;
+  logic [RN_WIDTH-1:0] out_valid_q;
+  logic [RN_WIDTH*TAG_W-1:0] out_tag_q;
+  logic [RN_WIDTH-1:0] last_valid_q;
+  logic [RN_WIDTH*TAG_W-1:0] last_tag_q;
   logic [THREAD_W-1:0] held_tid_q;
   logic held_kill;  // held group killed in RN2
-  logic held_kill_prev_q;
   logic took_q;
   logic [RN_WIDTH-1:0] need_mask;
 
@@ -116,15 +120,17 @@ module alp_alloc_sva (
       dec_q <= '0;
       held_valid_q <= '0;
       held_tag_q <= '0;
-      held_valid_prev_q <= '0;
-      held_tag_prev_q <= '0;
+      out_valid_q <= '0;
+      out_tag_q <= '0;
+      last_valid_q <= '0;
+      last_tag_q <= '0;
       held_tid_q <= '0;
-      held_kill_prev_q <= 1'b0;
       took_q <= 1'b0;
     end else begin
-      held_valid_prev_q <= held_valid_q;
-      held_tag_prev_q <= held_tag_q;
-      held_kill_prev_q <= held_kill;
+      out_valid_q <= held_kill ? '0 : held_valid_q;
+      out_tag_q <= held_tag_q;
+      last_valid_q <= out_valid_q;
+      last_tag_q <= out_tag_q;
       took_q <= rn_pick_valid && rn_pick_take;
       if (rn_pick_valid && rn_pick_take) held_tid_q <= rn_pick_tid;
       inc_q <= inc_now;
@@ -136,9 +142,10 @@ module alp_alloc_sva (
 
   assign held_kill = took_q && redir_valid[held_tid_q];
 
-  // A killed group allocates nothing from its held candidates
+  // A group killed in RN2 never reaches the output register, so the next
+  // cycle's events allocate nothing
   a_kill_no_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) held_kill |-> (rn_alloc_valid == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) held_kill |=> (rn_alloc_valid == '0));
 
   function automatic logic [COUNT_W-1:0] stored(input logic [TAG_W-1:0] tag);
     return al_count[tag*COUNT_W+:COUNT_W];
@@ -180,6 +187,7 @@ module alp_alloc_sva (
         end
         for (int h = 0; h < RN_WIDTH; h++) begin
           if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) cand_twice = 1'b1;
+          if (out_valid_q[h] && (out_tag_q[h*TAG_W+:TAG_W] == tag)) cand_twice = 1'b1;
         end
       end
     end
@@ -228,7 +236,7 @@ module alp_alloc_sva (
         alloc_busy = 1'b1;
       found = 1'b0;
       for (int h = 0; h < RN_WIDTH; h++) begin
-        if (held_valid_q[h] && (held_tag_q[h*TAG_W+:TAG_W] == tag)) found = 1'b1;
+        if (out_valid_q[h] && (out_tag_q[h*TAG_W+:TAG_W] == tag)) found = 1'b1;
       end
       if (rn_alloc_valid[i] && !found) alloc_not_held = 1'b1;
     end
@@ -237,7 +245,8 @@ module alp_alloc_sva (
   a_alloc_was_free :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_busy);
 
-  // Candidates past the need go back on offer, so RN2 must not use them
+  // Events come from the output register and allocate only that group's
+  // held candidates. Candidates past the need went back on offer.
   a_alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_not_held);
 
@@ -270,21 +279,8 @@ module alp_alloc_sva (
   a_count_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) !any_over);
 
-  // Every count read returns the stored count plus the pending update
-  logic read_wrong;
-
-  always_comb begin
-    logic [TAG_W-1:0] tag;
-    read_wrong = 1'b0;
-    for (int i = 0; i < RN_WIDTH; i++) begin
-      tag = rn_cnt_tag[i*TAG_W+:TAG_W];
-      if (al_cnt[i*COUNT_W+:COUNT_W] != (is_reg(tag) ? next_count[tag] : '0)) read_wrong = 1'b1;
-    end
-  end
-
-  a_count_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_wrong);
-
+  // The exported counts are the stored counts, the net of the events
+  // pending in the cycle before
   a_count_update :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (al_count == $past(next_count)));
 
@@ -294,7 +290,7 @@ module alp_alloc_sva (
   a_underflow_real :
   assert property (@(posedge clk) disable iff (!rst_n) !any_under |=> !al_err_underflow);
 
-  // The effective count is the stored count with the pending update
+  // The picker reads the stored count with the pending update
   logic cand_counted;
 
   always_comb begin
@@ -309,44 +305,70 @@ module alp_alloc_sva (
 
   // GROUP CAPACITY
   // Free here means offerable: zero stored count, no pending increment, and
-  // not held by RN2 in this cycle or the one before, unless the holding
-  // group was killed in RN2.
+  // held by neither stage nor by the group whose events are pending, with a
+  // group killed in RN2 holding nothing. The capacity also leaves out the
+  // candidates the RN1 group takes of this offer. The gating figure assumes
+  // a full offer of two from every bank instead.
   logic [CAP_W-1:0] cap_now;
+  logic [CAP_W-1:0] gate_now;
   logic [CAP_W-1:0] cap_q;
+  logic [CAP_W-1:0] gate_q;
+  logic [NUM_BANKS-1:0] held_banks;
 
   always_comb begin
     logic [TAG_W-1:0] tag;
     int free_in_bank;
+    int taken_in_bank;
     logic held_any;
     cap_now = '0;
+    gate_now = '0;
+    held_banks = '0;
+    for (int h = 0; h < RN_WIDTH; h++) begin
+      if (held_valid_q[h]) held_banks[held_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+      if (out_valid_q[h]) held_banks[out_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       free_in_bank = 0;
+      taken_in_bank = 0;
+      for (int k = 0; k < RN_WIDTH; k++) begin
+        if (al_cand_valid[k] && need_mask[k] && (int'(al_cand_tag[k*TAG_W+ENTRY_W+:BANK_W]) == b)) taken_in_bank++;
+      end
       for (int e = 0; e < BANK_REGS; e++) begin
         tag = TAG_W'(b * (1 << ENTRY_W) + e);
         held_any = 1'b0;
         for (int h = 0; h < RN_WIDTH; h++) begin
           if (held_valid_q[h] && !held_kill && (held_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
-          if (held_valid_prev_q[h] && !held_kill_prev_q && (held_tag_prev_q[h*TAG_W+:TAG_W] == tag))
-            held_any = 1'b1;
+          if (out_valid_q[h] && (out_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
+          if (last_valid_q[h] && (last_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
         end
         if ((stored(tag) == '0) && (inc_q[tag] == '0) && !held_any) free_in_bank++;
       end
       if (pm_bank_on[b] || pm_bank_waking[b]) begin
-        cap_now = cap_now + CAP_W'((free_in_bank > 2) ? 2 : free_in_bank);
+        cap_now = cap_now + CAP_W'((free_in_bank - taken_in_bank > 2) ? 2 : free_in_bank - taken_in_bank);
+        gate_now = gate_now + CAP_W'((free_in_bank > 4) ? 2 : (free_in_bank < 2) ? 0 : free_in_bank - 2);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_q <= '0;
+      cap_q  <= '0;
+      gate_q <= '0;
     end else begin
-      cap_q <= cap_now;
+      cap_q  <= cap_now;
+      gate_q <= gate_now;
     end
   end
 
   a_group_cap :
   assert property (@(posedge clk) disable iff (!rst_n) al_group_cap == cap_q);
+
+  a_gate_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) al_gate_cap == gate_q);
+
+  // A bank counts as holding a candidate in the kill cycle too
+  a_held_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) al_held_bank == held_banks);
 
   // A share names a counted register or one allocated by the same group, so
   // a register free by its count and not held has no pending share, and the
@@ -385,11 +407,12 @@ module alp_alloc_sva (
     end
   end
 
+  // The free leaves a flop a cycle after the count reaches zero
   a_free_only_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) ((sent & ~went_zero) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ((sent & ~$past(went_zero)) == '0));
 
   a_free_every_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) ((went_zero & ~sent) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (($past(went_zero) & ~sent) == '0));
 
   a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n) !free_twice);
@@ -423,6 +446,8 @@ module alp_alloc_sva (
     for (int h = 0; h < RN_WIDTH; h++) begin
       tag = held_tag_q[h*TAG_W+:TAG_W];
       if (held_valid_q[h] && ((stored(tag) != '0) || (inc_q[tag] != '0))) held_busy = 1'b1;
+      tag = out_tag_q[h*TAG_W+:TAG_W];
+      if (out_valid_q[h] && ((stored(tag) != '0) || (inc_q[tag] != '0))) held_busy = 1'b1;
     end
   end
 

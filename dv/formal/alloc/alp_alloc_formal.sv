@@ -11,7 +11,6 @@ module alp_alloc_formal (
     rn_share_valid,
     rn_share_tag,
     redir_valid,
-    rn_cnt_tag,
     rl_valid,
     rl_commit,
     rl_fp,
@@ -44,7 +43,6 @@ module alp_alloc_formal (
   input [RN_WIDTH-1:0] rn_share_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_share_tag;
   input [NUM_THREADS-1:0] redir_valid;
-  input [RN_WIDTH*TAG_W-1:0] rn_cnt_tag;
   input [RL_SLOTS-1:0] rl_valid;
   input [RL_SLOTS-1:0] rl_commit;
   input [RL_SLOTS-1:0] rl_fp;
@@ -67,7 +65,7 @@ module alp_alloc_formal (
   // UNIT
   wire [RN_WIDTH-1:0] al_cand_valid;
   wire [RN_WIDTH*TAG_W-1:0] al_cand_tag;
-  wire [RN_WIDTH*COUNT_W-1:0] al_cnt;
+  wire [TAG_SPACE*COUNT_W-1:0] al_count;
   wire [RL_SLOTS-1:0] al_free_valid;
   wire [RL_SLOTS*TAG_W-1:0] al_free_tag;
   wire [TAG_SPACE-1:0] al_written;
@@ -76,6 +74,8 @@ module alp_alloc_formal (
   wire [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   wire [NUM_BANKS-1:0] al_offer_bank;
   wire [CAP_W-1:0] al_group_cap;
+  wire [CAP_W-1:0] al_gate_cap;
+  wire [NUM_BANKS-1:0] al_held_bank;
   wire al_err_underflow;
   wire al_err_wfree;
 
@@ -96,8 +96,6 @@ module alp_alloc_formal (
       .rn_share_valid  (rn_share_valid),
       .rn_share_tag    (rn_share_tag),
       .redir_valid     (redir_valid),
-      .rn_cnt_tag      (rn_cnt_tag),
-      .al_cnt          (al_cnt),
       .rl_valid        (rl_valid),
       .rl_commit       (rl_commit),
       .rl_fp           (rl_fp),
@@ -107,6 +105,7 @@ module alp_alloc_formal (
       .wb_acc_tag      (wb_acc_tag),
       .pm_bank_on      (pm_bank_on),
       .pm_bank_waking  (pm_bank_waking),
+      .al_count        (al_count),
       .al_free_valid   (al_free_valid),
       .al_free_tag     (al_free_tag),
       .al_written      (al_written),
@@ -115,6 +114,8 @@ module alp_alloc_formal (
       .al_bank_awaiting(al_bank_awaiting),
       .al_offer_bank   (al_offer_bank),
       .al_group_cap    (al_group_cap),
+      .al_gate_cap     (al_gate_cap),
+      .al_held_bank    (al_held_bank),
       .al_err_underflow(al_err_underflow),
       .al_err_wfree    (al_err_wfree)
   );
@@ -131,13 +132,19 @@ module alp_alloc_formal (
   end
 
   // TAKEN OFFER
-  // Kept here from the ports. RN2 allocates only from the first need
-  // candidates of the offer taken in the cycle before.
+  // Kept here from the ports. A taken offer is held while its group is in
+  // RN2 (held) and on rename's output register (out), and the events of the
+  // output register allocate only from the first need candidates of it. A
+  // redirect of the RN2 group's thread kills the group, which then never
+  // reaches the output register.
   logic [RN_WIDTH-1:0] held_valid;
   logic [RN_WIDTH*TAG_W-1:0] held_tag;
+  logic [RN_WIDTH-1:0] out_valid;
+  logic [RN_WIDTH*TAG_W-1:0] out_tag;
   logic [RN_WIDTH-1:0] need_mask;
   logic [THREAD_W-1:0] held_tid;
   logic took;
+  wire held_kill = took && redir_valid[held_tid];
 
   always_comb begin
     for (int k = 0; k < RN_WIDTH; k++) need_mask[k] = rn_pick_need > k;
@@ -148,29 +155,72 @@ module alp_alloc_formal (
     else held_valid <= (rn_pick_valid && rn_pick_take) ? (al_cand_valid & need_mask) : '0;
     if (!rst_n) took <= 1'b0;
     else took <= rn_pick_valid && rn_pick_take;
+    if (!rst_n) out_valid <= '0;
+    else out_valid <= held_kill ? '0 : held_valid;
     held_tag <= al_cand_tag;
+    out_tag <= held_tag;
     if (rn_pick_valid && rn_pick_take) held_tid <= rn_pick_tid;
   end
 
   // RENAME CONTRACT
-  // A redirect of the held group's thread kills it in RN2, and a killed
-  // group allocates nothing. Allocations name distinct held candidates. A share reads its root on the
-  // count port of its slot and is made only when the root is live and the
-  // count after it, with the group's earlier allocations and shares of the
-  // same root, stays at COUNT_MAX or below.
+  // Allocations name distinct candidates of the output stage. A share is
+  // made only when its root is live or allocated by the same group, and the
+  // root's stored count with the pending increments, the group's earlier
+  // allocations and shares of it and the share itself stays at COUNT_MAX or
+  // below. Rename never subtracts releases, so its check is never below the
+  // true count.
+  logic [2*RN_WIDTH-1:0] prev_inc_valid;
+  logic [2*RN_WIDTH*TAG_W-1:0] prev_inc_tag;
+  logic [RL_SLOTS-1:0] prev_dec_valid;
+  logic [RL_SLOTS*TAG_W-1:0] prev_dec_tag;
+  logic [RL_SLOTS-1:0] dec_valid;
+  logic [RL_SLOTS*TAG_W-1:0] dec_tag;
+
+  always_comb begin
+    for (int i = 0; i < RL_SLOTS; i++) begin
+      dec_tag[i*TAG_W+:TAG_W] = rl_commit[i] ? rl_prev_tag[i*TAG_W+:TAG_W] : rl_tag[i*TAG_W+:TAG_W];
+      dec_valid[i] = rl_valid[i] && rl_fp[i] == IS_FP[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prev_inc_valid <= '0;
+    else prev_inc_valid <= {rn_share_valid, rn_alloc_valid};
+    prev_inc_tag <= {rn_share_tag, rn_alloc_tag};
+    if (!rst_n) prev_dec_valid <= '0;
+    else prev_dec_valid <= dec_valid;
+    prev_dec_tag <= dec_tag;
+  end
+
   logic [RN_WIDTH-1:0] alloc_held;
   logic [RN_WIDTH-1:0] alloc_repeat;
   logic [RN_WIDTH-1:0] share_allocated;
   logic [RN_WIDTH*EVENT_W-1:0] share_count;  // count after the share
+  logic [RN_WIDTH*EVENT_W-1:0] share_drop;  // pending releases of the root
+  logic [RN_WIDTH-1:0] share_live;
 
   always_comb begin
     alloc_held = '0;
     alloc_repeat = '0;
     share_allocated = '0;
     for (int i = 0; i < RN_WIDTH; i++) begin
-      share_count[i*EVENT_W+:EVENT_W] = {{(EVENT_W - COUNT_W) {1'b0}}, al_cnt[i*COUNT_W+:COUNT_W]} + 1'b1;
+      share_count[i*EVENT_W+:EVENT_W] =
+          {{(EVENT_W - COUNT_W) {1'b0}}, al_count[rn_share_tag[i*TAG_W+:TAG_W]*COUNT_W+:COUNT_W]} + 1'b1;
+      share_drop[i*EVENT_W+:EVENT_W] = '0;
+      for (int j = 0; j < 2 * RN_WIDTH; j++) begin
+        if (prev_inc_valid[j] && prev_inc_tag[j*TAG_W+:TAG_W] == rn_share_tag[i*TAG_W+:TAG_W]) begin
+          share_count[i*EVENT_W+:EVENT_W] = share_count[i*EVENT_W+:EVENT_W] + 1'b1;
+        end
+      end
+      for (int j = 0; j < RL_SLOTS; j++) begin
+        if (prev_dec_valid[j] && prev_dec_tag[j*TAG_W+:TAG_W] == rn_share_tag[i*TAG_W+:TAG_W]) begin
+          share_drop[i*EVENT_W+:EVENT_W] = share_drop[i*EVENT_W+:EVENT_W] + 1'b1;
+        end
+      end
+      // Live by the stored count and the pending events, before this group
+      share_live[i] = share_count[i*EVENT_W+:EVENT_W] > share_drop[i*EVENT_W+:EVENT_W] + 1'b1;
       for (int j = 0; j < RN_WIDTH; j++) begin
-        if (held_valid[j] && held_tag[j*TAG_W+:TAG_W] == rn_alloc_tag[i*TAG_W+:TAG_W]) alloc_held[i] = 1'b1;
+        if (out_valid[j] && out_tag[j*TAG_W+:TAG_W] == rn_alloc_tag[i*TAG_W+:TAG_W]) alloc_held[i] = 1'b1;
         if (j < i && rn_alloc_valid[j] && rn_alloc_tag[j*TAG_W+:TAG_W] == rn_alloc_tag[i*TAG_W+:TAG_W]) begin
           alloc_repeat[i] = 1'b1;
         end
@@ -187,7 +237,6 @@ module alp_alloc_formal (
 
   always_comb begin
     assume (rn_pick_need <= RN_WIDTH);
-    if (rst_n && took && redir_valid[held_tid]) assume (rn_alloc_valid == '0);
     if (rst_n) begin
       for (int i = 0; i < RN_WIDTH; i++) begin
         if (rn_alloc_valid[i]) begin
@@ -195,9 +244,8 @@ module alp_alloc_formal (
           assume (!alloc_repeat[i]);
         end
         if (rn_share_valid[i]) begin
-          assume (rn_cnt_tag[i*TAG_W+:TAG_W] == rn_share_tag[i*TAG_W+:TAG_W]);
           assume (rn_share_tag[i*TAG_W+:TAG_W] != ZERO_TAG);
-          assume (al_cnt[i*COUNT_W+:COUNT_W] != '0 || share_allocated[i]);
+          assume (share_live[i] || share_allocated[i]);
           assume (share_count[i*EVENT_W+:EVENT_W] <= COUNT_MAX);
         end
       end
@@ -245,24 +293,13 @@ module alp_alloc_formal (
 
   // COUNT NEVER WRAPS
   // Under the rename contract the count with its pending update never passes
-  // COUNT_MAX, and every count read returns it.
+  // COUNT_MAX.
   a_count_no_wrap :
   assert property (!rst_n || model_net <= {{(EVENT_W + 2 - COUNT_W) {1'b0}}, COUNT_MAX});
 
-  logic read_wrong;
-
-  always_comb begin
-    read_wrong = 1'b0;
-    for (int i = 0; i < RN_WIDTH; i++) begin
-      if (rn_cnt_tag[i*TAG_W+:TAG_W] == track_tag &&
-          {{(EVENT_W + 2 - COUNT_W) {1'b0}}, al_cnt[i*COUNT_W+:COUNT_W]} != model_net) begin
-        read_wrong = 1'b1;
-      end
-    end
-  end
-
-  a_count_read :
-  assert property (!rst_n || !read_wrong);
+  // The exported count is the stored one
+  a_count_export :
+  assert property (!rst_n || model_count == {{(EVENT_W - COUNT_W) {1'b0}}, al_count[track_tag*COUNT_W+:COUNT_W]});
 
   // NEVER OFFERED OR ALLOCATED WHILE LIVE
   logic offered;
@@ -277,6 +314,7 @@ module alp_alloc_formal (
       if (al_cand_valid[k] && al_cand_tag[k*TAG_W+:TAG_W] == track_tag) offered = 1'b1;
       if (rn_alloc_valid[k] && rn_alloc_tag[k*TAG_W+:TAG_W] == track_tag) allocated_now = 1'b1;
       if (held_valid[k] && held_tag[k*TAG_W+:TAG_W] == track_tag) held_now = 1'b1;
+      if (out_valid[k] && out_tag[k*TAG_W+:TAG_W] == track_tag) held_now = 1'b1;
     end
   end
 
@@ -290,8 +328,8 @@ module alp_alloc_formal (
   assert property (!rst_n || !allocated_now || (model_count == '0 && inc_pending == '0));
 
   // FREE BROADCAST
-  // The tracked register is broadcast in exactly the cycle its count goes
-  // to zero, and in one slot only.
+  // The tracked register is broadcast in exactly the cycle after its count
+  // goes to zero, and in one slot only.
   logic [2:0] sent;
 
   always_comb begin
@@ -302,12 +340,18 @@ module alp_alloc_formal (
   end
 
   wire went_zero = model_count != '0 && model_net == '0;
+  logic went_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) went_zero_q <= 1'b0;
+    else went_zero_q <= went_zero;
+  end
 
   a_free_once :
   assert property (!rst_n || sent <= 3'd1);
 
   a_free_when_zero :
-  assert property (!rst_n || (sent != 3'd0) == went_zero);
+  assert property (!rst_n || (sent != 3'd0) == went_zero_q);
 
   // STRENGTHENING
   // Relations between the model above and the unit's own flops, which make
@@ -315,7 +359,6 @@ module alp_alloc_formal (
   // once the design is flattened.
   localparam SUM_W = COUNT_W + RN_CNT_W;  // stored count plus every increment
 
-  wire [TAG_SPACE*COUNT_W-1:0] probe_count;
   wire [2*RN_WIDTH-1:0] probe_inc_valid;
   wire [2*RN_WIDTH*TAG_W-1:0] probe_inc_tag;
   wire [RL_SLOTS-1:0] probe_dec_valid;
@@ -325,15 +368,17 @@ module alp_alloc_formal (
   wire [RL_SLOTS-1:0] probe_rel_first;
   wire [RN_WIDTH-1:0] probe_held_valid;
   wire [RN_WIDTH*TAG_W-1:0] probe_held_tag;
+  wire [TAG_SPACE-1:0] probe_out_held;
 
   logic [EVENT_W-1:0] unit_inc;
   logic [EVENT_W-1:0] unit_dec;
   logic slot_wrong;
   logic held_wrong;
+  logic out_now;
   logic [COUNT_W-1:0] unit_count;
 
   always_comb begin
-    unit_count = probe_count[track_tag*COUNT_W+:COUNT_W];
+    unit_count = al_count[track_tag*COUNT_W+:COUNT_W];
     unit_inc = '0;
     unit_dec = '0;
     for (int i = 0; i < 2 * RN_WIDTH; i++) begin
@@ -357,6 +402,11 @@ module alp_alloc_formal (
       if (probe_held_valid[k] != held_valid[k]) held_wrong = 1'b1;
       if (held_valid[k] && probe_held_tag[k*TAG_W+:TAG_W] != held_tag[k*TAG_W+:TAG_W]) held_wrong = 1'b1;
     end
+    out_now = 1'b0;
+    for (int k = 0; k < RN_WIDTH; k++) begin
+      if (out_valid[k] && out_tag[k*TAG_W+:TAG_W] == track_tag) out_now = 1'b1;
+    end
+    if (probe_out_held[track_tag] != out_now) held_wrong = 1'b1;
   end
 
   a_model_stored :
@@ -380,12 +430,12 @@ module alp_alloc_formal (
   // REACHABILITY
   // Run in cover mode, so that an over-constrained contract shows up as an
   // unreached cover rather than as an empty proof.
-  logic read_live;
+  logic shared_live;
 
   always_comb begin
-    read_live = 1'b0;
+    shared_live = 1'b0;
     for (int i = 0; i < RN_WIDTH; i++) begin
-      if (rn_cnt_tag[i*TAG_W+:TAG_W] == track_tag && al_cnt[i*COUNT_W+:COUNT_W] != '0) read_live = 1'b1;
+      if (rn_share_valid[i] && rn_share_tag[i*TAG_W+:TAG_W] == track_tag && model_count != '0) shared_live = 1'b1;
     end
   end
 
@@ -393,7 +443,9 @@ module alp_alloc_formal (
     if (rst_n) begin
       c_offered : cover (offered);
       c_allocated : cover (allocated_now);
-      c_read_live : cover (read_live);
+      c_shared_live : cover (shared_live);
+      c_taken : cover (offered && rn_pick_take && rn_pick_valid);
+      c_killed : cover (held_kill && held_now);
       c_count_max : cover (model_count == {{(EVENT_W - COUNT_W) {1'b0}}, COUNT_MAX});
       c_freed : cover (sent != 3'd0);
       c_freed_with_shares : cover (sent != 3'd0 && dec_pending > 5'd1);

@@ -9,7 +9,7 @@ localparam RN_CNT_W        = 2;     // holds 0..RN_WIDTH
 // TAGS AND BANKS
 localparam TAG_W           = 5;
 localparam BANK_W          = 1;
-localparam ENTRY_W         = 4;     // the count update splits entries at bit 3
+localparam ENTRY_W         = 4;
 localparam NUM_BANKS       = 2;
 localparam INT_BANK_REGS   = 3;
 localparam FP_BANK_REGS    = 2;

@@ -85,7 +85,6 @@ struct Inputs {
   int alloc_tag[RW] = {};
   bool share_v[RW] = {};
   int share_tag[RW] = {};
-  int cnt_tag[RW] = {};
   bool rl_v[RL] = {};
   bool rl_commit[RL] = {};
   bool rl_fp[RL] = {};
@@ -100,21 +99,29 @@ struct Inputs {
 
 // REFERENCE MODEL
 // Written from the allocator contract: counts move by the net of a cycle's
-// events one cycle late, and readers see stored plus pending.
+// events one cycle late, and readers see stored plus pending. Rename's
+// events come from its output register, a cycle after the group's RN2
+// cycle, and a taken offer is held until then.
 struct Model {
   int cnt[TS];
   int pend_inc[TS];
   int pend_dec[TS];
   int owner[TS];
   bool written[TS];
-  std::vector<int> held;       // taken in the cycle before
-  std::vector<int> held_prev;  // taken two cycles before
+  std::vector<int> held;  // taken in the cycle before, group in RN2
+  std::vector<int> out;   // group on the output register, events on the inputs
+  std::vector<int> last;  // group whose events are pending
   int held_tid = 0;
-  bool held_prev_killed = false;  // held_prev was killed in RN2
+  int out_tid = 0;
+  bool out_from_kill = false;  // out is empty because its group was killed
+  std::vector<int> killed;     // candidates of a group killed in the cycle before
+  std::vector<int> freed_q;    // counts that reached zero in the cycle before
   int occ_live[NB][NT];  // registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
+  int gate_q = 0;        // capacity after one more full offer, registered
   bool cap_waking_q = false;  // a waking bank added to it
   bool kill_cap_q = false;    // a kill in RN2 raised it
+  bool cap_offer_cut_q = false;  // the RN1 group's share of the offer lowered it
   bool err_under = false;
   bool err_wfree = false;
 
@@ -126,12 +133,17 @@ struct Model {
       written[t] = false;
     }
     held.clear();
-    held_prev.clear();
+    out.clear();
+    last.clear();
+    killed.clear();
+    freed_q.clear();
     held_tid = 0;
-    held_prev_killed = false;
+    out_tid = 0;
+    out_from_kill = false;
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
     cap_q = 0;
+    gate_q = 0;
     cap_waking_q = false;
     kill_cap_q = false;
     err_under = false;
@@ -145,13 +157,21 @@ struct Model {
     return sum < 0 ? 0 : (sum > COUNT_MAX ? COUNT_MAX : sum);
   }
   bool live(int t) const { return is_reg(t) && (cnt[t] != 0 || pend_inc[t] > 0); }
-  // A taken offer stays out of the next two offers. A group killed in RN2
-  // allocates nothing, and its candidates are offered again from the cycle
-  // after the kill.
+  // A taken offer is held in RN2 and on the output register, and the picker
+  // also leaves out the group whose events are pending, since it starts
+  // from the counts of the cycle before. A group killed in RN2 allocates
+  // nothing, and its candidates are offered again from the cycle after the
+  // kill.
+  static bool has(const std::vector<int>& v, int t) { return std::find(v.begin(), v.end(), t) != v.end(); }
   bool killed_now(const Inputs& in) const { return !held.empty() && in.redir[held_tid]; }
   bool is_held(int t, bool now_killed) const {
-    return (!now_killed && std::find(held.begin(), held.end(), t) != held.end()) ||
-           (!held_prev_killed && std::find(held_prev.begin(), held_prev.end(), t) != held_prev.end());
+    return (!now_killed && has(held, t)) || has(out, t) || has(last, t);
+  }
+  std::vector<bool> held_banks() const {
+    std::vector<bool> banks(NB, false);
+    for (int t : held) banks[bank_of(t)] = true;
+    for (int t : out) banks[bank_of(t)] = true;
+    return banks;
   }
   bool offerable(int t, bool now_killed = false) const {
     return is_reg(t) && !live(t) && !is_held(t, now_killed);
@@ -163,12 +183,27 @@ struct Model {
     return n;
   }
 
-  // Free registers of powered and waking banks, at most two per bank. The
-  // candidates of a group killed in RN2 count as free in the kill cycle.
-  int capacity(const Inputs& in, bool now_killed) const {
+  // Free registers of powered and waking banks less what the RN1 group
+  // takes of this offer (its first need candidates), at most two per bank.
+  // The candidates of a group killed in RN2 count as free in the kill cycle.
+  int capacity(const Inputs& in, bool now_killed, const std::vector<int>& cands) const {
+    int cap = 0;
+    size_t taken = std::min<size_t>(cands.size(), in.pick_valid ? in.need : 0);
+    for (int b = 0; b < NB; b++) {
+      if (!(in.on[b] || in.waking[b])) continue;
+      int left = bank_free(b, now_killed);
+      for (size_t k = 0; k < taken; k++)
+        if (bank_of(cands[k]) == b) left--;
+      cap += std::min(left, 2);
+    }
+    return cap;
+  }
+
+  // The same after one more full offer of two from every bank
+  int gate_capacity(const Inputs& in, bool now_killed) const {
     int cap = 0;
     for (int b = 0; b < NB; b++)
-      if (in.on[b] || in.waking[b]) cap += std::min(bank_free(b, now_killed), 2);
+      if (in.on[b] || in.waking[b]) cap += std::min(std::max(bank_free(b, now_killed) - 2, 0), 2);
     return cap;
   }
 
@@ -240,8 +275,13 @@ struct Model {
   // End of cycle
   void clock(const Inputs& in, const std::vector<int>& cands) {
     bool kill = killed_now(in);
-    int cap = capacity(in, kill);
-    kill_cap_q = kill && cap != capacity(in, false);
+    int cap = capacity(in, kill, cands);
+    int gate = gate_capacity(in, kill);
+    kill_cap_q = kill && cap != capacity(in, false, cands);
+    cap_offer_cut_q = cap != capacity(in, kill, std::vector<int>());
+    std::vector<int> freed;
+    for (int t = 0; t < TS; t++)
+      if (is_reg(t) && cnt[t] != 0 && eff(t) == 0) freed.push_back(t);
     bool cap_waking = false;
     for (int b = 0; b < NB; b++)
       if (!in.on[b] && in.waking[b] && bank_free(b) > 0) cap_waking = true;
@@ -282,8 +322,12 @@ struct Model {
       }
     }
     // RN2 uses at most the first need candidates, and only those are held
-    held_prev = held;
-    held_prev_killed = kill;
+    last = out;
+    out = kill ? std::vector<int>() : held;
+    out_tid = held_tid;
+    out_from_kill = kill && !held.empty();
+    killed = kill ? held : std::vector<int>();
+    freed_q = freed;
     held.clear();
     if (in.pick_valid && in.take) {
       held.assign(cands.begin(), cands.begin() + std::min<size_t>(cands.size(), in.need));
@@ -292,6 +336,7 @@ struct Model {
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
     cap_q = cap;
+    gate_q = gate;
     cap_waking_q = cap_waking;
     err_under = under;
     err_wfree = wfree;
@@ -394,10 +439,12 @@ static bool pick_case(const std::string& name, Knobs& k) {
 // COVERAGE OF THE CASE
 struct Stats {
   long allocs = 0, shares = 0, releases = 0, frees = 0, takes = 0, back_to_back = 0;
-  long multi_release = 0, release_share = 0, alloc_release = 0, reads_at_max = 0;
+  long multi_release = 0, release_share = 0, alloc_release = 0, counts_at_max = 0;
   long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
   long resets = 0, picks_after_reset = 0, cap_short = 0, cap_waking = 0, cap_full = 0;
   long own_reserve = 0, full_at_reserve = 0, kills = 0, kill_cap = 0;
+  long out_unused = 0, killed_reoffered = 0, free_then_offer = 0, out_bank_only = 0;
+  long cap_offer_cut = 0, gate_short = 0, gate_full = 0;
 };
 
 // HARNESS
@@ -443,7 +490,6 @@ struct Bench {
       field_put(dut->rn_alloc_tag, s * TW, TW, in.alloc_tag[s]);
       bit_put(dut->rn_share_valid, s, in.share_v[s]);
       field_put(dut->rn_share_tag, s * TW, TW, in.share_tag[s]);
-      field_put(dut->rn_cnt_tag, s * TW, TW, in.cnt_tag[s]);
     }
     for (int s = 0; s < RL; s++) {
       bit_put(dut->rl_valid, s, in.rl_v[s]);
@@ -522,15 +568,19 @@ struct Bench {
     }
     double live_frac = double(live) / REGS;
 
-    // RN2 allocations from the held offer
-    in.alloc_tid = model.held_tid;
-    bool used[RW] = {};
-    bool dropped = !model.held.empty() && chance(knobs.p_kill);
+    // A redirect of the RN2 group's thread kills it. Other redirects leave
+    // the held groups alone, the one on the output register included.
     for (int t = 0; t < NT; t++)
       in.redir[t] = (model.held.empty() || t != model.held_tid) && chance(knobs.p_redir);
-    if (dropped && chance(knobs.p_kill_redir)) in.redir[model.held_tid] = true;
-    if (!model.held.empty() && !dropped) {
-      int take = chance(0.7) ? (int)model.held.size() : below(model.held.size() + 1);
+    if (!model.held.empty() && chance(knobs.p_kill * knobs.p_kill_redir)) in.redir[model.held_tid] = true;
+
+    // Allocations of the group on the output register, from its held
+    // candidates. Some groups use none of them (every move eliminated).
+    in.alloc_tid = model.out_tid;
+    bool used[RW] = {};
+    bool dropped = !model.out.empty() && chance(knobs.p_kill * (1.0 - knobs.p_kill_redir));
+    if (!model.out.empty() && !dropped) {
+      int take = chance(0.7) ? (int)model.out.size() : below(model.out.size() + 1);
       std::vector<int> slots;
       for (int s = 0; s < RW; s++) slots.push_back(s);
       std::shuffle(slots.begin(), slots.end(), rng);
@@ -538,10 +588,11 @@ struct Bench {
       std::sort(slots.begin(), slots.end());
       for (int i = 0; i < take; i++) {
         in.alloc_v[slots[i]] = true;
-        in.alloc_tag[slots[i]] = model.held[i];
+        in.alloc_tag[slots[i]] = model.out[i];
         used[slots[i]] = true;
-        proj[model.held[i]] += 1;
+        proj[model.out[i]] += 1;
       }
+      if (take < (int)model.out.size()) stats.out_unused++;
     }
     for (int s = 0; s < RW; s++)
       if (!in.alloc_v[s]) in.alloc_tag[s] = random_tag();
@@ -634,20 +685,6 @@ struct Bench {
       in.wb_v[p] = true;
       in.wb_tag[p] = tag;
     }
-
-    // Count reads, half of them sweeping the whole tag space
-    for (int s = 0; s < RW; s++) {
-      if (s < RW / 2) {
-        in.cnt_tag[s] = int((cycle * (RW / 2) + s) % TS);
-      } else if (knobs.saturate && sat_tag >= 0) {
-        in.cnt_tag[s] = sat_tag;
-      } else if (chance(0.1)) {
-        in.cnt_tag[s] = ZERO_TAG;
-      } else {
-        int tag = random_live(proj, -100);
-        in.cnt_tag[s] = tag >= 0 ? tag : random_tag();
-      }
-    }
   }
 
   // Compare every output with the model
@@ -685,6 +722,22 @@ struct Bench {
 
     int cap = (int)dut->al_group_cap;
     if (cap != model.cap_q) fail("group capacity", cap, model.cap_q);
+    int gate = (int)dut->al_gate_cap;
+    if (gate != model.gate_q) fail("gating capacity", gate, model.gate_q);
+    std::vector<bool> held_banks = model.held_banks();
+    for (int b = 0; b < NB; b++) {
+      if (bit_get(dut->al_held_bank, b) != held_banks[b]) fail("held bank", b, bit_get(dut->al_held_bank, b));
+      bool in_held = false;
+      for (int t : model.held)
+        if (bank_of(t) == b) in_held = true;
+      if (held_banks[b] && !in_held && std::find(seq.begin(), seq.end(), b) == seq.end()) {
+        stats.out_bank_only++;
+        break;
+      }
+    }
+    stats.cap_offer_cut += model.cap_offer_cut_q;
+    stats.gate_short += model.gate_q < RW;
+    stats.gate_full += model.gate_q >= RW;
     stats.cap_short += model.cap_q < RW;
     stats.cap_full += model.cap_q >= RW;
     stats.cap_waking += model.cap_waking_q;
@@ -692,13 +745,6 @@ struct Bench {
     stats.kills += model.killed_now(in);
     stats.own_reserve += model.own_reserve_before_empty;
     stats.full_at_reserve += model.full_at_reserve;
-
-    // Count read ports
-    for (int s = 0; s < RW; s++) {
-      int got = (int)field_get(dut->al_cnt, s * CW, CW);
-      int exp = model.eff(in.cnt_tag[s]);
-      if (got != exp) fail("count read", in.cnt_tag[s], got, exp);
-    }
 
     // Free broadcast
     std::vector<int> freed;
@@ -709,9 +755,16 @@ struct Bench {
       freed.push_back(tag);
     }
     for (int t = 0; t < TS; t++) {
-      bool exp = is_reg(t) && model.cnt[t] != 0 && model.eff(t) == 0;
+      bool exp = Model::has(model.freed_q, t);
       bool got = std::find(freed.begin(), freed.end(), t) != freed.end();
       if (exp != got) fail("free broadcast", t, got, exp);
+    }
+
+    // Stored counts
+    for (int t = 0; t < TS; t++) {
+      int got = (int)field_get(dut->al_count, t * CW, CW);
+      int exp = is_reg(t) ? model.cnt[t] : 0;
+      if (got != exp) fail("stored count", t, got, exp);
     }
 
     // Written bits and occupancy
@@ -735,15 +788,18 @@ struct Bench {
     }
 
     // Coverage
-    for (int tag : cands)
+    for (int tag : cands) {
       if (!in.on[bank_of(tag)]) stats.waking_offers++;
+      if (Model::has(model.freed_q, tag)) stats.free_then_offer++;
+      if (Model::has(model.killed, tag)) stats.killed_reoffered++;
+    }
     for (int b = 0; b < NB; b++)
       if (!in.on[b]) {
         stats.banks_off++;
         break;
       }
-    for (int s = 0; s < RW; s++)
-      if (is_reg(in.cnt_tag[s]) && model.eff(in.cnt_tag[s]) == COUNT_MAX) stats.reads_at_max++;
+    for (int t = 0; t < TS; t++)
+      if (is_reg(t) && model.cnt[t] == COUNT_MAX) stats.counts_at_max++;
     stats.frees += freed.size();
     stats.wakes += dut->al_wake_req;
     stats.underflows += dut->al_err_underflow;
@@ -801,8 +857,8 @@ struct Bench {
     const Stats& c = stats;
     std::printf("  allocs %ld shares %ld releases %ld frees %ld takes %ld back-to-back %ld\n", c.allocs,
                 c.shares, c.releases, c.frees, c.takes, c.back_to_back);
-    std::printf("  multi-release %ld release+share %ld alloc+release %ld reads-at-max %ld\n",
-                c.multi_release, c.release_share, c.alloc_release, c.reads_at_max);
+    std::printf("  multi-release %ld release+share %ld alloc+release %ld counts-at-max %ld\n",
+                c.multi_release, c.release_share, c.alloc_release, c.counts_at_max);
     std::printf("  underflows %ld wfrees %ld wakes %ld waking-offers %ld banks-off %ld resets %ld picks-after-reset %ld\n",
                 c.underflows, c.wfrees, c.wakes, c.waking_offers, c.banks_off, c.resets, c.picks_after_reset);
     std::printf("  capacity below the width %ld at the width or more %ld with a waking bank %ld\n", c.cap_short,
@@ -810,6 +866,12 @@ struct Bench {
     std::printf("  own reserve before an empty bank %ld full group at the reserve %ld\n", c.own_reserve,
                 c.full_at_reserve);
     std::printf("  held groups killed %ld capacity raised by a kill %ld\n", c.kills, c.kill_cap);
+    std::printf("  held candidates left unused %ld killed candidates offered next cycle %ld\n", c.out_unused,
+                c.killed_reoffered);
+    std::printf("  freed tags offered with the free %ld banks held by the output stage only %ld\n",
+                c.free_then_offer, c.out_bank_only);
+    std::printf("  capacity lowered by the offer %ld gating capacity below the width %ld at the width or more %ld\n",
+                c.cap_offer_cut, c.gate_short, c.gate_full);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -824,10 +886,15 @@ struct Bench {
       require("release and share of one tag", c.release_share, 50);
       require("allocation with other releases", c.alloc_release, 50);
     }
-    if (name == "saturate") require("count reads at the limit", c.reads_at_max, 50);
+    if (name == "saturate") require("stored counts at the limit", c.counts_at_max, 50);
     if (name == "underflow") require("underflow errors", c.underflows, 5);
     if (name == "wfree") require("write-to-free errors", c.wfrees, 5);
-    if (name == "held") require("back-to-back takes", c.back_to_back, cyc / 4);
+    if (name == "held") {
+      require("back-to-back takes", c.back_to_back, cyc / 4);
+      require("held candidates left unused", c.out_unused, 50);
+      require("banks held by the output stage only", c.out_bank_only, 20);
+    }
+    if (name == "fullrate") require("freed tags offered with the free", c.free_then_offer, 50);
     if (name == "banks") {
       require("offers from waking banks", c.waking_offers, 50);
       require("cycles with a bank off", c.banks_off, cyc / 4);
@@ -844,10 +911,14 @@ struct Bench {
       require("cycles with capacity below the width", c.cap_short, 20);
       require("cycles with capacity at the width or more", c.cap_full, 20);
       require("cycles with a waking bank in the capacity", c.cap_waking, 20);
+      require("cycles with capacity lowered by the offer", c.cap_offer_cut, 50);
+      require("cycles with gating capacity below the width", c.gate_short, 20);
+      require("cycles with gating capacity at the width or more", c.gate_full, 20);
     }
     if (name == "kill") {
       require("held groups killed in RN2", c.kills, cyc / 30);
       require("capacity raised by a kill in RN2", c.kill_cap, 20);
+      require("killed candidates offered in the next cycle", c.killed_reoffered, 20);
     }
     if (name == "fill") {
       require("wake requests", c.wakes, 20);
