@@ -103,10 +103,11 @@ Pipeline
    * - Path
      - Stages
    * - Rename
-     - Input register, RN1 (map read, in-group compares, candidate pick,
-       stall), RN2 (classification, tag assignment, map and checkpoint write,
-       count and use increments), output register. A group accepted in C
-       leaves in C+3 at the earliest
+     - Input register, RN1 (map read, in-group compares, stored count of each
+       move's root, candidate pick, stall), RN2 (base count, classification,
+       tag assignment, map and checkpoint write), output register with the
+       allocation, share and use events. A group accepted in C leaves in C+3
+       at the earliest
    * - Operand read
      - R0 (source choice, port arbitration), R1 (replay shown, bank read,
        select), R2 (operand data shown)
@@ -116,6 +117,16 @@ Pipeline
    * - Counts
      - Allocations, eliminations and releases of cycle X are pending in X+1
        and stored at its end. Readers add the pending update
+
+The move count check starts from flops. RN1 selects the allocator's stored
+count of each move's root by its map tag and adds the allocations and shares
+of the two groups that the stored counts do not hold yet, which rename keeps
+from its output register. A root that the group ahead wrote, or onto which it
+eliminated a move, instead takes that group's count after the group, which
+leaves with it on the output register, so chained moves across back-to-back
+groups build on the newest count. Releases are never subtracted, so the
+checked count is never below the true count. The unit notes give the rules in
+full.
 
 Timing is closed unit by unit. Paths that missed were split inside their unit,
 and the port timing of the interface specification is unchanged.

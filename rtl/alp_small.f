@@ -22,6 +22,8 @@ rtl/core/alp_rename_dep.v
 rtl/core/alp_rename_assign.v
 rtl/core/alp_rename_ckmap.v
 rtl/core/alp_rename_ext.v
+rtl/core/alp_rename_rn1.v
+rtl/core/alp_rename_rn2.v
 rtl/core/alp_rename.v
 rtl/core/alp_csr.v
 rtl/core/alp_pwrmgr_bank.v

@@ -6,6 +6,7 @@ rtl/sva/alp_rcache_sva.sv
 rtl/sva/alp_rdarb_sva.sv
 rtl/sva/alp_regfile_sva.sv
 rtl/sva/alp_rename_sva.sv
+rtl/sva/alp_rename_count_sva.sv
 rtl/sva/alp_top_sva.sv
 rtl/sva/alp_wbuf_sva.sv
 rtl/sva/alp_alloc_bind.sv
@@ -16,5 +17,6 @@ rtl/sva/alp_rcache_bind.sv
 rtl/sva/alp_rdarb_bind.sv
 rtl/sva/alp_regfile_bind.sv
 rtl/sva/alp_rename_bind.sv
+rtl/sva/alp_rename_count_bind.sv
 rtl/sva/alp_top_bind.sv
 rtl/sva/alp_wbuf_bind.sv

@@ -14,14 +14,19 @@ The unit is split into these modules:
 Module              Contents
 =================== =====================================================
 alp_rename          Input decode, holding registers, thread pick, stall
-                    check, credit, RN2 and output registers
+                    check, credit, map tables, RN2 valid and thread
+alp_rename_rn1      RN1 map read index, root tags, count of each chain
+                    head, branch order
+alp_rename_rn2      RN2 registers, base count select, output register
+                    with the events and the counts after the group
 alp_rename_map      Map tables with the RN1 read ports and the RN2, walk
                     and restore writes
 alp_rename_dep      RN1 compares within the group and against RN2, move
                     chain roots
 alp_rename_ext      RN2 values from the map read or the group ahead, and
                     source ready bits
-alp_share           Count check and elimination decision
+alp_share           Count check, elimination decision and the counts
+                    after the group
 alp_rename_assign   Candidate assignment, final tags, source and previous
                     mapping resolution, allocator and use updates
 alp_rename_ckmap    Thread map after a set of slots, used for the map
@@ -48,17 +53,19 @@ every source and destination, compares each source and destination with the
 earlier slots of the group, and compares both with the destinations of the
 group in RN2 when that group is of the same thread. It also follows move
 chains to their root (a register from outside the group, an allocating slot
-or the zero register) as if every move were eliminated. When the group
-advances, the candidates on offer, the reserved checkpoint ids and one credit
-are captured with it.
+or the zero register) as if every move were eliminated, and selects the
+stored count of each slot's source 0 from ``al_int_count`` or
+``al_fp_count`` (see Count path below). When the group advances, the
+candidates on offer, the reserved checkpoint ids and one credit are captured
+with it.
 
-In RN2 the root tags are read on the count ports, the sharing logic decides
-each move, allocating slots take the held candidates in slot order, and the
-sources and previous mappings are resolved to the newest earlier slot or the
-outside value. The map table is written at the end of RN2 with the last
-writer of each entry, each branch slot writes its checkpoint with the map as
-it stands after that slot, and the allocation, share and use updates are
-valid during RN2. The renamed group is on ``rn_out_*`` in C+3.
+In RN2 the base count of each move's root is selected, the sharing logic
+decides each move, allocating slots take the held candidates in slot order,
+and the sources and previous mappings are resolved to the newest earlier slot
+or the outside value. The map table is written at the end of RN2 with the
+last writer of each entry, and each branch slot writes its checkpoint with
+the map as it stands after that slot. The renamed group is on ``rn_out_*`` in
+C+3, and its allocation, share and use events are valid in the same cycle.
 
 For a slot without a destination, ``rn_out_dst_tag`` and
 ``rn_out_prev_tag`` are ZERO_TAG. An invalid source is ZERO_TAG with its ready
@@ -74,7 +81,9 @@ group in RN1 that waits for its own checkpoints stays in its own thread's
 register, and the other thread keeps using RN1 and RN2.
 
 One group is considered per cycle, named by ``rn_pick_valid`` and
-``rn_pick_tid``, which come from registered state only. With both threads
+``rn_pick_tid``. The thread choice is made from the next state of the holding
+registers and registered, so ``rn_pick_tid`` leaves a flop and the group
+select and map read start from it. With both threads
 holding a group we alternate. A thread whose group was refused for lack of
 checkpoints is passed over while the other thread holds a group, and retried
 every eighth cycle. The considered group advances when all of these hold:
@@ -105,25 +114,61 @@ output register instead of the stale map value. A forwarded tag that the group
 ahead allocated is not ready. The checkpoint maps are built from the live map
 table in RN2, which already holds the group ahead.
 
-Count check
------------
+Count path
+----------
 
 A move is eliminated when move elimination was enabled as it left RN1, its
 source 0 is of the destination's class and the count check passes. A move
-whose source is ZERO_TAG maps to ZERO_TAG with no count. Otherwise the move
-adds one reference to its root tag, and the elimination must leave the count
-at COUNT_MAX or below. The count is the stored count plus the net pending
-update as read on ``al_*_cnt`` in the RN2 cycle, plus the earlier
-eliminations of the same group onto the same tag. The pending update holds
-every increment of the group ahead, so nothing needs adding for it. A register
-allocated in the group starts at one.
+whose root is ZERO_TAG maps to ZERO_TAG with no count. Otherwise the move
+adds one reference to its root, and the elimination must leave the count at
+COUNT_MAX or below.
 
-Because a failed move adds nothing, the first COUNT_MAX minus count
-eliminations onto a root succeed and every later one fails. A failed move
-takes a new register, and moves chained behind it are eliminated onto that
-register. The root tag is settled in RN1 and registered, a root written by
-the group ahead taking that group's final tag on its way in, so the count
-read starts from a flop.
+The allocators export their stored counts from flops. They register
+rename's events and the release bus for one cycle (the pending update) and
+apply them at the end of the next, so in any cycle the stored counts lack the
+events of the group on the output register and of the group before it, and
+rename keeps the destination tags and the increment bits of both. The count
+that a move is checked against, its base, is taken as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Root of the move
+     - Base
+   * - Read from the map in RN1
+     - Stored count selected by the map tag, plus one for each allocation or
+       share of the root in the two kept groups, capped at COUNT_MAX. It is
+       computed in RN1 for the source 0 of every slot and registered.
+   * - Written by the group ahead (forwarded)
+     - That group's count of the slot's destination after the group, taken
+       from its output register in RN2
+   * - Read from the map, and also the outside root of a move in the group
+       ahead
+     - That group's count of its root after the group, taken from its output
+       register in RN2
+   * - Allocated in the group
+     - One
+
+RN2 maps each move to the base of the head of its chain and adds the earlier
+eliminations of the same group onto the same root. The count select uses the
+map tag only, never a forwarded tag, so it starts at the map read, and the
+selects in RN2 start from flops.
+
+The count after the group is computed per slot in RN2 and goes out with the
+group. For a move on an outside root it is the base plus every move of the
+group onto that root, capped at COUNT_MAX, which equals the base plus the
+successful eliminations. For a new register it is one plus the moves
+eliminated onto it. A chain of moves across back-to-back groups therefore
+builds on the newest count, and a count read by an earlier group is never
+used again. A group ahead that is killed in RN2 kills the same thread's
+group in RN1 as well, so its output register is never selected.
+
+Releases are never subtracted, so the base is never below the true count,
+and an error can only turn an elimination into a real copy. Because a failed
+move adds nothing, the first COUNT_MAX minus base eliminations onto a root
+succeed and every later one fails. A failed move takes a new register, and
+moves chained behind it are eliminated onto that register.
 
 Source ready bits
 -----------------
@@ -134,13 +179,37 @@ source produced by an allocating slot of the same group is not ready, and a
 source produced by an eliminated move of the group carries the ready bit of
 the move's source.
 
+Events
+------
+
+The events leave from the output register and are valid in the cycle the
+group is on ``rn_out_*``. Their tags are the group's own output tags.
+
+=============================================== ===============================
+Port                                            Meaning
+=============================================== ===============================
+``rn_alloc_tid``                                Thread of the group, equal to
+                                                ``rn_out_tid``
+``rn_int_alloc_valid``, ``rn_fp_alloc_valid``   Slot allocated a register of
+                                                the class, tag on
+                                                ``rn_*_alloc_tag``
+                                                (``rn_out_dst_tag``)
+``rn_int_share_valid``, ``rn_fp_share_valid``   Move of the slot eliminated
+                                                onto ``rn_*_share_tag``
+                                                (``rn_out_dst_tag``)
+``rn_int_use_valid``, ``rn_fp_use_valid``       Source reads a register of the
+                                                class other than ZERO_TAG,
+                                                tag on ``rn_*_use_tag``
+                                                (``rn_out_src_tag``)
+=============================================== ===============================
+
 Redirects and walks
 -------------------
 
 A redirect of thread t kills its groups in RN1, in the skid register and in
-RN2, and the group of t on the input is not accepted. A killed RN2 group sends
-no allocation, share, use increment or checkpoint write, and returns its
-credit. A mispredict loads ``ck_restore_map`` at the end of the cycle. During
+RN2, and the group of t on the input is not accepted. A killed RN2 group never
+reaches the output register, so it sends no allocation, share or use event,
+writes no checkpoint, and returns its credit. A mispredict loads ``ck_restore_map`` at the end of the cycle. During
 a walk each ``ck_walk_valid`` cycle writes WALK_RATE entries of the thread's
 map through the same write ports. The ready of a walking thread is low from
 the cycle after the redirect through the cycle of the last walk step. An
@@ -158,6 +227,10 @@ Where events meet
      - Outcome in the unit
    * - Mispredict of t, and the RN2 group of t eliminates a move that saturates a count
      - The group is killed, none of its increments reach the allocators, and its credit returns
+   * - Chain of moves onto one root across back-to-back groups
+     - Each group checks the count after the group ahead, so the count never passes COUNT_MAX
+   * - Group in RN1 reads a root from the map while the RN2 group eliminates a move onto it
+     - RN2 takes the RN2 group's count of that root after it
    * - Mispredict of t, and an RN2 group of the other thread
      - The group proceeds
    * - Group in RN1 reads a register that the RN2 group of the same thread writes
@@ -179,17 +252,36 @@ Verification
 
 The unit testbench in dv/unit/rename runs alp_rename with alp_ckpt under
 Verilator with assertions on. Its C++ reference model renames slot by slot on
-its own thread maps, applies the count rule above to the counts of its own
-allocator model, stores its own checkpoint maps and commit maps, and is
-checked against every output field and every allocator and use update. The
-harness also models the allocators at their ports, execution latency, the
-reorder buffer with commits, squashes and branch resolution, and the issue
-credits. The bound checker alp_rename_sva holds the candidate, checkpoint,
-credit, kill and walk properties.
+its own thread maps, stores its own checkpoint maps and commit maps, and is
+checked against every output field and every event. Its allocator model
+stores each cycle's events a cycle after they are pending, drives the stored
+counts on ``al_int_count`` and ``al_fp_count``, and holds each offer from the
+cycle its group enters RN2 until the group's events are pending. The model's
+count rule is the one above. When a group leaves RN1 the model takes the
+stored counts plus every increment of its own that is not stored yet, and
+for the roots and new registers of the group ahead that group's own counts
+after it. The harness also models execution latency, the reorder buffer with
+commits, squashes and branch resolution, and the issue credits. The allocator
+model checks at every edge that no count passes COUNT_MAX.
+
+The cases dr15_move_chain and dr15_move_chain_mispredict run move chains
+across back-to-back groups onto one root, every length from 3 to 6 groups at
+every starting count from 3 to 6. From the second link on, each group also
+moves the chain's first source, which it reads from the map while the group
+ahead eliminates a move onto the same register. The second case mispredicts
+in every cycle in which the RN2 group saturates a count. Both cases fail
+unless some count check takes its base from the group ahead in a group that
+saturates.
+
+The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
+kill, event and walk properties. At the top level, alp_rename_count_sva
+checks in every cycle that the base of every move in RN2 is at least the
+allocator's stored count of its root plus the allocator's pending increments
+and those of the output register, capped at COUNT_MAX.
 
 We ran every case of run.sh on both builds, the random case on seeds 1 to 4,
-and all passed. Rename throughput with registers and credit
-available was measured as follows:
+and all passed. Rename throughput with registers and credit available was
+measured as follows:
 
 ============== =================== ==================
 Build          One thread          Two threads
@@ -202,9 +294,15 @@ With one thread holding its checkpoints through a long miss, the other
 thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone at the large build, slow corner, 2,500 ps
-with the unit port budget of syn/alp_unit.sdc, met timing with 139 ps of
-slack. The worst path runs from the thread pick state through the RN1 group
-select, the compares and the root select into the registered move root tag.
-The path from the count input through the elimination decision and the
-candidate assignment to the checkpoint map output has 178 ps.
+Synthesis of alp_rename alone (``make synth-unit UNIT=alp_rename``, slow
+corner, 2,500 ps, ideal clocks) was run with the unit constraints less the
+rows of the removed count ports, and with a 700 ps split on ``al_int_count``
+and ``al_fp_count``, as for a net driven from flops. The worst slack is
+-238.2 ps at the large build and -196.8 ps at the small build, both on the
+path from ``al_int_cand_valid`` through the stall check to ``rn_pick_take``.
+That path takes 143 ps (large) inside the unit, and both of its ports have
+the default split. The worst path between flops of the large build runs from
+the thread pick flop through the group select, the map read and the stored
+count select into the registered head count, with 86.9 ps of slack. The RN2
+path through the base select, the elimination decision and the candidate
+assignment to the checkpoint map output has 134.6 ps.

@@ -47,10 +47,8 @@ module alp_rename (
     rn_int_share_tag,
     rn_fp_share_valid,
     rn_fp_share_tag,
-    rn_int_cnt_tag,
-    al_int_cnt,
-    rn_fp_cnt_tag,
-    al_fp_cnt,
+    al_int_count,
+    al_fp_count,
     al_int_written,
     al_fp_written,
     wb_int_acc_valid,
@@ -130,17 +128,17 @@ module alp_rename (
   output [NUM_THREADS-1:0] rn_in_ready;
 
   // RENAMED GROUPS
-  output reg rn_out_valid;
-  output reg [THREAD_W-1:0] rn_out_tid;
-  output reg [W-1:0] rn_out_slot_valid;
-  output reg [SRCS*TAG_W-1:0] rn_out_src_tag;
-  output reg [SRCS-1:0] rn_out_src_ready;
-  output reg [W-1:0] rn_out_dst_valid;
-  output reg [W*TAG_W-1:0] rn_out_dst_tag;
-  output reg [W*TAG_W-1:0] rn_out_prev_tag;
-  output reg [W-1:0] rn_out_elim;
-  output reg [W-1:0] rn_out_ckpt_valid;
-  output reg [W*CKPT_W-1:0] rn_out_ckpt_id;
+  output rn_out_valid;
+  output [THREAD_W-1:0] rn_out_tid;
+  output [W-1:0] rn_out_slot_valid;
+  output [SRCS*TAG_W-1:0] rn_out_src_tag;
+  output [SRCS-1:0] rn_out_src_ready;
+  output [W-1:0] rn_out_dst_valid;
+  output [W*TAG_W-1:0] rn_out_dst_tag;
+  output [W*TAG_W-1:0] rn_out_prev_tag;
+  output [W-1:0] rn_out_elim;
+  output [W-1:0] rn_out_ckpt_valid;
+  output [W*CKPT_W-1:0] rn_out_ckpt_id;
   input rn_out_credit;
 
   // POLICY
@@ -168,10 +166,8 @@ module alp_rename (
   output [W*TAG_W-1:0] rn_int_share_tag;
   output [W-1:0] rn_fp_share_valid;
   output [W*TAG_W-1:0] rn_fp_share_tag;
-  output [W*TAG_W-1:0] rn_int_cnt_tag;
-  input [W*COUNT_W-1:0] al_int_cnt;
-  output [W*TAG_W-1:0] rn_fp_cnt_tag;
-  input [W*COUNT_W-1:0] al_fp_cnt;
+  input [TAG_SPACE*COUNT_W-1:0] al_int_count;  // stored counts
+  input [TAG_SPACE*COUNT_W-1:0] al_fp_count;
 
   // RESULT STATE
   input [TAG_SPACE-1:0] al_int_written;
@@ -283,26 +279,44 @@ module alp_rename (
   // GROUP IN RN2
   reg rn2_valid_q;
   reg [THREAD_W-1:0] rn2_tid_q;
-  reg [W-1:0] rn2_dst_valid_q;
-  reg [W-1:0] rn2_dst_fp_q;
-  reg [W*LREG_W-1:0] rn2_dst_lreg_q;
+  wire [W-1:0] rn2_dst_valid_q;
+  wire [W-1:0] rn2_dst_fp_q;
+  wire [W*LREG_W-1:0] rn2_dst_lreg_q;
 
-  // Thread choice uses registered state only, so the pickers see it early.
+  // THREAD CHOICE
+  // The choice is made from the next state of the holding registers and
+  // registered, so the group select, the map read and the pickers start
+  // from a flop. It equals the choice from the current state.
+  localparam [THREAD_W-1:0] PICK_RESET = (NUM_THREADS > 1) ? {THREAD_W{1'b1}} : {THREAD_W{1'b0}};
+  wire [NUM_THREADS-1:0] rn1_valid_next;
+  wire [NUM_THREADS-1:0] blocked_next;
+  wire [NUM_THREADS*RETRY_W-1:0] retry_next;
+  wire [THREAD_W-1:0] last_pick_next;
   reg [NUM_THREADS-1:0] eligible;
+  reg [THREAD_W-1:0] pick_next;
   reg [THREAD_W-1:0] pick_tid;
 
   always @* begin
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      eligible[t] = rn1_valid_q[t] & ~(blocked_q[t] & (retry_q[t*RETRY_W+:RETRY_W] != RETRY_DUE));
+      eligible[t] = rn1_valid_next[t] &
+                    ~(blocked_next[t] & (retry_next[t*RETRY_W+:RETRY_W] != RETRY_DUE));
     end
-    if (!(|eligible)) eligible = rn1_valid_q;
-    pick_tid = {THREAD_W{1'b0}};
+    if (!(|eligible)) eligible = rn1_valid_next;
+    pick_next = {THREAD_W{1'b0}};
     if (NUM_THREADS > 1) begin
       if (eligible[0] && (eligible == {NUM_THREADS{1'b1}})) begin
-        pick_tid = ~last_pick_q;
+        pick_next = ~last_pick_next;
       end else if (!eligible[0]) begin
-        pick_tid = {THREAD_W{1'b1}};
+        pick_next = {THREAD_W{1'b1}};
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_tid <= PICK_RESET;
+    end else begin
+      pick_tid <= pick_next;
     end
   end
 
@@ -442,6 +456,9 @@ module alp_rename (
       wire from_skid = advance & skid_valid_q[gt];
       wire rn1_next = ~kill & (rn1_keep | from_skid | accept);
       wire skid_next = ~kill & ((skid_valid_q[gt] & ~advance) | (accept & (rn1_keep | from_skid)));
+      wire [RETRY_W-1:0] retry_now = retry_q[gt*RETRY_W+:RETRY_W];
+
+      assign rn1_valid_next[gt] = rn1_next;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -468,21 +485,18 @@ module alp_rename (
 
       // Back off a thread that waits for checkpoints, with a retry every
       // few cycles, so the other thread gets most RN1 cycles.
+      assign blocked_next[gt] = ~(kill | advance) & (blocked_q[gt] | (ckpt_short & (pick_tid == TID)));
+      assign retry_next[gt*RETRY_W+:RETRY_W] = (pick_valid && (pick_tid == TID)) ? {RETRY_W{1'b0}} :
+                                               (blocked_q[gt] && (retry_now != RETRY_DUE)) ?
+                                               retry_now + 1'b1 : retry_now;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           blocked_q[gt] <= 1'b0;
           retry_q[gt*RETRY_W+:RETRY_W] <= {RETRY_W{1'b0}};
         end else begin
-          if (kill || advance) begin
-            blocked_q[gt] <= 1'b0;
-          end else if (ckpt_short && (pick_tid == TID)) begin
-            blocked_q[gt] <= 1'b1;
-          end
-          if (pick_valid && (pick_tid == TID)) begin
-            retry_q[gt*RETRY_W+:RETRY_W] <= {RETRY_W{1'b0}};
-          end else if (blocked_q[gt] && (retry_q[gt*RETRY_W+:RETRY_W] != RETRY_DUE)) begin
-            retry_q[gt*RETRY_W+:RETRY_W] <= retry_q[gt*RETRY_W+:RETRY_W] + 1'b1;
-          end
+          blocked_q[gt] <= blocked_next[gt];
+          retry_q[gt*RETRY_W+:RETRY_W] <= retry_next[gt*RETRY_W+:RETRY_W];
         end
       end
     end
@@ -490,29 +504,18 @@ module alp_rename (
 
   assign rn_in_ready = ready_q;
 
+  assign last_pick_next = pick_valid ? pick_tid : last_pick_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pick_q <= {THREAD_W{1'b0}};
-    end else if (pick_valid) begin
-      last_pick_q <= pick_tid;
+    end else begin
+      last_pick_q <= last_pick_next;
     end
   end
 
-  // RN1 MAP READ AND COMPARE
-
-  reg [READS*MAP_IDX_W-1:0] rn1_read_index;
-
-  always @* begin
-    for (i = 0; i < SRCS; i = i + 1) begin
-      rn1_read_index[i*MAP_IDX_W+:MAP_IDX_W] = {rn1_src_fp[i], rn1_src_lreg[i*LREG_W+:LREG_W]};
-    end
-    for (i = 0; i < W; i = i + 1) begin
-      rn1_read_index[(SRCS+i)*MAP_IDX_W+:MAP_IDX_W] = {
-        rn1_dst_fp[i], rn1_dst_lreg[i*LREG_W+:LREG_W]
-      };
-    end
-  end
-
+  // MAP TABLES
+  wire [READS*MAP_IDX_W-1:0] rn1_read_index;
   wire [READS*TAG_W-1:0] rn1_map_tag;
   wire [MAP_BITS-1:0] rn2_live_map;
   wire rn2_live;
@@ -538,6 +541,12 @@ module alp_rename (
       .ck_restore_map  (ck_restore_map)
   );
 
+  // KEPT INCREMENTS
+  wire [2*W*TAG_W-1:0] kept_tag;
+  wire [2*W-1:0] kept_int;
+  wire [2*W-1:0] kept_fp;
+
+  // RN1
   wire [SRCS*W-1:0] rn1_src_prod;
   wire [SRCS*W-1:0] rn1_src_fwd;
   wire [W*W-1:0] rn1_dst_prod;
@@ -548,104 +557,63 @@ module alp_rename (
   wire [W*W-1:0] rn1_root_sel;
   wire [W*W-1:0] rn1_anc;
   wire [W*W-1:0] rn1_imm_move;
+  wire [W*TAG_W-1:0] rn1_root_tag;
+  wire [W*COUNT_W-1:0] rn1_head_count;
+  wire [W*W-1:0] rn1_head_fwd;
+  wire [W*W-1:0] rn1_head_same;
+  wire [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;
+  wire [W*CKPT_W-1:0] rn1_slot_ckpt;
   wire rn1_prior_valid = rn2_valid_q & (rn2_tid_q == pick_tid);
+  wire [W-1:0] rn2_move_q;
+  wire [W-1:0] rn2_root_ext_q;
+  wire [W*TAG_W-1:0] rn2_root_tag_q;
+  wire [W*TAG_W-1:0] rn2_dst_tag;
 
-  alp_rename_dep u_dep (
-      .dep_dst_valid      (rn1_dst_valid),
-      .dep_dst_fp         (rn1_dst_fp),
-      .dep_dst_lreg       (rn1_dst_lreg),
-      .dep_src_valid      (rn1_src_valid),
-      .dep_src_fp         (rn1_src_fp),
-      .dep_src_lreg       (rn1_src_lreg),
-      .dep_move           (rn1_move),
-      .dep_zero           (rn1_zero),
-      .dep_prior_valid    (rn1_prior_valid),
-      .dep_prior_dst_valid(rn2_dst_valid_q),
-      .dep_prior_dst_fp   (rn2_dst_fp_q),
-      .dep_prior_dst_lreg (rn2_dst_lreg_q),
-      .dep_src_prod       (rn1_src_prod),
-      .dep_src_fwd        (rn1_src_fwd),
-      .dep_dst_prod       (rn1_dst_prod),
-      .dep_dst_fwd        (rn1_dst_fwd),
-      .dep_root_ext       (rn1_root_ext),
-      .dep_root_zero      (rn1_root_zero),
-      .dep_root_alloc     (rn1_root_alloc),
-      .dep_root_sel       (rn1_root_sel),
-      .dep_anc            (rn1_anc),
-      .dep_imm_move       (rn1_imm_move)
+  alp_rename_rn1 u_rn1 (
+      .rn1_dst_valid  (rn1_dst_valid),
+      .rn1_dst_fp     (rn1_dst_fp),
+      .rn1_dst_lreg   (rn1_dst_lreg),
+      .rn1_src_valid  (rn1_src_valid),
+      .rn1_src_fp     (rn1_src_fp),
+      .rn1_src_lreg   (rn1_src_lreg),
+      .rn1_move       (rn1_move),
+      .rn1_zero       (rn1_zero),
+      .rn1_branch     (rn1_branch),
+      .ck_avail_id    (ck_avail_id),
+      .rn1_read_index (rn1_read_index),
+      .rn1_map_tag    (rn1_map_tag),
+      .rn2_prior_valid(rn1_prior_valid),
+      .rn2_dst_valid  (rn2_dst_valid_q),
+      .rn2_dst_fp     (rn2_dst_fp_q),
+      .rn2_dst_lreg   (rn2_dst_lreg_q),
+      .rn2_dst_tag    (rn2_dst_tag),
+      .rn2_move       (rn2_move_q),
+      .rn2_root_ext   (rn2_root_ext_q),
+      .rn2_root_tag   (rn2_root_tag_q),
+      .al_int_count   (al_int_count),
+      .al_fp_count    (al_fp_count),
+      .kept_tag       (kept_tag),
+      .kept_int       (kept_int),
+      .kept_fp        (kept_fp),
+      .rn1_src_prod   (rn1_src_prod),
+      .rn1_src_fwd    (rn1_src_fwd),
+      .rn1_dst_prod   (rn1_dst_prod),
+      .rn1_dst_fwd    (rn1_dst_fwd),
+      .rn1_root_ext   (rn1_root_ext),
+      .rn1_root_zero  (rn1_root_zero),
+      .rn1_root_alloc (rn1_root_alloc),
+      .rn1_root_sel   (rn1_root_sel),
+      .rn1_anc        (rn1_anc),
+      .rn1_imm_move   (rn1_imm_move),
+      .rn1_root_tag   (rn1_root_tag),
+      .rn1_head_count (rn1_head_count),
+      .rn1_head_fwd   (rn1_head_fwd),
+      .rn1_head_same  (rn1_head_same),
+      .rn1_branch_mask(rn1_branch_mask),
+      .rn1_slot_ckpt  (rn1_slot_ckpt)
   );
 
-  // COUNT READ ADDRESS
-  // The root tag of each move is settled here and registered, so the count
-  // read in RN2 starts from a flop. A root written by the group in RN2 takes
-  // that group's final tag on its way into the register.
-  wire [W*TAG_W-1:0] rn2_dst_tag;
-  reg [W*TAG_W-1:0] rn1_root_tag;
-  reg [TAG_W-1:0] head_tag;
-  integer m;
-
-  always @* begin
-    rn1_root_tag = {W * TAG_W{1'b0}};
-    head_tag = ZERO_TAG;
-    for (i = 0; i < W; i = i + 1) begin
-      for (k = 0; k < W; k = k + 1) begin
-        if (rn1_root_ext[i] && rn1_root_sel[i*W+k]) begin
-          head_tag = rn1_map_tag[(k*NUM_SRCS)*TAG_W+:TAG_W];
-          for (m = 0; m < W; m = m + 1) begin
-            if (rn1_src_fwd[(k*NUM_SRCS)*W+m]) head_tag = rn2_dst_tag[m*TAG_W+:TAG_W];
-          end
-          rn1_root_tag[i*TAG_W+:TAG_W] = head_tag;
-        end
-      end
-    end
-  end
-
-  // BRANCH ORDER
-  reg [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;  // slots up to each branch
-  reg [W*CKPT_W-1:0] rn1_slot_ckpt;
-  reg [BR_CNT_W-1:0] branch_rank;
-
-  always @* begin
-    rn1_branch_mask = {CKPT_PER_GROUP * W{1'b0}};
-    rn1_slot_ckpt = {W * CKPT_W{1'b0}};
-    branch_rank = {BR_CNT_W{1'b0}};
-    for (i = 0; i < W; i = i + 1) begin
-      for (k = 0; k < CKPT_PER_GROUP; k = k + 1) begin
-        if (branch_rank <= k[BR_CNT_W-1:0]) rn1_branch_mask[k*W+i] = 1'b1;
-        if (rn1_branch[i] && (branch_rank == k[BR_CNT_W-1:0])) begin
-          rn1_slot_ckpt[i*CKPT_W+:CKPT_W] = ck_avail_id[k*CKPT_W+:CKPT_W];
-        end
-      end
-      if (rn1_branch[i]) branch_rank = branch_rank + 1'b1;
-    end
-  end
-
-  // RN2 REGISTERS
-  reg [W-1:0] rn2_slot_valid_q;
-  reg [SRCS-1:0] rn2_src_valid_q;
-  reg [SRCS-1:0] rn2_src_fp_q;
-  reg [W-1:0] rn2_move_q;
-  reg [W-1:0] rn2_zero_q;
-  reg [W-1:0] rn2_branch_q;
-  reg [BR_CNT_W-1:0] rn2_branches_q;
-  reg [SRCS*W-1:0] rn2_src_prod_q;
-  reg [SRCS*W-1:0] rn2_src_fwd_q;
-  reg [W*W-1:0] rn2_dst_prod_q;
-  reg [W*W-1:0] rn2_dst_fwd_q;
-  reg [W-1:0] rn2_root_ext_q;
-  reg [W-1:0] rn2_root_zero_q;
-  reg [W-1:0] rn2_root_alloc_q;
-  reg [W*W-1:0] rn2_root_sel_q;
-  reg [W*W-1:0] rn2_anc_q;
-  reg [W*W-1:0] rn2_imm_move_q;
-  reg [READS*TAG_W-1:0] rn2_map_tag_q;
-  reg [W*TAG_W-1:0] rn2_root_tag_q;
-  reg [W*TAG_W-1:0] rn2_int_cand_q;
-  reg [W*TAG_W-1:0] rn2_fp_cand_q;
-  reg [CKPT_PER_GROUP*W-1:0] rn2_branch_mask_q;
-  reg [CKPT_PER_GROUP*CKPT_W-1:0] rn2_ckpt_id_q;
-  reg [W*CKPT_W-1:0] rn2_slot_ckpt_q;
-
+  // RN2 AND OUTPUT REGISTER
   assign rn2_live = rn2_valid_q & ~rn2_kill;
 
   always @(posedge clk or negedge rst_n) begin
@@ -658,225 +626,100 @@ module alp_rename (
     end
   end
 
-  always @(posedge clk) begin
-    if (take) begin
-      rn2_slot_valid_q  <= rn1_slot_valid;
-      rn2_dst_valid_q   <= rn1_dst_valid;
-      rn2_dst_fp_q      <= rn1_dst_fp;
-      rn2_dst_lreg_q    <= rn1_dst_lreg;
-      rn2_src_valid_q   <= rn1_src_valid;
-      rn2_src_fp_q      <= rn1_src_fp;
-      rn2_move_q        <= rn1_move;
-      rn2_zero_q        <= rn1_zero;
-      rn2_branch_q      <= rn1_branch;
-      rn2_branches_q    <= rn1_branches;
-      rn2_src_prod_q    <= rn1_src_prod;
-      rn2_src_fwd_q     <= rn1_src_fwd;
-      rn2_dst_prod_q    <= rn1_dst_prod;
-      rn2_dst_fwd_q     <= rn1_dst_fwd;
-      rn2_root_ext_q    <= rn1_root_ext;
-      rn2_root_zero_q   <= rn1_root_zero;
-      rn2_root_alloc_q  <= rn1_root_alloc;
-      rn2_root_sel_q    <= rn1_root_sel;
-      rn2_anc_q         <= rn1_anc;
-      rn2_imm_move_q    <= rn1_imm_move;
-      rn2_map_tag_q     <= rn1_map_tag;
-      rn2_root_tag_q    <= rn1_root_tag;
-      rn2_int_cand_q    <= al_int_cand_tag;
-      rn2_fp_cand_q     <= al_fp_cand_tag;
-      rn2_branch_mask_q <= rn1_branch_mask;
-      rn2_ckpt_id_q     <= ck_avail_id;
-      rn2_slot_ckpt_q   <= rn1_slot_ckpt;
-    end
-  end
+  wire [BR_CNT_W-1:0] rn2_branches_q;
 
-  // RN2 OUTSIDE VALUES
-  // A register written by the group just ahead comes from the output
-  // register, because the map table got that write only at this edge.
-  wire [SRCS*TAG_W-1:0] rn2_src_ext_tag;
-  wire [SRCS-1:0] rn2_src_ext_ready;
-  wire [W*TAG_W-1:0] rn2_dst_ext_tag;
-  wire [W-1:0] rn2_root_ready;
-
-  alp_rename_ext u_ext (
-      .ex_src_valid    (rn2_src_valid_q),
-      .ex_src_fp       (rn2_src_fp_q),
-      .ex_map_tag      (rn2_map_tag_q),
-      .ex_src_fwd      (rn2_src_fwd_q),
-      .ex_dst_fwd      (rn2_dst_fwd_q),
-      .ex_root_sel     (rn2_root_sel_q),
-      .ex_prior_dst_tag(rn_out_dst_tag),
-      .ex_prior_new    (rn_out_dst_valid & ~rn_out_elim),
-      .al_int_written  (al_int_written),
-      .al_fp_written   (al_fp_written),
-      .wb_int_acc_valid(wb_int_acc_valid),
-      .wb_int_acc_tag  (wb_int_acc_tag),
-      .wb_fp_acc_valid (wb_fp_acc_valid),
-      .wb_fp_acc_tag   (wb_fp_acc_tag),
-      .ex_src_ext_tag  (rn2_src_ext_tag),
-      .ex_src_ext_ready(rn2_src_ext_ready),
-      .ex_dst_ext_tag  (rn2_dst_ext_tag),
-      .ex_root_ready   (rn2_root_ready)
+  alp_rename_rn2 u_rn2 (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .take              (take),
+      .rn2_live          (rn2_live),
+      .rn2_tid           (rn2_tid_q),
+      .rn1_slot_valid    (rn1_slot_valid),
+      .rn1_dst_valid     (rn1_dst_valid),
+      .rn1_dst_fp        (rn1_dst_fp),
+      .rn1_dst_lreg      (rn1_dst_lreg),
+      .rn1_src_valid     (rn1_src_valid),
+      .rn1_src_fp        (rn1_src_fp),
+      .rn1_move          (rn1_move),
+      .rn1_zero          (rn1_zero),
+      .rn1_branch        (rn1_branch),
+      .rn1_branches      (rn1_branches),
+      .rn1_src_prod      (rn1_src_prod),
+      .rn1_src_fwd       (rn1_src_fwd),
+      .rn1_dst_prod      (rn1_dst_prod),
+      .rn1_dst_fwd       (rn1_dst_fwd),
+      .rn1_root_ext      (rn1_root_ext),
+      .rn1_root_zero     (rn1_root_zero),
+      .rn1_root_alloc    (rn1_root_alloc),
+      .rn1_root_sel      (rn1_root_sel),
+      .rn1_anc           (rn1_anc),
+      .rn1_imm_move      (rn1_imm_move),
+      .rn1_map_tag       (rn1_map_tag),
+      .rn1_root_tag      (rn1_root_tag),
+      .rn1_head_count    (rn1_head_count),
+      .rn1_head_fwd      (rn1_head_fwd),
+      .rn1_head_same     (rn1_head_same),
+      .rn1_branch_mask   (rn1_branch_mask),
+      .rn1_slot_ckpt     (rn1_slot_ckpt),
+      .al_int_cand_tag   (al_int_cand_tag),
+      .al_fp_cand_tag    (al_fp_cand_tag),
+      .ck_avail_id       (ck_avail_id),
+      .al_int_written    (al_int_written),
+      .al_fp_written     (al_fp_written),
+      .wb_int_acc_valid  (wb_int_acc_valid),
+      .wb_int_acc_tag    (wb_int_acc_tag),
+      .wb_fp_acc_valid   (wb_fp_acc_valid),
+      .wb_fp_acc_tag     (wb_fp_acc_tag),
+      .rn2_dst_valid     (rn2_dst_valid_q),
+      .rn2_dst_fp        (rn2_dst_fp_q),
+      .rn2_dst_lreg      (rn2_dst_lreg_q),
+      .rn2_move          (rn2_move_q),
+      .rn2_root_ext      (rn2_root_ext_q),
+      .rn2_root_tag      (rn2_root_tag_q),
+      .rn2_branches      (rn2_branches_q),
+      .rn2_ckpt_id       (rn_ck_write_id),
+      .rn2_dst_tag       (rn2_dst_tag),
+      .rn2_live_map      (rn2_live_map),
+      .rn2_map_after     (rn2_map_after),
+      .rn2_map_written   (rn2_map_written),
+      .rn2_ck_write_map  (rn_ck_write_map),
+      .rn_out_valid      (rn_out_valid),
+      .rn_out_tid        (rn_out_tid),
+      .rn_out_slot_valid (rn_out_slot_valid),
+      .rn_out_src_tag    (rn_out_src_tag),
+      .rn_out_src_ready  (rn_out_src_ready),
+      .rn_out_dst_valid  (rn_out_dst_valid),
+      .rn_out_dst_tag    (rn_out_dst_tag),
+      .rn_out_prev_tag   (rn_out_prev_tag),
+      .rn_out_elim       (rn_out_elim),
+      .rn_out_ckpt_valid (rn_out_ckpt_valid),
+      .rn_out_ckpt_id    (rn_out_ckpt_id),
+      .rn_int_alloc_valid(rn_int_alloc_valid),
+      .rn_fp_alloc_valid (rn_fp_alloc_valid),
+      .rn_int_share_valid(rn_int_share_valid),
+      .rn_fp_share_valid (rn_fp_share_valid),
+      .rn_int_use_valid  (rn_int_use_valid),
+      .rn_fp_use_valid   (rn_fp_use_valid),
+      .kept_tag          (kept_tag),
+      .kept_int          (kept_int),
+      .kept_fp           (kept_fp)
   );
 
-  // COUNT READ
-  reg [W*COUNT_W-1:0] rn2_count;
-
-  always @* begin
-    for (i = 0; i < W; i = i + 1) begin
-      rn2_count[i*COUNT_W+:COUNT_W] = rn2_dst_fp_q[i] ? al_fp_cnt[i*COUNT_W+:COUNT_W] :
-                                                         al_int_cnt[i*COUNT_W+:COUNT_W];
-    end
-  end
-
-  assign rn_int_cnt_tag = rn2_root_tag_q;
-  assign rn_fp_cnt_tag  = rn2_root_tag_q;
-
-  // RN2 SHARING AND ASSIGNMENT
-  wire [  W-1:0] sh_elim;
-  wire [  W-1:0] sh_on_root;
-  wire [  W-1:0] sh_on_zero;
-  wire [W*W-1:0] sh_fail_sel;
-  wire [  W-1:0] sh_share;
-
-  alp_share u_share (
-      .sh_move      (rn2_move_q),
-      .sh_fp        (rn2_dst_fp_q),
-      .sh_root_ext  (rn2_root_ext_q),
-      .sh_root_zero (rn2_root_zero_q),
-      .sh_root_alloc(rn2_root_alloc_q),
-      .sh_root_sel  (rn2_root_sel_q),
-      .sh_anc       (rn2_anc_q),
-      .sh_imm_move  (rn2_imm_move_q),
-      .sh_root_tag  (rn2_root_tag_q),
-      .sh_count     (rn2_count),
-      .sh_elim      (sh_elim),
-      .sh_on_root   (sh_on_root),
-      .sh_on_zero   (sh_on_zero),
-      .sh_fail_sel  (sh_fail_sel),
-      .sh_share     (sh_share)
-  );
-
-  wire [SRCS*TAG_W-1:0] rn2_src_tag;
-  wire [SRCS-1:0] rn2_src_ready;
-  wire [W*TAG_W-1:0] rn2_prev_tag;
-  wire [W-1:0] rn2_elim;
-
-  alp_rename_assign u_assign (
-      .as_valid          (rn2_live),
-      .as_dst_valid      (rn2_dst_valid_q),
-      .as_dst_fp         (rn2_dst_fp_q),
-      .as_src_valid      (rn2_src_valid_q),
-      .as_src_fp         (rn2_src_fp_q),
-      .as_zero           (rn2_zero_q),
-      .as_move           (rn2_move_q),
-      .as_src_prod       (rn2_src_prod_q),
-      .as_dst_prod       (rn2_dst_prod_q),
-      .as_src_ext_tag    (rn2_src_ext_tag),
-      .as_src_ext_ready  (rn2_src_ext_ready),
-      .as_dst_ext_tag    (rn2_dst_ext_tag),
-      .as_root_ext       (rn2_root_ext_q),
-      .as_root_sel       (rn2_root_sel_q),
-      .as_root_tag       (rn2_root_tag_q),
-      .as_root_ready     (rn2_root_ready),
-      .sh_elim           (sh_elim),
-      .sh_on_root        (sh_on_root),
-      .sh_on_zero        (sh_on_zero),
-      .sh_fail_sel       (sh_fail_sel),
-      .sh_share          (sh_share),
-      .as_int_cand_tag   (rn2_int_cand_q),
-      .as_fp_cand_tag    (rn2_fp_cand_q),
-      .as_dst_tag        (rn2_dst_tag),
-      .as_src_tag        (rn2_src_tag),
-      .as_src_ready      (rn2_src_ready),
-      .as_prev_tag       (rn2_prev_tag),
-      .as_elim           (rn2_elim),
-      .as_int_alloc_valid(rn_int_alloc_valid),
-      .as_int_alloc_tag  (rn_int_alloc_tag),
-      .as_fp_alloc_valid (rn_fp_alloc_valid),
-      .as_fp_alloc_tag   (rn_fp_alloc_tag),
-      .as_int_share_valid(rn_int_share_valid),
-      .as_int_share_tag  (rn_int_share_tag),
-      .as_fp_share_valid (rn_fp_share_valid),
-      .as_fp_share_tag   (rn_fp_share_tag),
-      .as_int_use_valid  (rn_int_use_valid),
-      .as_int_use_tag    (rn_int_use_tag),
-      .as_fp_use_valid   (rn_fp_use_valid),
-      .as_fp_use_tag     (rn_fp_use_tag)
-  );
-
-  assign rn_alloc_tid = rn2_tid_q;
-
-  // MAP WRITE AND CHECKPOINT MAPS
-  reg [W*MAP_IDX_W-1:0] rn2_dst_index;
-
-  always @* begin
-    for (i = 0; i < W; i = i + 1) begin
-      rn2_dst_index[i*MAP_IDX_W+:MAP_IDX_W] = {rn2_dst_fp_q[i], rn2_dst_lreg_q[i*LREG_W+:LREG_W]};
-    end
-  end
-
-  alp_rename_ckmap u_group_map (
-      .cm_live     (rn2_live_map),
-      .cm_slot_mask({W{1'b1}}),
-      .cm_dst_valid(rn2_dst_valid_q),
-      .cm_dst_index(rn2_dst_index),
-      .cm_dst_tag  (rn2_dst_tag),
-      .cm_map      (rn2_map_after),
-      .cm_written  (rn2_map_written)
-  );
-
+  // CHECKPOINT WRITES
   generate
-    for (gc = 0; gc < CKPT_PER_GROUP; gc = gc + 1) begin : g_ckpt_map
-      wire [MAP_ENTRIES-1:0] unused_written;
-
-      alp_rename_ckmap u_ckpt_map (
-          .cm_live     (rn2_live_map),
-          .cm_slot_mask(rn2_branch_mask_q[gc*W+:W]),
-          .cm_dst_valid(rn2_dst_valid_q),
-          .cm_dst_index(rn2_dst_index),
-          .cm_dst_tag  (rn2_dst_tag),
-          .cm_map      (rn_ck_write_map[gc*MAP_BITS+:MAP_BITS]),
-          .cm_written  (unused_written)
-      );
-
+    for (gc = 0; gc < CKPT_PER_GROUP; gc = gc + 1) begin : g_ckpt_write
       assign rn_ck_write[gc] = rn2_live & (rn2_branches_q > gc);
     end
   endgenerate
 
-  assign rn_ck_write_id  = rn2_ckpt_id_q;
-  assign rn_ck_write_tid = rn2_tid_q;
-
-  // OUTPUT REGISTER
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rn_out_valid      <= 1'b0;
-      rn_out_tid        <= {THREAD_W{1'b0}};
-      rn_out_slot_valid <= {W{1'b0}};
-      rn_out_src_tag    <= {SRCS{ZERO_TAG}};
-      rn_out_src_ready  <= {SRCS{1'b1}};
-      rn_out_dst_valid  <= {W{1'b0}};
-      rn_out_dst_tag    <= {W{ZERO_TAG}};
-      rn_out_prev_tag   <= {W{ZERO_TAG}};
-      rn_out_elim       <= {W{1'b0}};
-      rn_out_ckpt_valid <= {W{1'b0}};
-      rn_out_ckpt_id    <= {W * CKPT_W{1'b0}};
-    end else begin
-      rn_out_valid <= rn2_live;
-      if (rn2_live) begin
-        rn_out_tid        <= rn2_tid_q;
-        rn_out_slot_valid <= rn2_slot_valid_q;
-        rn_out_src_tag    <= rn2_src_tag;
-        rn_out_src_ready  <= rn2_src_ready;
-        rn_out_dst_valid  <= rn2_dst_valid_q;
-        rn_out_dst_tag    <= rn2_dst_tag;
-        rn_out_prev_tag   <= rn2_prev_tag;
-        rn_out_elim       <= rn2_elim;
-        rn_out_ckpt_valid <= rn2_branch_q;
-        rn_out_ckpt_id    <= rn2_slot_ckpt_q;
-      end
-    end
-  end
+  assign rn_ck_write_tid  = rn2_tid_q;
+  assign rn_alloc_tid     = rn_out_tid;
+  assign rn_int_alloc_tag = rn_out_dst_tag;
+  assign rn_fp_alloc_tag  = rn_out_dst_tag;
+  assign rn_int_share_tag = rn_out_dst_tag;
+  assign rn_fp_share_tag  = rn_out_dst_tag;
+  assign rn_int_use_tag   = rn_out_src_tag;
+  assign rn_fp_use_tag    = rn_out_src_tag;
 
   always @* begin
     rn_ev_uops = {RN_CNT_W{1'b0}};

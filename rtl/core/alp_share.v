@@ -14,7 +14,9 @@ module alp_share (
     sh_on_root,
     sh_on_zero,
     sh_fail_sel,
-    sh_share
+    sh_share,
+    sh_root_after,
+    sh_after
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -25,6 +27,8 @@ module alp_share (
   localparam POS_W = COUNT_W + 1;  // holds RN_WIDTH and COUNT_MAX
   localparam [POS_W-1:0] ONE = 1;
   localparam [POS_W-1:0] LIMIT = {1'b0, COUNT_MAX};
+  localparam AFTER_W = POS_W + 1;  // base plus every move of the group
+  localparam [AFTER_W-1:0] AFTER_LIMIT = {2'd0, COUNT_MAX};
 
   input [W-1:0] sh_move;  // eligible move
   input [W-1:0] sh_fp;  // class of the move
@@ -35,13 +39,15 @@ module alp_share (
   input [W*W-1:0] sh_anc;
   input [W*W-1:0] sh_imm_move;
   input [W*TAG_W-1:0] sh_root_tag;  // tag of an outside root
-  input [W*COUNT_W-1:0] sh_count;  // stored plus pending count of the root
+  input [W*COUNT_W-1:0] sh_count;  // count of an outside root before this group
 
   output reg [W-1:0] sh_elim;
   output reg [W-1:0] sh_on_root;  // takes the root tag
   output reg [W-1:0] sh_on_zero;  // takes the zero register
   output reg [W*W-1:0] sh_fail_sel;  // takes the new tag of this slot
   output reg [W-1:0] sh_share;
+  output reg [W*COUNT_W-1:0] sh_root_after;  // count of the slot's root after the group
+  output reg [W*COUNT_W-1:0] sh_after;  // count of the slot's destination after the group
 
   integer i;
   integer m;
@@ -59,18 +65,21 @@ module alp_share (
 
   // SAME ROOT
   // Both files use the same tag numbers, so a root is a tag and a class.
-  reg [W*W-1:0] same;
+  reg [W*W-1:0] same_any;  // every slot of the group
+  reg [W*W-1:0] same;  // this slot and the slots before it
 
   always @* begin
+    same_any = {W * W{1'b0}};
     same = {W * W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
       for (m = 0; m < W; m = m + 1) begin
-        if ((m <= i) && counted[i] && counted[m] && (sh_fp[i] == sh_fp[m])) begin
-          same[i*W+m] = (sh_root_ext[i] & sh_root_ext[m] &
-                         (sh_root_tag[i*TAG_W+:TAG_W] == sh_root_tag[m*TAG_W+:TAG_W])) |
-                        (sh_root_alloc[i] & sh_root_alloc[m] &
-                         (sh_root_sel[i*W+:W] == sh_root_sel[m*W+:W]));
+        if (counted[i] && counted[m] && (sh_fp[i] == sh_fp[m])) begin
+          same_any[i*W+m] = (sh_root_ext[i] & sh_root_ext[m] &
+                             (sh_root_tag[i*TAG_W+:TAG_W] == sh_root_tag[m*TAG_W+:TAG_W])) |
+                            (sh_root_alloc[i] & sh_root_alloc[m] &
+                             (sh_root_sel[i*W+:W] == sh_root_sel[m*W+:W]));
         end
+        if (m <= i) same[i*W+m] = same_any[i*W+m];
       end
     end
   end
@@ -123,6 +132,42 @@ module alp_share (
           found = 1'b1;
         end
       end
+    end
+  end
+
+  // COUNTS AFTER THE GROUP
+  // These go out with the group, so a root forwarded to the next group starts
+  // from them. Only the first COUNT_MAX - base moves onto a root succeed, so
+  // its count after the group is base plus all its moves, capped.
+  reg [AFTER_W-1:0] total;
+  reg [COUNT_W-1:0] root_after;
+  reg [AFTER_W-1:0] onto;
+  reg [W*COUNT_W-1:0] new_after;
+
+  always @* begin
+    sh_root_after = {W * COUNT_W{1'b0}};
+    new_after = {W * COUNT_W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      total = sh_root_ext[i] ? {2'd0, sh_count[i*COUNT_W+:COUNT_W]} : {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      onto = {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      for (m = 0; m < W; m = m + 1) begin
+        total = total + {{(AFTER_W - 1) {1'b0}}, same_any[i*W+m]};
+        onto = onto + {{(AFTER_W - 1) {1'b0}}, (counted[m] & ~beyond[m] & sh_root_alloc[m] &
+                                                sh_root_sel[m*W+i]) | sh_fail_sel[m*W+i]};
+      end
+      root_after = (total > AFTER_LIMIT) ? COUNT_MAX : total[COUNT_W-1:0];
+      sh_root_after[i*COUNT_W+:COUNT_W] = counted[i] ? root_after : {COUNT_W{1'b0}};
+      new_after[i*COUNT_W+:COUNT_W] = (onto > AFTER_LIMIT) ? COUNT_MAX : onto[COUNT_W-1:0];
+    end
+  end
+
+  always @* begin
+    for (i = 0; i < W; i = i + 1) begin
+      sh_after[i*COUNT_W+:COUNT_W] = new_after[i*COUNT_W+:COUNT_W];
+      for (m = 0; m < W; m = m + 1) begin
+        if (sh_fail_sel[i*W+m]) sh_after[i*COUNT_W+:COUNT_W] = new_after[m*COUNT_W+:COUNT_W];
+      end
+      if (sh_on_root[i]) sh_after[i*COUNT_W+:COUNT_W] = sh_root_after[i*COUNT_W+:COUNT_W];
     end
   end
 

@@ -24,5 +24,5 @@ bind alp_rename alp_rename_sva u_rename_sva (
     .ck_avail_id       (ck_avail_id),
     .rn2_live          (rn2_live),
     .rn2_branches_q    (rn2_branches_q),
-    .rn2_ckpt_id_q     (rn2_ckpt_id_q)
+    .rn2_ckpt_id_q     (rn_ck_write_id)
 );

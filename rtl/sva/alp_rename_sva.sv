@@ -61,6 +61,12 @@ module alp_rename_sva (
   input [CKPT_PER_GROUP*CKPT_W-1:0] rn2_ckpt_id_q;
 
   // HELD OFFER
+  // The offer taken into RN2, and a cycle later that of the group on the
+  // output register, whose allocation events are on the ports.
+  logic [W-1:0] rn2_int_valid;
+  logic [W*TAG_W-1:0] rn2_int_tag;
+  logic [W-1:0] rn2_fp_valid;
+  logic [W*TAG_W-1:0] rn2_fp_tag;
   logic [W-1:0] held_int_valid;
   logic [W*TAG_W-1:0] held_int_tag;
   logic [W-1:0] held_fp_valid;
@@ -68,13 +74,21 @@ module alp_rename_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rn2_int_valid  <= '0;
+      rn2_fp_valid   <= '0;
       held_int_valid <= '0;
       held_fp_valid  <= '0;
-    end else if (take) begin
-      held_int_valid <= al_int_cand_valid;
-      held_int_tag   <= al_int_cand_tag;
-      held_fp_valid  <= al_fp_cand_valid;
-      held_fp_tag    <= al_fp_cand_tag;
+    end else begin
+      if (take) begin
+        rn2_int_valid <= al_int_cand_valid;
+        rn2_int_tag   <= al_int_cand_tag;
+        rn2_fp_valid  <= al_fp_cand_valid;
+        rn2_fp_tag    <= al_fp_cand_tag;
+      end
+      held_int_valid <= rn2_int_valid;
+      held_int_tag   <= rn2_int_tag;
+      held_fp_valid  <= rn2_fp_valid;
+      held_fp_tag    <= rn2_fp_tag;
     end
   end
 
@@ -163,6 +177,9 @@ module alp_rename_sva (
   a_killed_no_output :
   assert property (@(posedge clk) disable iff (!rst_n)
       rn_out_valid |-> !(redir_1[rn_out_tid] | redir_2[rn_out_tid]));
+  a_events_with_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|{rn_int_alloc_valid, rn_fp_alloc_valid}) |-> rn_out_valid);
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rn_pick_take |-> rn_pick_valid);
 

@@ -104,6 +104,8 @@ struct Expect {
     bool use_v[2][W * NSRC] = {};
     int use_t[W * NSRC] = {};
     bool saturated = false;  // a move fell back to a copy on the count
+    std::map<int, int> after;  // count after the group of each root and new register
+    std::vector<int> move_roots;  // root of every counted move
     Group g;
 };
 
@@ -122,30 +124,44 @@ static uint64_t cyc = 0;
     } while (0)
 
 // ALLOCATOR MODEL
-// Counts are stored plus a pending update applied one cycle late, as at the
-// allocator ports. Candidates exclude the offer held by RN2 and tags freed in
-// the current cycle.
+// Events of a cycle (releases, and rename's events while its group is on the
+// output register) are pending for one cycle and then stored. Rename sees the
+// stored counts only. Candidates exclude the offers held from RN2 entry until
+// the group's events are pending, and tags freed in the current cycle.
 struct Alloc {
     int fp, bank_regs;
     int stored[TAGS], pend[TAGS], delta[TAGS];
+    int unstored_inc[TAGS], pend_inc[TAGS], delta_inc[TAGS];  // rename increments not stored yet
     bool written[TAGS], held[TAGS], block[TAGS], valid_tag[TAGS];
-    std::vector<int> offer;
+    std::vector<int> offer, held_rn2, held_out;
     int rot = 0;
     void reset(int is_fp) {
         fp = is_fp;
         bank_regs = is_fp ? FP_BR : INT_BR;
+        held_rn2.clear();
+        held_out.clear();
         for (int t = 0; t < TAGS; t++) {
             stored[t] = pend[t] = delta[t] = 0;
+            unstored_inc[t] = pend_inc[t] = delta_inc[t] = 0;
             written[t] = held[t] = block[t] = false;
             valid_tag[t] = (t != ZERO) && ((t >> ENTRY_W) < NBANK) &&
                            ((t & ((1 << ENTRY_W) - 1)) < bank_regs);
         }
         offer.clear();
     }
-    int cnt(int t) const {
-        if (t == ZERO) return 0;
-        int c = stored[t] + pend[t];
+    int stored_word(int t) const {
+        int c = stored[t];
         return c < 0 ? 0 : (c > 7 ? 7 : c);
+    }
+    // Count that the rename check starts from: stored, plus every rename
+    // increment the allocator has not stored, with no release subtracted.
+    int check_base(int t) const {
+        if (t == ZERO) return 0;
+        return stored_word(t) + unstored_inc[t];
+    }
+    void add_inc(int t) {
+        delta[t]++;
+        delta_inc[t]++;
     }
     void make_offer(int limit) {
         offer.clear();
@@ -168,12 +184,15 @@ struct Alloc {
         return n;
     }
     // end of cycle
-    void edge(bool took, const std::vector<int> &offered) {
+    void edge(bool took, const std::vector<int> &offered, bool rn2_out) {
         for (int t = 0; t < TAGS; t++) {
             int before = stored[t] + pend[t];
             stored[t] += pend[t];
             pend[t] = delta[t];
             delta[t] = 0;
+            unstored_inc[t] -= pend_inc[t];
+            pend_inc[t] = delta_inc[t];
+            delta_inc[t] = 0;
             int after = stored[t] + pend[t];
             if (t != ZERO) {
                 CHECK(after >= 0, "%s tag %d count below zero", fp ? "fp" : "int", t);
@@ -183,8 +202,10 @@ struct Alloc {
             block[t] = (before > 0 && after == 0);
             held[t] = false;
         }
-        if (took)
-            for (int t : offered) held[t] = true;
+        held_out = rn2_out ? held_rn2 : std::vector<int>();
+        held_rn2 = took ? offered : std::vector<int>();
+        for (int t : held_rn2) held[t] = true;
+        for (int t : held_out) held[t] = true;
     }
 };
 
@@ -236,6 +257,11 @@ struct Bench {
     bool rn2_valid = false;
     Group rn2_group;
     std::vector<int> rn2_offer[2];
+    std::vector<int> rn2_base[2];  // check base of every tag, taken with the group
+    bool ahead_valid = false;  // group in RN2 this cycle that goes on to the output
+    int ahead_tid = 0;
+    std::map<int, int> ahead_after;
+    std::set<int> rn2_chained;  // roots the group in RN2 took from the group ahead
     int rn2_ck[CPG];
     bool exp_valid = false;
     Expect exp;
@@ -260,6 +286,7 @@ struct Bench {
 
     // measurements
     uint64_t uops_out = 0, groups_out[2] = {0, 0}, measure_cycles = 0, out_in_window[2] = {0, 0};
+    uint64_t chained_checks = 0, chained_sats = 0;
     uint64_t walk_cycles = 0, walk_other_out = 0, saturations = 0, sat_kills = 0, mispredicts = 0,
              flushes = 0, takes = 0;
     int walk_tid = -1;
@@ -284,7 +311,7 @@ struct Bench {
             accepted[t].clear();
             rob[t].clear();
         }
-        rn2_valid = exp_valid = false;
+        rn2_valid = exp_valid = ahead_valid = false;
         squash_q.clear();
         results.clear();
         live_ck.clear();
@@ -325,6 +352,13 @@ struct Bench {
         return g;
     }
 
+    // A register allocated in the group starts at zero before its own count.
+    std::map<int, bool> base_new;
+    int base_of(int c, int tag) {
+        if (base_new.count(tag | (c << 16))) return 0;
+        return rn2_base[c].empty() ? al[c].check_base(tag) : rn2_base[c][tag];
+    }
+
     // REFERENCE RENAME
     // Slot by slot on the thread map, so in-group order, chained moves and
     // the count check follow directly from the rules.
@@ -344,7 +378,8 @@ struct Bench {
         int m[MAP_N];
         memcpy(m, map[g.tid], sizeof(m));
         std::map<int, int> inc;
-        std::set<int> fresh;
+        std::set<int> fresh, roots;
+        base_new.clear();
         size_t next[2] = {0, 0};
         int nbr = 0;
         for (int i = 0; i < W; i++) {
@@ -374,14 +409,17 @@ struct Bench {
                 bool zero = s.zr && g.zero_en;
                 bool move = !zero && s.mv && g.move_en && s.sv[0] && s.sfp[0] == s.dfp;
                 int tag;
+                if (move && o.stag[0] != ZERO) {
+                    roots.insert(o.stag[0] | (c << 16));
+                    e.move_roots.push_back(o.stag[0] | (c << 16));
+                }
                 if (zero) {
                     tag = ZERO;
                     o.elim = true;
                 } else if (move && o.stag[0] == ZERO) {
                     tag = ZERO;
                     o.elim = true;
-                } else if (move &&
-                           al[c].cnt(o.stag[0]) + inc[o.stag[0] | (c << 16)] + 1 <= COUNT_MAX) {
+                } else if (move && base_of(c, o.stag[0]) + inc[o.stag[0] | (c << 16)] + 1 <= COUNT_MAX) {
                     tag = o.stag[0];
                     inc[tag | (c << 16)]++;
                     o.elim = true;
@@ -397,6 +435,7 @@ struct Bench {
                         tag = offer[c][next[c]++];
                     }
                     inc[tag | (c << 16)] = 1;
+                    base_new[tag | (c << 16)] = true;
                     fresh.insert(tag | (c << 16));
                     e.alloc_v[c][i] = true;
                     e.alloc_t[c][i] = tag;
@@ -411,6 +450,8 @@ struct Bench {
                 nbr++;
             }
         }
+        for (int key : roots) e.after[key] = base_of(key >> 16, key & 0xffff) + inc[key];
+        for (auto &kv : base_new) e.after[kv.first] = inc[kv.first];
         if (commit) memcpy(map[g.tid], m, sizeof(m));
         return e;
     }
@@ -489,8 +530,12 @@ struct Bench {
         clr(d.al_fp_cand_valid);
         clr(d.al_int_cand_tag);
         clr(d.al_fp_cand_tag);
-        clr(d.al_int_cnt);
-        clr(d.al_fp_cnt);
+        clr(d.al_int_count);
+        clr(d.al_fp_count);
+        for (int t = 0; t < TAGS; t++) {
+            sb(d.al_int_count, t * 3, 3, al[0].stored_word(t));
+            sb(d.al_fp_count, t * 3, 3, al[1].stored_word(t));
+        }
         clr(d.al_int_written);
         clr(d.al_fp_written);
         d.cs_move_en = move_en;
@@ -690,16 +735,21 @@ struct Bench {
                 }
             }
         }
-        for (int i = 0; i < W; i++) {
-            sb(d.al_int_cnt, i * 3, 3, al[0].cnt((int)gb(d.rn_int_cnt_tag, i * TAG_W, TAG_W)));
-            sb(d.al_fp_cnt, i * 3, 3, al[1].cnt((int)gb(d.rn_fp_cnt_tag, i * TAG_W, TAG_W)));
-        }
         d.eval();
 
         // output of the group renamed last cycle
         if (d.rn_out_valid) {
             CHECK(exp_valid, "output with no group expected");
-            if (exp_valid) compare_out(), push_rob();
+            if (exp_valid) {
+                compare_out();
+                compare_events();
+                push_rob();
+                for (int c = 0; c < 2; c++)
+                    for (int i = 0; i < W; i++) {
+                        if (exp.alloc_v[c][i]) al[c].add_inc(exp.alloc_t[c][i]);
+                        if (exp.share_v[c][i]) al[c].add_inc(exp.share_t[c][i]);
+                    }
+            }
             groups_out[d.rn_out_tid]++;
             int n = 0;
             for (int i = 0; i < W; i++) n += (int)gb(d.rn_out_slot_valid, i, 1);
@@ -709,6 +759,10 @@ struct Bench {
             credit_returns.push_back(cyc + 1 + rnd(k.credit_delay_max + 1));
         } else {
             CHECK(!exp_valid, "expected group %d missing at the output", exp.tid);
+            CHECK(d.rn_int_alloc_valid == 0 && d.rn_fp_alloc_valid == 0, "allocation with no group at the output");
+            CHECK(d.rn_int_share_valid == 0 && d.rn_fp_share_valid == 0, "share with no group at the output");
+            CHECK(gb(d.rn_int_use_valid, 0, W * NSRC) == 0 && gb(d.rn_fp_use_valid, 0, W * NSRC) == 0,
+                  "use increment with no group at the output");
         }
         exp_valid = false;
         if (cyc >= (uint64_t)k.measure_from) measure_cycles++;
@@ -722,23 +776,30 @@ struct Bench {
                 dump(rn2_group);
             exp = rename(rn2_group, rn2_offer, rn2_ck, wb, true);
             exp_valid = true;
-            compare_rn2();
+            ahead_valid = true;
+            ahead_tid = exp.tid;
+            ahead_after = exp.after;
+            for (int key : exp.move_roots) {
+                if (!rn2_chained.count(key)) continue;
+                chained_checks++;
+                if (exp.saturated) chained_sats++;
+            }
             for (int c = 0; c < 2; c++)
                 for (int i = 0; i < W; i++) {
-                    if (exp.alloc_v[c][i]) al[c].delta[exp.alloc_t[c][i]]++;
-                    if (exp.share_v[c][i]) al[c].delta[exp.share_t[c][i]]++;
+                    if (exp.alloc_v[c][i]) al[c].unstored_inc[exp.alloc_t[c][i]]++;
+                    if (exp.share_v[c][i]) al[c].unstored_inc[exp.share_t[c][i]]++;
                 }
         } else {
+            ahead_valid = false;
             if (rn2_killed && pre_sat) sat_kills++;
             if (rn2_killed) credits_dut++;
-            CHECK(d.rn_int_alloc_valid == 0 && d.rn_fp_alloc_valid == 0, "allocation from a killed or empty RN2");
-            CHECK(d.rn_int_share_valid == 0 && d.rn_fp_share_valid == 0, "share from a killed or empty RN2");
-            CHECK(gb(d.rn_int_use_valid, 0, W * NSRC) == 0 && gb(d.rn_fp_use_valid, 0, W * NSRC) == 0,
-                  "use increment from a killed or empty RN2");
         }
         rn2_valid = false;
 
         // take from RN1
+        // A root that the group ahead counted or allocated starts from its
+        // count after that group, the others from the stored counts and the
+        // increments not stored yet.
         bool took = d.rn_pick_take;
         bool other_held = walk_tid >= 0 && T > 1 && !accepted[1 - walk_tid].empty();
         if (took) {
@@ -757,7 +818,17 @@ struct Bench {
                 rn2_group.move_en = move_en;
                 rn2_group.zero_en = zero_en;
                 rn2_valid = true;
-                for (int c = 0; c < 2; c++) rn2_offer[c] = al[c].offer;
+                for (int c = 0; c < 2; c++) {
+                    rn2_offer[c] = al[c].offer;
+                    rn2_base[c].assign(TAGS, 0);
+                    for (int tg = 0; tg < TAGS; tg++) rn2_base[c][tg] = al[c].check_base(tg);
+                }
+                rn2_chained.clear();
+                if (ahead_valid && ahead_tid == t)
+                    for (auto &kv : ahead_after) {
+                        rn2_base[kv.first >> 16][kv.first & 0xffff] = kv.second;
+                        rn2_chained.insert(kv.first);
+                    }
                 int nbr = 0;
                 for (int i = 0; i < W; i++)
                     if (rn2_group.s[i].v && rn2_group.s[i].br) nbr++;
@@ -847,8 +918,8 @@ struct Bench {
         for (int c = 0; c < 2; c++)
             for (int i = 0; i < W; i++)
                 if (exp_valid && exp.alloc_v[c][i]) al[c].written[exp.alloc_t[c][i]] = false;
-        al[0].edge(took, rn2_valid ? rn2_offer[0] : std::vector<int>());
-        al[1].edge(took, rn2_valid ? rn2_offer[1] : std::vector<int>());
+        al[0].edge(took, rn2_valid ? rn2_offer[0] : std::vector<int>(), exp_valid);
+        al[1].edge(took, rn2_valid ? rn2_offer[1] : std::vector<int>(), exp_valid);
         cyc++;
     }
 
@@ -862,7 +933,7 @@ struct Bench {
             for (int j = 0; j < NSRC; j++)
                 if (s.sv[j]) {
                     int tag = map[g.tid][(s.sfp[j] << 5) | s.sl[j]];
-                    printf(" %s%d=%d(c%d)", s.sfp[j] ? "f" : "x", s.sl[j], tag, al[s.sfp[j]].cnt(tag));
+                    printf(" %s%d=%d(c%d)", s.sfp[j] ? "f" : "x", s.sl[j], tag, al[s.sfp[j]].check_base(tag));
                 }
             printf("\n");
         }
@@ -877,7 +948,8 @@ struct Bench {
         }
     }
 
-    void compare_rn2() {
+    // Events leave with the group on the output register.
+    void compare_events() {
         auto &d = *top;
         CHECK((int)d.rn_alloc_tid == exp.tid, "allocation thread");
         for (int i = 0; i < W; i++) {
@@ -980,6 +1052,29 @@ static Group group(std::vector<Slot> slots) {
     return g;
 }
 
+// Move chain across back-to-back groups onto one root, every length from 3
+// to 6 at every starting count from 3 to 6. The root x1 is written fresh and
+// raised to the starting count by moves into x16 and up. Link n of the chain
+// moves x(n+1) into x(n+2) in a group of its own, and from the second link on
+// the same group also moves x1, which reads the root from the map while the
+// group ahead eliminates onto it.
+static void chain_groups(std::vector<Group> &d, int start, int length) {
+    std::vector<Slot> setup;
+    setup.push_back(op(0, 1, {}));
+    setup.push_back(branch(1));
+    for (int n = 1; n < start; n++) setup.push_back(mv(0, 15 + n, 1));
+    for (size_t i = 0; i < setup.size(); i += W) {
+        std::vector<Slot> part(setup.begin() + i, setup.begin() + std::min(setup.size(), i + W));
+        d.push_back(group(part));
+    }
+    for (int n = 0; n < length; n++) {
+        std::vector<Slot> s;
+        s.push_back(mv(0, n + 2, n + 1));
+        if (n > 0) s.push_back(mv(0, 24 + n, 1));
+        d.push_back(group(s));
+    }
+}
+
 // CASES
 struct Outcome {
     bool ok;
@@ -993,7 +1088,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     bool two = T > 1;
     double min_rate = -1, min_walk = -1;
     int rate_tid = -1;
-    bool want_sat = false, want_sat_kill = false;
+    bool want_sat = false, want_sat_kill = false, want_chain = false;
     int max_free = -1;  // the case must bring the free checkpoints this low
 
     if (name == "dr1_back_to_back") {
@@ -1028,6 +1123,20 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
             for (int i = 0; i < W / 2; i++) s.push_back(mv(1, 2 + i, 1));
             d.push_back(group(s));
         }
+    } else if (name == "dr15_move_chain" || name == "dr15_move_chain_mispredict") {
+        k.threads_mask = 1;
+        k.p_commit = 0.05;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.sat_mispredict = (name == "dr15_move_chain_mispredict");
+        want_sat = true;
+        want_sat_kill = k.sat_mispredict;
+        want_chain = true;
+        auto &d = b.directed[0];
+        for (int start = 3; start <= 6; start++)
+            for (int length = 3; length <= 6; length++) chain_groups(d, start, length);
+        k.cycles = 2500;
     } else if (name == "dr2_ckpt_credit") {
         k.cycles = 3000;
         k.credit_init = 1;
@@ -1142,7 +1251,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         b.cycle();
     }
 
-    char buf[400];
+    char buf[600];
     double rate = b.measure_cycles ? (double)(rate_tid >= 0 ? b.out_in_window[rate_tid]
                                                            : b.out_in_window[0] + b.out_in_window[1]) /
                                          b.measure_cycles
@@ -1150,9 +1259,11 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     double walk = b.walk_cycles ? (double)b.walk_other_out / b.walk_cycles : 0;
     snprintf(buf, sizeof(buf),
              "takes %llu, micro-ops %llu, rate %.3f per cycle, mispredicts %llu, flushes %llu, saturations %llu "
-             "(%llu killed), walk cycles %llu with other-thread takes %.2f, fewest free checkpoints %d",
+             "(%llu killed), chained count checks %llu (%llu in saturating groups), walk cycles %llu with "
+             "other-thread takes %.2f, fewest free checkpoints %d",
              (unsigned long long)b.takes, (unsigned long long)b.uops_out, rate, (unsigned long long)b.mispredicts,
              (unsigned long long)b.flushes, (unsigned long long)b.saturations, (unsigned long long)b.sat_kills,
+             (unsigned long long)b.chained_checks, (unsigned long long)b.chained_sats,
              (unsigned long long)b.walk_cycles, walk, b.min_free);
     std::string note = buf;
     if (b.takes < 50) {
@@ -1178,6 +1289,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (want_sat && b.saturations == 0) {
         failures++;
         note += "; no saturation reached";
+    }
+    if (want_chain && (b.chained_checks == 0 || b.chained_sats == 0)) {
+        failures++;
+        note += "; no count check chained on the group ahead";
     }
     if (want_sat_kill && b.sat_kills == 0) {
         failures++;

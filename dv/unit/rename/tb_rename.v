@@ -47,10 +47,8 @@ module tb_rename (
     rn_int_share_tag,
     rn_fp_share_valid,
     rn_fp_share_tag,
-    rn_int_cnt_tag,
-    al_int_cnt,
-    rn_fp_cnt_tag,
-    al_fp_cnt,
+    al_int_count,
+    al_fp_count,
     al_int_written,
     al_fp_written,
     wb_int_acc_valid,
@@ -139,10 +137,8 @@ module tb_rename (
   output [W*TAG_W-1:0] rn_int_share_tag;
   output [W-1:0] rn_fp_share_valid;
   output [W*TAG_W-1:0] rn_fp_share_tag;
-  output [W*TAG_W-1:0] rn_int_cnt_tag;
-  input [W*COUNT_W-1:0] al_int_cnt;
-  output [W*TAG_W-1:0] rn_fp_cnt_tag;
-  input [W*COUNT_W-1:0] al_fp_cnt;
+  input [TAG_SPACE*COUNT_W-1:0] al_int_count;
+  input [TAG_SPACE*COUNT_W-1:0] al_fp_count;
   input [TAG_SPACE-1:0] al_int_written;
   input [TAG_SPACE-1:0] al_fp_written;
   input [INT_WB_PORTS-1:0] wb_int_acc_valid;
@@ -233,10 +229,8 @@ module tb_rename (
       .rn_int_share_tag  (rn_int_share_tag),
       .rn_fp_share_valid (rn_fp_share_valid),
       .rn_fp_share_tag   (rn_fp_share_tag),
-      .rn_int_cnt_tag    (rn_int_cnt_tag),
-      .al_int_cnt        (al_int_cnt),
-      .rn_fp_cnt_tag     (rn_fp_cnt_tag),
-      .al_fp_cnt         (al_fp_cnt),
+      .al_int_count      (al_int_count),
+      .al_fp_count       (al_fp_count),
       .al_int_written    (al_int_written),
       .al_fp_written     (al_fp_written),
       .wb_int_acc_valid  (wb_int_acc_valid),
