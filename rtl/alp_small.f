@@ -11,6 +11,7 @@ rtl/core/alp_rcache.v
 rtl/core/alp_rdarb_grant.v
 rtl/core/alp_rdarb_select.v
 rtl/core/alp_rdarb.v
+rtl/core/alp_alloc_therm.v
 rtl/core/alp_alloc_count.v
 rtl/core/alp_alloc_occ.v
 rtl/core/alp_alloc_pick.v

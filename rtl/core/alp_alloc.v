@@ -362,7 +362,8 @@ module alp_alloc (
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
-  wire [CAP_W-1:0] cap_total;
+  wire [CAP_W-1:0] cap_base;
+  wire [2*NUM_BANKS-1:0] cap_reserve;
   wire [CAP_W-1:0] gate_total;
 
   assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~al_out_held_q;
@@ -389,31 +390,67 @@ module alp_alloc (
       .al_take_one   (take_one),
       .al_take_two   (take_two),
       .al_pick_total (pick_total),
-      .al_cap_total  (cap_total),
+      .al_cap_base   (cap_base),
+      .al_cap_reserve(cap_reserve),
       .al_gate_total (gate_total)
   );
 
   assign al_cand_valid = cand_valid;
   assign al_cand_tag = cand_tag;
-  assign al_offer_bank = pick_bank | al_held_one_q;
+
+  // Banks of the offer, registered for the power manager. A bank it gates
+  // on this figure may still be taken by the current offer, and the held
+  // banks of the next cycle show that in time for the abandon check.
+  reg [NUM_BANKS-1:0] al_offer_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_offer_bank_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      al_offer_bank_q <= pick_bank;
+    end
+  end
+
+  assign al_offer_bank = al_offer_bank_q;
 
   // GROUP CAPACITY
-  // Both sums are registered, so the power manager takes them from flops
-  // and sees in the next cycle the capacity that the next group meets.
-  reg [CAP_W-1:0] al_group_cap_q;
+  // The gating figure leaves a flop. The group capacity is registered as its
+  // base and the reserve registers that the offer takes, and the count is
+  // taken out after the flops. The take comes late from the slot select, and
+  // counting it ahead of the flops missed the clock. The power manager does
+  // not read the group capacity.
+  localparam RESERVE_BITS = 2 * NUM_BANKS;
+  localparam TAKEN_NODES = 2 * RESERVE_BITS - 1;
+
+  reg [CAP_W-1:0] al_cap_base_q;
+  reg [RESERVE_BITS-1:0] al_cap_reserve_q;
   reg [CAP_W-1:0] al_gate_cap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_group_cap_q <= {CAP_W{1'b0}};
-      al_gate_cap_q  <= {CAP_W{1'b0}};
+      al_cap_base_q <= {CAP_W{1'b0}};
+      al_cap_reserve_q <= {RESERVE_BITS{1'b0}};
+      al_gate_cap_q <= {CAP_W{1'b0}};
     end else begin
-      al_group_cap_q <= cap_total;
-      al_gate_cap_q  <= gate_total;
+      al_cap_base_q <= cap_base;
+      al_cap_reserve_q <= cap_reserve;
+      al_gate_cap_q <= gate_total;
     end
   end
 
-  assign al_group_cap = al_group_cap_q;
+  reg [CAP_W-1:0] taken_node[0:TAKEN_NODES-1];
+  integer n;
+
+  always @* begin
+    for (n = 0; n < RESERVE_BITS; n = n + 1) begin
+      taken_node[RESERVE_BITS-1+n] = {{(CAP_W - 1) {1'b0}}, al_cap_reserve_q[n]};
+    end
+    for (n = RESERVE_BITS - 2; n >= 0; n = n - 1) begin
+      taken_node[n] = taken_node[2*n+1] + taken_node[2*n+2];
+    end
+  end
+
+  assign al_group_cap = al_cap_base_q - taken_node[0];
   assign al_gate_cap  = al_gate_cap_q;
 
   // WAKE REQUEST

@@ -272,51 +272,47 @@ module alp_alloc_count (
   // because only a register with a zero count is allocated and such a
   // register is never freed. The tags compared are a private copy, which
   // keeps the fan-out of the broadcast tags off this path.
-  function [RL_SLOTS-1:0] therm_add;
-    input [RL_SLOTS-1:0] left;
-    input [RL_SLOTS-1:0] right;
-    reg [RL_SLOTS:0] left_at;
-    reg [RL_SLOTS:0] right_at;
-    integer i;
-    integer u;
-    begin
-      left_at  = {left, 1'b1};
-      right_at = {right, 1'b1};
-      for (i = 1; i <= RL_SLOTS; i = i + 1) begin
-        therm_add[i-1] = 1'b0;
-        for (u = 0; u <= i; u = u + 1) begin
-          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
-        end
+  reg [RL_SLOTS*RN_WIDTH*RL_SLOTS-1:0] share_terms;
+  wire [RL_SLOTS*RL_SLOTS-1:0] share_num;  // bit j set for more than j
+
+  always @* begin
+    for (s = 0; s < RL_SLOTS; s = s + 1) begin
+      for (j = 0; j < RN_WIDTH; j = j + 1) begin
+        share_terms[(s*RN_WIDTH+j)*RL_SLOTS+:RL_SLOTS] = {
+          {(RL_SLOTS - 1) {1'b0}},
+          al_pend_inc_valid_q[RN_WIDTH+j] &&
+              (al_pend_inc_tag_q[(RN_WIDTH+j)*TAG_W+:TAG_W] == al_rel_tag_q[s*TAG_W+:TAG_W])
+        };
       end
     end
-  endfunction
+  end
 
-  localparam MATCH_NODES = 2 * RN_WIDTH - 1;
+  genvar g;
+  generate
+    for (g = 0; g < RL_SLOTS; g = g + 1) begin : g_share
+      alp_alloc_therm #(
+          .WIDTH(RL_SLOTS),
+          .TERMS(RN_WIDTH)
+      ) u_share_num (
+          .al_terms(share_terms[g*RN_WIDTH*RL_SLOTS+:RN_WIDTH*RL_SLOTS]),
+          .al_sum  (share_num[g*RL_SLOTS+:RL_SLOTS])
+      );
+    end
+  endgenerate
 
   reg [RL_SLOTS-1:0] free_valid;
   reg [RL_SLOTS-1:0] slot_under;
-  reg [RN_WIDTH-1:0] share_match;
   reg [15:0] slot_match_bits;
-  reg [RL_SLOTS-1:0] match_node[0:MATCH_NODES-1];  // bit j set for more than j
   reg [RL_SLOTS:0] slot_room;  // bit j set while j increments still free it
   reg slot_fits;
   reg [COUNT_W-1:0] slot_count;
   reg [SUM_W-1:0] slot_total;
   reg [SUM_W-1:0] slot_dec;
-  integer n;
 
   always @* begin
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
       slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
       slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
-      for (j = 0; j < RN_WIDTH; j = j + 1) begin
-        share_match[j] = al_pend_inc_valid_q[RN_WIDTH+j] &&
-                         (al_pend_inc_tag_q[(RN_WIDTH+j)*TAG_W+:TAG_W] == al_rel_tag_q[s*TAG_W+:TAG_W]);
-        match_node[RN_WIDTH-1+j] = {{(RL_SLOTS - 1) {1'b0}}, share_match[j]};
-      end
-      for (n = RN_WIDTH - 2; n >= 0; n = n - 1) begin
-        match_node[n] = therm_add(match_node[2*n+1], match_node[2*n+2]);
-      end
       slot_room = {(RL_SLOTS + 1) {1'b0}};
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
         slot_room[j] = (slot_count != {COUNT_W{1'b0}}) &&
@@ -324,7 +320,7 @@ module alp_alloc_count (
       end
       slot_fits = slot_room[0];
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
-        slot_fits = slot_fits & (~match_node[0][j] | slot_room[j+1]);
+        slot_fits = slot_fits & (~share_num[s*RL_SLOTS+j] | slot_room[j+1]);
       end
       free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
 

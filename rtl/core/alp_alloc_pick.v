@@ -21,7 +21,8 @@ module alp_alloc_pick (
     al_take_one,
     al_take_two,
     al_pick_total,
-    al_cap_total,
+    al_cap_base,
+    al_cap_reserve,
     al_gate_total
 );
 
@@ -69,7 +70,8 @@ module alp_alloc_pick (
   output [NUM_BANKS-1:0] al_take_one;  // one register taken by the need
   output [NUM_BANKS-1:0] al_take_two;  // two taken
   output [START_W-1:0] al_pick_total;
-  output [CAP_W-1:0] al_cap_total;
+  output [CAP_W-1:0] al_cap_base;  // capacity before the take
+  output [2*NUM_BANKS-1:0] al_cap_reserve;  // reserve registers taken
   output [CAP_W-1:0] al_gate_total;
 
   // KEPT ENTRIES PER BANK
@@ -252,26 +254,7 @@ module alp_alloc_pick (
   // first, then the reserves, each in bank order. Slot numbers are
   // thermometer coded (bit j set for a slot past j) and summed in a balanced
   // tree, because a chain of binary adders misses the clock here.
-  localparam SUM_NODES = 2 * NUM_BANKS - 1;
-
-  function [RN_WIDTH-1:0] therm_add;
-    input [RN_WIDTH-1:0] left;
-    input [RN_WIDTH-1:0] right;
-    reg [RN_WIDTH:0] left_at;
-    reg [RN_WIDTH:0] right_at;
-    integer i;
-    integer u;
-    begin
-      left_at  = {left, 1'b1};
-      right_at = {right, 1'b1};
-      for (i = 1; i <= RN_WIDTH; i = i + 1) begin
-        therm_add[i-1] = 1'b0;
-        for (u = 0; u <= i; u = u + 1) begin
-          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
-        end
-      end
-    end
-  endfunction
+  localparam LEAVES_W = NUM_BANKS * RN_WIDTH;  // one code per bank ahead
 
   function [RN_WIDTH-1:0] therm_of;
     input [NUM_W-1:0] num;
@@ -282,10 +265,10 @@ module alp_alloc_pick (
     end
   endfunction
 
-  reg [RN_WIDTH-1:0] extra_node[0:SUM_NODES-1];
-  reg [RN_WIDTH-1:0] spare_node[0:SUM_NODES-1];
-  reg [RN_WIDTH-1:0] thread_extra_start[0:NUM_THREADS*NUM_BANKS-1];
-  reg [RN_WIDTH-1:0] thread_spare_start[0:NUM_THREADS*NUM_BANKS-1];
+  reg [NUM_THREADS*NUM_BANKS*LEAVES_W-1:0] extra_leaves;
+  reg [NUM_THREADS*NUM_BANKS*LEAVES_W-1:0] spare_leaves;
+  wire [NUM_THREADS*NUM_BANKS*RN_WIDTH-1:0] thread_extra_start;
+  wire [NUM_THREADS*NUM_BANKS*RN_WIDTH-1:0] thread_spare_start;
   reg [NUM_W-1:0] extra_ahead;
   reg [NUM_W-1:0] spare_ahead;
   reg earlier_class;
@@ -321,18 +304,33 @@ module alp_alloc_pick (
             extra_ahead = 2'd0;
             spare_ahead = 2'd0;
           end
-          extra_node[NUM_BANKS-1+a] = therm_of(extra_ahead);
-          spare_node[NUM_BANKS-1+a] = therm_of(spare_ahead);
+          extra_leaves[(t*NUM_BANKS+b)*LEAVES_W+a*RN_WIDTH+:RN_WIDTH] = therm_of(extra_ahead);
+          spare_leaves[(t*NUM_BANKS+b)*LEAVES_W+a*RN_WIDTH+:RN_WIDTH] = therm_of(spare_ahead);
         end
-        for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
-          extra_node[n] = therm_add(extra_node[2*n+1], extra_node[2*n+2]);
-          spare_node[n] = therm_add(spare_node[2*n+1], spare_node[2*n+2]);
-        end
-        thread_extra_start[t*NUM_BANKS+b] = extra_node[0];
-        thread_spare_start[t*NUM_BANKS+b] = spare_node[0];
       end
     end
   end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_THREADS * NUM_BANKS; g = g + 1) begin : g_start
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(NUM_BANKS)
+      ) u_extra (
+          .al_terms(extra_leaves[g*LEAVES_W+:LEAVES_W]),
+          .al_sum  (thread_extra_start[g*RN_WIDTH+:RN_WIDTH])
+      );
+
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(NUM_BANKS)
+      ) u_spare (
+          .al_terms(spare_leaves[g*LEAVES_W+:LEAVES_W]),
+          .al_sum  (thread_spare_start[g*RN_WIDTH+:RN_WIDTH])
+      );
+    end
+  endgenerate
 
   // Thread select
   reg [RN_WIDTH-1:0] extra_start[0:NUM_BANKS-1];
@@ -340,12 +338,12 @@ module alp_alloc_pick (
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      extra_start[b] = thread_extra_start[b];
-      spare_start[b] = thread_spare_start[b];
+      extra_start[b] = thread_extra_start[b*RN_WIDTH+:RN_WIDTH];
+      spare_start[b] = thread_spare_start[b*RN_WIDTH+:RN_WIDTH];
       for (t = 1; t < NUM_THREADS; t = t + 1) begin
         if (rn_pick_tid == t[THREAD_W-1:0]) begin
-          extra_start[b] = thread_extra_start[t*NUM_BANKS+b];
-          spare_start[b] = thread_spare_start[t*NUM_BANKS+b];
+          extra_start[b] = thread_extra_start[(t*NUM_BANKS+b)*RN_WIDTH+:RN_WIDTH];
+          spare_start[b] = thread_spare_start[(t*NUM_BANKS+b)*RN_WIDTH+:RN_WIDTH];
         end
       end
     end
@@ -360,9 +358,12 @@ module alp_alloc_pick (
   localparam HALF_BANKS = NUM_BANKS / 2;
   localparam PATTERNS = 1 << HALF_BANKS;
 
-  reg [RN_WIDTH-1:0] half_sum[0:2*PATTERNS-1];
-  reg [RN_WIDTH-1:0] half_total[0:1];
-  reg [RN_WIDTH-1:0] offer_num;
+  localparam HALF_W = HALF_BANKS * RN_WIDTH;
+
+  reg [2*PATTERNS*HALF_W-1:0] half_leaves;
+  wire [2*PATTERNS*RN_WIDTH-1:0] half_sum;
+  reg [2*RN_WIDTH-1:0] half_total;
+  wire [RN_WIDTH-1:0] offer_num;
   reg [START_W-1:0] pick_total;
   integer half;
   integer pattern;
@@ -371,23 +372,44 @@ module alp_alloc_pick (
   always @* begin
     for (half = 0; half < 2; half = half + 1) begin
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-        half_sum[half*PATTERNS+pattern] = {RN_WIDTH{1'b0}};
         for (member = 0; member < HALF_BANKS; member = member + 1) begin
-          if (pattern[member]) begin
-            half_sum[half*PATTERNS+pattern] = therm_add(half_sum[half*PATTERNS+pattern],
-                                                        therm_of(bank_num[half*HALF_BANKS+member]));
-          end
-        end
-      end
-      half_total[half] = {RN_WIDTH{1'b0}};
-      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
-          half_total[half] = half_sum[half*PATTERNS+pattern];
+          half_leaves[(half*PATTERNS+pattern)*HALF_W+member*RN_WIDTH+:RN_WIDTH] =
+              pattern[member] ? therm_of(bank_num[half*HALF_BANKS+member]) : {RN_WIDTH{1'b0}};
         end
       end
     end
-    offer_num = therm_add(half_total[0], half_total[1]);
   end
+
+  generate
+    for (g = 0; g < 2 * PATTERNS; g = g + 1) begin : g_half
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(HALF_BANKS)
+      ) u_half (
+          .al_terms(half_leaves[g*HALF_W+:HALF_W]),
+          .al_sum  (half_sum[g*RN_WIDTH+:RN_WIDTH])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    for (half = 0; half < 2; half = half + 1) begin
+      half_total[half*RN_WIDTH+:RN_WIDTH] = {RN_WIDTH{1'b0}};
+      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
+          half_total[half*RN_WIDTH+:RN_WIDTH] = half_sum[(half*PATTERNS+pattern)*RN_WIDTH+:RN_WIDTH];
+        end
+      end
+    end
+  end
+
+  alp_alloc_therm #(
+      .WIDTH(RN_WIDTH),
+      .TERMS(2)
+  ) u_offer (
+      .al_terms(half_total),
+      .al_sum  (offer_num)
+  );
 
   always @* begin
     pick_total = {START_W{1'b0}};
@@ -466,35 +488,33 @@ module alp_alloc_pick (
   // GROUP CAPACITY
   // Each bank gives its free registers less the held ones and less what the
   // group in RN1 takes of this offer, capped at two. A killed RN2 group
-  // holds nothing. The gating figure assumes one more full offer instead,
-  // two from every bank.
+  // holds nothing. The capped sum before the take is ready early, and the
+  // late take only marks each reserve register it takes, because a register
+  // taken from beyond the reserve leaves the capped figure as it was. The
+  // gating figure assumes one more full offer instead, two from every bank.
   reg [KEEP-1:0] cap_free;  // thermometer
-  reg [NUM_W-1:0] cap_left;  // thermometer
   reg [NUM_W-1:0] gate_left;  // thermometer
-  reg [CAP_W-1:0] cap_total;
+  reg [2*NUM_BANKS-1:0] reserve_taken;  // first and second register of a bank
+  reg [CAP_W-1:0] cap_base;
   reg [CAP_W-1:0] gate_total;
 
   always @* begin
-    cap_total  = {CAP_W{1'b0}};
+    cap_base   = {CAP_W{1'b0}};
     gate_total = {CAP_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       cap_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
-      if (take_two[b]) begin
-        cap_left = cap_free[3:2];
-      end else if (take_one[b]) begin
-        cap_left = cap_free[2:1];
-      end else begin
-        cap_left = cap_free[1:0];
-      end
       gate_left = cap_free[3:2];
+      reserve_taken[2*b] = bank_ok[b] & take_one[b] & ~cap_free[2];
+      reserve_taken[2*b+1] = bank_ok[b] & take_two[b] & ~cap_free[3];
       if (bank_ok[b]) begin
-        cap_total  = cap_total + {{(CAP_W - NUM_W) {1'b0}}, cap_left[1], cap_left[0] & ~cap_left[1]};
+        cap_base   = cap_base + {{(CAP_W - NUM_W) {1'b0}}, cap_free[1], cap_free[0] & ~cap_free[1]};
         gate_total = gate_total + {{(CAP_W - NUM_W) {1'b0}}, gate_left[1], gate_left[0] & ~gate_left[1]};
       end
     end
   end
 
-  assign al_cap_total  = cap_total;
+  assign al_cap_base = cap_base;
+  assign al_cap_reserve = reserve_taken;
   assign al_gate_total = gate_total;
 
 endmodule

@@ -119,6 +119,7 @@ struct Model {
   int occ_live[NB][NT];  // registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
   int gate_q = 0;        // capacity after one more full offer, registered
+  bool offer_bank_q[NB] = {};  // banks of the offer in the cycle before
   bool cap_waking_q = false;  // a waking bank added to it
   bool kill_cap_q = false;    // a kill in RN2 raised it
   bool cap_offer_cut_q = false;  // the RN1 group's share of the offer lowered it
@@ -144,6 +145,7 @@ struct Model {
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
     cap_q = 0;
     gate_q = 0;
+    for (int b = 0; b < NB; b++) offer_bank_q[b] = false;
     cap_waking_q = false;
     kill_cap_q = false;
     err_under = false;
@@ -337,6 +339,8 @@ struct Model {
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
     cap_q = cap;
     gate_q = gate;
+    for (int b = 0; b < NB; b++) offer_bank_q[b] = false;
+    for (int t : cands) offer_bank_q[bank_of(t)] = true;
     cap_waking_q = cap_waking;
     err_under = under;
     err_wfree = wfree;
@@ -710,11 +714,9 @@ struct Bench {
       cands.push_back(tag);
     }
 
-    // Offered banks include the banks held by RN2
+    // Banks of the offer in the cycle before
     for (int b = 0; b < NB; b++) {
-      bool exp = std::find(seq.begin(), seq.end(), b) != seq.end();
-      for (int t : model.held)
-        if (bank_of(t) == b) exp = true;
+      bool exp = model.offer_bank_q[b];
       if (bit_get(dut->al_offer_bank, b) != exp) fail("offer bank", b, bit_get(dut->al_offer_bank, b), exp);
     }
     bool wake = in.pick_valid && (int)seq.size() < in.need;
