@@ -554,9 +554,11 @@ and a squashed micro-op is released once, after the redirect that squashed it.
 
 The reference count of a register moves by the net of every allocation,
 elimination and release of one cycle, one cycle later. A register whose last
-reference is released in cycle X is freed in X+1, can be offered to the first
-rename stage from X+2, and appears as a new destination on the rename output
-no earlier than X+4. A release that would take a count below zero leaves it
+reference is released in cycle X reaches a count of zero at the end of X+1.
+The free is registered, so the register cache, the write queue and the
+arbiter drop the tag in X+2. The register can be offered to the first rename
+stage from X+2 and appears as a new destination on the rename output no
+earlier than X+4. A release that would take a count below zero leaves it
 at zero and sets the underflow error bit of the file.
 
 Redirect and branch resolution

@@ -115,8 +115,15 @@ Pipeline
      - W (accept), WB1 (bank write or queue, cache insertion), in a bank or
        the queue from W+2
    * - Counts
-     - Allocations, eliminations and releases of cycle X are pending in X+1
-       and stored at its end. Readers add the pending update
+     - Rename's allocations and eliminations leave its output register. They
+       and the releases of cycle X are pending in X+1 and stored at its end.
+       Readers in the allocator add the pending update, and the stored counts
+       go to rename from the count flops. A count that reaches zero in X+1
+       is freed from a flop in X+2, and the register is offered from X+2
+   * - Candidate hold
+     - A taken offer is held while its group is in RN2 and while the group is
+       on the output register, so its events are pending before the hold
+       ends. A kill in RN2 ends the hold in the kill cycle
 
 The move count check starts from flops. RN1 selects the allocator's stored
 count of each move's root by its map tag and adds the allocations and shares

@@ -6,14 +6,15 @@ an owner thread and a written bit for every physical register of one class,
 and offers free registers to rename. There is one instance per class, chosen
 by ``IS_FP``. The unit is split into the count array (``alp_alloc_count``),
 the occupancy counts (``alp_alloc_occ``) and the candidate picker
-(``alp_alloc_pick``).
+(``alp_alloc_pick``). Both the count array and the picker sum thermometer
+codes through one balanced tree module (``alp_alloc_therm``).
 
 =========================  ==========  ==========  =======================
 Parameter                  Large       Small       Notes
 =========================  ==========  ==========  =======================
 Registers (int / FP)       288 / 256   160 / 128   8 or 4 banks
 Candidates per pick        8           4           at most 2 per bank
-Allocations per cycle      8           4           from RN2
+Allocations per cycle      8           4           from rename's output
 Shares per cycle           8           4           eliminated moves
 Releases per cycle         8           4           release bus slots
 Count width                3           3           saturates at 7
@@ -22,13 +23,19 @@ Count width                3           3           saturates at 7
 Counts
 ------
 
-Allocations and shares from RN2, and the releases of this class on the
-release bus, arrive in cycle X. They are registered as the pending update and
-applied at the end of X+1. A commit slot drops its previous tag, a squash slot
-drops its own tag, and releases of the zero tag or of the other class are
-ignored. Every reader in X+1 sees the stored count plus the pending update:
-the count read port ``al_cnt``, the free test of the picker, the written-free
-check and the free broadcast.
+Allocations and shares leave rename's output register, a cycle after their
+group's RN2 cycle. They and the releases of this class on the release bus
+arrive in cycle X, are registered as the pending update and are applied at
+the end of X+1. A commit slot drops its previous tag, a squash slot drops its
+own tag, and releases of the zero tag or of the other class are ignored.
+Every reader inside the unit in X+1 sees the stored count plus the pending
+update: the free test of the picker, the written-free check and the free
+broadcast.
+
+The stored counts leave the unit on ``al_count`` straight from the count
+flops, three bits per tag, with the entries of tags that are not registers
+tied to zero. Rename adds the increments that the stored counts do not hold
+yet itself.
 
 The pending update is the net of all events of the cycle, so several
 releases of one tag, a release and a share of one tag, and an allocation
@@ -36,9 +43,9 @@ beside releases of other tags all combine. An allocation counts as one
 increment. The result is clamped to 0 to 7.
 
 * A register is freed in X+1 when its stored count is nonzero and the count
-  with the pending update is zero. Its tag goes out on ``al_free_valid`` and
-  ``al_free_tag`` in that cycle, in the slot of the lowest release that named
-  it, so a tag is sent once.
+  with the pending update is zero. The free test is registered, and the tag
+  goes out on ``al_free_valid`` and ``al_free_tag`` in X+2 from flops, in the
+  slot of the lowest release that named it, so a tag is sent once.
 * A release that would take a count below zero leaves it at zero and pulses
   ``al_err_underflow`` in X+2. A release of a tag that is not a register is
   treated the same way.
@@ -51,7 +58,7 @@ increment. The result is clamped to 0 to 7.
 The owner thread and the written bit are stored from the pending update, at
 the end of X+1 like the count. In X+1 a pending allocation already overrides
 both, so every reader sees the new owner and a clear written bit from X+1 on,
-as if they had changed at the end of the RN2 cycle. A result accepted in X+1
+as if they had changed at the end of the cycle in which the event arrived. A result accepted in X+1
 sets the written bit over the pending allocation. A result accepted in X, which
 can only be for a free register, is cleared by the allocation. A result sets
 the bit at the end of the cycle in which it is accepted.
@@ -84,13 +91,10 @@ within each step:
 4. Banks with ``pm_bank_on`` owned by the other thread.
 
 A bank with neither signal is never offered. A register is offered only if
-its stored count is zero, no increment for it is pending, and it was not
-held in either of the two cycles before, unless the group that held it was
-killed in RN2 (see below). A taken offer is held for one cycle,
-but only its first ``rn_pick_need`` candidates, because RN2 takes candidates
-in order and never more than the need.
-The offer therefore never holds the zero tag, a live register, a register
-freed in cycle Y, or a register held by RN2.
+its stored count is zero, no increment for it is pending, and it is not a
+held candidate (see below). The offer therefore never holds the zero tag, a
+live register, a register whose count reaches zero in cycle Y, or a held
+register.
 
 The last two offerable registers of a bank are its reserve. Within each step
 of the order above, the picker first offers the registers beyond the reserve
@@ -126,49 +130,102 @@ This relies on rename sharing only a register with a nonzero count or one
 allocated by the same group. A register free by its count then has no
 pending share, and the picker does not test for one.
 
-We exclude a held candidate for two cycles, not one, because the kept entries
-are computed before RN2 says which candidates it used. A held candidate that
-RN2 did not allocate is offered again in the third cycle after the take.
-The exception is a group killed in RN2. A redirect (``redir_valid``) of the
-thread that took the offer, in the cycle after the take, kills the group, and
-rename then allocates none of its candidates. The kill is known early from
-the redirect port, so the held candidates return to the free set in the kill
-cycle and are offered again in the next one. They are still left out of the
-offer in the kill cycle itself, which keeps the redirect off the slot select. A
-candidate past the need is not held and stays on offer in the next cycle. A
-freed register is offered from the cycle after its free.
+This relies on rename sharing only a register with a nonzero count or one
+allocated by the same group. A register free by its count then has no
+pending share, and the picker does not test for one.
 
-``al_offer_bank`` marks the banks of this cycle's offer and the banks of the
-candidates RN2 holds, so the power manager sees a bank as in use from the
-offer until the allocation makes it live. ``al_wake_req`` is raised while a
-pick is valid and the offer is smaller than ``rn_pick_need``.
+Held candidates
+---------------
+
+A taken offer (``rn_pick_valid`` and ``rn_pick_take`` in cycle Y) is held in
+two stages, but only its first ``rn_pick_need`` candidates, because RN2 takes
+candidates in order and never more than the need.
+
+=====  ==================================  ====================================
+Cycle  Group                               Hold
+=====  ==================================  ====================================
+Y      In RN1, offer taken                 None, the offer is made again in
+                                           every cycle
+Y+1    In RN2                              RN2 stage, ends in this cycle on a
+                                           redirect of the group's thread
+Y+2    On rename's output register, its    Output stage
+       events on the allocator's inputs
+Y+3    Events in the pending register      Ended, the counts cover the
+                                           allocated registers
+=====  ==================================  ====================================
+
+The offer of every cycle leaves out the candidates of both stages. Because
+the kept entries of the picker are computed a cycle ahead, a candidate of the
+output stage in Y+2 is also left out of the offer in Y+3, so an unused
+candidate is offered again from Y+4. A candidate past the need is not held
+and stays on offer in Y+1.
+
+A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
+the group in RN2, and rename never sends its events. The kill is known early
+from the redirect port, so the candidates of the RN2 stage return to the
+free set in the kill cycle, count as free in the capacity of that cycle, and
+are offered again from Y+2. They are still left out of the offer in the kill
+cycle itself, which keeps the redirect off the slot select. A redirect in
+Y+2 does not touch the output stage, because its group has left rename.
+
+A register freed in cycle X+1 (its free on the outputs in X+2) is offered
+from X+2. It can reach RN2 in X+3 and rename's output in X+4, two cycles
+after the registered free, so the register cache and the write queue drop
+the old tag before the new one can be used.
+
+``al_held_bank`` marks the banks holding a candidate of either stage, from
+a flop, in the cycle the stage holds it. ``al_offer_bank`` marks the banks of
+the offer of the cycle before, also from a flop. A bank that the power
+manager gates on these can still give a candidate to the current offer, and
+if the group takes it, ``al_held_bank`` shows the bank in the next cycle, in
+time for the abandon check. ``al_wake_req`` is raised while a pick is valid
+and the offer is smaller than ``rn_pick_need``.
 
 Group capacity
 --------------
 
-``al_group_cap`` is the largest group the picker can cover. It is the sum,
-over the banks with ``pm_bank_on`` or ``pm_bank_waking``, of each bank's
-offerable registers capped at two, which is the offer size before the limit
-of eight. It does not depend on ``rn_pick_valid``. In the cycle of a kill in
-RN2 the held candidates of the killed group count as free, as the interface
-defines the capacity, so the capacity is summed apart from the offer size
-with the held registers of every bank set to zero on a kill. The capacity is
-registered, so the value seen in cycle Y was computed from the state and the
-bank signals of cycle Y-1. This keeps the picker's sums off the power
-manager's decision paths. It reads zero in the first cycle after reset.
+Both capacity figures sum over the banks with ``pm_bank_on`` or
+``pm_bank_waking``, with f the bank's offerable registers (free by the count,
+no pending increment, not in the output stage, nor in the RN2 stage unless
+its group is killed in this cycle):
 
-Candidates held for a move that RN2 eliminates are not allocated either, but
-the allocator learns this only from RN2's allocation valid bits late in the
-RN2 cycle. Those candidates therefore still count as taken in the capacity
-computed in the RN2 cycle and in the cycle after, and the capacity can be
-low by up to two per bank for those two cycles. The error only makes a wake
-early, never late.
+=================  =========================================================
+Output             Per bank
+=================  =========================================================
+``al_group_cap``   ``min(f - t, 2)``, with t the candidates of this bank
+                   among the first ``rn_pick_need`` of the current offer
+                   (none without a valid pick)
+``al_gate_cap``    ``min(max(f - 2, 0), 2)``, what is left after one more
+                   full offer of two from every bank
+=================  =========================================================
+
+``al_group_cap`` is the largest group the picker can cover in the next
+cycle if the RN1 group moves on. It does not wait for ``rn_pick_take``, so it
+is low by the group's candidates in a cycle in which the group stalls.
+``al_gate_cap`` does not depend on the offer. The value of either seen in
+cycle Y was computed from the state and the bank signals of cycle Y-1, and
+both read zero in the first cycle after reset.
+
+``al_gate_cap`` leaves a flop. ``al_group_cap`` is registered in two parts:
+the capped sum before the take, and one bit for each reserve register that
+the take removes from a bank. A register taken from beyond the reserve leaves
+``min(f - t, 2)`` as it was, so only reserve registers lower the figure. The
+reserve bits are counted and subtracted after the flops, because the take
+comes late from the slot select and the count did not fit ahead of them. The
+power manager reads ``al_gate_cap`` and ``al_held_bank`` only.
+
+The output stage holds every candidate up to the need, including those of
+moves that the group eliminated, because the allocator learns which were
+used only from the group's allocation events. Those candidates count as
+taken for the two cycles of the hold, so both figures can be low by up to
+two per bank then. The error only makes a wake early, never late.
 
 Reset
 -----
 
-Counts, pending valid bits, written bits, the held offer, the bank order and
-the kept entries are reset. After reset every register is free with a count
+Counts, pending valid bits, written bits, both hold stages, the registered
+free, the capacity and bank outputs, the bank order and the kept entries are
+reset. After reset every register is free with a count
 of zero, and a pick in the first cycle after reset gets a full offer from the
 powered banks. Owner bits and the tags of pending events and held candidates
 are data and are not reset.
@@ -177,24 +234,26 @@ Checks
 ------
 
 The bound checker ``alp_alloc_sva`` keeps its own copy of the pending update
-from the ports and asserts that:
+and of both hold stages from the ports and asserts that:
 
-* no count passes 7 and every count follows the net update,
+* no count passes 7 and ``al_count`` follows the net update of the cycle
+  before,
 * an underflow pulses the error and nothing else does, and likewise for a
   result to a free register,
 * every offered candidate is a register with zero stored count, no pending
-  increment, in a bank that is on or waking, and not held,
+  increment, in a bank that is on or waking, and held by neither stage,
 * the offer is thermometer coded, has no tag twice and at most two per bank,
-* no candidate has a nonzero effective count (stored plus pending),
-* ``al_group_cap`` equals the capacity computed from the checker's own copy
-  of the held candidates, registered like the output, with the candidates of
-  a group killed in RN2 counted free from the kill cycle,
-* a group killed in RN2 allocates nothing,
-* every share names a register with a nonzero effective count or one
-  allocated in the same cycle,
-* every allocated tag was free and held,
-* every free broadcast names a tag whose count went to zero, once, and every
-  such tag is broadcast.
+* no candidate has a nonzero count with the pending update, which is what
+  the picker reads,
+* ``al_group_cap`` and ``al_gate_cap`` equal the figures computed from the
+  checker's own copy, registered like the outputs, and ``al_held_bank``
+  marks exactly the banks of both stages,
+* the events of the cycle after a kill in RN2 allocate nothing,
+* every share names a register with a nonzero count or one allocated in the
+  same cycle,
+* every allocated tag was free and is a candidate of the output stage,
+* every registered free names a tag whose count went to zero in the cycle
+  before, once, and every such tag is sent.
 
 Testbench
 ---------
@@ -202,30 +261,37 @@ Testbench
 ``dv/unit/alloc/run.sh BUILD OUTDIR`` builds the unit for both classes with
 assertions on and runs every case on three seeds. The C++ harness holds a
 reference model of counts, pending update, frees, owner, written bits,
-occupancy, the pick rules and the capacity, and checks every output in every
-cycle. The offer is checked for legality and for the exact bank sequence that
+occupancy, the pick rules, both hold stages, the registered free and both
+capacity figures, and checks every output in every cycle. Its allocation
+events come from the group on the output register, two cycles after the
+take, and use all, some or none of the candidates of the output stage. The offer is checked for legality and for the exact bank sequence that
 the rules give, reserve order included. The data flops start from random values.
 
 ============  ============================================================
 Case          Stimulus
 ============  ============================================================
 random        Mixed traffic with occasional bank state changes
-fullrate      A pick and take every cycle, all release slots busy
+fullrate      A pick and take every cycle, all release slots busy, and freed
+              tags offered in the cycle their free is sent
 collide       Releases and shares focused on three tags per cycle
-saturate      Shares drive one tag to 7, reads of it while pending
+saturate      Shares drive one tag to 7 and hold it there
 underflow     Releases of free registers among legal traffic
 wfree         Results for free registers among legal traffic
-held          Back-to-back picks with take and a nearly full file
+held          Back-to-back picks with take and a nearly full file, held
+              candidates left unused by the output register's group, and
+              banks held by the output stage alone
 banks         Frequent changes of on, waking and off banks
 reset         Resets in mid-traffic and a pick right after each
 fill          Allocation without release until the file is full, then drain
 reserve       Fill and drain by one thread, full groups: the own banks'
               reserve ahead of an empty bank, and full groups while every
               bank keeps two
-capacity      Fill and drain with frequent bank changes, capacity checked
-              against waking banks and short files
+capacity      Fill and drain with frequent bank changes, both capacity
+              figures checked against waking banks, short files and offers
+              that lower the capacity
 kill          Fill and drain with full groups and held groups killed by a
               redirect of their thread, capacity checked in the kill cycle
+              and killed candidates offered in the next one
 ============  ============================================================
 
 Each case also checks that its events happened often enough, and fails
@@ -234,59 +300,65 @@ otherwise.
 Timing
 ------
 
-The paths that set the clock are the count update through the kept-entry
-search into the kept registers, the pick from registered state and the bank
-signals through the slot numbers to the candidate outputs, and the count read
-port. We keep them inside the cycle as follows:
+The stored counts, the free, the gating capacity and both bank masks leave
+flops. The offer (``al_cand_valid``, ``al_cand_tag``) and the wake request
+end in flops of rename and of the power manager. The occupancy counts and the
+written bits add the pending allocations after their flops, and the group
+capacity leaves its register through a count of the reserve bits and one
+subtract. The paths that set the clock are the count update through the
+kept-entry search into the kept registers, and the pick from registered
+state and the bank signals through the slot numbers to the candidate outputs
+and the reserve bits of the capacity. We keep them inside the cycle as
+follows:
 
 * The pending event tags are also stored as three one-hot fields, so the
   per-register match of the count update is an AND of three flops. The owner
-  and written bits take the allocation from the same matches, so no tag of
-  RN2 is decoded against every register in the RN2 cycle.
-* The free broadcast compares the pending increments of a released tag with
-  the room left below its release total, both thermometer coded, so no sum of
-  increments lies ahead of the units that drop a freed register.
+  and written bits take the allocation from the same matches, so no event
+  tag is decoded against every register in the cycle it arrives.
+* The free test compares the pending increments of a released tag with the
+  room left below its release total, both thermometer coded, and its result
+  is registered before it leaves the unit.
 * The occupancy and awaiting counts of a bank are carry-save trees of full
   adders with one carry add at the end, because the write buffer and the
   power manager use them in the same cycle.
 * The kept-entry search and every sum of the picker are thermometer coded
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,
-  so the pick cycle starts from flops and the port inputs.
+  so the pick cycle starts from flops and the port inputs. The output stage
+  of the hold is kept as one bit per register.
 * A kill in RN2 is the redirect bit of the held group's thread, selected by
   a flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
-PARAMS=IS_FP=<0|1>`` with the unit constraints (2,500 ps, ports at 500 ps),
-ASAP7 slow corner. The ideal-clock figure is the worst setup slack of the
-synthesizer's timing report, and the layout estimate is its estimate of the
-placed path.
+PARAMS=IS_FP=<0|1> SYNTH_THREADS=2``, 2,500 ps, ASAP7 slow corner, ideal
+clocks. The ideal-clock figure is the worst setup slack of the synthesizer's
+timing report, and the layout estimate is its estimate of the placed path.
 
-=========  =====  ================  ================  ==================
-Build      Class  Ideal clock (ps)  Layout estimate   Worst estimated
-                                    (ps)              path
-=========  =====  ================  ================  ==================
-Large      int    +131.7            +2.7              count read port
-Large      FP     -1059.9           -842.8            count read port
-Small      int    +415.4            +268.1            count read port
-Small      FP     +480.9            +331.9            count read port
-=========  =====  ================  ================  ==================
+=========  =====  ================  ================  =========================
+Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
+                                    (ps)
+=========  =====  ================  ================  =========================
+Large      int    +72.3             +10.3             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
+Large      FP     +62.9             +11.2             occupancy flops to
+                                                      ``al_bank_live``
+Small      int    +114.1            +41.9             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
+Small      FP     +124.7            +13.5             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
+=========  =====  ================  ================  =========================
 
-The group capacity output is registered and takes no part in these paths.
-The layout estimate of the large integer class is small. Its worst path is
-the count read port (``rn_cnt_tag`` to ``al_cnt``), which adds the pending
-events of the read tag to its stored count within the cycle. The port works
-out the result for each of the eight stored values while the stored count
-passes the read multiplexer, and the stored count then selects one. The integer
-and small figures above were taken before that change, before the occupancy
-counts became carry-save trees and before the unit constraints split each
-border between the units, and were not run again. The large FP row was run
-with the current constraints, which give ports inside the subsystem an
-input delay of half the period (1,250 ps) unless the constraints name
-another split. Its worst ideal-clock path runs from ``rn_pick_tid`` to
-``al_cand_tag`` and its worst estimated path from ``rn_cnt_tag`` to
-``al_cnt``, and neither meets the period. The capacity sum added for
-kills in RN2 left both figures within noise (-1097.3 ps and -844.3 ps
-before it).
+These runs used the unit constraints with the allocator's rows brought to
+its new ports: the count read rows removed, 700 ps on ``al_count``,
+``al_free_valid``, ``al_offer_bank``, ``al_gate_cap`` and ``al_held_bank``
+(flop outputs), and 700 ps on rename's event inputs (``rn_alloc_*``,
+``rn_share_*``), which leave rename's output register. Other ports kept their
+rows or the default half period. With the rows still naming the count read
+ports, the constraints stop at the first missing port and every later row of
+the unit falls back to the default.
+
+Counting the reserve bits of the group capacity ahead of its register
+missed the clock by 26.5 ps (large integer class, the same constraints),
+which is why the count sits after the register.
