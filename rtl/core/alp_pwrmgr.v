@@ -5,8 +5,10 @@ module alp_pwrmgr (
     al_int_bank_live,
     al_int_bank_awaiting,
     al_int_offer_bank,
+    al_int_held_bank,
     al_int_wake_req,
     al_int_group_cap,
+    al_int_gate_cap,
     wb_int_acc_valid,
     wb_int_tag,
     wb_int_wb1_valid,
@@ -19,8 +21,10 @@ module alp_pwrmgr (
     al_fp_bank_live,
     al_fp_bank_awaiting,
     al_fp_offer_bank,
+    al_fp_held_bank,
     al_fp_wake_req,
     al_fp_group_cap,
+    al_fp_gate_cap,
     wb_fp_acc_valid,
     wb_fp_tag,
     wb_fp_wb1_valid,
@@ -77,8 +81,10 @@ module alp_pwrmgr (
   input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_int_bank_live;
   input [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
   input [NUM_BANKS-1:0] al_int_offer_bank;
+  input [NUM_BANKS-1:0] al_int_held_bank;
   input al_int_wake_req;
   input [CAP_W-1:0] al_int_group_cap;
+  input [CAP_W-1:0] al_int_gate_cap;
   input [INT_WB_PORTS-1:0] wb_int_acc_valid;
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_tag;
   input [INT_WB_PORTS-1:0] wb_int_wb1_valid;
@@ -93,8 +99,10 @@ module alp_pwrmgr (
   input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
   input [NUM_BANKS*OCC_W-1:0] al_fp_bank_awaiting;
   input [NUM_BANKS-1:0] al_fp_offer_bank;
+  input [NUM_BANKS-1:0] al_fp_held_bank;
   input al_fp_wake_req;
   input [CAP_W-1:0] al_fp_group_cap;
+  input [CAP_W-1:0] al_fp_gate_cap;
   input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_tag;
   input [FP_WB_PORTS-1:0] wb_fp_wb1_valid;
@@ -169,8 +177,10 @@ module alp_pwrmgr (
       .al_bank_live    (al_int_bank_live),
       .al_bank_awaiting(al_int_bank_awaiting),
       .al_offer_bank   (al_int_offer_bank),
+      .al_held_bank    (al_int_held_bank),
       .al_wake_req     (al_int_wake_req),
       .al_group_cap    (al_int_group_cap),
+      .al_gate_cap     (al_int_gate_cap),
       .wb_acc_valid    (wb_int_acc_valid),
       .wb_acc_tag      (wb_int_tag),
       .wb_wb1_valid    (wb_int_wb1_valid),
@@ -211,8 +221,10 @@ module alp_pwrmgr (
       .al_bank_live    (al_fp_bank_live),
       .al_bank_awaiting(al_fp_bank_awaiting),
       .al_offer_bank   (al_fp_offer_bank),
+      .al_held_bank    (al_fp_held_bank),
       .al_wake_req     (al_fp_wake_req),
       .al_group_cap    (al_fp_group_cap),
+      .al_gate_cap     (al_fp_gate_cap),
       .wb_acc_valid    (wb_fp_acc_valid),
       .wb_acc_tag      (wb_fp_tag),
       .wb_wb1_valid    (wb_fp_wb1_valid),

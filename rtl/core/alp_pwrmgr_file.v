@@ -5,8 +5,10 @@ module alp_pwrmgr_file (
     al_bank_live,
     al_bank_awaiting,
     al_offer_bank,
+    al_held_bank,
     al_wake_req,
     al_group_cap,
+    al_gate_cap,
     wb_acc_valid,
     wb_acc_tag,
     wb_wb1_valid,
@@ -66,8 +68,13 @@ module alp_pwrmgr_file (
   input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   input [NUM_BANKS-1:0] al_offer_bank;
+  input [NUM_BANKS-1:0] al_held_bank;  // holds a candidate of a renamed group
   input al_wake_req;
+  // The group capacity is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   input [CAP_W-1:0] al_group_cap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [CAP_W-1:0] al_gate_cap;  // capacity left after one more full offer
 
   // WRITEBACK AND READS
   input [WB_PORTS-1:0] wb_acc_valid;
@@ -204,7 +211,9 @@ module alp_pwrmgr_file (
   // room_ok[k] tells whether free registers and group capacity both meet
   // their floors with k more empty banks, each adding a whole bank and two.
   // The threshold is taken a cycle after the register, so the wake decision
-  // starts from flops only.
+  // starts from flops only. The capacity is the one left after one more full
+  // offer, because a bank woken now is offered only from the next cycle, to
+  // the group after the one the allocator offers to now.
   reg [TAG_W:0] headroom_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -217,8 +226,8 @@ module alp_pwrmgr_file (
 
   wire [ROOM_W-1:0] free_room = {1'b0, free_sum_q};
   wire [ROOM_W-1:0] headroom = {1'b0, headroom_q};
-  wire [CAP_SUM_W-1:0] group_cap = {1'b0, al_group_cap};
-  wire room_to_gate = free_room >= headroom + BANK_ROOM && group_cap >= GROUP_CAP + BANK_CAP;
+  wire [CAP_SUM_W-1:0] next_cap = {1'b0, al_gate_cap};
+  wire room_to_gate = free_room >= headroom + BANK_ROOM && next_cap >= GROUP_CAP + BANK_CAP;
   wire [NUM_BANKS:0] room_ok;
 
   genvar gk;
@@ -226,7 +235,7 @@ module alp_pwrmgr_file (
     for (gk = 0; gk <= NUM_BANKS; gk = gk + 1) begin : g_room
       localparam [ROOM_W-1:0] ROOM_ADD = gk * BANK_REGS;
       localparam [CAP_SUM_W-1:0] CAP_ADD = gk * 2;
-      assign room_ok[gk] = free_room + ROOM_ADD >= headroom && group_cap + CAP_ADD >= GROUP_CAP;
+      assign room_ok[gk] = free_room + ROOM_ADD >= headroom && next_cap + CAP_ADD >= GROUP_CAP;
     end
   endgenerate
 
@@ -264,10 +273,11 @@ module alp_pwrmgr_file (
   reg found_gate;
   reg found_exit;
   wire any_gated = |bank_gated;
+  wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
 
   always @* begin
     gate_cand = {NUM_BANKS{cs_gate_en && room_to_gate && !wake_req_q && !hold_q}} &
-        gate_ready & ~al_offer_bank & ~bank_busy & ~bank_req;
+        gate_ready & ~bank_taken & ~bank_busy & ~bank_req;
 
     // Gated banks wake in bank order. The bank of rank k wakes when k woken
     // banks would still leave a shortfall.
@@ -294,7 +304,7 @@ module alp_pwrmgr_file (
       end
     end
 
-    ret_go = {NUM_BANKS{cs_ret_en && !wake_req_q}} & ret_ready & bank_owned & ~al_offer_bank & ~bank_busy &
+    ret_go = {NUM_BANKS{cs_ret_en && !wake_req_q}} & ret_ready & bank_owned & ~bank_taken & ~bank_busy &
         ~bank_req;
 
     wake_go = bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req |
@@ -304,7 +314,7 @@ module alp_pwrmgr_file (
     exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req |
                                (exit_pick & {NUM_BANKS{alloc_wake && !any_gated}}));
 
-    abandon = ~bank_empty | {NUM_BANKS{!cs_gate_en || wake_req_q}} | bank_req;
+    abandon = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en || wake_req_q}} | bank_req;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -4,6 +4,9 @@ module alp_pwrmgr_sva (
     rst_n,
     al_bank_live,
     al_offer_bank,
+    al_held_bank,
+    al_group_cap,
+    al_gate_cap,
     pw_switch_ack,
     cs_gate_en,
     cs_ret_en,
@@ -41,6 +44,9 @@ module alp_pwrmgr_sva (
   input rst_n;
   input [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   input [NUM_BANKS-1:0] al_offer_bank;
+  input [NUM_BANKS-1:0] al_held_bank;
+  input [CAP_W-1:0] al_group_cap;
+  input [CAP_W-1:0] al_gate_cap;
   input [NUM_BANKS-1:0] pw_switch_ack;
   input cs_gate_en;
   input cs_ret_en;
@@ -69,6 +75,19 @@ module alp_pwrmgr_sva (
   // ONE DECISION AT A TIME
   a_one_gate_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_go));
+
+  // GATING TEST
+  // The gated bank is neither offered nor holding a candidate, and the
+  // capacity left after one more full offer still covers a group without it.
+  a_gate_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (gate_go & (al_offer_bank | al_held_bank)) == '0);
+
+  a_gate_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_go != '0 |-> al_gate_cap >= CAP_W'(RN_WIDTH + 2));
+
+  // A full offer takes at least as much as the group that was offered to
+  a_spare_within_group :
+  assert property (@(posedge clk) disable iff (!rst_n) al_gate_cap <= al_group_cap);
 
   // WAKE AND EXIT ON A SHORT OFFER
   // A waiting group wakes a gated bank in the next cycle, settling cycle or
@@ -230,6 +249,11 @@ module alp_pwrmgr_sva (
       assert property (@(posedge clk) disable iff (!rst_n) pm_bank_state[bank*3+:3] <= BANK_EXITING);
 
       // ENTRIES
+      a_held_abandons :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_closing[bank] && pm_bank_state[bank*3+:3] == BANK_GATING && al_held_bank[bank] |=>
+          pm_bank_offer[bank]);
+
       a_entry_not_offered :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           pm_bank_closing[bank]

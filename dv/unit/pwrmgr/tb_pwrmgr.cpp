@@ -84,8 +84,10 @@ struct FileIn {
   int live[16][2] = {};
   int awaiting[16] = {};
   bool offer_bank[16] = {};
+  bool held_bank[16] = {};
   bool wake_req = false;
   int group_cap = 0;
+  int gate_cap = 0;
   bool acc_valid[MAX_WBP] = {};
   int acc_tag[MAX_WBP] = {};
   bool wb1_valid[MAX_WBP] = {};
@@ -115,6 +117,7 @@ struct FileOut {
 // WHY A BANK MOVED, FOR COVERAGE
 struct Causes {
   long gate = 0, abandon = 0, ret = 0, ret_deferred = 0;
+  long gate_held = 0, abandon_held = 0, gate_short = 0;
   long wake_policy = 0, wake_req = 0, wake_room = 0, wake_wait = 0;
   long wake_cap = 0, wake_multi = 0, wake_wait_hold = 0, wake_stale = 0;
   long exit_policy = 0, exit_owner = 0, exit_req = 0, exit_wait = 0;
@@ -222,18 +225,20 @@ struct FileModel {
     }
 
     // decisions
-    // Free registers (a cycle late) and group capacity must stay at their
-    // floors with one empty bank less, and k more empty banks restore them.
-    auto room_ok = [&](int k) { return free_q + k * regs >= headroom_q && in.group_cap + 2 * k >= RW; };
-    const bool room_gate = free_q >= headroom_q + regs && in.group_cap >= RW + 2;
+    // Free registers (a cycle late) and the capacity left after one more full
+    // offer must stay at their floors with one empty bank less, and k more
+    // empty banks restore them.
+    auto room_ok = [&](int k) { return free_q + k * regs >= headroom_q && in.gate_cap + 2 * k >= RW; };
+    const bool room_gate = free_q >= headroom_q + regs && in.gate_cap >= RW + 2;
     const bool alloc_wake = wake_req_q && !served_q;
     int gate_bank = -1, exit_bank = -1, gated = 0;
     int wake_room_n = 0, wake_alloc_n = 0;  // lowest gated banks to wake
     for (int b = 0; b < NB; b++) {
       bool ready = st[b] == ON && empty[b] && empty_run[b] >= p.gate_delay;
-      if (gate_bank < 0 && p.gate_en && room_gate && !wake_req_q && !hold_q && ready && !in.offer_bank[b] &&
-          !busy[b] && !req[b])
-        gate_bank = b;
+      const bool policy_ok = p.gate_en && !wake_req_q && !hold_q && ready && !in.offer_bank[b] && !busy[b] && !req[b];
+      if (gate_bank < 0 && policy_ok && room_gate && !in.held_bank[b]) gate_bank = b;
+      if (policy_ok && room_gate && in.held_bank[b]) causes.gate_held++;
+      if (policy_ok && !in.held_bank[b] && free_q >= headroom_q + regs && !room_gate) causes.gate_short++;
       if (st[b] == GATED) gated++;
       if (exit_bank < 0 && st[b] == RETAINED) exit_bank = b;
     }
@@ -244,10 +249,11 @@ struct FileModel {
     State next[16];
     for (int b = 0; b < NB; b++) {
       next[b] = st[b];
+      const bool taken = in.offer_bank[b] || in.held_bank[b];
       const bool ret_go = p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle &&
-                          owned[b] && !in.offer_bank[b] && !busy[b] && !req[b];
-      if (p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle && owned[b] &&
-          !in.offer_bank[b] && busy[b])
+                          owned[b] && !taken && !busy[b] && !req[b];
+      if (p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle && owned[b] && !taken &&
+          busy[b])
         causes.ret_deferred++;
       switch (st[b]) {
         case ON:
@@ -263,10 +269,11 @@ struct FileModel {
           break;
         case GCLOSE1:
         case GCLOSE2: {
-          const bool abandon = !empty[b] || !p.gate_en || wake_req_q || req[b];
+          const bool abandon = !empty[b] || in.held_bank[b] || !p.gate_en || wake_req_q || req[b];
           if (abandon) {
             next[b] = ON;
             causes.abandon++;
+            if (empty[b] && in.held_bank[b]) causes.abandon_held++;
           } else {
             next[b] = st[b] == GCLOSE1 ? GCLOSE2 : GISO;
           }
@@ -386,6 +393,9 @@ struct Knobs {
   double p_burst = 0.0;       // a run of short offers
   int burst_max = 14;
   double p_close_wait = 0.0;  // a short offer while a bank closes for gating
+  double p_close_held = 0.0;  // a held candidate in a bank that closes for gating
+  double p_empty_last = 0.0;  // the offer ends in an empty bank, as when the thread's own banks run short
+  double p_short = 0.0;       // an offer cut below the group's need although the capacity covers it
   double p_defer = 0.0;       // a result for an idle bank of a stalled thread
   double p_zero = 0.02;       // results for the zero register
   int ack_min = 0, ack_max = 6;
@@ -402,6 +412,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_policy = 0.002;
     k.p_thresholds = 0.002;
     k.p_burst = 0.01;
+    k.p_short = 0.01;
   } else if (name == "gate") {
     // little traffic, so banks gate and wake often
     k.p_pick = 0.08;
@@ -413,6 +424,8 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.headroom = 12;
     k.policy.gate_delay = 2;
     k.cap_late = true;
+    k.p_empty_last = 0.5;
+    k.p_short = 0.01;
   } else if (name == "wake") {
     // fast and slow switches in turn, banks gated and woken on demand
     k.p_pick = 0.05;
@@ -421,6 +434,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.target_live = 10;
     k.policy.headroom = 0;
     k.policy.gate_delay = 0;
+    k.p_short = 0.06;
   } else if (name == "retain") {
     k.p_stall_flip = 0.01;
     k.p_late = 0.03;
@@ -440,6 +454,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_policy = 0.005;
     k.p_stall_flip = 0;
     k.p_close_wait = 0.5;
+    k.p_close_held = 0.1;
   } else if (name == "policy") {
     k.p_policy = 0.01;
     k.p_thresholds = 0.01;
@@ -477,7 +492,8 @@ struct FileEnv {
   int queued[16];
   int fake_queued[16];  // protocol errors: results queued for an empty bank
   int fake_new[16];     // the same, entered this cycle and drained from the next
-  bool held[16];        // banks of the candidates held this cycle
+  bool held[16];        // banks of the candidates taken this cycle, held in the second rename stage next
+  bool held_out[16];    // the same a cycle later, on rename's output register
   std::vector<Alloc> allocs;
   bool wb1_valid[MAX_WBP];
   int wb1_tag[MAX_WBP];
@@ -496,6 +512,7 @@ struct FileEnv {
   bool prev_ret[16];
   int burst_left;
   int cap_q;
+  int gate_cap_q;
 
   void reset() {
     for (int b = 0; b < NB; b++) {
@@ -508,6 +525,7 @@ struct FileEnv {
       fake_queued[b] = 0;
       fake_new[b] = 0;
       held[b] = false;
+      held_out[b] = false;
       req_next[b] = false;
       sw_rise[b] = -1;
       ret_fall[b] = -1;
@@ -518,6 +536,7 @@ struct FileEnv {
       prev_ret[b] = false;
     }
     cap_q = 0;
+    gate_cap_q = 0;
     allocs.clear();
     for (int w = 0; w < MAX_WBP; w++) wb1_valid[w] = false;
     burst_left = 0;
@@ -730,20 +749,31 @@ struct Bench {
       for (int t = 0; t < NT; t++) in.live[b][t] = e.live[b][t];
       in.awaiting[b] = e.awaiting[b];
       in.offer_bank[b] = e.held[b];
+      in.held_bank[b] = e.held[b] || e.held_out[b];
+      e.held_out[b] = e.held[b];
       e.held[b] = false;
     }
 
-    // group capacity: free registers capped at two over offered and waking banks
+    // group capacity: free registers capped at two over offered and waking
+    // banks, and what is left of it after one more offer of two per bank
     int cap = 0;
-    for (int b = 0; b < NB; b++)
-      if (o.offer[b] || o.waking[b]) cap += std::min(2, std::max(0, regs - e.total(b) - e.pending(b)));
+    int gate_cap = 0;
+    for (int b = 0; b < NB; b++) {
+      if (!o.offer[b] && !o.waking[b]) continue;
+      const int free_regs = regs - e.total(b) - e.pending(b);
+      cap += std::min(2, std::max(0, free_regs));
+      gate_cap += std::min(2, std::max(0, free_regs - 2));
+    }
     in.group_cap = knobs.cap_late ? e.cap_q : cap;
+    in.gate_cap = knobs.cap_late ? e.gate_cap_q : gate_cap;
     e.cap_q = cap;
+    e.gate_cap_q = gate_cap;
 
     // pick: banks in the allocator's preference order
     // A full group rarely waits while capacity is kept, so a closing bank
     // also meets a cleared GATE_EN now and then.
     for (int b = 0; b < NB; b++) {
+      if (o.closing[b] && o.state[b] == C_GATING && chance(knobs.p_close_held)) in.held_bank[b] = true;
       if (!o.closing[b] || o.state[b] != C_GATING || !chance(knobs.p_close_wait)) continue;
       if (chance(0.3))
         pol.gate_en = false;
@@ -761,7 +791,21 @@ struct Bench {
       for (int b = 0; b < NB; b++) live_all += e.total(b) + e.pending(b);
       if (live_all * 100 > knobs.target_live * NB * regs) need = burst ? need : 0;
       std::vector<int> order;
-      for (int step = 0; step < 4; step++) {
+      if (need > 0 && chance(knobs.p_empty_last)) {
+        // one register from the lowest empty bank, taken last in the group
+        int own = -1;
+        for (int b = 0; b < NB && own < 0; b++)
+          if (o.offer[b] && e.total(b) + e.pending(b) > 0) own = b;
+        for (int b = 0; b < NB; b++) {
+          if (!o.offer[b] || e.total(b) + e.pending(b) > 0) continue;
+          if (own >= 0) order.push_back(own);
+          order.push_back(b);
+          need = own >= 0 ? 3 : 1;
+          break;
+        }
+      }
+      const bool in_order = order.empty();
+      for (int step = 0; step < 4 && in_order; step++) {
         for (int b = 0; b < NB; b++) {
           const bool mine = e.live[b][t] > 0;
           const bool other = NT > 1 && e.live[b][1 - t] > 0;
@@ -784,6 +828,7 @@ struct Bench {
         cands += n;
         in.offer_bank[b] = true;
       }
+      if (need > 1 && chance(knobs.p_short)) cands = std::min(cands, below(need));
       if (need > 0) {
         in.wake_req = cands < need;
         if (!in.wake_req && chance(knobs.p_take)) {
@@ -793,7 +838,7 @@ struct Bench {
             const int n = std::min(left, p.second);
             left -= n;
             e.held[p.first] = true;
-            e.allocs.push_back({p.first, t, n, cycle + 2});
+            e.allocs.push_back({p.first, t, n, cycle + 3});
             if (o.waking[p.first]) stats.allocs_waking++;
           }
         }
@@ -907,6 +952,7 @@ struct Bench {
     for (int t = 0; t < NT; t++) field_put(dut->al_##F##_bank_live, (b * NT + t) * OW, OW, in[c].live[b][t]); \
     field_put(dut->al_##F##_bank_awaiting, b * OW, OW, in[c].awaiting[b]);                      \
     bit_put(dut->al_##F##_offer_bank, b, in[c].offer_bank[b]);                                  \
+    bit_put(dut->al_##F##_held_bank, b, in[c].held_bank[b]);                                    \
     bit_put(dut->wb_##F##_bank_req, b, in[c].wb_bank_req[b]);                                   \
     bit_put(dut->ra_##F##_bank_req, b, in[c].ra_bank_req[b]);                                   \
     bit_put(dut->pw_##F##_switch_ack, b, in[c].ack[b]);                                        \
@@ -915,6 +961,7 @@ struct Bench {
   }                                                                                            \
   dut->al_##F##_wake_req = in[c].wake_req;                                                     \
   dut->al_##F##_group_cap = in[c].group_cap;                                                   \
+  dut->al_##F##_gate_cap = in[c].gate_cap;                                                     \
   for (int w = 0; w < WBP[c]; w++) {                                                           \
     bit_put(dut->wb_##F##_acc_valid, w, in[c].acc_valid[w]);                                   \
     field_put(dut->wb_##F##_tag, w * TW, TW, in[c].acc_tag[w]);                                \
@@ -940,6 +987,7 @@ struct Bench {
         for (int t = 0; t < NT; t++) in[c].live[b][t] = below(1 << OW);
         in[c].awaiting[b] = below(1 << OW);
         in[c].offer_bank[b] = chance(0.5);
+        in[c].held_bank[b] = chance(0.5);
         in[c].wb_bank_req[b] = chance(0.5);
         in[c].ra_bank_req[b] = chance(0.5);
         in[c].ack[b] = chance(0.5);
@@ -950,6 +998,7 @@ struct Bench {
       }
       in[c].wake_req = chance(0.5);
       in[c].group_cap = below(1 << CAPW);
+      in[c].gate_cap = below(1 << CAPW);
       for (int w = 0; w < WBP[c]; w++) {
         in[c].acc_valid[w] = chance(0.5);
         in[c].acc_tag[w] = below(1 << TW);
@@ -1101,6 +1150,9 @@ struct Bench {
       const Causes& m = model[c].causes;
       s.gate += m.gate;
       s.abandon += m.abandon;
+      s.gate_held += m.gate_held;
+      s.gate_short += m.gate_short;
+      s.abandon_held += m.abandon_held;
       s.ret += m.ret;
       s.ret_deferred += m.ret_deferred;
       s.wake_policy += m.wake_policy;
@@ -1120,6 +1172,9 @@ struct Bench {
     }
     std::printf("  gates %ld abandoned %ld retentions %ld deferred %ld gated-cycles %ld retained-cycles %ld\n", s.gate,
                 s.abandon, s.ret, s.ret_deferred, s.gated_cycles, s.ret_cycles);
+    std::printf("  gating held off by a held candidate %ld, by the capacity after one more offer %ld; "
+                "abandoned on a held candidate %ld\n",
+                s.gate_held, s.gate_short, s.abandon_held);
     std::printf("  wakes: policy %ld request %ld wait %ld headroom %ld; exits: policy %ld owner %ld request %ld wait %ld\n",
                 s.wake_policy, s.wake_req, s.wake_wait, s.wake_room, s.exit_policy, s.exit_owner, s.exit_req,
                 s.exit_wait);
@@ -1143,6 +1198,8 @@ struct Bench {
       require("policy wakes", s.wake_policy, 1);
     }
     if (name == "gate") {
+      require("gating held off by a held candidate", s.gate_held, 10);
+      require("gating held off by the capacity", s.gate_short, 10);
       require("wakes on a waiting group", s.wake_wait, 10);
       require("headroom wakes", s.wake_room, 10);
       require("allocations in waking banks", stats.allocs_waking, 20);
@@ -1163,6 +1220,7 @@ struct Bench {
     }
     if (name == "abandon") {
       require("abandoned gating", s.abandon, 10);
+      require("gating abandoned on a held candidate", s.abandon_held, 3);
       require("cycles with several wakes", s.wake_multi, 20);
       require("policy wakes", s.wake_policy, 3);
     }
