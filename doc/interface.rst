@@ -755,12 +755,19 @@ acknowledge still high after the reset delays the wake of that bank until it
 has been low for those 16 cycles, and a late acknowledge lengthens the wake as
 below.
 
-No bank is offered for allocation before its ``switch_en`` rises, so the
-first groups after reset wait in the first rename stage until cycle 18.
-Operand requests that need a bank port are replayed until the bank is on, and
-results wait in the delayed-write queue. Nothing is lost, because every
-register is free after reset and no result can name a bank that is not yet
-offered.
+No bank is offered for allocation before its ``switch_en`` rises, so rename
+is held while the banks power up. With every acknowledge low from cycle 0 on
+(a switch that follows its enable within one cycle, and a reset of at least
+one cycle), rename shows ready in cycles 1 and 2 and takes up to two groups.
+The first of them waits in the first rename stage until the banks are waking
+and offered in cycle 18, and it is on the renamed-group bus in cycle 20.
+Ready is low in cycles 3 to 18 and high again from cycle 19. An acknowledge
+that reads low only from cycle k on delays all of this by k cycles. A group
+that waits in cycles 0 to 18 after a reset waits for the power-up, and these
+cycles are not a wake stall. Operand requests that need a bank port are
+replayed until the bank is on, and results wait in the delayed-write queue.
+Nothing is lost, because every register is free after reset and no result can
+name a bank that is not yet offered.
 
 Entry sequences
 ~~~~~~~~~~~~~~~
@@ -797,9 +804,9 @@ writeback ready rule counts the bank as not powered, so results accepted from
 X+2 on, which reach the writeback stage after isolation, fit in the queue.
 
 Gating started in X is abandoned when, in X+1 or X+2, the bank holds a live
-register, gating is disabled, a group waits for registers (see below), or a
-read or queued result names the bank. The bank is then on again from the next
-cycle, with ``iso`` never raised. A retention entry is always completed, and a
+register or a held candidate, gating is disabled, a group waits for registers
+(see below), or a read or queued result names the bank. The bank is then on
+again from the next cycle, with ``iso`` never raised. A retention entry is always completed, and a
 cause for its exit that arrives meanwhile is served once it is retained.
 
 Exit sequences
@@ -848,12 +855,27 @@ value of GATE_HEADROOM that they are compared with:
 
 - The free registers, the registers of those banks less their live registers.
   The floor is GATE_HEADROOM.
-- The group capacity, the sum over those banks of their free registers capped
-  at two, which is the largest group the allocator can cover in one cycle. The
-  floor is the rename width (8 large, 4 small).
+- The spare capacity, the sum over those banks of
+  ``min(max(f - 2, 0), 2)``, where f is the bank's free registers less its
+  held candidates. This is what would be left of the group capacity after a
+  full offer of two registers from every bank. The floor is the rename width
+  (8 large, 4 small).
+
+The group capacity, the sum over the same banks of ``min(f, 2)`` less the
+candidates that the group in the first rename stage takes, is the largest
+group that the allocator can cover in the next cycle. A bank gated in cycle X
+leaves the offer in X+1, and a bank that starts waking in cycle Y is offered
+from Y+1, in both cases to a group after the one offered to in X or Y. The
+policy therefore keeps the spare capacity, not the group capacity, at the
+rename width.
+
+A held candidate is a register offered to a group that has entered the
+second rename stage, from that cycle until the group's allocation events have
+reached the allocator, or until the group is killed in the second rename
+stage.
 
 An empty bank adds its whole size (36 integer or 32 FP registers large, 40 or
-32 small) to the free registers and two to the capacity.
+32 small) to the free registers and two to the spare capacity.
 
 Gating
 ~~~~~~
@@ -865,13 +887,13 @@ A bank is gated in cycle X when all of these hold:
   none in each of the GATE_DELAY cycles before X. Only cycles in the on state
   count, so the delay starts again after every wake.
 - The bank is not among the banks of the candidates offered to the first
-  rename stage in X, nor of the candidates held by the second rename stage.
+  rename stage in X, and holds no held candidate in X.
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage or waits in the queue.
 - Without the bank, the free registers stay at or above GATE_HEADROOM and the
-  group capacity at or above the rename width. That is, the free registers of
-  X-1 less one bank size are at least GATE_HEADROOM, and the capacity of X-1
-  less two is at least the rename width.
+  spare capacity at or above the rename width. That is, the free registers of
+  X-1 less one bank size are at least GATE_HEADROOM, and the spare capacity of
+  X-1 less two is at least the rename width.
 - No group of the file waits for registers (registered, so as seen in X-1), and
   no bank of the file had a gating, retention, wake or exit decision in X-1.
 - It is the lowest-numbered bank of its file that meets the rest. At most one
@@ -894,12 +916,12 @@ A gated bank starts waking in cycle Y when any of these holds:
 - An operand request named the bank and was replayed (flagged in R1, and kept
   until the bank is on), or a result for the bank waits in the queue. These
   only follow a protocol error, because a gated bank holds no live register.
-- Shortfall: the free registers of Y-1 are below GATE_HEADROOM or the group
+- Shortfall: the free registers of Y-1 are below GATE_HEADROOM or the spare
   capacity of Y-1 is below the rename width, and no bank of the file had a
   decision in Y-1. The k lowest-numbered gated banks wake together, where k is
   the smallest number for which the free registers plus k bank sizes reach
-  GATE_HEADROOM and the capacity plus 2k reaches the rename width, or every
-  gated bank if no k does.
+  GATE_HEADROOM and the spare capacity plus 2k reaches the rename width, or
+  every gated bank if no k does.
 - A group waited in the first rename stage in Y-1 because the offer was
   smaller than its need, and no waiting-group wake or exit of the file was
   decided in Y-1. The same k gated banks wake, and at least the

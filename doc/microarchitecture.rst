@@ -124,6 +124,10 @@ Pipeline
      - A taken offer is held while its group is in RN2 and while the group is
        on the output register, so its events are pending before the hold
        ends. A kill in RN2 ends the hold in the kill cycle
+   * - Bank power
+     - Gating, retention, wake and exit decided in X from the free sum and the
+       allocator's spare capacity of X-1. A gated bank leaves the offer in
+       X+1, and a woken bank is offered from X+1
 
 The move count check starts from flops. RN1 selects the allocator's stored
 count of each move's root by its map tag and adds the allocations and shares

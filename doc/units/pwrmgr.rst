@@ -36,12 +36,20 @@ Ports to the other units
    * - ``al_F_offer_bank``
      - in
      - Banks of the candidates offered to RN1 or held by RN2
+   * - ``al_F_held_bank``
+     - in
+     - Banks holding a candidate of a group in RN2 or on rename's output
+       register, from a flop of the allocator
    * - ``al_F_wake_req``
      - in
      - The group in RN1 needs more candidates than are offered
+   * - ``al_F_gate_cap``
+     - in
+     - Spare capacity, what is left of the group capacity after a full offer
+       of two registers from every bank, from a flop of the allocator
    * - ``al_F_group_cap``
      - in
-     - Group capacity, registered in the allocator
+     - Group capacity, read only by the bound checker
    * - ``wb_F_*``, ``ra_F_*``
      - in
      - Results on the bus and in WB1, queued results per bank, array writes
@@ -189,7 +197,8 @@ which are registered:
 - ``lm_stall``, in the top of the unit,
 - ``al_wake_req``, which comes late from the picker,
 - the sum of free registers over the banks that are offered or waking,
-- the group capacity, registered in the allocator,
+- the spare capacity and the banks holding a held candidate, both registered
+  in the allocator,
 - GATE_HEADROOM, taken a cycle after the register so that the floors are
   compared with flops only,
 - the flag that a decision was taken in the cycle before (``hold_q``),
@@ -197,7 +206,7 @@ which are registered:
   (``wake_served_q``).
 
 The free sum adds one subtraction and a tree of ``NUM_BANKS`` additions to the
-population counts of the allocator, so it gets a cycle of its own. The group
+population counts of the allocator, so it gets a cycle of its own. The spare
 capacity is registered for the same reason. A decision changes the set of
 counted banks only from the next cycle, and both sums catch up a cycle after
 that. ``hold_q`` holds off gating and the wakes ahead of demand for that one
@@ -205,13 +214,27 @@ cycle, so a bank is never gated or woken on a stale sum.
 
 Gating takes one bank per cycle, the lowest-numbered one that qualifies, and
 only while the free sum less a whole bank is at least GATE_HEADROOM and the
-capacity less two is at least the rename width. An empty bank counts all of
-its registers as free and two towards the capacity, so these are the sums that
-would be left.
+spare capacity less two is at least the rename width. An empty bank counts all
+of its registers as free and two towards the spare capacity, so these are the
+sums that would be left.
+
+We take the spare capacity rather than the group capacity because both a gate
+and a wake change the offer one cycle after the decision, and the group in RN1
+may take two registers from every bank in between. With the group capacity,
+four powered banks with two free registers each meet the floor, the group in
+RN1 takes all eight, and the next group waits for a wake.
+
+A bank is neither gated nor retained while ``al_offer_bank`` or
+``al_held_bank`` names it, and a bank closing for gating abandons the entry
+when ``al_held_bank`` names it. A candidate shows in the live counts only once
+its group's allocation events have reached the allocator, and
+``al_held_bank`` covers the cycles from RN2 until then, so an empty bank that
+has just been allocated from is never gated.
 
 Wakes restore both floors in one decision. ``room_ok[k]`` tells whether the
-free sum plus k whole banks meets GATE_HEADROOM and the capacity plus 2k meets
-the rename width. These are constant multiples, one comparator pair per k. The
+free sum plus k whole banks meets GATE_HEADROOM and the spare capacity plus
+2k meets the rename width. These are constant multiples, one comparator pair
+per k. The
 gated bank of rank r (r gated banks below it) wakes when ``room_ok[r]`` is
 false, which wakes exactly the smallest sufficient number of gated banks, or
 all of them.
@@ -247,8 +270,9 @@ allocator's live counts, which are population counts of registered state:
 - free-sum flop, ``room_ok`` comparators, rank select, next state, output
   flops.
 
-The wake request, the stall input, the free sum, the capacity and the
-headroom are flops, so the picker path of the allocator does not continue
+The wake request, the stall input, the free sum, the spare capacity, the held
+banks and the headroom are flops, so the picker path of the allocator does not
+continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
 port, and GATE_DELAY now starts the worst path. The decisions use the writeback
 bus tags of the current cycle, which are module inputs at the top. The clock
@@ -273,6 +297,10 @@ slow corner, 2,500 ps, unit border budget) gives the figures below.
      - +37.1
      - +9.6
      - ``cs_gate_delay`` to a bank state flop
+   * - Spare capacity and held banks from the allocator
+     - +37.9
+     - +5.2
+     - ``wb_fp_wr_en`` (port split 2,150 ps) to a bank's idle counter
 
 The unit layout has not been run again since these changes.
 
@@ -298,6 +326,12 @@ for every bank:
 - ``pm_bank_offer`` only in the on state and never with closing, and a waking
   bank powered, isolated and not offered,
 - an entry starts only in a cycle with ``al_offer_bank`` low,
+- a gate decision never names a bank that is offered or holds a held
+  candidate, and is taken only with a spare capacity of at least the rename
+  width plus two,
+- a bank closing for gating that holds a held candidate is on again in the
+  next cycle,
+- the spare capacity never exceeds the group capacity,
 - each step of a sequence follows in the cycle stated,
 - a gated bank wakes in the next cycle when gating is disabled or a request
   names it, and a retained bank exits in the next cycle when retention is
@@ -321,10 +355,11 @@ Testbench
 
 ``dv/unit/pwrmgr/run.sh BUILD OUTDIR`` builds the unit for one build with
 assertions on and runs every case on three seeds. The C++ harness plays the
-allocator (offers in preference order, the group capacity over offered and
-waking banks, held candidates, live and awaiting counts two cycles after an
-offer is taken), the writeback buffer (WB1, writes only while
-``pm_bank_wr_ok`` is high, a queue per bank and its requests), the read
+allocator (offers in preference order, the group and spare capacities over
+offered and waking banks, held banks in the two cycles after an offer is
+taken, live and awaiting counts from the third), the writeback buffer (WB1,
+writes only while ``pm_bank_wr_ok`` is high, a queue per bank and its
+requests), the read
 arbiter (reads only while ``pm_bank_rd_ok`` is high, otherwise a replay and a
 bank request in R1), and the power switches, whose acknowledge follows the
 enable after 0 to 6 cycles at random and is still high after a reset when the
@@ -347,7 +382,8 @@ switched off while the harness holds a live or pending register in it.
      - Mixed traffic, stalls, policy and threshold changes, short offers
    * - gate
      - Light traffic with a short delay, gating and wakes on demand and on
-       headroom, with the capacity a cycle late
+       headroom, with the capacity a cycle late, and offers that end in an
+       empty bank so that a held candidate holds off its gating
    * - wake
      - Very light traffic, zero delay and zero headroom, so wakes come from the
        capacity and from waiting groups, several banks in one cycle
@@ -355,7 +391,8 @@ switched off while the harness holds a live or pending register in it.
      - Long-miss stalls with short idle time, late results and reads of
        retained banks, results for idle banks of a stalled thread
    * - abandon
-     - Short offers and cleared GATE_EN while banks close for gating
+     - Short offers, cleared GATE_EN and held candidates (against the
+       allocator's rules) while banks close for gating
    * - policy
      - Frequent changes of the enables and thresholds
    * - errors
