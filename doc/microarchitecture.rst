@@ -103,10 +103,11 @@ Pipeline
    * - Path
      - Stages
    * - Rename
-     - Input register, RN1 (map read, in-group compares, candidate pick,
-       stall), RN2 (classification, tag assignment, map and checkpoint write,
-       count and use increments), output register. A group accepted in C
-       leaves in C+3 at the earliest
+     - Input register, RN1 (map read, in-group compares, stored count of each
+       move's root, candidate pick, stall), RN2 (base count, classification,
+       tag assignment, map and checkpoint write), output register with the
+       allocation, share and use events. A group accepted in C leaves in C+3
+       at the earliest
    * - Operand read
      - R0 (source choice, port arbitration), R1 (replay shown, bank read,
        select), R2 (operand data shown)
@@ -115,8 +116,29 @@ Pipeline
        register in W+2, in the bank from W+3. A queued result is in the write
        register in the cycle after it drains and in the bank a cycle later
    * - Counts
-     - Allocations, eliminations and releases of cycle X are pending in X+1
-       and stored at its end. Readers add the pending update
+     - Rename's allocations and eliminations leave its output register. They
+       and the releases of cycle X are pending in X+1 and stored at its end.
+       Readers in the allocator add the pending update, and the stored counts
+       go to rename from the count flops. A count that reaches zero in X+1
+       is freed from a flop in X+2, and the register is offered from X+2
+   * - Candidate hold
+     - A taken offer is held while its group is in RN2 and while the group is
+       on the output register, so its events are pending before the hold
+       ends. A kill in RN2 ends the hold in the kill cycle
+   * - Bank power
+     - Gating, retention, wake and exit decided in X from the free sum and the
+       allocator's spare capacity of X-1. A gated bank leaves the offer in
+       X+1, and a woken bank is offered from X+1
+
+The move count check starts from flops. RN1 selects the allocator's stored
+count of each move's root by its map tag and adds the allocations and shares
+of the two groups that the stored counts do not hold yet, which rename keeps
+from its output register. A root that the group ahead wrote, or onto which it
+eliminated a move, instead takes that group's count after the group, which
+leaves with it on the output register, so chained moves across back-to-back
+groups build on the newest count. Releases are never subtracted, so the
+checked count is never below the true count. The unit notes give the rules in
+full.
 
 Timing is closed unit by unit. Paths that missed were split inside their unit,
 and the port timing of the interface specification is unchanged.

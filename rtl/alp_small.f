@@ -11,6 +11,7 @@ rtl/core/alp_rcache.v
 rtl/core/alp_rdarb_grant.v
 rtl/core/alp_rdarb_select.v
 rtl/core/alp_rdarb.v
+rtl/core/alp_alloc_therm.v
 rtl/core/alp_alloc_count.v
 rtl/core/alp_alloc_occ.v
 rtl/core/alp_alloc_pick.v
@@ -22,6 +23,8 @@ rtl/core/alp_rename_dep.v
 rtl/core/alp_rename_assign.v
 rtl/core/alp_rename_ckmap.v
 rtl/core/alp_rename_ext.v
+rtl/core/alp_rename_rn1.v
+rtl/core/alp_rename_rn2.v
 rtl/core/alp_rename.v
 rtl/core/alp_csr.v
 rtl/core/alp_pwrmgr_bank.v

@@ -9,8 +9,6 @@ module alp_alloc_count (
     al_count,
     al_count_eff,
     al_pend_alloc,
-    al_read_tag,
-    al_read_count,
     al_free_valid,
     al_free_tag,
     al_underflow
@@ -41,10 +39,6 @@ module alp_alloc_count (
   output [TAG_SPACE*COUNT_W-1:0] al_count;
   output [TAG_SPACE*COUNT_W-1:0] al_count_eff;
   output [TAG_SPACE-1:0] al_pend_alloc;  // allocated by the pending events
-
-  // COUNT READS
-  input [RN_WIDTH*TAG_W-1:0] al_read_tag;
-  output [RN_WIDTH*COUNT_W-1:0] al_read_count;
 
   // FREES AND ERRORS
   output [RL_SLOTS-1:0] al_free_valid;
@@ -97,8 +91,9 @@ module alp_alloc_count (
   // The per-register match reads the tags split into three one-hot fields,
   // with the valid bit folded into the bank field. Each field bit then fans
   // out to a slice of the array instead of every register, which takes the
-  // buffer tree off the count update.
-  localparam LO_W = 3;
+  // buffer tree off the count update. Entries of fewer than four bits split
+  // below the top bit, so both fields keep a bit.
+  localparam LO_W = (ENTRY_W > 3) ? 3 : ENTRY_W - 1;
   localparam HI_W = ENTRY_W - LO_W;
   localparam LO_NUM = 1 << LO_W;
   localparam HI_NUM = 1 << HI_W;
@@ -230,21 +225,6 @@ module alp_alloc_count (
     end
   endgenerate
 
-  // COUNT READ PORT
-  // A read takes the effective count of its register, which already holds
-  // the pending events. The tag selects while the counts settle, so the
-  // read does not match its tag against every pending event.
-  reg [RN_WIDTH*COUNT_W-1:0] read_count;
-  integer rd;
-
-  always @* begin
-    for (rd = 0; rd < RN_WIDTH; rd = rd + 1) begin
-      read_count[rd*COUNT_W+:COUNT_W] = eff_word[al_read_tag[rd*TAG_W+:TAG_W]];
-    end
-  end
-
-  assign al_read_count = read_count;
-
   // FREE BROADCAST
   // Each release slot checks its own tag, so the broadcast needs no search of
   // the count array. A tag named by several slots is sent by the lowest one.
@@ -292,51 +272,47 @@ module alp_alloc_count (
   // because only a register with a zero count is allocated and such a
   // register is never freed. The tags compared are a private copy, which
   // keeps the fan-out of the broadcast tags off this path.
-  function [RL_SLOTS-1:0] therm_add;
-    input [RL_SLOTS-1:0] left;
-    input [RL_SLOTS-1:0] right;
-    reg [RL_SLOTS:0] left_at;
-    reg [RL_SLOTS:0] right_at;
-    integer i;
-    integer u;
-    begin
-      left_at  = {left, 1'b1};
-      right_at = {right, 1'b1};
-      for (i = 1; i <= RL_SLOTS; i = i + 1) begin
-        therm_add[i-1] = 1'b0;
-        for (u = 0; u <= i; u = u + 1) begin
-          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
-        end
+  reg [RL_SLOTS*RN_WIDTH*RL_SLOTS-1:0] share_terms;
+  wire [RL_SLOTS*RL_SLOTS-1:0] share_num;  // bit j set for more than j
+
+  always @* begin
+    for (s = 0; s < RL_SLOTS; s = s + 1) begin
+      for (j = 0; j < RN_WIDTH; j = j + 1) begin
+        share_terms[(s*RN_WIDTH+j)*RL_SLOTS+:RL_SLOTS] = {
+          {(RL_SLOTS - 1) {1'b0}},
+          al_pend_inc_valid_q[RN_WIDTH+j] &&
+              (al_pend_inc_tag_q[(RN_WIDTH+j)*TAG_W+:TAG_W] == al_rel_tag_q[s*TAG_W+:TAG_W])
+        };
       end
     end
-  endfunction
+  end
 
-  localparam MATCH_NODES = 2 * RN_WIDTH - 1;
+  genvar g;
+  generate
+    for (g = 0; g < RL_SLOTS; g = g + 1) begin : g_share
+      alp_alloc_therm #(
+          .WIDTH(RL_SLOTS),
+          .TERMS(RN_WIDTH)
+      ) u_share_num (
+          .al_terms(share_terms[g*RN_WIDTH*RL_SLOTS+:RN_WIDTH*RL_SLOTS]),
+          .al_sum  (share_num[g*RL_SLOTS+:RL_SLOTS])
+      );
+    end
+  endgenerate
 
   reg [RL_SLOTS-1:0] free_valid;
   reg [RL_SLOTS-1:0] slot_under;
-  reg [RN_WIDTH-1:0] share_match;
   reg [15:0] slot_match_bits;
-  reg [RL_SLOTS-1:0] match_node[0:MATCH_NODES-1];  // bit j set for more than j
   reg [RL_SLOTS:0] slot_room;  // bit j set while j increments still free it
   reg slot_fits;
   reg [COUNT_W-1:0] slot_count;
   reg [SUM_W-1:0] slot_total;
   reg [SUM_W-1:0] slot_dec;
-  integer n;
 
   always @* begin
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
       slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
       slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
-      for (j = 0; j < RN_WIDTH; j = j + 1) begin
-        share_match[j] = al_pend_inc_valid_q[RN_WIDTH+j] &&
-                         (al_pend_inc_tag_q[(RN_WIDTH+j)*TAG_W+:TAG_W] == al_rel_tag_q[s*TAG_W+:TAG_W]);
-        match_node[RN_WIDTH-1+j] = {{(RL_SLOTS - 1) {1'b0}}, share_match[j]};
-      end
-      for (n = RN_WIDTH - 2; n >= 0; n = n - 1) begin
-        match_node[n] = therm_add(match_node[2*n+1], match_node[2*n+2]);
-      end
       slot_room = {(RL_SLOTS + 1) {1'b0}};
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
         slot_room[j] = (slot_count != {COUNT_W{1'b0}}) &&
@@ -344,7 +320,7 @@ module alp_alloc_count (
       end
       slot_fits = slot_room[0];
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
-        slot_fits = slot_fits & (~match_node[0][j] | slot_room[j+1]);
+        slot_fits = slot_fits & (~share_num[s*RL_SLOTS+j] | slot_room[j+1]);
       end
       free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
 
@@ -360,8 +336,25 @@ module alp_alloc_count (
     end
   end
 
-  assign al_free_valid = free_valid;
-  assign al_free_tag   = al_pend_dec_tag_q;
+  // Registered, so the cache, the queue and the arbiter take the free from
+  // a flop, a cycle after the count reaches zero
+  reg [RL_SLOTS-1:0] al_free_valid_q;
+  reg [RL_SLOTS*TAG_W-1:0] al_free_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_free_valid_q <= {RL_SLOTS{1'b0}};
+    end else begin
+      al_free_valid_q <= free_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    al_free_tag_q <= al_pend_dec_tag_q;
+  end
+
+  assign al_free_valid = al_free_valid_q;
+  assign al_free_tag   = al_free_tag_q;
   assign al_underflow  = |slot_under;
 
 endmodule

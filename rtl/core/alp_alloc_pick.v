@@ -5,6 +5,7 @@ module alp_alloc_pick (
     al_next_free,
     rn_pick_valid,
     rn_pick_tid,
+    rn_pick_need,
     al_held_valid,
     al_held_tag,
     al_held_one,
@@ -17,8 +18,12 @@ module alp_alloc_pick (
     al_cand_valid,
     al_cand_tag,
     al_pick_bank,
+    al_take_one,
+    al_take_two,
     al_pick_total,
-    al_cap_total
+    al_cap_base,
+    al_cap_reserve,
+    al_gate_total
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -45,6 +50,7 @@ module alp_alloc_pick (
   input [TAG_SPACE-1:0] al_next_free;
   input rn_pick_valid;
   input [THREAD_W-1:0] rn_pick_tid;
+  input [RN_CNT_W-1:0] rn_pick_need;
   input [RN_WIDTH-1:0] al_held_valid;
   input [RN_WIDTH*TAG_W-1:0] al_held_tag;
   input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
@@ -61,8 +67,12 @@ module alp_alloc_pick (
   output [RN_WIDTH-1:0] al_cand_valid;
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
   output [NUM_BANKS-1:0] al_pick_bank;
+  output [NUM_BANKS-1:0] al_take_one;  // one register taken by the need
+  output [NUM_BANKS-1:0] al_take_two;  // two taken
   output [START_W-1:0] al_pick_total;
-  output [CAP_W-1:0] al_cap_total;
+  output [CAP_W-1:0] al_cap_base;  // capacity before the take
+  output [2*NUM_BANKS-1:0] al_cap_reserve;  // reserve registers taken
+  output [CAP_W-1:0] al_gate_total;
 
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
@@ -168,6 +178,7 @@ module alp_alloc_pick (
   // the last two are its reserve.
   reg [FREE_LEVELS-1:0] kept_num;
   reg [KEEP-1:0] free_num;  // thermometer, held registers taken off
+  reg [KEEP-1:0] bank_free[0:NUM_BANKS-1];  // the same, kept per bank
   reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];  // offered in all
   reg [NUM_W-1:0] bank_extra[0:NUM_BANKS-1];  // beyond the reserve
   reg [NUM_W-1:0] bank_spare[0:NUM_BANKS-1];  // from the reserve
@@ -182,6 +193,7 @@ module alp_alloc_pick (
       end else begin
         free_num = kept_num[KEEP-1:0];
       end
+      bank_free[b]  = free_num;
       bank_num[b]   = {free_num[1], free_num[0] & ~free_num[1]};
       bank_extra[b] = {free_num[3], free_num[2] & ~free_num[3]};
       bank_spare[b] = bank_num[b] - bank_extra[b];
@@ -242,26 +254,7 @@ module alp_alloc_pick (
   // first, then the reserves, each in bank order. Slot numbers are
   // thermometer coded (bit j set for a slot past j) and summed in a balanced
   // tree, because a chain of binary adders misses the clock here.
-  localparam SUM_NODES = 2 * NUM_BANKS - 1;
-
-  function [RN_WIDTH-1:0] therm_add;
-    input [RN_WIDTH-1:0] left;
-    input [RN_WIDTH-1:0] right;
-    reg [RN_WIDTH:0] left_at;
-    reg [RN_WIDTH:0] right_at;
-    integer i;
-    integer u;
-    begin
-      left_at  = {left, 1'b1};
-      right_at = {right, 1'b1};
-      for (i = 1; i <= RN_WIDTH; i = i + 1) begin
-        therm_add[i-1] = 1'b0;
-        for (u = 0; u <= i; u = u + 1) begin
-          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
-        end
-      end
-    end
-  endfunction
+  localparam LEAVES_W = NUM_BANKS * RN_WIDTH;  // one code per bank ahead
 
   function [RN_WIDTH-1:0] therm_of;
     input [NUM_W-1:0] num;
@@ -272,10 +265,10 @@ module alp_alloc_pick (
     end
   endfunction
 
-  reg [RN_WIDTH-1:0] extra_node[0:SUM_NODES-1];
-  reg [RN_WIDTH-1:0] spare_node[0:SUM_NODES-1];
-  reg [RN_WIDTH-1:0] thread_extra_start[0:NUM_THREADS*NUM_BANKS-1];
-  reg [RN_WIDTH-1:0] thread_spare_start[0:NUM_THREADS*NUM_BANKS-1];
+  reg [NUM_THREADS*NUM_BANKS*LEAVES_W-1:0] extra_leaves;
+  reg [NUM_THREADS*NUM_BANKS*LEAVES_W-1:0] spare_leaves;
+  wire [NUM_THREADS*NUM_BANKS*RN_WIDTH-1:0] thread_extra_start;
+  wire [NUM_THREADS*NUM_BANKS*RN_WIDTH-1:0] thread_spare_start;
   reg [NUM_W-1:0] extra_ahead;
   reg [NUM_W-1:0] spare_ahead;
   reg earlier_class;
@@ -311,18 +304,33 @@ module alp_alloc_pick (
             extra_ahead = 2'd0;
             spare_ahead = 2'd0;
           end
-          extra_node[NUM_BANKS-1+a] = therm_of(extra_ahead);
-          spare_node[NUM_BANKS-1+a] = therm_of(spare_ahead);
+          extra_leaves[(t*NUM_BANKS+b)*LEAVES_W+a*RN_WIDTH+:RN_WIDTH] = therm_of(extra_ahead);
+          spare_leaves[(t*NUM_BANKS+b)*LEAVES_W+a*RN_WIDTH+:RN_WIDTH] = therm_of(spare_ahead);
         end
-        for (n = NUM_BANKS - 2; n >= 0; n = n - 1) begin
-          extra_node[n] = therm_add(extra_node[2*n+1], extra_node[2*n+2]);
-          spare_node[n] = therm_add(spare_node[2*n+1], spare_node[2*n+2]);
-        end
-        thread_extra_start[t*NUM_BANKS+b] = extra_node[0];
-        thread_spare_start[t*NUM_BANKS+b] = spare_node[0];
       end
     end
   end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_THREADS * NUM_BANKS; g = g + 1) begin : g_start
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(NUM_BANKS)
+      ) u_extra (
+          .al_terms(extra_leaves[g*LEAVES_W+:LEAVES_W]),
+          .al_sum  (thread_extra_start[g*RN_WIDTH+:RN_WIDTH])
+      );
+
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(NUM_BANKS)
+      ) u_spare (
+          .al_terms(spare_leaves[g*LEAVES_W+:LEAVES_W]),
+          .al_sum  (thread_spare_start[g*RN_WIDTH+:RN_WIDTH])
+      );
+    end
+  endgenerate
 
   // Thread select
   reg [RN_WIDTH-1:0] extra_start[0:NUM_BANKS-1];
@@ -330,12 +338,12 @@ module alp_alloc_pick (
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      extra_start[b] = thread_extra_start[b];
-      spare_start[b] = thread_spare_start[b];
+      extra_start[b] = thread_extra_start[b*RN_WIDTH+:RN_WIDTH];
+      spare_start[b] = thread_spare_start[b*RN_WIDTH+:RN_WIDTH];
       for (t = 1; t < NUM_THREADS; t = t + 1) begin
         if (rn_pick_tid == t[THREAD_W-1:0]) begin
-          extra_start[b] = thread_extra_start[t*NUM_BANKS+b];
-          spare_start[b] = thread_spare_start[t*NUM_BANKS+b];
+          extra_start[b] = thread_extra_start[(t*NUM_BANKS+b)*RN_WIDTH+:RN_WIDTH];
+          spare_start[b] = thread_spare_start[(t*NUM_BANKS+b)*RN_WIDTH+:RN_WIDTH];
         end
       end
     end
@@ -350,9 +358,12 @@ module alp_alloc_pick (
   localparam HALF_BANKS = NUM_BANKS / 2;
   localparam PATTERNS = 1 << HALF_BANKS;
 
-  reg [RN_WIDTH-1:0] half_sum[0:2*PATTERNS-1];
-  reg [RN_WIDTH-1:0] half_total[0:1];
-  reg [RN_WIDTH-1:0] offer_num;
+  localparam HALF_W = HALF_BANKS * RN_WIDTH;
+
+  reg [2*PATTERNS*HALF_W-1:0] half_leaves;
+  wire [2*PATTERNS*RN_WIDTH-1:0] half_sum;
+  reg [2*RN_WIDTH-1:0] half_total;
+  wire [RN_WIDTH-1:0] offer_num;
   reg [START_W-1:0] pick_total;
   integer half;
   integer pattern;
@@ -361,23 +372,44 @@ module alp_alloc_pick (
   always @* begin
     for (half = 0; half < 2; half = half + 1) begin
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-        half_sum[half*PATTERNS+pattern] = {RN_WIDTH{1'b0}};
         for (member = 0; member < HALF_BANKS; member = member + 1) begin
-          if (pattern[member]) begin
-            half_sum[half*PATTERNS+pattern] = therm_add(half_sum[half*PATTERNS+pattern],
-                                                        therm_of(bank_num[half*HALF_BANKS+member]));
-          end
-        end
-      end
-      half_total[half] = {RN_WIDTH{1'b0}};
-      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
-          half_total[half] = half_sum[half*PATTERNS+pattern];
+          half_leaves[(half*PATTERNS+pattern)*HALF_W+member*RN_WIDTH+:RN_WIDTH] =
+              pattern[member] ? therm_of(bank_num[half*HALF_BANKS+member]) : {RN_WIDTH{1'b0}};
         end
       end
     end
-    offer_num = therm_add(half_total[0], half_total[1]);
   end
+
+  generate
+    for (g = 0; g < 2 * PATTERNS; g = g + 1) begin : g_half
+      alp_alloc_therm #(
+          .WIDTH(RN_WIDTH),
+          .TERMS(HALF_BANKS)
+      ) u_half (
+          .al_terms(half_leaves[g*HALF_W+:HALF_W]),
+          .al_sum  (half_sum[g*RN_WIDTH+:RN_WIDTH])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    for (half = 0; half < 2; half = half + 1) begin
+      half_total[half*RN_WIDTH+:RN_WIDTH] = {RN_WIDTH{1'b0}};
+      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
+          half_total[half*RN_WIDTH+:RN_WIDTH] = half_sum[(half*PATTERNS+pattern)*RN_WIDTH+:RN_WIDTH];
+        end
+      end
+    end
+  end
+
+  alp_alloc_therm #(
+      .WIDTH(RN_WIDTH),
+      .TERMS(2)
+  ) u_offer (
+      .al_terms(half_total),
+      .al_sum  (offer_num)
+  );
 
   always @* begin
     pick_total = {START_W{1'b0}};
@@ -390,27 +422,6 @@ module alp_alloc_pick (
 
   assign al_pick_total = pick_total;
 
-  // GROUP CAPACITY
-  // As the offer size, except that a killed group holds nothing. The offer
-  // itself still leaves the killed group's candidates out, which keeps the
-  // redirect off the slot select.
-  reg [NUM_W-1:0] cap_kept;  // thermometer, first two levels
-  reg [NUM_W-1:0] cap_num;
-  reg [CAP_W-1:0] cap_total;
-
-  always @* begin
-    cap_total = {CAP_W{1'b0}};
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      cap_kept = al_keep_num_q[b][NUM_W-1:0];
-      cap_num  = al_held_kill ? {cap_kept[1], cap_kept[0] & ~cap_kept[1]} : bank_num[b];
-      if (bank_ok[b]) begin
-        cap_total = cap_total + {{(CAP_W - NUM_W) {1'b0}}, cap_num};
-      end
-    end
-  end
-
-  assign al_cap_total = cap_total;
-
   // SLOT SELECT
   // Banks fill the slots from 0 with no gap, so the valid bits follow from
   // the offer size alone and rename's count check skips the slot select.
@@ -420,10 +431,19 @@ module alp_alloc_pick (
   reg [RN_WIDTH:0] extra_at;  // bit j set for a start at or past slot j
   reg [RN_WIDTH:0] spare_at;
   reg [RN_WIDTH:0] first_at;
+  reg [NUM_BANKS-1:0] take_one;
+  reg [NUM_BANKS-1:0] take_two;
+  reg [RN_WIDTH-1:0] need_mask;
   reg take_first;
   reg take_second;
   reg bank_live;
   integer k;
+
+  always @* begin
+    for (k = 0; k < RN_WIDTH; k = k + 1) begin
+      need_mask[k] = (rn_pick_need > k[RN_CNT_W-1:0]);
+    end
+  end
 
   always @* begin
     cand_valid = {RN_WIDTH{rn_pick_valid}} & offer_num;
@@ -432,6 +452,8 @@ module alp_alloc_pick (
   always @* begin
     cand_tag  = {(RN_WIDTH * TAG_W) {1'b0}};
     pick_bank = {NUM_BANKS{1'b0}};
+    take_one  = {NUM_BANKS{1'b0}};
+    take_two  = {NUM_BANKS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       extra_at = {extra_start[b], 1'b1};
       spare_at = {spare_start[b], 1'b1};
@@ -448,6 +470,8 @@ module alp_alloc_pick (
         end
         take_first = bank_live && (bank_num[b] != 2'd0) && take_first;
         take_second = bank_live && take_second;
+        take_one[b] = take_one[b] | (take_first & need_mask[k]);
+        take_two[b] = take_two[b] | (take_second & need_mask[k]);
         cand_tag[k*TAG_W+:TAG_W] = cand_tag[k*TAG_W+:TAG_W] |
                                    ({TAG_W{take_first}} & {b[BANK_W-1:0], bank_first[b]}) |
                                    ({TAG_W{take_second}} & {b[BANK_W-1:0], bank_second[b]});
@@ -458,5 +482,39 @@ module alp_alloc_pick (
   assign al_cand_valid = cand_valid;
   assign al_cand_tag   = cand_tag;
   assign al_pick_bank  = pick_bank;
+  assign al_take_one   = take_one;
+  assign al_take_two   = take_two;
+
+  // GROUP CAPACITY
+  // Each bank gives its free registers less the held ones and less what the
+  // group in RN1 takes of this offer, capped at two. A killed RN2 group
+  // holds nothing. The capped sum before the take is ready early, and the
+  // late take only marks each reserve register it takes, because a register
+  // taken from beyond the reserve leaves the capped figure as it was. The
+  // gating figure assumes one more full offer instead, two from every bank.
+  reg [KEEP-1:0] cap_free;  // thermometer
+  reg [NUM_W-1:0] gate_left;  // thermometer
+  reg [2*NUM_BANKS-1:0] reserve_taken;  // first and second register of a bank
+  reg [CAP_W-1:0] cap_base;
+  reg [CAP_W-1:0] gate_total;
+
+  always @* begin
+    cap_base   = {CAP_W{1'b0}};
+    gate_total = {CAP_W{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      cap_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
+      gate_left = cap_free[3:2];
+      reserve_taken[2*b] = bank_ok[b] & take_one[b] & ~cap_free[2];
+      reserve_taken[2*b+1] = bank_ok[b] & take_two[b] & ~cap_free[3];
+      if (bank_ok[b]) begin
+        cap_base   = cap_base + {{(CAP_W - NUM_W) {1'b0}}, cap_free[1], cap_free[0] & ~cap_free[1]};
+        gate_total = gate_total + {{(CAP_W - NUM_W) {1'b0}}, gate_left[1], gate_left[0] & ~gate_left[1]};
+      end
+    end
+  end
+
+  assign al_cap_base = cap_base;
+  assign al_cap_reserve = reserve_taken;
+  assign al_gate_total = gate_total;
 
 endmodule
