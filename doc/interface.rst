@@ -242,11 +242,11 @@ The rules for a group are:
   source 0. It is eliminated when move elimination is enabled, the
   destination and source 0 have the same class, and the reference count of
   source 0's tag stays at or below 7 after the elimination. The count checked
-  is the count after every update of the cycles before the group's second
-  rename stage (the eliminations of every earlier group and the releases
-  presented up to two cycles before the group appears on the output), plus the
+  is the count after the eliminations of every earlier group and the releases
+  presented up to four cycles before the group appears on the output, plus the
   earlier eliminations onto the same tag in the same group. Releases presented
-  in the cycle before the output are not credited. A move whose source 0 maps
+  in the three cycles before the output are not credited, so such a move can be
+  renamed as a copy although its count would allow the elimination. A move whose source 0 maps
   to ``ZERO_TAG`` (``x0``, or a register last written by an eliminated zero
   idiom) is eliminated onto ``ZERO_TAG`` and takes no reference. Otherwise the
   move is renamed as an ordinary micro-op.

@@ -532,11 +532,11 @@ it names is missed.
 
 The model eliminates a move exactly when the interface specification's count
 allows it, and a move left as a real copy is an error while that count fits.
-The count leaves out the releases of the cycle before the output. A design
-whose count check also leaves out earlier releases may turn more moves into
-real copies, never fewer, and ``--count-lag N`` accepts a real copy when the
-releases of the N cycles before the output would have been needed (1 by
-default).
+The count leaves out the releases of the three cycles before the output, and
+``--count-lag N`` sets that window (3 by default, from the interface
+specification). An elimination that takes the count past seven by the model's
+count with only the releases of the cycle before the output left out is an
+error whatever the window.
 
 Broken FP slot rule
 ~~~~~~~~~~~~~~~~~~~

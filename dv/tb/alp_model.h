@@ -37,7 +37,7 @@ class AlpModel {
   bool move_en = true;
   bool zero_en = true;
   // Cycles before the output whose releases the count check may leave out, so a move may stay a real copy
-  int count_lag = 1;
+  int count_lag = 3;
 
   // Checks a renamed group and applies it. Returns the number of errors found.
   int rename_group(long cycle, int tid, std::vector<UopP>& slots);

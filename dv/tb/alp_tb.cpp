@@ -214,7 +214,7 @@ int main(int argc, char** argv) {
   AlpEnv env(ctx.get(), top.get(), &cfg, knobs, seed);
   env.model().move_en = o.num("move-en", 1) != 0;
   env.model().zero_en = o.num("zero-en", 1) != 0;
-  env.model().count_lag = std::max(1, std::min(4, static_cast<int>(o.num("count-lag", 1))));
+  env.model().count_lag = std::max(1, std::min(4, static_cast<int>(o.num("count-lag", 3))));
 
   // STREAMS
   UopStream streams[2];
