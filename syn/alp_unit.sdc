@@ -19,156 +19,72 @@ set_clock_latency 0 [get_clocks clk]
 # one period. Each net between two units has a split time t. The driving
 # unit has an output delay of the period less t and the receiving unit an
 # input delay of t, so the two sides add up to the period on every border.
-# The default split is half the period. A net driven straight from a flop
-# gets a small t (clock tree, clock to output and the wire), a net that ends
-# in a flop or an array write of its receiver gets a large t, and a net on
-# a path that runs through a unit gets the t that the chain needs. Both
-# sides of a net must use the same t, which syn/pnr_borders.py checks
-# against the top level's connections (make pnr-borders).
+# Every net between units leaves a flop of its driver or ends in flops of
+# its receivers, so the split is set by rule: a net that leaves a flop gets
+# t = 700 ps (clock tree, clock to output, the wire and port buffers) and a
+# net that ends in flops gets t = 2150 ps (port buffers, an enable or reset
+# select and the setup time). A net that does both keeps the default of
+# half the period. syn/pnr_borders.py reads the design, checks each port
+# below against what drives and loads its net, and checks that both sides
+# of every net take the same t (make pnr-borders).
 set period 2500
 set default_split 1250
+set from_flop_split 700
+set to_flop_split 2150
+
+# Ports of nets that leave a flop of the driving unit, per unit
+set from_flop {
+    alp_alloc {rn_pick_valid rn_pick_tid al_count al_free_valid al_free_tag al_group_cap al_gate_cap al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_share_valid rn_share_tag pm_bank_on pm_bank_waking}
+    alp_rename {rn_pick_valid rn_pick_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_walk_step cs_move_en cs_zero_en}
+    alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_walk_step ck_free_count rn_ck_write_id rn_ck_write_tid}
+    alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle cs_err_set ck_free_count pm_int_bank_state pm_fp_bank_state}
+    alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_group_cap al_fp_group_cap al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle}
+    alp_regfile {ra_rd_en ra_rd_entry pm_bank_on}
+    alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing}
+    alp_rcache {cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
+    alp_rdarb {ra_rd_en ra_rd_entry ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
+}
+
+# Ports of nets that end in flops of every receiving unit, per unit. The
+# register file's write ports end in its write register, and its bank clock
+# enables in the latch of the bank clock gate.
+set to_flop {
+    alp_alloc {al_cand_tag al_wake_req}
+    alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
+    alp_ckpt {rn_ck_write_map}
+    alp_csr {cs_ev_count}
+    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req wb_int_wr_en wb_fp_wr_en}
+    alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en}
+    alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data}
+    alp_rcache {ra_fill_data}
+    alp_rdarb {ra_fill_data ra_ev_req ra_ev_array ra_ev_bypass ra_ev_cache ra_ev_queue ra_ev_replay}
+}
+
+# The R0 operand chain runs through the read arbiter, the register cache and
+# the write queue in one cycle by design: the operand tag from the issue side
+# is looked up in the cache and the queue, and their hits steer the grant.
+# It is the one chain that may break the border rule, and its ports take the
+# split rows below.
+set operand_chain {
+    alp_rdarb {ra_rc_tag ra_wq_tag rc_hit rc_data wb_wq_hit wb_wq_data}
+    alp_rcache {ra_rc_tag rc_hit rc_data}
+    alp_wbuf {ra_wq_tag wb_wq_hit wb_wq_data}
+}
 
 # unit, port, t in ps, reason
 set border_split {
-    alp_alloc al_free_tag 700 {allocator release tag flops, straight to the port}
-    alp_wbuf al_free_tag 700 {allocator release tag flops, straight to the port}
-    alp_rcache al_free_tag 700 {allocator release tag flops, straight to the port}
-    alp_rdarb al_free_tag 700 {allocator release tag flops, straight to the port}
-    alp_alloc al_free_valid 1000 {release count compare after the allocator flops}
-    alp_wbuf al_free_valid 1000 {release count compare after the allocator flops}
-    alp_rcache al_free_valid 1000 {release count compare after the allocator flops}
-    alp_rdarb al_free_valid 1000 {release count compare after the allocator flops}
-    alp_pwrmgr pm_int_bank_wr_ok 900 {bank state flops}
-    alp_pwrmgr pm_fp_bank_wr_ok 900 {bank state flops}
-    alp_pwrmgr pm_int_bank_closing 900 {bank state flops}
-    alp_pwrmgr pm_fp_bank_closing 900 {bank state flops}
-    alp_pwrmgr pm_int_bank_rd_ok 900 {bank state flops}
-    alp_pwrmgr pm_fp_bank_rd_ok 900 {bank state flops}
-    alp_pwrmgr pm_int_bank_clk_en 900 {bank state and write flops through one gate}
-    alp_pwrmgr pm_fp_bank_clk_en 900 {bank state and write flops through one gate}
-    alp_regfile pm_bank_clk_en 900 {bank state and write flops of the power manager through one gate}
-    alp_wbuf pm_bank_wr_ok 900 {bank state flops of the power manager}
-    alp_wbuf pm_bank_closing 900 {bank state flops of the power manager}
-    alp_rdarb pm_bank_rd_ok 900 {bank state flops of the power manager}
-    alp_ckpt ck_avail_valid 900 {checkpoint offer flops}
-    alp_ckpt ck_avail_id 900 {checkpoint offer flops}
-    alp_rename ck_avail_valid 900 {checkpoint offer flops}
-    alp_rename ck_avail_id 900 {checkpoint offer flops}
-    alp_ckpt ck_restore_map 1600 {ends in the rename map flops}
-    alp_rename ck_restore_map 1600 {ends in the rename map flops, through the checkpoint restore mux}
-    alp_wbuf wb_wb1_valid 700 {WB1 flops, straight to the port}
-    alp_wbuf wb_wb1_tag 700 {WB1 flops, straight to the port}
-    alp_wbuf wb_wb1_data 700 {WB1 flops, straight to the port}
-    alp_rcache wb_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_rcache wb_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_rcache wb_wb1_data 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_rdarb wb_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_rdarb wb_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_rdarb wb_wb1_data 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_pwrmgr wb_int_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_pwrmgr wb_int_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_pwrmgr wb_fp_wb1_valid 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_pwrmgr wb_fp_wb1_tag 700 {WB1 flops of the writeback buffer, straight to the port}
-    alp_wbuf wb_wr_en 2150 {ends in the array write decode and the bank clock enable flops}
-    alp_wbuf wb_wr_entry 2150 {ends in the array write decode}
-    alp_wbuf wb_wr_data 2150 {ends in the array write data mux}
-    alp_regfile wb_wr_en 2150 {through the writeback buffer from the release bus}
-    alp_regfile wb_wr_entry 2150 {through the writeback buffer from the release bus}
-    alp_regfile wb_wr_data 2150 {through the writeback buffer from the release bus}
-    alp_pwrmgr wb_int_wr_en 2150 {through the writeback buffer from the release bus}
-    alp_pwrmgr wb_fp_wr_en 2150 {through the writeback buffer from the release bus}
-    alp_rdarb ra_rd_en 700 {R1 port flops, straight to the port}
-    alp_rdarb ra_rd_entry 700 {R1 port flops, straight to the port}
-    alp_regfile ra_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
-    alp_regfile ra_rd_entry 700 {R1 port flops of the read arbiter, straight to the port}
-    alp_pwrmgr ra_int_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
-    alp_pwrmgr ra_fp_rd_en 700 {R1 port flops of the read arbiter, straight to the port}
-    alp_regfile rf_rd_data 1400 {bank read mux after the R1 port flops}
-    alp_rdarb rf_rd_data 1400 {bank read mux after the R1 port flops of the read arbiter}
-    alp_rdarb ra_bank_req 900 {R1 flops}
-    alp_pwrmgr ra_int_bank_req 900 {R1 flops of the read arbiter}
-    alp_pwrmgr ra_fp_bank_req 900 {R1 flops of the read arbiter}
-    alp_rdarb ra_served_valid 900 {R1 flops}
-    alp_rdarb ra_served_tag 900 {R1 flops}
-    alp_rdarb ra_served_cache 900 {R1 flops}
-    alp_rcache ra_served_valid 900 {R1 flops of the read arbiter}
-    alp_rcache ra_served_tag 900 {R1 flops of the read arbiter}
-    alp_rcache ra_served_cache 900 {R1 flops of the read arbiter}
-    alp_rdarb ra_fill_valid 900 {R1 flops}
-    alp_rdarb ra_fill_tag 900 {R1 flops}
-    alp_rdarb ra_fill_tid 900 {R1 flops}
-    alp_rcache ra_fill_valid 900 {R1 flops of the read arbiter}
-    alp_rcache ra_fill_tag 900 {R1 flops of the read arbiter}
-    alp_rcache ra_fill_tid 900 {R1 flops of the read arbiter}
-    alp_rdarb ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
-    alp_rcache ra_fill_data 1900 {through the read arbiter from the bank read, ends in the cache fill}
-    alp_rdarb ra_rc_tag 800 {operand tag input wired straight through, early for the cache lookup behind it}
-    alp_rdarb ra_wq_tag 850 {operand tag input wired straight through}
-    alp_rcache ra_rc_tag 800 {operand tag of the read arbiter, wired straight through}
-    alp_wbuf ra_wq_tag 850 {operand tag of the read arbiter, wired straight through}
-    alp_rcache rc_hit 1450 {through the cache lookup from the operand tag, the longest step of the operand tag chain}
-    alp_rcache rc_data 2000 {through the cache lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
-    alp_rdarb rc_hit 1450 {through the cache lookup from the operand tag, then the grant}
+    alp_rdarb ra_rc_tag 800 {operand tag from the top-level port, wired straight through to the cache lookup}
+    alp_rcache ra_rc_tag 800 {operand tag of the read arbiter, wired straight through from the top-level port}
+    alp_rdarb ra_wq_tag 850 {operand tag from the top-level port, wired straight through to the queue lookup}
+    alp_wbuf ra_wq_tag 850 {operand tag of the read arbiter, wired straight through from the top-level port}
+    alp_rcache rc_hit 1450 {cache lookup from the operand tag, the longest step of the chain, then the grant}
+    alp_rdarb rc_hit 1450 {cache lookup from the operand tag, then the grant}
+    alp_rcache rc_data 2000 {cache lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
     alp_rdarb rc_data 2000 {ends in the R1 data flops after a four-way select}
-    alp_wbuf wb_wq_hit 1400 {through the queue lookup from the operand tag}
-    alp_wbuf wb_wq_data 2000 {through the queue lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
-    alp_rdarb wb_wq_hit 1400 {through the queue lookup from the operand tag}
+    alp_wbuf wb_wq_hit 1400 {queue lookup from the operand tag, then the grant}
+    alp_rdarb wb_wq_hit 1400 {queue lookup from the operand tag, then the grant}
+    alp_wbuf wb_wq_data 2000 {queue lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
     alp_rdarb wb_wq_data 2000 {ends in the R1 data flops after a four-way select}
-    alp_csr cs_rc_int_en 700 {control register flop, straight to the port}
-    alp_csr cs_rc_fp_en 700 {control register flop, straight to the port}
-    alp_rcache cs_rc_en 700 {control register flop of the control block}
-    alp_rename rn_pick_tid 800 {thread choice from registered state through a few gates}
-    alp_alloc rn_pick_tid 800 {rename thread choice from registered state through a few gates}
-    alp_ckpt rn_ck_tid 800 {rename thread choice from registered state through a few gates}
-    alp_alloc al_cand_tag 2150 {ends in the rename RN2 candidate flops}
-    alp_rename al_int_cand_tag 2150 {ends in the RN2 candidate flops}
-    alp_rename al_fp_cand_tag 2150 {ends in the RN2 candidate flops}
-    alp_rename rn_int_cnt_tag 700 {RN2 root tag flops, straight to the port}
-    alp_rename rn_fp_cnt_tag 700 {RN2 root tag flops, straight to the port}
-    alp_alloc rn_cnt_tag 700 {RN2 root tag flops of rename}
-    alp_alloc al_cnt 1650 {count read from the RN2 root tag, then the sharing check in rename}
-    alp_rename al_int_cnt 1650 {count read of the allocator from the RN2 root tag}
-    alp_rename al_fp_cnt 1650 {count read of the allocator from the RN2 root tag}
-    alp_pwrmgr pm_int_bank_offer 700 {bank state flops, straight to the port}
-    alp_pwrmgr pm_fp_bank_offer 700 {bank state flops, straight to the port}
-    alp_pwrmgr pm_int_bank_waking 700 {bank state flops, straight to the port}
-    alp_pwrmgr pm_fp_bank_waking 700 {bank state flops, straight to the port}
-    alp_alloc pm_bank_on 700 {bank state flops of the power manager}
-    alp_alloc pm_bank_waking 700 {bank state flops of the power manager}
-    alp_alloc al_offer_bank 1700 {bank pick from the bank states, then the gating choice of the power manager}
-    alp_rename rn_pick_valid 800 {RN1 valid flops through one gate}
-    alp_alloc rn_pick_valid 800 {rename RN1 valid flops through one gate}
-    alp_alloc al_wake_req 2150 {ends in the wake request flop of the power manager}
-    alp_pwrmgr al_int_wake_req 2150 {ends in the wake request flop}
-    alp_pwrmgr al_fp_wake_req 2150 {ends in the wake request flop}
-    alp_pwrmgr al_int_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
-    alp_pwrmgr al_fp_offer_bank 1700 {bank pick of the allocator, ends in the gating choice}
-    alp_rename rn_ck_write_map 2150 {ends in the checkpoint write map flops}
-    alp_ckpt rn_ck_write_map 2150 {ends in the write map flops}
-    alp_ckpt ck_walk_busy 900 {walk flop, or the redirect port through a few gates}
-    alp_rename ck_walk_busy 900 {walk flop of the checkpoint unit, or the redirect port through a few gates}
-    alp_rename rn_ck_reserve 1800 {ends in the checkpoint live and age flops after the reservation decode}
-    alp_ckpt rn_ck_reserve 1800 {ends in the live and age flops after the reservation decode}
-    alp_rename rn_ck_write 2000 {ends in the checkpoint write valid flops after one gate}
-    alp_ckpt rn_ck_write 2000 {ends in the write valid flops after one gate}
-    alp_csr cs_ev_count 2150 {ends in the event flops ahead of the counter add}
-    alp_pwrmgr pm_ev_gated_int 2150 {ends in the event flops of the control block}
-    alp_pwrmgr pm_ev_gated_fp 2150 {ends in the event flops of the control block}
-    alp_pwrmgr pm_ev_ret_int 2150 {ends in the event flops of the control block}
-    alp_pwrmgr pm_ev_ret_fp 2150 {ends in the event flops of the control block}
-    alp_pwrmgr pm_ev_wake 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_req 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_array 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_bypass 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_cache 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_queue 2150 {ends in the event flops of the control block}
-    alp_rdarb ra_ev_replay 2150 {ends in the event flops of the control block}
-    alp_rename rn_ev_uops 2150 {ends in the event flops of the control block}
-    alp_rename rn_ev_stall 2150 {ends in the event flops of the control block}
-    alp_csr cs_move_en 700 {control register flop, straight to the port}
-    alp_csr cs_zero_en 700 {control register flop, straight to the port}
-    alp_rename cs_move_en 700 {control register flop of the control block}
-    alp_rename cs_zero_en 700 {control register flop of the control block}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic
@@ -229,13 +145,30 @@ set_output_delay -max [expr {$period - $default_split}] -clock clk $inner_output
 set_input_delay -max 500 -clock clk $outer_inputs
 set_output_delay -max 500 -clock clk $outer_outputs
 
-# Split times of this unit replace the default on their ports
+# Split times of this unit replace the default on their ports. A listed
+# port that this unit does not have is passed over here, and the border
+# check reports it.
+set unit_split [dict create]
+foreach {table_name split_time} [list from_flop $from_flop_split to_flop $to_flop_split] {
+    foreach {list_unit list_ports} [set $table_name] {
+        if {$list_unit eq $unit} {
+            foreach port_name $list_ports {
+                dict set unit_split $port_name $split_time
+            }
+        }
+    }
+}
 foreach line [split [string trim $border_split] "\n"] {
     lassign $line split_unit split_port split_time
-    if {$split_unit ne $unit} {
+    if {$split_unit eq $unit} {
+        dict set unit_split $split_port $split_time
+    }
+}
+dict for {port_name split_time} $unit_split {
+    set port [get_ports -quiet $port_name]
+    if {[llength $port] == 0} {
         continue
     }
-    set port [get_ports $split_port]
     if {[get_property [lindex $port 0] direction] eq "input"} {
         set_input_delay -max $split_time -clock clk $port
     } else {
@@ -246,29 +179,16 @@ foreach line [split [string trim $border_split] "\n"] {
 # The minimum delays meet at the border too. Each net has a hold time m: the
 # driving unit holds its output until m after the edge (an output minimum
 # delay of the hold uncertainty less m) and the receiving unit counts on no
-# change before m (an input minimum delay of m). The default is 50 ps. The
-# write ports of the register arrays get a later m, because the array flops
-# are clocked behind the bank clock gate and the bank's own tree, up to about
-# 300 ps after the edge at the slow corner and 180 ps at the fast one. One m
-# serves both corners, and the writeback buffer's write outputs pass a wide
-# mux whose every leg would need its own delay, so m is set to 170 ps, near
-# what the array needs at the fast corner. The register file delays its write
-# data for the rest at the slow corner, where hold repair shares the delay
-# among the flops of a port. Top-level ports keep 50 ps. syn/pnr_borders.py
-# checks that both sides of a net take one m.
+# change before m (an input minimum delay of m). Every border takes the
+# default of 50 ps. The register file writes its banks from its own write
+# register on the ungated clock, so the late clock of the bank-gated array
+# flops is met inside the unit and needs no border hold time. A row of the
+# table below sets another m for one port, with its reason.
 set hold_uncertainty 20
 set default_hold_time 50
 
 # unit, port, m in ps, reason
 set border_hold {
-    alp_wbuf wb_wr_en 170 {array write enable, ends at bank-gated array flops}
-    alp_wbuf wb_wr_entry 170 {array write entry, ends at bank-gated array flops}
-    alp_wbuf wb_wr_data 170 {array write data, ends at bank-gated array flops}
-    alp_regfile wb_wr_en 170 {ends at the bank-gated array flops}
-    alp_regfile wb_wr_entry 170 {ends at the bank-gated array flops}
-    alp_regfile wb_wr_data 170 {ends at the bank-gated array flops}
-    alp_pwrmgr wb_int_wr_en 170 {array write enable, held for the register file}
-    alp_pwrmgr wb_fp_wr_en 170 {array write enable, held for the register file}
 }
 
 set_input_delay -min $default_hold_time -clock clk $unit_inputs
@@ -278,7 +198,10 @@ foreach line [split [string trim $border_hold] "\n"] {
     if {$hold_unit ne $unit} {
         continue
     }
-    set port [get_ports $hold_port]
+    set port [get_ports -quiet $hold_port]
+    if {[llength $port] == 0} {
+        continue
+    }
     if {[get_property [lindex $port 0] direction] eq "input"} {
         set_input_delay -min $hold_time -clock clk $port
     } else {

@@ -87,13 +87,43 @@ def read_run(run_dir):
     return row
 
 
+def read_borders(path, builds):
+    """Result of the border check per build, from its report."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    results = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"(PASS|FAIL) borders (\w+)", line)
+        if match:
+            results[match[2]] = match[1]
+    missing = [build for build in builds if build not in results]
+    if missing:
+        raise ReportError(f"{path}: no result for {', '.join(missing)}")
+    return results
+
+
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_table.py TABLE RUN_DIR... (each with flow/ and eq/ below it)")
-    widths = [20] + [10] * (len(COLUMNS) - 1)
-    lines = [" ".join(f"{column:>{width}}" for column, width in zip(COLUMNS, widths))]
+    if len(sys.argv) < 6 or "--" not in sys.argv:
+        sys.exit("usage: pnr_table.py TABLE COMMIT BORDERS BUILD... -- RUN_DIR... (each with flow/ and eq/ below it)")
+    split = sys.argv.index("--")
+    table_path, commit, borders = sys.argv[1], sys.argv[2], pathlib.Path(sys.argv[3])
+    builds, runs = sys.argv[4:split], sys.argv[split + 1:]
+    if not builds or not runs:
+        sys.exit("usage: pnr_table.py TABLE COMMIT BORDERS BUILD... -- RUN_DIR...")
     status = 0
-    for run in sys.argv[2:]:
+    lines = [f"commit {commit}"]
+    try:
+        for build, result in sorted(read_borders(borders, builds).items()):
+            lines.append(f"borders {build} {result}")
+            if result != "PASS":
+                status = 1
+    except ReportError as error:
+        print(f"ERROR {error}", file=sys.stderr)
+        lines.append("borders NOREPORT")
+        status = 1
+    widths = [20] + [10] * (len(COLUMNS) - 1)
+    lines.append(" ".join(f"{column:>{width}}" for column, width in zip(COLUMNS, widths)))
+    for run in runs:
         run_dir = pathlib.Path(run)
         try:
             row = read_run(run_dir)
@@ -109,7 +139,7 @@ def main():
             cells.append(f"{value:>{width}.1f}" if isinstance(value, float) else f"{value:>{width}}")
         lines.append(" ".join(cells))
     table = "\n".join(lines) + "\n"
-    pathlib.Path(sys.argv[1]).write_text(table)
+    pathlib.Path(table_path).write_text(table)
     print(table, end="")
     sys.exit(status)
 
