@@ -97,16 +97,14 @@ pnr_dir = $(abspath $(OUT))/pnr/$(1)
 
 .PHONY: pnr $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_RUNS)))
 
-# Unit border split times, checked against the top level before any layout
-.PHONY: pnr-borders
-pnr-borders:
-	@mkdir -p $(OUT)/pnr
-	@syn/pnr_borders.py > $(OUT)/pnr/borders.txt; status=$$?; grep -E '^(ERROR|PASS|FAIL)' $(OUT)/pnr/borders.txt; exit $$status
-
-# Runs go one after the other to keep memory in bounds; the table fails when a run fails
-pnr: pnr-borders
+# Runs go one after the other to keep memory in bounds. A failing border
+# check or run does not stop the others, and the table fails on any of them.
+pnr:
+	@rm -f $(OUT)/borders/borders.txt
+	@$(MAKE) --no-print-directory pnr-borders || echo "FAIL pnr-borders"
 	@for run in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$run || echo "FAIL pnr-$$run"; done
-	@syn/pnr_table.py $(OUT)/pnr/table.txt $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
+	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
+	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@$(MAKE) --no-print-directory pnr-synth-$*
