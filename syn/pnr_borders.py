@@ -437,6 +437,7 @@ def check_build(build, path, constraints):
             errors.append(f"{name}.{port} is wired to a top-level port but has a border hold time")
 
     rows = []
+    row_use = {}
     for (driver_name, driver_port), net in sorted(nets.items()):
         driver_unit = units[driver_name]
         driver_module = instances[driver_name][0]
@@ -480,8 +481,8 @@ def check_build(build, path, constraints):
                 errors.append(f"{label}: {name}.{port} is in from_flop but the net does not leave a flop")
             if key in constraints["to_flop"] and not to_flop:
                 errors.append(f"{label}: {name}.{port} is in to_flop but the net does not end in flops")
-            if key in constraints["split"] and key not in chain and verdict != "BREAK":
-                errors.append(f"{label}: {name}.{port} has a split row but the net keeps the rule")
+            if key in constraints["split"] and key not in chain:
+                row_use.setdefault(key, set()).add(verdict == "BREAK")
             if key in chain and verdict != "operand chain":
                 errors.append(f"{label}: {name}.{port} is in operand_chain but the net is {verdict}")
         if not listed and verdict in ("from flop", "to flop"):
@@ -517,7 +518,7 @@ def check_build(build, path, constraints):
                      " ".join(f"{n}.{p}" for n, p in receivers), details))
     if not rows:
         errors.append("no nets between units found")
-    return rows, errors
+    return rows, errors, row_use
 
 
 def main():
@@ -525,6 +526,7 @@ def main():
         print("FAIL borders: usage: pnr_borders.py UNIT_SDC BUILD=NETLIST.json ...")
         return 1
     status = 0
+    used_rows = {}
     try:
         constraints = read_constraints(pathlib.Path(sys.argv[1]))
     except (BorderError, OSError) as error:
@@ -536,11 +538,13 @@ def main():
             print(f"FAIL borders: '{argument}' is not BUILD=NETLIST")
             return 1
         try:
-            rows, errors = check_build(build, pathlib.Path(path), constraints)
+            rows, errors, row_use = check_build(build, pathlib.Path(path), constraints)
         except (BorderError, KeyError) as error:
             print(f"FAIL borders {build}: {error}")
             status = 1
             continue
+        for key, breaks in row_use.items():
+            used_rows.setdefault(key, set()).update(breaks)
         print(f"# {build}")
         print(f"{'net':34} {'rule':14} {'split':>6} {'hold':>5}  receivers")
         for label, verdict, split, hold, receivers, details in rows:
@@ -558,6 +562,13 @@ def main():
             status = 1
         else:
             print(f"PASS borders {build}: {len(rows)} nets ({tally}), split and hold times match on every border")
+
+    # A split row off the operand chain is kept only while its net breaks the rule in some build
+    for (module, port), breaks in sorted(used_rows.items()):
+        if True not in breaks:
+            print(f"ERROR: {module}.{port} has a split row, but its net keeps the rule in every build")
+            print("FAIL borders rows: a split row is left on a net that keeps the rule")
+            status = 1
     return status
 
 
