@@ -11,11 +11,12 @@ large top level is synthesized and timed by ``make synth``.
 Flow
 ----
 
-``make pnr`` runs every layout one after the other: the small top level
-first, then the large units from the smallest up. ``PNR_RUN`` selects runs,
-for example ``make pnr PNR_RUN=alp_csr-small`` or ``PNR_RUN=alp_top-small``.
-A run is named by its top module and build, with ``-int`` or ``-fp`` for the
-two instances of a class unit (``alp_alloc-int-large``). Each run has three
+``make pnr`` runs the border check and then every layout one after the
+other in one call: the small top level first, then the large units from the
+smallest up. ``PNR_RUN`` selects runs, for example
+``make pnr PNR_RUN=alp_csr-small`` or ``PNR_RUN=alp_top-small``. A run is
+named by its top module and build, with ``-int`` or ``-fp`` for the two
+instances of a class unit (``alp_alloc-int-large``). Each run has three
 steps, which can also be called alone as ``pnr-synth-<run>``,
 ``pnr-layout-<run>`` and ``pnr-eq-<run>``:
 
@@ -24,12 +25,16 @@ steps, which can also be called alone as ``pnr-synth-<run>``,
   flow scripts, timed at the slow (WC) and fast (BC) corners.
 - An equivalence proof of the routed netlist against the RTL.
 
-``syn/pnr_table.py`` reads each run's reports and prints one row per run.
-A run passes with no negative setup or hold slack at either corner, no
+A failing border check or run does not stop the call. ``syn/pnr_table.py``
+then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
+has local changes), the border check result of each build, and one row per
+run. A run passes with no negative setup or hold slack at either corner, no
 router DRC violation, no unrouted net and a passing equivalence proof. The
-script fails when a report, or a figure in it, is missing or cannot be read,
-and ``make pnr`` fails when any run fails. Which tool runs each step is
-listed in ``tools/README.rst``.
+script fails when the border report, a run's report, or a figure in one of
+them is missing or cannot be read, so a run that stopped early shows as
+``NOREPORT``, and ``make pnr`` fails when any row fails. Each run's folder
+is removed when its synthesis starts, so no row can come from an earlier
+call. Which tool runs each step is listed in ``tools/README.rst``.
 
 Configuration
 -------------
@@ -40,8 +45,9 @@ File                     Contents
 ``syn/pnr_top.mk``       Layout settings of a top level
 ``syn/pnr_unit.mk``      Layout settings of a unit
 ``syn/alp_top.sdc``      Top-level constraints
-``syn/alp_unit.sdc``     Unit constraints and the border split table
-``syn/pnr_borders.py``   Check that both sides of every unit border get one split time
+``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
+``syn/pnr_borders.ys``   Structural read of a build for the border check
+``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
 ``syn/pnr_corners.tcl``  Worst slack per corner and unrouted nets after the flow's last step
 =======================  ===================================================================
 
@@ -62,72 +68,107 @@ Top-level ports have a fifth of the period outside the subsystem (500 ps
 maximum input and output delay). The earliest input change is 50 ps after
 the edge, and outputs must hold for 30 ps after it.
 
+Unit borders
+~~~~~~~~~~~~
+
+Every net between two units leaves a flop of its driver or ends in flops of
+its receivers, so that no path runs logic in two units. The one exception is
+the R0 operand chain, in which the operand tag from the issue side passes
+straight through the read arbiter to the register cache and the write queue,
+and their hit bits and data come back into the arbiter's grant and R1 data
+flops in the same cycle.
+
 A net between two units shares one period between its driver and its
-receiver. Each such net has a split time t in ``syn/alp_unit.sdc``. The
-driving unit gets an output delay of 2,500 ps less t and the receiving unit
-an input delay of t, so the two sides add up to the period on every border
-by construction. The default split is 1,250 ps. The exceptions are listed
-in a table of the constraint file by unit and port, each with its reason,
-and follow three rules:
+receivers. It has a split time t: the driving unit gets an output delay of
+2,500 ps less t and each receiving unit an input delay of t, so the two
+sides add up to the period on every border by construction. The split is
+set by rule from what drives and loads the net:
 
-- A net driven straight from a flop gets a small t (700 to 900 ps), which
-  leaves the driver room for its clock tree, clock to output and fan-out.
-  Examples are the WB1 outputs of the writeback buffer, the read arbiter's
-  bank read entries, the bank states of the power manager, the control
-  block's enables and rename's thread choice and RN2 root tags.
-- A net that ends in a flop or an array write of the receiver gets a large
-  t. The array write ports, the allocator's candidate tags and wake
-  requests, rename's checkpoint write maps and the event nets of the
-  counters have 2,150 ps. The cache and queue lookup data have 2,000 ps,
-  because they pass a four-way select into the read arbiter's R1 data flops,
-  and the checkpoint restore maps 1,600 ps, because they end in the rename
-  map flops.
-- A net on a path that runs through a unit gets the t that the chain needs.
-  The operand tags pass straight through the read arbiter to the register
-  cache (t = 800 ps) and the write queue (850 ps), whose hit bits answer at
-  1,450 ps and 1,400 ps. The bank read data leave the register file at
-  1,400 ps and the FP fill data the read arbiter at 1,900 ps. The
-  allocator's counts answer rename's root tags at 1,650 ps, and its bank
-  pick reaches the power manager's gating choice at 1,700 ps.
+==================================  ======  ===========  =============
+Net                                 t (ps)  Driver (ps)  Receiver (ps)
+==================================  ======  ===========  =============
+Leaves a flop of the driver         700     600          1,700
+Ends in flops of every receiver     2,150   2,050        250
+Both                                1,250   1,150        1,150
+Operand chain                       by row
+==================================  ======  ===========  =============
 
-``make pnr-borders`` (run first by ``make pnr``) reads the top level's
-connections and fails when the two sides of a net get different split
-times, when a listed port is no port of an instance, or when a port wired
-to a top-level port keeps a border budget. It writes every net with its
-driver, receivers and split time to ``$(OUT)/pnr/borders.txt``.
+The driver and receiver columns give the time left on each side after the
+100 ps of setup uncertainty. A flop-driven net needs only the clock to
+output delay and port buffers in its driver, and a flop-ending net only port
+buffers, an enable or reset select and the setup time in its receiver. ``syn/alp_unit.sdc``
+lists the ports of each class by unit (``from_flop`` and ``to_flop``). Only
+the operand chain has rows of its own, each with its reason:
+
+==============================================  =======  =================================================
+Ports                                           t (ps)   Reason
+==============================================  =======  =================================================
+``ra_rc_tag`` (read arbiter to register cache)  800      operand tag wired through from the top-level port
+``ra_wq_tag`` (read arbiter to write queue)     850      operand tag wired through from the top-level port
+``wb_wq_hit``                                   1,400    queue lookup, then the grant
+``rc_hit``                                      1,450    cache lookup, the longest step, then the grant
+``rc_data``, ``wb_wq_data``                     2,000    lookup data into the R1 data flops after a
+                                                         four-way select
+==============================================  =======  =================================================
+
+A net that still breaks the rule keeps a split row too, whose reason names
+the logic on both sides, so that each unit is timed with the share that its
+logic takes (for most of them the split time from before the rule). The
+border check fails on each such net, so a row of this kind marks RTL work
+that is left and is not a waiver. A row on a net that keeps the rule in
+every build is an error of the check.
 
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
 name are found by name. Ports wired to a top-level port under another
 name, or to the top level's glue logic on such a port (the accepted
-writeback valid bits), are listed by unit in the constraint file, for
-example the read arbiter's ``op_tag`` (``op_int_tag``) and the writeback
-buffer's ``wb_tag`` (``wb_int_tag``).
+writeback valid bits), are listed by unit in the
+constraint file, for example the read arbiter's ``op_tag``
+(``op_int_tag``) and the writeback buffer's ``wb_tag`` (``wb_int_tag``).
 
 Minimum delays match across a border in the same way. Each net has a hold
 time m. The driving unit holds its output until m after the edge (an output
 minimum delay of the 20 ps hold uncertainty less m), and the receiving unit
-counts on no change before m (an input minimum delay of m). The default is
-50 ps. ``make pnr-borders`` checks the hold times of both sides as it does
-the split times.
-
-The write ports of the register arrays (``wb_wr_en``, ``wb_wr_entry``,
-``wb_wr_data``) have m = 170 ps. The array flops are clocked behind the bank
-clock gate and the bank's own tree, 230 to 310 ps after the edge at the slow
-corner and 130 to 180 ps at the fast one, while the writeback buffer's flops
-see 90 to 140 ps and 50 to 80 ps. With the default of 50 ps the integer
-register file failed hold by 219 ps on some 14,000 array flop inputs, and
-hold repair stopped at its buffer limit. With m = 300 ps both register files
-passed, but the writeback buffers failed hold by 114 ps (integer) and
-153 ps (FP) at the fast corner, because each write output leaves a mux of
-11 to 14 legs that would each need their own delay, and one m serves both
-corners. At 170 ps, near what the arrays need at the fast corner, the
-writeback buffers pass and the register files add the rest at the slow
-corner.
+counts on no change before m (an input minimum delay of m). Every border
+takes the default of 50 ps. The register file writes its banks from its own
+write register on the ungated clock, so the late clock of the bank-gated
+array flops is met inside the unit and not at the writeback buffer's
+border.
 
 The timing exceptions are the asynchronous reset, which is timed once its
 tree is built, and the power switch acknowledges, which have no timing
 relation to the clock and pass a two-flop synchronizer.
+
+Border check
+~~~~~~~~~~~~
+
+``make pnr-borders`` (run first by ``make pnr``) reads each build with the
+units kept as modules and the logic below them flattened
+(``syn/pnr_borders.ys``, written to ``$(OUT)/borders/<build>.json``), and
+``syn/pnr_borders.py`` checks every net between units of ``alp_top``:
+
+- A driver bit leaves a flop when it is a flop output or a constant. A load
+  ends in a flop when it is a flop's data, enable or reset input, a write
+  port of an array, or the enable of a bank clock gate. Anything else is
+  logic, and so is glue logic of the top level between two units.
+- A net keeps the rule when every driver bit leaves a flop or every load of
+  every receiver ends in one. A net that breaks it fails the check unless
+  all its ports are on the operand chain.
+- A port listed under ``from_flop`` or ``to_flop`` must be of that class in
+  every instance and build, a net of either class must be listed, a split
+  row off the operand chain must be on a net that breaks the rule in some
+  build, and both sides of every net must take the same split and hold
+  times.
+- A listed port that no instance has, a port on a top-level net that keeps a
+  border budget, an unknown cell kind, and a missing or unreadable netlist
+  or constraint table fail the check.
+
+Each build's nets are written to ``$(OUT)/borders/borders.txt`` with their
+class, split and hold times and receivers. A net that breaks the rule, and
+every net of the operand chain, is followed by where its logic starts in the
+driver (the driver's inputs in its fan-in, or its own flops) and what each
+receiver does with it (flops after logic, or outputs that it reaches
+without a flop, which is the next unit of the chain).
 
 Gate-level simulation
 ---------------------
@@ -149,17 +190,62 @@ models:
 Results
 -------
 
-Figures from the steps of ``make pnr``, run one at a time as
-``make pnr-<run>`` with ``NUM_CORES=2`` (1 for the control block, power
-manager and checkpoint unit, 4 for the earlier top-level run) and read by
-``syn/pnr_table.py``, and from ``make gatesim``. A whole ``make pnr`` over
-every run has not been run in one call. Slacks are in ps at the slow (WC)
-and fast (BC) corners. Cells are the placed standard cells without fill,
-and the area is theirs. The commit of each row is the tree the run was
-taken on. Later commits changed no RTL of that unit and no constraint of
-its ports other than to give it more time, so each row holds for the
-release. The one exception is the small top-level row on 1b4fcba, which is
-kept for comparison and was taken before the allocator's RTL change.
+The figures below were taken on the RTL of commit 8f4f8a6, which predates
+the border rule, with the unit constraints of commit 01a7651. Slacks are in
+ps at the slow (WC) and fast (BC) corners.
+
+``make pnr-borders`` fails on both builds. Besides the 12 nets of the
+operand chain, 41 nets of the small build and 43 of the large build break
+the border rule:
+
+====================================  =================================================================
+Driver to receivers                   Nets
+====================================  =================================================================
+Rename to allocators                  ``rn_int_alloc_*``, ``rn_fp_alloc_*``, ``rn_int_share_*``,
+                                      ``rn_fp_share_*``, ``rn_pick_take``, ``rn_pick_int_need``,
+                                      ``rn_pick_fp_need``, and on the large build ``rn_pick_valid``
+                                      and ``rn_pick_tid``
+Allocators to rename                  ``al_int_cnt``, ``al_fp_cnt``, ``al_int_cand_valid``,
+                                      ``al_fp_cand_valid``, and ``al_written``, which also reaches
+                                      the read arbiter
+Allocators to the power manager       ``al_bank_live``, ``al_bank_awaiting``, ``al_offer_bank``
+Allocators to the free's receivers    ``al_free_valid`` (caches, write queues, read arbiters)
+Rename and checkpoint unit            ``rn_ck_reserve``, ``rn_ck_write``, ``ck_restore_map``,
+                                      ``ck_restore_valid``, ``ck_walk_busy``, ``ck_walk_valid``,
+                                      ``ck_walk_tag``
+Checkpoint unit to control block      ``ck_err``
+Register file to read arbiter         ``rf_rd_data``
+Writeback buffers                     ``wb_wr_en`` and ``wb_wr_entry`` to the register files and the
+                                      power manager, ``wb_bank_req`` to the power manager
+====================================  =================================================================
+
+``make pnr-alp_csr-large NUM_CORES=2`` passes with the unit constraints of
+the border rule, which changed none of the control block's port times (the
+run was taken on the working tree of 01a7651 before it was committed):
+
+=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
+Run            Cells  Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence
+=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
+alp_csr-large  4,965  646.1       57.3%  +194.3    +33.6    +229.7    +18.2    0    0         pass
+=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
+
+A whole ``make pnr`` call has not been run on the tree with the border
+rule.
+
+Layouts before the border rule
+------------------------------
+
+The layouts below were taken before the timing change, on the RTL in which
+rename read the allocator's counts in its second stage, the free was
+broadcast without a register and the writeback buffer wrote the arrays
+directly, and with the per-net split and hold table that the border rule
+replaced. They do not hold for the current tree and are kept as the record
+that motivated the change. Each was taken with its own ``make pnr-<run>``
+with ``NUM_CORES=2`` (1 for the control block, power manager and checkpoint
+unit, 4 for the earlier top-level run) on the commit given, and read by
+``syn/pnr_table.py``. Slacks are in ps at the slow (WC) and fast (BC)
+corners. Cells are the placed standard cells without fill, and the area is
+theirs.
 
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ===========  =======
 Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence  Commit
@@ -283,8 +369,7 @@ Gate-level runs on the small build's synthesized netlist of commit 05d1c3d
 Not run
 -------
 
-- A single ``make pnr`` call over every run. Every run of the table was
-  taken with its own ``make pnr-<run>`` on the commit given.
+- A whole ``make pnr`` call on the tree with the border rule.
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
