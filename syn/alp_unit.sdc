@@ -92,11 +92,14 @@ set border_split {
     # check fails on every one of them.
     alp_rename rn_pick_valid 800 {breaks the rule: RN1 valid after rename's flops through a few gates, then the allocator's offer valid}
     alp_alloc rn_pick_valid 800 {breaks the rule: RN1 valid of rename through a few gates, gates the offer valid}
+    alp_alloc al_cand_valid 1350 {breaks the rule: offer valid from the bank states through the picker's bank order, then rename's stall}
+    alp_rename al_int_cand_valid 1350 {breaks the rule: offer valid of the allocator, then the RN1 stall to the pick take and reservation}
+    alp_rename al_fp_cand_valid 1350 {breaks the rule: offer valid of the allocator, then the RN1 stall to the pick take and reservation}
     alp_rename rn_pick_int_need 1350 {breaks the rule: RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's wake request}
     alp_rename rn_pick_fp_need 1350 {breaks the rule: RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's wake request}
     alp_alloc rn_pick_need 1350 {breaks the rule: RN1 candidate need of rename, compared with the offer size, ends in the wake request}
-    alp_rename rn_pick_take 1650 {breaks the rule: RN1 stall from the allocator's offer valid bits (default split), ends in the allocator's hold flops through a select}
-    alp_alloc rn_pick_take 1650 {breaks the rule: RN1 stall of rename, ends in the hold flops through a select}
+    alp_rename rn_pick_take 1750 {breaks the rule: RN1 stall from the allocator's offer valid bits, ends in the allocator's hold flops through a select}
+    alp_alloc rn_pick_take 1750 {breaks the rule: RN1 stall of rename, ends in the hold flops through a select}
     alp_rename rn_ck_reserve 1800 {breaks the rule: RN1 stall from the offer valid bits, ends in the checkpoint live and age flops after the reservation decode}
     alp_ckpt rn_ck_reserve 1800 {breaks the rule: RN1 stall of rename, ends in the live and age flops after the reservation decode}
     alp_rename rn_ck_write 2000 {breaks the rule: RN2 branch valid killed by the redirect, ends in the checkpoint write valid flops after one gate}
