@@ -87,9 +87,9 @@ set border_split {
     alp_rdarb wb_wq_data 2000 {ends in the R1 data flops after a four-way select}
 
     # The nets below break the border rule: they run logic in both units. Their
-    # rows give each side the time that its logic takes, most of them the split
-    # times from before the rule, until a flop is put on the net. The border
-    # check fails on every one of them.
+    # rows give each side the time that its logic took in unit synthesis and
+    # layout, until a flop is put on the net. The border check fails on every
+    # one of them.
     alp_rename rn_pick_valid 800 {breaks the rule: RN1 valid after rename's flops through a few gates, then the allocator's offer valid}
     alp_alloc rn_pick_valid 800 {breaks the rule: RN1 valid of rename through a few gates, gates the offer valid}
     alp_alloc al_cand_valid 1350 {breaks the rule: offer valid from the bank states through the picker's bank order, then rename's stall}
