@@ -113,10 +113,9 @@ Ports                                           t (ps)   Reason
 
 A net that still breaks the rule keeps a split row too, whose reason names
 the logic on both sides, so that each unit is timed with the share that its
-logic takes (for most of them the split time from before the rule). The
-border check fails on each such net, so a row of this kind marks RTL work
-that is left and is not a waiver. A row on a net that keeps the rule in
-every build is an error of the check.
+logic took in unit synthesis and layout. The border check fails on each such
+net, so a row of this kind marks RTL work that is left and is not a waiver.
+A row on a net that keeps the rule in every build is an error of the check.
 
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
