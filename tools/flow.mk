@@ -99,11 +99,14 @@ pnr_dir = $(abspath $(OUT))/pnr/$(1)
 
 # Runs go one after the other to keep memory in bounds. A failing border
 # check or run does not stop the others, and the table fails on any of them.
+# The commit is taken when the call starts.
 pnr:
-	@rm -f $(OUT)/borders/borders.txt
+	@mkdir -p $(OUT)/pnr && rm -f $(OUT)/borders/borders.txt
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
+	    > $(OUT)/pnr/commit.txt
 	@$(MAKE) --no-print-directory pnr-borders || echo "FAIL pnr-borders"
 	@for run in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$run || echo "FAIL pnr-$$run"; done
-	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
+	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(cat $(OUT)/pnr/commit.txt)" \
 	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
