@@ -189,13 +189,13 @@ models:
 Results
 -------
 
-The figures below were taken on the RTL of commit 8f4f8a6, which predates
-the border rule, with the unit constraints of commit 01a7651. Slacks are in
-ps at the slow (WC) and fast (BC) corners.
+The figures below come from one call of
+``make pnr PNR_RUN=alp_csr-large NUM_CORES=2 SYNTH_THREADS=2`` on commit
+3f33392, whose RTL is still that of 8f4f8a6 and predates the border rule.
+Slacks are in ps at the slow (WC) and fast (BC) corners.
 
-``make pnr-borders`` fails on both builds. Besides the 12 nets of the
-operand chain, 41 nets of the small build and 43 of the large build break
-the border rule:
+The border check fails on both builds. Besides the 12 nets of the operand
+chain, 41 nets of the small build and 43 of the large build break the rule:
 
 ====================================  =================================================================
 Driver to receivers                   Nets
@@ -214,13 +214,12 @@ Rename and checkpoint unit            ``rn_ck_reserve``, ``rn_ck_write``, ``ck_r
                                       ``ck_walk_tag``
 Checkpoint unit to control block      ``ck_err``
 Register file to read arbiter         ``rf_rd_data``
-Writeback buffers                     ``wb_wr_en`` and ``wb_wr_entry`` to the register files and the
-                                      power manager, ``wb_bank_req`` to the power manager
+Writeback buffers                     ``wb_wr_en`` to the register files and the power manager,
+                                      ``wb_wr_entry`` to the register files, ``wb_bank_req`` to the
+                                      power manager
 ====================================  =================================================================
 
-``make pnr-alp_csr-large NUM_CORES=2`` passes with the unit constraints of
-the border rule, which changed none of the control block's port times (the
-run was taken on the working tree of 01a7651 before it was committed):
+The control block's layout passes:
 
 =============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
 Run            Cells  Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence
@@ -228,8 +227,8 @@ Run            Cells  Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  D
 alp_csr-large  4,965  646.1       57.3%  +194.3    +33.6    +229.7    +18.2    0    0         pass
 =============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
 
-A whole ``make pnr`` call has not been run on the tree with the border
-rule.
+A whole ``make pnr`` call over every run has not been made on a tree with
+the border rule.
 
 Layouts before the border rule
 ------------------------------
