@@ -49,11 +49,11 @@ set from_flop {
 # register file's write ports end in its write register, and its bank clock
 # enables in the latch of the bank clock gate.
 set to_flop {
-    alp_alloc {al_cand_tag al_wake_req}
+    alp_alloc {al_cand_tag al_wake_req al_group_cap}
     alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
-    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req wb_int_wr_en wb_fp_wr_en}
+    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en}
     alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en}
     alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data}
     alp_rcache {ra_fill_data}
