@@ -20,7 +20,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # a class unit. A run passes when the worst setup slack is not negative, both
 # with ideal clocks and by the estimate of the layout.
 SYNTH_THREADS ?= 8
-SYNTH_RUNS := alp_rename alp_ckpt alp_csr \
+SYNTH_RUNS := alp_rename alp_ckpt alp_csr alp_pwrmgr \
     $(foreach unit,alp_alloc alp_regfile alp_wbuf alp_rcache alp_rdarb,$(unit)-int $(unit)-fp)
 synth_module = $(firstword $(subst -, ,$(1)))
 synth_params = $(if $(findstring -int,$(1)),IS_FP=0,$(if $(findstring -fp,$(1)),IS_FP=1,))
