@@ -20,7 +20,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # a class unit. A run passes when the worst setup slack is not negative, both
 # with ideal clocks and by the estimate of the layout.
 SYNTH_THREADS ?= 8
-SYNTH_RUNS := alp_rename alp_ckpt alp_csr \
+SYNTH_RUNS := alp_rename alp_ckpt alp_csr alp_pwrmgr \
     $(foreach unit,alp_alloc alp_regfile alp_wbuf alp_rcache alp_rdarb,$(unit)-int $(unit)-fp)
 synth_module = $(firstword $(subst -, ,$(1)))
 synth_params = $(if $(findstring -int,$(1)),IS_FP=0,$(if $(findstring -fp,$(1)),IS_FP=1,))
@@ -97,16 +97,17 @@ pnr_dir = $(abspath $(OUT))/pnr/$(1)
 
 .PHONY: pnr $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_RUNS)))
 
-# Unit border split times, checked against the top level before any layout
-.PHONY: pnr-borders
-pnr-borders:
-	@mkdir -p $(OUT)/pnr
-	@syn/pnr_borders.py > $(OUT)/pnr/borders.txt; status=$$?; grep -E '^(ERROR|PASS|FAIL)' $(OUT)/pnr/borders.txt; exit $$status
-
-# Runs go one after the other to keep memory in bounds; the table fails when a run fails
-pnr: pnr-borders
+# Runs go one after the other to keep memory in bounds. A failing border
+# check or run does not stop the others, and the table fails on any of them.
+# The commit is taken when the call starts.
+pnr:
+	@mkdir -p $(OUT)/pnr && rm -f $(OUT)/borders/borders.txt
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
+	    > $(OUT)/pnr/commit.txt
+	@$(MAKE) --no-print-directory pnr-borders || echo "FAIL pnr-borders"
 	@for run in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$run || echo "FAIL pnr-$$run"; done
-	@syn/pnr_table.py $(OUT)/pnr/table.txt $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
+	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(cat $(OUT)/pnr/commit.txt)" \
+	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@$(MAKE) --no-print-directory pnr-synth-$*
