@@ -758,13 +758,12 @@ below.
 No bank is offered for allocation before its ``switch_en`` rises, so rename
 is held while the banks power up. With every acknowledge low from cycle 0 on
 (a switch that follows its enable within one cycle, and a reset of at least
-one cycle), rename shows ready in cycles 1 and 2 and takes up to two groups.
-The first of them waits in the first rename stage until the banks are waking
-and offered in cycle 18, and it is on the renamed-group bus in cycle 20.
-Ready is low in cycles 3 to 18 and high again from cycle 19. An acknowledge
-that reads low only from cycle k on delays all of this by k cycles. A group
-that waits in cycles 0 to 18 after a reset waits for the power-up, and these
-cycles are not a wake stall. Operand requests that need a bank port are
+one cycle), the banks are waking and offered from cycle 18. The first group
+taken after reset waits in the first rename stage until cycle 18 and is on the
+renamed-group bus in cycle 20. An acknowledge that reads low only from cycle
+k on delays all of this by k cycles. A group that waits in cycles 0
+to 18 after a reset waits for the power-up, and these cycles are not a wake
+stall. Operand requests that need a bank port are
 replayed until the bank is on, and results wait in the delayed-write queue.
 Nothing is lost, because every register is free after reset and no result can
 name a bank that is not yet offered.
