@@ -183,14 +183,18 @@ module alp_alloc (
           end
 
           // A result in the pending cycle comes after the allocation, so it
-          // wins over the clear. One in the RN2 cycle can only be for a free
-          // register, and the pending allocation still clears it.
+          // wins over the clear. A free register also drops its bit, because
+          // rename's events reach the pending register only a cycle after
+          // the group that allocates it, and a source forwarded from that
+          // group's eliminated move reads this bit before the pending mask.
+          wire stored_zero = (al_count[TAG*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
+
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               written_q <= 1'b0;
             end else if (result_hit) begin
               written_q <= 1'b1;
-            end else if (pend_alloc[TAG]) begin
+            end else if (pend_alloc[TAG] || stored_zero) begin
               written_q <= 1'b0;
             end
           end
