@@ -319,7 +319,11 @@ Checks in every cycle, each bank of each file:
   banks already on or waking cover both fails the test. The banks of one file
   whose ``switch_en`` rises in one cycle must also be no more than the k
   lowest gated banks that restore both figures by the same count of C-2 (at
-  least one when a group waits).
+  least one when a group waits). A bank whose entry was decided by C-3 is no
+  longer offered in C-2 and raises ``iso`` by C+1, so both checks leave out
+  every bank whose ``iso`` rises from the counted cycle to C+1, and they are
+  made in C+1. A wake followed by a reset in C+1 is not judged, and these
+  are counted apart.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -455,7 +459,7 @@ ports and the model:
 
 A register freed in the last three cycles is not counted, as above. A
 closing bank is offered as far as the ports show until its ``iso`` rises, so
-the first two cycles of an entry can hide a stall but never make one. Wait
+the first three cycles of an entry can hide a stall but never make one. Wait
 cycles that fail any other condition are printed as another rename wait.
 
 A run of more than four consecutive wake stall cycles fails the test. The

@@ -182,6 +182,19 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   hist_.push_back(p);
   while (hist_.size() > 64) hist_.pop_front();
 
+  // Wakes of the cycle before are judged now, because a bank whose entry was decided three cycles before their
+  // base cycle raises iso only in this cycle. Reset forces iso high, so a wake followed by reset is not judged.
+  std::vector<WakeCheck> due;
+  due.swap(wake_pending_);
+  for (const WakeCheck& w : due) {
+    if (in_reset)
+      s_.wake_checks_reset += w.bank >= 0;
+    else if (w.bank >= 0)
+      check_wake(w.cycle, w.cls, w.bank);
+    else
+      check_wake_count(w.cycle, w.cls, w.started);
+  }
+
   const Ports* prev = at(cycle - 1);
   const uint64_t mask = (1ULL << nb) - 1;
   if (!in_reset && prev && prev->reset) reset_end_ = cycle;
@@ -228,7 +241,7 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           trans_[c][b] = WAKE;
           trans_start_[c][b] = cycle;
           if (counting_) count_[4]++;
-          if (k_.check_wakes) check_wake(cycle, c, b);
+          if (k_.check_wakes) start_wake(cycle, c, b);
         }
         if (!en && pen) {
           if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off before its wake or exit completed");
@@ -362,7 +375,11 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   }
 
   if (k_.check_wakes && prev && !prev->reset)
-    for (int c = 0; c < 2; c++) check_wake_count(cycle, c, popcount(p.en[c] & ~prev->en[c] & mask));
+    for (int c = 0; c < 2; c++) {
+      const int started = popcount(p.en[c] & ~prev->en[c] & mask);
+      if (started > 0 && cycle - reset_end_ >= 32 + k_.ack_rise_max && cycle - policy_cycle_ >= k_.settle + 8)
+        wake_pending_.push_back({cycle, c, -1, started});
+    }
 
   // WINDOW FIGURES
   if (in_window_) {
@@ -493,7 +510,6 @@ void AlpPower::check_enable_rise(long cycle, int cls, int bank) {
 // Banks of one file whose wake starts in the same cycle: at most the k gated banks that restore both the headroom
 // and the group capacity, by the model's low count of the decision's base cycle (C-2), and one for a waiting group.
 void AlpPower::check_wake_count(long cycle, int cls, int started) {
-  if (started <= 0 || cycle - reset_end_ < 32 + k_.ack_rise_max || cycle - policy_cycle_ < k_.settle + 8) return;
   const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
   const FreeView* base = nullptr;
   bool waits = false;
@@ -512,9 +528,9 @@ void AlpPower::check_wake_count(long cycle, int cls, int started) {
       continue;
     }
     if (q->ret[cls] >> o & 1) continue;
-    // a bank whose isolation rises from the base cycle to now was closing, not offered
+    // a bank whose isolation rises from the base cycle to the cycle after the wake was closing, not offered
     bool closing = false;
-    for (long x = cycle - 2; x <= cycle; x++) {
+    for (long x = cycle - 2; x <= cycle + 1; x++) {
       const Ports* r = at(x);
       const Ports* before = at(x - 1);
       if (r && before && (r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) closing = true;
@@ -542,8 +558,9 @@ void AlpPower::note_free(const FreeView& view) {
 // A gated bank whose switch_en rises in C was decided in C-1 on the state of C-2. It must answer a shortfall of
 // headroom or group capacity in C-2 or C-1, counted over the banks on or waking then with every destination still
 // in rename taken off, or a group waiting at the input in one of the three cycles before. Only a wake that even
-// this low count does not explain fails.
-void AlpPower::check_wake(long cycle, int cls, int bank) {
+// this low count does not explain fails. A bank that is no longer offered in C-2 had its entry decided by C-3 and
+// raises iso by C+1, so the check runs in C+1.
+void AlpPower::start_wake(long cycle, int cls, int bank) {
   if (cycle - burst_start_[cls] > k_.wake_cycles + k_.ack_rise_max) {
     burst_start_[cls] = cycle;
     burst_banks_[cls] = 0;
@@ -553,6 +570,10 @@ void AlpPower::check_wake(long cycle, int cls, int bank) {
   s_.wake_burst_max = std::max(s_.wake_burst_max, burst_banks_[cls]);
   if (cycle - reset_end_ < 32 + k_.ack_rise_max || cycle - policy_cycle_ < k_.settle + 8) return;
   if (last_read_[cls][bank] >= cycle - 12 || last_result_[cls][bank] >= cycle - 12) return;
+  wake_pending_.push_back({cycle, cls, bank, 1});
+}
+
+void AlpPower::check_wake(long cycle, int cls, int bank) {
   const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
   int explained = 0;
   int seen = 0;
@@ -571,9 +592,9 @@ void AlpPower::check_wake(long cycle, int cls, int bank) {
     int capacity = 0;
     for (int o = 0; o < cfg_->num_banks; o++) {
       if (o == bank) continue;
-      // on or waking from the view to now; an isolation that rises meanwhile is a closing bank
+      // on or waking from the view to the cycle after the wake; an isolation that rises meanwhile is a closing bank
       bool offered = true;
-      for (long x = v.cycle; x <= cycle && offered; x++) {
+      for (long x = v.cycle; x <= cycle + 1 && offered; x++) {
         const Ports* r = at(x);
         const Ports* before = at(x - 1);
         if (!r) continue;
@@ -654,10 +675,10 @@ void AlpPower::report(const std::string& build) const {
               s_.forced_allocs, s_.alloc_ack_low, s_.wake_results, s_.ret_results, s_.entry_results, s_.burst_results,
               s_.entry_reads, s_.on_ack_low, s_.toggles_gated, s_.toggles_retained, s_.resets_gated, s_.resets_waking,
               s_.resets_retained, s_.state_reads);
-  std::printf("COVER wake_checks %ld wake_bursts %ld wake_burst_max %d enable_rises_after_reset %ld resets_ack_high %ld "
-              "resets_ack_low %ld\n",
-              s_.wake_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
-              s_.resets_ack_low);
+  std::printf("COVER wake_checks %ld wake_checks_reset %ld wake_bursts %ld wake_burst_max %d enable_rises_after_reset "
+              "%ld resets_ack_high %ld resets_ack_low %ld\n",
+              s_.wake_checks, s_.wake_checks_reset, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset,
+              s_.resets_ack_high, s_.resets_ack_low);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

@@ -93,6 +93,7 @@ struct PowerStats {
   long resets_retained = 0;
   long state_reads = 0;
   long wake_checks = 0;          // wakes of gated banks checked against the shortfall
+  long wake_checks_reset = 0;    // ... not judged, because reset came in the cycle after the wake
   long wake_bursts = 0;
   int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
   long enable_rises_after_reset = 0;
@@ -229,6 +230,14 @@ class AlpPower {
   std::vector<long> ack_low_seen_[2];  // last cycle the acknowledge was low
   long burst_start_[2] = {-1000, -1000};
   int burst_banks_[2] = {0, 0};
+  struct WakeCheck {
+    long cycle;
+    int cls;
+    int bank;     // -1 for the count of banks started in the cycle
+    int started;
+  };
+  std::vector<WakeCheck> wake_pending_;  // wakes of the cycle before, judged once its iso rises are seen
+  void start_wake(long cycle, int cls, int bank);
   void check_wake(long cycle, int cls, int bank);
   void check_enable_rise(long cycle, int cls, int bank);
   void check_wake_count(long cycle, int cls, int started);
