@@ -393,15 +393,18 @@ is presented, so its need is known.
      - RET_IDLE 6, the stalled thread's results sent in bursts every nine
        cycles. On the large build the running thread writes one register
        class only (``--mix-fp0``, ``--mix-fp1``), so every live bank of the
-       other class belongs to the stalled thread alone. The testbench
-       predicts from the retention rules the cycle in which such a bank's
-       retention is decided, never early, holds decode for a few cycles
-       before it so that no group waits on the bank, and releases the bank's
-       held results together one to three cycles after it
-       (``--lm-burst-aim``). A retained bank with held results gets one of
-       them, which brings it out so that its next entry can be aimed. The
-       integer variant writes integer results on the stalled thread only,
-       and ``retention_results_race_fp`` does the same for FP.
+       other class belongs to the stalled thread alone. The small build runs
+       the stalled thread alone. The testbench predicts from the retention
+       rules the cycle in which such a bank's retention is decided, never
+       early, holds decode for a few cycles before it so that no group waits
+       on the bank, and releases the bank's held results together one to
+       three cycles after it, or in the cycle ``iso`` rises when the
+       prediction was late (``--lm-burst-aim``). Every array write is
+       counted in the cycle the write register writes the bank. A retained
+       bank with held results gets one of them, which brings it out so that
+       its next entry can be aimed. The large integer variant writes integer
+       results on the stalled thread only, and ``retention_results_race_fp``
+       does the same for FP.
      - Results bunched on one bank around a retention entry
    * - ``late_ack``
      - Acknowledge up to six cycles late, forced allocations as above

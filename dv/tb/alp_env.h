@@ -125,7 +125,7 @@ struct EnvStats {
   long wb_bunch_max = 0;         // most results in one bunch when it was let go
   long cache_fp_toggles = 0;
   long aimed_bursts = 0;         // held results of a stalled thread's bank let go at once
-  long aimed_at[5] = {};         // ... by cycles after the retention decision seen at the ports, 0 for none, 4 later
+  long aimed_at[5] = {};         // ... by cycles after the retention decision seen at the ports, 0 for none
   long aimed_no_entry = 0;       // ... with no retention entry in the eight cycles after them
   long aim_wakes = 0;            // single held results let go to bring a retained bank out
   long aim_pause_cycles = 0;     // decode held so that rename offers no register in the aimed bank

@@ -455,8 +455,9 @@ bool AlpEnv::wake_blame() {
 // bank and no group waits. Decode is held for the few cycles before it to empty
 // rename. The estimate is never early, because every read counts as an array
 // read and writes follow the two write ports of the bank with the queue behind
-// them. When it is late, iso rising three cycles after the decision gives the
-// cycle.
+// them, each counted in the cycle after its writeback stage, when the write
+// register writes the array. When it is late, iso rising four cycles after the
+// decision gives the cycle.
 void AlpEnv::aim_track() {
   const int nb = cfg_->num_banks;
   aim_pause_ = false;
@@ -494,14 +495,15 @@ void AlpEnv::aim_track() {
       AimBank& a = aim_[c][b];
       const bool on = (en >> b & 1) && !(iso >> b & 1) && !(ret >> b & 1);
 
-      // results accepted in the cycle before take the two write ports, the rest queue and drain after them
+      // results accepted in the cycle before take the two write ports, the rest queue and drain after them, and
+      // the write register writes the array in the next cycle
       const int wb1 = aim_accepted_[c][b];
       aim_accepted_[c][b] = 0;
       if (on) {
         const int now = std::min(wb1, 2);
         const int drain = std::min(a.queued, 2 - now);
         a.queued += wb1 - now - drain;
-        if (now + drain > 0) a.last_write = cycle_;
+        if (now + drain > 0) a.last_write = cycle_ + 1;
       } else {
         a.queued += wb1;
       }
@@ -521,18 +523,18 @@ void AlpEnv::aim_track() {
       else if (a.owned_since < 0)
         a.owned_since = cycle_;
 
-      // An entry rises iso three cycles after its decision. A bank with live registers is never gated.
+      // An entry raises iso four cycles after its decision. A bank with live registers is never gated.
       if ((iso >> b & 1) && !(aim_iso_[c] >> b & 1) && (en >> b & 1) && !(ret >> b & 1) && owners) {
-        a.entry = cycle_ - 3;
+        a.entry = cycle_ - 4;
         if (a.released >= 0) {
           const long offset = a.released - a.entry;
           stats_.aimed_at[std::max(0L, std::min(4L, offset))]++;
           a.released = -1;
         }
-      } else if (on && a.entry >= 0 && cycle_ > a.entry + 3) {
+      } else if (on && a.entry >= 0 && cycle_ > a.entry + 4) {
         a.entry = -1;
       }
-      if (a.released >= 0 && a.entry >= 0 && a.released > a.entry && a.released <= a.entry + 3) {
+      if (a.released >= 0 && a.entry >= 0 && a.released > a.entry && a.released <= a.entry + 4) {
         stats_.aimed_at[a.released - a.entry]++;
         a.released = -1;
       }
@@ -602,10 +604,10 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
       }
       aim_owned_[c] |= 1ULL << b;
       const bool on = (en >> b & 1) && !(iso >> b & 1) && !(ret >> b & 1);
-      const bool entering = a.entry >= 0 && cycle_ <= a.entry + 3;
+      const bool entering = a.entry >= 0 && cycle_ <= a.entry + 4;
 
       // The decision cycle is reached: fix it and draw the release offset. Held results that became ready just
-      // after the decision still go out in the three cycles after it.
+      // after the decision still go out in the four cycles after it.
       if (a.plan < 0 && !entering && on && held[b] >= need && (ctrl_value & kRetEn)) {
         const long x = aim_decision(c, b);
         if (x - cycle_ <= 4) hold = true;
@@ -618,10 +620,10 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
         // The window ends with the cycle before ret rises, since results from then on are for a retained bank.
         // Seeing iso rise gives the decision cycle when the estimate was late.
         long at = a.plan + a.offset;
-        long last = a.plan + 3;
+        long last = a.plan + 4;
         if (a.entry >= a.plan - 4) {
-          at = a.entry + 3;
-          last = a.entry + 3;
+          at = a.entry + 4;
+          last = a.entry + 4;
         }
         if (cycle_ <= a.plan + 1) hold = true;
         if (held[b] < need || cycle_ > last) {

@@ -268,7 +268,7 @@ int main(int argc, char** argv) {
               s.ready_low_cycles, s.ready_low_ample, s.wb_ready_low, s.wb_bunches, s.wb_bunch_max, s.cache_fp_toggles,
               s.aimed_bursts);
   if (knobs.power.lm_burst_aim)
-    std::printf("COVER aimed_bursts %ld after_decision_1 %ld after_2 %ld after_3 %ld later %ld not_after %ld "
+    std::printf("COVER aimed_bursts %ld after_decision_1 %ld after_2 %ld after_3 %ld after_4 %ld not_after %ld "
                 "no_entry %ld retained_bank_wakes %ld decode_hold_cycles %ld\n",
                 s.aimed_bursts, s.aimed_at[1], s.aimed_at[2], s.aimed_at[3], s.aimed_at[4], s.aimed_at[0],
                 s.aimed_no_entry, s.aim_wakes, s.aim_pause_cycles);
