@@ -407,7 +407,10 @@ is presented, so its need is known.
        does the same for FP.
      - Results bunched on one bank around a retention entry
    * - ``late_ack``
-     - Acknowledge up to six cycles late, forced allocations as above
+     - Acknowledge up to six cycles late, forced allocations as above.
+       Micro-ops that write a waking bank issue first and take the shortest
+       latency (``--wake-result-aim``), so their results can come three
+       cycles after their group, before a late acknowledge ends the wake
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``

@@ -376,7 +376,7 @@ void AlpEnv::observe_replays() {
     // granted: execute
     u.needs_issue = false;
     if (u.squashed) continue;
-    const int lat = chance(k_.short_lat) ? k_.lat_min : rnd(k_.lat_min, k_.lat_max);
+    const int lat = exec_latency(u);
     u.exec_ready = std::max(cycle_ + 1 + lat, u.out_cycle + 3);
     if (u.d.dst.valid)
       exec_.push_back(p);
@@ -516,12 +516,15 @@ void AlpEnv::drive_writeback() {
              (cfg_->bank_of(p->dst_tag) == aim_release_[c] || p == aim_wake_[c]);
     };
     if (aim && (aim_release_[c] >= 0 || aim_wake_[c])) std::stable_partition(list.begin(), list.end(), aimed);
+    if (k_.wake_result_aim)
+      std::stable_partition(list.begin(), list.end(), [&](const UopP& p) { return writes_waking_bank(*p); });
     int port = 0;
     for (auto& p : list) {
       if (port >= cfg_->wb_ports[c]) break;
       const bool bunched = k_.wb_bunch > 0 && cfg_->bank_of(p->dst_tag) == bunch_bank_[c];
       if (bunched && !bunch_open_[c]) continue;
-      if (!bunched && !aimed(p) && chance(k_.wb_hold)) continue;
+      const bool waking = k_.wake_result_aim && writes_waking_bank(*p);
+      if (!bunched && !aimed(p) && !waking && chance(k_.wb_hold)) continue;
       if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
       if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
       if (c)
@@ -945,6 +948,9 @@ void AlpEnv::drive_issue() {
     if ((a->attempts > 0) != (b->attempts > 0)) return a->attempts > 0;
     return a->seq < b->seq;
   });
+  if (k_.wake_result_aim)
+    std::stable_partition(order.begin(), order.end(),
+                          [&](const UopP& p) { return p->attempts > 0 || writes_waking_bank(*p); });
 
   for (auto& p : order) {
     Uop& u = *p;
@@ -1020,7 +1026,7 @@ void AlpEnv::drive_issue() {
     if (need[0] + need[1] == 0) {
       // nothing to read
       u.needs_issue = false;
-      const int lat = chance(k_.short_lat) ? k_.lat_min : rnd(k_.lat_min, k_.lat_max);
+      const int lat = exec_latency(u);
       u.exec_ready = std::max(cycle_ + 2 + lat, u.out_cycle + 3);
       if (u.d.dst.valid)
         exec_.push_back(p);
@@ -1226,6 +1232,20 @@ bool AlpEnv::bank_closed(int cls, int bank) const {
   const uint64_t ret = cls ? get_field(top_->pw_fp_ret, 0, cfg_->num_banks) : get_field(top_->pw_int_ret, 0, cfg_->num_banks);
   const uint64_t iso = cls ? get_field(top_->pw_fp_iso, 0, cfg_->num_banks) : get_field(top_->pw_int_iso, 0, cfg_->num_banks);
   return !power_.ack(cls, bank) || ((ret >> bank) & 1) || ((iso >> bank) & 1);
+}
+
+// A result for a waking bank is accepted while iso is high only when it comes three cycles after its group and the
+// acknowledge is late, so these micro-ops go first and take the shortest latency.
+bool AlpEnv::writes_waking_bank(const Uop& u) const {
+  return u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag) &&
+         power_.waking(u.d.dst.fp, cfg_->bank_of(u.dst_tag));
+}
+
+int AlpEnv::exec_latency(const Uop& u) {
+  const int lat = chance(k_.short_lat) ? k_.lat_min : rnd(k_.lat_min, k_.lat_max);
+  if (!k_.wake_result_aim || !writes_waking_bank(u)) return lat;
+  stats_.wake_aimed++;
+  return k_.lat_min;
 }
 
 // attempts within which a micro-op is granted, 0 for no bound

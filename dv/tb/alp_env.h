@@ -88,6 +88,7 @@ struct EnvKnobs {
   int issue_delay = 0;           // first attempts held until this many cycles after the last producer
   double prefer0 = 0.5;          // chance that decode tries thread 0 first
   double fp3_breach = 0.0;       // chance that the issue model breaks the three-source slot rule on purpose
+  bool wake_result_aim = false;  // micro-ops writing a waking bank issue first, with the shortest latency
 };
 
 struct EnvStats {
@@ -129,6 +130,7 @@ struct EnvStats {
   long aimed_no_entry = 0;       // ... with no retention entry in the eight cycles after them
   long aim_wakes = 0;            // single held results let go to bring a retained bank out
   long aim_pause_cycles = 0;     // decode held so that rename offers no register in the aimed bank
+  long wake_aimed = 0;           // micro-ops granted with their destination bank waking, shortest latency
   long ready_low_cycles = 0;     // decode had no ready thread
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
@@ -257,6 +259,8 @@ class AlpEnv {
   void inject_stray_ckpt();
   bool block_empty() const;
   int retry_bound(const Uop& u) const;
+  bool writes_waking_bank(const Uop& u) const;
+  int exec_latency(const Uop& u);
   void clear_inputs();
   void sample_outputs();
   void check_reset_outputs();

@@ -128,6 +128,7 @@ class AlpPower {
   void on_wait(long cycle, bool waiting, bool blamed, bool counted);
   // The bank is offered for allocation as far as the ports show: on, waking or leaving retention
   bool offered(int cls, int bank) const;
+  bool waking(int cls, int bank) const { return trans_[cls][bank] == WAKE; }
 
   // Windows and policy
   void window(bool on) { in_window_ = on; }

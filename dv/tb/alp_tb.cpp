@@ -128,6 +128,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.fp3_slot_rule = o.num("fp3-slot-rule", 1) != 0;
   k.fp3_bound = static_cast<int>(o.num("fp3-bound", k.fp3_bound));
   k.fp3_breach = o.num("fp3-breach", k.fp3_breach);
+  k.wake_result_aim = o.num("wake-result-aim", 0) != 0;
   if (k.fp3_breach > 0) k.fp3_slot_rule = false;
   // directed cases
   k.kill_phases = static_cast<int>(o.num("kill-phases", k.kill_phases));
@@ -272,6 +273,7 @@ int main(int argc, char** argv) {
                 "no_entry %ld retained_bank_wakes %ld decode_hold_cycles %ld\n",
                 s.aimed_bursts, s.aimed_at[1], s.aimed_at[2], s.aimed_at[3], s.aimed_at[4], s.aimed_at[0],
                 s.aimed_no_entry, s.aim_wakes, s.aim_pause_cycles);
+  if (knobs.wake_result_aim) std::printf("COVER wake_aimed_uops %ld\n", s.wake_aimed);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);
 
