@@ -319,7 +319,11 @@ Checks in every cycle, each bank of each file:
   banks already on or waking cover both fails the test. The banks of one file
   whose ``switch_en`` rises in one cycle must also be no more than the k
   lowest gated banks that restore both figures by the same count of C-2 (at
-  least one when a group waits).
+  least one when a group waits). A bank whose entry was decided by C-3 is no
+  longer offered in C-2 and raises ``iso`` by C+1, so both checks leave out
+  every bank whose ``iso`` rises from the counted cycle to C+1, and they are
+  made in C+1. A wake followed by a reset in C+1 is not judged, and these
+  are counted apart.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -389,18 +393,24 @@ is presented, so its need is known.
      - RET_IDLE 6, the stalled thread's results sent in bursts every nine
        cycles. On the large build the running thread writes one register
        class only (``--mix-fp0``, ``--mix-fp1``), so every live bank of the
-       other class belongs to the stalled thread alone. The testbench
-       predicts from the retention rules the cycle in which such a bank's
-       retention is decided, never early, holds decode for a few cycles
-       before it so that no group waits on the bank, and releases the bank's
-       held results together one to three cycles after it
-       (``--lm-burst-aim``). A retained bank with held results gets one of
-       them, which brings it out so that its next entry can be aimed. The
-       integer variant writes integer results on the stalled thread only,
-       and ``retention_results_race_fp`` does the same for FP.
+       other class belongs to the stalled thread alone. The small build runs
+       the stalled thread alone. The testbench predicts from the retention
+       rules the cycle in which such a bank's retention is decided, never
+       early, holds decode for a few cycles before it so that no group waits
+       on the bank, and releases the bank's held results together one to
+       three cycles after it, or in the cycle ``iso`` rises when the
+       prediction was late (``--lm-burst-aim``). Every array write is
+       counted in the cycle the write register writes the bank. A retained
+       bank with held results gets one of them, which brings it out so that
+       its next entry can be aimed. The large integer variant writes integer
+       results on the stalled thread only, and ``retention_results_race_fp``
+       does the same for FP.
      - Results bunched on one bank around a retention entry
    * - ``late_ack``
-     - Acknowledge up to six cycles late, forced allocations as above
+     - Acknowledge up to six cycles late, forced allocations as above.
+       Micro-ops that write a waking bank issue first and take the shortest
+       latency (``--wake-result-aim``), so their results can come three
+       cycles after their group, before a late acknowledge ends the wake
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``
@@ -455,7 +465,7 @@ ports and the model:
 
 A register freed in the last three cycles is not counted, as above. A
 closing bank is offered as far as the ports show until its ``iso`` rises, so
-the first two cycles of an entry can hide a stall but never make one. Wait
+the first three cycles of an entry can hide a stall but never make one. Wait
 cycles that fail any other condition are printed as another rename wait.
 
 A run of more than four consecutive wake stall cycles fails the test. The

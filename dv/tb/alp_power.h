@@ -93,6 +93,7 @@ struct PowerStats {
   long resets_retained = 0;
   long state_reads = 0;
   long wake_checks = 0;          // wakes of gated banks checked against the shortfall
+  long wake_checks_reset = 0;    // ... not judged, because reset came in the cycle after the wake
   long wake_bursts = 0;
   int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
   long enable_rises_after_reset = 0;
@@ -127,6 +128,7 @@ class AlpPower {
   void on_wait(long cycle, bool waiting, bool blamed, bool counted);
   // The bank is offered for allocation as far as the ports show: on, waking or leaving retention
   bool offered(int cls, int bank) const;
+  bool waking(int cls, int bank) const { return trans_[cls][bank] == WAKE; }
 
   // Windows and policy
   void window(bool on) { in_window_ = on; }
@@ -229,6 +231,14 @@ class AlpPower {
   std::vector<long> ack_low_seen_[2];  // last cycle the acknowledge was low
   long burst_start_[2] = {-1000, -1000};
   int burst_banks_[2] = {0, 0};
+  struct WakeCheck {
+    long cycle;
+    int cls;
+    int bank;     // -1 for the count of banks started in the cycle
+    int started;
+  };
+  std::vector<WakeCheck> wake_pending_;  // wakes of the cycle before, judged once its iso rises are seen
+  void start_wake(long cycle, int cls, int bank);
   void check_wake(long cycle, int cls, int bank);
   void check_enable_rise(long cycle, int cls, int bank);
   void check_wake_count(long cycle, int cls, int started);
