@@ -7,7 +7,11 @@ cycle and reported the faults they could show. A second reading of the plan
 against the requirements found six more cases (RV-1 to RV-6). A later change
 added the allocation reserve and the group capacity and reworked the bank
 power rules, and it was reviewed the same way before design work (DR-10 to
-DR-14). The table keeps
+DR-14). A third change took the count read out of the second rename stage,
+sent rename's events from its output register, registered the free and the
+array write, and computed the group capacity with the offer. It was reviewed
+the same way (DR-15 to DR-19), and three more faults were found while it was
+built and are kept here with their fixes (DR-20 to DR-22). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -234,3 +238,108 @@ waits for.
        against the model; on the large build a gated FP bank still starts
        waking without a shortfall by the model's count, a known issue),
        ``measure_long_miss``
+   * - DR-15
+     - A chain of moves across back-to-back groups (``mv x11,x10``, then
+       ``mv x12,x11``, then ``mv x13,x12``) with the root at a count of 5.
+       Each forwarded root took the count read by the group ahead, and the
+       two groups missing from that read were never added back, so the third
+       elimination checked 4 where the true count was 8. The count wrapped
+       and a mapped register was freed.
+     - High
+     - A root forwarded from the group ahead, or read from the map while the
+       group ahead moves onto it, takes its base from that group, which
+       carries the count of each root after it. The first stage adds the
+       events of the two groups that the stored counts do not hold yet.
+     - Top level ``dr15_move_chains`` on both builds (chains of three to six
+       groups from counts 3 to 6, with chains that read the same source again
+       and a mispredict beside a saturation), rename unit ``dr15_move_chain``
+       and ``dr15_move_chain_mispredict``, the bound assertion
+       ``alp_rename_count_sva`` (the checked count is never below the stored
+       count plus the pending and output-register increments) in every
+       top-level test. No formal proof of that assertion was run.
+   * - DR-16
+     - Candidates were held until their group's events were applied, but a
+       group killed in the second rename stage never reaches the output
+       register and sends no events, so its candidates were held for ever.
+       About 28 mispredicts emptied the large integer pool and rename hung.
+     - High
+     - A hold starts when the group enters the second stage and ends when
+       its events reach the allocator's pending register or the group is
+       killed. Offers to the first stage hold nothing.
+     - Top level ``dr16_rn2_kills`` on both builds (eight phases of redirects
+       and flushes with commits held, the free count checked against its value
+       before each phase, a leak probe that every free register is offered),
+       allocator unit cases for killed and unused held candidates, the
+       allocator proofs ``alloc_int``, ``alloc_fp`` and their four-bank runs
+   * - DR-17
+     - A bank picked for a group in the first stage and used in the second
+       still looked empty when its empty delay ended, because the event now
+       shows a cycle later, and it was gated while it held a register just
+       allocated.
+     - High
+     - Gating and the abandon check also exclude every bank that holds a held
+       candidate. The allocator sends those banks from flops.
+     - Top level ``dr17_empty_bank_gating`` on both builds (delay 2, headroom
+       0, at least 20 groups whose last new tag lands in a bank empty for the
+       whole delay) with the gated-bank-holds-no-live-value invariant, power
+       manager unit cases with held banks and the assertion that no gate
+       decision is taken on an offered or held bank
+   * - DR-18
+     - The rule that every net between units leaves a flop or ends in one was
+       broken by the count read (map read in rename, count select in the
+       allocator) and by the free broadcast into the cache's invalidate
+       compare.
+     - Medium
+     - The allocator exports its stored counts from flops and rename selects
+       and corrects them itself. The free is registered before the cache, the
+       queue and the arbiter.
+     - ``make pnr-borders`` on both builds, unit synthesis of rename and the
+       allocators on ideal clocks, ``make synth``. The check still lists nets
+       that break the rule outside these two paths (known issues).
+   * - DR-19
+     - The gating test checked the capacity of the group already offered, not
+       of the first group that the gated bank would miss. With four free
+       registers in each of four banks a fifth empty bank was gated, the next
+       group waited while that bank held 36 free registers, and the wake then
+       had to wait for the gating handshake.
+     - Medium
+     - The gating test uses the capacity left after one more full offer, each
+       bank's free registers less its held candidates less two, capped
+       between zero and two.
+     - Top level ``measure_rename_gating`` on both builds, the wake stall
+       limit in every top-level test, ``measure_long_miss``, power manager
+       unit cases on the spare capacity
+   * - DR-20
+     - With rename's events a cycle later, a register freed and allocated
+       again still had its written bit from its earlier life in the cycle
+       after the allocating group. A source forwarded from an eliminated
+       move of that group onto the new register was marked ready, and the
+       issue side read a register with no value (``dr1_boundary``,
+       ``rand_mix``).
+     - High
+     - A register with a stored count of zero clears its written bit, so a
+       register has no written bit by the time it is offered again.
+     - Top level ``dr1_boundary``, ``rand_mix`` and ``stale_write_realloc``
+       on both builds, with the model's ready-without-a-value check
+   * - DR-21
+     - With the array write registered, a result given a write port in the
+       second closing cycle of a gating or retention entry reached the array
+       in the cycle the bank's isolation rose, and was lost.
+     - High
+     - An entry closes for three cycles. Isolation rises in X+4 and the
+       switch falls or retention rises in X+5, and writes stop in the third
+       closing cycle, in which the array takes the write of the cycle before.
+     - Top level ``retention_results_race`` and ``retention_last_writeback``
+       on both builds, the retention idle checker ``alp_ret_idle_sva`` in
+       every top-level test, power manager unit cases
+   * - DR-22
+     - Waking ahead of demand on the group capacity, a woken bank is offered
+       a cycle after the decision, so four banks with two free registers each
+       met the floor, the group took all eight and the next group waited
+       (small build, 3.99 micro-ops per counted cycle with the reset policy).
+     - Medium
+     - Wakes ahead of demand use the capacity left after one more full offer,
+       as the gating test does, so the bank is on before the group that needs
+       it.
+     - Top level ``measure_rename_gating`` on both builds, ``dr14_one_shortfall``
+       with the testbench's wake check on the same rule
