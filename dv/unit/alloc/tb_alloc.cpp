@@ -266,8 +266,10 @@ struct Model {
       if (live(t)) live_now[bank_of(t)][owner[t]]++;
 
     int next[TS];
+    bool stored_zero[TS];
     for (int t = 0; t < TS; t++) next[t] = eff(t);
     for (int t = 0; t < TS; t++) {
+      stored_zero[t] = cnt[t] == 0;
       cnt[t] = next[t];
       pend_inc[t] = 0;
       pend_dec[t] = 0;
@@ -280,6 +282,9 @@ struct Model {
       int drop = in.rl_commit[s] ? in.rl_prev[s] : in.rl_tag[s];
       if (in.rl_v[s] && in.rl_fp[s] == (IS_FP != 0) && drop != ZERO_TAG) pend_dec[drop]++;
     }
+    // A register whose stored count is zero drops its written bit
+    for (int t = 0; t < TS; t++)
+      if (stored_zero[t]) written[t] = false;
     for (int p = 0; p < WBP; p++)
       if (in.wb_v[p] && is_reg(in.wb_tag[p])) written[in.wb_tag[p]] = true;
     for (int s = 0; s < RW; s++) {
