@@ -10,7 +10,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I gold/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
+read_slang -I gold/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v gold/core/alp_rename_rn1.v gold/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 async2sync
@@ -18,11 +18,11 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:rn2_src_prod_q w:rn2_src_fwd_q w:rn2_root_ext_q w:rn2_root_sel_q %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
 opt_clean
 rename alp_rename gold
 design -stash gold
-read_slang -I gate/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+read_slang -I gate/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 async2sync
@@ -30,7 +30,7 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:rn2_src_prod_q w:rn2_src_fwd_q w:rn2_root_ext_q w:rn2_root_sel_q %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
 opt_clean
 rename alp_rename gate
 design -stash gate
@@ -40,8 +40,8 @@ select -assert-none gold/t:alp_rename_map gold/t:alp_rename_ckmap gate/t:alp_ren
 miter -equiv -flatten -ignore_gold_x gold gate miter
 hierarchy -top miter
 opt_clean
-select -assert-count 8 miter/t:$dff
-expose w:gold.rn2_src_prod_q w:gold.rn2_src_fwd_q w:gold.rn2_root_ext_q w:gold.rn2_root_sel_q w:gate.rn2_src_prod_q w:gate.rn2_src_fwd_q w:gate.rn2_root_ext_q w:gate.rn2_root_sel_q
+select -assert-count 12 miter/t:$dff
+expose w:gold.u_rn2.rn2_src_prod_q w:gold.u_rn2.rn2_src_fwd_q w:gold.u_rn2.rn2_root_ext w:gold.u_rn2.rn2_root_sel_q w:gold.u_rn2.rn2_head_fwd_q w:gold.u_rn2.rn2_head_same_q w:gate.u_rn2.rn2_src_prod_q w:gate.u_rn2.rn2_src_fwd_q w:gate.u_rn2.rn2_root_ext w:gate.u_rn2.rn2_root_sel_q w:gate.u_rn2.rn2_head_fwd_q w:gate.u_rn2.rn2_head_same_q
 read_verilog -formal -sv -I gold/reduced M26_lemmas.sv
 hierarchy -top m26_lemmas
 proc

@@ -13,17 +13,25 @@ module m26_lemmas (
   wire [W-1:0] gate_ext;
   wire [W*W-1:0] gold_sel;
   wire [W*W-1:0] gate_sel;
+  wire [W*W-1:0] gold_head_fwd;
+  wire [W*W-1:0] gate_head_fwd;
+  wire [W*W-1:0] gold_head_same;
+  wire [W*W-1:0] gate_head_same;
 
   miter u_miter (
       .in_clk               (clk),
-      .\gold.rn2_src_prod_q (gold_prod),
-      .\gate.rn2_src_prod_q (gate_prod),
-      .\gold.rn2_src_fwd_q  (gold_fwd),
-      .\gate.rn2_src_fwd_q  (gate_fwd),
-      .\gold.rn2_root_ext_q (gold_ext),
-      .\gate.rn2_root_ext_q (gate_ext),
-      .\gold.rn2_root_sel_q (gold_sel),
-      .\gate.rn2_root_sel_q (gate_sel)
+      .\gold.u_rn2.rn2_src_prod_q  (gold_prod),
+      .\gate.u_rn2.rn2_src_prod_q  (gate_prod),
+      .\gold.u_rn2.rn2_src_fwd_q   (gold_fwd),
+      .\gate.u_rn2.rn2_src_fwd_q   (gate_fwd),
+      .\gold.u_rn2.rn2_root_ext    (gold_ext),
+      .\gate.u_rn2.rn2_root_ext    (gate_ext),
+      .\gold.u_rn2.rn2_root_sel_q  (gold_sel),
+      .\gate.u_rn2.rn2_root_sel_q  (gate_sel),
+      .\gold.u_rn2.rn2_head_fwd_q  (gold_head_fwd),
+      .\gate.u_rn2.rn2_head_fwd_q  (gate_head_fwd),
+      .\gold.u_rn2.rn2_head_same_q (gold_head_same),
+      .\gate.u_rn2.rn2_head_same_q (gate_head_same)
   );
 
 `ifndef LEMMAS_ASSUMED
@@ -39,6 +47,8 @@ module m26_lemmas (
       assume (gold_fwd == gate_fwd);
       assume (gold_ext == gate_ext);
       assume (gold_sel == gate_sel);
+      assume (gold_head_fwd == gate_head_fwd);
+      assume (gold_head_same == gate_head_same);
     end
   end
 `endif
@@ -49,6 +59,7 @@ module m26_lemmas (
   // source whose forwards agree. Every other kept register is equal.
   reg [SRCS-1:0] src_ok;
   reg [W*W-1:0] root_ok;
+  reg [W-1:0] head_ok;
   integer s;
   integer i;
   integer j;
@@ -59,15 +70,21 @@ module m26_lemmas (
           ((|gold_prod[s*W+:W]) && (gold_fwd[s*W+:W] == {W{1'b0}}) && (gate_fwd[s*W+:W] == {W{1'b1}}));
     end
     for (i = 0; i < W; i = i + 1) begin
+      head_ok[i] = ((gold_head_fwd[i*W+:W] == gate_head_fwd[i*W+:W]) &&
+                    (gold_head_same[i*W+:W] == gate_head_same[i*W+:W])) ||
+          ((|gold_prod[(i*NUM_SRCS)*W+:W]) && (gold_head_fwd[i*W+:W] == {W{1'b0}}) &&
+           (gate_head_fwd[i*W+:W] == {W{1'b1}}) && (gate_head_same[i*W+:W] == {W{1'b0}}));
       for (j = 0; j < W; j = j + 1) begin
         root_ok[i*W+j] = !(gold_ext[i] && gold_sel[i*W+j] && (|gold_prod[(j*NUM_SRCS)*W+:W])) ||
-            (gold_fwd[(j*NUM_SRCS)*W+:W] == gate_fwd[(j*NUM_SRCS)*W+:W]);
+            ((gold_fwd[(j*NUM_SRCS)*W+:W] == gate_fwd[(j*NUM_SRCS)*W+:W]) &&
+             (gold_head_fwd[j*W+:W] == gate_head_fwd[j*W+:W]) &&
+             (gold_head_same[j*W+:W] == gate_head_same[j*W+:W]));
       end
     end
   end
 
   wire lemmas = (gold_prod == gate_prod) && (gold_ext == gate_ext) && (gold_sel == gate_sel) &&
-      (&src_ok) && (&root_ok);
+      (&src_ok) && (&root_ok) && (&head_ok);
 
 `ifdef LEMMAS_ASSUMED
   always @* assume (lemmas);
