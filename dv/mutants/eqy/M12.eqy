@@ -12,13 +12,13 @@
 # reset at any time. Only the sby strategies are used, because they can fail
 # on a sequential partition.
 [gold]
-read_slang -I gold/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
+read_slang -I gold/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v gold/core/alp_rename_rn1.v gold/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 setundef -zero -init
 
 [gate]
-read_slang -I gate/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+read_slang -I gate/small --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 setundef -zero -init
@@ -31,10 +31,10 @@ gold-nomatch *root_sel*
 gate-nomatch *root_sel*
 gold-nomatch *root_ready*
 gate-nomatch *root_ready*
-gold-nomatch u_dep.producer
-gate-nomatch u_dep.producer
-gold-nomatch u_assign.dst_ready
-gate-nomatch u_assign.dst_ready
+gold-nomatch u_rn1.u_dep.producer
+gate-nomatch u_rn1.u_dep.producer
+gold-nomatch u_rn2.u_assign.dst_ready
+gate-nomatch u_rn2.u_assign.dst_ready
 
 [collect *]
 join *

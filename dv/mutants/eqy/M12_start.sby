@@ -9,7 +9,10 @@
 # 2-bit tags, from reset: reset is low in the first cycle, every register
 # without reset starts free, and every input is free in every cycle, reset
 # included after the first cycle. The map tables are removed, so their
-# outputs are free inputs as well.
+# outputs are free inputs as well. The RN1 group store is mapped to
+# registers, which start free like the others without reset. The arithmetic
+# is mapped to gates before the checks, and the undefined bits that the
+# mapping leaves become free inputs, which only widens the runs checked.
 [options]
 mode prove
 
@@ -17,13 +20,17 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I gate/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+read_slang -I gate/reduced --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
+memory_map
 delete t:alp_rename_map t:alp_rename_ckmap
-expose w:take w:rn1_root_ext w:rn1_root_sel w:rn2_valid_q w:rn2_live w:rn2_root_ext_q w:rn2_root_sel_q
+expose w:take w:rn1_root_ext w:rn1_root_sel w:rn2_valid_q w:rn2_live w:rn2_root_ext_q w:u_rn2.rn2_root_sel_q
 read_verilog -formal -sv -I gate/reduced m12_start.sv
 prep -flatten -top m12_start
 setundef -undriven -anyseq
+techmap
+opt -fast
+setundef -anyseq
 
 [files]
 gate
@@ -56,7 +63,7 @@ module m12_start (
       .rn2_valid_q     (rn2_valid_q),
       .rn2_live        (rn2_live),
       .rn2_root_ext_q  (rn2_root_ext_q),
-      .rn2_root_sel_q  (rn2_root_sel_q)
+      .\u_rn2.rn2_root_sel_q (rn2_root_sel_q)
   );
 
   // START FROM RESET

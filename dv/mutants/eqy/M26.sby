@@ -5,8 +5,9 @@
 # sees the difference.
 # The proof is a miter of the design and the mutant at the small build with
 # 2-bit tags. Tags pass through the selects unchanged, so their width plays
-# no part in the argument. The RN2 source producer and forward selects and
-# the root selects are kept as registers. Every other register, with or
+# no part in the argument. The RN2 source producer and forward selects, the
+# root selects and the head forward and same-root selects of the count path
+# are kept as registers. Every other register, with or
 # without reset, is cut into an input for its present value and an output
 # for its next value, so it is free in every cycle, and the map and
 # checkpoint map tables are cut at their ports the same way.

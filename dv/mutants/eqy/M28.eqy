@@ -6,23 +6,23 @@
 # The map and checkpoint map tables are the same in both and are kept as
 # black boxes, so their outputs are free inputs of the proof.
 [gold]
-read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v
+read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v gold/core/alp_rename_rn1.v gold/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk
 
 [gate]
-read_slang -I gate/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v
+read_slang -I gate/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v
 prep -flatten -top alp_rename
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk
 
 # dependency and outside-value nets, RN1 and RN2
 [match alp_rename]
-gold-nomatch u_dep.*
-gate-nomatch u_dep.*
-gold-nomatch u_ext.*
-gate-nomatch u_ext.*
+gold-nomatch u_rn1.u_dep.*
+gate-nomatch u_rn1.u_dep.*
+gold-nomatch u_rn2.u_ext.*
+gate-nomatch u_rn2.u_ext.*
 gold-nomatch *src_fwd*
 gate-nomatch *src_fwd*
 gold-nomatch *src_prod*
