@@ -284,10 +284,10 @@ M22    Small                        All cut, with and without reset   SAT on the
                                                                       miter (yosys ``sat``)
 M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
                                     from their reset values
-M26    Small, with 2-bit tags       Four RN2 selects kept, free and   relation by ``smtbmc``      proved     182 s
+M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     47 s
                                     equal at the start, the rest cut  induction of depth 2,
                                                                       outputs by ``abc bmc3``
-M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     464 s
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     497 s
                                     zero, and a start check from      unbounded
                                     reset
 =====  ===========================  ================================  ==========================  =========  ========
@@ -296,13 +296,13 @@ The variants were found unequal by the same scripts: V22 (the second
 checkpoint of a group stores the map of the first slot) by the SAT call, V23
 (a new checkpoint marked older than free ones and those of other threads) by
 ``abc pdr`` with a counterexample in 258 s, V26 (the bus match of M03) by
-the output check of M26 in 38 s, and V26L (a source that never forwards from
-the group ahead) by the base case of the M26 relation in 41 s. V12 (the
+the output check of M26 in one bounded step, and V26L (a source that never
+forwards from the group ahead) by the base case of the M26 relation. V12 (the
 fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
-``rn2_src_ready`` in 266 s, and V12S (a
-root outside the group without a select bit) failed the M12 start check in
-32 s. The rename unit testbench fails all 18 of its cases on V12S and on
-V26L.
+``u_rn2.rn2_src_ready``, and V12S (a root outside the group without a select
+bit) failed the M12 start check. On the tree before rename was split into
+its two stage modules, the rename unit testbench failed all 18 of its cases
+on V12S and on V26L. It was not run on them again.
 
 M22 needs no reset argument, because every register is cut and the faulty
 line lies outside every reset branch. M23 rests on the reset, because the
@@ -316,8 +316,13 @@ the commit maps and the checkpoint store, so the M23 proof runs with 2-bit
 tags to keep the maps small. The M22 SAT call has about 1.05 million
 variables and 3.0 million clauses.
 
+The rename proofs read the two stage modules (``alp_rename_rn1.v`` and
+``alp_rename_rn2.v``) with the other rename files. M05 keeps them as black
+boxes like the other submodules. M12, M26 and M28 flatten them, so the RN2
+registers are named below ``u_rn2``.
+
 The M12 partitions start the RN2 root registers ``rn2_root_ext_q`` and
-``rn2_root_sel_q`` at zero, though they have no reset. Their power-up value
+``u_rn2.rn2_root_sel_q`` at zero, though they have no reset. Their power-up value
 never reaches a port, because ``rn2_valid_q`` resets low, every take that
 sets it also loads both registers from RN1, and the output register loads
 only while the RN2 group is live. The loaded values, like the zero start,
@@ -325,28 +330,38 @@ have a select bit for every root outside the group, and M12 changes only the
 ready of a root without one. ``eqy/M12_start.sby`` checks these facts on the
 mutated unit from reset (reset low in the first cycle, every register
 without reset free, every input free) and proved them with ``abc pdr``.
+The script maps the RN1 group store to registers, which then start free, and
+maps the arithmetic to gates before the checks. The adder mapping leaves a
+few undefined bits, which the AIGER writer rejects, so they are made free
+inputs. This only adds runs to those checked.
 
 M26 changes only the forward selects of sources that have a producer in
 their own group. The own producer overrides the tag and ready of such a
 source in RN2, and a root outside the group reads its ready from a first
-source that has none. ``eqy/M26_lemmas.sby`` proves by induction of depth 2
-that the kept registers of the two copies keep that relation
-(``eqy/M26_lemmas.sv``): the producer and root selects are equal, and the
-forward selects are equal or differ exactly as M26 makes them. The kept
+source that has none. The count path of RN1 also selects, for each slot that
+can head a chain, a forward from the RN2 group and a same-root match with an
+RN2 move, and these are kept as well. ``eqy/M26_lemmas.sby`` proves by
+induction of depth 2 that the kept registers of the two copies keep that
+relation (``eqy/M26_lemmas.sv``): the producer and root selects are equal,
+and the source and head forward selects are equal or differ exactly as M26
+makes them. The kept
 registers start free and equal in both copies, and every other register is
 cut. ``eqy/M26.sby`` then checks that every output and every cut register's
 next value are equal in any state with the relation. Its first state is
 free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 174 s, and the relation took 8 s of induction. ``smtbmc``
+unsatisfiable in 40 s, and the relation took 7 s of induction (174 s and 8 s
+before the split). ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
 Earlier attempts kept the same registers with no relation stated and were
 left undecided: ``abc pdr`` did not get past its first frame in about three
 minutes, ABC's ``dprove`` gave up after 97 s, and ``pdr`` after signal
 correspondence was undecided at its 600 s limit.
 
-The times were measured with two to four proofs at a time on a machine
-shared with other jobs (load average from 16 to 33 on 8 cores).
+The times of M12 and M26 were measured on the split rename with three or
+four proofs at a time, one thread each, beside the mutant run and other jobs
+(load average from 6 to 25 on 8 cores). The others were measured with two to
+four proofs at a time (load average from 16 to 33).
 
 What is not proved
 ------------------
