@@ -310,20 +310,63 @@ Checks in every cycle, each bank of each file:
   after reset) to the cycle before the FREEZE access phase, leaving out frozen
   cycles. Every power test freezes and reads them at the end of the test, and
   the long-miss test also over its first stall.
-- With ``--check-wakes``, every gated bank whose ``switch_en`` rises in cycle
-  C must answer a shortfall seen in C-2 or C-1: the free registers of the banks
-  on or waking below GATE_HEADROOM, or their group capacity (free registers
-  capped at two per bank) below the rename width, both counted by the model
-  with every destination still in rename taken off, or a thread with a group
-  and its ready low in one of the three cycles before. A bank woken while the
-  banks already on or waking cover both fails the test. The banks of one file
-  whose ``switch_en`` rises in one cycle must also be no more than the k
-  lowest gated banks that restore both figures by the same count of C-2 (at
-  least one when a group waits). A bank whose entry was decided by C-3 is no
-  longer offered in C-2 and raises ``iso`` by C+1, so both checks leave out
-  every bank whose ``iso`` rises from the counted cycle to C+1, and they are
-  made in C+1. A wake followed by a reset in C+1 is not judged, and these
-  are counted apart.
+- With ``--check-wakes``, wakes and gate decisions are checked against the
+  two figures of the interface (free registers and spare capacity), rebuilt
+  for each file from the model in the base cycle. The rules and the quantities
+  that the ports do not show are given below.
+
+The figures of a base cycle v are counted over the banks on or waking in v.
+A bank whose ``iso`` rises in v+1 to v+3 was decided for gating or retention
+by v and is left out as closing. A bank leaving retention is offered, so it is
+counted only where that can make a check fail less often. The quantities are
+taken as follows:
+
+- A bank's free registers are its registers whose model count is zero in v,
+  after the releases presented up to v-1 and with the new tags of the group
+  shown in v counted live.
+- Held candidates are not on the ports. In v they are the candidates of the
+  group in the second rename stage (shown in v+1) and of the group shown in v,
+  whose events reach the allocator in v+1. The new tags of the group shown in
+  v+1 are held candidates of known banks and are taken off f. The new tags of
+  the group shown in v are live already and are not taken off twice.
+- A destination of either group that took no new tag (an eliminated move or
+  a zero idiom), and the destinations of the oldest group of a thread that a
+  redirect in v kills two or more cycles after it was accepted, may be held
+  candidates of unknown bank. Each can lower the spare capacity by at most
+  one.
+
+Every such doubt is resolved so that the check can only fail when the
+interface's rule is broken. The wake checks use the low figures (each
+candidate of unknown bank held and taking one from the spare capacity, banks
+leaving retention left out), and the gate check uses the high figures (none
+of them held, banks leaving retention counted). A gate decision that is
+abandoned does not show at the ports, so such a bank is counted as on. The
+rules, for a gated bank whose ``switch_en`` rises in C (wake decided in
+Y = C-1, base cycle C-2):
+
+- The wake must answer a shortfall or a waiting group. A shortfall is free
+  registers below GATE_HEADROOM or spare capacity below the rename width in
+  C-2, with no gate, retention, wake or exit decision of the file in C-2 (an
+  ``iso`` rise in C+2, a ``switch_en`` rise or a ``ret`` fall in C-1). A
+  waiting group is a group accepted before C-2 that is neither shown in C-1
+  or C nor killed before C-2. Whether it waited for registers, credit
+  or checkpoints is not on the ports, so any such group counts.
+- The banks of the file whose ``switch_en`` rises in C are at most k, the
+  smallest number for which the free registers plus k bank sizes reach
+  GATE_HEADROOM and the spare capacity plus 2k reaches the rename width (all
+  banks with ``switch_en`` low in C-1 if no k does). With a decision in C-2
+  and no waiting group none may start, and with a waiting group at least one
+  may. That they are the lowest-numbered gated banks is not checked, because
+  a bank still closing its switch cannot be told from a gated one at the
+  ports.
+- Both checks are made in C+2, so that an entry decided in C-2 shows. A wake
+  followed by a reset within those two cycles is not judged, and these are
+  counted apart. Wakes within 12 cycles of a read or a result for the bank
+  are left to the replay checks.
+
+A bank whose ``switch_en`` falls in E was decided for gating in X = E-5. The
+free registers of X-1 less one bank size must reach GATE_HEADROOM, and the
+spare capacity of X-1 less two must reach the rename width.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -435,9 +478,10 @@ is presented, so its need is known.
    * - ``dr14_one_shortfall``
      - GATE_DELAY 8 and commit holds, so banks are gated while commits run
        and a hold creates a shortfall of headroom and capacity
-     - Every wake of a gated bank answers a shortfall by the model's count,
-       so a shortfall wakes only the banks it needs. The most banks of one
-       file that start waking within one wake time is printed
+     - Every wake of a gated bank answers a shortfall of free registers or
+       spare capacity, or a waiting group, and every gate decision leaves
+       both figures at their floors. The most banks of one file that start
+       waking within one wake time is printed
 
 Wake stalls
 ~~~~~~~~~~~

@@ -266,6 +266,16 @@ void AlpEnv::observe_rename() {
     if (!bank_live_[c].empty() && bank_live_[c][b] < cycle_ - 2 - gate_delay) stats_.empty_bank_last++;
     break;
   }
+  if (k_.power.check_wakes) {
+    power_.note_shown(cycle_);
+    for (auto& p : g.slots) {
+      if (!p || !p->d.dst.valid) continue;
+      if (!p->elim && cfg_->tag_in_range(p->d.dst.fp, p->dst_tag))
+        power_.note_new_tag(cycle_, p->d.dst.fp, p->dst_tag);
+      else
+        power_.note_no_tag(cycle_, p->d.dst.fp);
+    }
+  }
   note_chain(tid, g, true);
   const long sat_before = model_.saturated_moves;
   model_.rename_group(cycle_, tid, g.slots);
@@ -588,6 +598,19 @@ void AlpEnv::squash_thread(int tid, uint64_t from_seq, bool inclusive) {
   th.pending.clear();
 }
 
+// Only the oldest group of the thread can be in the second rename stage, and only from two cycles after it was
+// accepted.
+void AlpEnv::note_kill(int t) {
+  int groups = 0;
+  int rn2_dst[2] = {0, 0};
+  const Thread& th = threads_[t];
+  for (auto& g : th.accepted) groups += g.accept_cycle < cycle_;
+  if (!th.accepted.empty() && th.accepted.front().accept_cycle <= cycle_ - 2)
+    for (auto& p : th.accepted.front().slots)
+      if (p && p->d.dst.valid) rn2_dst[p->d.dst.fp]++;
+  power_.note_kill(cycle_, groups, rn2_dst);
+}
+
 void AlpEnv::drive_redirects_and_commits() {
   commits_now_.clear();
   squashes_now_.clear();
@@ -613,6 +636,7 @@ void AlpEnv::drive_redirects_and_commits() {
     stats_.mispredicts++;
     last_mispredict_cycle_ = cycle_;
     for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
+    if (k_.power.check_wakes) note_kill(t);
     // cover: a killed group whose moves would saturate a count
     for (auto& g : th.accepted) {
       std::map<int, int> extra;
@@ -699,6 +723,7 @@ void AlpEnv::drive_redirects_and_commits() {
     redirect_ckpt_[t] = 0;
     stats_.exceptions++;
     for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
+    if (k_.power.check_wakes) note_kill(t);
     squash_thread(t, 0, true);
     th.pos = restart;
     th.ended = false;

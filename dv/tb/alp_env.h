@@ -321,6 +321,7 @@ class AlpEnv {
   void fp3_note_breaches(IssueRec& rec);
   bool group_covered(int tid, bool* need);
   void note_group_wait();
+  void note_kill(int t);
   bool wake_blame();
   void queue_power_counters();
 

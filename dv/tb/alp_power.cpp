@@ -182,10 +182,12 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   hist_.push_back(p);
   while (hist_.size() > 64) hist_.pop_front();
 
-  // Wakes of the cycle before are judged now, because a bank whose entry was decided three cycles before their
-  // base cycle raises iso only in this cycle. Reset forces iso high, so a wake followed by reset is not judged.
+  // A wake whose switch_en rose in C is judged in C+2, when a gate or retention decision in its base cycle C-2
+  // shows as an iso rise. Reset forces iso high, so a wake followed by reset within those cycles is not judged.
   std::vector<WakeCheck> due;
-  due.swap(wake_pending_);
+  std::vector<WakeCheck> later;
+  for (const WakeCheck& w : wake_pending_) (in_reset || w.cycle <= cycle - 2 ? due : later).push_back(w);
+  wake_pending_.swap(later);
   for (const WakeCheck& w : due) {
     if (in_reset)
       s_.wake_checks_reset += w.bank >= 0;
@@ -247,6 +249,8 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off before its wake or exit completed");
           en_fall_[c][b] = cycle;
           s_.gate_entries++;
+          if (k_.check_wakes && cycle - reset_end_ >= 32 + k_.ack_rise_max && cycle - policy_cycle_ >= k_.settle + 8)
+            check_gate(cycle, c, b);
         }
         if (iso && !piso) iso_rise_[c][b] = cycle;
         if (ret && !pret) {
@@ -373,6 +377,12 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
              " cycles after GATE_EN and RET_EN were cleared");
     }
   }
+
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < nb; b++) {
+      hist_.back().waking[c] |= static_cast<uint64_t>(trans_[c][b] == WAKE) << b;
+      hist_.back().exiting[c] |= static_cast<uint64_t>(trans_[c][b] == EXIT) << b;
+    }
 
   if (k_.check_wakes && prev && !prev->reset)
     for (int c = 0; c < 2; c++) {
@@ -507,59 +517,143 @@ void AlpPower::check_enable_rise(long cycle, int cls, int bank) {
          std::to_string(x) + " cycles before");
 }
 
-// Banks of one file whose wake starts in the same cycle: at most the k gated banks that restore both the headroom
-// and the group capacity, by the model's low count of the decision's base cycle (C-2), and one for a waiting group.
-void AlpPower::check_wake_count(long cycle, int cls, int started) {
-  const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
-  const FreeView* base = nullptr;
-  bool waits = false;
-  for (const FreeView& v : views_) {
-    if (v.cycle == cycle - 2) base = &v;
-    if (v.cycle >= cycle - 3 && v.cycle <= cycle - 1 && v.group_waits) waits = true;
-  }
-  const Ports* q = at(cycle - 2);
-  if (!base || !q || static_cast<int>(base->free_regs[cls].size()) != cfg_->num_banks) return;
-  int free_regs = 0;
-  int capacity = 0;
-  int gated = 0;
+// SHORTFALL, SPARE CAPACITY AND GATING
+// Held candidates are not on the ports. In a base cycle v they are the candidates of the group in the second
+// rename stage (shown in v+1) and of the group shown in v, whose events reach the allocator in v+1. The new tags
+// of the group shown in v+1 are held candidates of known banks. A destination of either group that took no new tag
+// (an eliminated move or a zero idiom) and the destinations of a group that a redirect in v may have killed in the
+// second rename stage are candidates of unknown bank, if they were taken at all. The low figures count each of them
+// as held and taking one from the spare capacity, the high figures count none. The new tags of the group shown in v
+// are live in v, so they are not taken off again.
+AlpPower::Held& AlpPower::held_at(long cycle) {
+  for (Held& h : held_)
+    if (h.cycle == cycle) return h;
+  held_.emplace_back();
+  Held& h = held_.back();
+  h.cycle = cycle;
+  for (int c = 0; c < 2; c++) h.new_tags[c].assign(cfg_->num_banks, 0);
+  while (held_.size() > 16) held_.pop_front();
+  return held_.back();
+}
+
+const AlpPower::Held* AlpPower::held_find(long cycle) const {
+  for (const Held& h : held_)
+    if (h.cycle == cycle) return &h;
+  return nullptr;
+}
+
+void AlpPower::note_shown(long cycle) { held_at(cycle).shown = true; }
+
+void AlpPower::note_new_tag(long cycle, int cls, int tag) { held_at(cycle).new_tags[cls][cfg_->bank_of(tag)]++; }
+
+void AlpPower::note_no_tag(long cycle, int cls) { held_at(cycle).no_tag[cls]++; }
+
+void AlpPower::note_kill(long cycle, int groups, const int* rn2_dst) {
+  Held& h = held_at(cycle);
+  h.killed_groups += groups;
+  for (int c = 0; c < 2; c++) h.killed_rn2[c] += rn2_dst[c];
+}
+
+// Banks on or waking in the base cycle. A bank whose iso rises in the three cycles after was decided for gating or
+// retention by then and is closing, not offered. A bank leaving retention is offered too, so only the high figures
+// count it.
+AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
+  Figures f;
+  const FreeView* view = nullptr;
+  for (const FreeView& v : views_)
+    if (v.cycle == base) view = &v;
+  const Ports* q = at(base);
+  const Ports* d = at(base + 1);
+  if (!view || !q || !d || static_cast<int>(view->free_regs[cls].size()) != cfg_->num_banks) return f;
+  const Held* now = held_find(base);
+  const Held* next = held_find(base + 1);
   for (int o = 0; o < cfg_->num_banks; o++) {
-    if (!(q->en[cls] >> o & 1)) {
-      gated++;
-      continue;
-    }
-    if (q->ret[cls] >> o & 1) continue;
-    // a bank whose isolation rises from the base cycle to the cycle after the wake was closing, not offered
+    if (!(d->en[cls] >> o & 1)) f.gated++;
+    const bool on = (q->en[cls] >> o & 1) && !(q->iso[cls] >> o & 1) && !(q->ret[cls] >> o & 1);
     bool closing = false;
-    for (long x = cycle - 2; x <= cycle + 1; x++) {
+    for (long x = base + 1; x <= base + 3; x++) {
       const Ports* r = at(x);
       const Ports* before = at(x - 1);
-      if (r && before && (r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) closing = true;
+      if (!r || !before) return f;
+      if ((r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) closing = true;
     }
-    if (closing) continue;
-    free_regs += base->free_regs[cls][o];
-    capacity += std::min(base->free_regs[cls][o], 2);
+    const bool counted = (on && !closing) || (q->waking[cls] >> o & 1) || (!low && (q->exiting[cls] >> o & 1));
+    if (!counted) continue;
+    const int free_regs = view->free_regs[cls][o];
+    const int unheld = std::max(free_regs - (next ? next->new_tags[cls][o] : 0), 0);
+    f.free_regs += free_regs;
+    f.spare += std::min(std::max(unheld - 2, 0), 2);
   }
-  free_regs -= base->in_flight[cls];
-  capacity -= base->in_flight[cls];
-  int k = 0;
-  while (k < gated && (free_regs + k * cfg_->bank_regs[cls] < headroom || capacity + 2 * k < cfg_->rn_width)) k++;
-  const int allowed = std::max(k, waits ? 1 : 0);
-  if (started > allowed)
-    fail(std::to_string(started) + (cls ? " FP" : " integer") + " banks started waking in one cycle where the " +
-         "model's count of cycle " + std::to_string(cycle - 2) + " needs " + std::to_string(allowed));
+  if (low) {
+    int unknown = 0;
+    if (now) unknown += now->no_tag[cls];
+    if (next) unknown += next->no_tag[cls];
+    if (now && !(next && next->shown)) unknown += now->killed_rn2[cls];
+    f.spare -= unknown;
+  }
+  f.known = true;
+  return f;
 }
 
-// WAKE AGAINST THE SHORTFALL
+// A gate, retention, wake or exit decision of the file in the base cycle, as far as the ports show it
+bool AlpPower::decided_in(long base, int cls) const {
+  const Ports* wake = at(base + 1);
+  const Ports* wake_before = at(base);
+  const Ports* entry = at(base + 4);
+  const Ports* entry_before = at(base + 3);
+  if (wake && wake_before) {
+    if (wake->en[cls] & ~wake_before->en[cls]) return true;
+    if (~wake->ret[cls] & wake_before->ret[cls]) return true;
+  }
+  return entry && entry_before && (entry->iso[cls] & ~entry_before->iso[cls]);
+}
+
+// A group accepted before the base cycle and neither shown in the two cycles after it nor killed later than the
+// base cycle stayed in the first rename stage. Whether it waited for registers or for credit or checkpoints is not
+// on the ports, so any such group counts.
+bool AlpPower::group_waited(long base) const {
+  const FreeView* view = nullptr;
+  for (const FreeView& v : views_)
+    if (v.cycle == base) view = &v;
+  if (!view) return true;
+  int groups = view->rn1_groups;
+  const Held* now = held_find(base);
+  if (now) groups += now->killed_groups;
+  int moved = 0;
+  for (long x = base + 1; x <= base + 2; x++) {
+    const Held* h = held_find(x);
+    moved += h && h->shown;
+  }
+  return groups > moved;
+}
+
+// Banks of one file whose wake starts in C, decided in C-1 on the figures of C-2: at most the k gated banks that
+// bring the free registers to GATE_HEADROOM and the spare capacity to the rename width, counted low, and at least
+// one for a waiting group.
+void AlpPower::check_wake_count(long cycle, int cls, int started) {
+  const long base = cycle - 2;
+  const Figures f = figures(base, cls, true);
+  if (!f.known) {
+    fail("no free register view for the wakes of cycle " + std::to_string(cycle));
+    return;
+  }
+  int k = 0;
+  while (k < f.gated && (f.free_regs + k * cfg_->bank_regs[cls] < headroom() || f.spare + 2 * k < cfg_->rn_width)) k++;
+  int allowed = decided_in(base, cls) ? 0 : k;
+  if (group_waited(base)) allowed = std::max(k, 1);
+  if (started > allowed)
+    fail(std::to_string(started) + (cls ? " FP" : " integer") + " banks started waking in cycle " +
+         std::to_string(cycle) + " where the figures of cycle " + std::to_string(base) + " (free registers " +
+         std::to_string(f.free_regs) + ", spare capacity " + std::to_string(f.spare) + ") allow " +
+         std::to_string(allowed));
+}
+
 void AlpPower::note_free(const FreeView& view) {
   views_.push_back(view);
-  while (views_.size() > 8) views_.pop_front();
+  while (views_.size() > 16) views_.pop_front();
 }
 
-// A gated bank whose switch_en rises in C was decided in C-1 on the state of C-2. It must answer a shortfall of
-// headroom or group capacity in C-2 or C-1, counted over the banks on or waking then with every destination still
-// in rename taken off, or a group waiting at the input in one of the three cycles before. Only a wake that even
-// this low count does not explain fails. A bank that is no longer offered in C-2 had its entry decided by C-3 and
-// raises iso by C+1, so the check runs in C+1.
+// Reads and results for the bank in the twelve cycles before its wake are left to the replay checks.
 void AlpPower::start_wake(long cycle, int cls, int bank) {
   if (cycle - burst_start_[cls] > k_.wake_cycles + k_.ack_rise_max) {
     burst_start_[cls] = cycle;
@@ -573,46 +667,44 @@ void AlpPower::start_wake(long cycle, int cls, int bank) {
   wake_pending_.push_back({cycle, cls, bank, 1});
 }
 
+// A wake decided in Y = C-1 answers a shortfall in Y-1 with no decision of the file in Y-1, or a group that waited
+// in the first rename stage in Y-1.
 void AlpPower::check_wake(long cycle, int cls, int bank) {
-  const long headroom = k_.gate_headroom >= 0 ? k_.gate_headroom : 16;
-  int explained = 0;
-  int seen = 0;
-  for (const FreeView& v : views_) {
-    if (v.cycle < cycle - 3 || v.cycle > cycle - 1) continue;
-    const Ports* q = at(v.cycle);
-    if (!q || static_cast<int>(v.free_regs[cls].size()) != cfg_->num_banks) continue;
-    if (v.group_waits) {
-      explained++;
-      continue;
-    }
-    // the decision cycle and the cycle before it
-    if (v.cycle < cycle - 2) continue;
-    seen++;
-    int free_regs = 0;
-    int capacity = 0;
-    for (int o = 0; o < cfg_->num_banks; o++) {
-      if (o == bank) continue;
-      // on or waking from the view to the cycle after the wake; an isolation that rises meanwhile is a closing bank
-      bool offered = true;
-      for (long x = v.cycle; x <= cycle + 1 && offered; x++) {
-        const Ports* r = at(x);
-        const Ports* before = at(x - 1);
-        if (!r) continue;
-        if (!(r->en[cls] >> o & 1) || (r->ret[cls] >> o & 1)) offered = false;
-        if (before && (r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) offered = false;
-      }
-      if (!offered) continue;
-      free_regs += v.free_regs[cls][o];
-      capacity += std::min(v.free_regs[cls][o], 2);
-    }
-    free_regs -= v.in_flight[cls];
-    capacity -= v.in_flight[cls];
-    if (free_regs < headroom || capacity < cfg_->rn_width) explained++;
-  }
+  const long base = cycle - 2;
+  const Figures f = figures(base, cls, true);
   s_.wake_checks++;
-  if (seen > 0 && explained == 0)
-    fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " started waking with no shortfall: the banks " +
-         "on or waking held enough free registers and group capacity in each of the three cycles before");
+  if (!f.known) {
+    fail("no free register view for the wake of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
+    return;
+  }
+  const bool shortfall = f.free_regs < headroom() || f.spare < cfg_->rn_width;
+  const bool decided = decided_in(base, cls);
+  if (shortfall && !decided) return;
+  if (group_waited(base)) {
+    s_.wake_checks_waiting++;
+    return;
+  }
+  fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " started waking with no shortfall: in cycle " +
+       std::to_string(base) + " the free registers were " + std::to_string(f.free_regs) + " and the spare capacity " +
+       std::to_string(f.spare) + (shortfall ? ", with a decision of the file in that cycle" : "") +
+       ", and no group waited in the first rename stage");
+}
+
+// A bank whose switch_en falls in E was decided for gating in X = E-5 on the figures of X-1, which less one bank
+// size and two must still reach GATE_HEADROOM and the rename width. The high figures are used.
+void AlpPower::check_gate(long cycle, int cls, int bank) {
+  const long base = cycle - 6;
+  const Figures f = figures(base, cls, false);
+  s_.gate_checks++;
+  if (!f.known) {
+    fail("no free register view for the gating of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
+    return;
+  }
+  if (f.free_regs - cfg_->bank_regs[cls] < headroom() || f.spare - 2 < cfg_->rn_width)
+    fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " gated in cycle " + std::to_string(cycle - 5) +
+         " on the figures of cycle " + std::to_string(base) + ": free registers " + std::to_string(f.free_regs) +
+         " and spare capacity " + std::to_string(f.spare) + " leave less than GATE_HEADROOM and the rename width " +
+         "without the bank");
 }
 
 // BANK STATE REGISTERS
@@ -675,9 +767,9 @@ void AlpPower::report(const std::string& build) const {
               s_.forced_allocs, s_.alloc_ack_low, s_.wake_results, s_.ret_results, s_.entry_results, s_.burst_results,
               s_.entry_reads, s_.on_ack_low, s_.toggles_gated, s_.toggles_retained, s_.resets_gated, s_.resets_waking,
               s_.resets_retained, s_.state_reads);
-  std::printf("COVER wake_checks %ld wake_checks_reset %ld wake_bursts %ld wake_burst_max %d enable_rises_after_reset "
-              "%ld resets_ack_high %ld resets_ack_low %ld\n",
-              s_.wake_checks, s_.wake_checks_reset, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset,
+  std::printf("COVER wake_checks %ld wake_checks_reset %ld wake_checks_waiting %ld gate_checks %ld wake_bursts %ld "
+              "wake_burst_max %d enable_rises_after_reset %ld resets_ack_high %ld resets_ack_low %ld\n",
+              s_.wake_checks, s_.wake_checks_reset, s_.wake_checks_waiting, s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset,
               s_.resets_ack_high, s_.resets_ack_low);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],

@@ -54,9 +54,8 @@ struct PowerKnobs {
 // FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE
 struct FreeView {
   long cycle = -1;
-  std::vector<int> free_regs[2];   // per bank, freed at least three cycles before
-  int in_flight[2] = {0, 0};       // destinations of groups accepted and not yet renamed
-  bool group_waits = false;        // a thread with a group had its ready low
+  std::vector<int> free_regs[2];   // per bank, no live register in the model
+  int rn1_groups = 0;              // groups accepted before the cycle and not yet shown
 };
 
 struct PowerStats {
@@ -93,7 +92,9 @@ struct PowerStats {
   long resets_retained = 0;
   long state_reads = 0;
   long wake_checks = 0;          // wakes of gated banks checked against the shortfall
-  long wake_checks_reset = 0;    // ... not judged, because reset came in the cycle after the wake
+  long wake_checks_reset = 0;    // ... not judged, because reset came in the two cycles after the wake
+  long wake_checks_waiting = 0;  // ... answered by a group that may have waited in the first rename stage
+  long gate_checks = 0;          // gate decisions checked against the headroom and the spare capacity
   long wake_bursts = 0;
   int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
   long enable_rises_after_reset = 0;
@@ -140,6 +141,13 @@ class AlpPower {
   void counters_resume(long cycle);
   // Free registers of the cycle, for the wake check
   void note_free(const FreeView& view);
+  // Renamed group on the output: a new tag, or a destination that took no new tag
+  void note_shown(long cycle);
+  void note_new_tag(long cycle, int cls, int tag);
+  void note_no_tag(long cycle, int cls);
+  // Redirect: groups accepted before the cycle that it kills, and the destinations of the oldest, which may be in
+  // the second rename stage
+  void note_kill(long cycle, int groups, const int* rn2_dst);
 
   // State of the ports of the current cycle
   uint64_t en(int cls) const { return cur_.en[cls]; }
@@ -167,6 +175,8 @@ class AlpPower {
     uint64_t ret[2] = {0, 0};
     uint64_t ack[2] = {0, 0};
     uint64_t lm = 0;
+    uint64_t waking[2] = {0, 0};
+    uint64_t exiting[2] = {0, 0};
   };
   const Ports* at(long cycle) const;
   int live(int cls, int bank, int* owners) const;
@@ -237,9 +247,34 @@ class AlpPower {
     int bank;     // -1 for the count of banks started in the cycle
     int started;
   };
-  std::vector<WakeCheck> wake_pending_;  // wakes of the cycle before, judged once its iso rises are seen
+  std::vector<WakeCheck> wake_pending_;  // wakes judged two cycles later, once the entries of their base cycle show
+  // held candidates as far as the output shows them: new tags of the group shown in a cycle, destinations that
+  // took none, and destinations of a group that a redirect may have killed in the second rename stage
+  struct Held {
+    long cycle = -1;
+    bool shown = false;
+    std::vector<int> new_tags[2];
+    int no_tag[2] = {0, 0};
+    int killed_groups = 0;
+    int killed_rn2[2] = {0, 0};
+  };
+  std::deque<Held> held_;
+  Held& held_at(long cycle);
+  const Held* held_find(long cycle) const;
+  struct Figures {
+    bool known = false;
+    int free_regs = 0;
+    int spare = 0;
+    int gated = 0;   // banks with switch_en low in the decision cycle
+  };
+  // the two figures of a base cycle, low (every uncertain candidate held) or high (none)
+  Figures figures(long base, int cls, bool low) const;
+  bool decided_in(long base, int cls) const;
+  bool group_waited(long base) const;
+  long headroom() const { return k_.gate_headroom >= 0 ? k_.gate_headroom : 16; }
   void start_wake(long cycle, int cls, int bank);
   void check_wake(long cycle, int cls, int bank);
+  void check_gate(long cycle, int cls, int bank);
   void check_enable_rise(long cycle, int cls, int bank);
   void check_wake_count(long cycle, int cls, int started);
 };

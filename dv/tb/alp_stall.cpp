@@ -315,17 +315,10 @@ void AlpEnv::note_group_wait() {
     for (int c = 0; c < 2; c++) {
       v.free_regs[c].assign(cfg_->num_banks, 0);
       for (int b = 0; b < cfg_->num_banks; b++)
-        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
-          const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
-          v.free_regs[c][b] += r.count == 0 && r.freed <= cycle_ - 3;
-        }
+        for (int e = 0; e < cfg_->bank_regs[c]; e++) v.free_regs[c][b] += model_.reg(c, (b << cfg_->entry_w) | e).count == 0;
     }
-    for (int t = 0; t < 2; t++) {
-      for (auto& g : threads_[t].accepted)
-        for (auto& p : g.slots)
-          if (p && p->d.dst.valid && !(p->d.zero && model_.zero_en)) v.in_flight[p->d.dst.fp]++;
-      if (group_waits_[t] && !rdy_[t]) v.group_waits = true;
-    }
+    for (int t = 0; t < k_.threads; t++)
+      for (auto& g : threads_[t].accepted) v.rn1_groups += g.accept_cycle < cycle_;
     power_.note_free(v);
   }
 }
