@@ -390,7 +390,9 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_burst = 0.01;
     k.p_short = 0.01;
   } else if (name == "gate") {
-    // little traffic, so banks gate and wake often
+    // little traffic, so banks gate and wake often, over a run long enough
+    // that every seed meets the cover floors below
+    k.cycles = 40000;
     k.p_pick = 0.08;
     k.p_release = 0.5;
     k.p_result = 0.2;
