@@ -859,8 +859,11 @@ writeback stage when the bank takes no new writes, fit in the queue.
 Gating started in X is abandoned when, in X+1, X+2 or X+3, the bank holds a live
 register or a held candidate, gating is disabled, a group waits for registers
 (see below), or a read or queued result names the bank. The bank is then on
-again from the next cycle, with ``iso`` never raised. A retention entry is always completed, and a
-cause for its exit that arrives meanwhile is served once it is retained.
+again from the next cycle, with ``iso`` never raised. A retention entry started
+in X is abandoned in the same way only when the bank holds a held candidate in
+X+1, X+2 or X+3, because the offer of X is known to the power manager only a
+cycle later. Otherwise it is completed, and a cause for its exit that arrives
+meanwhile is served once it is retained.
 
 Exit sequences
 ~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@ module alp_pwrmgr_bank (
     pm_wake_go,
     pm_exit_go,
     pm_abandon,
+    pm_ret_abandon,
     pm_ack_sync,
     pm_empty,
     pm_access,
@@ -68,6 +69,7 @@ module alp_pwrmgr_bank (
   input pm_wake_go;
   input pm_exit_go;
   input pm_abandon;
+  input pm_ret_abandon;  // a held candidate reached the closing bank
 
   // BANK STATUS
   input pm_ack_sync;
@@ -139,9 +141,9 @@ module alp_pwrmgr_bank (
           state_next = S_ON;
         end
       end
-      S_RET_CLOSE1: state_next = S_RET_CLOSE2;
-      S_RET_CLOSE2: state_next = S_RET_CLOSE3;
-      S_RET_CLOSE3: state_next = S_RET_ISO;
+      S_RET_CLOSE1: state_next = pm_ret_abandon ? S_ON : S_RET_CLOSE2;
+      S_RET_CLOSE2: state_next = pm_ret_abandon ? S_ON : S_RET_CLOSE3;
+      S_RET_CLOSE3: state_next = pm_ret_abandon ? S_ON : S_RET_ISO;
       S_RET_ISO: state_next = S_RETAINED;
       S_RETAINED: begin
         if (pm_exit_go) begin

@@ -364,6 +364,7 @@ module alp_pwrmgr_file (
           .pm_wake_go     (wake_go[gb]),
           .pm_exit_go     (exit_go[gb]),
           .pm_abandon     (abandon[gb]),
+          .pm_ret_abandon (al_held_bank[gb]),
           .pm_ack_sync    (ack_sync[gb]),
           .pm_empty       (bank_empty[gb]),
           .pm_access      (bank_access[gb]),

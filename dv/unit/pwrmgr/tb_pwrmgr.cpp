@@ -285,9 +285,16 @@ struct FileModel {
         case WAKING:
           if (ack2[b] && wake_cnt[b] == 3) next[b] = ON;
           break;
-        case RCLOSE1: next[b] = RCLOSE2; break;
-        case RCLOSE2: next[b] = RCLOSE3; break;
-        case RCLOSE3: next[b] = RISO; break;
+        case RCLOSE1:
+        case RCLOSE2:
+        case RCLOSE3:
+          // the offer of the decision cycle can still reach the bank
+          if (in.held_bank[b]) {
+            next[b] = ON;
+          } else {
+            next[b] = st[b] == RCLOSE1 ? RCLOSE2 : st[b] == RCLOSE2 ? RCLOSE3 : RISO;
+          }
+          break;
         case RISO: next[b] = RETAINED; break;
         case RETAINED: {
           const bool by_wait = b == exit_bank && alloc_wake && gated == 0;
