@@ -133,12 +133,13 @@ Pipeline
 The move count check starts from flops. RN1 selects the allocator's stored
 count of each move's root by its map tag and adds the allocations and shares
 of the two groups that the stored counts do not hold yet, which rename keeps
-from its output register. A root that the group ahead wrote, or onto which it
-eliminated a move, instead takes that group's count after the group, which
-leaves with it on the output register, so chained moves across back-to-back
-groups build on the newest count. Releases are never subtracted, so the
-checked count is never below the true count. The unit notes give the rules in
-full.
+from its output register. For a root that the group ahead wrote, or onto
+which it eliminated a move, RN2 adds that group's increments on the root,
+which leave with it on the output register, to a stored-count sum of the same
+root taken in RN1. Chained moves across back-to-back groups therefore build on
+every earlier increment and still credit the releases that the stored counts
+hold. Releases since the read are not subtracted, so the checked count is
+never below the true count. The unit notes give the rules in full.
 
 Timing is closed unit by unit. Paths that missed were split inside their unit,
 and the port timing of the interface specification is unchanged.

@@ -16,17 +16,17 @@ Module              Contents
 alp_rename          Input decode, holding registers, thread pick, stall
                     check, credit, map tables, RN2 valid and thread
 alp_rename_rn1      RN1 map read index, root tags, count of each chain
-                    head, branch order
+                    head and of each RN2 root, branch order
 alp_rename_rn2      RN2 registers, base count select, output register
-                    with the events and the counts after the group
+                    with the events and the increments of the group
 alp_rename_map      Map tables with the RN1 read ports and the RN2, walk
                     and restore writes
 alp_rename_dep      RN1 compares within the group and against RN2, move
                     chain roots
 alp_rename_ext      RN2 values from the map read or the group ahead, and
                     source ready bits
-alp_share           Count check, elimination decision and the counts
-                    after the group
+alp_share           Count check, elimination decision and the increments
+                    of the group on each root
 alp_rename_assign   Candidate assignment, final tags, source and previous
                     mapping resolution, allocator and use updates
 alp_rename_ckmap    Thread map after a set of slots, used for the map
@@ -140,29 +140,36 @@ that a move is checked against, its base, is taken as follows:
      - Stored count selected by the map tag, plus one for each allocation or
        share of the root in the two kept groups, capped at COUNT_MAX. It is
        computed in RN1 for the source 0 of every slot and registered.
-   * - Written by the group ahead (forwarded)
-     - That group's count of the slot's destination after the group, taken
-       from its output register in RN2
    * - Read from the map, and also the outside root of a move in the group
        ahead
-     - That group's count of its root after the group, taken from its output
-       register in RN2
+     - The RN1 sum above, plus that group's eliminations onto the root, taken
+       from its output register in RN2
+   * - Written by the group ahead, which eliminated a move onto an older root
+     - The RN1 sum of that older root, plus that group's eliminations onto
+       it. RN1 forms the sum for the root tag of every RN2 slot, because the
+       forwarded tag itself is known only late in the cycle.
+   * - Written by the group ahead as a new register
+     - That group's increments on the register (its allocation and the
+       eliminations onto it), taken from its output register in RN2
    * - Allocated in the group
      - One
 
 RN2 maps each move to the base of the head of its chain and adds the earlier
-eliminations of the same group onto the same root. The count select uses the
-map tag only, never a forwarded tag, so it starts at the map read, and the
-selects in RN2 start from flops.
+eliminations of the same group onto the same root. The count selects in RN1
+use the map tag and the RN2 root tags only, never a forwarded tag, so they
+start at the map read or at flops, and the selects in RN2 start from flops.
+Every sum is capped at COUNT_MAX.
 
-The count after the group is computed per slot in RN2 and goes out with the
-group. For a move on an outside root it is the base plus every move of the
-group onto that root, capped at COUNT_MAX, which equals the base plus the
-successful eliminations. For a new register it is one plus the moves
-eliminated onto it. A chain of moves across back-to-back groups therefore
-builds on the newest count, and a count read by an earlier group is never
-used again. A group ahead that is killed in RN2 kills the same thread's
-group in RN1 as well, so its output register is never selected.
+The increments of a group are computed per slot in RN2 and go out with the
+group on the output register. For a move on an outside root they are the
+successful eliminations of the group onto that root, and a flag tells that
+the slot's destination is that root. For a new register they are one plus
+the moves eliminated onto it, capped at COUNT_MAX. The group behind adds
+them to a base that is read in its own RN1 cycle, so along a chain of moves
+across back-to-back groups every link credits the releases that the stored
+counts hold at that cycle, as the interface rule requires. A group ahead that
+is killed in RN2 kills the same thread's group in RN1 as well, so its output
+register is never selected.
 
 Releases are never subtracted, so the base is never below the true count,
 and an error can only turn an elimination into a real copy. Because a failed
@@ -228,9 +235,9 @@ Where events meet
    * - Mispredict of t, and the RN2 group of t eliminates a move that saturates a count
      - The group is killed, none of its increments reach the allocators, and its credit returns
    * - Chain of moves onto one root across back-to-back groups
-     - Each group checks the count after the group ahead, so the count never passes COUNT_MAX
+     - Each group adds the increments of the group ahead to its own RN1 sum, so the count never passes COUNT_MAX and releases are credited along the chain
    * - Group in RN1 reads a root from the map while the RN2 group eliminates a move onto it
-     - RN2 takes the RN2 group's count of that root after it
+     - RN2 adds the RN2 group's eliminations onto that root to the RN1 sum
    * - Mispredict of t, and an RN2 group of the other thread
      - The group proceeds
    * - Group in RN1 reads a register that the RN2 group of the same thread writes
@@ -257,10 +264,9 @@ checked against every output field and every event. Its allocator model
 stores each cycle's events a cycle after they are pending, drives the stored
 counts on ``al_int_count`` and ``al_fp_count``, and holds each offer from the
 cycle its group enters RN2 until the group's events are pending. The model's
-count rule is the one above. When a group leaves RN1 the model takes the
-stored counts plus every increment of its own that is not stored yet, and
-for the roots and new registers of the group ahead that group's own counts
-after it. The harness also models execution latency, the reorder buffer with
+count rule is the one of the interface. When a group leaves RN1 the model
+takes the stored counts of that cycle plus every increment of its own that
+is not stored yet, the group ahead's included, for every root. The harness also models execution latency, the reorder buffer with
 commits, squashes and branch resolution, and the issue credits. The allocator
 model checks at every edge that no count passes COUNT_MAX.
 
@@ -272,6 +278,14 @@ ahead eliminates a move onto the same register. The second case mispredicts
 in every cycle in which the RN2 group saturates a count. Both cases fail
 unless some count check takes its base from the group ahead in a group that
 saturates.
+
+The case dr15_move_chain_release runs 200 back-to-back groups on one root
+with commits enabled. Each group moves the root into a register that an
+earlier group also took from it, so each commit releases a reference to the
+root, and moves the destination that the group ahead eliminated onto the
+root. The case fails unless some move is eliminated onto a root whose count
+after the group ahead was COUNT_MAX, which happens only when releases are
+credited along the chain.
 
 The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
 kill, event and walk properties. At the top level, alp_rename_count_sva
@@ -294,15 +308,11 @@ With one thread holding its checkpoints through a long miss, the other
 thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone (``make synth-unit UNIT=alp_rename``, slow
-corner, 2,500 ps, ideal clocks) was run with the unit constraints less the
-rows of the removed count ports, and with a 700 ps split on ``al_int_count``
-and ``al_fp_count``, as for a net driven from flops. The worst slack is
--238.2 ps at the large build and -196.8 ps at the small build, both on the
-path from ``al_int_cand_valid`` through the stall check to ``rn_pick_take``.
-That path takes 143 ps (large) inside the unit, and both of its ports have
-the default split. The worst path between flops of the large build runs from
-the thread pick flop through the group select, the map read and the stored
-count select into the registered head count, with 86.9 ps of slack. The RN2
-path through the base select, the elimination decision and the candidate
-assignment to the checkpoint map output has 134.6 ps.
+Synthesis of alp_rename alone at the large build (``make synth-unit
+UNIT=alp_rename BUILD=large``, with syn/alp_unit.sdc, ideal clocks) gives a
+worst setup slack of -1.8 ps and a layout estimate of +8.4 ps, with 102,131
+cells (13,372 um2). The worst path runs from the head flags of RN2
+(``rn2_head_same_q``) through the base select and its add, the count check,
+the elimination decision and the candidate assignment to the checkpoint map
+output. The RN1 count select into the registered head count is not among the
+ten worst paths. The small build was not synthesized with these constraints.

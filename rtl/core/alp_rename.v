@@ -561,6 +561,7 @@ module alp_rename (
   wire [W*COUNT_W-1:0] rn1_head_count;
   wire [W*W-1:0] rn1_head_fwd;
   wire [W*W-1:0] rn1_head_same;
+  wire [W*COUNT_W-1:0] rn1_prior_count;
   wire [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;
   wire [W*CKPT_W-1:0] rn1_slot_ckpt;
   wire rn1_prior_valid = rn2_valid_q & (rn2_tid_q == pick_tid);
@@ -609,6 +610,7 @@ module alp_rename (
       .rn1_head_count (rn1_head_count),
       .rn1_head_fwd   (rn1_head_fwd),
       .rn1_head_same  (rn1_head_same),
+      .rn1_prior_count(rn1_prior_count),
       .rn1_branch_mask(rn1_branch_mask),
       .rn1_slot_ckpt  (rn1_slot_ckpt)
   );
@@ -659,6 +661,7 @@ module alp_rename (
       .rn1_head_count    (rn1_head_count),
       .rn1_head_fwd      (rn1_head_fwd),
       .rn1_head_same     (rn1_head_same),
+      .rn1_prior_count   (rn1_prior_count),
       .rn1_branch_mask   (rn1_branch_mask),
       .rn1_slot_ckpt     (rn1_slot_ckpt),
       .al_int_cand_tag   (al_int_cand_tag),

@@ -39,6 +39,7 @@ module alp_rename_rn1 (
     rn1_head_count,
     rn1_head_fwd,
     rn1_head_same,
+    rn1_prior_count,
     rn1_branch_mask,
     rn1_slot_ckpt
 );
@@ -105,6 +106,7 @@ module alp_rename_rn1 (
   output reg [W*COUNT_W-1:0] rn1_head_count;  // stored plus kept increments
   output [W*W-1:0] rn1_head_fwd;  // source written by this RN2 slot
   output reg [W*W-1:0] rn1_head_same;  // source is the root of this RN2 move
+  output reg [W*COUNT_W-1:0] rn1_prior_count;  // count of each RN2 slot's root
 
   // BRANCH ORDER
   output reg [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;  // slots up to each branch
@@ -231,6 +233,33 @@ module alp_rename_rn1 (
                            (rn2_root_tag[m*TAG_W+:TAG_W] == map_tag) &
                            ~(|rn1_src_fwd[(k*NUM_SRCS)*W+:W]);
       end
+    end
+  end
+
+  // COUNT OF EACH RN2 ROOT
+  // A head forwarded from an RN2 move that was eliminated onto an older root
+  // holds that root's tag, which is known here only late. The RN2 root tags
+  // are flops, so the same sum is taken for each of them instead.
+  reg [TAG_W-1:0] prior_tag;
+  reg prior_fp;
+  reg [COUNT_W-1:0] prior_stored;
+  reg [15:0] prior_hit;
+  reg [SUM_W-1:0] prior_sum;
+
+  always @* begin
+    rn1_prior_count = {W * COUNT_W{1'b0}};
+    for (m = 0; m < W; m = m + 1) begin
+      prior_tag = rn2_root_tag[m*TAG_W+:TAG_W];
+      prior_fp = rn2_dst_fp[m];
+      prior_stored = prior_fp ? al_fp_count[prior_tag*COUNT_W+:COUNT_W] :
+                                al_int_count[prior_tag*COUNT_W+:COUNT_W];
+      prior_hit = 16'd0;
+      for (k = 0; k < KEPT; k = k + 1) begin
+        prior_hit[k] = (prior_fp ? kept_fp[k] : kept_int[k]) &
+                       (kept_tag[k*TAG_W+:TAG_W] == prior_tag);
+      end
+      prior_sum = {3'd0, prior_stored} + {1'b0, count_ones(prior_hit)};
+      rn1_prior_count[m*COUNT_W+:COUNT_W] = (prior_sum > SUM_LIMIT) ? COUNT_MAX : prior_sum[COUNT_W-1:0];
     end
   end
 

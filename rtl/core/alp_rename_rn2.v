@@ -30,6 +30,7 @@ module alp_rename_rn2 (
     rn1_head_count,
     rn1_head_fwd,
     rn1_head_same,
+    rn1_prior_count,
     rn1_branch_mask,
     rn1_slot_ckpt,
     al_int_cand_tag,
@@ -118,6 +119,7 @@ module alp_rename_rn2 (
   input [W*COUNT_W-1:0] rn1_head_count;
   input [W*W-1:0] rn1_head_fwd;
   input [W*W-1:0] rn1_head_same;
+  input [W*COUNT_W-1:0] rn1_prior_count;
   input [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;
   input [W*CKPT_W-1:0] rn1_slot_ckpt;
   input [W*TAG_W-1:0] al_int_cand_tag;
@@ -198,6 +200,7 @@ module alp_rename_rn2 (
   reg [W*COUNT_W-1:0] rn2_head_count_q;
   reg [W*W-1:0] rn2_head_fwd_q;
   reg [W*W-1:0] rn2_head_same_q;
+  reg [W*COUNT_W-1:0] rn2_prior_count_q;
   reg [W*TAG_W-1:0] rn2_int_cand_q;
   reg [W*TAG_W-1:0] rn2_fp_cand_q;
   reg [CKPT_PER_GROUP*W-1:0] rn2_branch_mask_q;
@@ -229,6 +232,7 @@ module alp_rename_rn2 (
       rn2_head_count_q  <= rn1_head_count;
       rn2_head_fwd_q    <= rn1_head_fwd;
       rn2_head_same_q   <= rn1_head_same;
+      rn2_prior_count_q <= rn1_prior_count;
       rn2_int_cand_q    <= al_int_cand_tag;
       rn2_fp_cand_q     <= al_fp_cand_tag;
       rn2_branch_mask_q <= rn1_branch_mask;
@@ -239,24 +243,39 @@ module alp_rename_rn2 (
 
   // BASE COUNT
   // A head that the group ahead wrote, or that is the outside root of one of
-  // its moves, starts from that group's count after it, which came out with
-  // it on the output register. The RN1 count holds neither. A group ahead that
-  // was killed kills this group's thread too, so its stale output register
-  // is never selected. Every select here starts from flops.
-  reg [W*COUNT_W-1:0] head_base;
+  // its moves, adds that group's increments on it, which came out with it on
+  // the output register. They go onto the RN1 sum of the same root, so
+  // releases are credited along a chain. A head forwarded from a new register
+  // of the group ahead starts from zero. A group ahead that was killed kills
+  // this group's thread too, so its stale output register is never selected.
+  // Every select here starts from flops.
+  localparam BASE_W = COUNT_W + 1;  // sum of two counts
+  localparam [BASE_W-1:0] BASE_LIMIT = {1'b0, COUNT_MAX};
+
   reg [W*COUNT_W-1:0] rn2_base;  // checked count of each outside root
-  reg [W*COUNT_W-1:0] out_after_q;  // count of each destination after the group
-  reg [W*COUNT_W-1:0] out_root_after_q;  // count of each move's root after the group
+  reg [W-1:0] out_on_ext_q;  // destination is an older root
+  reg [W*COUNT_W-1:0] out_after_q;  // increments on each destination
+  reg [W*COUNT_W-1:0] out_root_inc_q;  // increments on each move's outside root
+  reg [COUNT_W-1:0] start_count;
+  reg [COUNT_W-1:0] ahead_inc;
+  reg [BASE_W-1:0] base_sum;
+  reg [W*COUNT_W-1:0] head_base;
 
   always @* begin
     for (i = 0; i < W; i = i + 1) begin
-      head_base[i*COUNT_W+:COUNT_W] = rn2_head_count_q[i*COUNT_W+:COUNT_W];
+      start_count = rn2_head_count_q[i*COUNT_W+:COUNT_W];
+      ahead_inc = {COUNT_W{1'b0}};
       for (m = 0; m < W; m = m + 1) begin
-        if (rn2_head_same_q[i*W+m]) head_base[i*COUNT_W+:COUNT_W] = out_root_after_q[m*COUNT_W+:COUNT_W];
+        if (rn2_head_same_q[i*W+m]) ahead_inc = out_root_inc_q[m*COUNT_W+:COUNT_W];
       end
       for (m = 0; m < W; m = m + 1) begin
-        if (rn2_head_fwd_q[i*W+m]) head_base[i*COUNT_W+:COUNT_W] = out_after_q[m*COUNT_W+:COUNT_W];
+        if (rn2_head_fwd_q[i*W+m]) begin
+          start_count = out_on_ext_q[m] ? rn2_prior_count_q[m*COUNT_W+:COUNT_W] : {COUNT_W{1'b0}};
+          ahead_inc = out_after_q[m*COUNT_W+:COUNT_W];
+        end
       end
+      base_sum = {1'b0, start_count} + {1'b0, ahead_inc};
+      head_base[i*COUNT_W+:COUNT_W] = (base_sum > BASE_LIMIT) ? COUNT_MAX : base_sum[COUNT_W-1:0];
     end
   end
 
@@ -302,7 +321,7 @@ module alp_rename_rn2 (
 
   // SHARING
   wire [W*COUNT_W-1:0] rn2_after;
-  wire [W*COUNT_W-1:0] rn2_root_after;
+  wire [W*COUNT_W-1:0] rn2_root_inc;
   wire [  W-1:0] sh_elim;
   wire [  W-1:0] sh_on_root;
   wire [  W-1:0] sh_on_zero;
@@ -325,7 +344,7 @@ module alp_rename_rn2 (
       .sh_on_zero   (sh_on_zero),
       .sh_fail_sel  (sh_fail_sel),
       .sh_share     (sh_share),
-      .sh_root_after(rn2_root_after),
+      .sh_root_inc  (rn2_root_inc),
       .sh_after     (rn2_after)
   );
 
@@ -446,8 +465,9 @@ module alp_rename_rn2 (
       rn_out_elim       <= {W{1'b0}};
       rn_out_ckpt_valid <= {W{1'b0}};
       rn_out_ckpt_id    <= {W * CKPT_W{1'b0}};
+      out_on_ext_q      <= {W{1'b0}};
       out_after_q       <= {W * COUNT_W{1'b0}};
-      out_root_after_q  <= {W * COUNT_W{1'b0}};
+      out_root_inc_q    <= {W * COUNT_W{1'b0}};
     end else begin
       rn_out_valid <= rn2_live;
       if (rn2_live) begin
@@ -461,8 +481,9 @@ module alp_rename_rn2 (
         rn_out_elim       <= rn2_elim;
         rn_out_ckpt_valid <= rn2_branch;
         rn_out_ckpt_id    <= rn2_slot_ckpt;
+        out_on_ext_q      <= sh_on_root & rn2_root_ext;
         out_after_q       <= rn2_after;
-        out_root_after_q  <= rn2_root_after;
+        out_root_inc_q    <= rn2_root_inc;
       end
     end
   end

@@ -15,7 +15,7 @@ module alp_share (
     sh_on_zero,
     sh_fail_sel,
     sh_share,
-    sh_root_after,
+    sh_root_inc,
     sh_after
 );
 
@@ -27,7 +27,7 @@ module alp_share (
   localparam POS_W = COUNT_W + 1;  // holds RN_WIDTH and COUNT_MAX
   localparam [POS_W-1:0] ONE = 1;
   localparam [POS_W-1:0] LIMIT = {1'b0, COUNT_MAX};
-  localparam AFTER_W = POS_W + 1;  // base plus every move of the group
+  localparam AFTER_W = POS_W + 1;  // one plus every move of the group
   localparam [AFTER_W-1:0] AFTER_LIMIT = {2'd0, COUNT_MAX};
 
   input [W-1:0] sh_move;  // eligible move
@@ -46,8 +46,8 @@ module alp_share (
   output reg [W-1:0] sh_on_zero;  // takes the zero register
   output reg [W*W-1:0] sh_fail_sel;  // takes the new tag of this slot
   output reg [W-1:0] sh_share;
-  output reg [W*COUNT_W-1:0] sh_root_after;  // count of the slot's root after the group
-  output reg [W*COUNT_W-1:0] sh_after;  // count of the slot's destination after the group
+  output reg [W*COUNT_W-1:0] sh_root_inc;  // eliminations onto the slot's outside root
+  output reg [W*COUNT_W-1:0] sh_after;  // increments of the group on the slot's destination
 
   integer i;
   integer m;
@@ -135,28 +135,37 @@ module alp_share (
     end
   end
 
-  // COUNTS AFTER THE GROUP
-  // These go out with the group, so a root forwarded to the next group starts
-  // from them. Only the first COUNT_MAX - base moves onto a root succeed, so
-  // its count after the group is base plus all its moves, capped.
+  // INCREMENTS OF THE GROUP
+  // These go out with the group, so a root that the next group takes from it
+  // starts from a base that credits releases, plus these. An outside root
+  // gets the group's eliminations onto it. A new register gets its
+  // allocation and the eliminations onto it, which is its whole count. Only
+  // the first COUNT_MAX - 1 moves onto a new register succeed, so its count
+  // is one plus all its moves, capped.
   reg [AFTER_W-1:0] total;
-  reg [COUNT_W-1:0] root_after;
   reg [AFTER_W-1:0] onto;
+  reg [AFTER_W-1:0] shared;
+  reg [W*COUNT_W-1:0] root_after;
   reg [W*COUNT_W-1:0] new_after;
 
   always @* begin
-    sh_root_after = {W * COUNT_W{1'b0}};
+    sh_root_inc = {W * COUNT_W{1'b0}};
+    root_after = {W * COUNT_W{1'b0}};
     new_after = {W * COUNT_W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
-      total = sh_root_ext[i] ? {2'd0, sh_count[i*COUNT_W+:COUNT_W]} : {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      total = {{(AFTER_W - 1) {1'b0}}, 1'b1};
       onto = {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      shared = {AFTER_W{1'b0}};
       for (m = 0; m < W; m = m + 1) begin
         total = total + {{(AFTER_W - 1) {1'b0}}, same_any[i*W+m]};
         onto = onto + {{(AFTER_W - 1) {1'b0}}, (counted[m] & ~beyond[m] & sh_root_alloc[m] &
                                                 sh_root_sel[m*W+i]) | sh_fail_sel[m*W+i]};
+        shared = shared + {{(AFTER_W - 1) {1'b0}}, same_any[i*W+m] & sh_on_root[m]};
       end
-      root_after = (total > AFTER_LIMIT) ? COUNT_MAX : total[COUNT_W-1:0];
-      sh_root_after[i*COUNT_W+:COUNT_W] = counted[i] ? root_after : {COUNT_W{1'b0}};
+      if (counted[i] && sh_root_ext[i]) begin
+        sh_root_inc[i*COUNT_W+:COUNT_W] = (shared > AFTER_LIMIT) ? COUNT_MAX : shared[COUNT_W-1:0];
+      end
+      root_after[i*COUNT_W+:COUNT_W] = (total > AFTER_LIMIT) ? COUNT_MAX : total[COUNT_W-1:0];
       new_after[i*COUNT_W+:COUNT_W] = (onto > AFTER_LIMIT) ? COUNT_MAX : onto[COUNT_W-1:0];
     end
   end
@@ -167,7 +176,10 @@ module alp_share (
       for (m = 0; m < W; m = m + 1) begin
         if (sh_fail_sel[i*W+m]) sh_after[i*COUNT_W+:COUNT_W] = new_after[m*COUNT_W+:COUNT_W];
       end
-      if (sh_on_root[i]) sh_after[i*COUNT_W+:COUNT_W] = sh_root_after[i*COUNT_W+:COUNT_W];
+      if (sh_on_root[i]) begin
+        sh_after[i*COUNT_W+:COUNT_W] = sh_root_ext[i] ? sh_root_inc[i*COUNT_W+:COUNT_W] :
+                                                        root_after[i*COUNT_W+:COUNT_W];
+      end
     end
   end
 

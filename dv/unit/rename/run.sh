@@ -30,7 +30,7 @@ fi
 
 # RUN
 cases="dr1_back_to_back dr2_ckpt_credit dr5_move_saturate dr5_move_saturate_mispredict
-dr15_move_chain dr15_move_chain_mispredict
+dr15_move_chain dr15_move_chain_mispredict dr15_move_chain_release
 walk_other_thread long_miss_ckpt_hold credit_backpressure reset_mid_traffic
 throughput_one_thread throughput_two_threads"
 failed=0

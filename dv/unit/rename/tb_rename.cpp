@@ -226,6 +226,7 @@ struct Bench {
     int ahead_tid = 0;
     std::map<int, int> ahead_after;
     std::set<int> rn2_chained;  // roots the group in RN2 took from the group ahead
+    std::map<int, int> rn2_ahead_after;  // their counts after the group ahead
     int rn2_ck[CPG];
     bool exp_valid = false;
     Expect exp;
@@ -251,6 +252,7 @@ struct Bench {
     // measurements
     uint64_t uops_out = 0, groups_out[2] = {0, 0}, measure_cycles = 0, out_in_window[2] = {0, 0};
     uint64_t chained_checks = 0, chained_sats = 0;
+    uint64_t chained_credits = 0;  // eliminations onto a root the group ahead left at COUNT_MAX
     uint64_t walk_cycles = 0, walk_other_out = 0, saturations = 0, sat_kills = 0, mispredicts = 0,
              flushes = 0, takes = 0;
     int walk_tid = -1;
@@ -750,6 +752,12 @@ struct Bench {
             }
             for (int c = 0; c < 2; c++)
                 for (int i = 0; i < W; i++) {
+                    auto it = rn2_ahead_after.find(exp.share_t[c][i] | (c << 16));
+                    if (exp.share_v[c][i] && it != rn2_ahead_after.end() && it->second >= COUNT_MAX)
+                        chained_credits++;
+                }
+            for (int c = 0; c < 2; c++)
+                for (int i = 0; i < W; i++) {
                     if (exp.alloc_v[c][i]) al[c].unstored_inc[exp.alloc_t[c][i]]++;
                     if (exp.share_v[c][i]) al[c].unstored_inc[exp.share_t[c][i]]++;
                 }
@@ -761,9 +769,10 @@ struct Bench {
         rn2_valid = false;
 
         // take from RN1
-        // A root that the group ahead counted or allocated starts from its
-        // count after that group, the others from the stored counts and the
-        // increments not stored yet.
+        // Every root starts from the stored counts and every rename increment
+        // not stored yet, the group ahead's included. The stored counts hold
+        // the releases presented up to four cycles before the group reaches
+        // the output, whether or not the root came from the group ahead.
         bool took = d.rn_pick_take;
         bool other_held = walk_tid >= 0 && T > 1 && !accepted[1 - walk_tid].empty();
         if (took) {
@@ -788,11 +797,11 @@ struct Bench {
                     for (int tg = 0; tg < TAGS; tg++) rn2_base[c][tg] = al[c].check_base(tg);
                 }
                 rn2_chained.clear();
-                if (ahead_valid && ahead_tid == t)
-                    for (auto &kv : ahead_after) {
-                        rn2_base[kv.first >> 16][kv.first & 0xffff] = kv.second;
-                        rn2_chained.insert(kv.first);
-                    }
+                rn2_ahead_after.clear();
+                if (ahead_valid && ahead_tid == t) {
+                    for (auto &kv : ahead_after) rn2_chained.insert(kv.first);
+                    rn2_ahead_after = ahead_after;
+                }
                 int nbr = 0;
                 for (int i = 0; i < W; i++)
                     if (rn2_group.s[i].v && rn2_group.s[i].br) nbr++;
@@ -1052,7 +1061,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     bool two = T > 1;
     double min_rate = -1, min_walk = -1;
     int rate_tid = -1;
-    bool want_sat = false, want_sat_kill = false, want_chain = false;
+    bool want_sat = false, want_sat_kill = false, want_chain = false, want_credit = false;
     int max_free = -1;  // the case must bring the free checkpoints this low
 
     if (name == "dr1_back_to_back") {
@@ -1100,6 +1109,32 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         auto &d = b.directed[0];
         for (int start = 3; start <= 6; start++)
             for (int length = 3; length <= 6; length++) chain_groups(d, start, length);
+        k.cycles = 2500;
+    } else if (name == "dr15_move_chain_release") {
+        // One long run of back-to-back groups on one root. Each group moves
+        // the root into a register that an earlier group of the run also
+        // took from it, so every commit releases a reference to the root, and
+        // a second move reads the destination that the group ahead eliminated
+        // onto the root. The count stays near COUNT_MAX, and moves past the
+        // limit are eliminated again once the releases are credited.
+        k.threads_mask = 1;
+        k.p_commit = 0.5;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        want_sat = true;
+        want_chain = true;
+        want_credit = true;
+        auto &d = b.directed[0];
+        d.push_back(group({op(0, 1, {}), branch(1)}));
+        for (int n = 0; n < 200; n++) {
+            int dst = 2 + (n % 6), fwd = 8 + (n % 6), prev = 2 + ((n + 5) % 6);
+            if (n == 0) {
+                d.push_back(group({mv(0, dst, 1)}));
+            } else {
+                d.push_back(group({mv(0, dst, 1), mv(0, fwd, prev)}));
+            }
+        }
         k.cycles = 2500;
     } else if (name == "dr2_ckpt_credit") {
         k.cycles = 3000;
@@ -1223,11 +1258,11 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     double walk = b.walk_cycles ? (double)b.walk_other_out / b.walk_cycles : 0;
     snprintf(buf, sizeof(buf),
              "takes %llu, micro-ops %llu, rate %.3f per cycle, mispredicts %llu, flushes %llu, saturations %llu "
-             "(%llu killed), chained count checks %llu (%llu in saturating groups), walk cycles %llu with "
+             "(%llu killed), chained count checks %llu (%llu in saturating groups, %llu past a full count), walk cycles %llu with "
              "other-thread takes %.2f, fewest free checkpoints %d",
              (unsigned long long)b.takes, (unsigned long long)b.uops_out, rate, (unsigned long long)b.mispredicts,
              (unsigned long long)b.flushes, (unsigned long long)b.saturations, (unsigned long long)b.sat_kills,
-             (unsigned long long)b.chained_checks, (unsigned long long)b.chained_sats,
+             (unsigned long long)b.chained_checks, (unsigned long long)b.chained_sats, (unsigned long long)b.chained_credits,
              (unsigned long long)b.walk_cycles, walk, b.min_free);
     std::string note = buf;
     if (b.takes < 50) {
@@ -1257,6 +1292,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (want_chain && (b.chained_checks == 0 || b.chained_sats == 0)) {
         failures++;
         note += "; no count check chained on the group ahead";
+    }
+    if (want_credit && b.chained_credits == 0) {
+        failures++;
+        note += "; no release credited along a chain";
     }
     if (want_sat_kill && b.sat_kills == 0) {
         failures++;
