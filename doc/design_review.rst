@@ -10,8 +10,8 @@ power rules, and it was reviewed the same way before design work (DR-10 to
 DR-14). A third change took the count read out of the second rename stage,
 sent rename's events from its output register, registered the free and the
 array write, and computed the group capacity with the offer. It was reviewed
-the same way (DR-15 to DR-19), and three more faults were found while it was
-built and are kept here with their fixes (DR-20 to DR-22). The table keeps
+the same way (DR-15 to DR-19), and four more faults were found while it was
+built and are kept here with their fixes (DR-20 to DR-23). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -342,4 +342,17 @@ waits for.
        as the gating test does, so the bank is on before the group that needs
        it.
      - Top level ``measure_rename_gating`` on both builds, ``dr14_one_shortfall``
-       with the testbench's wake check on the same rule
+       with the testbench's wake check on the same rule (fails at the floor
+       of the spare capacity on both builds, a known issue), and
+       ``measure_long_miss``, which misses its target on the large build
+       with this rule (known issues)
+   * - DR-23
+     - The power manager sees the banks of an offer a cycle late, so a bank
+       offered in the cycle of its retention decision could still get a
+       held candidate of the other thread, and was retained with live
+       registers of two threads (``retention_results_race_fp``, large).
+     - Medium
+     - A retention entry is abandoned, as a gating entry is, when the bank
+       holds a held candidate in the three closing cycles.
+     - Top level ``retention_results_race_fp`` and the other retention tests
+       on both builds, power manager unit cases with held banks
