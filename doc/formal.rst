@@ -58,13 +58,14 @@ ownership and fall out of the checkpoint proof. The writeback proof checks a
 four-bit slice of the result value, because the data path is a set of
 identical bit slices.
 
-The allocator build keeps four entry bits, because the count update splits
-the entry number of its predecoded event tags at bit 3. For the same reason
-the allocator proofs at the four-bank formal build (``alloc_int_banks4``,
-``alloc_fp_banks4``, run only when named) no longer build, since that build
-has two entry bits. Before the predecoded count update they passed by
-k-induction at depth 4, in 360 s (integer) and 377 s (FP), two at a time on
-the same loaded machine as the results below.
+The allocator build keeps four entry bits at two banks. The count update
+now splits the entry number of its predecoded event tags to suit short
+entries, so the allocator proofs also build at the four-bank formal build
+(``alloc_int_banks4``, ``alloc_fp_banks4``). They run only when named,
+because each takes about six minutes, and both proved by k-induction at
+depth 4 in 389 s and 386 s (``dv/formal/run.sh`` on the allocator before its
+written-bit change at a zero count, on a loaded machine). They are not part of
+``make formal``, and were not run again after that change.
 
 Results
 -------
