@@ -8,9 +8,10 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.0. The register map has no version field, and the ID register
-reads the constant 0x414C5001 (`doc/registers.rst`). The layout and timing
-targets that this version does not meet are listed under known issues.
+Version 1.1. The register map has no version field, and the ID register
+reads the constant 0x414C5001 (`doc/registers.rst`). This version is not a
+release, because `make pnr` has not been run on it. The targets it does not
+meet are listed under known issues.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -45,26 +46,33 @@ targets that this version does not meet are listed under known issues.
   flushes while the other thread renames.
 - Reference-counted allocation with 3-bit counts, move elimination within a
   class, zero idioms mapped to a hardwired zero register, and a real copy when
-  a count would saturate.
+  a count would saturate. RN1 checks each move against the allocators'
+  stored counts, corrected by tag compares for rename's own groups that the
+  counts do not hold yet, and a chain of moves across back-to-back groups
+  adds each group's increments to a fresh sum.
 - Up to 8 allocations per cycle and class, packed into the most occupied
   powered banks, at most two per bank per group, with a two-register reserve
-  per bank ordered within each step of the bank order, and a group capacity
-  handed to the power manager.
-- Banked 2R2W register arrays behind a RAM wrapper, one module for both files.
+  per bank ordered within each step of the bank order. Rename's events leave
+  its output register, a candidate is held from the second rename stage until
+  its group's events reach the allocator, and the free is registered.
+- Banked 2R2W register arrays behind a RAM wrapper, one module for both files,
+  with a write register on the file's own clock ahead of the arrays.
 - A read-port arbiter for 12 integer and 6 FP operand requests with replay one
   cycle after issue, bus and execution bypass hints, and a bounded retry for
-  three-source FP micro-ops through two fill entries per FP read slot.
+  three-source FP micro-ops through two fill entries per FP read slot. A
+  first attempt that finds its slot's entries held takes them over and sets
+  the FILL_SLOT error.
 - A use-based register cache of 32 integer and 16 FP entries, with stale tags
-  invalidated in the cycle of the free.
+  invalidated from the registered free before the tag can be renamed again.
 - A writeback buffer for 6 integer and 3 FP results per cycle with an 8-entry
   delayed-write queue per file that answers reads, and a writeback ready that
   never lets a result drop.
 - Bank power gating with a four-phase switch handshake behind two-flop
-  synchronizers, a four-cycle wake, wakes ahead of demand on headroom and
-  group capacity, retention of a stalled thread's banks, and per-bank clock
-  enables.
-- An APB4 slave with policy enables, gating thresholds, bank state, sticky
-  errors and 19 event counters (`include/alp_regs.h`).
+  synchronizers, a four-cycle wake, gating and wakes ahead of demand on the
+  headroom and the capacity left after one more full offer, retention of a
+  stalled thread's banks, and per-bank clock enables.
+- An APB4 slave with policy enables, gating thresholds, bank state, 10
+  sticky error bits and 19 event counters (`include/alp_regs.h`).
 
 ## Builds
 
@@ -141,194 +149,173 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of the final tree on a clean clone, on an 8-core
-machine (`build/ci/times.txt`):
+Wall times of one `.ci/run` of commit e85eee2 on a clean clone, on an
+8-core machine that was also running synthesis and other work during part
+of the run (`build/ci/times.txt`):
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 159 s |
-| `make elab` | 2 passed | 7 s |
-| `make test` | 649 passed | 655 s |
-| `make coverage` | 70 passed | 16 s |
-| `make formal` | 10 passed | 46 s |
-| `make mutants` | 36 passed, 1 known failure (M26) | 468 s |
-| Whole run, with the package installs | 771 passed, 0 failed | 22 min 31 s |
+| `make lint` | 4 passed | 181 s |
+| `make elab` | 2 passed | 11 s |
+| `make test` | 687 passed, 4 known failures | 994 s |
+| `make coverage` | 77 passed, 1 known failure | 15 s |
+| `make formal` | 12 passed | 89 s |
+| `make mutants` | 36 passed, 1 failed (M37, applied to the reset branch of its text after its line moved; set to its drawn line afterwards and killed by `pwrmgr_large_random`) | 656 s |
+| Whole run, with the package installs | 818 passed, 1 failed (M37, above) | |
 
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-`make test` stage of one `.ci/run` of the final tree on an 8-core machine.
+`make test` stage of one `.ci/run` of commit 891c47b on a clean clone on an
+8-core machine.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
-| Rename micro-ops per counted cycle, gating and retention off | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename`) |
-| The same with the reset power policy | 7.98 | 3.99 | 8 / 4 | `make test` (`measure_rename_gating`) |
-| Operand reads served by bypass, cache or queue, one thread | 86.1% | 79.1% | at least 60% | `make test` (`measure_read_1t`) |
-| The same, two threads | 78.8% | | at least 60% | `make test` (`measure_read_2t`) |
-| Bank-conflict replays per issued micro-op, one thread | 0.13% | 0.16% | under 2% | `make test` (`measure_read_1t`) |
-| The same, two threads | 0.21% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall | 45.5% (occupancy 30%, at most 38%) | 72.7% (occupancy 43%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank | 1 cycle | 4 cycles | at most 4 | `make test` (`wake_latency`, `measure_long_miss`) |
+| Rename micro-ops per counted cycle, gating and retention off | 8.00 | 3.997 (known issues) | 8 / 4 | `make test` (`measure_rename`) |
+| The same with the reset power policy | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename_gating`) |
+| Operand reads served by bypass, cache or queue, one thread | 85.7% | 78.9% | at least 60% | `make test` (`measure_read_1t`) |
+| The same, two threads | 79.2% | | at least 60% | `make test` (`measure_read_2t`) |
+| Bank-conflict replays per issued micro-op, one thread | 0.16% | 0.15% | under 2% | `make test` (`measure_read_1t`) |
+| The same, two threads | 0.23% | | under 2% | `make test` (`measure_read_2t`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall | 33.1% (occupancy 29%, at most 35%; known issues) | 72.8% (occupancy 24%, at most 41%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 2 cycles (56 tests) | 3 cycles (56 tests) | at most 4 | `make test` (every top-level test) |
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the file's free
-registers cover the group. With the reset policy ready fell in 1 of 429
-counted cycles on the large build and 2 of 1,241 on the small build (known
-issues). The read mix issues 6.2 micro-ops per cycle with two threads on the
-large build, and 56 to 66% of operands are produced within three cycles.
-With acknowledges slower than the interface states (`wake_latency_slow`) the
-longest stall was 2 cycles on the large build and 1 on the small build.
+registers cover the group. A cycle counts as a wake stall only when the
+group waits at the input because the offer cannot cover it while a bank it
+could use is waking, leaving retention or not offered with free registers,
+outside the 18 cycles after each reset in which the banks power up
+(`doc/test_plan.rst`). Each top-level test fails on a longer stall.
 
-Synthesis per unit at the slow corner with `syn/alp_unit.sdc` and its
-per-net border split and hold times (`make synth-units` on the final tree,
-slacks in ps). The ideal-clock figure is the synthesizer's timing before
-layout buffering, and the estimate is its own figure after an estimate of
-wires, clock tree and port buffers. Units that miss here but pass in layout
-(below) are closed by the layout's timing repair (known issues). The
-register file and writeback buffer rows are from `make synth-unit` of each
-class after the array write was registered, and the other rows predate it.
+Synthesis per unit at the slow corner with `syn/alp_unit.sdc`
+(`make synth-units` on commit 891c47b, slacks in ps). The ideal-clock figure
+is the synthesizer's timing before layout buffering, and the estimate is its
+own figure after an estimate of wires, clock tree and port buffers. The
+split times of `syn/alp_unit.sdc` follow the border rule of
+`doc/physical.rst`, and the nets that still break it keep rows that say so.
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
-| alp_rename | -1,465 / -754 (65,209) | -991 / -458 (22,406) |
-| alp_ckpt | -170 / +18 (53,160) | +86 / +46 (20,713) |
-| alp_alloc int | +13 / +10 (61,881) | +125 / +72 (19,036) |
-| alp_alloc fp | +23 / +20 (53,183) | +144 / +58 (15,315) |
-| alp_regfile int | +6 / +1 (77,266) | +22 / -3 (42,880) |
-| alp_regfile fp | +49 / +4 (68,829) | +57 / +2 (34,234) |
-| alp_wbuf int | +63 / +4 (19,084) | +65 / +0 (9,305) |
-| alp_wbuf fp | +76 / +4 (13,361) | +62 / +3 (7,182) |
-| alp_rcache int | -62 / +6 (104,840) | +81 / +17 (26,789) |
-| alp_rcache fp | -23 / -8 (53,523) | +64 / +3 (14,614) |
-| alp_rdarb int | +50 / +12 (25,014) | +29 / +1 (7,385) |
-| alp_rdarb fp | +34 / -2 (12,764) | +63 / +34 (4,138) |
-| alp_csr | +214 / +164 (3,756) | +214 / +164 (3,757) |
+| alp_rename | -1.8 / +8.4 (102,131) | +21.1 / +6.1 (32,053) |
+| alp_ckpt | -205.1 / -230.4 (53,196) | -92.0 / -158.3 (20,749) |
+| alp_alloc int | +54.7 / +3.0 (56,375) | +132.6 / +4.3 (19,159) |
+| alp_alloc fp | +66.2 / +36.3 (50,735) | +112.1 / +31.7 (15,503) |
+| alp_regfile int | +46.9 / +3.3 (77,226) | +62.7 / +0.8 (42,959) |
+| alp_regfile fp | +72.5 / +5.0 (69,174) | +62.7 / +5.3 (34,232) |
+| alp_wbuf int | -34.4 / +1.7 (19,090) | +70.0 / +5.1 (9,341) |
+| alp_wbuf fp | +77.7 / +2.3 (13,364) | +66.8 / +3.1 (6,946) |
+| alp_rcache int | -117.3 / -6.2 (105,330) | +83.4 / +11.4 (27,509) |
+| alp_rcache fp | -163.6 / -3.4 (53,763) | +86.8 / +19.0 (14,661) |
+| alp_rdarb int | +43.1 / +13.9 (25,041) | +57.4 / +18.4 (7,409) |
+| alp_rdarb fp | +52.0 / +17.2 (13,106) | +58.1 / +25.2 (4,135) |
+| alp_pwrmgr | +56.9 / +3.7 (6,652) | +187.2 / +129.1 (3,118) |
+| alp_csr | +213.5 / +163.6 (3,785) | +213.5 / +163.5 (3,758) |
 
-The top level (`make synth`, `syn/alp_top.sdc`) gives -222.7 / +55.0 ps on
-the large build (624,362 cells) and -153.9 / +6.9 ps on the small build
-(228,657 cells) on the final tree, so it does not meet timing on ideal
-clocks (known issues). The large build's worst path runs from the FP
-allocator's occupancy flops to rename's root tag flops, and the small
-build's from the integer allocator's release tag flops to an FP array flop.
+The top level (`make synth`, `syn/alp_top.sdc`, commit 891c47b) gives
+-282.1 / +3.9 ps on the large build (637,266 cells), whose worst path runs
+from `redir_ckpt` through the checkpoint unit to its offer flops, and
++10.0 / +5.9 ps on the small build (236,681 cells), which meets the period
+on ideal clocks and by the estimate.
 
-Layout (`make pnr`, ASAP7, 400 MHz, slow corner WC and fast corner BC), with
-equivalence of each routed netlist to its RTL, each run by its own
-`make pnr-<run>`. The small build is laid out whole and the large build unit
-by unit, with the per-net border split and hold times of `syn/alp_unit.sdc`.
-`doc/physical.rst` gives the commit of each run and its worst paths. Every
-run passes except the large rename unit.
-
-| Run | Cells | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| alp_top small, whole | 273,169 | +110.5 | +43.5 | +1,086.8 | +9.2 | 0 | 0 | proved |
-| alp_csr large | 4,951 | +195.0 | +31.2 | +231.3 | +14.8 | 0 | 0 | proved |
-| alp_pwrmgr large | 8,275 | +115.1 | +41.5 | +194.9 | +7.7 | 0 | 0 | proved |
-| alp_rdarb fp large | 20,089 | +120.0 | +36.8 | +161.4 | +10.9 | 0 | 0 | proved |
-| alp_wbuf fp large | 21,316 | +33.3 | +27.8 | +254.0 | +9.5 | 0 | 0 | proved |
-| alp_wbuf int large | 30,679 | +34.4 | +25.4 | +255.6 | +2.5 | 0 | 0 | proved |
-| alp_rdarb int large | 41,286 | +31.3 | +44.4 | +120.7 | +12.0 | 0 | 0 | proved |
-| alp_ckpt large | 73,318 | +67.9 | +62.3 | +198.0 | +19.2 | 0 | 0 | proved |
-| alp_alloc fp large | 66,830 | +56.2 | +53.2 | +209.6 | +13.6 | 0 | 0 | proved |
-| alp_rcache fp large | 64,514 | +93.2 | +25.3 | +225.5 | +11.2 | 0 | 0 | proved |
-| alp_alloc int large | 77,379 | +48.8 | +52.8 | +217.8 | +13.3 | 0 | 0 | proved |
-| alp_rename large | 94,392 | -1,309.8 | +50.5 | -896.8 | +14.1 | 0 | 0 | proved |
-| alp_regfile fp large | 86,276 | +6.3 | +24.1 | +143.9 | +14.4 | 0 | 0 | proved |
-| alp_regfile int large | 96,705 | +7.8 | +21.3 | +141.0 | +16.9 | 0 | 0 | proved |
-| alp_rcache int large | 131,288 | +31.9 | +87.0 | +199.5 | +31.0 | 0 | 0 | proved |
-
-The synthesized netlist of the small build on the final tree passes the
-top-level test `rand_init_small` with 8,303 operands checked, and leaves
-reset from unknown values with every control output known in each of 32
-cycles, where the same bench without reset finds 448 of its 640 checks
-unknown (`make gatesim`).
+Layout (`make pnr`) has not been run on this version. It runs the border
+check, the small build whole and every large unit in one call, and its
+table fails on a missing run or section (`doc/physical.rst`). The layouts
+recorded there were taken before the timing change and do not hold for it,
+and the gate-level runs (`make gatesim`) were not repeated.
 
 ### Verification
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 10 of 10 pass, every one unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered), checkpoints (a live checkpoint never offered), arbiter (retry bound) | `make formal` |
-| Mutants | 37 live rows: 28 killed, 8 proved equivalent, 1 waived (M28) | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points, 99.6% of branch points (large 100.0% / 99.4%, small 99.1% / 96.1%); every cover point of the test plan hit | `make coverage` |
+| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound); the two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before its last change | `make formal` |
+| Mutants | 37 live rows: 28 killed, 8 proved equivalent, 1 waived (M28), with M37 killed by its test in a run of its own after its line was set again (M20 and M43 left the table, M45 and M46 replace them) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.5% of branch points (large 100.0% / 99.3%, small 99.1% / 96.5%); every cover point of the test plan hit except the wake-check point, which only the failing `dr14_one_shortfall` tests reach (known issues) | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
-(`dv/mutants/README.rst`).
+(`dv/mutants/README.rst`), and so are the faults of the assertion self-test
+(`dv/sva/faults.tsv`), which `make formal` runs to show that the arbiter's
+retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- Rename misses its rate target by a little with gating and retention
-  enabled: 7.98 and 3.99 micro-ops per counted cycle against 8 and 4. With
-  gating and retention off the target is met. On the large build the one
-  counted cycle with ready low was traced. The group capacity was 9 after the
-  candidates held by the group in the second rename stage, so no bank was
-  woken ahead of demand. The next group needed 7 registers in a cycle where
-  the offer had dropped to 6 (the free registers of the on banks sat in three
-  banks), so it waited, and the gated bank that the power manager woke for it
-  a cycle later was offered a cycle after that. The gating rule keeps the
-  capacity at one rename width, taken a cycle late, while rename can take a
-  whole width in every cycle, so a wait of two cycles is possible under the
-  policy as specified. On the small build one of the two cycles came with
-  two integer banks on, whose capacity of four is exactly one group, and the
-  wait ended a cycle later without a wake. The other came with every bank
-  on, so the power policy had no part in it. Their picker state was not
-  traced.
-- The allocator's group capacity counts the candidates held for a move that
-  the second rename stage eliminates as taken, in the capacity of that cycle
-  and of the next. Only the stage's allocation valid bits, which settle late
-  in the cycle, tell which held candidates were used, so the capacity does
-  not wait for them. A wake can therefore come early, never late, and no
-  data is at risk. Candidates of a group killed by a redirect in that stage
-  are counted free from the kill cycle.
-- A replayed three-source FP micro-op that the issue side retries in another
-  slot breaks the interface's slot rule. The fill entries of its first slot
-  then stay held until its thread is redirected, and every later one-bank
-  three-source micro-op in that slot is replayed without a fill. The
-  testbench follows the rule in every test. The retry-bound assertion of
-  `alp_rdarb_sva` cannot see redirects, so a micro-op issued in the cycle of
-  its thread's redirect or the cycle after can trip it.
-- Timing is not closed on ideal clocks. The top level misses by 222.7 ps
-  (large) and 153.9 ps (small) on the final tree (`make synth`), with the
-  layout estimate met. The worst paths run from the allocator's counts
-  through rename's sharing check, elimination and candidate choice into the
-  root tag and map flops. The allocator now reads counts by tag from the
-  effective counts and counts its occupancy a cycle ahead, which took the
-  large build from -497 ps to about -220 ps. A rewrite of rename's sharing
-  check and candidate choice as late selects on the count synthesized
-  slower and was not taken. The count chain needs an interface change (the
-  allocator answering a compare against a threshold that rename sends) or
-  one more cycle for the allocator events. The small build's whole layout
-  passes at both corners.
-- The large rename unit fails setup in layout by 1,309.8 ps at WC and
-  896.8 ps at BC on the same count chain (`doc/physical.rst`). Split rows
-  for rename's event nets into the allocator and the register cache gave
-  -535.9 ps and -115.2 ps, but they tighten both allocators and both caches,
-  which pass on the release constraints and were not laid out again with
-  them, so they are not in `syn/alp_unit.sdc`.
-- Unit synthesis against the per-net border split times still misses on
-  ideal clocks for several units whose layouts pass (table above), because
-  the layout's timing repair and clock tree change the picture. The register
-  files now register their write ports and write the arrays a cycle later,
-  and both they and the writeback buffers meet the period on ideal clocks
-  (`doc/units/regfile.rst`, `doc/units/wbuf.rst`). The unit constraints
-  still time the write ports as ending at the bank-gated array flops, and
-  those units have not been laid out again.
-- A single `make pnr` call over every run has not been made. Each row of the
-  layout table was taken with its own `make pnr-<run>`.
-- Mutant M26 (rename) is proved equivalent only at the small build with
-  2-bit tags, by a relation between the kept registers of the two copies
-  (`dv/mutants/eqy/M26_lemmas.sby`). The M12 partitions start two registers
-  without reset at zero, which a start check from reset justifies
-  (`dv/mutants/eqy/M12_start.sby`). The register file has
-  no mutant row, because no operator of the list applies to its only logic
-  line, and M13, M21 (allocator) and M29 (register cache) left the table when
-  their lines were rewritten (M40 to M42 replace them, all killed, and M43
-  and M44 give the allocator its rows again, both killed).
-- The allocator proofs run at a two-bank size only; the four-bank runs no
-  longer build since the count update splits entry numbers at bit 3.
+- The long-miss gating target is missed on the large build: 33.1% of
+  integer bank-cycles gated or retained against at least 40%, at an
+  occupancy of 29% (`make test`, `measure_long_miss_large`). The small build
+  meets it (72.8%). The run shows about 300 gate entries and 300 wakes
+  in its 6,000-cycle window, so banks are gated and woken again over and
+  over. Gating and the wakes ahead of demand both use the capacity left
+  after one more full offer, and the gap between the two floors is one bank's
+  two registers, which leaves little hysteresis. Before this version, with
+  the wakes on the group capacity, the figure was 45.5% but rename missed its
+  rate with the reset policy. The cause has not been traced further.
+- Rename misses its rate target on the small build with gating and retention
+  off: 3.997 micro-ops per counted cycle against 4, one counted cycle in
+  1,324 with ready low (`make test`, `measure_rename_small`). With the reset
+  power policy both builds meet it, and no counted cycle loses ready to the
+  power policy. In that cycle every integer bank was on, the banks held 0, 0,
+  1 and 7 free registers with 6 integer destinations still in rename, and the
+  waiting group needed 2. An offer from such a file holds at most three
+  registers (two from bank 3, one from bank 2), so the cycle is lost to the
+  two-per-bank rule alone. The one ready-low cycle of the large build with
+  the reset policy seen during the change (cycle 463, free registers 3, 3, 3,
+  2, 2, 17, 3, 3) came with every bank on as well. The picker's own flops
+  were not traced.
+- `late_ack_small` misses its cover point of an allocation into a bank
+  whose acknowledge is still low. With wakes ahead of demand on the capacity
+  left after one more full offer, the small build wakes banks before a group
+  needs them, and the test's stimulus no longer meets that case. Every
+  operand and assertion passes.
+- `dr14_one_shortfall` fails on both builds. The testbench's wake check,
+  written from the interface's wake rule on the free registers and the
+  spare capacity of the cycle before the decision, sees gated banks woken
+  while the spare capacity sits exactly at its floor (large: FP bank 4 in
+  cycle 238, 71 free registers and a spare capacity of 8). Either the
+  design's figure is one step off at the floor or the check cannot see a
+  held candidate, and this has not been settled. No operand or assertion
+  error is seen.
+- Timing is not closed on ideal clocks for the large build. `make synth`
+  gives -282.1 / +3.9 ps (ideal / estimate) on the large build, on a path
+  from `redir_ckpt` through the checkpoint unit to its offer flops, while the
+  small build meets the period (+10.0 / +5.9 ps). `make synth-units` misses
+  for the checkpoint unit on both builds (its error output is logic from the
+  resolution and redirect ports into the control block, -205.1 ps large),
+  the large register caches (the R0 lookup, -117.3 and -163.6 ps), the
+  large integer writeback buffer (WB1 tags to the ready flop, -34.4 ps) and
+  the large rename unit (a chained move root's base select and add through
+  the count check, -1.8 ps).
+- Nets between units that still run logic on both sides, besides the R0
+  operand chain, are listed by `make pnr-borders`: the allocators' bank
+  occupancy, candidate offer valid and written bits; rename's pick take,
+  need and checkpoint reserve and write; the checkpoint unit's restore map,
+  walk and error outputs; the two caches' fill-slot errors, which the top
+  level ORs; the register files' read data; and the writeback buffers' bank
+  requests and write enables into the power manager. Each keeps a split row
+  in `syn/alp_unit.sdc` whose reason says so, and each needs an RTL change.
+- `make pnr` was not run on this version, so it is not a release. The
+  layouts recorded in `doc/physical.rst` were taken before the timing change
+  and do not hold for it. The gate-level runs (`make gatesim`) were not
+  repeated either.
+- The allocator holds every candidate up to a renamed group's need until its
+  events are pending, so the candidates of moves that the second rename
+  stage eliminates count as taken in the group capacity and the spare
+  capacity for up to two cycles. A wake can come early, never late, and no
+  data is at risk.
+- The eliminated-move count is an upper bound. A move is checked against
+  the stored counts of its first rename stage, which hold the releases
+  presented up to four cycles before the group appears on the output, so a
+  move can be renamed as a copy although its count would allow the
+  elimination.
+- The proofs that settle mutants M05, M12, M16 and M26 were taken on the
+  rename before its last change (chained move roots add the group ahead's
+  increments to a fresh stored-count sum) and were not run again on this
+  tree. M26 is proved only at the small build with 2-bit tags.
+- A mutant row whose old text appears on more than one line of its file is
+  applied to the nearest of them when its line number is stale. The table's
+  line numbers were set again on this tree.
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
-- The register cache invalidates an entry one cycle after its tag is
-  allocated. A lookup in that window can hit only if a result was written to
-  a free register, which is an error of the execution side.
-- The thermometer adder function is written out in both `alp_alloc_count.v`
-  and `alp_alloc_pick.v`.
+- The picker's per-bank free-entry search keeps its own add of the
+  thermometer counts, while the count array and the picker's offer share
+  `alp_alloc_therm.v`.
