@@ -45,6 +45,25 @@ if [ $# -gt 0 ]; then
     mv "$out/rows.sel" "$out/rows.tsv"
 fi
 
+# ROW LINES
+# Every row must name the drawn line, which must still hold its text. The
+# check lists the nearest lines that hold the text of a stale row, and the
+# line its drawn line was followed to, and a stale row is refused by
+# mutate.py apply. The check is first shown to fail on moved lines.
+table_failed=0
+row_ids=$(cut -f1 "$out/rows.tsv")
+"$root/dv/mutants/check_test.sh" "$out/check_test" > "$out/check_test.log" 2>&1 || {
+    echo "FAIL mutants-check-test (the row check on moved lines of a copy, see $out/check_test.log)"
+    table_failed=1
+}
+python3 "$root/dv/mutants/mutate.py" check "$out/base" "$table" $row_ids > "$out/check.txt"
+check_code=$?
+grep -v '^OK ' "$out/check.txt"
+if [ $check_code -ne 0 ]; then
+    echo "FAIL mutants-lines (rows whose line does not hold their text, see $out/check.txt)"
+    table_failed=1
+fi
+
 # SETTLED ROWS
 # A row proved equivalent or waived is listed in settled.tsv with its
 # evidence. At most two rows may be waived. In CI a settled row is not run
@@ -139,11 +158,18 @@ mutant() {
     tree=$dir/tree
     mkdir -p "$dir"
     cp -a "$out/base" "$tree"
-    if ! python3 "$root/dv/mutants/mutate.py" apply "$tree" "$file" "$line" "$old" "$new" > "$dir/apply.log"; then
-        printf 'line-gone\t%s:%s no longer holds the old text\n' "$file" "$line" > "$dir/verdict"
-        rm -rf "$tree"
-        return
-    fi
+    python3 "$root/dv/mutants/mutate.py" apply "$tree" "$file" "$line" "$old" "$new" > "$dir/apply.log"
+    case $? in
+        0) ;;
+        4)
+            printf 'stale-line\t%s\n' "$(head -1 "$dir/apply.log")" > "$dir/verdict"
+            rm -rf "$tree"
+            return ;;
+        *)
+            printf 'line-gone\t%s:%s no longer holds the old text\n' "$file" "$line" > "$dir/verdict"
+            rm -rf "$tree"
+            return ;;
+    esac
 
     # the mutated unit must still compile
     module=$(basename "$file" .v)
@@ -231,18 +257,18 @@ while IFS=$'\t' read -r id file line old new unit class test operator; do
     if [ -f "$out/$id/verdict" ]; then
         IFS=$'\t' read -r verdict detail < "$out/$id/verdict"
     elif [ -n "$settle" ] && [ $ci -eq 1 ]; then
-        if python3 "$root/dv/mutants/mutate.py" holds "$out/base" "$file" "$old" > /dev/null; then
+        if python3 "$root/dv/mutants/mutate.py" holds "$out/base" "$file" "$line" "$old" > /dev/null; then
             verdict=not-run
             detail="settled, not run again in CI"
         else
-            verdict=line-gone
-            detail="$file:$line no longer holds the old text"
+            verdict=stale-line
+            detail="$file:$line does not hold the old text (see $out/check.txt)"
         fi
     else
         verdict=error
         detail="no verdict written"
     fi
-    if [ -n "$settle" ] && [ "$verdict" != killed ] && [ "$verdict" != line-gone ] && [ "$verdict" != build-error ]; then
+    if [ -n "$settle" ] && [ "$verdict" != killed ] && [ "$verdict" != line-gone ] && [ "$verdict" != stale-line ] && [ "$verdict" != build-error ]; then
         verdict=${settle%%$'\t'*}
         detail=${settle#*$'\t'}
     fi
@@ -256,6 +282,7 @@ while IFS=$'\t' read -r id file line old new unit class test operator; do
             failed=$((failed + 1)) ;;
     esac
 done < "$out/rows.tsv"
+failed=$((failed + table_failed))
 if [ "$waived" -gt 2 ] || [ "$bad" -gt 0 ]; then
     echo "FAIL mutant-waivers ($waived waived rows, at most 2; $bad rows of settled.tsv are neither proved nor waived)"
     failed=$((failed + 1))

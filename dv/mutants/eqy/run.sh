@@ -28,7 +28,8 @@ for id in "$@"; do
     variant=$(awk -F'\t' -v id="$id" '$1 == id' "$variants" 2>/dev/null)
     if [ -n "$variant" ]; then
         IFS=$'\t' read -r _ script_id file old new _ <<< "$variant"
-        line=1
+        # a variant names no line, so its text must be on exactly one
+        line=-
         expect=fail
     else
         script_id=$id
@@ -62,7 +63,7 @@ for id in "$@"; do
     git -C "$root" rev-parse --short HEAD > "$dir/commit"
     cp -a "$dir/gold" "$dir/gate"
     if ! python3 "$root/dv/mutants/mutate.py" apply "$dir" "gate/${file#rtl/}" "$line" "$old" "$new" > "$dir/apply.log"; then
-        echo "FAIL eqy-$id (line not found)"
+        echo "FAIL eqy-$id ($(head -1 "$dir/apply.log"))"
         status=1
         continue
     fi
