@@ -320,7 +320,10 @@ variables and 3.0 million clauses.
 The rename proofs read the two stage modules (``alp_rename_rn1.v`` and
 ``alp_rename_rn2.v``) with the other rename files. M05 keeps them as black
 boxes like the other submodules. M12, M26 and M28 flatten them, so the RN2
-registers are named below ``u_rn2``.
+registers are named below ``u_rn2``. The proof copies declare every
+function automatic (``dv/mutants/README.rst``), because the reader gives the
+static ``count_ones`` of RN1 a driver in each of the two blocks that call
+it.
 
 The M12 partitions start the RN2 root registers ``rn2_root_ext_q`` and
 ``u_rn2.rn2_root_sel_q`` at zero, though they have no reset. Their power-up value

@@ -61,6 +61,21 @@ for id in "$@"; do
     # gold is the committed tree, gate the same tree with the fault applied
     git -C "$root" archive HEAD rtl | tar -x -C "$dir" && mv "$dir/rtl" "$dir/gold"
     git -C "$root" rev-parse --short HEAD > "$dir/commit"
+
+    # Both copies declare their functions automatic before the fault goes
+    # in. The reader keeps the variables of a static function as signals of
+    # the module, so a function called from two blocks (count_ones of RN1)
+    # gets two drivers. Every function of the RTL is combinational and
+    # writes its variables before reading them, so the lifetime changes no
+    # result of the simulator.
+    functions=$(cat "$dir"/gold/core/*.v | grep -c '^ *function ')
+    sed -i -E 's/^( *)function (\[|[a-z_])/\1function automatic \2/' "$dir"/gold/core/*.v
+    sed -i -E 's/^( *)function automatic automatic /\1function automatic /' "$dir"/gold/core/*.v
+    if [ "$(cat "$dir"/gold/core/*.v | grep -c '^ *function automatic ')" -ne "$functions" ]; then
+        echo "FAIL eqy-$id (not every function could be made automatic)"
+        status=1
+        continue
+    fi
     cp -a "$dir/gold" "$dir/gate"
     if ! python3 "$root/dv/mutants/mutate.py" apply "$dir" "gate/${file#rtl/}" "$line" "$old" "$new" > "$dir/apply.log"; then
         echo "FAIL eqy-$id ($(head -1 "$dir/apply.log"))"
