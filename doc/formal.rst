@@ -285,12 +285,15 @@ M22    Small                        All cut, with and without reset   SAT on the
                                                                       miter (yosys ``sat``)
 M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
                                     from their reset values
-M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     47 s
+M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     68 s
                                     equal at the start, the rest cut  induction of depth 2,
                                                                       outputs by ``abc bmc3``
-M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     497 s
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     678 s
                                     zero, and a start check from      unbounded
                                     reset
+M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     160 s
+                                    boxes, without reset cut          partition
+M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     531 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The variants were found unequal by the same scripts: V22 (the second
@@ -354,18 +357,21 @@ cut. ``eqy/M26.sby`` then checks that every output and every cut register's
 next value are equal in any state with the relation. Its first state is
 free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 40 s, and the relation took 7 s of induction (174 s and 8 s
-before the split). ``smtbmc``
+unsatisfiable in 57 s, and the relation took 11 s of induction (40 s and 7 s
+before the chained count, 174 s and 8 s before the split). ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
 Earlier attempts kept the same registers with no relation stated and were
 left undecided: ``abc pdr`` did not get past its first frame in about three
 minutes, ABC's ``dprove`` gave up after 97 s, and ``pdr`` after signal
 correspondence was undecided at its 600 s limit.
 
-The times of M12 and M26 were measured on the split rename with three or
-four proofs at a time, one thread each, beside the mutant run and other jobs
-(load average from 6 to 25 on 8 cores). The others were measured with two to
-four proofs at a time (load average from 16 to 33).
+The rename proofs (M05, M12, M16 and M26) and their variants were run again
+on the rename with chained move roots (rtl of commit ed5e487), two proofs at
+a time with one eqy job each, beside other jobs (load average from 4 to 25 on
+8 cores). A second run of M16 under a load average near 25 was stopped at
+its 600 s limit with 339 of its 359 partitions proved, so its time depends
+mostly on the load. M22 and M23 were measured with two to four proofs at a
+time (load average from 16 to 33).
 
 What is not proved
 ------------------
