@@ -26,12 +26,21 @@ line per proof, with the engine, depth and time, then a closing
 proof, a time-out, a crash, a missing log, or a cover statement that is not
 reached is a failure. Proof names given after ``OUTDIR`` run only those.
 
-``JOBS`` sets how many proofs run at a time. It defaults to the number of
-cores and is capped at 4. The limits are set so that with four at a time the
-run ends within ten minutes even if every proof runs to its limit (460 s
-with the kill margin). With fewer cores the run takes longer. A run with four
-at a time on an idle machine was not measured. The figures below come from a
-run with two at a time.
+``FORMAL_JOBS`` sets how many proofs run at a time, ``JOBS`` where it is not
+set, and the number of cores where neither is. It is capped at 4.
+``make formal`` sets it to half its thread budget, because a k-induction
+proof runs its base case and its step side by side, and runs the assertion
+self-test (``dv/sva/selftest.sh``) as a job of its own beside the proofs.
+The limits are set so that with four at a time the run ends within ten
+minutes even if every proof runs to its limit (460 s with the kill margin).
+Proofs that need longer, the four-bank allocator proofs and the mutant
+equivalence proofs, run only when named or through
+``dv/mutants/eqy/run.sh``.
+
+With the whole machine, ``make formal`` runs four proofs at a time, and the
+CI run of commit e85eee2 took 89 s for the ten proofs and the self-test. The
+times below come from ``make formal JOBS=2``, which runs one proof at a
+time.
 
 Sizes
 -----
@@ -70,29 +79,30 @@ written-bit change at a zero count, on a loaded machine). They are not part of
 Results
 -------
 
-The table gives the last run of ``make formal`` on this tree, with
-``JOBS=2`` on a machine shared with other jobs. The whole run took 85 s. An
-earlier run of the same set under heavy load (load average near 20 on 8
-cores) took 247 s, with 211 s for ckpt_large. Times are wall-clock times of
-each proof and vary with the load, which is why the limits leave a wide
-margin.
+The table gives a run of ``make formal JOBS=2`` on the rtl of commit
+ed5e487, one proof at a time on a machine shared with other jobs (load
+average from 20 to 26 on 8 cores). The proofs took 237 s in all and the
+self-test 119 s after them. An earlier run with two proofs at a time took
+85 s, and one under heavy load 247 s, with 211 s for ckpt_large. Times are
+wall-clock times of each proof and vary with the load, which is why the
+limits leave a wide margin.
 
 ===============  ========================================  =========  ====================  ==========  ======
 Proof            Property                                  Build      Engine                Result      Time
 ===============  ========================================  =========  ====================  ==========  ======
-wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   27 s
-wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   18 s
-alloc_int        Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   10 s
+wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   64 s
+wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   24 s
+alloc_int        Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   9 s
                  update, never offered while live, every
                  free sent once
-alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   10 s
-alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     12 s
+alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   11 s
+alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     15 s
                  sharing to COUNT_MAX and frees reachable
-alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     12 s
-ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   12 s
-ckpt_large       Same, two threads                         Large      abc pdr               unbounded   53 s
-rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   6 s
-rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   4 s
+alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     15 s
+ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   16 s
+ckpt_large       Same, two threads                         Large      abc pdr               unbounded   75 s
+rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   3 s
+rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   5 s
 ===============  ========================================  =========  ====================  ==========  ======
 
 The retry bounds are tight for the small integer arbiter (the proof fails

@@ -2,7 +2,8 @@
 # Usage: dv/formal/run.sh OUTDIR [PROOF...]
 # Runs every formal proof and prints one PASS or FAIL line per proof and the
 # totals. An undecided, timed-out or broken proof, or one without a log, is a
-# FAIL. JOBS proofs run at a time, at most four.
+# FAIL. FORMAL_JOBS proofs run at a time (JOBS where it is not set), at most
+# four.
 set -u
 
 if [ $# -lt 1 ]; then
@@ -16,7 +17,7 @@ ROOT=$(cd "$HERE/../.." && pwd)
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 
-jobs=${JOBS:-$(nproc)}
+jobs=${FORMAL_JOBS:-${JOBS:-$(nproc)}}
 if ! [ "$jobs" -ge 1 ] 2>/dev/null; then
   jobs=1
 fi
