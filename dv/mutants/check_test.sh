@@ -32,9 +32,10 @@ expect clean "hold their text on their line, 0 stale, 0 gone"
 [ $code -eq 0 ] || { echo "FAIL check-clean (exit $code)"; failed=$((failed + 1)); }
 
 # MOVED LINES
-# Two blank lines above the first copy of the M37 text put that copy on the row's
-# line, so the row holds the text but not the drawn line. Three blank lines at the
-# top of the file of M05 move every row of that file by three.
+# Blank lines above the first copy of the M37 text, as many as that copy
+# sits above the row's line, put the copy on the row's line, so the row
+# holds its text but not the drawn line. Three blank lines at the top of the
+# file of M05 move every row of that file by three.
 for id in M05 M37; do
     [ -n "$(row $id 1)" ] || { echo "FAIL check-moved (no row $id)"; exit 1; }
 done
