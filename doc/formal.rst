@@ -303,7 +303,7 @@ M12    Small                        Eqy partitions, root selects at   ``abc pdr`
                                     reset
 M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     160 s
                                     boxes, without reset cut          partition
-M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     531 s
+M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     394 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The variants were found unequal by the same scripts: V22 (the second
@@ -377,10 +377,11 @@ correspondence was undecided at its 600 s limit.
 
 The rename proofs (M05, M12, M16 and M26) and their variants were run again
 on the rename with chained move roots (rtl of commit ed5e487), two proofs at
-a time with one eqy job each, beside other jobs (load average from 4 to 25 on
-8 cores). A second run of M16 under a load average near 25 was stopped at
-its 600 s limit with 339 of its 359 partitions proved, so its time depends
-mostly on the load. M22 and M23 were measured with two to four proofs at a
+a time with one eqy job each unless stated, beside other jobs (load average from 4 to 25 on
+8 cores). M16 took 531 s with one eqy job and 394 s with two. A run of it
+with one job under a load average near 25 was stopped at its 600 s limit
+with 339 of its 359 partitions proved, so its time depends mostly on the
+load. M22 and M23 were measured with two to four proofs at a
 time (load average from 16 to 33).
 
 What is not proved
