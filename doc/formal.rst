@@ -295,13 +295,13 @@ M22    Small                        All cut, with and without reset   SAT on the
                                                                       miter (yosys ``sat``)
 M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
                                     from their reset values
-M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     68 s
+M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     80 s
                                     equal at the start, the rest cut  induction of depth 2,
                                                                       outputs by ``abc bmc3``
 M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     678 s
                                     zero, and a start check from      unbounded
                                     reset
-M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     160 s
+M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     306 s
                                     boxes, without reset cut          partition
 M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     394 s
 =====  ===========================  ================================  ==========================  =========  ========
@@ -367,7 +367,7 @@ cut. ``eqy/M26.sby`` then checks that every output and every cut register's
 next value are equal in any state with the relation. Its first state is
 free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 57 s, and the relation took 11 s of induction (40 s and 7 s
+unsatisfiable in 65 s, and the relation took 15 s of induction (40 s and 7 s
 before the chained count, 174 s and 8 s before the split). ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
 Earlier attempts kept the same registers with no relation stated and were
@@ -377,11 +377,11 @@ correspondence was undecided at its 600 s limit.
 
 The rename proofs (M05, M12, M16 and M26) and their variants were run again
 on the rename with chained move roots (rtl of commit ed5e487), two proofs at
-a time with one eqy job each unless stated, beside other jobs (load average from 4 to 25 on
-8 cores). M16 took 531 s with one eqy job and 394 s with two. A run of it
-with one job under a load average near 25 was stopped at its 600 s limit
-with 339 of its 359 partitions proved, so its time depends mostly on the
-load. M22 and M23 were measured with two to four proofs at a
+a time with one eqy job each unless stated, beside other jobs (load average
+from 4 to 43 on 8 cores). M16 took 531 s with one eqy job and 394 s with
+two. A run of it with one job under a load average near 25 was stopped at
+its 600 s limit with 339 of its 359 partitions proved, so its time depends
+mostly on the load. M22 and M23 were measured with two to four proofs at a
 time (load average from 16 to 33).
 
 What is not proved
