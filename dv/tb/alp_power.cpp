@@ -178,6 +178,12 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < nb; b++) p.ack[c] |= static_cast<uint64_t>(ack_[c][b]) << b;
   p.lm = lm_stall;
+  const Ports* last = at(cycle - 1);
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < nb && b < 8; b++) {
+      const bool on = !in_reset && (p.en[c] >> b & 1) && !(p.iso[c] >> b & 1) && !(p.ret[c] >> b & 1);
+      p.on_since[c][b] = !on ? -1 : last && last->on_since[c][b] >= 0 ? last->on_since[c][b] : cycle;
+    }
   cur_ = p;
   hist_.push_back(p);
   while (hist_.size() > 64) hist_.pop_front();
@@ -556,12 +562,11 @@ void AlpPower::note_kill(long cycle, int groups, const int* rn2_dst) {
 
 // Banks on or waking in the base cycle. A bank whose iso rises in the three cycles after was decided for gating or
 // retention by then and is closing, not offered. A bank leaving retention is offered too, so only the high figures
-// count it.
+// count it. A gating entry that is abandoned never raises iso, so the low figures also leave out every bank whose
+// gating the rule allowed in one of the three cycles before the base.
 AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
   Figures f;
-  const FreeView* view = nullptr;
-  for (const FreeView& v : views_)
-    if (v.cycle == base) view = &v;
+  const FreeView* view = view_at(base);
   const Ports* q = at(base);
   const Ports* d = at(base + 1);
   if (!view || !q || !d || static_cast<int>(view->free_regs[cls].size()) != cfg_->num_banks) return f;
@@ -580,9 +585,20 @@ AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
     const bool counted = (on && !closing) || (q->waking[cls] >> o & 1) || (!low && (q->exiting[cls] >> o & 1));
     if (!counted) continue;
     const int free_regs = view->free_regs[cls][o];
-    const int unheld = std::max(free_regs - (next ? next->new_tags[cls][o] : 0), 0);
+    const int released = view->just_freed[cls][o];
+    const int held = next ? next->new_tags[cls][o] : 0;
+    const int spare = std::min(std::max(free_regs - held - 2, 0), 2);
+    const int spare_released = std::min(std::max(free_regs + released - held - 2, 0), 2);
+    f.free_unseen += free_regs;
+    f.spare_unseen += spare;
+    if (low && on && !(q->waking[cls] >> o & 1) && may_be_closing(base, cls, o)) {
+      f.unseen_banks++;
+      continue;
+    }
     f.free_regs += free_regs;
-    f.spare += std::min(std::max(unheld - 2, 0), 2);
+    f.spare += spare;
+    f.free_released += free_regs + released;
+    f.spare_released += spare_released;
   }
   if (low) {
     int unknown = 0;
@@ -590,9 +606,39 @@ AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
     if (next) unknown += next->no_tag[cls];
     if (now && !(next && next->shown)) unknown += now->killed_rn2[cls];
     f.spare -= unknown;
+    f.spare_released -= unknown;
+    f.spare_unseen -= unknown;
   }
   f.known = true;
   return f;
+}
+
+const FreeView* AlpPower::view_at(long cycle) const {
+  for (const FreeView& v : views_)
+    if (v.cycle == cycle) return &v;
+  return nullptr;
+}
+
+// Gating decided in X in base-3 to base-1 leaves the bank closing, and out of both figures, in the base cycle. The
+// ports show it only if the entry goes on to raise iso. Every rule of a gate decision that the harness can see is
+// checked: the policy, the bank on and without a live register for GATE_DELAY cycles, no held candidate of known
+// bank in it, and the high figures of X-1 at their floors without it.
+bool AlpPower::may_be_closing(long base, int cls, int bank) const {
+  if (!gate_en_ || base - policy_cycle_ < k_.settle + 8 || bank >= 8) return false;
+  const long delay = k_.gate_delay >= 0 ? k_.gate_delay : 64;
+  for (long x = base - 3; x <= base - 1; x++) {
+    const Ports* q = at(x);
+    const FreeView* v = view_at(x);
+    if (!q || !v || static_cast<int>(v->empty_since[cls].size()) != cfg_->num_banks) continue;
+    if (q->on_since[cls][bank] < 0 || q->on_since[cls][bank] > x - delay) continue;
+    if (v->empty_since[cls][bank] < 0 || v->empty_since[cls][bank] > x - delay) continue;
+    const Held* rn2 = held_find(x + 1);
+    if (rn2 && rn2->new_tags[cls][bank]) continue;
+    const Figures before = figures(x - 1, cls, false);
+    if (!before.known) continue;
+    if (before.free_regs - cfg_->bank_regs[cls] >= headroom() && before.spare - 2 >= cfg_->rn_width) return true;
+  }
+  return false;
 }
 
 // A gate, retention, wake or exit decision of the file in the base cycle, as far as the ports show it
@@ -649,7 +695,18 @@ void AlpPower::check_wake_count(long cycle, int cls, int started) {
 }
 
 void AlpPower::note_free(const FreeView& view) {
-  views_.push_back(view);
+  const FreeView* last = views_.empty() ? nullptr : &views_.back();
+  FreeView v = view;
+  for (int c = 0; c < 2; c++) {
+    v.empty_since[c].assign(cfg_->num_banks, -1);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      if (v.free_regs[c][b] != cfg_->bank_regs[c]) continue;
+      const bool run = last && last->cycle == v.cycle - 1 && static_cast<int>(last->empty_since[c].size()) > b &&
+                       last->empty_since[c][b] >= 0;
+      v.empty_since[c][b] = run ? last->empty_since[c][b] : v.cycle;
+    }
+  }
+  views_.push_back(v);
   while (views_.size() > 16) views_.pop_front();
 }
 
@@ -679,15 +736,24 @@ void AlpPower::check_wake(long cycle, int cls, int bank) {
   }
   const bool shortfall = f.free_regs < headroom() || f.spare < cfg_->rn_width;
   const bool decided = decided_in(base, cls);
-  if (shortfall && !decided) return;
+  if (shortfall && !decided) {
+    s_.wake_checks_freed += f.free_released >= headroom() && f.spare_released >= cfg_->rn_width;
+    s_.wake_checks_unseen += f.free_unseen >= headroom() && f.spare_unseen >= cfg_->rn_width;
+    return;
+  }
   if (group_waited(base)) {
     s_.wake_checks_waiting++;
     return;
   }
+  // what the block may have counted that the rule does not: candidates of the group shown in the cycle before the
+  // base that took no new tag
+  const Held* before = held_find(base - 1);
+  const int unused = before ? before->no_tag[cls] : 0;
   fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " started waking with no shortfall: in cycle " +
        std::to_string(base) + " the free registers were " + std::to_string(f.free_regs) + " and the spare capacity " +
        std::to_string(f.spare) + (shortfall ? ", with a decision of the file in that cycle" : "") +
-       ", and no group waited in the first rename stage");
+       ", and no group waited in the first rename stage (destinations of the file without a new tag in the group " +
+       "shown in cycle " + std::to_string(base - 1) + ": " + std::to_string(unused) + ")");
 }
 
 // A bank whose switch_en falls in E was decided for gating in X = E-5 on the figures of X-1, which less one bank
@@ -704,7 +770,8 @@ void AlpPower::check_gate(long cycle, int cls, int bank) {
     fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " gated in cycle " + std::to_string(cycle - 5) +
          " on the figures of cycle " + std::to_string(base) + ": free registers " + std::to_string(f.free_regs) +
          " and spare capacity " + std::to_string(f.spare) + " leave less than GATE_HEADROOM and the rename width " +
-         "without the bank");
+         "without the bank (registers of the counted banks released in cycle " + std::to_string(base - 1) +
+         ", still live in " + std::to_string(base) + ": " + std::to_string(f.free_released - f.free_regs) + ")");
 }
 
 // BANK STATE REGISTERS
@@ -767,10 +834,12 @@ void AlpPower::report(const std::string& build) const {
               s_.forced_allocs, s_.alloc_ack_low, s_.wake_results, s_.ret_results, s_.entry_results, s_.burst_results,
               s_.entry_reads, s_.on_ack_low, s_.toggles_gated, s_.toggles_retained, s_.resets_gated, s_.resets_waking,
               s_.resets_retained, s_.state_reads);
-  std::printf("COVER wake_checks %ld wake_checks_reset %ld wake_checks_waiting %ld gate_checks %ld wake_bursts %ld "
-              "wake_burst_max %d enable_rises_after_reset %ld resets_ack_high %ld resets_ack_low %ld\n",
-              s_.wake_checks, s_.wake_checks_reset, s_.wake_checks_waiting, s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset,
-              s_.resets_ack_high, s_.resets_ack_low);
+  std::printf("COVER wake_checks %ld wake_checks_reset %ld wake_checks_waiting %ld wake_checks_freed %ld "
+              "wake_checks_unseen %ld gate_checks %ld wake_bursts %ld wake_burst_max %d enable_rises_after_reset %ld "
+              "resets_ack_high %ld resets_ack_low %ld\n",
+              s_.wake_checks, s_.wake_checks_reset, s_.wake_checks_waiting, s_.wake_checks_freed, s_.wake_checks_unseen,
+              s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
+              s_.resets_ack_low);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

@@ -54,7 +54,9 @@ struct PowerKnobs {
 // FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE
 struct FreeView {
   long cycle = -1;
-  std::vector<int> free_regs[2];   // per bank, no live register in the model
+  std::vector<int> free_regs[2];   // per bank, no live register by the interface's count timing
+  std::vector<int> just_freed[2];  // per bank, last reference released in the cycle before, still live
+  std::vector<long> empty_since[2];  // per bank, first cycle of its current run with no live register, -1 if live
   int rn1_groups = 0;              // groups accepted before the cycle and not yet shown
 };
 
@@ -94,6 +96,8 @@ struct PowerStats {
   long wake_checks = 0;          // wakes of gated banks checked against the shortfall
   long wake_checks_reset = 0;    // ... not judged, because reset came in the two cycles after the wake
   long wake_checks_waiting = 0;  // ... answered by a group that may have waited in the first rename stage
+  long wake_checks_freed = 0;    // ... short only with the registers released in the cycle before the base held live
+  long wake_checks_unseen = 0;   // ... short only without a bank whose gating may have started and been abandoned
   long gate_checks = 0;          // gate decisions checked against the headroom and the spare capacity
   long wake_bursts = 0;
   int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
@@ -177,6 +181,7 @@ class AlpPower {
     uint64_t lm = 0;
     uint64_t waking[2] = {0, 0};
     uint64_t exiting[2] = {0, 0};
+    long on_since[2][8] = {};   // first cycle of the bank's current run in the on state, -1 when not on
   };
   const Ports* at(long cycle) const;
   int live(int cls, int bank, int* owners) const;
@@ -266,9 +271,17 @@ class AlpPower {
     int free_regs = 0;
     int spare = 0;
     int gated = 0;   // banks with switch_en low in the decision cycle
+    int free_released = 0;   // the figures with the registers released in the cycle before counted free
+    int spare_released = 0;
+    int unseen_banks = 0;    // banks left out because their gating may have started unseen
+    int free_unseen = 0;     // the figures with those banks counted
+    int spare_unseen = 0;
   };
-  // the two figures of a base cycle, low (every uncertain candidate held) or high (none)
+  // the two figures of a base cycle, low (every uncertain candidate held, every bank that may be closing left out)
+  // or high (none)
   Figures figures(long base, int cls, bool low) const;
+  const FreeView* view_at(long cycle) const;
+  bool may_be_closing(long base, int cls, int bank) const;
   bool decided_in(long base, int cls) const;
   bool group_waited(long base) const;
   long headroom() const { return k_.gate_headroom >= 0 ? k_.gate_headroom : 16; }

@@ -309,13 +309,23 @@ void AlpEnv::note_group_wait() {
       for (auto& u : threads_[p].pending) stats_.rename_counted_uops += static_cast<bool>(u);
   }
 
+  // The model drops a count in the cycle of its release, while the block's count reaches zero at the end of the
+  // cycle after it, so a register released in the cycle before is still live in this one.
   if (k_.power.check_wakes) {
     FreeView v;
     v.cycle = cycle_;
     for (int c = 0; c < 2; c++) {
       v.free_regs[c].assign(cfg_->num_banks, 0);
+      v.just_freed[c].assign(cfg_->num_banks, 0);
       for (int b = 0; b < cfg_->num_banks; b++)
-        for (int e = 0; e < cfg_->bank_regs[c]; e++) v.free_regs[c][b] += model_.reg(c, (b << cfg_->entry_w) | e).count == 0;
+        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+          const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
+          if (r.count != 0) continue;
+          if (r.freed >= cycle_ - 1)
+            v.just_freed[c][b]++;
+          else
+            v.free_regs[c][b]++;
+        }
     }
     for (int t = 0; t < k_.threads; t++)
       for (auto& g : threads_[t].accepted) v.rn1_groups += g.accept_cycle < cycle_;
