@@ -637,17 +637,26 @@ void AlpEnv::drive_redirects_and_commits() {
     last_mispredict_cycle_ = cycle_;
     for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
     if (k_.power.check_wakes) note_kill(t);
-    // cover: a killed group whose moves would saturate a count
+    // cover: a killed group whose moves would saturate a count, and one whose move would fill the count of the tag
+    // that the last link of a running chain of two groups or more read or wrote
+    const bool chain_on = chain_tid_ == t && chain_len_ >= 2 && cycle_ - chain_cycle_ <= 4;
+    const int chain_read = chain_on ? model_.spec_map(t, chain_src_) : -1;
+    const int chain_root = chain_on ? model_.spec_map(t, chain_dst_) : -1;
     for (auto& g : th.accepted) {
       std::map<int, int> extra;
       bool sat = false;
+      bool chain_sat = false;
       for (auto& p : g.slots) {
         if (!p || !p->d.move || !p->d.src[0].valid || p->d.src[0].fp != p->d.dst.fp) continue;
         const int tag = model_.spec_map(t, p->d.src[0].index());
         if (tag == cfg_->zero_tag || (!p->d.src[0].fp && p->d.src[0].num == 0)) continue;
-        if (model_.count_of(p->d.src[0].fp, tag) + ++extra[tag] > cfg_->count_max) sat = true;
+        if (model_.count_of(p->d.src[0].fp, tag) + ++extra[tag] > cfg_->count_max) {
+          sat = true;
+          chain_sat |= tag == chain_root || tag == chain_read;
+        }
       }
       if (sat) stats_.mispredict_sat++;
+      if (chain_sat) stats_.chain_mispredict_sat++;
     }
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;

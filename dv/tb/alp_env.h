@@ -158,6 +158,7 @@ struct EnvStats {
   long chain_start[8] = {};      // chains of three groups or more by the root's count before the first link
   long chain_reread = 0;         // ... that re-read the same source register
   long chain_saturated = 0;      // links not eliminated because the count was full
+  long chain_mispredict_sat = 0; // mispredicts killing, or beside, a move onto a chain's root that fills its count
   // redirects
   long rn2_kills = 0;            // groups killed two or more cycles after acceptance
   long free_probes = 0;          // free register probes after a phase of redirects

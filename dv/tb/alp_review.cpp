@@ -358,7 +358,11 @@ void AlpEnv::note_chain(int tid, const Thread::Group& g, bool before) {
   if (!before) {
     if (chain_link_ < 0) return;
     const Uop& u = *g.slots[chain_link_];
-    if (!u.elim && model_.move_en && chain_len_ >= 2) stats_.chain_saturated++;
+    if (!u.elim && model_.move_en && chain_len_ >= 2) {
+      stats_.chain_saturated++;
+      // the link was in the second rename stage while the other thread's mispredict was presented
+      if (last_mispredict_cycle_ == cycle_ - 1) stats_.chain_mispredict_sat++;
+    }
     return;
   }
   chain_link_ = -1;

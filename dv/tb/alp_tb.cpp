@@ -307,9 +307,10 @@ int main(int argc, char** argv) {
     }
   };
   std::printf("COVER chain_reach_3 %ld 4 %ld 5 %ld 6 %ld start_count_3 %ld 4 %ld 5 %ld 6 %ld reread %ld "
-              "saturated_links %ld\n",
+              "saturated_links %ld mispredict_chain_full %ld\n",
               s.chain_reach[3], s.chain_reach[4], s.chain_reach[5], s.chain_reach[6], s.chain_start[3],
-              s.chain_start[4], s.chain_start[5], s.chain_start[6], s.chain_reread, s.chain_saturated);
+              s.chain_start[4], s.chain_start[5], s.chain_start[6], s.chain_reread, s.chain_saturated,
+              s.chain_mispredict_sat);
   std::printf("COVER rn2_kills %ld free_probes %ld empty_bank_last %ld read_age_1 %ld 2 %ld 3 %ld stale_frees %ld "
               "stale_reallocs %ld stale_rereads %ld fp3_breaches %ld fp3_breach_pairs %ld\n",
               s.rn2_kills, s.free_probes, s.empty_bank_last, s.read_age[1], s.read_age[2], s.read_age[3],
@@ -323,6 +324,7 @@ int main(int argc, char** argv) {
     need_cover("need-chains", s.chain_saturated, "chain link not eliminated on a full count");
     need_cover("need-chains", s.chain_reread, "chain re-reading one source in back-to-back groups");
   }
+  need_cover("need-chain-mispredict", s.chain_mispredict_sat, "mispredict in the cycle a chain's root count fills");
   need_count("need-rn2-kills", s.rn2_kills, "groups killed in the second rename stage");
   need_count("need-free-probes", s.free_probes, "free register probes after redirect phases");
   need_count("need-empty-bank-last", s.empty_bank_last, "last new tag of a group in a bank empty for the gating delay");
