@@ -25,6 +25,7 @@ AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const En
     alloc_cycle_[c].assign(cfg->tag_space(), -1);
     stale_free_[c].assign(cfg->tag_space(), -1);
     stale_alloc_[c].assign(cfg->tag_space(), -1);
+    stale_queued_[c].assign(cfg->tag_space(), 0);
   }
 }
 
@@ -129,6 +130,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
     std::fill(stale_free_[c].begin(), stale_free_[c].end(), -1);
     std::fill(stale_alloc_[c].begin(), stale_alloc_[c].end(), -1);
+    std::fill(stale_queued_[c].begin(), stale_queued_[c].end(), 0);
     bank_live_[c].clear();
   }
   chain_tid_ = -1;
@@ -295,6 +297,11 @@ void AlpEnv::observe_rename() {
     if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag)) {
       alloc_cycle_[u.d.dst.fp][u.dst_tag] = cycle_;
       long& freed = stale_free_[u.d.dst.fp][u.dst_tag];
+      char& queued = stale_queued_[u.d.dst.fp][u.dst_tag];
+      if (queued == 1) {
+        stats_.stale_queued_reallocs++;
+        queued = 2;
+      }
       if (freed >= 0) {
         stats_.stale_reallocs++;
         stale_alloc_[u.d.dst.fp][u.dst_tag] = cycle_;
@@ -421,6 +428,11 @@ void AlpEnv::observe_data() {
           const long age = rec->cycle - op.producer_wb;
           if (age >= 1 && age <= 3) stats_.read_age[age]++;
           long& stale = stale_alloc_[sr.cls][op.tag];
+          char& queued = stale_queued_[sr.cls][op.tag];
+          if (queued == 2) {
+            stats_.stale_queued_rereads++;
+            queued = 0;
+          }
           if (stale >= 0) {
             stats_.stale_rereads++;
             stale = -1;

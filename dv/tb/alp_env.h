@@ -168,6 +168,9 @@ struct EnvStats {
   long stale_frees = 0;          // registers freed one or two cycles after their result was accepted
   long stale_reallocs = 0;       // ... allocated again
   long stale_rereads = 0;        // ... and read with the new value
+  long stale_queued_frees = 0;   // registers released while their result surely waits in the delayed-write queue
+  long stale_queued_reallocs = 0;  // ... allocated again
+  long stale_queued_rereads = 0;   // ... and read with the new value
   // broken three-source slot rule
   long fp3_breaches = 0;         // first attempts in a slot that surely holds fill entries of another micro-op
   long fp3_breach_pairs = 0;     // ... in the cycle the owner is retried in another slot
@@ -462,6 +465,7 @@ class AlpEnv {
   // registers freed just after their result, and allocated again
   std::vector<long> stale_free_[2];
   std::vector<long> stale_alloc_[2];
+  std::vector<char> stale_queued_[2];  // the register's last release met its result in the queue
   // three-source FP slot rule
   bool fp3_sure_[8] = {};        // the owner's replay surely took the slot's fill entries
   long fp3_fill_at_[8] = {};     // cycle of that replay

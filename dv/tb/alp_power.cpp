@@ -470,6 +470,16 @@ void AlpPower::on_wait(long cycle, bool waiting, bool blamed, bool counted) {
   }
 }
 
+bool AlpPower::isolated_since(int cls, int bank, long since) const {
+  const uint64_t iso = cls ? get_field(top_->pw_fp_iso, bank, 1) : get_field(top_->pw_int_iso, bank, 1);
+  if (!iso || since < cycle_ - 60) return false;
+  for (long x = since; x <= cycle_; x++) {
+    const Ports* q = at(x);
+    if (!q || !(q->iso[cls] >> bank & 1)) return false;
+  }
+  return true;
+}
+
 bool AlpPower::offered(int cls, int bank) const {
   const bool en = cur_.en[cls] >> bank & 1, iso = cur_.iso[cls] >> bank & 1, ret = cur_.ret[cls] >> bank & 1;
   return en && !ret && (!iso || trans_[cls][bank] != NONE);

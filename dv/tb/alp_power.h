@@ -134,6 +134,8 @@ class AlpPower {
   // The bank is offered for allocation as far as the ports show: on, waking or leaving retention
   bool offered(int cls, int bank) const;
   bool waking(int cls, int bank) const { return trans_[cls][bank] == WAKE; }
+  // iso high in every cycle from since to the current one
+  bool isolated_since(int cls, int bank, long since) const;
 
   // Windows and policy
   void window(bool on) { in_window_ = on; }

@@ -417,8 +417,14 @@ void AlpEnv::note_bank_live() {
 
 // A register freed one or two cycles after its result was accepted, whose
 // array write can land after the free
+// A result accepted while its bank was isolated waits in the delayed-write queue until the bank is on, so a release
+// before that meets it there.
 void AlpEnv::note_release(int cls, int tag, long written) {
   if (!cfg_->tag_in_range(cls, tag) || written < 0 || model_.reg(cls, tag).count != 0) return;
+  if (power_.isolated_since(cls, cfg_->bank_of(tag), written)) {
+    stats_.stale_queued_frees++;
+    stale_queued_[cls][tag] = 1;
+  }
   if (cycle_ - written > 2) return;
   stats_.stale_frees++;
   stale_free_[cls][tag] = cycle_;

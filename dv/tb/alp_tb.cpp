@@ -334,6 +334,11 @@ int main(int argc, char** argv) {
   need_count("need-stale-write", s.stale_frees, "register freed one or two cycles after its result");
   need_count("need-stale-write", s.stale_reallocs, "such a register allocated again");
   need_count("need-stale-write", s.stale_rereads, "such a register read with its new value");
+  std::printf("COVER stale_queued_frees %ld stale_queued_reallocs %ld stale_queued_rereads %ld\n",
+              s.stale_queued_frees, s.stale_queued_reallocs, s.stale_queued_rereads);
+  need_count("need-stale-queue", s.stale_queued_frees, "register released while its result waits in the queue");
+  need_count("need-stale-queue", s.stale_queued_reallocs, "such a register allocated again");
+  need_count("need-stale-queue", s.stale_queued_rereads, "such a register read with its new value");
   need_count("need-fp3-breach", s.fp3_breaches, "first attempt in a slot holding another micro-op's fills");
   need_count("need-fp3-breach-pair", s.fp3_breach_pairs, "... while the owner is retried in another slot");
 
