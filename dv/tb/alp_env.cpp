@@ -25,6 +25,7 @@ AlpEnv::AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const En
     alloc_cycle_[c].assign(cfg->tag_space(), -1);
     stale_free_[c].assign(cfg->tag_space(), -1);
     stale_alloc_[c].assign(cfg->tag_space(), -1);
+    stale_queued_[c].assign(cfg->tag_space(), 0);
   }
 }
 
@@ -129,6 +130,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
     std::fill(alloc_cycle_[c].begin(), alloc_cycle_[c].end(), -1);
     std::fill(stale_free_[c].begin(), stale_free_[c].end(), -1);
     std::fill(stale_alloc_[c].begin(), stale_alloc_[c].end(), -1);
+    std::fill(stale_queued_[c].begin(), stale_queued_[c].end(), 0);
     bank_live_[c].clear();
   }
   chain_tid_ = -1;
@@ -295,6 +297,11 @@ void AlpEnv::observe_rename() {
     if (u.d.dst.valid && !u.elim && cfg_->tag_in_range(u.d.dst.fp, u.dst_tag)) {
       alloc_cycle_[u.d.dst.fp][u.dst_tag] = cycle_;
       long& freed = stale_free_[u.d.dst.fp][u.dst_tag];
+      char& queued = stale_queued_[u.d.dst.fp][u.dst_tag];
+      if (queued == 1) {
+        stats_.stale_queued_reallocs++;
+        queued = 2;
+      }
       if (freed >= 0) {
         stats_.stale_reallocs++;
         stale_alloc_[u.d.dst.fp][u.dst_tag] = cycle_;
@@ -421,6 +428,11 @@ void AlpEnv::observe_data() {
           const long age = rec->cycle - op.producer_wb;
           if (age >= 1 && age <= 3) stats_.read_age[age]++;
           long& stale = stale_alloc_[sr.cls][op.tag];
+          char& queued = stale_queued_[sr.cls][op.tag];
+          if (queued == 2) {
+            stats_.stale_queued_rereads++;
+            queued = 0;
+          }
           if (stale >= 0) {
             stats_.stale_rereads++;
             stale = -1;
@@ -637,17 +649,26 @@ void AlpEnv::drive_redirects_and_commits() {
     last_mispredict_cycle_ = cycle_;
     for (auto& g : th.accepted) stats_.rn2_kills += g.accept_cycle <= cycle_ - 2;
     if (k_.power.check_wakes) note_kill(t);
-    // cover: a killed group whose moves would saturate a count
+    // cover: a killed group whose moves would saturate a count, and one whose move would fill the count of the tag
+    // that the last link of a running chain of two groups or more read or wrote
+    const bool chain_on = chain_tid_ == t && chain_len_ >= 2 && cycle_ - chain_cycle_ <= 4;
+    const int chain_read = chain_on ? model_.spec_map(t, chain_src_) : -1;
+    const int chain_root = chain_on ? model_.spec_map(t, chain_dst_) : -1;
     for (auto& g : th.accepted) {
       std::map<int, int> extra;
       bool sat = false;
+      bool chain_sat = false;
       for (auto& p : g.slots) {
         if (!p || !p->d.move || !p->d.src[0].valid || p->d.src[0].fp != p->d.dst.fp) continue;
         const int tag = model_.spec_map(t, p->d.src[0].index());
         if (tag == cfg_->zero_tag || (!p->d.src[0].fp && p->d.src[0].num == 0)) continue;
-        if (model_.count_of(p->d.src[0].fp, tag) + ++extra[tag] > cfg_->count_max) sat = true;
+        if (model_.count_of(p->d.src[0].fp, tag) + ++extra[tag] > cfg_->count_max) {
+          sat = true;
+          chain_sat |= tag == chain_root || tag == chain_read;
+        }
       }
       if (sat) stats_.mispredict_sat++;
+      if (chain_sat) stats_.chain_mispredict_sat++;
     }
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;

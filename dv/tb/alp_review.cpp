@@ -358,7 +358,11 @@ void AlpEnv::note_chain(int tid, const Thread::Group& g, bool before) {
   if (!before) {
     if (chain_link_ < 0) return;
     const Uop& u = *g.slots[chain_link_];
-    if (!u.elim && model_.move_en && chain_len_ >= 2) stats_.chain_saturated++;
+    if (!u.elim && model_.move_en && chain_len_ >= 2) {
+      stats_.chain_saturated++;
+      // the link was in the second rename stage while the other thread's mispredict was presented
+      if (last_mispredict_cycle_ == cycle_ - 1) stats_.chain_mispredict_sat++;
+    }
     return;
   }
   chain_link_ = -1;
@@ -413,8 +417,14 @@ void AlpEnv::note_bank_live() {
 
 // A register freed one or two cycles after its result was accepted, whose
 // array write can land after the free
+// A result accepted while its bank was isolated waits in the delayed-write queue until the bank is on, so a release
+// before that meets it there.
 void AlpEnv::note_release(int cls, int tag, long written) {
   if (!cfg_->tag_in_range(cls, tag) || written < 0 || model_.reg(cls, tag).count != 0) return;
+  if (power_.isolated_since(cls, cfg_->bank_of(tag), written)) {
+    stats_.stale_queued_frees++;
+    stale_queued_[cls][tag] = 1;
+  }
   if (cycle_ - written > 2) return;
   stats_.stale_frees++;
   stale_free_[cls][tag] = cycle_;
