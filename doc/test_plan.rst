@@ -322,8 +322,9 @@ counted only where that can make a check fail less often. The quantities are
 taken as follows:
 
 - A bank's free registers are its registers whose model count is zero in v,
-  after the releases presented up to v-1 and with the new tags of the group
-  shown in v counted live.
+  with the new tags of the group shown in v counted live. A register
+  released in X keeps its count until the end of X+1, so it is still live
+  in X+1 and free from X+2.
 - Held candidates are not on the ports. In v they are the candidates of the
   group in the second rename stage (shown in v+1) and of the group shown in v,
   whose events reach the allocator in v+1. The new tags of the group shown in
@@ -340,7 +341,9 @@ interface's rule is broken. The wake checks use the low figures (each
 candidate of unknown bank held and taking one from the spare capacity, banks
 leaving retention left out), and the gate check uses the high figures (none
 of them held, banks leaving retention counted). A gate decision that is
-abandoned does not show at the ports, so such a bank is counted as on. The
+abandoned does not show at the ports, so the high figures count such a bank
+as on, and the low figures leave out every bank whose gating the rule
+allowed in one of the three cycles before the base. The
 rules, for a gated bank whose ``switch_en`` rises in C (wake decided in
 Y = C-1, base cycle C-2):
 
@@ -412,7 +415,8 @@ is presented, so its need is known.
        running. Reset thresholds
      - At least 40% of integer bank-cycles gated or retained with the
        occupancy under half throughout, longest wake stall, counters against
-       the ports over the stall and at the end
+       the ports over the stall and at the end. ``long_miss_checks`` runs the
+       same stimulus with the wake and gate checks (``--check-wakes``)
    * - ``wake_latency``, ``wake_latency_slow``
      - Commit holds that fill and empty the banks, GATE_DELAY 16, acknowledge
        within one cycle or up to six
@@ -453,7 +457,11 @@ is presented, so its need is known.
      - Acknowledge up to six cycles late, forced allocations as above.
        Micro-ops that write a waking bank issue first and take the shortest
        latency (``--wake-result-aim``), so their results can come three
-       cycles after their group, before a late acknowledge ends the wake
+       cycles after their group, before a late acknowledge ends the wake.
+       A wake decided in Y offers the bank from Y+1 and its first new tag
+       shows in Y+3, so the small build needs acknowledges at least three
+       cycles late (``--ack-rise-min 3``) and full integer groups with ready
+       sources and short latency to reach the cover points
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``
@@ -550,7 +558,8 @@ it names is missed.
        stays at or below 7, a real copy above). Chains of 3, 4, 5 and 6
        groups, chains from root counts of 3, 4, 5 and 6, a re-reading chain, a
        link not eliminated on a full count, a mispredict next to a saturated
-       move
+       move, and a mispredict that kills or sits beside a move filling the
+       count of a running chain
    * - ``dr16_rn2_kills``
      - Eight phases (``--kill-phases``). Each starts with nothing in flight,
        runs 250 cycles of a branch-heavy stream with half of the branches
@@ -583,6 +592,14 @@ it names is missed.
      - At least five registers freed one or two cycles after their result
        was accepted, five of them allocated again and five read with the new
        value
+   * - ``stale_write_queue``
+     - Three logical registers per class, acknowledges 8 to 12 cycles late
+       and short gating holds, so results are accepted for isolated banks
+       and wait in the delayed-write queue
+     - A register released while its result surely waits in the queue (its
+       bank isolated since the result was accepted), then allocated again
+       and read with the new value (three times on the small build and once
+       on the large build on their seeds)
 
 The model eliminates a move exactly when the interface specification's count
 allows it, and a move left as a real copy is an error while that count fits.
@@ -642,6 +659,13 @@ and a micro-op may take up to 64 attempts.
        value
      - ``--need-stale-write``
      - ``stale_write_realloc``
+   * - Release of a register whose result waits in the delayed-write queue,
+       its reallocation and read
+     - ``--need-stale-queue``
+     - ``stale_write_queue``
+   * - Mispredict that kills or sits beside a move filling a chain's count
+     - ``--need-chain-mispredict``
+     - ``dr15_move_chains``
    * - Sure breach of the slot rule, and (large) one in the cycle its owner is
        retried in another slot
      - ``--need-fp3-breach``, ``--need-fp3-breach-pair``
