@@ -11,7 +11,9 @@ DR-14). A third change took the count read out of the second rename stage,
 sent rename's events from its output register, registered the free and the
 array write, and computed the group capacity with the offer. It was reviewed
 the same way (DR-15 to DR-19), and four more faults were found while it was
-built and are kept here with their fixes (DR-20 to DR-23). The table keeps
+built and are kept here with their fixes (DR-20 to DR-23). Timing work on
+the checkpoint unit changed port timing that the plan had fixed, and each
+change is kept as a row of its own (DR-24 on). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -356,3 +358,16 @@ waits for.
        holds a held candidate in the three closing cycles.
      - Top level ``retention_results_race_fp`` and the other retention tests
        on both builds, power manager unit cases with held banks
+   * - DR-24
+     - The checkpoint error was logic from the resolution and redirect ports,
+       and the control block sets its sticky bit from it through logic of its
+       own, so the path ran through two units and the checkpoint unit missed
+       the period on its own (``make synth-unit UNIT=alp_ckpt``, 205 ps large
+       and 92 ps small on ideal clocks).
+     - Medium
+     - The error is registered in the checkpoint unit. The ``CKPT`` status
+       bit is set at the end of the cycle after the bad request, a cycle
+       later than the other bits would for a request of the same cycle.
+     - Checkpoint unit ``errors``, ``reset_mid`` and the random case against
+       the model's delayed error, top level ``err_stray_resolve`` and
+       ``err_stray_mispredict`` on both builds

@@ -668,7 +668,10 @@ rename output and did not commit.
 
 A resolution names a live checkpoint and frees it. A resolution or mispredict
 naming a checkpoint that is not live (for the mispredict, not live for that
-thread) sets the checkpoint error bit and has no other effect.
+thread) sets the checkpoint error bit and has no other effect. The error is
+registered in the checkpoint unit first, so for a bad request in cycle C the
+``CKPT`` bit of the error status is set at the end of C+1 and ``irq`` follows
+in C+2.
 
 ``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
 retention only.

@@ -134,9 +134,11 @@ error with no restore and the walk goes on.
 Errors
 ------
 
-``ck_err`` is high in the cycle of a resolution that names a free checkpoint
-or of a mispredict that
-names a checkpoint its thread does not hold. The bad request has no effect.
+``ck_err`` is high for one cycle in the cycle after a resolution that names
+a free checkpoint or a mispredict that names a checkpoint its thread does not
+hold. The bad request has no effect. The error leaves a flop because the
+control block takes it into its sticky status bit through set logic of its
+own, and a net between units may run logic on one side only.
 
 Events in one cycle
 -------------------

@@ -449,14 +449,20 @@ module alp_ckpt (
   end
 
   // CONTROL REGISTERS
+  // The error leaves a flop because the control block sets its sticky bit
+  // from it, so the status bit is set a cycle after the bad request.
+  reg ck_err_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ck_err_q <= 1'b0;
       ck_live_q <= {NUM_CKPTS{1'b0}};
       ck_owner_q <= {(NUM_CKPTS * THREAD_W) {1'b0}};
       ck_older_q <= {(NUM_CKPTS * NUM_CKPTS) {1'b0}};
       ck_free_q <= ALL_CKPTS;
       ck_offer_ok_q <= {NUM_THREADS{RESET_AVAIL}};
     end else begin
+      ck_err_q <= br_bad | mis_bad;
       ck_live_q <= live_next;
       ck_owner_q <= owner_next;
       ck_older_q <= older_next;
@@ -559,6 +565,6 @@ module alp_ckpt (
   assign ck_walk_step = ck_walk_step_q;
   assign ck_walk_tag = walk_tag;
   assign ck_free_count = ck_free_q;
-  assign ck_err = br_bad | mis_bad;
+  assign ck_err = ck_err_q;
 
 endmodule

@@ -87,6 +87,7 @@ class CkModel {
     walk_step_.assign(cfg.threads, 0);
     next_age_ = 0;
     started_ = false;
+    err_q_ = false;
   }
 
   // STATE QUERIES
@@ -136,6 +137,17 @@ class CkModel {
     return ids;
   }
 
+  // A resolution of a free checkpoint, or a mispredict of one its thread
+  // does not hold. The error output shows it in the next cycle.
+  bool bad_request(const CkIn& in) const {
+    bool bad = false;
+    for (int t = 0; t < cfg.threads; t++)
+      if (is_mispredict(in, t) && !holds(t, in.redir_ckpt[t])) bad = true;
+    for (int i = 0; i < cfg.br_resolve; i++)
+      if (in.br[i] && !live_[in.br_ckpt[i]]) bad = true;
+    return bad;
+  }
+
   // OUTPUTS OF ONE CYCLE
   CkOut outputs(const CkIn& in) const {
     CkOut o;
@@ -147,13 +159,9 @@ class CkModel {
     o.walk_step.assign(cfg.threads, 0);
     o.walk_tag.assign(cfg.threads, std::vector<uint32_t>(cfg.walk_rate, 0));
     for (int t = 0; t < cfg.threads; t++) {
-      if (is_mispredict(in, t)) {
-        if (holds(t, in.redir_ckpt[t])) {
-          o.restore_valid[t] = true;
-          o.restore_map[t] = map_[in.redir_ckpt[t]];
-        } else {
-          o.err = true;
-        }
+      if (is_mispredict(in, t) && holds(t, in.redir_ckpt[t])) {
+        o.restore_valid[t] = true;
+        o.restore_map[t] = map_[in.redir_ckpt[t]];
       }
       bool flush = is_flush(in, t) && started_;
       o.walk_busy[t] = walk_active_[t] || flush;
@@ -161,8 +169,7 @@ class CkModel {
       o.walk_step[t] = walk_step_[t];
       for (int k = 0; k < cfg.walk_rate; k++) o.walk_tag[t][k] = commit_[t][walk_step_[t] * cfg.walk_rate + k];
     }
-    for (int i = 0; i < cfg.br_resolve; i++)
-      if (in.br[i] && !live_[in.br_ckpt[i]]) o.err = true;
+    o.err = err_q_;
     o.free_count = free_count();
     return o;
   }
@@ -172,6 +179,7 @@ class CkModel {
   // reservation beyond the offer), which the harness reports.
   bool step(const CkIn& in) {
     bool ok = true;
+    err_q_ = bad_request(in);
     std::vector<bool> next_live = live_;
 
     // resolutions
@@ -252,4 +260,5 @@ class CkModel {
   std::vector<int> walk_step_;
   uint64_t next_age_ = 0;
   bool started_ = false;
+  bool err_q_ = false;
 };

@@ -762,8 +762,8 @@ static bool case_resolve_mispredict_same(Bench& b) {
   b.mispredict(t, h[1]);
   b.resolve(0, h[1]);
   b.expect_restore(t, h[1], "restore");
-  if (b.dut_err()) b.fail("error on a resolution of the mispredicted checkpoint");
   b.tick();
+  if (b.dut_err()) b.fail("error on a resolution of the mispredicted checkpoint");
   b.expect_int("free after", b.dut_free(), NUM_CKPTS - 1);
   b.idle(1);
 
@@ -772,8 +772,8 @@ static bool case_resolve_mispredict_same(Bench& b) {
   b.mispredict(t, h[0]);
   b.resolve(1, more[1]);
   b.expect_restore(t, h[0], "restore of the oldest");
-  if (b.dut_err()) b.fail("error on a resolution of a younger checkpoint");
   b.tick();
+  if (b.dut_err()) b.fail("error on a resolution of a younger checkpoint");
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
   b.idle(2);
   return b.finish("resolve_mispredict_same");
@@ -784,19 +784,20 @@ static bool case_two_resolutions(Bench& b) {
   std::vector<int> h = hold(b, 0, 3);
   b.resolve(0, h[1]);
   b.resolve(1, h[1]);
-  if (b.dut_err()) b.fail("ck_err on two resolutions of one checkpoint");
   b.tick();
+  if (b.dut_err()) b.fail("ck_err on two resolutions of one checkpoint");
   b.expect_int("free after", b.dut_free(), NUM_CKPTS - 2);
   b.resolve(0, h[0]);
   b.resolve(1, h[2]);
-  if (b.dut_err()) b.fail("ck_err on two resolutions of different checkpoints");
   b.tick();
+  if (b.dut_err()) b.fail("ck_err on two resolutions of different checkpoints");
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
   b.idle(2);
   return b.finish("two_resolutions");
 }
 
-// Errors set ck_err in their cycle and have no other effect
+// Errors raise ck_err in the cycle after, for one cycle, and have no other
+// effect
 static bool case_errors(Bench& b) {
   std::vector<int> h = hold(b, 0, 2);
   int free_id = -1;
@@ -804,38 +805,40 @@ static bool case_errors(Bench& b) {
     if (!b.model.live(c)) free_id = c;
 
   b.resolve(0, free_id);
-  if (!b.dut_err()) b.fail("no ck_err on a resolution of a free checkpoint");
+  if (b.dut_err()) b.fail("ck_err in the cycle of a bad resolution");
   b.tick();
-  if (b.dut_err()) b.fail("ck_err held past its cycle");
+  if (!b.dut_err()) b.fail("no ck_err after a resolution of a free checkpoint");
   b.expect_int("free after a bad resolution", b.dut_free(), NUM_CKPTS - 2);
+  b.tick();
+  if (b.dut_err()) b.fail("ck_err held past one cycle");
 
   b.resolve(0, h[1]);
   b.resolve(1, free_id);
-  if (!b.dut_err()) b.fail("no ck_err on a bad second resolution");
   b.tick();
+  if (!b.dut_err()) b.fail("no ck_err after a bad second resolution");
   b.expect_int("good resolution still frees", b.dut_free(), NUM_CKPTS - 1);
 
   b.mispredict(0, free_id);
-  if (!b.dut_err()) b.fail("no ck_err on a mispredict of a free checkpoint");
   if (b.dut_restore_valid(0)) b.fail("restore on a mispredict of a free checkpoint");
   b.tick();
+  if (!b.dut_err()) b.fail("no ck_err after a mispredict of a free checkpoint");
   b.expect_int("nothing freed", b.dut_free(), NUM_CKPTS - 1);
 
   if (NUM_THREADS > 1) {
     std::vector<int> o = hold(b, 1, 2);
     b.mispredict(1, h[0]);
-    if (!b.dut_err()) b.fail("no ck_err on a mispredict of the other thread's checkpoint");
     if (b.dut_restore_valid(1)) b.fail("restore on the other thread's checkpoint");
     b.tick();
+    if (!b.dut_err()) b.fail("no ck_err after a mispredict of the other thread's checkpoint");
     b.expect_int("nothing freed by the bad mispredict", b.dut_free(), NUM_CKPTS - 3);
     b.mispredict(0, o[0]);
-    if (!b.dut_err()) b.fail("no ck_err on thread 0 naming thread 1's checkpoint");
     b.tick();
+    if (!b.dut_err()) b.fail("no ck_err after thread 0 named thread 1's checkpoint");
     b.expect_int("still nothing freed", b.dut_free(), NUM_CKPTS - 3);
     b.mispredict(1, o[0]);
     b.expect_restore(1, o[0], "good mispredict after errors");
-    if (b.dut_err()) b.fail("ck_err on a good mispredict");
     b.tick();
+    if (b.dut_err()) b.fail("ck_err after a good mispredict");
   }
   b.mispredict(0, h[0]);
   b.expect_restore(0, h[0], "good mispredict of thread 0");
@@ -923,9 +926,9 @@ static bool case_flush_during_walk(Bench& b) {
     if (step == 2) {
       // a mispredict of a walking thread names no live checkpoint
       b.mispredict(t, 0);
-      if (!b.dut_err()) b.fail("no ck_err on a mispredict during the walk");
     }
     b.tick();
+    if (step == 2 && !b.dut_err()) b.fail("no ck_err after a mispredict during the walk");
   }
   b.expect_walk(t, false, false, 0, "walk done");
   b.tick();
@@ -1012,14 +1015,16 @@ static bool case_reset_mid(Bench& b) {
       b.expect_offer(t, {0, 1}, "offer in the first cycle");
       std::vector<int> ids = b.reserve(t, 2);
       // a checkpoint held before reset, now free and not being reserved
+      int bad_id = -1;
       for (int id : held) {
         if (id == ids[0] || id == ids[1]) continue;
         b.resolve(0, id);
-        if (!b.dut_err()) b.fail("no ck_err on checkpoint %d freed by reset", id);
+        bad_id = id;
         break;
       }
       b.commit(0, t, 0, 12, 0x5a);
       b.tick();
+      if (bad_id >= 0 && !b.dut_err()) b.fail("no ck_err after checkpoint %d freed by reset", bad_id);
       b.write(t, ids);
       b.tick();
       b.mispredict(t, ids[0]);
@@ -1048,10 +1053,10 @@ static bool case_reset_mid(Bench& b) {
       // a mispredict and a resolution of checkpoints that reset freed
       b.mispredict(t, held.empty() ? 0 : held.back());
       b.resolve(1, held.empty() ? 1 : held.front());
-      if (!b.dut_err()) b.fail("no ck_err on a mispredict after reset");
       if (b.dut_restore_valid(t)) b.fail("restore of a checkpoint freed by reset");
       b.commit(RL_SLOTS - 1, t, 0, 3, 0x3c);
       b.tick();
+      if (!b.dut_err()) b.fail("no ck_err after a mispredict after reset");
       b.expect_int("nothing held", b.dut_free(), NUM_CKPTS);
       b.expect_offer(t, {0, 1}, "offer in the second cycle");
     }
@@ -1077,9 +1082,9 @@ static bool case_reserved_kind(Bench& b) {
   b.in.kind[t] = KIND_RESERVED;
   b.in.redir_ckpt[t] = h[0];
   if (b.dut_restore_valid(t)) b.fail("restore on a reserved redirect kind");
-  if (b.dut_err()) b.fail("ck_err on a reserved redirect kind");
   b.expect_walk(t, false, false, 0, "reserved kind");
   b.tick();
+  if (b.dut_err()) b.fail("ck_err after a reserved redirect kind");
   b.expect_int("nothing freed", b.dut_free(), NUM_CKPTS - 2);
   b.expect_walk(t, false, false, 0, "cycle after");
   b.mispredict(t, h[0]);
