@@ -371,3 +371,46 @@ waits for.
      - Checkpoint unit ``errors``, ``reset_mid`` and the random case against
        the model's delayed error, top level ``err_stray_resolve`` and
        ``err_stray_mispredict`` on both builds
+   * - DR-24a
+     - The plan frees a mispredicted checkpoint and its younger ones at the
+       end of the redirect cycle and offers them from the next. The path
+       from the redirect's checkpoint id through the age row, the free mask,
+       the next live vector, the free-id search and the reserve arithmetic
+       into the offer flops missed the period at the top level by 282 ps on
+       the large build (``make synth``). The restore map also went from the
+       redirect port through the checkpoint read into rename's map flops, so
+       the path ran logic in two units.
+     - High
+     - A redirect or resolution is registered. Its checkpoints are no longer
+       live for requests from the next cycle and are free, and offered, from
+       the cycle after that. The restore valid and map are registered and
+       rename loads them a cycle after the redirect. Every group of that
+       thread was killed in the redirect cycle and a new one reaches the map
+       read two cycles after it, so the redirected thread renames against
+       the restored map from the cycle after the redirect as before. The
+       other thread takes the freed checkpoints a cycle later than the plan
+       said.
+     - Checkpoint unit ``dr2_race``, ``mispredict_other_reserves``,
+       ``errors`` (a resolution of a checkpoint being released),
+       ``both_redirect`` and the random case against the model, rename unit
+       cases, top level ``dr2_ckpt_credit``, ``dr12_parked_redirect``,
+       ``dr16_rn2_kills``, ``rand_holes`` and ``corner_mispredict_saturation``
+       on both builds
+   * - DR-24b
+     - The walk outputs and the walk tags were logic after the checkpoint
+       unit's flops (the redirect port on busy and valid, the step select on
+       the tags) and ended in rename's stall and map flops through more
+       logic. Rename's checkpoint write was killed by the redirect port in
+       rename and checked against the owners in the checkpoint unit.
+     - Medium
+     - Walk busy and valid come from the walk flop, so in the cycle of a
+       flush they do not rise, and a walk that is restarted goes on for that
+       cycle at its old step (the restarted walk writes every entry again).
+       Rename holds the thread from its own redirect input in that cycle.
+       The walk tags of the next step are read from the commit map with the
+       commits of the cycle and registered. Rename sends its checkpoint write
+       from flops, and the checkpoint unit drops the write of a thread that
+       is redirected in the cycle.
+     - Checkpoint unit ``walk_commits``, ``flush_during_walk`` and
+       ``reset_mid``, rename unit ``walk_other_thread``, top level
+       ``corner_walk`` and ``rand_mix`` on both builds, ``make pnr-borders``

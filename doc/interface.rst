@@ -650,11 +650,14 @@ Redirect and branch resolution
      - The thread is stalled on a long miss (level)
 
 A mispredict of thread t in cycle C kills t's groups inside the block and a
-group of t presented at the input in C. At the end of C the block restores
-t's speculative map from the checkpoint and frees it and every younger
-checkpoint of t. Thread t can present a group from C+1 on, subject to its
-ready. A group already shown on the rename output, in C or earlier, is not
-killed, and the reorder buffer squashes it.
+group of t presented at the input in C. The block restores t's speculative
+map from the checkpoint, and every group of t presented from C+1 on is
+renamed against the restored map. The checkpoint and every younger
+checkpoint of t are freed. From C+1 on they are no longer live for a
+resolution or mispredict, and groups of either thread can take them from
+C+2. Thread t can present a group from C+1 on, subject to its ready. A group
+already shown on the rename output, in C or earlier, is not killed, and the
+reorder buffer squashes it.
 
 An exception or a flush of thread t kills t's groups as above, frees all of
 t's checkpoints, and copies t's commit map into its speculative map over the
@@ -666,7 +669,10 @@ width meanwhile. A second exception or flush during the copy restarts it.
 The reorder buffer sends squash releases for every micro-op of t that left the
 rename output and did not commit.
 
-A resolution names a live checkpoint and frees it. A resolution or mispredict
+A resolution in cycle C names a live checkpoint and frees it with the same
+timing as a mispredict, so it is not live from C+1 and groups take it from
+C+2. The free count behind ``CKPT_FREE`` counts it from C+2. An exception or
+flush frees the thread's checkpoints in the same way. A resolution or mispredict
 naming a checkpoint that is not live (for the mispredict, not live for that
 thread) sets the checkpoint error bit and has no other effect. The error is
 registered in the checkpoint unit first, so for a bad request in cycle C the
@@ -1185,9 +1191,10 @@ Where requests meet
    * - Mispredict of thread t and a move elimination of t in the second rename
        stage
      - The group is killed with every count increment it would have made
-   * - Mispredict of thread t and rename activity of the other thread
+   * - Mispredict of thread t in cycle C and rename activity of the other
+       thread
      - The other thread proceeds. Checkpoints freed by the mispredict are
-       offered from the next cycle
+       taken by groups from C+2
    * - Two groups back to back want the last free checkpoints or the last
        credit
      - The first takes them on entering the second rename stage, and the

@@ -125,6 +125,12 @@ Pipeline
      - A taken offer is held while its group is in RN2 and while the group is
        on the output register, so its events are pending before the hold
        ends. A kill in RN2 ends the hold in the kill cycle
+   * - Recovery
+     - A mispredict, exception, flush or resolution in C is registered in the
+       checkpoint unit. The freed checkpoints are released in C+1 and offered
+       from C+2, a restore map leaves the restore register in C+1 and is in
+       the rename map at its end, and a walk copies the commit map from C+1.
+       A bad request shows on ``ck_err`` in C+1
    * - Bank power
      - Gating, retention, wake and exit decided in X from the free sum and the
        allocator's spare capacity of X-1. A gated bank leaves the offer in
@@ -142,7 +148,11 @@ hold. Releases since the read are not subtracted, so the checked count is
 never below the true count. The unit notes give the rules in full.
 
 Timing is closed unit by unit. Paths that missed were split inside their unit,
-and the port timing of the interface specification is unchanged.
+and the port timing of the interface specification is unchanged, but for the
+checkpoint error bit, which is set a cycle later (DR-24), and for checkpoints
+freed by a redirect or resolution, which are taken by groups a cycle later
+(DR-24a). A group of the redirected thread still renames against the
+restored map from the cycle after the redirect.
 
 How the plan was changed
 ------------------------

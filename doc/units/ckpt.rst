@@ -20,6 +20,9 @@ State
    * - Live bit per checkpoint (reserved or written)
      - 16
      - 0
+   * - Release bit per checkpoint (freed in the cycle before)
+     - 16
+     - 0
    * - Owner thread per checkpoint
      - 16 x 1
      - 0
@@ -41,6 +44,22 @@ State
    * - Walk active bit and step per thread
      - 2 x (1 + 3)
      - idle, step 0
+   * - Walk tag register per thread
+     - 2 x 8 x 9
+     - none (data only)
+   * - Restore valid and restore map per thread
+     - 2 x (1 + 576)
+     - invalid, map none (data only)
+   * - Error flop
+     - 1
+     - 0
+
+A checkpoint that a resolution, mispredict or flush frees stays live for one
+more cycle with its release bit set, and leaves the live vector at the edge
+after. In that cycle it is no longer owned. The checks of resolutions,
+mispredicts and writes read the owned vector (live and not released), so it
+takes no request, while the offer and the free count still count it live.
+This keeps the redirect and resolution ports off the offer path.
 
 Age is kept as a matrix rather than as sequence numbers. When checkpoint
 ``d`` is reserved, column ``d`` is set from the live checkpoints of the same
@@ -50,8 +69,11 @@ never matter. Two checkpoints reserved at one edge are ordered by slot.
 Reservation
 -----------
 
-The offer is computed from the next state at the end of each cycle and
-registered. ``ck_avail_id`` holds the lowest free ids in slot order and is
+The offer is computed from the next live vector at the end of each cycle and
+registered. The base figures (free count and the count each thread holds)
+are taken once from the owned vector, which comes from flops. Each of the
+four sets of reserved slots only takes its own ids out of them, and the
+lowest free ids are found by prefix ORs. ``ck_avail_id`` holds the lowest free ids in slot order and is
 shared by both threads. ``ck_avail_valid`` holds one thermometer per thread
 (bits ``t*CKPT_PER_GROUP`` up) and comes straight from flops, and rename picks
 the thread's word itself. No path runs through the unit from ``rn_ck_tid`` to
@@ -68,28 +90,33 @@ two branches. The small build has one thread and a reserve of 0.
 edge. The next offer is computed from the state after that edge, so an id is
 never offered twice and two groups back to back cannot take the same
 checkpoint. A reservation by a thread that is redirected in the same cycle is
-dropped, because its group in RN1 is killed.
+dropped, because its group in RN1 is killed. Ids freed in cycle C are
+offered from C+2.
 
 Write, resolve and restore
 --------------------------
 
 ``rn_ck_write[i]`` stores ``rn_ck_write_map`` slot ``i`` into checkpoint
-``rn_ck_write_id[i]``, but only when that checkpoint is live and owned by
-``rn_ck_write_tid`` in the cycle of the write. The check is made in that
+``rn_ck_write_id[i]``, but only when that checkpoint is owned by
+``rn_ck_write_tid`` in the cycle of the write and that thread has no redirect
+in the cycle. Rename sends the write from its flops, so the write of a group
+killed in RN2 reaches the unit and is dropped here. The check is made in that
 cycle and the map is held in a write register for one cycle before it enters
 the store, because the maps leave RN2 late in the cycle. A restore of the
 checkpoint in the cycle after the write takes its map from the write
 register, so the delay cannot be seen at the ports.
 
-A resolution (``br_valid[i]``) frees its checkpoint at the edge. Up to
-``BR_RESOLVE`` resolutions are taken per cycle.
+A resolution (``br_valid[i]``) in cycle C releases its checkpoint, which is
+free from C+2. Up to ``BR_RESOLVE`` resolutions are taken per cycle.
 
-A mispredict of thread ``t`` (``redir_kind`` 0) on a checkpoint that ``t``
-holds raises ``ck_restore_valid[t]`` in the same cycle, with the stored map on
-``ck_restore_map[t]``. Rename loads it at the end of that cycle. At the same
-edge the checkpoint and every younger checkpoint of ``t`` are freed, reserved
-ones included, so the ids held by a killed RN2 group come back this way. The
-freed ids are offered from the next cycle.
+A mispredict of thread ``t`` (``redir_kind`` 0) in cycle C on a checkpoint
+that ``t`` owns is registered. ``ck_restore_valid[t]`` is high in C+1, with
+the map read in C on ``ck_restore_map[t]``, and rename loads it at the end of
+C+1. No group of ``t`` reads the map before C+2, because the redirect killed
+every group of ``t`` in rename in C and a group presented in C+1 reaches RN1
+in C+2. The checkpoint and every younger checkpoint of ``t`` are released in
+C, reserved ones included, so the ids held by a killed RN2 group come back
+this way. They are offered from C+2.
 
 Commit maps and walk
 --------------------
@@ -112,7 +139,7 @@ then ready from the second cycle after reset, as the interface requires.
      - ``ck_walk_valid[t]``
      - ``ck_walk_step[t]``
    * - R (redirect)
-     - 1
+     - 0
      - 0
      - \-
    * - R+1 ... R+WALK_STEPS
@@ -124,10 +151,17 @@ then ready from the second cycle after reset, as the interface requires.
      - 0
      - \-
 
+Both walk outputs come from the walk flop and are always equal. Rename keeps
+the thread out of RN1 in cycle R from its own redirect input.
+
 In each walk cycle ``ck_walk_tag[t]`` holds commit-map entries
 ``step*WALK_RATE + k``, read from the commit map as it stands in that cycle.
-Commits of cycle R are in the map from R+1, so they are copied. A new flush
-during the walk restarts it at step 0 from the following cycle. A mispredict
+The tags are registered. At each edge the entries of the next step are read
+from the commit map with the commits of the cycle applied, which is the map
+of the next cycle. Commits of cycle R are in the map from R+1, so they are
+copied. A new flush during the walk restarts it at step 0 from the following
+cycle. In the cycle of that flush the walk goes on at its old step, and the
+restarted walk writes every entry again. A mispredict
 of a walking thread names a checkpoint that is no longer live, so it is an
 error with no restore and the walk goes on.
 
@@ -150,7 +184,11 @@ Events in one cycle
      - Outcome
    * - Mispredict of ``t`` and a reservation by the other thread
      - The reservation takes ids free at the start of the cycle, and the ids
-       freed by the mispredict are offered from the next cycle
+       freed by the mispredict are offered from the second cycle after
+   * - Resolution or mispredict of a checkpoint released in the cycle before
+     - An error, as for a free checkpoint
+   * - Write of a group whose thread is redirected in the cycle
+     - Dropped
    * - Mispredict or flush of ``t`` and a reservation by ``t``
      - The reservation is dropped
    * - Resolution of a checkpoint that a mispredict frees as younger
@@ -169,27 +207,31 @@ Checks
 
 The bound checker ``alp_ckpt_sva`` holds: offered ids are free and distinct,
 a reservation is of an offered id and leaves it live for its thread, no
-reservation or write comes from a killed group, a write names a checkpoint its
-thread holds, the free count equals the checkpoints not live, the free count
-covers the reserve owed to all threads, a restore names a live checkpoint of
-its thread and frees it, a flush frees every checkpoint of its thread, and the
-walk runs its steps in order with busy and valid as in the table above. The
-reorder buffer must send no commit for a thread in its walk, which is checked
-too.
+reservation comes from a killed group, a write that is not killed names a
+checkpoint its thread owns, the free count equals the checkpoints not live,
+the free count covers the reserve owed to all threads, a restore follows
+exactly the good mispredicts of the cycle before, a restored checkpoint is
+released and then free, a flush releases every checkpoint of its thread, and
+the walk runs its steps in order with busy and valid as in the table above.
+The reorder buffer must send no commit for a thread in its walk, but for the
+cycle of a flush that restarts it, which is checked too.
 
-We ran the unit on its own in the simulator with the checker bound, under a
-random driver and an independent C++ model (offers, restore maps, walk tags,
-free count and errors), for 150,000 cycles per build without a mismatch. That
-driver is not part of the repository. The unit is tested in the repository
+The unit testbench (``dv/unit/ckpt/run.sh``) runs directed cases and a random
+driver against an independent C++ model (offers, restore maps, walk tags,
+free count and errors) with the checker bound. The unit is also tested
 together with rename in ``dv/unit/rename`` and at the top level.
 
 Timing
 ------
 
-The longest path runs from ``redir_ckpt`` through the age-matrix row select,
-the free mask, the next live vector, the free-id search and the reserve
-arithmetic into the offer registers, about 25 gate levels. The restore map is
-a 16-to-1 multiplexer of 576 bits per thread on the way to the rename map
-tables, with the write register ahead of it. The store write starts from the
-write register, so the late maps of RN2 and the store select, which fans out
-to every checkpoint, sit in separate cycles.
+The offer starts from the live, release and owner flops, and the
+reservation from rename selects one of the four prepared offers at the end.
+The redirect and resolution ports end in the release, restore, error and walk
+flops, so no top-level input runs through the offer logic. The restore map is
+a 16-to-1 multiplexer of 576 bits per thread with the write register ahead of
+it, and it ends in the restore register. Every output of the unit leaves a
+flop. The store write starts from the write register, so the late maps of RN2 and the
+store select, which fans out to every checkpoint, sit in separate cycles.
+``rn_ck_reserve`` still runs logic on both sides of the border, because the
+offer of the next cycle must know which ids it takes
+(``make pnr-borders``).

@@ -216,7 +216,10 @@ Redirects and walks
 A redirect of thread t kills its groups in RN1, in the skid register and in
 RN2, and the group of t on the input is not accepted. A killed RN2 group never
 reaches the output register, so it sends no allocation, share or use event,
-writes no checkpoint, and returns its credit. A mispredict loads ``ck_restore_map`` at the end of the cycle. During
+and returns its credit. Its checkpoint write leaves rename's flops in the kill
+cycle anyway, and the checkpoint unit drops it. The checkpoint unit registers
+the restore, so a mispredict in cycle C loads ``ck_restore_map`` at the end of
+C+1, before any group of the thread can read the map. During
 a walk each ``ck_walk_valid`` cycle writes WALK_RATE entries of the thread's
 map through the same write ports. The ready of a walking thread is low from
 the cycle after the redirect through the cycle of the last walk step. An

@@ -40,7 +40,6 @@ module alp_ckpt (
   localparam CNT_W = CKPT_W + 1;
   localparam [CNT_W-1:0] ALL_CKPTS = NUM_CKPTS;
   localparam [CNT_W-1:0] RESERVE = CKPT_RESERVE;
-  localparam [CNT_W-1:0] GROUP_CKPTS = CKPT_PER_GROUP;
   localparam WALK_RATE_W = MAP_IDX_W - WALK_STEP_W;
   localparam integer LAST_STEP_NUM = WALK_STEPS - 1;
   localparam [WALK_STEP_W-1:0] LAST_STEP = LAST_STEP_NUM[WALK_STEP_W-1:0];
@@ -122,6 +121,12 @@ module alp_ckpt (
   reg [NUM_CKPTS*NUM_CKPTS-1:0] ck_older_q;  // bit c*N+d: c older than d
   reg [NUM_CKPTS*MAP_BITS-1:0] ck_map_q;
 
+  // Checkpoints freed in the cycle before are still live here and leave the
+  // live vector at the next edge. The checks read the owned vector, so a
+  // checkpoint that is being released is neither owned nor offered.
+  reg [NUM_CKPTS-1:0] ck_release_q;
+  wire [NUM_CKPTS-1:0] owned = ck_live_q & ~ck_release_q;
+
   // Offer state, registered from the next live vector
   reg [CNT_W-1:0] ck_free_q;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] ck_offer_id_q;
@@ -131,6 +136,11 @@ module alp_ckpt (
   reg [NUM_THREADS*MAP_BITS-1:0] ck_commit_q;
   reg [NUM_THREADS-1:0] ck_walk_active_q;
   reg [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step_q;
+  reg [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag_q;
+
+  // RESTORE REGISTERS
+  reg [NUM_THREADS-1:0] ck_restore_valid_q;
+  reg [NUM_THREADS*MAP_BITS-1:0] ck_restore_map_q;
 
   // NEXT STATE
   reg [CKPT_PER_GROUP-1:0] avail_valid;
@@ -138,7 +148,7 @@ module alp_ckpt (
   reg [CKPT_PER_GROUP-1:0] res_take;
   reg [NUM_CKPTS-1:0] res_mask;
   reg [NUM_CKPTS-1:0] owner_match;
-  reg [NUM_CKPTS-1:0] free_mask;
+  reg [NUM_CKPTS-1:0] release_next;
   reg [NUM_CKPTS-1:0] br_free;
   reg br_bad;
   reg mis_bad;
@@ -153,7 +163,9 @@ module alp_ckpt (
   reg [NUM_CKPTS*CKPT_PER_GROUP-1:0] store_slot;
   reg [NUM_CKPTS-1:0] store_we;
   reg [NUM_THREADS*MAP_BITS-1:0] commit_next;
-  reg [NUM_THREADS*WALK_RATE*TAG_W-1:0] walk_tag;
+  reg [NUM_THREADS-1:0] walk_active_next;
+  reg [NUM_THREADS*WALK_STEP_W-1:0] walk_step_next;
+  reg [NUM_THREADS*WALK_RATE*TAG_W-1:0] walk_tag_next;
 
   // OFFER SELECT
   always @* begin : b_offer_select
@@ -191,7 +203,7 @@ module alp_ckpt (
     for (s = 0; s < BR_RESOLVE; s = s + 1) begin
       id = br_ckpt[s*CKPT_W+:CKPT_W];
       if (br_valid[s]) begin
-        if (!ck_live_q[id]) begin
+        if (!owned[id]) begin
           br_bad = 1'b1;
         end else begin
           br_free[id] = 1'b1;
@@ -205,13 +217,13 @@ module alp_ckpt (
     integer t;
     integer c;
     reg [CKPT_W-1:0] id;
-    free_mask = br_free;
+    release_next = br_free;
     mis_bad = 1'b0;
     restore_valid = {NUM_THREADS{1'b0}};
     walk_start = {NUM_THREADS{1'b0}};
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        owner_match[c] = ck_live_q[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
+        owner_match[c] = owned[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
       end
       id = redir_ckpt[t*CKPT_W+:CKPT_W];
 
@@ -219,8 +231,8 @@ module alp_ckpt (
       if (redir_act[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
         if (owner_match[id]) begin
           restore_valid[t] = 1'b1;
-          free_mask[id] = 1'b1;
-          free_mask = free_mask | (ck_older_q[id*NUM_CKPTS+:NUM_CKPTS] & owner_match);
+          release_next[id] = 1'b1;
+          release_next = release_next | (ck_older_q[id*NUM_CKPTS+:NUM_CKPTS] & owner_match);
         end else begin
           mis_bad = 1'b1;
         end
@@ -229,7 +241,7 @@ module alp_ckpt (
       // exception or flush
       if (redir_act[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
         walk_start[t] = ck_started_q;
-        free_mask = free_mask | owner_match;
+        release_next = release_next | owner_match;
       end
     end
   end
@@ -240,7 +252,7 @@ module alp_ckpt (
     integer d;
     integer s;
     integer k;
-    live_next  = (ck_live_q & ~free_mask) | res_mask;
+    live_next  = owned | res_mask;
     owner_next = ck_owner_q;
     older_next = ck_older_q;
     for (c = 0; c < NUM_CKPTS; c = c + 1) begin
@@ -254,7 +266,7 @@ module alp_ckpt (
     for (c = 0; c < NUM_CKPTS; c = c + 1) begin
       for (d = 0; d < NUM_CKPTS; d = d + 1) begin
         if (res_mask[d]) begin
-          older_next[c*NUM_CKPTS+d] = ck_live_q[c] &&
+          older_next[c*NUM_CKPTS+d] = owned[c] &&
               (ck_owner_q[c*THREAD_W+:THREAD_W] == rn_ck_tid);
         end else if (res_mask[c]) begin
           older_next[c*NUM_CKPTS+d] = 1'b0;
@@ -273,93 +285,102 @@ module alp_ckpt (
   // OFFER FOR THE NEXT CYCLE
   // The reservation arrives late, behind rename's advance decision, so the
   // offer is worked out for every set of reserved slots and the set taken
-  // selects it at the end.
+  // selects it at the end. The releases of this cycle still count as live
+  // until the edge after, so no redirect or resolution port is on this path.
   localparam RES_CASES = 1 << CKPT_PER_GROUP;
   localparam OFFER_BITS = CNT_W + CKPT_PER_GROUP * CKPT_W + NUM_THREADS * CKPT_PER_GROUP;
 
-  function [OFFER_BITS-1:0] offer_of;
-    input [NUM_CKPTS-1:0] live;
-    input [NUM_CKPTS*THREAD_W-1:0] owner;
-    integer t;
-    integer u;
-    integer c;
+  // Lowest free ids, each found with a prefix OR, so that no running count
+  // sits on the search
+  function [CKPT_PER_GROUP*CKPT_W-1:0] lowest_free;
+    input [NUM_CKPTS-1:0] free;
     integer s;
-    reg [CNT_W-1:0] free;
-    reg [NUM_THREADS*CNT_W-1:0] held;
-    reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id;
-    reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok;
-    reg [CNT_W-1:0] count;
-    reg [CNT_W:0] shortfall;
-    reg [CNT_W-1:0] owed;
-    reg [CNT_W-1:0] spare;
+    integer c;
+    reg [NUM_CKPTS-1:0] left;
+    reg [NUM_CKPTS-1:0] first;
+    reg below;
+    reg [CKPT_W-1:0] id;
     begin
-      free = {CNT_W{1'b0}};
-      held = {(NUM_THREADS * CNT_W) {1'b0}};
-      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        if (!live[c]) begin
-          free = free + 1'b1;
-        end
-      end
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      left = free;
+      lowest_free = {(CKPT_PER_GROUP * CKPT_W) {1'b0}};
+      for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+        below = 1'b0;
+        id = {CKPT_W{1'b0}};
         for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-          if (live[c] && (owner[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])) begin
-            held[t*CNT_W+:CNT_W] = held[t*CNT_W+:CNT_W] + 1'b1;
+          first[c] = left[c] && !below;
+          below = below || left[c];
+          if (first[c]) begin
+            id = id | c[CKPT_W-1:0];
           end
         end
+        left = left & ~first;
+        lowest_free[s*CKPT_W+:CKPT_W] = id;
       end
-
-      // lowest free ids
-      offer_id = {(CKPT_PER_GROUP * CKPT_W) {1'b0}};
-      count = {CNT_W{1'b0}};
-      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        if (!live[c] && (count < GROUP_CKPTS)) begin
-          offer_id[count*CKPT_W+:CKPT_W] = c[CKPT_W-1:0];
-          count = count + 1'b1;
-        end
-      end
-
-      // Thread t may take a checkpoint only while the free count after taking
-      // it covers the reserve still owed to every other thread.
-      offer_ok = {(NUM_THREADS * CKPT_PER_GROUP) {1'b0}};
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        owed = {CNT_W{1'b0}};
-        for (u = 0; u < NUM_THREADS; u = u + 1) begin
-          shortfall = {1'b0, RESERVE} - {1'b0, held[u*CNT_W+:CNT_W]};
-          if ((u != t) && !shortfall[CNT_W]) begin
-            owed = owed + shortfall[CNT_W-1:0];
-          end
-        end
-        spare = (free > owed) ? (free - owed) : {CNT_W{1'b0}};
-        for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
-          offer_ok[t*CKPT_PER_GROUP+s] = (spare > s[CNT_W-1:0]);
-        end
-      end
-      offer_of = {free, offer_id, offer_ok};
     end
   endfunction
 
+  // BASE FIGURES
+  // Counted once from flops. A case only takes its own ids out of them.
+  reg [CNT_W-1:0] base_free;
+  reg [NUM_THREADS*CNT_W-1:0] base_held;
+
+  always @* begin : b_offer_base
+    integer c;
+    integer t;
+    base_free = {CNT_W{1'b0}};
+    base_held = {(NUM_THREADS * CNT_W) {1'b0}};
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      base_free = base_free + {{(CNT_W - 1) {1'b0}}, !owned[c]};
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        base_held[t*CNT_W+:CNT_W] = base_held[t*CNT_W+:CNT_W] +
+            {{(CNT_W - 1) {1'b0}}, owned[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0])};
+      end
+    end
+  end
+
   reg [OFFER_BITS-1:0] offer_case[0:RES_CASES-1];
 
+  // Thread t may take a checkpoint only while the free count after taking it
+  // covers the reserve still owed to every other thread.
   always @* begin : b_offer_cases
     integer r;
     integer s;
-    integer c;
+    integer t;
+    integer u;
     reg [NUM_CKPTS-1:0] case_mask;
-    reg [NUM_CKPTS*THREAD_W-1:0] case_owner;
+    reg [CNT_W-1:0] taken;
+    reg [CNT_W-1:0] free;
+    reg [CNT_W-1:0] held;
+    reg [CNT_W:0] shortfall;
+    reg [CNT_W+1:0] owed;
+    reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok;
     for (r = 0; r < RES_CASES; r = r + 1) begin
       case_mask = {NUM_CKPTS{1'b0}};
+      taken = {CNT_W{1'b0}};
       for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
         if (r[s]) begin
           case_mask[ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
+          taken = taken + 1'b1;
         end
       end
-      case_owner = ck_owner_q;
-      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        if (case_mask[c]) begin
-          case_owner[c*THREAD_W+:THREAD_W] = rn_ck_tid;
+      free = base_free - taken;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        owed = {(CNT_W + 2) {1'b0}};
+        for (u = 0; u < NUM_THREADS; u = u + 1) begin
+          held = base_held[u*CNT_W+:CNT_W];
+          if (rn_ck_tid == u[THREAD_W-1:0]) begin
+            held = held + taken;
+          end
+          shortfall = {1'b0, RESERVE} - {1'b0, held};
+          if ((u != t) && !shortfall[CNT_W]) begin
+            owed = owed + {1'b0, shortfall};
+          end
+        end
+        for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+          offer_ok[t*CKPT_PER_GROUP+s] = ({2'b00, free} > owed + s[CNT_W+1:0]);
         end
       end
-      offer_case[r] = offer_of((ck_live_q & ~free_mask) | case_mask, case_owner);
+      offer_case[r] = {free, lowest_free(~(owned | case_mask)), offer_ok};
     end
   end
 
@@ -372,18 +393,25 @@ module alp_ckpt (
   // in the store one cycle later. The maps come out of RN2 late in the
   // cycle and the store select fans out to every checkpoint, so the two are
   // kept in separate cycles. Only a checkpoint that its writer's thread
-  // holds is written.
+  // holds is written. Rename sends the write from its flops, so a group
+  // killed by a redirect of its thread in this cycle is dropped here.
   reg [CKPT_PER_GROUP-1:0] write_ok;
+  reg write_killed;
   reg [CKPT_PER_GROUP-1:0] ck_wr_valid_q;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] ck_wr_id_q;
   reg [CKPT_PER_GROUP*MAP_BITS-1:0] ck_wr_map_q;
 
   always @* begin : b_write_check
     integer s;
+    integer t;
     reg [CKPT_W-1:0] id;
+    write_killed = 1'b0;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      if (rn_ck_write_tid == t[THREAD_W-1:0]) write_killed = redir_act[t];
+    end
     for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
       id = rn_ck_write_id[s*CKPT_W+:CKPT_W];
-      write_ok[s] = rn_ck_write[s] && ck_live_q[id] &&
+      write_ok[s] = rn_ck_write[s] && !write_killed && owned[id] &&
                     (ck_owner_q[id*THREAD_W+:THREAD_W] == rn_ck_write_tid);
     end
   end
@@ -435,15 +463,41 @@ module alp_ckpt (
     end
   end
 
+  // WALK STEP
+  // A flush during a walk starts it again from step 0
+  always @* begin : b_walk_step
+    integer t;
+    reg [WALK_STEP_W-1:0] step;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      step = ck_walk_step_q[t*WALK_STEP_W+:WALK_STEP_W];
+      walk_active_next[t] = ck_walk_active_q[t];
+      walk_step_next[t*WALK_STEP_W+:WALK_STEP_W] = step;
+      if (walk_start[t]) begin
+        walk_active_next[t] = 1'b1;
+        walk_step_next[t*WALK_STEP_W+:WALK_STEP_W] = {WALK_STEP_W{1'b0}};
+      end else if (ck_walk_active_q[t]) begin
+        if (step == LAST_STEP) begin
+          walk_active_next[t] = 1'b0;
+          walk_step_next[t*WALK_STEP_W+:WALK_STEP_W] = {WALK_STEP_W{1'b0}};
+        end else begin
+          walk_step_next[t*WALK_STEP_W+:WALK_STEP_W] = step + 1'b1;
+        end
+      end
+    end
+  end
+
   // WALK READ
+  // The entries of the next step are read from the commit map as it will
+  // stand after this edge, so the walk tags leave flops and still carry the
+  // commits of the cycle before.
   always @* begin : b_walk_read
     integer t;
     integer k;
     reg [MAP_IDX_W-1:0] walk_index;
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       for (k = 0; k < WALK_RATE; k = k + 1) begin
-        walk_index = {ck_walk_step_q[t*WALK_STEP_W+:WALK_STEP_W], k[WALK_RATE_W-1:0]};
-        walk_tag[(t*WALK_RATE+k)*TAG_W+:TAG_W] = ck_commit_q[t*MAP_BITS+walk_index*TAG_W+:TAG_W];
+        walk_index = {walk_step_next[t*WALK_STEP_W+:WALK_STEP_W], k[WALK_RATE_W-1:0]};
+        walk_tag_next[(t*WALK_RATE+k)*TAG_W+:TAG_W] = commit_next[t*MAP_BITS+walk_index*TAG_W+:TAG_W];
       end
     end
   end
@@ -456,6 +510,8 @@ module alp_ckpt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_err_q <= 1'b0;
+      ck_release_q <= {NUM_CKPTS{1'b0}};
+      ck_restore_valid_q <= {NUM_THREADS{1'b0}};
       ck_live_q <= {NUM_CKPTS{1'b0}};
       ck_owner_q <= {(NUM_CKPTS * THREAD_W) {1'b0}};
       ck_older_q <= {(NUM_CKPTS * NUM_CKPTS) {1'b0}};
@@ -463,6 +519,8 @@ module alp_ckpt (
       ck_offer_ok_q <= {NUM_THREADS{RESET_AVAIL}};
     end else begin
       ck_err_q <= br_bad | mis_bad;
+      ck_release_q <= release_next;
+      ck_restore_valid_q <= restore_valid;
       ck_live_q <= live_next;
       ck_owner_q <= owner_next;
       ck_older_q <= older_next;
@@ -519,27 +577,26 @@ module alp_ckpt (
         end
       end
 
-      // A flush during a walk starts it again from step 0
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ck_walk_active_q[gt] <= 1'b0;
           ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
-        end else if (walk_start[gt]) begin
-          ck_walk_active_q[gt] <= 1'b1;
-          ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
-        end else if (ck_walk_active_q[gt]) begin
-          if (ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] == LAST_STEP) begin
-            ck_walk_active_q[gt] <= 1'b0;
-            ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= {WALK_STEP_W{1'b0}};
-          end else begin
-            ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <=
-                ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] + 1'b1;
-          end
+        end else begin
+          ck_walk_active_q[gt] <= walk_active_next[gt];
+          ck_walk_step_q[gt*WALK_STEP_W+:WALK_STEP_W] <= walk_step_next[gt*WALK_STEP_W+:WALK_STEP_W];
         end
       end
 
-      // A restore in the cycle before the store write takes the map from
-      // the write register.
+      always @(posedge clk) begin
+        if (walk_active_next[gt]) begin
+          ck_walk_tag_q[gt*WALK_RATE*TAG_W+:WALK_RATE*TAG_W] <=
+              walk_tag_next[gt*WALK_RATE*TAG_W+:WALK_RATE*TAG_W];
+        end
+      end
+
+      // The restore map is registered and rename loads it a cycle after the
+      // mispredict. A restore in the cycle before the store write takes the
+      // map from the write register.
       reg [MAP_BITS-1:0] restore_map;
       integer gw;
 
@@ -552,18 +609,23 @@ module alp_ckpt (
         end
       end
 
-      assign ck_restore_map[gt*MAP_BITS+:MAP_BITS] = restore_map;
+      always @(posedge clk) begin
+        if (restore_valid[gt]) begin
+          ck_restore_map_q[gt*MAP_BITS+:MAP_BITS] <= restore_map;
+        end
+      end
     end
   endgenerate
 
   // OUTPUTS
   assign ck_avail_valid = ck_offer_ok_q;
   assign ck_avail_id = ck_offer_id_q;
-  assign ck_restore_valid = restore_valid;
-  assign ck_walk_busy = ck_walk_active_q | walk_start;
-  assign ck_walk_valid = ck_walk_active_q & ~walk_start;
+  assign ck_restore_valid = ck_restore_valid_q;
+  assign ck_restore_map = ck_restore_map_q;
+  assign ck_walk_busy = ck_walk_active_q;
+  assign ck_walk_valid = ck_walk_active_q;
   assign ck_walk_step = ck_walk_step_q;
-  assign ck_walk_tag = walk_tag;
+  assign ck_walk_tag = ck_walk_tag_q;
   assign ck_free_count = ck_free_q;
   assign ck_err = ck_err_q;
 

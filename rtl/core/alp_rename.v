@@ -628,7 +628,11 @@ module alp_rename (
     end
   end
 
+  // The checkpoint writes come from rename's own flops, so the branch count
+  // of the second stage is read by nothing here.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BR_CNT_W-1:0] rn2_branches_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   alp_rename_rn2 u_rn2 (
       .clk               (clk),
@@ -709,11 +713,19 @@ module alp_rename (
   );
 
   // CHECKPOINT WRITES
-  generate
-    for (gc = 0; gc < CKPT_PER_GROUP; gc = gc + 1) begin : g_ckpt_write
-      assign rn_ck_write[gc] = rn2_live & (rn2_branches_q > gc);
+  // The writes leave flops, and the checkpoint unit drops those of a group
+  // that a redirect kills in RN2.
+  reg [CKPT_PER_GROUP-1:0] rn2_ck_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rn2_ck_write_q <= {CKPT_PER_GROUP{1'b0}};
+    end else begin
+      rn2_ck_write_q <= rn_ck_reserve;
     end
-  endgenerate
+  end
+
+  assign rn_ck_write = rn2_ck_write_q;
 
   assign rn_ck_write_tid  = rn2_tid_q;
   assign rn_alloc_tid     = rn_out_tid;

@@ -21,6 +21,7 @@ module alp_ckpt_sva (
     ck_walk_step,
     ck_free_count,
     ck_live_q,
+    ck_release_q,
     ck_owner_q
 );
 
@@ -56,7 +57,11 @@ module alp_ckpt_sva (
   input [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
   input [CNT_W-1:0] ck_free_count;
   input [NUM_CKPTS-1:0] ck_live_q;
+  input [NUM_CKPTS-1:0] ck_release_q;
   input [NUM_CKPTS*THREAD_W-1:0] ck_owner_q;
+
+  // Checkpoints being released are live but no longer owned
+  wire [NUM_CKPTS-1:0] owned = ck_live_q & ~ck_release_q;
 
   // HELD AND OWED COUNTS
   int held[NUM_THREADS];
@@ -64,6 +69,9 @@ module alp_ckpt_sva (
   logic tid_redirect;
   logic [NUM_THREADS*NUM_CKPTS-1:0] thread_masks;
   logic [NUM_THREADS-1:0] walk_starts;
+  logic [NUM_THREADS-1:0] restore_due;
+  logic [NUM_THREADS-1:0] restore_due_q;
+  logic write_killed;
   logic started_q;
 
   // No walk starts in the first cycle after reset
@@ -77,10 +85,18 @@ module alp_ckpt_sva (
       walk_starts[t] = redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT) &&
                        (redir_kind[t*2+:2] != 2'd3) && started_q;
       for (int c = 0; c < NUM_CKPTS; c++) begin
-        thread_masks[t*NUM_CKPTS+c] = ck_live_q[c] &&
+        thread_masks[t*NUM_CKPTS+c] = owned[c] &&
             (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
       end
+      restore_due[t] = redir_valid[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT) &&
+                       thread_masks[t*NUM_CKPTS+int'(redir_ckpt[t*CKPT_W+:CKPT_W])];
     end
+  end
+
+  // A good mispredict restores in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restore_due_q <= '0;
+    else restore_due_q <= restore_due;
   end
 
   always_comb begin
@@ -100,9 +116,13 @@ module alp_ckpt_sva (
 
   always_comb begin
     tid_redirect = 1'b0;
+    write_killed = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rn_ck_tid == t[THREAD_W-1:0]) begin
         tid_redirect = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
+      end
+      if (rn_ck_write_tid == t[THREAD_W-1:0]) begin
+        write_killed = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
       end
     end
   end
@@ -137,30 +157,42 @@ module alp_ckpt_sva (
         |=> ck_live_q[id] && (owner_of(id) == tid);
   endproperty
 
+  // A restored checkpoint is released in the next cycle and free after it
   property p_restore_frees(int thread);
     logic [CKPT_W-1:0] id;
     @(posedge clk) disable iff (!rst_n)
-        (ck_restore_valid[thread], id = redir_ckpt[thread*CKPT_W+:CKPT_W])
-        |=> !ck_live_q[id];
+        (restore_due[thread], id = redir_ckpt[thread*CKPT_W+:CKPT_W])
+        |=> !owned[id] ##1 !ck_live_q[id];
   endproperty
 
   property p_walk_next(int thread);
     logic [WALK_STEP_W-1:0] step;
     @(posedge clk) disable iff (!rst_n)
-        (ck_walk_valid[thread] &&
+        (ck_walk_valid[thread] && !walk_starts[thread] &&
          (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] != LAST_STEP),
          step = ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W])
-        |=> ck_walk_busy[thread] &&
-            (walk_starts[thread] ||
-             (ck_walk_valid[thread] &&
-              (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == step + 1'b1)));
+        |=> ck_walk_valid[thread] &&
+            (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == step + 1'b1);
+  endproperty
+
+  property p_walk_start(int thread);
+    @(posedge clk) disable iff (!rst_n)
+        walk_starts[thread]
+        |=> ck_walk_valid[thread] && (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == '0);
+  endproperty
+
+  property p_walk_end(int thread);
+    @(posedge clk) disable iff (!rst_n)
+        ck_walk_valid[thread] && !walk_starts[thread] &&
+        (ck_walk_step[thread*WALK_STEP_W+:WALK_STEP_W] == LAST_STEP)
+        |=> !ck_walk_busy[thread];
   endproperty
 
   property p_walk_frees_all(int thread);
     logic [NUM_CKPTS-1:0] mask;
     @(posedge clk) disable iff (!rst_n)
         (walk_starts[thread], mask = thread_masks[thread*NUM_CKPTS+:NUM_CKPTS])
-        |=> (ck_live_q & mask) == '0;
+        |=> (owned & mask) == '0;
   endproperty
   // verilog_format: on
 
@@ -183,9 +215,11 @@ module alp_ckpt_sva (
       a_reserve_taken :
       assert property (p_reserve_taken(gs));
 
+      // Rename writes from its flops, so a write of a killed group is
+      // dropped here and is not checked.
       a_write_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rn_ck_write[gs] |-> ck_live_q[rn_ck_write_id[gs*CKPT_W+:CKPT_W]] &&
+          rn_ck_write[gs] && !write_killed |-> owned[rn_ck_write_id[gs*CKPT_W+:CKPT_W]] &&
           (ck_owner_q[rn_ck_write_id[gs*CKPT_W+:CKPT_W]*THREAD_W+:THREAD_W] == rn_ck_write_tid));
 
       if (gs > 0) begin : g_thermo
@@ -208,7 +242,7 @@ module alp_ckpt_sva (
   a_no_walk_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> ck_walk_busy == '0);
 
-  // A killed group neither reserves nor writes
+  // A killed group reserves nothing
   a_reserve_not_killed :
   assert property (@(posedge clk) disable iff (!rst_n) (rn_ck_reserve != '0) |-> !tid_redirect);
 
@@ -216,11 +250,8 @@ module alp_ckpt_sva (
   genvar gt;
   generate
     for (gt = 0; gt < NUM_THREADS; gt++) begin : g_thread
-      wire [CKPT_W-1:0] redir_id = redir_ckpt[gt*CKPT_W+:CKPT_W];
       wire walk_start = walk_starts[gt];
-      wire [WALK_STEP_W-1:0] step = ck_walk_step[gt*WALK_STEP_W+:WALK_STEP_W];
       logic commit_seen;
-
 
       always_comb begin
         commit_seen = 1'b0;
@@ -233,44 +264,34 @@ module alp_ckpt_sva (
       end
 
       // restore
-      a_restore_live :
+      a_restore_next :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ck_restore_valid[gt] |-> ck_live_q[redir_id] &&
-          (ck_owner_q[redir_id*THREAD_W+:THREAD_W] == gt[THREAD_W-1:0]));
-
-      a_restore_mispredict :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ck_restore_valid[gt] |-> redir_valid[gt] && (redir_kind[gt*2+:2] == REDIR_MISPREDICT));
+          ck_restore_valid[gt] == restore_due_q[gt]);
 
       a_restore_frees :
       assert property (p_restore_frees(gt));
 
       // walk steps
       a_walk_start :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          walk_start |-> ck_walk_busy[gt] && !ck_walk_valid[gt] ##1
-          (walk_start || (ck_walk_valid[gt] && (step == '0))));
+      assert property (p_walk_start(gt));
 
       a_walk_next :
       assert property (p_walk_next(gt));
 
       a_walk_end :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ck_walk_valid[gt] && (step == LAST_STEP) |=> walk_start || !ck_walk_busy[gt]);
+      assert property (p_walk_end(gt));
 
       a_walk_valid_busy :
-      assert property (@(posedge clk) disable iff (!rst_n) ck_walk_valid[gt] |-> ck_walk_busy[gt]);
-
-      a_walk_busy_cause :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ck_walk_busy[gt] && !ck_walk_valid[gt] |-> walk_start);
+      assert property (@(posedge clk) disable iff (!rst_n) ck_walk_valid[gt] == ck_walk_busy[gt]);
 
       a_walk_frees_all :
       assert property (p_walk_frees_all(gt));
 
-      // The reorder buffer commits nothing of a thread in its walk
+      // The reorder buffer commits nothing of a thread in its walk, but for
+      // the cycle of a flush that restarts it
       a_walk_no_commit :
-      assert property (@(posedge clk) disable iff (!rst_n) ck_walk_valid[gt] |-> !commit_seen);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ck_walk_valid[gt] && !walk_start |-> !commit_seen);
     end
   endgenerate
 

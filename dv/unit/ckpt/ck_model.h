@@ -79,6 +79,9 @@ class CkModel {
 
   void reset() {
     live_.assign(cfg.ckpts, false);
+    releasing_.assign(cfg.ckpts, false);
+    restore_valid_.assign(cfg.threads, false);
+    restore_map_.assign(cfg.threads, MapImage(cfg.map_entries, cfg.zero_tag()));
     owner_.assign(cfg.ckpts, 0);
     age_.assign(cfg.ckpts, 0);
     map_.assign(cfg.ckpts, MapImage(cfg.map_entries, cfg.zero_tag()));
@@ -91,7 +94,10 @@ class CkModel {
   }
 
   // STATE QUERIES
+  // A checkpoint freed in one cycle is no longer held from the next, and it
+  // stays live, neither free nor offered, until the cycle after that.
   bool live(int c) const { return live_[c]; }
+  bool releasing(int c) const { return releasing_[c]; }
   int owner(int c) const { return owner_[c]; }
   bool walking(int t) const { return walk_active_[t]; }
   const MapImage& commit_map(int t) const { return commit_[t]; }
@@ -112,7 +118,7 @@ class CkModel {
   std::vector<int> held_by_age(int t) const {
     std::vector<int> ids;
     for (int c = 0; c < cfg.ckpts; c++)
-      if (live_[c] && owner_[c] == t) ids.push_back(c);
+      if (holds(t, c)) ids.push_back(c);
     for (size_t i = 1; i < ids.size(); i++)
       for (size_t j = i; j > 0 && age_[ids[j]] < age_[ids[j - 1]]; j--) std::swap(ids[j], ids[j - 1]);
     return ids;
@@ -144,7 +150,7 @@ class CkModel {
     for (int t = 0; t < cfg.threads; t++)
       if (is_mispredict(in, t) && !holds(t, in.redir_ckpt[t])) bad = true;
     for (int i = 0; i < cfg.br_resolve; i++)
-      if (in.br[i] && !live_[in.br_ckpt[i]]) bad = true;
+      if (in.br[i] && !owned(in.br_ckpt[i])) bad = true;
     return bad;
   }
 
@@ -159,13 +165,10 @@ class CkModel {
     o.walk_step.assign(cfg.threads, 0);
     o.walk_tag.assign(cfg.threads, std::vector<uint32_t>(cfg.walk_rate, 0));
     for (int t = 0; t < cfg.threads; t++) {
-      if (is_mispredict(in, t) && holds(t, in.redir_ckpt[t])) {
-        o.restore_valid[t] = true;
-        o.restore_map[t] = map_[in.redir_ckpt[t]];
-      }
-      bool flush = is_flush(in, t) && started_;
-      o.walk_busy[t] = walk_active_[t] || flush;
-      o.walk_valid[t] = walk_active_[t] && !flush;
+      o.restore_valid[t] = restore_valid_[t];
+      o.restore_map[t] = restore_map_[t];
+      o.walk_busy[t] = walk_active_[t];
+      o.walk_valid[t] = walk_active_[t];
       o.walk_step[t] = walk_step_[t];
       for (int k = 0; k < cfg.walk_rate; k++) o.walk_tag[t][k] = commit_[t][walk_step_[t] * cfg.walk_rate + k];
     }
@@ -180,18 +183,27 @@ class CkModel {
   bool step(const CkIn& in) {
     bool ok = true;
     err_q_ = bad_request(in);
+
+    // last cycle's releases leave, this cycle's are collected
     std::vector<bool> next_live = live_;
+    for (int c = 0; c < cfg.ckpts; c++)
+      if (releasing_[c]) next_live[c] = false;
+    std::vector<bool> release(cfg.ckpts, false);
 
     // resolutions
     for (int i = 0; i < cfg.br_resolve; i++)
-      if (in.br[i] && live_[in.br_ckpt[i]]) next_live[in.br_ckpt[i]] = false;
+      if (in.br[i] && owned(in.br_ckpt[i])) release[in.br_ckpt[i]] = true;
 
-    // mispredicts free the named checkpoint and every younger one of the thread
+    // mispredicts free the named checkpoint and every younger one of the
+    // thread, and restore its map in the next cycle
     for (int t = 0; t < cfg.threads; t++) {
+      restore_valid_[t] = false;
       if (!is_mispredict(in, t) || !holds(t, in.redir_ckpt[t])) continue;
+      restore_valid_[t] = true;
+      restore_map_[t] = map_[in.redir_ckpt[t]];
       uint64_t from = age_[in.redir_ckpt[t]];
       for (int c = 0; c < cfg.ckpts; c++)
-        if (live_[c] && owner_[c] == t && age_[c] >= from) next_live[c] = false;
+        if (holds(t, c) && age_[c] >= from) release[c] = true;
     }
 
     // exceptions and flushes free every checkpoint of the thread and (re)start the walk,
@@ -199,7 +211,7 @@ class CkModel {
     for (int t = 0; t < cfg.threads; t++) {
       if (is_flush(in, t)) {
         for (int c = 0; c < cfg.ckpts; c++)
-          if (live_[c] && owner_[c] == t) next_live[c] = false;
+          if (holds(t, c)) release[c] = true;
       }
       if (is_flush(in, t) && started_) {
         walk_active_[t] = true;
@@ -226,9 +238,12 @@ class CkModel {
       age_[ids[i]] = ++next_age_;
     }
 
-    // checkpoint writes, only into a checkpoint the thread holds
+    // checkpoint writes, only into a checkpoint the thread holds, and none
+    // from a group that a redirect of its thread kills in this cycle
+    bool write_killed = in.redir[in.write_tid] && in.kind[in.write_tid] != KIND_RESERVED;
     for (int i = 0; i < cfg.per_group; i++)
-      if (in.write[i] && holds(in.write_tid, in.write_id[i])) map_[in.write_id[i]] = in.write_map[i];
+      if (in.write[i] && !write_killed && holds(in.write_tid, in.write_id[i]))
+        map_[in.write_id[i]] = in.write_map[i];
 
     // commits in slot order, the youngest last
     for (int s = 0; s < cfg.rl_slots; s++) {
@@ -239,12 +254,14 @@ class CkModel {
     }
 
     live_ = next_live;
+    releasing_ = release;
     started_ = true;
     return ok;
   }
 
  private:
-  bool holds(int t, int c) const { return live_[c] && owner_[c] == t; }
+  bool owned(int c) const { return live_[c] && !releasing_[c]; }
+  bool holds(int t, int c) const { return owned(c) && owner_[c] == t; }
   static bool is_mispredict(const CkIn& in, int t) { return in.redir[t] && in.kind[t] == KIND_MISPREDICT; }
   static bool is_flush(const CkIn& in, int t) {
     return in.redir[t] && (in.kind[t] == KIND_EXCEPTION || in.kind[t] == KIND_FLUSH);
@@ -252,6 +269,9 @@ class CkModel {
 
   CkConfig cfg;
   std::vector<bool> live_;
+  std::vector<bool> releasing_;
+  std::vector<bool> restore_valid_;
+  std::vector<MapImage> restore_map_;
   std::vector<int> owner_;
   std::vector<uint64_t> age_;
   std::vector<MapImage> map_;

@@ -517,14 +517,16 @@ class Traffic {
     }
 
     // RN2 WRITE
+    // Rename sends the write from its flops, also when a redirect kills the
+    // group in this cycle, and the unit drops it then.
     bool wrote = false;
     int wrote_tid = rn2_tid;
     std::vector<int> wrote_ids = rn2_ids;
     if (rn2_valid) {
+      b.write(rn2_tid, rn2_ids);
       if (redirected(rn2_tid)) {
         st.killed_rn2++;
       } else {
-        b.write(rn2_tid, rn2_ids);
         wrote = true;
         st.writes += (int)rn2_ids.size();
       }
@@ -633,11 +635,14 @@ static bool case_dr2_race(Bench& b) {
   b.expect_offer_count(t1, 0, "group B still waits");
   b.tick();
 
-  // mispredict of A's first branch returns both
+  // mispredict of A's first branch returns both, offered from the second
+  // cycle after it
   b.mispredict(t0, a[0]);
-  b.expect_restore(t0, a[0], "restore of A's first branch");
   b.in.tid = t1;
-  b.expect_offer_count(t1, 0, "freed ids wait for the next cycle");
+  b.expect_offer_count(t1, 0, "freed ids wait in the mispredict cycle");
+  b.tick();
+  b.expect_restore(t0, a[0], "restore of A's first branch");
+  b.expect_offer_count(t1, 0, "freed ids wait while they are released");
   b.tick();
   b.expect_offer(t1, {a[0] < a[1] ? a[0] : a[1], a[0] < a[1] ? a[1] : a[0]}, "offer after the mispredict");
 
@@ -645,13 +650,15 @@ static bool case_dr2_race(Bench& b) {
   std::vector<int> bb = b.place(t1, 2);
   b.tick();
   b.mispredict(t1, bb[1]);
+  b.tick();
   b.expect_restore(t1, bb[1], "restore of B's second branch");
+  b.expect_int("free while B's second branch is released", b.dut_free(), 0);
   b.tick();
   b.expect_int("free after B's mispredict", b.dut_free(), 1);
 
   // one id each, back to back
   b.mispredict(t1, bb[0]);
-  b.tick();
+  b.idle(2);
   b.expect_int("two free again", b.dut_free(), 2);
   std::vector<int> c = b.reserve(t0, 1);
   b.tick();
@@ -692,12 +699,14 @@ static bool case_reserve_rule(Bench& b) {
     std::vector<int> h0 = b.model.held_by_age(t0);
     b.resolve(0, h0[3]);
     b.tick();
+    b.expect_offer_count(t0, 0, "full thread while the resolved id is released");
+    b.tick();
     b.expect_offer_count(t0, 1, "full thread after a resolution");
     b.expect_offer_count(t1, 1, "other thread after a resolution");
 
     // one of t1 resolved: t1 is owed one again
     b.resolve(1, r[0]);
-    b.tick();
+    b.idle(2);
     b.expect_offer_count(t0, 1, "full thread while the other is owed one");
     b.expect_offer_count(t1, 2, "other thread owed one");
     b.expect_int("free count", b.dut_free(), 2);
@@ -708,6 +717,8 @@ static bool case_reserve_rule(Bench& b) {
     b.expect_int("free count", b.dut_free(), 0);
     std::vector<int> h0 = b.model.held_by_age(t0);
     b.resolve(0, h0[2]);
+    b.tick();
+    b.expect_offer_count(t0, 0, "no offer while the resolved id is released");
     b.tick();
     b.expect_offer(t0, {h0[2]}, "offer after a resolution");
   }
@@ -722,9 +733,9 @@ static bool case_mispredict_other_reserves(Bench& b) {
   std::vector<int> h = hold(b, t0, 6);
   std::vector<int> rn2 = b.reserve(t0, 2);
   b.tick();
-  // the group in RN2 is killed, so it writes nothing
+  // the group in RN2 is killed, so its write is dropped
   b.mispredict(t0, h[2]);
-  b.expect_restore(t0, h[2], "restore");
+  b.write(t0, rn2);
   std::vector<int> free_before;
   for (int c = 0; c < NUM_CKPTS; c++)
     if (!b.model.live(c)) free_before.push_back(c);
@@ -734,22 +745,29 @@ static bool case_mispredict_other_reserves(Bench& b) {
     b.expect_offer(t1, want, "offer to the other thread in the mispredict cycle");
     std::vector<int> r1 = b.reserve(t1, 2);
     b.tick();
+    b.expect_restore(t0, h[2], "restore");
     b.write(t1, r1);
-    b.expect_offer(t1, {h[2], h[3]}, "freed ids offered from the next cycle");
+    std::vector<int> next(free_before.begin() + 2, free_before.begin() + 4);
+    b.expect_offer(t1, next, "ids being released are not offered");
+    b.expect_int("free count while released", b.dut_free(), NUM_CKPTS - 8 - 2);
+    b.tick();
+    b.expect_offer(t1, {h[2], h[3]}, "freed ids offered from the second cycle");
     b.expect_int("free count", b.dut_free(), NUM_CKPTS - 2 - 2);
-    b.tick();
     b.mispredict(t1, r1[0]);
-    b.expect_restore(t1, r1[0], "restore of the other thread");
     b.tick();
+    b.expect_restore(t1, r1[0], "restore of the other thread from the write register");
   } else {
     b.expect_offer_count(t0, 0, "nothing free in the mispredict cycle");
     b.tick();
-    b.expect_offer(t0, {h[2], h[3]}, "freed ids offered from the next cycle");
+    b.expect_restore(t0, h[2], "restore");
+    b.expect_offer_count(t0, 0, "nothing offered while the ids are released");
+    b.tick();
+    b.expect_offer(t0, {h[2], h[3]}, "freed ids offered from the second cycle");
     b.expect_int("free count", b.dut_free(), NUM_CKPTS - 2);
   }
   b.resolve(0, h[0]);
   b.resolve(1, h[1]);
-  b.tick();
+  b.idle(2);
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
   b.idle(2);
   return b.finish("mispredict_other_reserves");
@@ -761,9 +779,10 @@ static bool case_resolve_mispredict_same(Bench& b) {
   std::vector<int> h = hold(b, t, 3);
   b.mispredict(t, h[1]);
   b.resolve(0, h[1]);
-  b.expect_restore(t, h[1], "restore");
   b.tick();
+  b.expect_restore(t, h[1], "restore");
   if (b.dut_err()) b.fail("error on a resolution of the mispredicted checkpoint");
+  b.tick();
   b.expect_int("free after", b.dut_free(), NUM_CKPTS - 1);
   b.idle(1);
 
@@ -771,9 +790,10 @@ static bool case_resolve_mispredict_same(Bench& b) {
   std::vector<int> more = hold(b, t, 2);
   b.mispredict(t, h[0]);
   b.resolve(1, more[1]);
-  b.expect_restore(t, h[0], "restore of the oldest");
   b.tick();
+  b.expect_restore(t, h[0], "restore of the oldest");
   if (b.dut_err()) b.fail("error on a resolution of a younger checkpoint");
+  b.tick();
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
   b.idle(2);
   return b.finish("resolve_mispredict_same");
@@ -786,11 +806,13 @@ static bool case_two_resolutions(Bench& b) {
   b.resolve(1, h[1]);
   b.tick();
   if (b.dut_err()) b.fail("ck_err on two resolutions of one checkpoint");
+  b.tick();
   b.expect_int("free after", b.dut_free(), NUM_CKPTS - 2);
   b.resolve(0, h[0]);
   b.resolve(1, h[2]);
   b.tick();
   if (b.dut_err()) b.fail("ck_err on two resolutions of different checkpoints");
+  b.tick();
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
   b.idle(2);
   return b.finish("two_resolutions");
@@ -816,31 +838,42 @@ static bool case_errors(Bench& b) {
   b.resolve(1, free_id);
   b.tick();
   if (!b.dut_err()) b.fail("no ck_err after a bad second resolution");
+  b.tick();
   b.expect_int("good resolution still frees", b.dut_free(), NUM_CKPTS - 1);
 
   b.mispredict(0, free_id);
-  if (b.dut_restore_valid(0)) b.fail("restore on a mispredict of a free checkpoint");
   b.tick();
   if (!b.dut_err()) b.fail("no ck_err after a mispredict of a free checkpoint");
+  if (b.dut_restore_valid(0)) b.fail("restore on a mispredict of a free checkpoint");
   b.expect_int("nothing freed", b.dut_free(), NUM_CKPTS - 1);
+
+  // a resolution of a checkpoint in the cycle after it was resolved
+  b.resolve(0, h[0]);
+  b.tick();
+  b.resolve(1, h[0]);
+  b.tick();
+  if (!b.dut_err()) b.fail("no ck_err after a resolution of a checkpoint being released");
+  b.expect_int("freed once", b.dut_free(), NUM_CKPTS);
+  h = hold(b, 0, 1);
 
   if (NUM_THREADS > 1) {
     std::vector<int> o = hold(b, 1, 2);
     b.mispredict(1, h[0]);
-    if (b.dut_restore_valid(1)) b.fail("restore on the other thread's checkpoint");
     b.tick();
     if (!b.dut_err()) b.fail("no ck_err after a mispredict of the other thread's checkpoint");
+    if (b.dut_restore_valid(1)) b.fail("restore on the other thread's checkpoint");
     b.expect_int("nothing freed by the bad mispredict", b.dut_free(), NUM_CKPTS - 3);
     b.mispredict(0, o[0]);
     b.tick();
     if (!b.dut_err()) b.fail("no ck_err after thread 0 named thread 1's checkpoint");
     b.expect_int("still nothing freed", b.dut_free(), NUM_CKPTS - 3);
     b.mispredict(1, o[0]);
-    b.expect_restore(1, o[0], "good mispredict after errors");
     b.tick();
+    b.expect_restore(1, o[0], "good mispredict after errors");
     if (b.dut_err()) b.fail("ck_err after a good mispredict");
   }
   b.mispredict(0, h[0]);
+  b.tick();
   b.expect_restore(0, h[0], "good mispredict of thread 0");
   b.tick();
   b.expect_int("all free", b.dut_free(), NUM_CKPTS);
@@ -871,12 +904,13 @@ static bool case_walk_commits(Bench& b) {
   }
   if (other >= 0) b.commit(5, other, 0, 5, 0x55);
   b.flush(t, KIND_EXCEPTION);
-  b.expect_walk(t, true, false, 0, "redirect cycle");
+  b.expect_walk(t, false, false, 0, "redirect cycle");
   b.tick();
-  b.expect_int("checkpoints freed by the exception", b.dut_free(), NUM_CKPTS);
+  b.expect_int("checkpoints of the exception being released", b.dut_free(), NUM_CKPTS - 3);
 
   for (int step = 0; step < WALK_STEPS; step++) {
     b.expect_walk(t, true, true, step, "walk step");
+    if (step == 1) b.expect_int("checkpoints freed by the exception", b.dut_free(), NUM_CKPTS - (other >= 0 ? 1 : 0));
     for (int k = 0; k < WALK_RATE; k++) {
       int e = step * WALK_RATE + k;
       uint32_t got = b.dut_walk_tag(t, k);
@@ -912,14 +946,15 @@ static bool case_flush_during_walk(Bench& b) {
   b.tick();
   hold(b, t, 2);
   b.flush(t, KIND_FLUSH);
-  b.expect_walk(t, true, false, 0, "first flush");
+  b.expect_walk(t, false, false, 0, "first flush");
   b.tick();
   for (int step = 0; step < 3; step++) {
     b.expect_walk(t, true, true, step, "first walk");
     b.tick();
   }
+  // the walk goes on in the cycle of the second flush
   b.flush(t, KIND_EXCEPTION);
-  b.expect_walk(t, true, false, 0, "second flush");
+  b.expect_walk(t, true, true, 3, "second flush");
   b.tick();
   for (int step = 0; step < WALK_STEPS; step++) {
     b.expect_walk(t, true, true, step, "restarted walk");
@@ -939,7 +974,7 @@ static bool case_flush_during_walk(Bench& b) {
   b.idle(WALK_STEPS - 1);
   b.expect_walk(t, true, true, WALK_STEPS - 1, "last step");
   b.flush(t, KIND_FLUSH);
-  b.expect_walk(t, true, false, 0, "flush on the last step");
+  b.expect_walk(t, true, true, WALK_STEPS - 1, "flush on the last step");
   b.tick();
   b.expect_walk(t, true, true, 0, "restart after the last step");
   b.idle(WALK_STEPS + 2);
@@ -953,6 +988,7 @@ static bool case_both_redirect(Bench& b) {
   std::vector<int> c = hold(b, 1, 2);
   b.mispredict(0, a[0]);
   b.mispredict(1, c[1]);
+  b.tick();
   b.expect_restore(0, a[0], "thread 0 restore");
   b.expect_restore(1, c[1], "thread 1 restore");
   b.tick();
@@ -963,19 +999,21 @@ static bool case_both_redirect(Bench& b) {
   b.commit(1, 0, 0, 9, 0x77);
   b.mispredict(0, d[1]);
   b.flush(1, KIND_EXCEPTION);
-  b.expect_restore(0, d[1], "thread 0 restore beside a flush");
-  b.expect_walk(1, true, false, 0, "thread 1 flush");
+  b.expect_walk(1, false, false, 0, "thread 1 flush");
   b.expect_walk(0, false, false, 0, "thread 0 not walking");
   b.tick();
-  b.expect_int("free after mispredict and flush", b.dut_free(), NUM_CKPTS - 1);
+  b.expect_restore(0, d[1], "thread 0 restore beside a flush");
+  b.expect_int("free while the mispredict and flush release", b.dut_free(), NUM_CKPTS - 3);
   b.expect_walk(1, true, true, 0, "thread 1 walk");
-  b.idle(WALK_STEPS + 1);
+  b.tick();
+  b.expect_int("free after mispredict and flush", b.dut_free(), NUM_CKPTS - 1);
+  b.idle(WALK_STEPS);
 
   b.flush(0, KIND_FLUSH);
   b.flush(1, KIND_FLUSH);
   b.tick();
-  b.expect_int("all free after two flushes", b.dut_free(), NUM_CKPTS);
   for (int step = 0; step < WALK_STEPS; step++) {
+    if (step == 1) b.expect_int("all free after two flushes", b.dut_free(), NUM_CKPTS);
     b.expect_walk(0, true, true, step, "thread 0 walk");
     b.expect_walk(1, true, true, step, "thread 1 walk");
     if (step == 9 / WALK_RATE) {
@@ -1028,8 +1066,8 @@ static bool case_reset_mid(Bench& b) {
       b.write(t, ids);
       b.tick();
       b.mispredict(t, ids[0]);
-      b.expect_restore(t, ids[0], "restore after reset");
       b.tick();
+      b.expect_restore(t, ids[0], "restore after reset");
     } else if (access == 1) {
       // a flush in the first cycle starts no walk, as the maps still agree
       b.commit(0, t, 1, 2, 0xa5);
@@ -1038,7 +1076,7 @@ static bool case_reset_mid(Bench& b) {
       b.tick();
       b.expect_walk(t, false, false, 0, "no walk after a flush in the first cycle");
       b.flush(t, KIND_EXCEPTION);
-      b.expect_walk(t, true, false, 0, "flush in the second cycle");
+      b.expect_walk(t, false, false, 0, "flush in the second cycle");
       b.tick();
       b.expect_walk(t, true, true, 0, "walk after reset");
       for (int step = 0; step < WALK_STEPS; step++) {
@@ -1053,10 +1091,10 @@ static bool case_reset_mid(Bench& b) {
       // a mispredict and a resolution of checkpoints that reset freed
       b.mispredict(t, held.empty() ? 0 : held.back());
       b.resolve(1, held.empty() ? 1 : held.front());
-      if (b.dut_restore_valid(t)) b.fail("restore of a checkpoint freed by reset");
       b.commit(RL_SLOTS - 1, t, 0, 3, 0x3c);
       b.tick();
       if (!b.dut_err()) b.fail("no ck_err after a mispredict after reset");
+      if (b.dut_restore_valid(t)) b.fail("restore of a checkpoint freed by reset");
       b.expect_int("nothing held", b.dut_free(), NUM_CKPTS);
       b.expect_offer(t, {0, 1}, "offer in the second cycle");
     }
@@ -1081,15 +1119,15 @@ static bool case_reserved_kind(Bench& b) {
   b.in.redir[t] = true;
   b.in.kind[t] = KIND_RESERVED;
   b.in.redir_ckpt[t] = h[0];
-  if (b.dut_restore_valid(t)) b.fail("restore on a reserved redirect kind");
   b.expect_walk(t, false, false, 0, "reserved kind");
   b.tick();
   if (b.dut_err()) b.fail("ck_err after a reserved redirect kind");
+  if (b.dut_restore_valid(t)) b.fail("restore on a reserved redirect kind");
   b.expect_int("nothing freed", b.dut_free(), NUM_CKPTS - 2);
   b.expect_walk(t, false, false, 0, "cycle after");
   b.mispredict(t, h[0]);
-  b.expect_restore(t, h[0], "checkpoint still held");
   b.tick();
+  b.expect_restore(t, h[0], "checkpoint still held");
   b.idle(2);
   return b.finish("reserved_kind");
 }
