@@ -35,8 +35,8 @@ set to_flop_split 2150
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
     alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_share_valid rn_share_tag pm_bank_on pm_bank_waking}
-    alp_rename {rn_pick_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_walk_step cs_move_en cs_zero_en}
-    alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_walk_step ck_free_count ck_err rn_ck_write_id rn_ck_write_tid}
+    alp_rename {rn_pick_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
+    alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle cs_err_set ck_free_count pm_int_bank_state pm_fp_bank_state}
     alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle}
     alp_regfile {ra_rd_en ra_rd_entry pm_bank_on}
@@ -102,12 +102,6 @@ set border_split {
     alp_alloc rn_pick_take 1750 {breaks the rule: RN1 stall of rename, ends in the hold flops through a select}
     alp_rename rn_ck_reserve 1800 {breaks the rule: RN1 stall from the offer valid bits, ends in the checkpoint live and age flops after the reservation decode}
     alp_ckpt rn_ck_reserve 1800 {breaks the rule: RN1 stall of rename, ends in the live and age flops after the reservation decode}
-    alp_rename rn_ck_write 2000 {breaks the rule: RN2 branch valid killed by the redirect, ends in the checkpoint write valid flops after one gate}
-    alp_ckpt rn_ck_write 2000 {breaks the rule: RN2 branch valid of rename, ends in the write valid flops after one gate}
-    alp_ckpt ck_restore_map 1600 {breaks the rule: checkpoint read by the redirect id, ends in the rename map flops through the restore mux}
-    alp_rename ck_restore_map 1600 {breaks the rule: checkpoint read by the redirect id, ends in the map flops through the restore mux}
-    alp_ckpt ck_walk_busy 900 {breaks the rule: walk flop, or the redirect port through a few gates, then rename's stall}
-    alp_rename ck_walk_busy 900 {breaks the rule: walk flop of the checkpoint unit or the redirect port through a few gates, then the RN1 stall}
     alp_regfile rf_rd_data 1400 {breaks the rule: bank read mux after the read arbiter's R1 port flops, then the R1 operand select}
     alp_rdarb rf_rd_data 1400 {breaks the rule: bank read mux of the register file after the R1 port flops, then the operand select}
 }
