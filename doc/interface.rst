@@ -945,7 +945,7 @@ A bank is gated in cycle X when all of these hold:
 - The bank is not among the banks of the candidates offered to the first
   rename stage in X, and holds no held candidate in X.
 - No result for the bank is accepted on the writeback bus in X, sits in the
-  writeback stage or waits in the queue.
+  writeback stage or waits in the queue (as seen below).
 - Without the bank, the free registers stay at or above GATE_HEADROOM and the
   spare capacity at or above the rename width. That is, the free registers of
   X-1 less one bank size are at least GATE_HEADROOM, and the spare capacity of
@@ -962,6 +962,14 @@ traffic and switches that acknowledge within one cycle, gating is decided for
 one bank every two cycles, until the capacity floor
 stops it with 4 banks per file on (2 in the small build). The first decision
 is in cycle 86, 64 cycles after the banks are on.
+
+The power manager sees the queue through its bank requests and the banks of
+the results in the writeback stage, both of the cycle before. The queue takes
+results only from the writeback stage, so these cover every result queued in
+the cycle. For a bank that takes no writes, as every gated or retained bank,
+they are exactly its queued results, so the wakes and exits on a queued result
+keep their cycle. A bank whose last queued result drained or was dropped in
+the cycle before still counts as holding one in this cycle.
 
 Wakes
 ~~~~~

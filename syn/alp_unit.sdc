@@ -53,9 +53,9 @@ set to_flop {
     alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
-    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en}
+    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en wb_int_bank_req wb_fp_bank_req}
     alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en}
-    alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data}
+    alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data wb_bank_req}
     alp_rcache {ra_fill_data}
     alp_rdarb {ra_fill_data ra_ev_req ra_ev_array ra_ev_bypass ra_ev_cache ra_ev_queue ra_ev_replay}
 }

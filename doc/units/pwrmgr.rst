@@ -177,11 +177,12 @@ Clock enables
 
 The register file writes a bank from its write register in the cycle after
 the writeback buffer used the bank's write ports. The policy block keeps its
-own copy of those enables, one flop per bank (``bank_write_q``, the OR of the
-bank's write enables), and ``pm_bank_clk_en`` is ``bank_write_q`` and
-``pm_bank_on``. The bank is therefore clocked exactly in the cycles in which
-its array is written, and the enable is an AND of two flops, so no path runs
-from the writeback buffer through this unit into the clock gates. The last
+own copy of those enables, one flop per write port (``wr_en_q``), and
+``bank_write_q`` is their OR for each bank. ``pm_bank_clk_en`` is
+``bank_write_q`` and ``pm_bank_on``. The bank is therefore clocked exactly in
+the cycles in which its array is written, and the enable is a few gates after
+flops, so no path runs from the writeback buffer through this unit into the
+clock gates. The last
 write of an entry reaches the array in the third closing cycle, in which the
 bank is still on.
 
@@ -206,7 +207,18 @@ which are registered:
   compared with flops only,
 - the flag that a decision was taken in the cycle before (``hold_q``),
 - the flag that a waiting group's wake or exit was decided in the cycle before
-  (``wake_served_q``).
+  (``wake_served_q``),
+- the write enables of the writeback buffer, one flop per port (``wr_en_q``),
+- the queue's bank requests (``queue_req_q``) and the banks of the results in
+  WB1 (``wb1_bank_q``), whose OR stands for the queue of this cycle.
+
+The queue takes results only from WB1, so the requests and the WB1 banks of
+the cycle before hold every bank with a queued result in this cycle. A bank
+that takes no writes cannot drain its queued results, so for a gated or
+retained bank the OR is exact and the wakes and exits on a queued result keep
+their cycle. An on bank may be held off an entry for one more cycle after its
+last queued result was dropped. Its drain is an array write of the next cycle,
+which holds off the entry in any case.
 
 The free sum adds one subtraction and a tree of ``NUM_BANKS`` additions to the
 population counts of the allocator, so it gets a cycle of its own. The spare
@@ -279,9 +291,9 @@ continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
 port, and GATE_DELAY now starts the worst path. The decisions use the writeback
 bus tags of the current cycle, which are module inputs at the top. The write
-enables of the writeback buffer end in ``bank_write_q``, and the clock enable
-is an AND of two flops, so no path runs through the unit from the writeback
-buffer to the register file.
+enables and the queue requests of the writeback buffer end in flops
+(``wr_en_q``, ``queue_req_q``), so no path runs through the unit from the
+writeback buffer to the register file or into the decisions.
 
 Synthesis of the unit alone (``make synth-unit UNIT=alp_pwrmgr BUILD=large``,
 slow corner, 2,500 ps, unit border budget) gives the figures below.
@@ -305,6 +317,10 @@ slow corner, 2,500 ps, unit border budget) gives the figures below.
      - +37.9
      - +5.2
      - ``wb_fp_wr_en`` (port split 2,150 ps) to a bank's idle counter
+   * - Write enables and queue requests in flops at the input
+     - +43.3
+     - +13.3
+     - ``al_int_bank_live`` to a bank's on flop
 
 The unit layout has not been run again since these changes.
 

@@ -135,23 +135,24 @@ module alp_pwrmgr_file (
   // The register file writes its arrays a cycle after the write ports, from
   // a write register of its own. This copy marks the banks written in that
   // cycle, for the clock enables, the idle runs and retention entry.
-  wire [NUM_BANKS-1:0] bank_write;
-  reg  [NUM_BANKS-1:0] bank_write_q;
+  // The write enables end in flops of their own, one per port.
+  reg  [NUM_BANKS*WR_PORTS-1:0] wr_en_q;
+  wire [         NUM_BANKS-1:0] bank_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q <= {(NUM_BANKS * WR_PORTS) {1'b0}};
+    end else begin
+      wr_en_q <= wb_wr_en;
+    end
+  end
 
   genvar gw;
   generate
     for (gw = 0; gw < NUM_BANKS; gw = gw + 1) begin : g_write
-      assign bank_write[gw] = |wb_wr_en[gw*WR_PORTS+:WR_PORTS];
+      assign bank_write_q[gw] = |wr_en_q[gw*WR_PORTS+:WR_PORTS];
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_write_q <= {NUM_BANKS{1'b0}};
-    end else begin
-      bank_write_q <= bank_write;
-    end
-  end
 
   // BANK OCCUPANCY
   reg [NUM_BANKS-1:0] bank_empty;
@@ -190,15 +191,41 @@ module alp_pwrmgr_file (
   // holds off an entry. The zero register has a tag in the last bank's range
   // but belongs to no bank.
   reg [NUM_BANKS-1:0] bank_busy;
+  reg [NUM_BANKS-1:0] bank_wb1;
 
   always @* begin
-    bank_busy = wb_bank_req | bank_write_q;
+    bank_wb1 = {NUM_BANKS{1'b0}};
+    for (port = 0; port < WB_PORTS; port = port + 1) begin
+      if (wb_wb1_valid[port]) begin
+        bank_wb1[wb_wb1_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // QUEUED RESULTS
+  // The queue's bank requests end in a flop. The queue takes results only
+  // from WB1, so the requests and the WB1 banks of the cycle before cover
+  // every bank with a queued result now. A bank that is not writable, as
+  // every gated or retained one, sees exactly its queued results.
+  reg  [NUM_BANKS-1:0] queue_req_q;
+  reg  [NUM_BANKS-1:0] wb1_bank_q;
+  wire [NUM_BANKS-1:0] bank_queued = queue_req_q | wb1_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_req_q <= {NUM_BANKS{1'b0}};
+      wb1_bank_q  <= {NUM_BANKS{1'b0}};
+    end else begin
+      queue_req_q <= wb_bank_req;
+      wb1_bank_q  <= bank_wb1;
+    end
+  end
+
+  always @* begin
+    bank_busy = bank_queued | bank_wb1 | bank_write_q;
     for (port = 0; port < WB_PORTS; port = port + 1) begin
       if (wb_acc_valid[port] && wb_acc_tag[port*TAG_W+:TAG_W] != ZERO_TAG) begin
         bank_busy[wb_acc_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
-      end
-      if (wb_wb1_valid[port]) begin
-        bank_busy[wb_wb1_tag[port*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
       end
     end
   end
@@ -267,7 +294,7 @@ module alp_pwrmgr_file (
   reg wake_served_q;  // a request was answered in the cycle before
   reg [NUM_BANKS-1:0] read_req_q;
   reg hold_q;  // a decision was taken in the cycle before
-  wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | wb_bank_req;
+  wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | bank_queued;
 
   // The request of the cycle after a wake was raised before the woken bank
   // was offered, so it is not served twice.

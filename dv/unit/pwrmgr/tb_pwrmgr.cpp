@@ -106,6 +106,7 @@ struct FileModel {
   bool rd_ok[16];
   bool wr_ok[16];
   bool write_q[16];  // array write of the register file in this cycle
+  bool queued_q[16];  // queue requests and WB1 banks of the cycle before
   bool ack1[16];
   bool ack2[16];
   bool read_req[16];
@@ -127,6 +128,7 @@ struct FileModel {
       rd_ok[b] = false;
       wr_ok[b] = false;
       write_q[b] = false;
+      queued_q[b] = false;
       ack1[b] = true;
       ack2[b] = true;
       read_req[b] = false;
@@ -187,8 +189,10 @@ struct FileModel {
       // The arrays are written a cycle after the write ports, so an array
       // write, and a write still held for the array, is the registered one
       access[b] = in.rd_en[b][0] || in.rd_en[b][1] || write_q[b];
-      busy[b] = in.wb_bank_req[b] || write_q[b];
-      req[b] = read_req[b] || in.ra_bank_req[b] || in.wb_bank_req[b];
+      // The queue takes results only from WB1, so the queue and WB1 of the
+      // cycle before cover the queue of this cycle
+      busy[b] = queued_q[b] || write_q[b];
+      req[b] = read_req[b] || in.ra_bank_req[b] || queued_q[b];
       if (o.offer[b] || o.waking[b]) free_now += regs - total;
     }
     for (int w = 0; w < WBP[fp]; w++) {
@@ -344,12 +348,15 @@ struct FileModel {
       rd_ok[b] = (n == ON || n == GCLOSE1 || n == RCLOSE1) && ack2[b];
       wr_ok[b] = (n == ON || n == GCLOSE1 || n == GCLOSE2 || n == RCLOSE1 || n == RCLOSE2) && ack2[b];
       write_q[b] = in.wr_en[b][0] || in.wr_en[b][1];
+      queued_q[b] = in.wb_bank_req[b];
       st[b] = n;
       ack2[b] = ack1[b];
       ack1[b] = in.ack[b];
       if (!o.sw[b]) causes.gated_cycles++;
       if (o.ret[b]) causes.ret_cycles++;
     }
+    for (int w = 0; w < WBP[fp]; w++)
+      if (in.wb1_valid[w]) queued_q[in.wb1_tag[w] >> EW] = true;
     served_q = alloc_wake && (gated > 0 || exit_bank >= 0);
     wake_req_q = in.wake_req;
     headroom_q = p.headroom;
