@@ -121,9 +121,16 @@ Special cases
 Timing
 ------
 
-The write ports and the ready flop end the longest paths. Three choices keep
-them short:
+The write ports, the queue valid bits and the ready flop end the longest
+paths. These choices keep them short:
 
+- The write port of each result is decided on the bus, from the same ranks
+  that the ready rule counts, and registered with WB1 as a one-hot port per
+  lane, with the ports used per bank beside it. In WB1 the port choice then
+  only meets ``pm_bank_wr_ok``, and the bank compares of the WB1 tags are
+  off the path into the queue count and the ready flop. The entry and data
+  of a write port follow the registered port alone, because only its
+  enable depends on the bank state.
 - The free only clears valid bits of the queue. It takes no part in the
   port assignment or the drain choice.
 - A queue entry's port is matched against the prefix of ports used by new
@@ -131,8 +138,10 @@ them short:
 - The ready rule is evaluated for each step of the worst overflow of a full
   batch, and the sum of awaiting registers only picks the steps that apply.
   The queue occupancy after the cycle is counted from the enqueued results,
-  and a result is paired with its entry through a one-hot rank, so neither
-  the pairing nor a wide adder sits in front of the ready flop.
+  so the pairing of results with entries is not in front of the ready flop.
+- A result is paired with its entry through two one-hot ranks, that of the
+  result among the enqueued results and that of the entry among the empty
+  entries, so no adder follows the valid flops.
 
 Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
 (``make synth-unit UNIT=alp_wbuf BUILD=<build> PARAMS=IS_FP=<0|1>``):
@@ -145,21 +154,25 @@ Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
      - Estimate of the layout (ps)
      - Cells
    * - Large, integer
-     - +63.4
-     - +4.0
-     - 19,084
+     - +80.9
+     - +1.8
+     - 18,920
    * - Large, FP
-     - +76.3
-     - +4.5
-     - 13,361
+     - +77.6
+     - +1.1
+     - 13,340
    * - Small, integer
-     - +65.4
-     - +0.2
-     - 9,305
+     - +70.4
+     - +7.1
+     - 9,302
    * - Small, FP
-     - +62.1
-     - +2.8
-     - 7,182
+     - +62.4
+     - +1.1
+     - 6,991
+
+The worst path of every run is the queue lookup of the R0 operand chain,
+from ``ra_wq_tag`` to ``wb_wq_hit``. The ready flop and the queue valid bits
+have more than 80 ps of slack on ideal clocks in every run.
 
 The unit layouts have not been run again since these changes.
 

@@ -92,6 +92,38 @@ module alp_wbuf (
     end
   end
 
+  // BUS RANKS
+  // Rank of each accepted result among the earlier results of its bank, for
+  // the ready rule and for the write port it takes in WB1
+  reg [WB_PORTS*RANK_W-1:0] acc_rank;
+  reg [WB_PORTS*NUM_BANKS*WR_PORTS-1:0] acc_port;  // one-hot bank port of each result
+  reg [NUM_BANKS*WR_PORTS-1:0] acc_used;
+
+  always @* begin
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      acc_rank[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
+      for (other = 0; other < result; other = other + 1) begin
+        if (acc_valid[other] &&
+            wb_tag[other*TAG_W+ENTRY_W+:BANK_W] == wb_tag[result*TAG_W+ENTRY_W+:BANK_W]) begin
+          acc_rank[result*RANK_W+:RANK_W] = acc_rank[result*RANK_W+:RANK_W] + 1'b1;
+        end
+      end
+    end
+
+    acc_used = {NUM_BANKS * WR_PORTS{1'b0}};
+    for (result = 0; result < WB_PORTS; result = result + 1) begin
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        for (port = 0; port < WR_PORTS; port = port + 1) begin
+          acc_port[(result*NUM_BANKS+bank)*WR_PORTS+port] = acc_valid[result] &&
+              wb_tag[result*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0] &&
+              acc_rank[result*RANK_W+:RANK_W] == port[RANK_W-1:0];
+          acc_used[bank*WR_PORTS+port] = acc_used[bank*WR_PORTS+port] ||
+              acc_port[(result*NUM_BANKS+bank)*WR_PORTS+port];
+        end
+      end
+    end
+  end
+
   // WB1 REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,47 +142,46 @@ module alp_wbuf (
     end
   end
 
-  // WB1 PORT ASSIGNMENT
+  // PORT ASSIGNMENT
   // New results take the write ports of their bank in port order, and queue
   // drains take what is left. A batch then overflows by the same amount
-  // whatever the queue holds, which the ready rule relies on. A free does
-  // not cancel a write: the freed register is reallocated no earlier than
-  // two cycles later and written by its new producer later still.
-  reg [WB_PORTS*BANK_W-1:0] bank_wb1;
-  reg [WB_PORTS*RANK_W-1:0] rank_wb1;
+  // whatever the queue holds, which the ready rule relies on. The port of
+  // each result is decided from the bus ranks of the ready rule and
+  // registered with WB1, so WB1 only meets it with the bank write enables.
+  // A free does not cancel a write: the freed register is reallocated no
+  // earlier than two cycles later and written by its new producer later
+  // still.
+  reg [WB_PORTS*NUM_BANKS*WR_PORTS-1:0] wb_port_wb1_q;
+  reg [NUM_BANKS*WR_PORTS-1:0] wb_used_wb1_q;  // ports taken by new results, in port order
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_port_wb1_q <= {WB_PORTS * NUM_BANKS * WR_PORTS{1'b0}};
+      wb_used_wb1_q <= {NUM_BANKS * WR_PORTS{1'b0}};
+    end else begin
+      wb_port_wb1_q <= acc_port;
+      wb_used_wb1_q <= acc_used;
+    end
+  end
+
   reg [WB_PORTS-1:0] write_wb1;
   reg [WB_PORTS-1:0] enq_wb1;
-  reg [NUM_BANKS*WR_PORTS-1:0] used_wb1;  // ports taken by new results, in port order
+  reg [NUM_BANKS*WR_PORTS-1:0] used_wb1;
+  reg [NUM_BANKS*WR_PORTS-1:0] port_ok;  // bank of the port can be written
 
   always @* begin
-    for (result = 0; result < WB_PORTS; result = result + 1) begin
-      bank_wb1[result*BANK_W+:BANK_W] = wb_wb1_tag[result*TAG_W+ENTRY_W+:BANK_W];
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      for (port = 0; port < WR_PORTS; port = port + 1) begin
+        port_ok[bank*WR_PORTS+port] = pm_bank_wr_ok[bank];
+      end
     end
 
     for (result = 0; result < WB_PORTS; result = result + 1) begin
-      rank_wb1[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-      for (other = 0; other < result; other = other + 1) begin
-        if (wb_wb1_valid[other] && bank_wb1[other*BANK_W+:BANK_W] == bank_wb1[result*BANK_W+:BANK_W]) begin
-          rank_wb1[result*RANK_W+:RANK_W] = rank_wb1[result*RANK_W+:RANK_W] + 1'b1;
-        end
-      end
-      write_wb1[result] = wb_wb1_valid[result] && pm_bank_wr_ok[bank_wb1[result*BANK_W+:BANK_W]] &&
-          rank_wb1[result*RANK_W+:RANK_W] < PORT_LIMIT;
+      write_wb1[result] = |(wb_port_wb1_q[result*NUM_BANKS*WR_PORTS+:NUM_BANKS*WR_PORTS] & port_ok);
       enq_wb1[result] = wb_wb1_valid[result] && !write_wb1[result];
     end
 
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      for (port = 0; port < WR_PORTS; port = port + 1) begin
-        used_wb1[bank*WR_PORTS+port] = 1'b0;
-        for (result = 0; result < WB_PORTS; result = result + 1) begin
-          if (wb_wb1_valid[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
-              rank_wb1[result*RANK_W+:RANK_W] == port[RANK_W-1:0]) begin
-            used_wb1[bank*WR_PORTS+port] = 1'b1;
-          end
-        end
-        used_wb1[bank*WR_PORTS+port] = used_wb1[bank*WR_PORTS+port] && pm_bank_wr_ok[bank];
-      end
-    end
+    used_wb1 = wb_used_wb1_q & port_ok;
   end
 
   // QUEUE
@@ -227,16 +258,17 @@ module alp_wbuf (
   end
 
   // BANK WRITE PORTS
+  // The entry and data of a new result do not wait for the bank write
+  // enable, which only gates the port enable. A bank that cannot be written
+  // takes no drain either, so its ports carry nothing else.
   always @* begin
-    wb_wr_en = {NUM_BANKS * WR_PORTS{1'b0}};
+    wb_wr_en = used_wb1;
     wb_wr_entry = {NUM_BANKS * WR_PORTS * ENTRY_W{1'b0}};
     wb_wr_data = {NUM_BANKS * WR_PORTS * DATA_W{1'b0}};
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (port = 0; port < WR_PORTS; port = port + 1) begin
         for (result = 0; result < WB_PORTS; result = result + 1) begin
-          if (write_wb1[result] && bank_wb1[result*BANK_W+:BANK_W] == bank[BANK_W-1:0] &&
-              rank_wb1[result*RANK_W+:RANK_W] == port[RANK_W-1:0]) begin
-            wb_wr_en[bank*WR_PORTS+port] = 1'b1;
+          if (wb_port_wb1_q[(result*NUM_BANKS+bank)*WR_PORTS+port]) begin
             wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] =
                 wb_wr_entry[(bank*WR_PORTS+port)*ENTRY_W+:ENTRY_W] |
                 wb_wb1_tag[result*TAG_W+:ENTRY_W];
@@ -274,7 +306,6 @@ module alp_wbuf (
   // A bank that is closing may stop taking writes before the batches now in
   // flight reach WB1, so it counts as unwritable here.
   wire [NUM_BANKS-1:0] bank_safe = pm_bank_wr_ok & ~pm_bank_closing;
-  reg [WB_PORTS*RANK_W-1:0] acc_rank;
   reg [RANK_W-1:0] acc_over;  // exact overflow of this batch
   reg [AWAIT_W-1:0] await_unsafe;
   reg [NEED_W-1:0] step_need;  // overflow of this batch and the next, at one step
@@ -285,13 +316,6 @@ module alp_wbuf (
   always @* begin
     acc_over = {RANK_W{1'b0}};
     for (result = 0; result < WB_PORTS; result = result + 1) begin
-      acc_rank[result*RANK_W+:RANK_W] = {RANK_W{1'b0}};
-      for (other = 0; other < result; other = other + 1) begin
-        if (acc_valid[other] &&
-            wb_tag[other*TAG_W+ENTRY_W+:BANK_W] == wb_tag[result*TAG_W+ENTRY_W+:BANK_W]) begin
-          acc_rank[result*RANK_W+:RANK_W] = acc_rank[result*RANK_W+:RANK_W] + 1'b1;
-        end
-      end
       if (acc_valid[result] && (!bank_safe[wb_tag[result*TAG_W+ENTRY_W+:BANK_W]] ||
                                 acc_rank[result*RANK_W+:RANK_W] >= PORT_LIMIT)) begin
         acc_over = acc_over + 1'b1;

@@ -28,7 +28,6 @@ module alp_wbuf_queue (
 
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
-  localparam SLOT_W = $clog2(WQ_ENTRIES);  // free-entry and result ranks
 
   input clk;
   input rst_n;
@@ -57,7 +56,6 @@ module alp_wbuf_queue (
   output reg [WQ_CNT_W-1:0] wb_q_count_next;
 
   integer entry;
-  integer other;
   integer result;
   integer slot;
   integer operand;
@@ -110,28 +108,26 @@ module alp_wbuf_queue (
   // start of the cycle, so every pairing is decided in parallel.
   reg [WB_PORTS*WQ_ENTRIES-1:0] enq_rank;  // one-hot
   reg [WQ_ENTRIES-1:0] lane_rank;
-  reg [WQ_ENTRIES*SLOT_W-1:0] free_rank;
+  reg [WQ_ENTRIES*WQ_ENTRIES-1:0] free_rank;  // one-hot
   reg [WQ_ENTRIES-1:0] wq_load;
   reg [WQ_ENTRIES-1:0] wq_load_keep;  // loaded and not freed
   reg [WQ_ENTRIES*TAG_W-1:0] wq_load_tag;
   reg [WQ_ENTRIES*DATA_W-1:0] wq_load_data;
 
   always @* begin
-    // The rank of each result is one-hot, built by a shift per earlier
-    // result. The enqueue bits come late, and the early free rank of an
-    // entry then only selects a bit of it, where a binary count would end
-    // in an adder and a comparator.
+    // Both ranks are one-hot, built by a shift per earlier result or
+    // entry, and a pairing is a match of two one-hot codes. A binary count
+    // of the empty entries would put an adder chain after the valid flops.
     enq_rank[0+:WQ_ENTRIES] = {{(WQ_ENTRIES - 1) {1'b0}}, 1'b1};
     for (result = 1; result < WB_PORTS; result = result + 1) begin
       enq_rank[result*WQ_ENTRIES+:WQ_ENTRIES] = wb_enq[result-1] ?
           {enq_rank[(result-1)*WQ_ENTRIES+:WQ_ENTRIES-1], 1'b0} : enq_rank[(result-1)*WQ_ENTRIES+:WQ_ENTRIES];
     end
 
-    for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
-      free_rank[entry*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
-      for (other = 0; other < entry; other = other + 1) begin
-        free_rank[entry*SLOT_W+:SLOT_W] = free_rank[entry*SLOT_W+:SLOT_W] + {{(SLOT_W - 1) {1'b0}}, !wb_q_valid[other]};
-      end
+    free_rank[0+:WQ_ENTRIES] = {{(WQ_ENTRIES - 1) {1'b0}}, 1'b1};
+    for (entry = 1; entry < WQ_ENTRIES; entry = entry + 1) begin
+      free_rank[entry*WQ_ENTRIES+:WQ_ENTRIES] = !wb_q_valid[entry-1] ?
+          {free_rank[(entry-1)*WQ_ENTRIES+:WQ_ENTRIES-1], 1'b0} : free_rank[(entry-1)*WQ_ENTRIES+:WQ_ENTRIES];
     end
 
     wq_load = {WQ_ENTRIES{1'b0}};
@@ -141,7 +137,7 @@ module alp_wbuf_queue (
     for (entry = 0; entry < WQ_ENTRIES; entry = entry + 1) begin
       for (result = 0; result < WB_PORTS; result = result + 1) begin
         lane_rank = enq_rank[result*WQ_ENTRIES+:WQ_ENTRIES];
-        if (!wb_q_valid[entry] && wb_enq[result] && lane_rank[free_rank[entry*SLOT_W+:SLOT_W]]) begin
+        if (!wb_q_valid[entry] && wb_enq[result] && |(lane_rank & free_rank[entry*WQ_ENTRIES+:WQ_ENTRIES])) begin
           wq_load[entry] = 1'b1;
           wq_load_keep[entry] = !freed_new[result];
           wq_load_tag[entry*TAG_W+:TAG_W] = wq_load_tag[entry*TAG_W+:TAG_W] | wb_new_tag[result*TAG_W+:TAG_W];
