@@ -11,7 +11,9 @@ DR-14). A third change took the count read out of the second rename stage,
 sent rename's events from its output register, registered the free and the
 array write, and computed the group capacity with the offer. It was reviewed
 the same way (DR-15 to DR-19), and four more faults were found while it was
-built and are kept here with their fixes (DR-20 to DR-23). The table keeps
+built and are kept here with their fixes (DR-20 to DR-23). A later change
+moved the operand select of the bank read into the register file, and its
+case is kept as DR-27. The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -356,3 +358,20 @@ waits for.
        holds a held candidate in the three closing cycles.
      - Top level ``retention_results_race_fp`` and the other retention tests
        on both builds, power manager unit cases with held banks
+   * - DR-27
+     - The border rule was broken by the bank read data, which ran through
+       the read mux of the register file and then through the arbiter's
+       operand select of R1 into its operand registers. The plan had the
+       arbiter select and register the data of every request in R1.
+     - Medium
+     - The arbiter registers the read port of every operand and fill lane
+       with its grant, and the register file selects them in R1. The
+       arbiter registers each operand's bank value apart from its other
+       sources and chooses between the two registers in R2 on a registered
+       flag, and the fill values go from the file straight into the cache.
+       Operands and fills keep their cycles at every port of the block.
+     - ``make pnr-borders`` on both builds, unit synthesis of the register
+       file and the arbiter, arbiter and writeback unit testbenches, top
+       level ``read_after_wb``, ``dr4_bus_hints``, ``dr6_fp3_cache_on``,
+       ``dr11_fp3_fills``, the ``rand_*`` tests and ``measure_read_*`` on
+       both builds

@@ -110,7 +110,9 @@ Pipeline
        at the earliest
    * - Operand read
      - R0 (source choice, port arbitration), R1 (replay shown, bank read,
-       select), R2 (operand data shown)
+       select of each operand's port in the register file, the other
+       sources in the arbiter), R2 (the bank value or the other source
+       chosen by a registered flag, operand data shown)
    * - Writeback
      - W (accept), WB1 (write port or queue, cache insertion), array write
        register in W+2, in the bank from W+3. A queued result is in the write

@@ -39,25 +39,27 @@ set from_flop {
     alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_walk_step ck_free_count rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle cs_err_set ck_free_count pm_int_bank_state pm_fp_bank_state}
     alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle}
-    alp_regfile {ra_rd_en ra_rd_entry pm_bank_on}
+    alp_regfile {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel pm_bank_on}
     alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing}
     alp_rcache {cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
-    alp_rdarb {ra_rd_en ra_rd_entry ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
+    alp_rdarb {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
 }
 
 # Ports of nets that end in flops of every receiving unit, per unit. The
 # register file's write ports end in its write register, and its bank clock
-# enables in the latch of the bank clock gate.
+# enables in the latch of the bank clock gate. The bank values that the
+# register file selects for the operands and the FP fills end in the read
+# arbiter's R2 registers and the cache's fill registers.
 set to_flop {
     alp_alloc {al_cand_tag al_wake_req al_group_cap}
     alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
     alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en}
-    alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en}
+    alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en rf_opnd_data rf_fill_data}
     alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data}
     alp_rcache {ra_fill_data}
-    alp_rdarb {ra_fill_data ra_ev_req ra_ev_array ra_ev_bypass ra_ev_cache ra_ev_queue ra_ev_replay}
+    alp_rdarb {rf_opnd_data ra_ev_req ra_ev_array ra_ev_bypass ra_ev_cache ra_ev_queue ra_ev_replay}
 }
 
 # The R0 operand chain runs through the read arbiter, the register cache and
@@ -109,8 +111,6 @@ set border_split {
     alp_ckpt ck_walk_busy 900 {breaks the rule: walk flop, or the redirect port through a few gates, then rename's stall}
     alp_rename ck_walk_busy 900 {breaks the rule: walk flop of the checkpoint unit or the redirect port through a few gates, then the RN1 stall}
     alp_ckpt ck_err 700 {breaks the rule: error from the redirect and resolve ports through a few gates, ends in the control block's sticky error flops through its set logic}
-    alp_regfile rf_rd_data 1400 {breaks the rule: bank read mux after the read arbiter's R1 port flops, then the R1 operand select}
-    alp_rdarb rf_rd_data 1400 {breaks the rule: bank read mux of the register file after the R1 port flops, then the operand select}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic

@@ -13,7 +13,8 @@ We keep the arbiter in three files:
 - ``alp_rdarb.v`` holds the source lookups, the replay decision, the pipeline
   registers, the events and the FP fills.
 - ``alp_rdarb_grant.v`` holds the port grant of R0.
-- ``alp_rdarb_select.v`` holds the operand data select of R1.
+- ``alp_rdarb_select.v`` holds the select of R1 between the WB1 lanes and
+  the value captured in R0.
 
 Pipeline
 --------
@@ -32,11 +33,14 @@ shown in R2.
        addresses and the values found in WB1, the cache or the queue are
        registered.
    * - R1
-     - Bank read (``rf_rd_data`` is combinational from ``ra_rd_en`` and
-       ``ra_rd_entry``), operand select, served report, fills, bank requests,
-       no-value error.
+     - Bank read and the select of each operand's port in the register
+       file (``rf_opnd_data`` is combinational from ``ra_rd_en``,
+       ``ra_rd_entry`` and ``ra_opnd_sel``), select of the other sources,
+       served report, fills, bank requests, no-value error.
    * - R2
-     - ``op_data_valid`` and ``op_data``, event counts.
+     - ``op_data_valid`` and ``op_data``, event counts. ``op_data`` takes
+       the registered bank value or the registered other source, on a
+       registered flag.
 
 The value found in WB1, the register cache or the delayed-write queue is
 captured in R0. A cache entry replaced or a queue entry drained at the end of
@@ -136,7 +140,9 @@ slot is replayed anyway.
 
 Each FP slot ``s`` has two fill lanes, ``2s`` and ``2s+1``. The granted
 operands of a split slot go to them in operand order. A fill carries the tag,
-the value read in R1 and the slot's thread.
+the value read in R1 and the slot's thread. The arbiter sends the read port
+of each lane (``ra_fill_sel``), and the register file sends the value
+straight to the cache.
 
 .. list-table::
    :header-rows: 1
@@ -287,10 +293,14 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - out
      - R1
      - Bank read ports, index ``bank*2 + port``
-   * - ``rf_rd_data``
+   * - ``ra_opnd_sel``
+     - out
+     - R1
+     - Read port of each operand, ``bank*2 + port``
+   * - ``rf_opnd_data``
      - in
      - R1
-     - Bank read data
+     - Bank value of each operand, registered as it is
    * - ``pm_bank_rd_ok``
      - in
      - R0
@@ -299,10 +309,14 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - out
      - R1
      - Read wanted from a bank that cannot be read
-   * - ``ra_fill_valid``, ``ra_fill_tag``, ``ra_fill_data``, ``ra_fill_tid``
+   * - ``ra_fill_valid``, ``ra_fill_tag``, ``ra_fill_tid``
      - out
      - R1
      - FP cache fills
+   * - ``ra_fill_sel``
+     - out
+     - R1
+     - Read port of each fill lane, whose value the register file sends
    * - ``ra_fill_first``
      - out
      - R1
@@ -328,8 +342,8 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - R1
      - No-value error pulse
 
-Every control register is reset, so all outputs but ``op_data`` and
-``ra_fill_data`` are low during reset and in the first cycle after it.
+Every control register is reset, so all outputs but ``op_data`` are low
+during reset and in the first cycle after it.
 
 Timing
 ------
@@ -359,26 +373,30 @@ UNIT=alp_rdarb BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=2`` and the same with
      - Setup slack, ideal clock
      - Setup slack, layout estimate
    * - Large integer
-     - 25,108
-     - +46.6 ps
-     - +4.4 ps
+     - 20,365
+     - +59.5 ps
+     - +18.9 ps
    * - Large FP
-     - 13,045
-     - +57.8 ps
-     - +12.9 ps
+     - 8,828
+     - +17.6 ps
+     - +2.0 ps
    * - Small integer
-     - 7,393
-     - +56.3 ps
-     - +11.3 ps
+     - 6,783
+     - +39.9 ps
+     - +0.9 ps
    * - Small FP
-     - 4,142
-     - +63.4 ps
-     - +28.8 ps
+     - 3,382
+     - +52.3 ps
+     - +19.1 ps
+
+The worst paths are the operand tags wired through to ``ra_rc_tag`` and, in
+the large FP arbiter, the grant from ``rc_hit`` into the fill valid
+registers.
 
 Most of the large integer cells are the R1
-operand select (twelve 64-bit selects over sixteen bank ports, the WB1
-lanes and the R0 value) and the written-vector lookups of the no-value
-check.
+select of the other sources (twelve 64-bit selects over the WB1 lanes and
+the R0 value), the R2 registers and the written-vector lookups of the
+no-value check.
 
 Verification
 ------------

@@ -41,11 +41,20 @@ answers no lookup. The read sources of the arbiter cover that cycle: a
 request in R0 of W+1 takes the value from WB1, and a request in R0 of W+2
 reads the bank in R1 of W+3.
 
-The read arbiter registers ``ra_rd_en/entry`` at the end of R0, and
-``rf_rd_data`` returns combinationally in R1. A port that is not enabled
-reads zero. While ``pm_iso[b]`` is high the read data of bank ``b`` is
-clamped to zero by the wrapper, as the isolation cells of a gated domain
-would.
+The read arbiter registers ``ra_rd_en/entry`` at the end of R0, together
+with the read port of every operand (``ra_opnd_sel``) and of every FP fill
+lane (``ra_fill_sel``), each given as ``bank*2 + port``. In R1 the arrays
+read the enabled ports and select the port of each operand and fill lane,
+and ``rf_opnd_data`` and ``rf_fill_data`` return combinationally. The
+arbiter registers ``rf_opnd_data`` at the end of R1 as it is, and the FP
+register cache registers ``rf_fill_data``, so the bank read ends in flops of
+its receivers. The integer arrays drive ``rf_fill_data`` low.
+
+A port that is not enabled reads zero, and so does an operand or fill lane
+that names it. The select of an operand that reads no bank is not
+specified, because the arbiter does not use its value. While ``pm_iso[b]``
+is high the read data of bank ``b`` is clamped to zero by the wrapper, as
+the isolation cells of a gated domain would.
 
 Clock gating
 ------------
@@ -88,7 +97,10 @@ Port                   Dir     Meaning
 =====================  ======  =============================================
 wb_wr_en/entry/data    in      Two write ports per bank, registered
 ra_rd_en/entry         in      Two read ports per bank, R1
-rf_rd_data             out     Read data, combinational
+ra_opnd_sel            in      Read port of each operand, R1
+rf_opnd_data           out     Bank value of each operand, combinational
+ra_fill_sel            in      Read port of each FP fill lane, R1
+rf_fill_data           out     Bank value of each fill lane, combinational
 pm_bank_on             in      Bank powered, for the checker
 pm_bank_clk_en         in      Bank clock enable, from flops
 pm_switch_ack          in      Power switch acknowledge, simulation model
@@ -101,9 +113,13 @@ Timing
 The write register ends the write ports of the writeback buffer in flops on
 the ungated clock, so the array write decode and data start from flops of
 the register file. The longest path left is the bank read, from the read
-arbiter's port flops through the read mux to ``rf_rd_data``. Each port reads
-through a mux tree on its address bits, with the port enable and the
-isolation clamp after it.
+arbiter's port flops through the read mux and the operand select to
+``rf_opnd_data``. Each port reads through a mux tree on its address bits,
+with the port enable and the isolation clamp after it, and each operand
+then takes one of the ``2*NUM_BANKS`` ports on its registered select. The
+read starts from flops of the arbiter and ends in its R2 operand
+registers, so both border nets keep the rule and the file has the time
+between the two split times of ``syn/alp_unit.sdc``.
 
 Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
 (``make synth-unit UNIT=alp_regfile BUILD=<build> PARAMS=IS_FP=<0|1>``):
@@ -116,24 +132,30 @@ Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
      - Estimate of the layout (ps)
      - Cells
    * - Large, integer
-     - +5.5
-     - +0.7
-     - 77,266
+     - +188.4
+     - +97.6
+     - 86,108
    * - Large, FP
-     - +49.1
-     - +3.9
-     - 68,829
+     - +188.5
+     - +98.2
+     - 76,385
    * - Small, integer
-     - +21.6
-     - -3.0
-     - 42,880
+     - +188.6
+     - +96.7
+     - 45,522
    * - Small, FP
-     - +57.4
-     - +2.1
-     - 34,234
+     - +188.6
+     - +97.5
+     - 35,842
 
-The worst path of every run is the bank read. The unit layouts have not been
-run again since the write register was added.
+The worst path of every run is the bank clock enable from
+``pm_bank_clk_en`` into the clock gate. The bank read through the operand
+and fill select has at least 113 ps on the layout estimate in every run.
+Before the select moved here, the bank read to ``rf_rd_data`` was the worst
+path, at +46.9 / +3.3 ps (large integer) and +62.7 / +0.8 ps (small
+integer), ideal / estimate. The cells added are the twelve (large integer)
+operand selects over the bank ports, which left the arbiter. The unit
+layouts have not been run again since the write register was added.
 
 Checks
 ------

@@ -27,12 +27,13 @@ module alp_rdarb (
     wb_wq_data,
     ra_rd_en,
     ra_rd_entry,
-    rf_rd_data,
+    ra_opnd_sel,
+    rf_opnd_data,
     pm_bank_rd_ok,
     ra_bank_req,
     ra_fill_valid,
     ra_fill_tag,
-    ra_fill_data,
+    ra_fill_sel,
     ra_fill_tid,
     ra_fill_first,
     redir_valid,
@@ -114,14 +115,15 @@ module alp_rdarb (
   // BANK READS
   output [PORTS-1:0] ra_rd_en;
   output [PORTS*ENTRY_W-1:0] ra_rd_entry;
-  input [PORTS*DATA_W-1:0] rf_rd_data;
+  output [OPNDS*PORT_SEL_W-1:0] ra_opnd_sel;  // R1, read port of each operand
+  input [OPNDS*DATA_W-1:0] rf_opnd_data;  // R1, bank value of each operand
   input [NUM_BANKS-1:0] pm_bank_rd_ok;
   output [NUM_BANKS-1:0] ra_bank_req;
 
   // FP CACHE FILLS
   output [FP_FILLS-1:0] ra_fill_valid;
   output [FP_FILLS*TAG_W-1:0] ra_fill_tag;
-  output [FP_FILLS*DATA_W-1:0] ra_fill_data;
+  output [FP_FILLS*PORT_SEL_W-1:0] ra_fill_sel;  // R1, read port of each fill
   output [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
   output [FP_RD_SLOTS-1:0] ra_fill_first;  // R1, first attempts of three-source slots
 
@@ -171,7 +173,9 @@ module alp_rdarb (
 
   // R2 STATE
   reg [OPNDS-1:0] ra_data_valid_r2_q;
+  reg [OPNDS-1:0] ra_from_bank_r2_q;
   reg [OPNDS*DATA_W-1:0] ra_data_r2_q;
+  reg [OPNDS*DATA_W-1:0] ra_bank_data_r2_q;
   reg [EV_W-1:0] ra_ev_req_r2_q;
   reg [EV_W-1:0] ra_ev_array_r2_q;
   reg [EV_W-1:0] ra_ev_bypass_r2_q;
@@ -395,25 +399,26 @@ module alp_rdarb (
   end
 
   // R1 OPERAND SELECT
+  // The register file selects the bank value of each operand on the port
+  // registered here, and that value is registered apart from the others,
+  // so the bank read ends in these flops.
   alp_rdarb_select #(
       .IS_FP(IS_FP)
   ) u_select (
-      .ra_from_bank_r1(ra_from_bank_r1_q),
-      .ra_from_bus_r1 (ra_from_bus_r1_q),
-      .ra_early_r1    (ra_early_r1_q),
-      .ra_port_sel_r1 (ra_port_sel_r1_q),
-      .ra_tag_r1      (ra_tag_r1_q),
-      .rf_rd_data     (rf_rd_data),
-      .wb_wb1_valid   (wb_wb1_valid),
-      .wb_wb1_tag     (wb_wb1_tag),
-      .wb_wb1_data    (wb_wb1_data),
-      .ra_data_r1     (data_r1)
+      .ra_from_bus_r1(ra_from_bus_r1_q),
+      .ra_early_r1   (ra_early_r1_q),
+      .ra_tag_r1     (ra_tag_r1_q),
+      .wb_wb1_valid  (wb_wb1_valid),
+      .wb_wb1_tag    (wb_wb1_tag),
+      .wb_wb1_data   (wb_wb1_data),
+      .ra_data_r1    (data_r1)
   );
 
   // R1 TO R2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ra_data_valid_r2_q <= {OPNDS{1'b0}};
+      ra_from_bank_r2_q <= {OPNDS{1'b0}};
       ra_ev_req_r2_q <= {EV_W{1'b0}};
       ra_ev_array_r2_q <= {EV_W{1'b0}};
       ra_ev_bypass_r2_q <= {EV_W{1'b0}};
@@ -422,6 +427,7 @@ module alp_rdarb (
       ra_ev_replay_r2_q <= {EV_W{1'b0}};
     end else begin
       ra_data_valid_r2_q <= ra_deliver_r1_q;
+      ra_from_bank_r2_q <= ra_from_bank_r1_q;
       ra_ev_req_r2_q <= ones({{(32 - OPNDS) {1'b0}}, ra_req_r1_q});
       ra_ev_array_r2_q <= ones({{(32 - PORTS) {1'b0}}, ra_rd_en_r1_q});
       ra_ev_bypass_r2_q <= ones({{(32 - OPNDS) {1'b0}}, ra_bypass_r1_q});
@@ -433,6 +439,18 @@ module alp_rdarb (
 
   always @(posedge clk) begin
     ra_data_r2_q <= data_r1;
+    ra_bank_data_r2_q <= rf_opnd_data;
+  end
+
+  // R2 OPERAND DATA
+  reg [OPNDS*DATA_W-1:0] data_r2;
+
+  always @* begin : b_data_r2
+    integer i;
+    for (i = 0; i < OPNDS; i = i + 1) begin
+      data_r2[i*DATA_W+:DATA_W] = ra_from_bank_r2_q[i] ? ra_bank_data_r2_q[i*DATA_W+:DATA_W] :
+          ra_data_r2_q[i*DATA_W+:DATA_W];
+    end
   end
 
   // FP CACHE FILLS
@@ -450,7 +468,6 @@ module alp_rdarb (
       reg [FP_FILLS*PORT_SEL_W-1:0] ra_fill_sel_r1_q;
       reg [FP_FILLS*THREAD_W-1:0] ra_fill_tid_r1_q;
       reg [FP_RD_SLOTS-1:0] ra_fill_first_r1_q;
-      reg [FP_FILLS*DATA_W-1:0] fill_data;
       reg [FP_RD_SLOTS-1:0] fill_first;
 
       // pick the granted sources of split slots
@@ -543,24 +560,15 @@ module alp_rdarb (
         end
       end
 
-      // fill data from the bank read
-      always @* begin : b_fill_data
-        integer f;
-        for (f = 0; f < FP_FILLS; f = f + 1) begin
-          fill_data[f*DATA_W+:DATA_W] =
-              rf_rd_data[ra_fill_sel_r1_q[f*PORT_SEL_W+:PORT_SEL_W]*DATA_W+:DATA_W];
-        end
-      end
-
       assign ra_fill_valid = ra_fill_valid_r1_q;
       assign ra_fill_tag   = ra_fill_tag_r1_q;
-      assign ra_fill_data  = fill_data;
+      assign ra_fill_sel   = ra_fill_sel_r1_q;
       assign ra_fill_tid   = ra_fill_tid_r1_q;
       assign ra_fill_first = ra_fill_first_r1_q;
     end else begin : g_no_fill
       assign ra_fill_valid = {FP_FILLS{1'b0}};
       assign ra_fill_tag   = {(FP_FILLS * TAG_W) {1'b0}};
-      assign ra_fill_data  = {(FP_FILLS * DATA_W) {1'b0}};
+      assign ra_fill_sel   = {(FP_FILLS * PORT_SEL_W) {1'b0}};
       assign ra_fill_tid   = {(FP_FILLS * THREAD_W) {1'b0}};
       assign ra_fill_first = {FP_RD_SLOTS{1'b0}};
     end
@@ -569,12 +577,13 @@ module alp_rdarb (
   // OUTPUTS
   assign op_replay = ra_replay_r1_q;
   assign op_data_valid = ra_data_valid_r2_q;
-  assign op_data = ra_data_r2_q;
+  assign op_data = data_r2;
   assign ra_served_valid = ra_served_r1_q;
   assign ra_served_tag = ra_tag_r1_q;
   assign ra_served_cache = ra_cache_r1_q;
   assign ra_rd_en = ra_rd_en_r1_q;
   assign ra_rd_entry = ra_rd_entry_r1_q;
+  assign ra_opnd_sel = ra_port_sel_r1_q;
   assign ra_bank_req = ra_bank_req_r1_q;
   assign ra_ev_req = ra_ev_req_r2_q;
   assign ra_ev_array = ra_ev_array_r2_q;

@@ -1,11 +1,8 @@
 // Operand data select in the bank read stage.
 module alp_rdarb_select (
-    ra_from_bank_r1,
     ra_from_bus_r1,
     ra_early_r1,
-    ra_port_sel_r1,
     ra_tag_r1,
-    rf_rd_data,
     wb_wb1_valid,
     wb_wb1_tag,
     wb_wb1_data,
@@ -23,15 +20,10 @@ module alp_rdarb_select (
   localparam OPS = IS_FP ? FP_RD_OPS : INT_RD_OPS;
   localparam OPNDS = SLOTS * OPS;
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
-  localparam PORTS = NUM_BANKS * RD_PORTS;
-  localparam PORT_SEL_W = BANK_W + 1;
 
-  input [OPNDS-1:0] ra_from_bank_r1;
   input [OPNDS-1:0] ra_from_bus_r1;
   input [OPNDS*DATA_W-1:0] ra_early_r1;  // zero, WB1, cache or queue
-  input [OPNDS*PORT_SEL_W-1:0] ra_port_sel_r1;
   input [OPNDS*TAG_W-1:0] ra_tag_r1;
-  input [PORTS*DATA_W-1:0] rf_rd_data;
   input [WB_PORTS-1:0] wb_wb1_valid;
   input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
   input [WB_PORTS*DATA_W-1:0] wb_wb1_data;
@@ -39,14 +31,14 @@ module alp_rdarb_select (
 
   reg [OPNDS*DATA_W-1:0] data;
 
-  // BANK, BUS OR EARLY VALUE
+  // BUS OR EARLY VALUE
   // A bus-hinted operand was matched on the bus in R0, so its result now sits
-  // in WB1 under the same tag.
+  // in WB1 under the same tag. Bank values are selected in the register file
+  // and registered apart.
   always @* begin : b_select
     integer i;
     integer k;
     reg [DATA_W-1:0] bus_data;
-    reg [PORT_SEL_W-1:0] sel;
     for (i = 0; i < OPNDS; i = i + 1) begin
       bus_data = {DATA_W{1'b0}};
       for (k = 0; k < WB_PORTS; k = k + 1) begin
@@ -54,10 +46,7 @@ module alp_rdarb_select (
           bus_data = bus_data | wb_wb1_data[k*DATA_W+:DATA_W];
         end
       end
-      sel = ra_port_sel_r1[i*PORT_SEL_W+:PORT_SEL_W];
-      if (ra_from_bank_r1[i]) begin
-        data[i*DATA_W+:DATA_W] = rf_rd_data[sel*DATA_W+:DATA_W];
-      end else if (ra_from_bus_r1[i]) begin
+      if (ra_from_bus_r1[i]) begin
         data[i*DATA_W+:DATA_W] = bus_data;
       end else begin
         data[i*DATA_W+:DATA_W] = ra_early_r1[i*DATA_W+:DATA_W];

@@ -7,7 +7,10 @@ module alp_regfile (
     wb_wr_data,
     ra_rd_en,
     ra_rd_entry,
-    rf_rd_data,
+    ra_opnd_sel,
+    rf_opnd_data,
+    ra_fill_sel,
+    rf_fill_data,
     pm_bank_on,
     pm_bank_clk_en,
     pm_switch_ack,
@@ -22,6 +25,10 @@ module alp_regfile (
   parameter IS_FP = 0;
 
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam PORTS = NUM_BANKS * RD_PORTS;
+  localparam PORT_SEL_W = BANK_W + 1;  // {bank, port} of a read port
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
 
   input clk;
   input rst_n;
@@ -32,9 +39,17 @@ module alp_regfile (
   input [NUM_BANKS*WR_PORTS*DATA_W-1:0] wb_wr_data;
 
   // READ PORTS
-  input [NUM_BANKS*RD_PORTS-1:0] ra_rd_en;
-  input [NUM_BANKS*RD_PORTS*ENTRY_W-1:0] ra_rd_entry;
-  output [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_rd_data;
+  input [PORTS-1:0] ra_rd_en;
+  input [PORTS*ENTRY_W-1:0] ra_rd_entry;
+
+  // OPERAND AND FILL SELECT
+  input [OPNDS*PORT_SEL_W-1:0] ra_opnd_sel;
+  output [OPNDS*DATA_W-1:0] rf_opnd_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the FP arrays feed cache fills; the integer instance ignores them.
+  input [FP_FILLS*PORT_SEL_W-1:0] ra_fill_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output [FP_FILLS*DATA_W-1:0] rf_fill_data;
 
   // BANK POWER
   /* verilator lint_off UNUSEDSIGNAL */
@@ -47,6 +62,7 @@ module alp_regfile (
 
   wire [NUM_BANKS-1:0] rf_bank_clk_en;
   wire [NUM_BANKS-1:0] rf_bank_clk;
+  wire [PORTS*DATA_W-1:0] read_data;
 
   // WRITE REGISTER
   // The array is written from these flops in the cycle after the writeback
@@ -98,10 +114,43 @@ module alp_regfile (
           .wr_data(rf_wr_data_q[bank*WR_PORTS*DATA_W+:WR_PORTS*DATA_W]),
           .rd_en  (ra_rd_en[bank*RD_PORTS+:RD_PORTS]),
           .rd_addr(ra_rd_entry[bank*RD_PORTS*ENTRY_W+:RD_PORTS*ENTRY_W]),
-          .rd_data(rf_rd_data[bank*RD_PORTS*DATA_W+:RD_PORTS*DATA_W]),
+          .rd_data(read_data[bank*RD_PORTS*DATA_W+:RD_PORTS*DATA_W]),
           .pwr_ack(pm_switch_ack[bank]),
           .iso    (pm_iso[bank])
       );
+    end
+  endgenerate
+
+  // OPERAND SELECT
+  // The read arbiter registers the port of every operand with its grant,
+  // so each operand takes its port's data here and the result goes straight
+  // into the arbiter's operand registers.
+  reg [OPNDS*DATA_W-1:0] opnd_data;
+  integer operand;
+
+  always @* begin
+    for (operand = 0; operand < OPNDS; operand = operand + 1) begin
+      opnd_data[operand*DATA_W+:DATA_W] = read_data[ra_opnd_sel[operand*PORT_SEL_W+:PORT_SEL_W]*DATA_W+:DATA_W];
+    end
+  end
+
+  assign rf_opnd_data = opnd_data;
+
+  // FILL SELECT
+  generate
+    if (IS_FP != 0) begin : g_fill
+      reg [FP_FILLS*DATA_W-1:0] fill_data;
+      integer fill;
+
+      always @* begin
+        for (fill = 0; fill < FP_FILLS; fill = fill + 1) begin
+          fill_data[fill*DATA_W+:DATA_W] = read_data[ra_fill_sel[fill*PORT_SEL_W+:PORT_SEL_W]*DATA_W+:DATA_W];
+        end
+      end
+
+      assign rf_fill_data = fill_data;
+    end else begin : g_no_fill
+      assign rf_fill_data = {(FP_FILLS * DATA_W) {1'b0}};
     end
   endgenerate
 

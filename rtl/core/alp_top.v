@@ -95,6 +95,7 @@ module alp_top (
   localparam INT_OPNDS = INT_RD_SLOTS * INT_RD_OPS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
   localparam FP_FILLS = FP_RD_SLOTS * 2;
+  localparam PORT_SEL_W = BANK_W + 1;  // {bank, port} of a read port
   localparam MAP_BITS = MAP_ENTRIES * TAG_W;
 
   input clk;
@@ -347,11 +348,13 @@ module alp_top (
   wire [INT_OPNDS-1:0] ra_int_served_cache;
   wire [NUM_BANKS*RD_PORTS-1:0] ra_int_rd_en;
   wire [NUM_BANKS*RD_PORTS*ENTRY_W-1:0] ra_int_rd_entry;
-  wire [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_int_rd_data;
+  wire [INT_OPNDS*PORT_SEL_W-1:0] ra_int_opnd_sel;
+  wire [INT_OPNDS*DATA_W-1:0] rf_int_opnd_data;
   wire [NUM_BANKS-1:0] ra_int_bank_req;
   wire [FP_FILLS-1:0] ra_int_fill_valid;
   wire [FP_FILLS*TAG_W-1:0] ra_int_fill_tag;
-  wire [FP_FILLS*DATA_W-1:0] ra_int_fill_data;
+  wire [FP_FILLS*PORT_SEL_W-1:0] ra_int_fill_sel;
+  wire [FP_FILLS*DATA_W-1:0] rf_int_fill_data;
   wire [FP_FILLS*THREAD_W-1:0] ra_int_fill_tid;
   wire [FP_RD_SLOTS-1:0] ra_int_fill_first;
   wire rc_int_err_fill;
@@ -382,11 +385,13 @@ module alp_top (
   wire [FP_OPNDS-1:0] ra_fp_served_cache;
   wire [NUM_BANKS*RD_PORTS-1:0] ra_fp_rd_en;
   wire [NUM_BANKS*RD_PORTS*ENTRY_W-1:0] ra_fp_rd_entry;
-  wire [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_fp_rd_data;
+  wire [FP_OPNDS*PORT_SEL_W-1:0] ra_fp_opnd_sel;
+  wire [FP_OPNDS*DATA_W-1:0] rf_fp_opnd_data;
   wire [NUM_BANKS-1:0] ra_fp_bank_req;
   wire [FP_FILLS-1:0] ra_fp_fill_valid;
   wire [FP_FILLS*TAG_W-1:0] ra_fp_fill_tag;
-  wire [FP_FILLS*DATA_W-1:0] ra_fp_fill_data;
+  wire [FP_FILLS*PORT_SEL_W-1:0] ra_fp_fill_sel;
+  wire [FP_FILLS*DATA_W-1:0] rf_fp_fill_data;
   wire [FP_FILLS*THREAD_W-1:0] ra_fp_fill_tid;
   wire [FP_RD_SLOTS-1:0] ra_fp_fill_first;
   wire rc_fp_err_fill;
@@ -664,7 +669,10 @@ module alp_top (
       .wb_wr_data    (wb_int_wr_data),
       .ra_rd_en      (ra_int_rd_en),
       .ra_rd_entry   (ra_int_rd_entry),
-      .rf_rd_data    (rf_int_rd_data),
+      .ra_opnd_sel   (ra_int_opnd_sel),
+      .rf_opnd_data  (rf_int_opnd_data),
+      .ra_fill_sel   (ra_int_fill_sel),
+      .rf_fill_data  (rf_int_fill_data),
       .pm_bank_on    (pm_int_bank_on),
       .pm_bank_clk_en(pm_int_bank_clk_en),
       .pm_switch_ack (pw_int_switch_ack),
@@ -681,7 +689,10 @@ module alp_top (
       .wb_wr_data    (wb_fp_wr_data),
       .ra_rd_en      (ra_fp_rd_en),
       .ra_rd_entry   (ra_fp_rd_entry),
-      .rf_rd_data    (rf_fp_rd_data),
+      .ra_opnd_sel   (ra_fp_opnd_sel),
+      .rf_opnd_data  (rf_fp_opnd_data),
+      .ra_fill_sel   (ra_fp_fill_sel),
+      .rf_fill_data  (rf_fp_fill_data),
       .pm_bank_on    (pm_fp_bank_on),
       .pm_bank_clk_en(pm_fp_bank_clk_en),
       .pm_switch_ack (pw_fp_switch_ack),
@@ -712,7 +723,7 @@ module alp_top (
       .al_free_tag    (al_int_free_tag),
       .ra_fill_valid  (ra_int_fill_valid),
       .ra_fill_tag    (ra_int_fill_tag),
-      .ra_fill_data   (ra_int_fill_data),
+      .ra_fill_data   (rf_int_fill_data),
       .ra_fill_tid    (ra_int_fill_tid),
       .ra_fill_first  (ra_int_fill_first),
       .redir_valid    (redir_act),
@@ -742,7 +753,7 @@ module alp_top (
       .al_free_tag    (al_fp_free_tag),
       .ra_fill_valid  (ra_fp_fill_valid),
       .ra_fill_tag    (ra_fp_fill_tag),
-      .ra_fill_data   (ra_fp_fill_data),
+      .ra_fill_data   (rf_fp_fill_data),
       .ra_fill_tid    (ra_fp_fill_tid),
       .ra_fill_first  (ra_fp_fill_first),
       .redir_valid    (redir_act),
@@ -780,12 +791,13 @@ module alp_top (
       .wb_wq_data     (wb_int_wq_data),
       .ra_rd_en       (ra_int_rd_en),
       .ra_rd_entry    (ra_int_rd_entry),
-      .rf_rd_data     (rf_int_rd_data),
+      .ra_opnd_sel    (ra_int_opnd_sel),
+      .rf_opnd_data   (rf_int_opnd_data),
       .pm_bank_rd_ok  (pm_int_bank_rd_ok),
       .ra_bank_req    (ra_int_bank_req),
       .ra_fill_valid  (ra_int_fill_valid),
       .ra_fill_tag    (ra_int_fill_tag),
-      .ra_fill_data   (ra_int_fill_data),
+      .ra_fill_sel    (ra_int_fill_sel),
       .ra_fill_tid    (ra_int_fill_tid),
       .ra_fill_first  (ra_int_fill_first),
       .redir_valid    (redir_act),
@@ -831,12 +843,13 @@ module alp_top (
       .wb_wq_data     (wb_fp_wq_data),
       .ra_rd_en       (ra_fp_rd_en),
       .ra_rd_entry    (ra_fp_rd_entry),
-      .rf_rd_data     (rf_fp_rd_data),
+      .ra_opnd_sel    (ra_fp_opnd_sel),
+      .rf_opnd_data   (rf_fp_opnd_data),
       .pm_bank_rd_ok  (pm_fp_bank_rd_ok),
       .ra_bank_req    (ra_fp_bank_req),
       .ra_fill_valid  (ra_fp_fill_valid),
       .ra_fill_tag    (ra_fp_fill_tag),
-      .ra_fill_data   (ra_fp_fill_data),
+      .ra_fill_sel    (ra_fp_fill_sel),
       .ra_fill_tid    (ra_fp_fill_tid),
       .ra_fill_first  (ra_fp_fill_first),
       .redir_valid    (redir_act),

@@ -16,7 +16,7 @@ module alp_rdarb_formal (
     rc_data,
     wb_wq_hit,
     wb_wq_data,
-    rf_rd_data,
+    rf_opnd_data,
     pm_bank_rd_ok,
     al_free_valid,
     al_free_tag,
@@ -36,6 +36,7 @@ module alp_rdarb_formal (
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam PORTS = NUM_BANKS * RD_PORTS;
   localparam FP_FILLS = FP_RD_SLOTS * 2;
+  localparam PORT_SEL_W = BANK_W + 1;
   localparam SLOT_W = SLOTS > 1 ? $clog2(SLOTS) : 1;
   localparam ROT_STEPS = SLOTS | 1;
   // Attempts at most, the first included, from the interface bounds
@@ -57,7 +58,7 @@ module alp_rdarb_formal (
   input [OPNDS*DATA_W-1:0] rc_data;
   input [OPNDS-1:0] wb_wq_hit;
   input [OPNDS*DATA_W-1:0] wb_wq_data;
-  input [PORTS*DATA_W-1:0] rf_rd_data;
+  input [OPNDS*DATA_W-1:0] rf_opnd_data;
   input [NUM_BANKS-1:0] pm_bank_rd_ok;
   input [RL_SLOTS-1:0] al_free_valid;
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
@@ -84,10 +85,11 @@ module alp_rdarb_formal (
   wire [OPNDS*TAG_W-1:0] ra_wq_tag;
   wire [PORTS-1:0] ra_rd_en;
   wire [PORTS*ENTRY_W-1:0] ra_rd_entry;
+  wire [OPNDS*PORT_SEL_W-1:0] ra_opnd_sel;
   wire [NUM_BANKS-1:0] ra_bank_req;
   wire [FP_FILLS-1:0] ra_fill_valid;
   wire [FP_FILLS*TAG_W-1:0] ra_fill_tag;
-  wire [FP_FILLS*DATA_W-1:0] ra_fill_data;
+  wire [FP_FILLS*PORT_SEL_W-1:0] ra_fill_sel;
   wire [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
   wire [FP_RD_SLOTS-1:0] ra_fill_first;
   wire [EV_W-1:0] ra_ev_req;
@@ -128,12 +130,13 @@ module alp_rdarb_formal (
       .wb_wq_data     (wb_wq_data),
       .ra_rd_en       (ra_rd_en),
       .ra_rd_entry    (ra_rd_entry),
-      .rf_rd_data     (rf_rd_data),
+      .ra_opnd_sel    (ra_opnd_sel),
+      .rf_opnd_data   (rf_opnd_data),
       .pm_bank_rd_ok  (pm_bank_rd_ok),
       .ra_bank_req    (ra_bank_req),
       .ra_fill_valid  (ra_fill_valid),
       .ra_fill_tag    (ra_fill_tag),
-      .ra_fill_data   (ra_fill_data),
+      .ra_fill_sel    (ra_fill_sel),
       .ra_fill_tid    (ra_fill_tid),
       .ra_fill_first  (ra_fill_first),
       .redir_valid    ({NUM_THREADS{1'b0}}),

@@ -29,6 +29,7 @@ static const int ENTRY_W = 6;
 static const int TAG_W = BANK_W + ENTRY_W;
 static const uint32_t ZERO_TAG = (1u << TAG_W) - 1;
 static const int RD_PORTS = 2;
+static const int PORT_SEL_W = BANK_W + 1;
 static const int THREAD_W = 1;
 static const int EV_W = 5;
 static const int HINT_NONE = 0, HINT_BUS = 1, HINT_EXEC = 2;
@@ -385,17 +386,22 @@ class Bench {
             setf(dut_->wb_wq_hit, i, 1, q != queue_.end());
             setf(dut_->wb_wq_data, i * 64, 64, q != queue_.end() ? q->second : rnd64());
         }
-        // bank read in R1 from the registered port addresses
+        // bank read in R1 from the registered port addresses, and the
+        // register file's select of each operand's port
         for (int b = 0; b < NUM_BANKS; b++) {
             for (int p = 0; p < RD_PORTS; p++) {
                 int k = b * RD_PORTS + p;
                 bool en = getf(dut_->ra_rd_en, k, 1);
                 int e = (int)getf(dut_->ra_rd_entry, k * ENTRY_W, ENTRY_W);
-                uint64_t v = (en && e < BANK_REGS) ? mem_[b * 64 + e] : rnd64();
-                setf(dut_->rf_rd_data, k * 64, 64, v);
+                port_data_[k] = (en && e < BANK_REGS) ? mem_[b * 64 + e] : rnd64();
             }
         }
+        for (int i = 0; i < OPNDS; i++)
+            setf(dut_->rf_opnd_data, i * 64, 64, port_data_[getf(dut_->ra_opnd_sel, i * PORT_SEL_W, PORT_SEL_W)]);
     }
+
+    // Value of fill lane f, read on the port it names
+    uint64_t fill_value(int f) { return port_data_[getf(dut_->ra_fill_sel, f * PORT_SEL_W, PORT_SEL_W)]; }
 
     // REFERENCE MODEL OF ONE R0 CYCLE
     Expect model(Slot* slots) {
@@ -604,7 +610,7 @@ class Bench {
                 uint32_t t = (uint32_t)getf(dut_->ra_fill_tag, f * TAG_W, TAG_W);
                 if (t != x.fill_tag[f]) fail("fill %d tag %x expected %x", f, t, x.fill_tag[f]);
                 if ((int)getf(dut_->ra_fill_tid, f * THREAD_W, THREAD_W) != x.fill_tid[f]) fail("fill %d thread", f);
-                uint64_t d = getf(dut_->ra_fill_data, f * 64, 64);
+                uint64_t d = fill_value(f);
                 uint64_t want = mem_[bank_of(t) * 64 + entry_of(t)];
                 if (d != want) fail("fill %d data %016llx expected %016llx", f, (unsigned long long)d, (unsigned long long)want);
                 fills_seen_++;
@@ -763,7 +769,7 @@ class Bench {
                 fills_refused_++;
                 continue;
             }
-            fills_[f] = {true, t, getf(dut_->ra_fill_data, f * 64, 64), tid};
+            fills_[f] = {true, t, fill_value(f), tid};
         }
         // replacement and drain, also of entries hit in this cycle
         for (int n = 0; n < prof_.churn; n++) {
@@ -883,6 +889,7 @@ class Bench {
     std::map<int, int> attempts_;  // replays so far of micro-ops in flight
     Expect exp1_, exp2_;
     std::vector<uint64_t> mem_;
+    uint64_t port_data_[NUM_BANKS * RD_PORTS] = {};
     std::vector<bool> written_;
     std::vector<std::pair<uint32_t, uint64_t>> acc_, wb1_;
     std::map<uint32_t, CacheEntry> cache_;

@@ -35,6 +35,7 @@ static const int OCC_W = 6;
 static const int WQ_ENTRIES = 8;
 static const int WR_PORTS = 2;
 static const int RD_PORTS = 2;
+static const int PORT_SEL_W = CFG_BANK_W + 1;
 static const int DATA_W = 64;
 static const int ZERO_TAG = (1 << TAG_W) - 1;
 
@@ -499,13 +500,16 @@ void Bench::probe() {
             }
         }
         if (!more) break;
-        dut_->eval();
         for (int b = 0; b < NUM_BANKS; b++) {
             for (int p = 0; p < RD_PORTS; p++) {
                 size_t index = round * RD_PORTS + p;
                 if (index >= pending[b].size()) continue;
                 int tag = pending[b][index];
-                uint64_t data = get(dut_->rf_rd_data, (b * RD_PORTS + p) * DATA_W, DATA_W);
+                // the arrays hand out one port per operand, so each port is
+                // read through operand 0 in turn
+                put(dut_->ra_opnd_sel, 0, PORT_SEL_W, b * RD_PORTS + p);
+                dut_->eval();
+                uint64_t data = get(dut_->rf_opnd_data, 0, DATA_W);
                 probes_++;
                 if (data != regs_[tag].value) {
                     error("bank read of tag %d is 0x%016" PRIx64 ", model 0x%016" PRIx64, tag, data,
@@ -745,8 +749,9 @@ uint64_t Bench::read_entry(int tag) {
     clear(dut_->ra_rd_entry);
     put(dut_->ra_rd_en, b * RD_PORTS, 1, 1);
     put(dut_->ra_rd_entry, b * RD_PORTS * ENTRY_W, ENTRY_W, entry_of(tag));
+    put(dut_->ra_opnd_sel, 0, PORT_SEL_W, b * RD_PORTS);
     dut_->eval();
-    uint64_t data = get(dut_->rf_rd_data, b * RD_PORTS * DATA_W, DATA_W);
+    uint64_t data = get(dut_->rf_opnd_data, 0, DATA_W);
     clear(dut_->ra_rd_en);
     clear(dut_->ra_rd_entry);
     dut_->eval();

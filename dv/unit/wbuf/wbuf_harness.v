@@ -20,7 +20,8 @@ module wbuf_harness (
     wb_bank_req,
     ra_rd_en,
     ra_rd_entry,
-    rf_rd_data,
+    ra_opnd_sel,
+    rf_opnd_data,
     pm_bank_on,
     pm_switch_ack,
     pm_iso
@@ -34,6 +35,8 @@ module wbuf_harness (
 
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam PORT_SEL_W = BANK_W + 1;
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
 
   input clk;
   input rst_n;
@@ -55,7 +58,8 @@ module wbuf_harness (
   output [NUM_BANKS-1:0] wb_bank_req;
   input [NUM_BANKS*RD_PORTS-1:0] ra_rd_en;
   input [NUM_BANKS*RD_PORTS*ENTRY_W-1:0] ra_rd_entry;
-  output [NUM_BANKS*RD_PORTS*DATA_W-1:0] rf_rd_data;
+  input [OPNDS*PORT_SEL_W-1:0] ra_opnd_sel;
+  output [OPNDS*DATA_W-1:0] rf_opnd_data;
   input [NUM_BANKS-1:0] pm_bank_on;
   input [NUM_BANKS-1:0] pm_switch_ack;
   input [NUM_BANKS-1:0] pm_iso;
@@ -109,18 +113,21 @@ module wbuf_harness (
   alp_regfile #(
       .IS_FP(IS_FP)
   ) u_regfile (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wb_wr_en       (wb_wr_en),
-      .wb_wr_entry    (wb_wr_entry),
-      .wb_wr_data     (wb_wr_data),
-      .ra_rd_en       (ra_rd_en),
-      .ra_rd_entry    (ra_rd_entry),
-      .rf_rd_data     (rf_rd_data),
-      .pm_bank_on     (pm_bank_on),
-      .pm_bank_clk_en (pm_bank_clk_en),
-      .pm_switch_ack  (pm_switch_ack),
-      .pm_iso         (pm_iso)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wb_wr_en      (wb_wr_en),
+      .wb_wr_entry   (wb_wr_entry),
+      .wb_wr_data    (wb_wr_data),
+      .ra_rd_en      (ra_rd_en),
+      .ra_rd_entry   (ra_rd_entry),
+      .ra_opnd_sel   (ra_opnd_sel),
+      .rf_opnd_data  (rf_opnd_data),
+      .ra_fill_sel   ({(FP_FILLS * PORT_SEL_W) {1'b0}}),
+      .rf_fill_data  (),
+      .pm_bank_on    (pm_bank_on),
+      .pm_bank_clk_en(pm_bank_clk_en),
+      .pm_switch_ack (pm_switch_ack),
+      .pm_iso        (pm_iso)
   );
 
 endmodule
