@@ -13,7 +13,8 @@ array write, and computed the group capacity with the offer. It was reviewed
 the same way (DR-15 to DR-19), and four more faults were found while it was
 built and are kept here with their fixes (DR-20 to DR-23). Timing work on
 the checkpoint unit changed port timing that the plan had fixed, and each
-change is kept as a row of its own (DR-24 on). The table keeps
+change is kept as a row of its own (DR-24 on). A later change moved the
+operand select of the bank read into the register file (DR-27). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -414,3 +415,20 @@ waits for.
      - Checkpoint unit ``walk_commits``, ``flush_during_walk`` and
        ``reset_mid``, rename unit ``walk_other_thread``, top level
        ``corner_walk`` and ``rand_mix`` on both builds, ``make pnr-borders``
+   * - DR-27
+     - The border rule was broken by the bank read data, which ran through
+       the read mux of the register file and then through the arbiter's
+       operand select of R1 into its operand registers. The plan had the
+       arbiter select and register the data of every request in R1.
+     - Medium
+     - The arbiter registers the read port of every operand and fill lane
+       with its grant, and the register file selects them in R1. The
+       arbiter registers each operand's bank value apart from its other
+       sources and chooses between the two registers in R2 on a registered
+       flag, and the fill values go from the file straight into the cache.
+       Operands and fills keep their cycles at every port of the block.
+     - ``make pnr-borders`` on both builds, unit synthesis of the register
+       file and the arbiter, arbiter and writeback unit testbenches, top
+       level ``read_after_wb``, ``dr4_bus_hints``, ``dr6_fp3_cache_on``,
+       ``dr11_fp3_fills``, the ``rand_*`` tests and ``measure_read_*`` on
+       both builds
