@@ -207,6 +207,12 @@ class Bench {
         if (dut_->ra_bank_req || dut_->ra_err_novalue) fail("request or error during reset");
         if (getf(dut_->ra_fill_first, 0, FP_FILLS / 2)) fail("first attempt flag during reset");
         if (dut_->ra_ev_req || dut_->ra_ev_array || dut_->ra_ev_replay) fail("events during reset");
+        for (int i = 0; i < OPNDS; i++) {
+            if (getf(dut_->ra_opnd_sel, i * PORT_SEL_W, PORT_SEL_W)) {
+                fail("operand %d port select during reset", i);
+                break;
+            }
+        }
     }
 
     // INPUTS
