@@ -318,6 +318,11 @@ bit) failed the M12 start check. On the tree before rename was split into
 its two stage modules, the rename unit testbench failed all 18 of its cases
 on V12S and on V26L. It was not run on them again.
 
+M10 (the reset value of the read arbiter's R1 port selects) had an eqy
+proof over the arbiter. Its fault now reaches the arbiter output
+``ra_opnd_sel``, which the unit notes hold low during reset, and the arbiter
+testbench kills it on commit d695f0e, so the proof was removed.
+
 M22 needs no reset argument, because every register is cut and the faulty
 line lies outside every reset branch. M23 rests on the reset, because the
 age bits differ between the copies until each checkpoint is reserved. Its
