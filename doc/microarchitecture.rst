@@ -134,9 +134,9 @@ The move count check starts from flops. RN1 selects the allocator's stored
 count of each move's root by its map tag and adds the allocations and shares
 of the two groups that the stored counts do not hold yet, which rename keeps
 from its output register. For a root that the group ahead wrote, or onto
-which it eliminated a move, RN2 adds that group's increments on the root,
-which leave with it on the output register, to a stored-count sum of the same
-root taken in RN1. Chained moves across back-to-back groups therefore build on
+which it eliminated a move, RN2 adds that group's increments on the root to a
+stored-count sum of the same root taken in RN1. Both are registered when the
+group enters RN2, so the add starts from flops. Chained moves across back-to-back groups therefore build on
 every earlier increment and still credit the releases that the stored counts
 hold. Releases since the read are not subtracted, so the checked count is
 never below the true count. The unit notes give the rules in full.

@@ -45,8 +45,10 @@ second get no checkpoint.
 
 The policy enables (``cs_move_en``, ``cs_zero_en``) are applied in the cycle
 a group leaves RN1, and the candidate need is counted in that cycle from the
-same values. A change therefore reaches the first group that enters RN2 after
-it, and the need always matches the classification made in RN2.
+same values. The need is counted with and without the zero idioms from the
+group flops, and ``cs_zero_en`` selects between the two. A change therefore
+reaches the first group that enters RN2 after it, and the need always matches
+the classification made in RN2.
 
 In RN1 (C+1 at the earliest) the picked thread's group reads its map for
 every source and destination, compares each source and destination with the
@@ -138,38 +140,47 @@ that a move is checked against, its base, is taken as follows:
      - Base
    * - Read from the map in RN1
      - Stored count selected by the map tag, plus one for each allocation or
-       share of the root in the two kept groups, capped at COUNT_MAX. It is
-       computed in RN1 for the source 0 of every slot and registered.
+       share of the root in the two kept groups, capped at COUNT_MAX. RN1
+       selects the stored count and counts the kept increments for the
+       source 0 of every slot, and both are registered and added in RN2.
    * - Read from the map, and also the outside root of a move in the group
        ahead
-     - The RN1 sum above, plus that group's eliminations onto the root, taken
-       from its output register in RN2
+     - The RN1 sum above, plus that group's eliminations onto the root
    * - Written by the group ahead, which eliminated a move onto an older root
      - The RN1 sum of that older root, plus that group's eliminations onto
        it. RN1 forms the sum for the root tag of every RN2 slot, because the
        forwarded tag itself is known only late in the cycle.
    * - Written by the group ahead as a new register
      - That group's increments on the register (its allocation and the
-       eliminations onto it), taken from its output register in RN2
+       eliminations onto it)
    * - Allocated in the group
      - One
+
+The group ahead is in RN2 while this group is in RN1, and the two move on at
+the same edge. Its increments on each head (the eliminations onto a root it
+shares with the head, or the increments on the register it wrote) are
+therefore selected from its share outputs on the way into RN2 and
+registered with this group, beside the RN1 counts. In RN2 each head's base is
+one add of registered counts, which runs beside the same-root compare.
 
 RN2 maps each move to the base of the head of its chain and adds the earlier
 eliminations of the same group onto the same root. The count selects in RN1
 use the map tag and the RN2 root tags only, never a forwarded tag, so they
-start at the map read or at flops, and the selects in RN2 start from flops.
+start at the map read or at flops. RN1 reads the RN2 root tags from a
+register of their own (``rn2_read_tag``, the zero tag on slots without an
+outside root), so the root tag flops that start the same-root compare in RN2
+drive neither the count select trees nor the same-root compares of RN1.
 Every sum is capped at COUNT_MAX.
 
-The increments of a group are computed per slot in RN2 and go out with the
-group on the output register. For a move on an outside root they are the
-successful eliminations of the group onto that root, and a flag tells that
-the slot's destination is that root. For a new register they are one plus
-the moves eliminated onto it, capped at COUNT_MAX. The group behind adds
-them to a base that is read in its own RN1 cycle, so along a chain of moves
-across back-to-back groups every link credits the releases that the stored
-counts hold at that cycle, as the interface rule requires. A group ahead that
-is killed in RN2 kills the same thread's group in RN1 as well, so its output
-register is never selected.
+The increments of a group are computed per slot in RN2. For a move on an
+outside root they are the successful eliminations of the group onto that
+root, and the RN1 sum of that root is used when the slot's destination is
+that root. For a new register they are one plus the moves eliminated onto
+it, capped at COUNT_MAX. The group behind adds them to a base that is read
+in its own RN1 cycle, so along a chain of moves across back-to-back groups
+every link credits the releases that the stored counts hold at that cycle, as
+the interface rule requires. A group in RN2 that is killed kills the same
+thread's group in RN1 as well, so a base taken from it is never used.
 
 Releases are never subtracted, so the base is never below the true count,
 and an error can only turn an elimination into a real copy. Because a failed
@@ -308,11 +319,23 @@ With one thread holding its checkpoints through a long miss, the other
 thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone at the large build (``make synth-unit
-UNIT=alp_rename BUILD=large``, with syn/alp_unit.sdc, ideal clocks) gives a
-worst setup slack of -1.8 ps and a layout estimate of +8.4 ps, with 102,131
-cells (13,372 um2). The worst path runs from the head flags of RN2
-(``rn2_head_same_q``) through the base select and its add, the count check,
-the elimination decision and the candidate assignment to the checkpoint map
-output. The RN1 count select into the registered head count is not among the
-ten worst paths. The small build was not synthesized with these constraints.
+Synthesis of alp_rename alone (``make synth-unit UNIT=alp_rename
+BUILD=large`` and ``BUILD=small``, with syn/alp_unit.sdc) gives these worst
+setup slacks:
+
+======= ================= ============== ======== ==========
+Build   Ideal clocks      Layout         Cells    Area (um2)
+                          estimate
+======= ================= ============== ======== ==========
+Large   +40.8 ps          +3.1 ps        108,197  13,672
+Small   +113.0 ps         +10.5 ps       33,434   4,208
+======= ================= ============== ======== ==========
+
+The worst large paths are those of the nets that still run logic on both
+sides of the allocator border, on their split rows in syn/alp_unit.sdc: the
+candidate need from the thread pick to ``rn_pick_fp_need`` (+40.8 ps ideal),
+and the offer valid bits through the stall check to ``rn_pick_take``
+(+47.2 ps) and to the stall event ``rn_ev_stall`` (the estimate's +3.1 ps). Inside the unit the
+checkpoint map output from the RN2 flops through the count check and the
+candidate assignment has +69.1 ps, and the RN1 count select into RN2 has
++114.7 ps.

@@ -89,6 +89,7 @@ module alp_rename (
   localparam READS = RN_WIDTH * (NUM_SRCS + 1);
   localparam MAP_BITS = MAP_ENTRIES * TAG_W;
   localparam BR_CNT_W = 2;  // holds 0..CKPT_PER_GROUP
+  localparam KEPT_W = 5;  // holds the increments of two groups
   localparam RETRY_W = 3;  // a checkpoint-blocked thread retries every 8 cycles
   localparam [RETRY_W-1:0] RETRY_DUE = {RETRY_W{1'b1}};
   localparam integer LAST_STEP = WALK_STEPS - 1;
@@ -346,18 +347,36 @@ module alp_rename (
   // The enables are applied in the cycle a group leaves RN1, so a change
   // reaches the first group that enters RN2 after it, and the need below
   // always matches the classification made in RN2.
-  wire [W-1:0] rn1_zero = pick_group[F_ZERO+:W] & {W{cs_zero_en}};
+  wire [W-1:0] rn1_zero_flag = pick_group[F_ZERO+:W];
+  wire [W-1:0] rn1_zero = rn1_zero_flag & {W{cs_zero_en}};
   wire [W-1:0] rn1_move = pick_group[F_MOVE+:W] & {W{cs_move_en}} & ~rn1_zero;
   reg [RN_CNT_W-1:0] rn1_need_int;
   reg [RN_CNT_W-1:0] rn1_need_fp;
 
+  // Both counts are formed from the group flops, and the zero idiom enable
+  // selects at the end, because it comes from the control block.
+  reg [RN_CNT_W-1:0] need_int_all;
+  reg [RN_CNT_W-1:0] need_fp_all;
+  reg [RN_CNT_W-1:0] need_int_nonzero;
+  reg [RN_CNT_W-1:0] need_fp_nonzero;
+
   always @* begin
-    rn1_need_int = {RN_CNT_W{1'b0}};
-    rn1_need_fp  = {RN_CNT_W{1'b0}};
+    need_int_all = {RN_CNT_W{1'b0}};
+    need_fp_all = {RN_CNT_W{1'b0}};
+    need_int_nonzero = {RN_CNT_W{1'b0}};
+    need_fp_nonzero = {RN_CNT_W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
-      if (rn1_dst_valid[i] && !rn1_zero[i] && !rn1_dst_fp[i]) rn1_need_int = rn1_need_int + 1'b1;
-      if (rn1_dst_valid[i] && !rn1_zero[i] && rn1_dst_fp[i]) rn1_need_fp = rn1_need_fp + 1'b1;
+      if (rn1_dst_valid[i] && !rn1_dst_fp[i]) need_int_all = need_int_all + 1'b1;
+      if (rn1_dst_valid[i] && rn1_dst_fp[i]) need_fp_all = need_fp_all + 1'b1;
+      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && !rn1_dst_fp[i]) begin
+        need_int_nonzero = need_int_nonzero + 1'b1;
+      end
+      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && rn1_dst_fp[i]) begin
+        need_fp_nonzero = need_fp_nonzero + 1'b1;
+      end
     end
+    rn1_need_int = cs_zero_en ? need_int_nonzero : need_int_all;
+    rn1_need_fp  = cs_zero_en ? need_fp_nonzero : need_fp_all;
   end
 
   // STALL CHECK
@@ -558,7 +577,8 @@ module alp_rename (
   wire [W*W-1:0] rn1_anc;
   wire [W*W-1:0] rn1_imm_move;
   wire [W*TAG_W-1:0] rn1_root_tag;
-  wire [W*COUNT_W-1:0] rn1_head_count;
+  wire [W*COUNT_W-1:0] rn1_head_stored;
+  wire [W*KEPT_W-1:0] rn1_head_kept;
   wire [W*W-1:0] rn1_head_fwd;
   wire [W*W-1:0] rn1_head_same;
   wire [W*COUNT_W-1:0] rn1_prior_count;
@@ -567,7 +587,7 @@ module alp_rename (
   wire rn1_prior_valid = rn2_valid_q & (rn2_tid_q == pick_tid);
   wire [W-1:0] rn2_move_q;
   wire [W-1:0] rn2_root_ext_q;
-  wire [W*TAG_W-1:0] rn2_root_tag_q;
+  wire [W*TAG_W-1:0] rn2_read_tag_q;
   wire [W*TAG_W-1:0] rn2_dst_tag;
 
   alp_rename_rn1 u_rn1 (
@@ -590,7 +610,7 @@ module alp_rename (
       .rn2_dst_tag    (rn2_dst_tag),
       .rn2_move       (rn2_move_q),
       .rn2_root_ext   (rn2_root_ext_q),
-      .rn2_root_tag   (rn2_root_tag_q),
+      .rn2_read_tag   (rn2_read_tag_q),
       .al_int_count   (al_int_count),
       .al_fp_count    (al_fp_count),
       .kept_tag       (kept_tag),
@@ -607,7 +627,8 @@ module alp_rename (
       .rn1_anc        (rn1_anc),
       .rn1_imm_move   (rn1_imm_move),
       .rn1_root_tag   (rn1_root_tag),
-      .rn1_head_count (rn1_head_count),
+      .rn1_head_stored(rn1_head_stored),
+      .rn1_head_kept  (rn1_head_kept),
       .rn1_head_fwd   (rn1_head_fwd),
       .rn1_head_same  (rn1_head_same),
       .rn1_prior_count(rn1_prior_count),
@@ -658,7 +679,8 @@ module alp_rename (
       .rn1_imm_move      (rn1_imm_move),
       .rn1_map_tag       (rn1_map_tag),
       .rn1_root_tag      (rn1_root_tag),
-      .rn1_head_count    (rn1_head_count),
+      .rn1_head_stored   (rn1_head_stored),
+      .rn1_head_kept     (rn1_head_kept),
       .rn1_head_fwd      (rn1_head_fwd),
       .rn1_head_same     (rn1_head_same),
       .rn1_prior_count   (rn1_prior_count),
@@ -678,7 +700,7 @@ module alp_rename (
       .rn2_dst_lreg      (rn2_dst_lreg_q),
       .rn2_move          (rn2_move_q),
       .rn2_root_ext      (rn2_root_ext_q),
-      .rn2_root_tag      (rn2_root_tag_q),
+      .rn2_read_tag      (rn2_read_tag_q),
       .rn2_branches      (rn2_branches_q),
       .rn2_ckpt_id       (rn_ck_write_id),
       .rn2_dst_tag       (rn2_dst_tag),

@@ -19,7 +19,7 @@ module alp_rename_rn1 (
     rn2_dst_tag,
     rn2_move,
     rn2_root_ext,
-    rn2_root_tag,
+    rn2_read_tag,
     al_int_count,
     al_fp_count,
     kept_tag,
@@ -36,7 +36,8 @@ module alp_rename_rn1 (
     rn1_anc,
     rn1_imm_move,
     rn1_root_tag,
-    rn1_head_count,
+    rn1_head_stored,
+    rn1_head_kept,
     rn1_head_fwd,
     rn1_head_same,
     rn1_prior_count,
@@ -54,6 +55,7 @@ module alp_rename_rn1 (
   localparam BR_CNT_W = 2;  // holds 0..CKPT_PER_GROUP
   localparam KEPT = 2 * RN_WIDTH;  // output register group and the one before it
   localparam SUM_W = COUNT_W + 3;  // stored count plus every kept increment
+  localparam KEPT_W = 5;  // holds KEPT
   localparam [SUM_W-1:0] SUM_LIMIT = {3'd0, COUNT_MAX};
 
   // GROUP IN RN1
@@ -80,7 +82,7 @@ module alp_rename_rn1 (
   input [W*TAG_W-1:0] rn2_dst_tag;  // final tags, late in the cycle
   input [W-1:0] rn2_move;
   input [W-1:0] rn2_root_ext;
-  input [W*TAG_W-1:0] rn2_root_tag;
+  input [W*TAG_W-1:0] rn2_read_tag;  // outside roots, zero tag elsewhere
 
   // STORED COUNTS AND RENAME'S OWN INCREMENTS
   input [TAG_SPACE*COUNT_W-1:0] al_int_count;
@@ -103,7 +105,8 @@ module alp_rename_rn1 (
   output reg [W*TAG_W-1:0] rn1_root_tag;
 
   // COUNT OF THE SOURCE OF EACH SLOT THAT CAN HEAD A CHAIN
-  output reg [W*COUNT_W-1:0] rn1_head_count;  // stored plus kept increments
+  output reg [W*COUNT_W-1:0] rn1_head_stored;  // stored count
+  output reg [W*KEPT_W-1:0] rn1_head_kept;  // kept increments on it
   output [W*W-1:0] rn1_head_fwd;  // source written by this RN2 slot
   output reg [W*W-1:0] rn1_head_same;  // source is the root of this RN2 move
   output reg [W*COUNT_W-1:0] rn1_prior_count;  // count of each RN2 slot's root
@@ -200,37 +203,35 @@ module alp_rename_rn1 (
   // COUNT OF EACH CHAIN HEAD
   // The count is selected by the map tag only, never by a forwarded tag, so
   // the select starts at the map read. The groups on the output register and
-  // behind it are not in the stored counts yet and are added by tag compare.
-  // Each slot's own source 0 is counted, and RN2 maps the heads to the moves
-  // of each chain.
+  // behind it are not in the stored counts yet and are counted by tag
+  // compare. RN2 adds the two, because the select ends late. Each slot's own
+  // source 0 is counted, and RN2 maps the heads to the moves of each chain.
   reg [TAG_W-1:0] map_tag;
   reg head_fp;
-  reg [COUNT_W-1:0] stored;
   reg [15:0] kept_hit;
-  reg [SUM_W-1:0] sum;
 
   always @* begin
-    rn1_head_count = {W * COUNT_W{1'b0}};
-    rn1_head_same  = {W * W{1'b0}};
+    rn1_head_stored = {W * COUNT_W{1'b0}};
+    rn1_head_kept = {W * KEPT_W{1'b0}};
+    rn1_head_same = {W * W{1'b0}};
     for (k = 0; k < W; k = k + 1) begin
       map_tag = rn1_map_tag[(k*NUM_SRCS)*TAG_W+:TAG_W];
       head_fp = rn1_src_fp[k*NUM_SRCS];
-      stored = head_fp ? al_fp_count[map_tag*COUNT_W+:COUNT_W] :
-                         al_int_count[map_tag*COUNT_W+:COUNT_W];
+      rn1_head_stored[k*COUNT_W+:COUNT_W] = head_fp ? al_fp_count[map_tag*COUNT_W+:COUNT_W] :
+                                                      al_int_count[map_tag*COUNT_W+:COUNT_W];
       kept_hit = 16'd0;
       for (m = 0; m < KEPT; m = m + 1) begin
         kept_hit[m] = (head_fp ? kept_fp[m] : kept_int[m]) &
                       (kept_tag[m*TAG_W+:TAG_W] == map_tag);
       end
-      sum = {3'd0, stored} + {1'b0, count_ones(kept_hit)};
-      rn1_head_count[k*COUNT_W+:COUNT_W] = (sum > SUM_LIMIT) ? COUNT_MAX : sum[COUNT_W-1:0];
+      rn1_head_kept[k*KEPT_W+:KEPT_W] = count_ones(kept_hit);
 
       // Same root as an RN2 move that reads it from outside its group. The
       // RN2 group's shares on that root are in no count yet.
       for (m = 0; m < W; m = m + 1) begin
         rn1_head_same[k*W+m] = rn2_prior_valid & rn2_move[m] & rn2_root_ext[m] &
                            (rn2_dst_fp[m] == head_fp) & (map_tag != ZERO_TAG) &
-                           (rn2_root_tag[m*TAG_W+:TAG_W] == map_tag) &
+                           (rn2_read_tag[m*TAG_W+:TAG_W] == map_tag) &
                            ~(|rn1_src_fwd[(k*NUM_SRCS)*W+:W]);
       end
     end
@@ -249,7 +250,7 @@ module alp_rename_rn1 (
   always @* begin
     rn1_prior_count = {W * COUNT_W{1'b0}};
     for (m = 0; m < W; m = m + 1) begin
-      prior_tag = rn2_root_tag[m*TAG_W+:TAG_W];
+      prior_tag = rn2_read_tag[m*TAG_W+:TAG_W];
       prior_fp = rn2_dst_fp[m];
       prior_stored = prior_fp ? al_fp_count[prior_tag*COUNT_W+:COUNT_W] :
                                 al_int_count[prior_tag*COUNT_W+:COUNT_W];

@@ -27,7 +27,8 @@ module alp_rename_rn2 (
     rn1_imm_move,
     rn1_map_tag,
     rn1_root_tag,
-    rn1_head_count,
+    rn1_head_stored,
+    rn1_head_kept,
     rn1_head_fwd,
     rn1_head_same,
     rn1_prior_count,
@@ -47,7 +48,7 @@ module alp_rename_rn2 (
     rn2_dst_lreg,
     rn2_move,
     rn2_root_ext,
-    rn2_root_tag,
+    rn2_read_tag,
     rn2_branches,
     rn2_ckpt_id,
     rn2_dst_tag,
@@ -86,6 +87,7 @@ module alp_rename_rn2 (
   localparam READS = RN_WIDTH * (NUM_SRCS + 1);
   localparam MAP_BITS = MAP_ENTRIES * TAG_W;
   localparam BR_CNT_W = 2;  // holds 0..CKPT_PER_GROUP
+  localparam KEPT_W = 5;  // holds the increments of two groups
 
   input clk;
   input rst_n;
@@ -116,7 +118,8 @@ module alp_rename_rn2 (
   input [W*W-1:0] rn1_imm_move;
   input [READS*TAG_W-1:0] rn1_map_tag;
   input [W*TAG_W-1:0] rn1_root_tag;
-  input [W*COUNT_W-1:0] rn1_head_count;
+  input [W*COUNT_W-1:0] rn1_head_stored;
+  input [W*KEPT_W-1:0] rn1_head_kept;
   input [W*W-1:0] rn1_head_fwd;
   input [W*W-1:0] rn1_head_same;
   input [W*COUNT_W-1:0] rn1_prior_count;
@@ -140,7 +143,7 @@ module alp_rename_rn2 (
   output reg [W*LREG_W-1:0] rn2_dst_lreg;
   output reg [W-1:0] rn2_move;
   output reg [W-1:0] rn2_root_ext;
-  output reg [W*TAG_W-1:0] rn2_root_tag;
+  output reg [W*TAG_W-1:0] rn2_read_tag;  // outside roots for RN1
   output reg [BR_CNT_W-1:0] rn2_branches;
   output reg [CKPT_PER_GROUP*CKPT_W-1:0] rn2_ckpt_id;
   output [W*TAG_W-1:0] rn2_dst_tag;  // final tags
@@ -197,13 +200,10 @@ module alp_rename_rn2 (
   reg [W*W-1:0] rn2_anc_q;
   reg [W*W-1:0] rn2_imm_move_q;
   reg [READS*TAG_W-1:0] rn2_map_tag_q;
-  reg [W*COUNT_W-1:0] rn2_head_count_q;
-  reg [W*W-1:0] rn2_head_fwd_q;
-  reg [W*W-1:0] rn2_head_same_q;
-  reg [W*COUNT_W-1:0] rn2_prior_count_q;
   reg [W*TAG_W-1:0] rn2_int_cand_q;
   reg [W*TAG_W-1:0] rn2_fp_cand_q;
   reg [CKPT_PER_GROUP*W-1:0] rn2_branch_mask_q;
+  reg [W*TAG_W-1:0] rn2_root_tag;
 
   always @(posedge clk) begin
     if (take) begin
@@ -229,10 +229,6 @@ module alp_rename_rn2 (
       rn2_imm_move_q    <= rn1_imm_move;
       rn2_map_tag_q     <= rn1_map_tag;
       rn2_root_tag      <= rn1_root_tag;
-      rn2_head_count_q  <= rn1_head_count;
-      rn2_head_fwd_q    <= rn1_head_fwd;
-      rn2_head_same_q   <= rn1_head_same;
-      rn2_prior_count_q <= rn1_prior_count;
       rn2_int_cand_q    <= al_int_cand_tag;
       rn2_fp_cand_q     <= al_fp_cand_tag;
       rn2_branch_mask_q <= rn1_branch_mask;
@@ -241,40 +237,94 @@ module alp_rename_rn2 (
     end
   end
 
-  // BASE COUNT
-  // A head that the group ahead wrote, or that is the outside root of one of
-  // its moves, adds that group's increments on it, which came out with it on
-  // the output register. They go onto the RN1 sum of the same root, so
-  // releases are credited along a chain. A head forwarded from a new register
-  // of the group ahead starts from zero. A group ahead that was killed kills
-  // this group's thread too, so its stale output register is never selected.
-  // Every select here starts from flops.
-  localparam BASE_W = COUNT_W + 1;  // sum of two counts
-  localparam [BASE_W-1:0] BASE_LIMIT = {1'b0, COUNT_MAX};
+  // ROOT TAGS FOR RN1
+  // RN1 takes its own copy of the outside root tags, with the zero tag on
+  // every other slot, so the root tag flops that start the share compare do
+  // not also drive the count select trees and the same-root compares of RN1.
+  always @(posedge clk) begin
+    if (take) begin
+      for (i = 0; i < W; i = i + 1) begin
+        rn2_read_tag[i*TAG_W+:TAG_W] <= rn1_root_ext[i] ? rn1_root_tag[i*TAG_W+:TAG_W] : ZERO_TAG;
+      end
+    end
+  end
 
+  // BASE COUNT
+  // A head that the group in RN2 writes, or that is the outside root of one
+  // of its moves, adds that group's increments on it. They go onto the RN1
+  // sum of the same root, so releases are credited along a chain. A head
+  // forwarded from a new register of that group starts from zero. The
+  // selects from the group in RN2 are made on the way into RN2, so the base
+  // add starts from flops and runs beside the same-root compare. A group in
+  // RN2 that is killed kills the group behind it too, so a base taken from
+  // it is never used.
+  localparam BASE_W = KEPT_W + 1;  // stored count, kept and group increments
+  localparam [BASE_W-1:0] BASE_LIMIT = {{(BASE_W - COUNT_W) {1'b0}}, COUNT_MAX};
+
+  wire [W*COUNT_W-1:0] rn2_after;
+  wire [W*COUNT_W-1:0] rn2_root_inc;
+  wire [W-1:0] sh_on_root;
+  reg [W*COUNT_W-1:0] rn2_head_stored_q;
+  reg [W*KEPT_W-1:0] rn2_head_kept_q;
+  reg [W-1:0] head_fwd_q;  // head written by the group ahead
+  reg [W*COUNT_W-1:0] fwd_start_q;  // RN1 sum of the forwarded head's root
+  reg [W*COUNT_W-1:0] ahead_inc_q;  // increments of the group ahead on the head
+  reg [W*COUNT_W-1:0] fwd_start_next;
+  reg [W*COUNT_W-1:0] ahead_inc_next;
   reg [W*COUNT_W-1:0] rn2_base;  // checked count of each outside root
-  reg [W-1:0] out_on_ext_q;  // destination is an older root
-  reg [W*COUNT_W-1:0] out_after_q;  // increments on each destination
-  reg [W*COUNT_W-1:0] out_root_inc_q;  // increments on each move's outside root
   reg [COUNT_W-1:0] start_count;
-  reg [COUNT_W-1:0] ahead_inc;
+  reg [KEPT_W-1:0] start_kept;
   reg [BASE_W-1:0] base_sum;
   reg [W*COUNT_W-1:0] head_base;
 
+  // The forward select is one-hot, because a source forwards from the
+  // newest RN2 writer only.
+  reg [COUNT_W-1:0] same_inc;
+  reg [COUNT_W-1:0] fwd_inc;
+
+  always @* begin
+    fwd_start_next = {W * COUNT_W{1'b0}};
+    ahead_inc_next = {W * COUNT_W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      same_inc = {COUNT_W{1'b0}};
+      fwd_inc = {COUNT_W{1'b0}};
+      for (m = 0; m < W; m = m + 1) begin
+        if (rn1_head_same[i*W+m]) same_inc = rn2_root_inc[m*COUNT_W+:COUNT_W];
+      end
+      for (m = 0; m < W; m = m + 1) begin
+        fwd_inc = fwd_inc | ({COUNT_W{rn1_head_fwd[i*W+m]}} & rn2_after[m*COUNT_W+:COUNT_W]);
+        fwd_start_next[i*COUNT_W+:COUNT_W] = fwd_start_next[i*COUNT_W+:COUNT_W] |
+            ({COUNT_W{rn1_head_fwd[i*W+m] & sh_on_root[m] & rn2_root_ext[m]}} &
+             rn1_prior_count[m*COUNT_W+:COUNT_W]);
+      end
+      ahead_inc_next[i*COUNT_W+:COUNT_W] = (|rn1_head_fwd[i*W+:W]) ? fwd_inc : same_inc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      rn2_head_stored_q <= rn1_head_stored;
+      rn2_head_kept_q   <= rn1_head_kept;
+      fwd_start_q       <= fwd_start_next;
+      ahead_inc_q       <= ahead_inc_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_fwd_q <= {W{1'b0}};
+    end else if (take) begin
+      for (i = 0; i < W; i = i + 1) head_fwd_q[i] <= |rn1_head_fwd[i*W+:W];
+    end
+  end
+
   always @* begin
     for (i = 0; i < W; i = i + 1) begin
-      start_count = rn2_head_count_q[i*COUNT_W+:COUNT_W];
-      ahead_inc = {COUNT_W{1'b0}};
-      for (m = 0; m < W; m = m + 1) begin
-        if (rn2_head_same_q[i*W+m]) ahead_inc = out_root_inc_q[m*COUNT_W+:COUNT_W];
-      end
-      for (m = 0; m < W; m = m + 1) begin
-        if (rn2_head_fwd_q[i*W+m]) begin
-          start_count = out_on_ext_q[m] ? rn2_prior_count_q[m*COUNT_W+:COUNT_W] : {COUNT_W{1'b0}};
-          ahead_inc = out_after_q[m*COUNT_W+:COUNT_W];
-        end
-      end
-      base_sum = {1'b0, start_count} + {1'b0, ahead_inc};
+      start_count = head_fwd_q[i] ? fwd_start_q[i*COUNT_W+:COUNT_W] :
+                                    rn2_head_stored_q[i*COUNT_W+:COUNT_W];
+      start_kept = head_fwd_q[i] ? {KEPT_W{1'b0}} : rn2_head_kept_q[i*KEPT_W+:KEPT_W];
+      base_sum = {{(BASE_W - COUNT_W) {1'b0}}, start_count} + {1'b0, start_kept} +
+                 {{(BASE_W - COUNT_W) {1'b0}}, ahead_inc_q[i*COUNT_W+:COUNT_W]};
       head_base[i*COUNT_W+:COUNT_W] = (base_sum > BASE_LIMIT) ? COUNT_MAX : base_sum[COUNT_W-1:0];
     end
   end
@@ -320,10 +370,7 @@ module alp_rename_rn2 (
   );
 
   // SHARING
-  wire [W*COUNT_W-1:0] rn2_after;
-  wire [W*COUNT_W-1:0] rn2_root_inc;
   wire [  W-1:0] sh_elim;
-  wire [  W-1:0] sh_on_root;
   wire [  W-1:0] sh_on_zero;
   wire [W*W-1:0] sh_fail_sel;
   wire [  W-1:0] sh_share;
@@ -465,9 +512,6 @@ module alp_rename_rn2 (
       rn_out_elim       <= {W{1'b0}};
       rn_out_ckpt_valid <= {W{1'b0}};
       rn_out_ckpt_id    <= {W * CKPT_W{1'b0}};
-      out_on_ext_q      <= {W{1'b0}};
-      out_after_q       <= {W * COUNT_W{1'b0}};
-      out_root_inc_q    <= {W * COUNT_W{1'b0}};
     end else begin
       rn_out_valid <= rn2_live;
       if (rn2_live) begin
@@ -481,9 +525,6 @@ module alp_rename_rn2 (
         rn_out_elim       <= rn2_elim;
         rn_out_ckpt_valid <= rn2_branch;
         rn_out_ckpt_id    <= rn2_slot_ckpt;
-        out_on_ext_q      <= sh_on_root & rn2_root_ext;
-        out_after_q       <= rn2_after;
-        out_root_inc_q    <= rn2_root_inc;
       end
     end
   end

@@ -6,7 +6,7 @@ bind alp_top alp_rename_count_sva u_rename_count_sva (
     .rn2_move          (u_rename.rn2_move_q),
     .rn2_root_ext      (u_rename.rn2_root_ext_q),
     .rn2_dst_fp        (u_rename.rn2_dst_fp_q),
-    .rn2_root_tag      (u_rename.rn2_root_tag_q),
+    .rn2_root_tag      (u_rename.u_rn2.rn2_root_tag),
     .rn2_base          (u_rename.u_rn2.rn2_base),
     .al_int_count      (al_int_count),
     .al_fp_count       (al_fp_count),
