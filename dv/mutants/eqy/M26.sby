@@ -6,11 +6,13 @@
 # The proof is a miter of the design and the mutant at the small build with
 # 2-bit tags. Tags pass through the selects unchanged, so their width plays
 # no part in the argument. The RN2 source producer and forward selects, the
-# root selects and the head forward and same-root selects of the count path
-# are kept as registers. Every other register, with or
-# without reset, is cut into an input for its present value and an output
-# for its next value, so it is free in every cycle, and the map and
-# checkpoint map tables are cut at their ports the same way.
+# root selects, and the head forward flag, forwarded start count and ahead
+# increment of the base count are kept as registers. The head forward flag
+# has a reset, so its register is found through the reset mux in front of
+# its name. Every other register, with or without reset, is cut into an
+# input for its present value and an output for its next value, so it is
+# free in every cycle, and the map and checkpoint map tables are cut at
+# their ports the same way.
 # The proof has two parts. M26_lemmas.sby proves that the kept registers of
 # the two copies keep the relation of M26_lemmas.sv, from a free start that
 # is the same in both copies. This file proves that every output and every
@@ -19,6 +21,8 @@
 # one cycle, so a bounded check of that cycle covers every such state. The
 # relation is proved by induction of depth 2, whose base case covers a load
 # of the kept registers.
+# The gate mapping before the check leaves a few undefined bits, which the
+# AIGER writer rejects, so they are made free inputs. That only adds runs.
 [options]
 mode bmc
 depth 1
@@ -35,7 +39,7 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.fwd_start_q w:u_rn2.ahead_inc_q %u %u %u %u %u %ci1 w:u_rn2.head_fwd_q %ci*:+[Y,A,B,Q] %u %d
 opt_clean
 rename alp_rename gold
 design -stash gold
@@ -47,7 +51,7 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.fwd_start_q w:u_rn2.ahead_inc_q %u %u %u %u %u %ci1 w:u_rn2.head_fwd_q %ci*:+[Y,A,B,Q] %u %d
 opt_clean
 rename alp_rename gate
 design -stash gate
@@ -57,14 +61,17 @@ select -assert-none gold/t:alp_rename_map gold/t:alp_rename_ckmap gate/t:alp_ren
 miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
 hierarchy -top miter
 opt_clean
-select -assert-count 12 miter/t:$dff
-expose w:gold.u_rn2.rn2_src_prod_q w:gold.u_rn2.rn2_src_fwd_q w:gold.u_rn2.rn2_root_ext w:gold.u_rn2.rn2_root_sel_q w:gold.u_rn2.rn2_head_fwd_q w:gold.u_rn2.rn2_head_same_q w:gate.u_rn2.rn2_src_prod_q w:gate.u_rn2.rn2_src_fwd_q w:gate.u_rn2.rn2_root_ext w:gate.u_rn2.rn2_root_sel_q w:gate.u_rn2.rn2_head_fwd_q w:gate.u_rn2.rn2_head_same_q
+select -assert-count 14 miter/t:$dff
+expose w:gold.u_rn2.rn2_src_prod_q w:gold.u_rn2.rn2_src_fwd_q w:gold.u_rn2.rn2_root_ext w:gold.u_rn2.rn2_root_sel_q w:gold.u_rn2.head_fwd_q w:gold.u_rn2.fwd_start_q w:gold.u_rn2.ahead_inc_q w:gate.u_rn2.rn2_src_prod_q w:gate.u_rn2.rn2_src_fwd_q w:gate.u_rn2.rn2_root_ext w:gate.u_rn2.rn2_root_sel_q w:gate.u_rn2.head_fwd_q w:gate.u_rn2.fwd_start_q w:gate.u_rn2.ahead_inc_q
 read_verilog -formal -sv -I gold/reduced -DLEMMAS_ASSUMED M26_lemmas.sv
 hierarchy -top m26_lemmas
 proc
 flatten
 setundef -undriven -anyseq
 prep -top m26_lemmas
+techmap
+opt -fast
+setundef -anyseq
 
 
 [files]

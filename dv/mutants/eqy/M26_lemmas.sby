@@ -18,7 +18,7 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.fwd_start_q w:u_rn2.ahead_inc_q %u %u %u %u %u %ci1 w:u_rn2.head_fwd_q %ci*:+[Y,A,B,Q] %u %d
 opt_clean
 rename alp_rename gold
 design -stash gold
@@ -30,7 +30,7 @@ dffunmap
 opt_clean
 autoname t:$dff %co:+[Q] t:$dff %d
 expose -evert t:alp_rename_map t:alp_rename_ckmap %u
-expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.rn2_head_fwd_q w:u_rn2.rn2_head_same_q %u %u %u %u %u %ci1 %d
+expose -dff -evert-dff * w:u_rn2.rn2_src_prod_q w:u_rn2.rn2_src_fwd_q w:u_rn2.rn2_root_ext w:u_rn2.rn2_root_sel_q w:u_rn2.fwd_start_q w:u_rn2.ahead_inc_q %u %u %u %u %u %ci1 w:u_rn2.head_fwd_q %ci*:+[Y,A,B,Q] %u %d
 opt_clean
 rename alp_rename gate
 design -stash gate
@@ -40,8 +40,8 @@ select -assert-none gold/t:alp_rename_map gold/t:alp_rename_ckmap gate/t:alp_ren
 miter -equiv -flatten -ignore_gold_x gold gate miter
 hierarchy -top miter
 opt_clean
-select -assert-count 12 miter/t:$dff
-expose w:gold.u_rn2.rn2_src_prod_q w:gold.u_rn2.rn2_src_fwd_q w:gold.u_rn2.rn2_root_ext w:gold.u_rn2.rn2_root_sel_q w:gold.u_rn2.rn2_head_fwd_q w:gold.u_rn2.rn2_head_same_q w:gate.u_rn2.rn2_src_prod_q w:gate.u_rn2.rn2_src_fwd_q w:gate.u_rn2.rn2_root_ext w:gate.u_rn2.rn2_root_sel_q w:gate.u_rn2.rn2_head_fwd_q w:gate.u_rn2.rn2_head_same_q
+select -assert-count 14 miter/t:$dff
+expose w:gold.u_rn2.rn2_src_prod_q w:gold.u_rn2.rn2_src_fwd_q w:gold.u_rn2.rn2_root_ext w:gold.u_rn2.rn2_root_sel_q w:gold.u_rn2.head_fwd_q w:gold.u_rn2.fwd_start_q w:gold.u_rn2.ahead_inc_q w:gate.u_rn2.rn2_src_prod_q w:gate.u_rn2.rn2_src_fwd_q w:gate.u_rn2.rn2_root_ext w:gate.u_rn2.rn2_root_sel_q w:gate.u_rn2.head_fwd_q w:gate.u_rn2.fwd_start_q w:gate.u_rn2.ahead_inc_q
 read_verilog -formal -sv -I gold/reduced M26_lemmas.sv
 hierarchy -top m26_lemmas
 proc
