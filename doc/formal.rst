@@ -295,15 +295,15 @@ M22    Small                        All cut, with and without reset   SAT on the
                                                                       miter (yosys ``sat``)
 M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
                                     from their reset values
-M26    Small, with 2-bit tags       Six RN2 selects kept, free and    relation by ``smtbmc``      proved     80 s
-                                    equal at the start, the rest cut  induction of depth 2,
-                                                                      outputs by ``abc bmc3``
-M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     678 s
+M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     340 s
+                                    and equal at the start, the rest  induction of depth 2,
+                                    cut                               outputs by ``abc bmc3``
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     396 s
                                     zero, and a start check from      unbounded
                                     reset
-M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     306 s
+M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     53 s
                                     boxes, without reset cut          partition
-M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     394 s
+M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     164 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The variants were found unequal by the same scripts: V22 (the second
@@ -360,21 +360,29 @@ inputs. This only adds runs to those checked.
 M26 changes only the forward selects of sources that have a producer in
 their own group. The own producer overrides the tag and ready of such a
 source in RN2, and a root outside the group reads its ready from a first
-source that has none. The count path of RN1 also selects, for each slot that
-can head a chain, a forward from the RN2 group and a same-root match with an
-RN2 move, and these are kept as well. ``eqy/M26_lemmas.sby`` proves by
+source that has none. For each slot that can head a chain, RN2 also
+registers on the way in whether the head is forwarded from the group ahead,
+the start count of a forwarded head and the increments of the group ahead on
+it, and these three are kept as well. The forward flag has a reset, so the
+scripts find its register through the reset mux in front of its name. ``eqy/M26_lemmas.sby`` proves by
 induction of depth 2 that the kept registers of the two copies keep that
 relation (``eqy/M26_lemmas.sv``): the producer and root selects are equal,
-and the source and head forward selects are equal or differ exactly as M26
-makes them. The kept
+the source forward selects are equal or differ exactly as M26 makes them,
+the three head registers of a slot are equal unless its first source has a
+producer in its own group, and an outside root never takes its base count
+from a slot whose head registers differ. The kept
 registers start free and equal in both copies, and every other register is
 cut. ``eqy/M26.sby`` then checks that every output and every cut register's
 next value are equal in any state with the relation. Its first state is
 free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 65 s, and the relation took 15 s of induction (40 s and 7 s
-before the chained count, 174 s and 8 s before the split). ``smtbmc``
+unsatisfiable in 71 s, and the relation took 269 s of induction under a load
+average near 25 (53 s in a first run of the same files at a lower load). The
+times before the RN2 base count change were 65 s and 15 s, before the
+chained count 40 s and 7 s, and before the split 174 s and 8 s. ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
+The gate mapping ahead of the output check leaves a few undefined bits,
+which are made free inputs as in the M12 start check.
 Earlier attempts kept the same registers with no relation stated and were
 left undecided: ``abc pdr`` did not get past its first frame in about three
 minutes, ABC's ``dprove`` gave up after 97 s, and ``pdr`` after signal
