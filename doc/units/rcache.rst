@@ -42,11 +42,29 @@ Lookup
 Every operand request of R0 (``ra_rc_tag``) is looked up combinationally, and
 ``rc_hit`` and ``rc_data`` answer in the same cycle. A request hits when the
 cache is enabled and a valid entry holds its tag, or when a valid fill entry
-of any slot holds it, enabled or not. A fill entry and an entry of one tag
-hold the same value, so their data are ORed. A request whose tag is freed in
-the same cycle (``al_free_valid``, ``al_free_tag``) misses, because the free
-tags are compared with the request tags beside the entry compare. ``rc_data``
-is zero on a miss.
+of any slot holds it, enabled or not. A request whose tag is freed in the
+same cycle (``al_free_valid``, ``al_free_tag``) misses. ``rc_data`` holds the
+value of a hit and is read only with ``rc_hit``.
+
+The lookup is built in three parts, so that the hit, which steers the
+arbiter's grant, has as few levels and loads as we can give it:
+
+- Each request tag is compared with every entry tag and fill tag, the entry
+  field and the bank field apart, and the two are joined per entry.
+- The hit ORs the matches of the valid entries and ANDs the enable after the
+  tree. The free is checked on the stored tags in the integer cache (an
+  entry whose tag is freed now counts as invalid for the lookup, which is the
+  same rule, because a request only matches an entry of its own tag) and on
+  the request tags in the FP cache. The integer cache already compares the
+  free tags with every entry tag for the invalidation, so a compare per
+  request would add load to the free tags, while the FP cache has half as
+  many requests and takes the free off the entry tree that way.
+- The value is chosen by a code, the index plus one of the matching valid
+  entry and of the first matching valid fill (zero for none). The match bits
+  then drive only the hit tree and a few code gates, and the 64-bit select
+  hangs off the codes. At most one valid entry holds a tag, while two fills
+  can hold one. A fill entry and an entry of one tag hold the same value, so
+  the two selected values are ORed.
 
 Use table
 ---------
@@ -415,12 +433,18 @@ The bound checker ``alp_rcache_sva`` holds these properties.
 Timing
 ------
 
-The lookup path runs from ``ra_rc_tag`` through a tag compare per entry to an
-AND-OR select of 64 bits, with the free compare beside it. The victim choice
-needs only the request valid bits and registered state. The use-table read
-and the tag compares (in place, duplicate, stale) run beside it and join at
-the entry write enables. The rank of each usable list slot is counted from flops, as a one-hot shift
-over the list.
+The lookup path runs from ``ra_rc_tag`` through a tag compare per entry and
+the OR of the valid matches to ``rc_hit``, which ends in the arbiter's grant
+(the operand chain rows of ``syn/alp_unit.sdc``). The match bits load only
+that tree and the code gates of the value select, and the enable and the
+free join at the end of the tree or per entry, as described under Lookup.
+``rc_data`` has until the arbiter's R1 data flops and takes the code, a
+decode and the 64-bit select.
+
+The victim choice needs only the request valid bits and registered state.
+The use-table read and the tag compares (in place, duplicate, stale) run
+beside it and join at the entry write enables. The rank of each usable list
+slot is counted from flops, as a one-hot shift over the list.
 
 The fill entries add a tag compare per fill entry to every lookup, beside
 the entry compares, and a small R1 decision per slot (release, take) that
@@ -431,6 +455,7 @@ unit constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make
 synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=1 SYNTH_THREADS=2``, and
 the same for the integer instance and the small build. A separate ``OUT`` was
 given per instance, because the run folder is named by unit and build only.
+The last column is the worst ``rc_hit`` endpoint on ideal clocks.
 
 .. list-table::
    :header-rows: 1
@@ -439,30 +464,36 @@ given per instance, because the run folder is named by unit and build only.
      - Cells
      - Setup slack, ideal clock
      - Setup slack, layout estimate
+     - ``rc_hit``, ideal clock
    * - Cache, large integer
-     - 104,440
-     - -92.4 ps
-     - +18.5 ps
+     - 104,019
+     - -158.0 ps
+     - -0.7 ps
+     - +18.6 ps
    * - Cache, large FP
-     - 53,592
-     - -20.1 ps
-     - -10.7 ps
-   * - Cache, small integer
-     - 26,813
-     - +91.5 ps
+     - 53,572
+     - +15.9 ps
      - +19.0 ps
+     - +15.9 ps
+   * - Cache, small integer
+     - 27,217
+     - +82.7 ps
+     - +5.5 ps
+     - +82.7 ps
    * - Cache, small FP
-     - 14,681
-     - +77.4 ps
-     - +17.8 ps
+     - 14,569
+     - +40.0 ps
+     - +7.4 ps
+     - +40.0 ps
 
-Both large instances miss on ideal clocks. The integer cache's worst paths
-are the R0 lookup (``cs_rc_en`` and ``ra_rc_tag`` to ``rc_hit``, which ends
-in the arbiter's grant) and the victim list from the WB1 tags. The same
-runs of the tree before the take-over gave -61.8 ps (integer) and -22.8 ps
-(FP). The integer instance carries no take-over logic, and its worst path is
-the same lookup path in both runs, so the 30 ps between them is not a path
-that the change added. The miss is in the known-issues list.
+The lookup meets the period on ideal clocks in every instance. The large
+integer cache still misses. On ideal clocks its worst path is the insert
+from the WB1 tags (``wb_wb1_tag``) through the in-place compare, the write
+decision and the entry write select into the remaining-use and tag flops,
+where several nets of 30 to 60 loads are left unbuffered until layout. On
+the estimate it misses by 0.7 ps from the free tags (``al_free_tag``)
+through the entry free compare to ``rc_hit``. Both misses are in the
+known-issues list.
 
 Verification
 ------------

@@ -43,6 +43,8 @@ module alp_rcache (
   localparam USES = RN_WIDTH * NUM_SRCS;
   localparam REDIR_WINDOW = 2;  // cycles after a redirect that drop its fills
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
+  localparam RC_CODE_W = $clog2(RC_ENTRIES + 1);  // entry index plus one
+  localparam FILL_CODE_W = $clog2(FP_FILLS + 1);
 
   input clk;
   input rst_n;
@@ -109,47 +111,148 @@ module alp_rcache (
   reg [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
   reg [FP_RD_SLOTS*THREAD_W-1:0] rc_fill_tid_q;  // thread of the slot's fills
 
-  // LOOKUP R0
-  // A request for a tag freed in this cycle misses, whatever the entries hold.
-  // Fill entries answer whether or not the cache is enabled.
-  reg [OPNDS-1:0] rc_hit_r0;
-  reg [OPNDS*DATA_W-1:0] rc_data_r0;
-  reg [DATA_W-1:0] rc_lookup_data;
-  reg rc_lookup_hit;
-  reg rc_lookup_freed;
+  // STORED TAGS FREED NOW
+  reg [RC_ENTRIES-1:0] rc_freed_now;
+  reg [FP_FILLS-1:0] rc_fill_freed_now;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_freed_now[i] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
+          rc_freed_now[i] = 1'b1;
+        end
+      end
+    end
+
+    for (i = 0; i < FP_FILLS; i = i + 1) begin
+      rc_fill_freed_now[i] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_fill_tag_q[i*TAG_W+:TAG_W]) begin
+          rc_fill_freed_now[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // TAG COMPARE R0
+  // The low and high tag fields are compared apart and joined per entry.
+  reg [OPNDS*RC_ENTRIES-1:0] rc_match_r0;
+  reg [  OPNDS*FP_FILLS-1:0] rc_fill_match_r0;
 
   always @* begin
     for (o = 0; o < OPNDS; o = o + 1) begin
-      rc_lookup_freed = 1'b0;
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_match_r0[o*RC_ENTRIES+i] =
+            rc_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
+            rc_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+      end
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        rc_fill_match_r0[o*FP_FILLS+i] =
+            rc_fill_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
+            rc_fill_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+      end
+    end
+  end
+
+  // HIT R0
+  // A request whose tag is freed in this cycle misses. A request can only
+  // match an entry of its own tag, so the free can be compared with the
+  // stored tags or with the request tags. The integer cache compares the
+  // stored tags, because its free tags already drive the invalidation
+  // compares and a compare per request would load them further. The FP
+  // cache, with half as many requests, compares the request tags, which takes
+  // the free off the entry tree. The enable joins after the tree, and fill
+  // entries answer whether or not the cache is enabled.
+  reg [OPNDS-1:0] rc_hit_r0;
+  reg [OPNDS-1:0] rc_req_freed;
+  reg [RC_ENTRIES-1:0] rc_live;
+  reg [FP_FILLS-1:0] rc_fill_live;
+
+  always @* begin
+    if (IS_FP != 0) begin
+      rc_live = rc_valid_q;
+      rc_fill_live = rc_fill_valid_q;
+    end else begin
+      rc_live = rc_valid_q & ~rc_freed_now;
+      rc_fill_live = rc_fill_valid_q & ~rc_fill_freed_now;
+    end
+
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_req_freed[o] = 1'b0;
       for (f = 0; f < RL_SLOTS; f = f + 1) begin
-        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
-          rc_lookup_freed = 1'b1;
+        if ((IS_FP != 0) && al_free_valid[f] &&
+            al_free_tag[f*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+          rc_req_freed[o] = 1'b1;
         end
       end
+      rc_hit_r0[o] = !rc_req_freed[o] &&
+          ((cs_rc_en && |(rc_match_r0[o*RC_ENTRIES+:RC_ENTRIES] & rc_live)) ||
+          |(rc_fill_match_r0[o*FP_FILLS+:FP_FILLS] & rc_fill_live));
+    end
+  end
 
-      rc_lookup_hit  = 1'b0;
-      rc_lookup_data = {DATA_W{1'b0}};
+  assign rc_hit = rc_hit_r0;
+
+  // DATA SELECT R0
+  // The matching entry is encoded as its index plus one, zero for none, and
+  // the value is selected by that code. The match bits then load only the hit
+  // tree and a few code gates, and the wide value select hangs off the code.
+  // At most one valid entry holds a tag, but several fills can, so the first
+  // matching fill gives the fill code. A fill and a use-based entry of one tag
+  // hold the same value, so their values are ORed.
+  reg [OPNDS*RC_CODE_W-1:0] rc_code_r0;
+  reg [OPNDS*FILL_CODE_W-1:0] rc_fill_code_r0;
+  reg [OPNDS*DATA_W-1:0] rc_data_r0;
+  reg [RC_CODE_W-1:0] rc_code;
+  reg [FILL_CODE_W-1:0] rc_fill_code;
+  reg [RC_CODE_W-1:0] rc_code_of;  // code of the entry in the loop
+  reg [FILL_CODE_W-1:0] rc_fill_code_of;
+  reg [DATA_W-1:0] rc_lookup_data;
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_code = {RC_CODE_W{1'b0}};
+      rc_code_of = {RC_CODE_W{1'b0}};
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        if (rc_valid_q[i] && cs_rc_en && rc_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
-          rc_lookup_hit  = 1'b1;
+        rc_code_of = rc_code_of + 1'b1;
+        if (rc_valid_q[i] && rc_match_r0[o*RC_ENTRIES+i]) begin
+          rc_code = rc_code | rc_code_of;
+        end
+      end
+      rc_fill_code = {FILL_CODE_W{1'b0}};
+      rc_fill_code_of = {FILL_CODE_W{1'b0}};
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        rc_fill_code_of = rc_fill_code_of + 1'b1;
+        if (rc_fill_valid_q[i] && rc_fill_match_r0[o*FP_FILLS+i] &&
+            rc_fill_code == {FILL_CODE_W{1'b0}}) begin
+          rc_fill_code = rc_fill_code_of;
+        end
+      end
+      rc_code_r0[o*RC_CODE_W+:RC_CODE_W] = rc_code;
+      rc_fill_code_r0[o*FILL_CODE_W+:FILL_CODE_W] = rc_fill_code;
+    end
+
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_lookup_data = {DATA_W{1'b0}};
+      rc_code_of = {RC_CODE_W{1'b0}};
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_code_of = rc_code_of + 1'b1;
+        if (rc_code_r0[o*RC_CODE_W+:RC_CODE_W] == rc_code_of) begin
           rc_lookup_data = rc_lookup_data | rc_data_q[i*DATA_W+:DATA_W];
         end
       end
-
-      // A fill and a use-based entry of one tag hold the same value.
+      rc_fill_code_of = {FILL_CODE_W{1'b0}};
       for (i = 0; i < FP_FILLS; i = i + 1) begin
-        if (rc_fill_valid_q[i] && rc_fill_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
-          rc_lookup_hit  = 1'b1;
+        rc_fill_code_of = rc_fill_code_of + 1'b1;
+        if (rc_fill_code_r0[o*FILL_CODE_W+:FILL_CODE_W] == rc_fill_code_of) begin
           rc_lookup_data = rc_lookup_data | rc_fill_data_q[i*DATA_W+:DATA_W];
         end
       end
-
-      rc_hit_r0[o] = rc_lookup_hit && !rc_lookup_freed;
       rc_data_r0[o*DATA_W+:DATA_W] = rc_lookup_data;
     end
   end
 
-  assign rc_hit  = rc_hit_r0;
   assign rc_data = rc_data_r0;
 
   // INSERT REQUESTS WB1
@@ -211,12 +314,7 @@ module alp_rcache (
     end
 
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-      rc_kill[i] = 1'b0;
-      for (f = 0; f < RL_SLOTS; f = f + 1) begin
-        if (al_free_valid[f] && al_free_tag[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
-          rc_kill[i] = 1'b1;
-        end
-      end
+      rc_kill[i] = rc_freed_now[i];
       for (f = 0; f < RN_WIDTH; f = f + 1) begin
         if (rc_alloc_valid_q[f] && rc_alloc_tag_q[f*TAG_W+:TAG_W] == rc_tag_q[i*TAG_W+:TAG_W]) begin
           rc_kill[i] = 1'b1;
@@ -319,13 +417,10 @@ module alp_rcache (
   always @* begin
     for (f = 0; f < FP_FILLS; f = f + 1) begin
       rc_fill_stale   = 1'b0;
-      rc_fill_kill[f] = 1'b0;
+      rc_fill_kill[f] = rc_fill_freed_now[f];
       for (d = 0; d < RL_SLOTS; d = d + 1) begin
         if (al_free_valid[d] && al_free_tag[d*TAG_W+:TAG_W] == ra_fill_tag[f*TAG_W+:TAG_W]) begin
           rc_fill_stale = 1'b1;
-        end
-        if (al_free_valid[d] && al_free_tag[d*TAG_W+:TAG_W] == rc_fill_tag_q[f*TAG_W+:TAG_W]) begin
-          rc_fill_kill[f] = 1'b1;
         end
       end
       for (d = 0; d < RN_WIDTH; d = d + 1) begin
