@@ -41,13 +41,17 @@ count.
 Errors and interrupt
 --------------------
 
-``ERR_STATUS`` takes ``cs_err_set`` at every edge. A write of ones clears bits
-at the edge of the write, but a bit set by ``cs_err_set`` in the same cycle
-stays set. ``irq`` is registered from ``ERR_STATUS`` and ``ERR_ENABLE`` and
-follows them by one cycle. The register is ``NUM_ERRS`` (10) bits wide in
-both builds. Bit 9, ``FILL_SLOT``, is driven by the FP register cache when a
-first attempt takes over an FP read slot's fill entries, and the top level
-ORs in the integer cache's output, which is always low.
+``ERR_STATUS`` takes its set inputs at every edge. A write of ones clears
+bits at the edge of the write, but a bit set in the same cycle stays set.
+``irq`` is registered from ``ERR_STATUS`` and ``ERR_ENABLE`` and follows them
+by one cycle. The register is ``NUM_ERRS`` (10) bits wide in both builds.
+
+Bits 0 to 8 come on ``cs_err_set``. Bit 9, ``FILL_SLOT``, has an input per
+register cache (``rc_int_err_fill``, ``rc_fp_err_fill``), and the two are ORed
+inside the block. Each cache drives its input from a flop, so both nets end
+in the status flops with no logic between the units. The FP cache raises it
+when a first attempt takes over an FP read slot's fill entries. The integer
+cache's input is always low.
 
 Checks
 ------
@@ -92,8 +96,8 @@ case itself.
      - Sticky bits, write-one-to-clear, a set and a clear of every bit in one
        cycle, interrupt, random error pulses under traffic
    * - fill_slot
-     - ``FILL_SLOT`` at bit 9 as the register header has it, set from the
-       build's ``ERR_FILL_SLOT`` input, sticky, cleared only by a one in
+     - ``FILL_SLOT`` at bit 9 as the register header has it, set from
+       either cache's input and from both, sticky, cleared only by a one in
        byte lane 1, interrupt once enabled, a set in the access cycle of its
        clear, and no ``ERR_ENABLE`` bit above it
    * - counters
@@ -120,5 +124,5 @@ build. All 45 runs pass in each build (``dv/unit/csr/run.sh large`` and
 
 Synthesized alone with the unit constraints (``make synth-unit UNIT=alp_csr
 BUILD=large SYNTH_THREADS=2``, and ``BUILD=small``), the block has a setup
-slack of +213.5 ps on ideal clocks and +163.4 ps (large) and +163.5 ps
-(small) on the layout estimate, with 3,659 and 3,721 cells.
+slack of +213.5 ps on ideal clocks and +163.6 ps (large) and +163.5 ps
+(small) on the layout estimate, with 3,788 and 3,745 cells.

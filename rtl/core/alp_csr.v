@@ -26,6 +26,8 @@ module alp_csr (
     ck_free_count,
     cs_ev_count,
     cs_err_set,
+    rc_int_err_fill,
+    rc_fp_err_fill,
     irq
 );
 
@@ -40,6 +42,7 @@ module alp_csr (
   localparam STATE_W = NUM_BANKS * 3;
   localparam FREE_W = CKPT_W + 1;
   localparam CTRL_W = 6;
+  localparam SET_ERRS = NUM_ERRS - 1;  // errors of cs_err_set, below FILL_SLOT
 
   // REGISTER WORD OFFSETS
   localparam [WORD_W-1:0] REG_ID = 10'h000;
@@ -119,7 +122,9 @@ module alp_csr (
   input [STATE_W-1:0] pm_fp_bank_state;
   input [FREE_W-1:0] ck_free_count;
   input [NUM_EVENTS*EV_W-1:0] cs_ev_count;
-  input [NUM_ERRS-1:0] cs_err_set;
+  input [SET_ERRS-1:0] cs_err_set;
+  input rc_int_err_fill;
+  input rc_fp_err_fill;
   output irq;
 
   // REGISTERS
@@ -294,6 +299,12 @@ module alp_csr (
     end
   end
 
+  // ERROR SET
+  // Each cache sends its slot error from its own flop, and the two are ORed
+  // here rather than between the units, so both nets end in these flops.
+  // FILL_SLOT is the top error bit.
+  wire [NUM_ERRS-1:0] error_set = {rc_int_err_fill | rc_fp_err_fill, cs_err_set};
+
   // ERROR STATUS
   // A set from the block wins over a write-one-to-clear of the same bit.
   always @(posedge clk or negedge rst_n) begin
@@ -302,7 +313,7 @@ module alp_csr (
       cs_irq_q <= 1'b0;
     end else begin
       cs_err_status_q <= (cs_err_status_q &
-          ~({NUM_ERRS{wr_err_status}} & err_clear_ones)) | cs_err_set;
+          ~({NUM_ERRS{wr_err_status}} & err_clear_ones)) | error_set;
       cs_irq_q <= |(cs_err_status_q & cs_err_enable_q);
     end
   end

@@ -400,7 +400,7 @@ module alp_top (
 
   // COUNTERS AND ERRORS
   wire [NUM_EVENTS*EV_W-1:0] cs_ev_count;
-  wire [NUM_ERRS-1:0] cs_err_set;
+  wire [NUM_ERRS-2:0] cs_err_set;  // FILL_SLOT comes from the caches
 
   // RENAME
   alp_rename u_rename (
@@ -953,7 +953,6 @@ module alp_top (
   assign cs_err_set[ERR_CKPT] = ck_err;
   assign cs_err_set[ERR_CREDIT] = rn_err_credit;
   assign cs_err_set[ERR_RENAME] = rn_err_proto;
-  assign cs_err_set[ERR_FILL_SLOT] = rc_int_err_fill | rc_fp_err_fill;
 
   // CONTROL AND COUNTERS
   alp_csr u_csr (
@@ -983,6 +982,8 @@ module alp_top (
       .ck_free_count    (ck_free_count),
       .cs_ev_count      (cs_ev_count),
       .cs_err_set       (cs_err_set),
+      .rc_int_err_fill  (rc_int_err_fill),
+      .rc_fp_err_fill   (rc_fp_err_fill),
       .irq              (irq)
   );
 

@@ -12,6 +12,6 @@ bind alp_csr alp_csr_sva u_csr_sva (
     .PRDATA         (PRDATA),
     .PREADY         (PREADY),
     .PSLVERR        (PSLVERR),
-    .cs_err_set     (cs_err_set),
+    .cs_err_set     (error_set),
     .cs_err_status_q(cs_err_status_q)
 );

@@ -64,6 +64,7 @@ struct Inputs {
   uint32_t ckpt_free = 0;
   uint32_t events[kEvents] = {};
   uint32_t err_set = 0;
+  unsigned fill_ports = 3;  // caches that raise a FILL_SLOT set: bit 0 integer, bit 1 FP
 };
 
 struct Decode {

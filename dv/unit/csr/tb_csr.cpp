@@ -134,7 +134,10 @@ class Bench {
         in.events[n] = max_events ? top : rand32() % (top + 1);
       }
     }
-    if (error_rate && rand_below(100) < error_rate) in.err_set = rand32() & csr::kErrMask;
+    if (error_rate && rand_below(100) < error_rate) {
+      in.err_set = rand32() & csr::kErrMask;
+      in.fill_ports = 1u + rand_below(3);
+    }
     if (rst_n) {
       master_.drive(in);
     } else {
@@ -237,7 +240,11 @@ class Bench {
     dut_->pm_int_bank_state = in.bank_int;
     dut_->pm_fp_bank_state = in.bank_fp;
     dut_->ck_free_count = in.ckpt_free;
-    dut_->cs_err_set = in.err_set;
+    // FILL_SLOT arrives on a port per cache, the other errors on cs_err_set
+    bool fill = (in.err_set >> CFG_ERR_FILL_SLOT) & 1u;
+    dut_->cs_err_set = in.err_set & ((1u << CFG_ERR_FILL_SLOT) - 1u);
+    dut_->rc_int_err_fill = fill && (in.fill_ports & 1u);
+    dut_->rc_fp_err_fill = fill && (in.fill_ports & 2u);
     field_clear(dut_->cs_ev_count);
     for (int n = 0; n < csr::kEvents; n++) field_put(dut_->cs_ev_count, n * CFG_EV_W, CFG_EV_W, in.events[n]);
   }
@@ -512,6 +519,17 @@ static void case_fill_slot(Bench& b) {
   b.cycle();
   b.cycle(true, &pulse);
   b.expect_read(csr::kErrStatus, bit, "set wins over the clear");
+
+  // each cache alone sets the bit
+  for (unsigned ports = 1; ports <= 2; ports++) {
+    b.write(csr::kErrStatus, bit, 0x2);
+    b.expect_read(csr::kErrStatus, 0, "cleared before a one-cache pulse");
+    Inputs one = pulse;
+    one.fill_ports = ports;
+    b.cycle(true, &one);
+    b.cycle();
+    b.expect_read(csr::kErrStatus, bit, ports == 1 ? "set by the integer cache" : "set by the FP cache");
+  }
 
   // every field of ERR_ENABLE is writable, nothing above it
   b.write(csr::kErrEnable, 0xFFFFFFFFu, 0xF);
