@@ -359,21 +359,25 @@ UNIT=alp_rdarb BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=2`` and the same with
      - Setup slack, ideal clock
      - Setup slack, layout estimate
    * - Large integer
-     - 25,108
-     - +46.6 ps
-     - +4.4 ps
+     - 25,041
+     - +43.1 ps
+     - +13.9 ps
    * - Large FP
-     - 13,045
-     - +57.8 ps
-     - +12.9 ps
+     - 13,106
+     - +52.0 ps
+     - +17.2 ps
    * - Small integer
-     - 7,393
-     - +56.3 ps
-     - +11.3 ps
+     - 7,409
+     - +57.4 ps
+     - +18.4 ps
    * - Small FP
-     - 4,142
-     - +63.4 ps
-     - +28.8 ps
+     - 4,135
+     - +58.1 ps
+     - +25.2 ps
+
+The worst paths are the operand tag fed through to the cache lookup
+(``op_tag`` to ``ra_rc_tag``), except in the large integer arbiter, where it
+runs from the cache hit into the R1 source flops.
 
 Most of the large integer cells are the R1
 operand select (twelve 64-bit selects over sixteen bank ports, the WB1
