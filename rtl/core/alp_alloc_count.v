@@ -46,7 +46,7 @@ module alp_alloc_count (
   output al_underflow;
 
   // Balanced population count, so the count update is not a ripple of adders
-  function [4:0] ones16;
+  function automatic [4:0] ones16;
     input [15:0] bits;
     reg [15:0] pair;
     reg [11:0] quad;

@@ -55,7 +55,7 @@ module alp_alloc_occ (
   // up to the bank size.
   localparam SUM_BITS = OCC_W;
 
-  function [SUM_BITS-1:0] ones64;
+  function automatic [SUM_BITS-1:0] ones64;
     input [63:0] bits;
     reg [64*SUM_BITS-1:0] word64;
     reg [43*SUM_BITS-1:0] word43;
@@ -290,7 +290,7 @@ module alp_alloc_occ (
   end
 
   // Reset order is plain bank index, as every bank is empty
-  function [NUM_BANKS*NUM_BANKS-1:0] index_order;
+  function automatic [NUM_BANKS*NUM_BANKS-1:0] index_order;
     input integer banks;
     integer i;
     integer j;

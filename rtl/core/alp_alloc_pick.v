@@ -256,7 +256,7 @@ module alp_alloc_pick (
   // tree, because a chain of binary adders misses the clock here.
   localparam LEAVES_W = NUM_BANKS * RN_WIDTH;  // one code per bank ahead
 
-  function [RN_WIDTH-1:0] therm_of;
+  function automatic [RN_WIDTH-1:0] therm_of;
     input [NUM_W-1:0] num;
     begin
       therm_of = {RN_WIDTH{1'b0}};

@@ -14,7 +14,7 @@ module alp_alloc_therm (
 
   // Each output bit is an AND-OR over the split points of the two inputs,
   // which keeps a tree level two gates deep where a binary adder carries
-  function [WIDTH-1:0] therm_add;
+  function automatic [WIDTH-1:0] therm_add;
     input [WIDTH-1:0] left;
     input [WIDTH-1:0] right;
     reg [WIDTH:0] left_at;

@@ -292,7 +292,7 @@ module alp_ckpt (
 
   // Lowest free ids, each found with a prefix OR, so that no running count
   // sits on the search
-  function [CKPT_PER_GROUP*CKPT_W-1:0] lowest_free;
+  function automatic [CKPT_PER_GROUP*CKPT_W-1:0] lowest_free;
     input [NUM_CKPTS-1:0] free;
     integer s;
     integer c;

@@ -678,7 +678,7 @@ module alp_rcache (
   // Bit k of a position's code is set when at least k+1 set bits lie below
   // it. The codes are merged in a log-depth prefix rather than a ripple,
   // because the victim slots are matched to requests by them.
-  function [LIST_LEN*NUM_CANDS-1:0] ahead_code;
+  function automatic [LIST_LEN*NUM_CANDS-1:0] ahead_code;
     input [LIST_LEN-1:0] bits;
     reg [LIST_LEN*NUM_CANDS-1:0] code;
     reg [NUM_CANDS-1:0] low;
@@ -710,7 +710,7 @@ module alp_rcache (
   endfunction
 
   // One-hot count of an ahead code, zero from NUM_CANDS on
-  function [NUM_CANDS-1:0] exact_count;
+  function automatic [NUM_CANDS-1:0] exact_count;
     input [NUM_CANDS-1:0] code;
     integer k;
     begin

@@ -147,7 +147,7 @@ module alp_rcache_use (
   endgenerate
 
   // SATURATING COUNT
-  function [USE_W-1:0] sat_add;
+  function automatic [USE_W-1:0] sat_add;
     input [USE_W-1:0] left;
     input [USE_W-1:0] right;
     reg [USE_W:0] sum;
@@ -159,7 +159,7 @@ module alp_rcache_use (
 
   // Adds the bits in a balanced tree of saturating adders, node n taking
   // nodes 2n and 2n+1, so the depth grows with the log of the event count.
-  function [USE_W-1:0] sat_count;
+  function automatic [USE_W-1:0] sat_count;
     input [EVENT_SLOTS-1:0] bits;
     reg [2*EVENT_SLOTS*USE_W-1:0] node;
     integer n;

@@ -197,7 +197,7 @@ module alp_rcache_victim (
 
   // POPULATION COUNT
   // Sums groups of four first to keep the adder chain short.
-  function [RANK_W-1:0] count_ones;
+  function automatic [RANK_W-1:0] count_ones;
     input [RC_ENTRIES-1:0] bits;
     integer g;
     integer b;

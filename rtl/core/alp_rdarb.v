@@ -211,7 +211,7 @@ module alp_rdarb (
   // R1 DATA
   wire [OPNDS*DATA_W-1:0] data_r1;
 
-  function [EV_W-1:0] ones;
+  function automatic [EV_W-1:0] ones;
     input [31:0] vector;
     integer k;
     begin

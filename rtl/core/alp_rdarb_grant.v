@@ -43,7 +43,7 @@ module alp_rdarb_grant (
   reg [PORTS*ENTRY_W-1:0] rd_entry;
 
   // Flat pairwise form keeps the depth at a few gates for any vector size.
-  function two_or_more;
+  function automatic two_or_more;
     input [OPNDS-1:0] vector;
     integer a;
     integer b;

@@ -120,7 +120,7 @@ module alp_rename_rn1 (
   integer m;
 
   // Balanced population count of the kept increments
-  function [4:0] count_ones;
+  function automatic [4:0] count_ones;
     input [15:0] bits;
     reg [15:0] pair;
     reg [11:0] quad;
