@@ -1,4 +1,4 @@
-# Worst slack per corner and unrouted nets of a finished layout
+# Worst slack and clock skew per corner and unrouted nets of a finished layout
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -7,6 +7,25 @@ set report [open $::env(REPORTS_DIR)/pnr_corners.rpt w]
 foreach corner {WC BC} {
     puts $report "setup_ws $corner [format %.1f [worst_slack -max -corner $corner]]"
     puts $report "hold_ws $corner [format %.1f [worst_slack -min -corner $corner]]"
+}
+
+# Clock skew per corner
+# The skew report adds the clock uncertainty to the latency difference of
+# the worst pair, so the uncertainty is taken off to give the tree's own
+# skew. A report without both lines writes nothing, and the table then
+# fails the run.
+foreach corner {WC BC} {
+    foreach check {setup hold} {
+        sta::redirect_string_begin
+        report_clock_skew -corner $corner -$check -digits 1
+        set skew_text [sta::redirect_string_end]
+        if {[regexp {(-?[0-9.]+) clock uncertainty} $skew_text -> uncertainty]
+            && [regexp {(-?[0-9.]+) (setup|hold) skew} $skew_text -> skew]} {
+            puts $report "skew_$check $corner [format %.1f [expr {$skew - $uncertainty}]]"
+        } else {
+            puts "no $check skew at $corner in: $skew_text"
+        }
+    }
 }
 
 # A signal net with two or more pins and no wire is unrouted

@@ -6,7 +6,8 @@ import re
 import sys
 
 COLUMNS = ["run", "cells", "area_um2", "util_%", "setup_WC", "hold_WC",
-           "setup_BC", "hold_BC", "drc", "unrouted", "equiv", "result"]
+           "setup_BC", "hold_BC", "skewS_WC", "skewH_WC", "skewS_BC", "skewH_BC",
+           "drc", "unrouted", "equiv", "result"]
 
 
 class ReportError(Exception):
@@ -31,7 +32,7 @@ def read_corners(path):
         raise ReportError(f"{path}: missing")
     values = {}
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(setup_ws|hold_ws) (WC|BC) (-?[0-9.]+)", line)
+        match = re.fullmatch(r"(setup_ws|hold_ws|skew_setup|skew_hold) (WC|BC) (-?[0-9.]+)", line)
         if match:
             values[f"{match[1]} {match[2]}"] = float(match[3])
             continue
@@ -40,7 +41,8 @@ def read_corners(path):
             values["unrouted"] = int(match[1])
             continue
         raise ReportError(f"{path}: unparsed line '{line}'")
-    wanted = ["setup_ws WC", "hold_ws WC", "setup_ws BC", "hold_ws BC", "unrouted"]
+    wanted = ["setup_ws WC", "hold_ws WC", "setup_ws BC", "hold_ws BC", "skew_setup WC",
+              "skew_hold WC", "skew_setup BC", "skew_hold BC", "unrouted"]
     missing = [key for key in wanted if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
@@ -77,6 +79,10 @@ def read_run(run_dir):
         "hold_WC": corners["hold_ws WC"],
         "setup_BC": corners["setup_ws BC"],
         "hold_BC": corners["hold_ws BC"],
+        "skewS_WC": corners["skew_setup WC"],
+        "skewH_WC": corners["skew_hold WC"],
+        "skewS_BC": corners["skew_setup BC"],
+        "skewH_BC": corners["skew_hold BC"],
         "drc": int(route["detailedroute__route__drc_errors"]),
         "unrouted": corners["unrouted"],
         "equiv": equivalence,
