@@ -141,7 +141,11 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
 
 # EQUIVALENCE OF THE ROUTED NETLIST
 # eqcheck refuses inputs in its working folder and paths through links, so
-# the inputs are copied one folder below it.
+# the inputs are copied one folder below it. The wall budget is eqcheck's
+# own default of two hours. The small top level took 9 minutes on 4 threads,
+# and on 2 threads of a loaded machine it ran out of a 30-minute budget
+# with no answer.
+EQ_BUDGET_S ?= 7200
 .PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
 $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
@@ -164,7 +168,7 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	    "coarse_cells: true" \
 	    "clock: ['clk']" \
 	    "hints: ['in/st']" \
-	    "budget_wall_s: 1800" \
+	    "budget_wall_s: $(EQ_BUDGET_S)" \
 	    "threads: $(NUM_CORES)" \
 	    "report_json: report.json" \
 	    > $(call pnr_dir,$*)/eq/job.yaml
