@@ -48,7 +48,7 @@ File                     Contents
 ``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
 ``syn/pnr_borders.ys``   Structural read of a build for the border check
 ``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
-``syn/pnr_corners.tcl``  Worst slack per corner and unrouted nets after the flow's last step
+``syn/pnr_corners.tcl``  Slack and clock skew per corner, unrouted nets of the final layout
 =======================  ===================================================================
 
 Both layouts start at 50% core utilization with a placement density of 0.6,
@@ -190,45 +190,102 @@ Results
 -------
 
 The figures below come from one call of
-``make pnr PNR_RUN=alp_csr-large NUM_CORES=2 SYNTH_THREADS=2`` on commit
-3f33392, whose RTL is still that of 8f4f8a6 and predates the border rule.
-Slacks are in ps at the slow (WC) and fast (BC) corners.
+``make pnr NUM_CORES=2 SYNTH_THREADS=2`` on commit ed5e487, the commit that
+the table names. Its corner report and table script are those of 1568203,
+which add the clock skew per corner and change nothing else. They were in
+place before the first run reached its corner report, so every row has
+them. Slacks and skews are in ps at the slow (WC) and fast (BC) corners.
+Cells are the placed standard cells without fill, and the area is theirs.
 
 The border check fails on both builds. Besides the 12 nets of the operand
-chain, 41 nets of the small build and 43 of the large build break the rule:
+chain, 28 nets of the large build and 27 of the small build break the rule
+(the large build adds ``rn_pick_valid``):
 
 ====================================  =================================================================
 Driver to receivers                   Nets
 ====================================  =================================================================
-Rename to allocators                  ``rn_int_alloc_*``, ``rn_fp_alloc_*``, ``rn_int_share_*``,
-                                      ``rn_fp_share_*``, ``rn_pick_take``, ``rn_pick_int_need``,
-                                      ``rn_pick_fp_need``, and on the large build ``rn_pick_valid``
-                                      and ``rn_pick_tid``
-Allocators to rename                  ``al_int_cnt``, ``al_fp_cnt``, ``al_int_cand_valid``,
-                                      ``al_fp_cand_valid``, and ``al_written``, which also reaches
-                                      the read arbiter
-Allocators to the power manager       ``al_bank_live``, ``al_bank_awaiting``, ``al_offer_bank``
-Allocators to the free's receivers    ``al_free_valid`` (caches, write queues, read arbiters)
-Rename and checkpoint unit            ``rn_ck_reserve``, ``rn_ck_write``, ``ck_restore_map``,
-                                      ``ck_restore_valid``, ``ck_walk_busy``, ``ck_walk_valid``,
-                                      ``ck_walk_tag``
+Allocators to rename                  ``al_cand_valid``, and ``al_written``, which also reaches the
+                                      read arbiter
+Allocators to the power manager       ``al_bank_live``, and ``al_bank_awaiting``, which also reaches
+                                      the writeback buffer
+Rename to allocators                  ``rn_pick_take``, ``rn_pick_int_need``, ``rn_pick_fp_need``, and
+                                      on the large build ``rn_pick_valid``
+Rename to checkpoint unit             ``rn_ck_reserve``, ``rn_ck_write``
+Checkpoint unit to rename             ``ck_restore_map``, ``ck_restore_valid``, ``ck_walk_busy``,
+                                      ``ck_walk_valid``, ``ck_walk_tag``
 Checkpoint unit to control block      ``ck_err``
+Register caches to control block      ``rc_err_fill``, through the top level's OR of the two caches
 Register file to read arbiter         ``rf_rd_data``
-Writeback buffers                     ``wb_wr_en`` to the register files and the power manager,
-                                      ``wb_wr_entry`` to the register files, ``wb_bank_req`` to the
-                                      power manager
+Writeback buffers                     ``wb_wr_en`` to the register file and the power manager,
+                                      ``wb_bank_req`` to the power manager
 ====================================  =================================================================
 
-The control block's layout passes:
+The check also reports the constraint lists that no longer match these nets
+(``cs_err_set`` and ``rc_err_fill`` under ``from_flop``, ``wb_wr_en`` under
+``to_flop``), 39 errors on the large build and 38 on the small build in all.
 
-=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
-Run            Cells  Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence
-=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
-alp_csr-large  4,965  646.1       57.3%  +194.3    +33.6    +229.7    +18.2    0    0         pass
-=============  =====  ==========  =====  ========  =======  ========  =======  ===  ========  ===========
+The call had not ended when these results were written, after 107 minutes: the border check took 6 minutes, the small top level 37 minutes of synthesis and layout and 30 of equivalence, and the first six units 28 minutes. The checkpoint unit was in layout, and the seven units after it (alp_alloc-fp-large, alp_rcache-fp-large, alp_alloc-int-large, alp_rename-large, alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) had not started. The
+rows below are the runs that it had finished, read from their folders by
+``syn/pnr_table.py`` run alone, because the call writes its table only at
+its end. A run that passes has no negative slack at either corner, no
+router DRC violation, no unrouted net and a passing equivalence proof.
 
-A whole ``make pnr`` call over every run has not been made on a tree with
-the border rule.
+===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+Run                  Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
+===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+alp_top-small        288,653  37,403.6    56.2%  +214.4    +14.6    +1,130.4  +7.2     193.4 / 174.9  106.3 / 96.0  0    0         no answer    fail
+alp_csr-large        4,963    648.1       57.4%  +193.1    +32.2    +229.3    +17.3    12.0 / -12.1   7.6 / -7.2    0    0         pass         pass
+alp_pwrmgr-large     8,328    1,008.7     56.6%  +190.4    +36.3    +231.3    +7.1     13.9 / -13.3   9.2 / -8.7    0    0         pass         pass
+alp_rdarb-fp-large   20,116   2,329.6     64.6%  +120.6    +33.3    +162.3    +11.0    16.0 / -16.2   12.8 / -12.0  0    0         pass         pass
+alp_wbuf-fp-large    18,115   2,155.6     60.9%  +110.2    +40.0    +288.6    +20.8    14.2 / -13.0   9.6 / -8.8    0    0         pass         pass
+alp_wbuf-int-large   27,303   3,258.2     63.0%  +78.4     +49.1    +277.1    +14.8    18.1 / -17.1   14.7 / -12.6  0    0         pass         pass
+alp_rdarb-int-large  39,436   4,617.5     65.9%  +58.9     +23.9    +136.1    +13.4    14.5 / -15.8   9.6 / -11.9   0    0         pass         pass
+===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+
+The small top level meets setup and hold at both corners, with every net
+routed and no DRC violation, and fails only because its equivalence proof
+gave no answer (below). Its worst setup path at WC runs from the redirect
+checkpoint input (``redir_ckpt[1]``) to the checkpoint unit's offer flop
+(``u_ckpt.ck_offer_id_q[1]``) with 214.4 ps of slack, and its worst hold
+path at BC from the read arbiter's event flop ``u_rdarb_fp.ra_ev_req_r2_q[1]``
+to ``u_csr.cs_ev_q[16]`` in the control block with 7.2 ps.
+Every unit that the call finished passes, including the large integer
+writeback buffer, which misses by 34.4 ps in unit synthesis on ideal clocks
+and meets its layout by 78.4 ps at WC (worst path from the queue lookup tag
+``ra_wq_tag[17]`` to ``wb_wq_hit[1]``).
+
+Equivalence of the small top level. The call's proof ran out of its wall
+budget of 30 minutes with no answer (exit 2) on 2 threads, on a machine
+that other jobs kept loaded (the proof got 1,229 s of processor time in
+1,800 s and peaked at 9.2 GB), where the earlier proof had taken 9.3
+minutes on 4 threads. The budget was raised to the checker's own default
+of two hours (``EQ_BUDGET_S``, commit e87746a), and
+``make pnr-eq-alp_top-small NUM_CORES=2`` was started again alone while
+the call went on. The units of the call after the small top level ran with
+the new budget. The second proof had run for 26 minutes with no answer yet when these results were written.
+
+The skew columns give setup and hold skew (setup / hold) at each corner,
+from ``syn/pnr_corners.tcl`` on the final layout with its extracted
+parasitics. Setup skew is the late launch against the early capture
+latency, and hold skew the early launch against the late capture latency,
+of the worst pair joined by a path, less the clock reconvergence
+pessimism. The timer's skew report adds the clock uncertainty, which the
+script takes off. The flow's final report (``6_finish.rpt``) gives only the
+worst over both corners, with the uncertainty included (293.4 ps at setup
+for the small top level, the WC figure plus 100 ps). In the small top level
+the worst setup pair at WC is a power manager flop that drives the
+enable of a register-file bank clock gate. The gates sit near the root of
+the tree, so their clock pin is about 200 ps ahead of the flops at WC. That
+check is the gate's enable setup, and it is met. A negative hold skew is a
+pair whose capture clock is later than its launch clock, which takes from
+the hold slack.
+
+This tree is not a release. The border check fails on both builds, the
+small top level has no passing equivalence proof, eight of the 14 large units have no layout on this tree, and unit
+synthesis misses 400 MHz on ideal clocks for the checkpoint unit, the
+large register caches, the large integer writeback buffer and the large
+rename unit (``make synth-units``), as does ``make synth`` of the large top
+level. Those misses and the nets that break the border rule need RTL work.
 
 Layouts before the border rule
 ------------------------------
@@ -367,7 +424,10 @@ Gate-level runs on the small build's synthesized netlist of commit 05d1c3d
 Not run
 -------
 
-- A whole ``make pnr`` call on the tree with the border rule.
+- The layout runs that the call had not reached when these results were
+  written (see Results).
+- ``make gatesim`` on the netlist of this call, for want of time. The
+  gate-level results above are those of commit 05d1c3d.
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
