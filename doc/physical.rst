@@ -224,11 +224,15 @@ The check also reports the constraint lists that no longer match these nets
 (``cs_err_set`` and ``rc_err_fill`` under ``from_flop``, ``wb_wr_en`` under
 ``to_flop``), 39 errors on the large build and 38 on the small build in all.
 
-The call had not ended when these results were written, after 107 minutes: the border check took 6 minutes, the small top level 37 minutes of synthesis and layout and 30 of equivalence, and the first six units 28 minutes. The checkpoint unit was in layout, and the seven units after it (alp_alloc-fp-large, alp_rcache-fp-large, alp_alloc-int-large, alp_rename-large, alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) had not started. The
-rows below are the runs that it had finished, read from their folders by
-``syn/pnr_table.py`` run alone, because the call writes its table only at
-its end. A run that passes has no negative slack at either corner, no
-router DRC violation, no unrouted net and a passing equivalence proof.
+The call had not ended when these results were written, after 114 minutes:
+the border check took 6 minutes, the small top level 37 minutes of synthesis
+and layout and 30 of equivalence, and the first seven units 35 minutes. The
+layout of alp_alloc-fp-large was under way, and the six units after it
+(alp_rcache-fp-large, alp_alloc-int-large, alp_rename-large,
+alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) had
+not started. The rows below are the runs that it had finished, read from
+their folders by ``syn/pnr_table.py`` run alone, because the call writes its
+table only at its end.
 
 ===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 Run                  Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
@@ -240,6 +244,7 @@ alp_rdarb-fp-large   20,116   2,329.6     64.6%  +120.6    +33.3    +162.3    +1
 alp_wbuf-fp-large    18,115   2,155.6     60.9%  +110.2    +40.0    +288.6    +20.8    14.2 / -13.0   9.6 / -8.8    0    0         pass         pass
 alp_wbuf-int-large   27,303   3,258.2     63.0%  +78.4     +49.1    +277.1    +14.8    18.1 / -17.1   14.7 / -12.6  0    0         pass         pass
 alp_rdarb-int-large  39,436   4,617.5     65.9%  +58.9     +23.9    +136.1    +13.4    14.5 / -15.8   9.6 / -11.9   0    0         pass         pass
+alp_ckpt-large       73,033   9,920.4     60.2%  -167.1    +59.0    -33.5     +19.4    17.1 / -16.3   13.5 / -12.6  0    0         pass         fail
 ===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 
 The small top level meets setup and hold at both corners, with every net
@@ -247,22 +252,32 @@ routed and no DRC violation, and fails only because its equivalence proof
 gave no answer (below). Its worst setup path at WC runs from the redirect
 checkpoint input (``redir_ckpt[1]``) to the checkpoint unit's offer flop
 (``u_ckpt.ck_offer_id_q[1]``) with 214.4 ps of slack, and its worst hold
-path at BC from the read arbiter's event flop ``u_rdarb_fp.ra_ev_req_r2_q[1]``
-to ``u_csr.cs_ev_q[16]`` in the control block with 7.2 ps.
-Every unit that the call finished passes, including the large integer
+path at BC from the read arbiter's event flop
+``u_rdarb_fp.ra_ev_req_r2_q[1]`` to ``u_csr.cs_ev_q[16]`` in the control
+block with 7.2 ps.
+
+The checkpoint unit misses setup at both corners (-167.1 ps at WC, -33.5 ps
+at BC), as its unit synthesis did (-205.1 ps on ideal clocks). Its worst
+path at WC runs from the branch checkpoint input ``br_ckpt[3]`` through
+about 260 ps of logic to the error output ``ck_err``, which arrives at
+767 ps against the 600 ps that its split row of 700 ps leaves. The port
+enters at 500 ps, its top-level budget, and ``ck_err`` breaks the border
+rule, so it needs a flop in the unit.
+
+The other units that the call finished pass, including the large integer
 writeback buffer, which misses by 34.4 ps in unit synthesis on ideal clocks
 and meets its layout by 78.4 ps at WC (worst path from the queue lookup tag
 ``ra_wq_tag[17]`` to ``wb_wq_hit[1]``).
 
 Equivalence of the small top level. The call's proof ran out of its wall
-budget of 30 minutes with no answer (exit 2) on 2 threads, on a machine
-that other jobs kept loaded (the proof got 1,229 s of processor time in
-1,800 s and peaked at 9.2 GB), where the earlier proof had taken 9.3
-minutes on 4 threads. The budget was raised to the checker's own default
-of two hours (``EQ_BUDGET_S``, commit e87746a), and
-``make pnr-eq-alp_top-small NUM_CORES=2`` was started again alone while
-the call went on. The units of the call after the small top level ran with
-the new budget. The second proof had run for 26 minutes with no answer yet when these results were written.
+budget of 30 minutes with no answer (exit 2) on 2 threads, on a machine that
+other jobs kept loaded (the proof got 1,229 s of processor time in 1,800 s
+and peaked at 9.2 GB), where the earlier proof had taken 9.3 minutes on 4
+threads. The budget was raised to the checker's own default of two hours
+(``EQ_BUDGET_S``, commit e87746a), and ``make pnr-eq-alp_top-small
+NUM_CORES=2`` was started again alone while the call went on. The units of
+the call after the small top level ran with the new budget. The second proof
+had run for 33 minutes with no answer yet when these results were written.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
@@ -277,13 +292,13 @@ the worst setup pair at WC is a power manager flop that drives the
 enable of a register-file bank clock gate. The gates sit near the root of
 the tree, so their clock pin is about 200 ps ahead of the flops at WC. That
 check is the gate's enable setup, and it is met. A negative hold skew is a
-pair whose capture clock is later than its launch clock, which takes from
-the hold slack.
+pair whose capture clock is the earlier one.
 
-This tree is not a release. The border check fails on both builds, the
-small top level has no passing equivalence proof, eight of the 14 large units have no layout on this tree, and unit
-synthesis misses 400 MHz on ideal clocks for the checkpoint unit, the
-large register caches, the large integer writeback buffer and the large
+This tree is not a release. The border check fails on both builds, the small
+top level has no passing equivalence proof, the checkpoint unit misses setup
+at both corners, seven of the 14 large units have no layout on this tree,
+and unit synthesis misses 400 MHz on ideal clocks for the checkpoint unit,
+the large register caches, the large integer writeback buffer and the large
 rename unit (``make synth-units``), as does ``make synth`` of the large top
 level. Those misses and the nets that break the border rule need RTL work.
 
