@@ -276,8 +276,9 @@ and peaked at 9.2 GB), where the earlier proof had taken 9.3 minutes on 4
 threads. The budget was raised to the checker's own default of two hours
 (``EQ_BUDGET_S``, commit e87746a), and ``make pnr-eq-alp_top-small
 NUM_CORES=2`` was started again alone while the call went on. The units of
-the call after the small top level ran with the new budget. The second proof
-had run for 33 minutes with no answer yet when these results were written.
+the call from the power manager on ran with the new budget, and the control
+block with the old one. The second proof had run for 32 minutes with no
+answer yet when these results were written.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
@@ -292,7 +293,8 @@ the worst setup pair at WC is a power manager flop that drives the
 enable of a register-file bank clock gate. The gates sit near the root of
 the tree, so their clock pin is about 200 ps ahead of the flops at WC. That
 check is the gate's enable setup, and it is met. A negative hold skew is a
-pair whose capture clock is the earlier one.
+pair whose capture clock is later than its launch clock, which takes from
+the hold slack.
 
 This tree is not a release. The border check fails on both builds, the small
 top level has no passing equivalence proof, the checkpoint unit misses setup
