@@ -224,15 +224,15 @@ The check also reports the constraint lists that no longer match these nets
 (``cs_err_set`` and ``rc_err_fill`` under ``from_flop``, ``wb_wr_en`` under
 ``to_flop``), 39 errors on the large build and 38 on the small build in all.
 
-The call had not ended when these results were written, after 114 minutes:
+The call had not ended when these results were written, after 123 minutes:
 the border check took 6 minutes, the small top level 37 minutes of synthesis
-and layout and 30 of equivalence, and the first seven units 35 minutes. The
-layout of alp_alloc-fp-large was under way, and the six units after it
-(alp_rcache-fp-large, alp_alloc-int-large, alp_rename-large,
-alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) had
-not started. The rows below are the runs that it had finished, read from
-their folders by ``syn/pnr_table.py`` run alone, because the call writes its
-table only at its end.
+and layout and 30 of equivalence, and the first eight units 45 minutes. The
+layout of alp_rcache-fp-large was under way, and the five units after it
+(alp_alloc-int-large, alp_rename-large, alp_regfile-fp-large,
+alp_regfile-int-large and alp_rcache-int-large) had not started. The rows
+below are the runs that it had finished, read from their folders by
+``syn/pnr_table.py`` run alone, because the call writes its table only at
+its end.
 
 ===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 Run                  Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
@@ -245,6 +245,7 @@ alp_wbuf-fp-large    18,115   2,155.6     60.9%  +110.2    +40.0    +288.6    +2
 alp_wbuf-int-large   27,303   3,258.2     63.0%  +78.4     +49.1    +277.1    +14.8    18.1 / -17.1   14.7 / -12.6  0    0         pass         pass
 alp_rdarb-int-large  39,436   4,617.5     65.9%  +58.9     +23.9    +136.1    +13.4    14.5 / -15.8   9.6 / -11.9   0    0         pass         pass
 alp_ckpt-large       73,033   9,920.4     60.2%  -167.1    +59.0    -33.5     +19.4    17.1 / -16.3   13.5 / -12.6  0    0         pass         fail
+alp_alloc-fp-large   61,226   7,022.0     55.9%  +30.5     +45.5    +260.7    +7.7     19.5 / -17.7   16.9 / -12.9  0    0         pass         pass
 ===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 
 The small top level meets setup and hold at both corners, with every net
@@ -277,7 +278,7 @@ threads. The budget was raised to the checker's own default of two hours
 (``EQ_BUDGET_S``, commit e87746a), and ``make pnr-eq-alp_top-small
 NUM_CORES=2`` was started again alone while the call went on. The units of
 the call from the power manager on ran with the new budget, and the control
-block with the old one. The second proof had run for 32 minutes with no
+block with the old one. The second proof had run for 42 minutes with no
 answer yet when these results were written.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
@@ -298,9 +299,9 @@ the hold slack.
 
 This tree is not a release. The border check fails on both builds, the small
 top level has no passing equivalence proof, the checkpoint unit misses setup
-at both corners, seven of the 14 large units have no layout on this tree,
-and unit synthesis misses 400 MHz on ideal clocks for the checkpoint unit,
-the large register caches, the large integer writeback buffer and the large
+at both corners, six of the 14 large units have no layout on this tree, and
+unit synthesis misses 400 MHz on ideal clocks for the checkpoint unit, the
+large register caches, the large integer writeback buffer and the large
 rename unit (``make synth-units``), as does ``make synth`` of the large top
 level. Those misses and the nets that break the border rule need RTL work.
 
