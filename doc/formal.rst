@@ -295,15 +295,15 @@ M22    Small                        All cut, with and without reset   SAT on the
                                                                       miter (yosys ``sat``)
 M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
                                     from their reset values
-M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     340 s
+M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     351 s
                                     and equal at the start, the rest  induction of depth 2,
                                     cut                               outputs by ``abc bmc3``
-M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     396 s
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     478 s
                                     zero, and a start check from      unbounded
                                     reset
-M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     53 s
+M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     52 s
                                     boxes, without reset cut          partition
-M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     164 s
+M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     212 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The variants were found unequal by the same scripts: V22 (the second
@@ -376,8 +376,9 @@ cut. ``eqy/M26.sby`` then checks that every output and every cut register's
 next value are equal in any state with the relation. Its first state is
 free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 71 s, and the relation took 269 s of induction under a load
-average near 25 (53 s in a first run of the same files at a lower load). The
+unsatisfiable in 73 s, and the relation took 278 s of induction under a load
+average near 21 (71 s and 269 s in an earlier run, and 53 s for the relation
+in a first run of the same files at a lower load). The
 times before the RN2 base count change were 65 s and 15 s, before the
 chained count 40 s and 7 s, and before the split 174 s and 8 s. ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
@@ -396,6 +397,15 @@ two. A run of it with one job under a load average near 25 was stopped at
 its 600 s limit with 339 of its 359 partitions proved, so its time depends
 mostly on the load. M22 and M23 were measured with two to four proofs at a
 time (load average from 16 to 33).
+
+The four rename proofs were run again after RN2 took over the base count
+terms from RN1, first on the rtl of main 3aed736 and then on that of
+70417c5, whose rename files differ only in one function declared automatic.
+The table gives the times of the second run, with two eqy jobs for M05, M12
+and M16 and the M26 files beside them (load average near 21). The M12
+partitions rose from 435 to 443 and those of M05 from 106 to 112. The
+variants V05, V12, V12S, V16, V26 and V26L were found unequal on the first
+of the two trees and not run on the second.
 
 What is not proved
 ------------------
