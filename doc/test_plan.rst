@@ -459,9 +459,12 @@ is presented, so its need is known.
        latency (``--wake-result-aim``), so their results can come three
        cycles after their group, before a late acknowledge ends the wake.
        A wake decided in Y offers the bank from Y+1 and its first new tag
-       shows in Y+3, so the small build needs acknowledges at least three
-       cycles late (``--ack-rise-min 3``) and full integer groups with ready
-       sources and short latency to reach the cover points
+       shows in Y+3, so both builds need acknowledges at least three cycles
+       late (``--ack-rise-min 3``) and full integer groups with ready sources
+       and short latency to reach the cover points. The large build took this
+       stimulus once a redirect's checkpoints were released a cycle later
+       (DR-24a), after which its earlier stimulus no longer met a result for
+       a bank that is not on
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``
