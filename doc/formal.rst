@@ -364,8 +364,8 @@ source that has none. For each slot that can head a chain, RN2 also
 registers on the way in whether the head is forwarded from the group ahead,
 the start count of a forwarded head and the increments of the group ahead on
 it, and these three are kept as well. The forward flag has a reset, so the
-scripts find its register through the reset mux in front of its name. ``eqy/M26_lemmas.sby`` proves by
-induction of depth 2 that the kept registers of the two copies keep that
+scripts find its register through the reset mux in front of its name.
+``eqy/M26_lemmas.sby`` proves by induction of depth 2 that the kept registers of the two copies keep that
 relation (``eqy/M26_lemmas.sv``): the producer and root selects are equal,
 the source forward selects are equal or differ exactly as M26 makes them,
 the three head registers of a slot are equal unless its first source has a
@@ -378,8 +378,7 @@ free apart from the relation and the check holds within one cycle, so one
 bounded step covers every such state. ``abc bmc3`` proved that step
 unsatisfiable in 73 s, and the relation took 278 s of induction under a load
 average near 21 (71 s and 269 s in an earlier run, and 53 s for the relation
-in a first run of the same files at a lower load). The
-times before the RN2 base count change were 65 s and 15 s, before the
+in a first run of the same files at a lower load). The times before the RN2 base count change were 65 s and 15 s, before the
 chained count 40 s and 7 s, and before the split 174 s and 8 s. ``smtbmc``
 with yices had not finished the same step after 15 minutes and was stopped.
 The gate mapping ahead of the output check leaves a few undefined bits,
@@ -399,7 +398,7 @@ mostly on the load. M22 and M23 were measured with two to four proofs at a
 time (load average from 16 to 33).
 
 The four rename proofs were run again after RN2 took over the base count
-terms from RN1, first on the rtl of main 3aed736 and then on that of
+terms from RN1, first on the rtl of commit 3aed736 and then on that of
 70417c5, whose rename files differ only in one function declared automatic.
 The table gives the times of the second run, with two eqy jobs for M05, M12
 and M16 and the M26 files beside them (load average near 21). The M12
