@@ -365,7 +365,8 @@ registers on the way in whether the head is forwarded from the group ahead,
 the start count of a forwarded head and the increments of the group ahead on
 it, and these three are kept as well. The forward flag has a reset, so the
 scripts find its register through the reset mux in front of its name.
-``eqy/M26_lemmas.sby`` proves by induction of depth 2 that the kept registers of the two copies keep that
+``eqy/M26_lemmas.sby`` proves by induction of depth 2 that the kept
+registers of the two copies keep that
 relation (``eqy/M26_lemmas.sv``): the producer and root selects are equal,
 the source forward selects are equal or differ exactly as M26 makes them,
 the three head registers of a slot are equal unless its first source has a
