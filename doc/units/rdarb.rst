@@ -342,8 +342,10 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - R1
      - No-value error pulse
 
-Every control register is reset, so all outputs but ``op_data`` are low
-during reset and in the first cycle after it.
+Every control register is reset, so every output that leaves a register is
+low during reset and in the first cycle after it. The exceptions are
+``op_data`` and the lookup tags ``ra_rc_tag`` and ``ra_wq_tag``, which are
+the operand tags passed straight through.
 
 Timing
 ------
