@@ -113,6 +113,7 @@ set top_level_aliases {
     alp_wbuf {wb_valid wb_tag wb_data wb_ready}
     alp_rdarb {op_valid op_tid op_retry op_opnd_valid op_tag op_hint op_replay op_data_valid op_data wb_acc_valid wb_acc_tag}
     alp_alloc {wb_acc_valid wb_acc_tag}
+    alp_rcache {wb_tag}
     alp_rename {wb_int_acc_valid wb_int_acc_tag wb_fp_acc_valid wb_fp_acc_tag}
     alp_pwrmgr {wb_int_acc_valid wb_fp_acc_valid}
     alp_regfile {pm_switch_ack pm_iso}

@@ -9,6 +9,7 @@ module alp_rcache (
     ra_served_valid,
     ra_served_tag,
     ra_served_cache,
+    wb_tag,
     wb_wb1_valid,
     wb_wb1_tag,
     wb_wb1_data,
@@ -61,6 +62,7 @@ module alp_rcache (
   input [OPNDS-1:0] ra_served_cache;
 
   // WRITEBACK
+  input [WB_PORTS*TAG_W-1:0] wb_tag;  // bus tags, a cycle ahead of WB1
   input [WB_PORTS-1:0] wb_wb1_valid;
   input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
   input [WB_PORTS*DATA_W-1:0] wb_wb1_data;
@@ -272,8 +274,9 @@ module alp_rcache (
   wire [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
 
   alp_rcache_use #(
-      .IS_FP    (IS_FP),
-      .NUM_READS(NUM_CANDS)
+      .IS_FP     (IS_FP),
+      .NUM_READS (NUM_CANDS),
+      .EARLY_READ(IS_FP == 0)
   ) u_use (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -283,7 +286,7 @@ module alp_rcache (
       .rn_alloc_tag    (rn_alloc_tag),
       .ra_served_valid (ra_served_valid),
       .ra_served_tag   (ra_served_tag),
-      .rc_rd_tag       (rc_cand_tag_wb1),
+      .rc_rd_tag       (IS_FP != 0 ? rc_cand_tag_wb1 : wb_tag),
       .rc_rd_count     (rc_cand_count_wb1),
       .rc_alloc_valid_q(rc_alloc_valid_q),
       .rc_alloc_tag_q  (rc_alloc_tag_q)
@@ -492,6 +495,50 @@ module alp_rcache (
     rc_fill_data_q <= rc_fill_data_d;
   end
 
+  // IN-PLACE COMPARE, A CYCLE EARLY
+  // The integer cache compares the bus tags with the entry tags in the cycle
+  // before WB1, which takes the in-place compare off the insert path. The FP
+  // cache, with half the requests, keeps the compare in WB1. An entry written
+  // in that cycle takes its new tag from a WB1 request of the cycle, so the
+  // bus tags are also compared with the WB1 tags, and the writer of each entry
+  // is kept. A WB1 tag equals the bus tag of its port in the cycle before
+  // whenever the port is valid.
+  reg [NUM_CANDS*RC_ENTRIES-1:0] rc_early_match;
+  reg [NUM_CANDS*NUM_CANDS-1:0] rc_pair;  // bus tag against WB1 tag
+  reg [NUM_CANDS*RC_ENTRIES-1:0] rc_early_match_q;
+  reg [NUM_CANDS*NUM_CANDS-1:0] rc_pair_q;
+  reg [RC_ENTRIES*NUM_CANDS-1:0] rc_wrote;  // entry written by request
+  reg [RC_ENTRIES*NUM_CANDS-1:0] rc_wrote_q;
+  reg [RC_ENTRIES-1:0] rc_write;
+  reg [RC_ENTRIES-1:0] rc_written_q;
+
+  always @* begin
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_early_match[c*RC_ENTRIES+i] = rc_tag_q[i*TAG_W+:TAG_W] == wb_tag[c*TAG_W+:TAG_W];
+      end
+      for (d = 0; d < NUM_CANDS; d = d + 1) begin
+        rc_pair[c*NUM_CANDS+d] = wb_tag[c*TAG_W+:TAG_W] == rc_cand_tag_wb1[d*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_wrote_q   <= {RC_ENTRIES * NUM_CANDS{1'b0}};
+      rc_written_q <= {RC_ENTRIES{1'b0}};
+    end else begin
+      rc_wrote_q   <= rc_wrote;
+      rc_written_q <= rc_write;
+    end
+  end
+
+  // The compares are read only under an entry's valid bit.
+  always @(posedge clk) begin
+    rc_early_match_q <= rc_early_match;
+    rc_pair_q <= rc_pair;
+  end
+
   // INSERT QUALIFY WB1
   // A request is dropped for a repeated tag, a stale tag or the zero tag, and
   // is taken only while the cache is enabled and its tag has uses left.
@@ -523,8 +570,14 @@ module alp_rcache (
       rc_take_wb1[c] = rc_cand_ok && rc_cand_useful;
 
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] &&
-            rc_tag_q[i*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W];
+        if (IS_FP != 0) begin
+          rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] &&
+              rc_tag_q[i*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W];
+        end else begin
+          rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] && (rc_written_q[i] ?
+              |(rc_wrote_q[i*NUM_CANDS+:NUM_CANDS] & rc_pair_q[c*NUM_CANDS+:NUM_CANDS]) :
+              rc_early_match_q[c*RC_ENTRIES+i]);
+        end
       end
       rc_inplace_wb1[c] = |rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
       if (rc_cand_valid_wb1[c]) begin
@@ -630,7 +683,6 @@ module alp_rcache (
   end
 
   // ENTRY UPDATE
-  reg [RC_ENTRIES-1:0] rc_write;
   reg [RC_ENTRIES-1:0] rc_valid_d;
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_d;
@@ -646,7 +698,8 @@ module alp_rcache (
       rc_new_data = {DATA_W{1'b0}};
       rc_new_rem  = {USE_W{1'b0}};
       for (c = 0; c < NUM_CANDS; c = c + 1) begin
-        if (rc_write_wb1[c] && rc_target_wb1[c*RC_ENTRIES+i]) begin
+        rc_wrote[i*NUM_CANDS+c] = rc_write_wb1[c] && rc_target_wb1[c*RC_ENTRIES+i];
+        if (rc_wrote[i*NUM_CANDS+c]) begin
           rc_write[i] = 1'b1;
           rc_new_tag  = rc_new_tag | rc_cand_tag_wb1[c*TAG_W+:TAG_W];
           rc_new_data = rc_new_data | rc_cand_data_wb1[c*DATA_W+:DATA_W];

@@ -21,6 +21,7 @@ module alp_rcache_use (
 
   parameter IS_FP = 0;
   parameter NUM_READS = 1;
+  parameter EARLY_READ = 0;  // read a cycle ahead, on the next counts
 
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
@@ -74,7 +75,11 @@ module alp_rcache_use (
   end
 
   // COUNT TABLE
+  // The read takes one of the two vectors, by EARLY_READ.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TAG_SPACE*USE_W-1:0] rc_count;
+  wire [TAG_SPACE*USE_W-1:0] rc_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar t;
   generate
@@ -87,6 +92,7 @@ module alp_rcache_use (
         reg [EVENT_SLOTS-1:0] served_hit;
         reg count_clear;
         reg [USE_W:0] count_sum;
+        reg [USE_W-1:0] count_d;
         integer k;
 
         // Increments saturate first, then decrements floor at zero. An
@@ -119,30 +125,57 @@ module alp_rcache_use (
           end else begin
             count_sum = {(USE_W + 1) {1'b0}};
           end
+          count_d = count_clear ? count_inc : count_sum[USE_W-1:0];
         end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             count_q <= {USE_W{1'b0}};
-          end else if (count_clear) begin
-            count_q <= count_inc;
           end else begin
-            count_q <= count_sum[USE_W-1:0];
+            count_q <= count_d;
           end
         end
 
         assign rc_count[t*USE_W+:USE_W] = count_q;
+        assign rc_count_next[t*USE_W+:USE_W] = count_d;
       end else begin : g_hole
         assign rc_count[t*USE_W+:USE_W] = {USE_W{1'b0}};
+        assign rc_count_next[t*USE_W+:USE_W] = {USE_W{1'b0}};
       end
     end
   endgenerate
 
   // COUNT READS
-  genvar r;
+  // An early read is made a cycle ahead on the next counts, so the count of
+  // a tag leaves a flop in the cycle it is used and equals the stored count
+  // then. The read register resets with the table.
+  integer r;
+
   generate
-    for (r = 0; r < NUM_READS; r = r + 1) begin : g_read
-      assign rc_rd_count[r*USE_W+:USE_W] = rc_count[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
+    if (EARLY_READ != 0) begin : g_early
+      reg [NUM_READS*USE_W-1:0] rc_rd_count_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rc_rd_count_q <= {NUM_READS * USE_W{1'b0}};
+        end else begin
+          for (r = 0; r < NUM_READS; r = r + 1) begin
+            rc_rd_count_q[r*USE_W+:USE_W] <= rc_count_next[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
+          end
+        end
+      end
+
+      assign rc_rd_count = rc_rd_count_q;
+    end else begin : g_now
+      reg [NUM_READS*USE_W-1:0] rc_rd_count_now;
+
+      always @* begin
+        for (r = 0; r < NUM_READS; r = r + 1) begin
+          rc_rd_count_now[r*USE_W+:USE_W] = rc_count[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
+        end
+      end
+
+      assign rc_rd_count = rc_rd_count_now;
     end
   endgenerate
 

@@ -24,5 +24,8 @@ bind alp_rcache alp_rcache_sva #(
     .rc_fill_tag_d   (rc_fill_tag_d),
     .rc_fill_takeover(rc_fill_takeover),
     .ra_fill_first   (ra_fill_first),
-    .rc_err_fill     (rc_err_fill)
+    .rc_err_fill     (rc_err_fill),
+    .wb_tag          (wb_tag),
+    .wb_wb1_valid    (wb_wb1_valid),
+    .wb_wb1_tag      (wb_wb1_tag)
 );

@@ -22,7 +22,10 @@ module alp_rcache_sva (
     rc_fill_tag_d,
     rc_fill_takeover,
     ra_fill_first,
-    rc_err_fill
+    rc_err_fill,
+    wb_tag,
+    wb_wb1_valid,
+    wb_wb1_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -37,6 +40,7 @@ module alp_rcache_sva (
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
   localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
+  localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
 
   input clk;
   input rst_n;
@@ -61,6 +65,9 @@ module alp_rcache_sva (
   input [FP_RD_SLOTS-1:0] rc_fill_takeover;
   input [FP_RD_SLOTS-1:0] ra_fill_first;
   input rc_err_fill;
+  input [WB_PORTS*TAG_W-1:0] wb_tag;
+  input [WB_PORTS-1:0] wb_wb1_valid;
+  input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
 
   // STALE TAGS
   // A tag is stale from its free until an entry, use-based or fill, is
@@ -213,6 +220,20 @@ module alp_rcache_sva (
       rc_fill_takeover != '0
   ))
   else $error("rcache: fill slot error without a take-over");
+
+  // BUS TAGS
+  // The in-place compare is made on the bus tags a cycle ahead of WB1.
+  generate
+    for (genvar p = 0; p < WB_PORTS; p++) begin : g_bus
+      a_bus_tag :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && wb_wb1_valid[p] |-> wb_wb1_tag[p*TAG_W+:TAG_W] == $past(
+          wb_tag[p*TAG_W+:TAG_W]
+      ))
+      else $error("rcache: WB1 tag differs from the bus tag of the cycle before");
+    end
+  endgenerate
 
   a_fill_fp_only :
   assert property (@(posedge clk) disable iff (!rst_n) IS_FP != 0 || rc_fill_valid_q == '0)

@@ -115,7 +115,9 @@ class Bench {
 
   // Reset in the middle of whatever the inputs hold; the model starts over.
   void reset(int cycles) {
-    drive();
+    edge();
+    drive(in);
+    drive_bus(in);
     dut->rst_n = 0;
     dut->clk = 0;
     dut->eval();
@@ -135,39 +137,59 @@ class Bench {
     prev_hit.assign(cfg.opnds, false);
   }
 
-  void drive() {
-    dut->cs_rc_en = in.en;
+  void drive(const RcInputs& v) {
+    dut->cs_rc_en = v.en;
     for (int o = 0; o < cfg.opnds; o++) {
-      setf(dut->ra_rc_tag, o * TAG_W, TAG_W, in.look_tag[o]);
-      setf(dut->ra_served_valid, o, 1, in.served_valid[o]);
-      setf(dut->ra_served_tag, o * TAG_W, TAG_W, in.served_tag[o]);
-      setf(dut->ra_served_cache, o, 1, in.served_cache[o]);
+      setf(dut->ra_rc_tag, o * TAG_W, TAG_W, v.look_tag[o]);
+      setf(dut->ra_served_valid, o, 1, v.served_valid[o]);
+      setf(dut->ra_served_tag, o * TAG_W, TAG_W, v.served_tag[o]);
+      setf(dut->ra_served_cache, o, 1, v.served_cache[o]);
     }
     for (int p = 0; p < cfg.wb_ports; p++) {
-      setf(dut->wb_wb1_valid, p, 1, in.wb_valid[p]);
-      setf(dut->wb_wb1_tag, p * TAG_W, TAG_W, in.wb_tag[p]);
-      setf(dut->wb_wb1_data, p * DATA_W, DATA_W, in.wb_data[p]);
+      setf(dut->wb_wb1_valid, p, 1, v.wb_valid[p]);
+      setf(dut->wb_wb1_tag, p * TAG_W, TAG_W, v.wb_tag[p]);
+      setf(dut->wb_wb1_data, p * DATA_W, DATA_W, v.wb_data[p]);
     }
     for (int k = 0; k < cfg.uses(); k++) {
-      setf(dut->rn_use_valid, k, 1, in.use_valid[k]);
-      setf(dut->rn_use_tag, k * TAG_W, TAG_W, in.use_tag[k]);
+      setf(dut->rn_use_valid, k, 1, v.use_valid[k]);
+      setf(dut->rn_use_tag, k * TAG_W, TAG_W, v.use_tag[k]);
     }
     for (int k = 0; k < RN_WIDTH; k++) {
-      setf(dut->rn_alloc_valid, k, 1, in.alloc_valid[k]);
-      setf(dut->rn_alloc_tag, k * TAG_W, TAG_W, in.alloc_tag[k]);
+      setf(dut->rn_alloc_valid, k, 1, v.alloc_valid[k]);
+      setf(dut->rn_alloc_tag, k * TAG_W, TAG_W, v.alloc_tag[k]);
     }
     for (int k = 0; k < RL_SLOTS; k++) {
-      setf(dut->al_free_valid, k, 1, in.free_valid[k]);
-      setf(dut->al_free_tag, k * TAG_W, TAG_W, in.free_tag[k]);
+      setf(dut->al_free_valid, k, 1, v.free_valid[k]);
+      setf(dut->al_free_tag, k * TAG_W, TAG_W, v.free_tag[k]);
     }
     for (int k = 0; k < FP_FILLS; k++) {
-      setf(dut->ra_fill_valid, k, 1, in.fill_valid[k]);
-      setf(dut->ra_fill_tag, k * TAG_W, TAG_W, in.fill_tag[k]);
-      setf(dut->ra_fill_data, k * DATA_W, DATA_W, in.fill_data[k]);
-      setf(dut->ra_fill_tid, k * THREAD_W, THREAD_W, in.fill_tid[k]);
+      setf(dut->ra_fill_valid, k, 1, v.fill_valid[k]);
+      setf(dut->ra_fill_tag, k * TAG_W, TAG_W, v.fill_tag[k]);
+      setf(dut->ra_fill_data, k * DATA_W, DATA_W, v.fill_data[k]);
+      setf(dut->ra_fill_tid, k * THREAD_W, THREAD_W, v.fill_tid[k]);
     }
-    for (int s = 0; s < FP_FILLS / 2; s++) setf(dut->ra_fill_first, s, 1, in.fill_first[s]);
-    for (int t = 0; t < NUM_THREADS; t++) setf(dut->redir_valid, t, 1, in.redir[t]);
+    for (int s = 0; s < FP_FILLS / 2; s++) setf(dut->ra_fill_first, s, 1, v.fill_first[s]);
+    for (int t = 0; t < NUM_THREADS; t++) setf(dut->redir_valid, t, 1, v.redir[t]);
+  }
+
+  // The bus tags lead WB1 by a cycle, so they are those of the next cycle's
+  // WB1 requests.
+  void drive_bus(const RcInputs& next) {
+    for (int p = 0; p < cfg.wb_ports; p++) setf(dut->wb_tag, p * TAG_W, TAG_W, next.wb_tag[p]);
+  }
+
+  // Clock edge that ends the last cycle. It waits for the next cycle's
+  // inputs, which give the bus tags sampled at the edge.
+  void edge() {
+    if (!pending) return;
+    pending = false;
+    drive(last);
+    drive_bus(in);
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
   }
 
   bool dut_hit(int o) const { return getf(dut->rc_hit, o, 1) != 0; }
@@ -175,7 +197,9 @@ class Bench {
 
   // One cycle: drive, compare every lookup with the model, clock.
   void tick() {
-    drive();
+    edge();
+    drive(in);
+    drive_bus(in);
     dut->eval();
     for (int o = 0; o < cfg.opnds; o++) {
       uint64_t want_data = 0;
@@ -194,10 +218,8 @@ class Bench {
       fail("fill slot error %d, model %d", dut->rc_err_fill, model.fill_error());
     for (auto& check : checks) check();
     checks.clear();
-    dut->clk = 1;
-    dut->eval();
-    dut->clk = 0;
-    dut->eval();
+    last = in;
+    pending = true;
     model.step(in);
     bool en = in.en;
     in.clear(cfg);
@@ -290,6 +312,8 @@ class Bench {
   RcConfig cfg;
   RcModel model;
   RcInputs in;
+  RcInputs last;  // inputs of the cycle whose clock edge is pending
+  bool pending = false;
   std::string case_name;
   int errors = 0;
   int cycle = 0;
