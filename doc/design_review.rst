@@ -432,3 +432,16 @@ waits for.
        level ``read_after_wb``, ``dr4_bus_hints``, ``dr6_fp3_cache_on``,
        ``dr11_fp3_fills``, the ``rand_*`` tests and ``measure_read_*`` on
        both builds
+   * - DR-28
+     - The large integer register cache missed the clock by 158 ps on ideal
+       clocks on its insert path, from the WB1 tags through the in-place
+       compare of six requests with 32 entry tags and the use-table read to
+       the entry write enables. The plan had both in WB1.
+     - Medium
+     - The integer cache also takes the writeback bus tags. A cycle before
+       WB1 it compares them with the entry tags and the WB1 tags, and reads
+       the use counts that the table will hold in WB1, and registers the
+       results. The FP cache keeps both in WB1. The insert keeps its cycle
+       and its rules at every port.
+     - Register cache unit testbench on both builds with ``a_bus_tag``,
+       ``make synth-unit`` of the four cache instances

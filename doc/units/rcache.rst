@@ -109,6 +109,12 @@ group left its second stage, and a result of the group's producers reaches
 WB1 no earlier than four cycles after that, so the count is in place in time
 for the insert.
 
+The integer cache reads the counts of its insert requests a cycle early. In
+the cycle before WB1 it selects, by the writeback bus tags (``wb_tag``), the
+counts that the table will hold at the next edge, and registers them. This is
+the count the table holds in WB1, so the rules above are unchanged and the
+read leaves a flop. The FP cache reads the table in WB1 by the WB1 tags.
+
 Insertion
 ---------
 
@@ -126,9 +132,19 @@ use count of its tag is above zero. The entry's remaining uses start at that
 count.
 
 A request whose tag is already in a valid entry updates that entry in place,
-so one tag never has two entries. Otherwise it takes the victim it reserved
-(see "Replacement"), and without one it is dropped. The entry written becomes the most recently
-used.
+so one tag never has two entries. The integer cache makes this compare a cycle
+early. In the cycle before WB1 it compares the bus tags with the entry tags
+and with the WB1 tags of that cycle, and registers both results with the
+request of every entry written in that cycle. In WB1 an entry not written in
+the cycle before takes the registered compare with its tag. An entry that was
+written takes the registered compare with the WB1 tag that wrote it. A WB1
+tag is the bus tag of its port in the cycle before whenever the port is
+valid, because the writeback buffer registers accepted results into WB1, so
+the result is the compare of WB1 and the entry tags.
+
+A request that updates no entry in place takes the victim it reserved (see
+"Replacement"), and without one it is dropped. The entry written becomes the
+most recently used.
 
 Replacement
 -----------
@@ -348,6 +364,10 @@ in both classes, and the integer cache ignores them.
      - in
      - R1
      - Served requests, from the cache or elsewhere
+   * - ``wb_tag``
+     - in
+     - W
+     - Writeback bus tags, a cycle ahead of WB1 (read by the integer cache)
    * - ``wb_wb1_valid``, ``wb_wb1_tag``, ``wb_wb1_data``
      - in
      - WB1
@@ -429,6 +449,8 @@ The bound checker ``alp_rcache_sva`` holds these properties.
      - A fill entry and an entry of one tag hold the same value
    * - ``a_fill_fp_only``
      - The integer cache keeps no fill
+   * - ``a_bus_tag``
+     - A valid WB1 tag equals the bus tag of its port in the cycle before
 
 Timing
 ------
@@ -444,7 +466,11 @@ decode and the 64-bit select.
 The victim choice needs only the request valid bits and registered state.
 The use-table read and the tag compares (in place, duplicate, stale) run
 beside it and join at the entry write enables. The rank of each usable list
-slot is counted from flops, as a one-hot shift over the list.
+slot is counted from flops, as a one-hot shift over the list. In the integer
+cache the in-place compare and the use-table read come from flops, as
+described under Insertion and Use table. The bus tags are wired to the
+top-level port and take its budget (``top_level_aliases`` in
+``syn/alp_unit.sdc``).
 
 The fill entries add a tag compare per fill entry to every lookup, beside
 the entry compares, and a small R1 decision per slot (release, take) that
@@ -466,34 +492,37 @@ The last column is the worst ``rc_hit`` endpoint on ideal clocks.
      - Setup slack, layout estimate
      - ``rc_hit``, ideal clock
    * - Cache, large integer
-     - 104,019
-     - -158.0 ps
-     - -0.7 ps
-     - +18.6 ps
+     - 105,027
+     - +31.4 ps
+     - +29.5 ps
+     - +58.6 ps or more
    * - Cache, large FP
-     - 53,572
-     - +15.9 ps
-     - +19.0 ps
-     - +15.9 ps
+     - 53,542
+     - +62.6 ps
+     - +37.6 ps
+     - +62.6 ps
    * - Cache, small integer
-     - 27,217
-     - +82.7 ps
-     - +5.5 ps
-     - +82.7 ps
+     - 27,263
+     - +69.7 ps
+     - +3.3 ps
+     - +69.7 ps
    * - Cache, small FP
-     - 14,569
-     - +40.0 ps
-     - +7.4 ps
-     - +40.0 ps
+     - 14,598
+     - +66.8 ps
+     - +2.3 ps
+     - +66.8 ps
 
-The lookup meets the period on ideal clocks in every instance. The large
-integer cache still misses. On ideal clocks its worst path is the insert
-from the WB1 tags (``wb_wb1_tag``) through the in-place compare, the write
-decision and the entry write select into the remaining-use and tag flops,
-where several nets of 30 to 60 loads are left unbuffered until layout. On
-the estimate it misses by 0.7 ps from the free tags (``al_free_tag``)
-through the entry free compare to ``rc_hit``. Both misses are in the
-known-issues list.
+Every instance meets the period on ideal clocks and on the estimate. The
+worst path of the large integer cache on ideal clocks is the lookup from
+``ra_rc_tag`` to ``rc_data``, and its ``rc_hit`` endpoints are not among the
+ten worst the report lists, so only the bound is given. Its worst path on the
+estimate runs from the free tags (``al_free_tag``) through the entry free
+compare to ``rc_hit``, with +29.5 ps, and its insert path from the WB1 valid
+bits into the victim list has +62.8 ps there. The small builds are worst on
+the estimate from ``al_free_tag`` (integer) and ``ra_rc_tag`` (FP) to
+``rc_hit``. We saw these figures move by a few tens of picoseconds between
+netlists of the same function written in another form, so small margins
+here are not firm.
 
 Verification
 ------------
@@ -503,7 +532,10 @@ The unit testbench is in ``dv/unit/rcache`` and runs with
 builds both classes of the build and compares every lookup of every cycle
 with a transaction-level model written from this note (``rc_model.h``). The
 model keeps the age order as a list and ranks the victims by sorting, so it
-shares no structure with the RTL. The directed cases add expectations of
+shares no structure with the RTL. The testbench applies the clock edge that
+ends a cycle once the next cycle's inputs are set, so that the bus tags at
+the edge are the WB1 tags of the next cycle, as the writeback buffer gives
+them. The directed cases add expectations of
 their own. Random traffic gives a register one value from a free to its next
 free, so results and fills of a tag agree as the banks would make them, and
 serves the kept fills of a slot as a retry now and then.
