@@ -8,10 +8,10 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.1. The register map has no version field, and the ID register
+Version 1.2. The register map has no version field, and the ID register
 reads the constant 0x414C5001 (`doc/registers.rst`). This version is not a
-release, because `make pnr` has not been run on it. The targets it does not
-meet are listed under known issues.
+release, because `make pnr` does not pass (`doc/physical.rst`). The targets
+it does not meet are listed under known issues.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -166,20 +166,21 @@ of the run (`build/ci/times.txt`):
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
-the make target that measured it. The top-level figures come from the
-`make test` stage of one `.ci/run` of commit 891c47b on a clean clone on an
-8-core machine.
+the make target that measured it. The top-level figures come from one
+`make test` of commit 2ec0f7e, whose RTL is that of this version but for
+the allocator, rename and register cache changes listed under known issues
+as not taken, on an 8-core machine.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
 | Rename micro-ops per counted cycle, gating and retention off | 8.00 | 3.997 (known issues) | 8 / 4 | `make test` (`measure_rename`) |
 | The same with the reset power policy | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename_gating`) |
-| Operand reads served by bypass, cache or queue, one thread | 85.7% | 78.9% | at least 60% | `make test` (`measure_read_1t`) |
+| Operand reads served by bypass, cache or queue, one thread | 85.9% | 79.0% | at least 60% | `make test` (`measure_read_1t`) |
 | The same, two threads | 79.2% | | at least 60% | `make test` (`measure_read_2t`) |
-| Bank-conflict replays per issued micro-op, one thread | 0.16% | 0.15% | under 2% | `make test` (`measure_read_1t`) |
-| The same, two threads | 0.23% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall | 33.1% (occupancy 29%, at most 35%; known issues) | 72.8% (occupancy 24%, at most 41%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 2 cycles (56 tests) | 3 cycles (56 tests) | at most 4 | `make test` (every top-level test) |
+| Bank-conflict replays per issued micro-op, one thread | 0.22% | 0.09% | under 2% | `make test` (`measure_read_1t`) |
+| The same, two threads | 0.19% | | under 2% | `make test` (`measure_read_2t`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall | 33.3% (occupancy 30%, at most 36%; known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 3 cycles (57 tests) | 3 cycles (57 tests) | at most 4 | `make test` (every top-level test) |
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the file's free
@@ -190,40 +191,46 @@ outside the 18 cycles after each reset in which the banks power up
 (`doc/test_plan.rst`). Each top-level test fails on a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`
-(`make synth-units` on commit 891c47b, slacks in ps). The ideal-clock figure
-is the synthesizer's timing before layout buffering, and the estimate is its
-own figure after an estimate of wires, clock tree and port buffers. The
-split times of `syn/alp_unit.sdc` follow the border rule of
-`doc/physical.rst`, and the nets that still break it keep rows that say so.
+(`make synth-units` on commit 4ccd7f0, whose RTL is that of 2ec0f7e,
+slacks in ps). The ideal-clock figure is the synthesizer's timing before
+layout buffering, and the estimate is its own figure after an estimate of
+wires, clock tree and port buffers. The split times of `syn/alp_unit.sdc`
+follow the border rule of `doc/physical.rst`, and the nets that still break
+it keep rows that say so.
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
-| alp_rename | -1.8 / +8.4 (102,131) | +21.1 / +6.1 (32,053) |
-| alp_ckpt | -205.1 / -230.4 (53,196) | -92.0 / -158.3 (20,749) |
+| alp_rename | -47.9 / +8.3 (107,519) | +84.5 / +0.4 (33,475) |
+| alp_ckpt | +47.8 / +25.1 (57,596) | +142.5 / +116.7 (21,943) |
 | alp_alloc int | +54.7 / +3.0 (56,375) | +132.6 / +4.3 (19,159) |
 | alp_alloc fp | +66.2 / +36.3 (50,735) | +112.1 / +31.7 (15,503) |
-| alp_regfile int | +46.9 / +3.3 (77,226) | +62.7 / +0.8 (42,959) |
-| alp_regfile fp | +72.5 / +5.0 (69,174) | +62.7 / +5.3 (34,232) |
-| alp_wbuf int | -34.4 / +1.7 (19,090) | +70.0 / +5.1 (9,341) |
-| alp_wbuf fp | +77.7 / +2.3 (13,364) | +66.8 / +3.1 (6,946) |
-| alp_rcache int | -117.3 / -6.2 (105,330) | +83.4 / +11.4 (27,509) |
-| alp_rcache fp | -163.6 / -3.4 (53,763) | +86.8 / +19.0 (14,661) |
-| alp_rdarb int | +43.1 / +13.9 (25,041) | +57.4 / +18.4 (7,409) |
-| alp_rdarb fp | +52.0 / +17.2 (13,106) | +58.1 / +25.2 (4,135) |
-| alp_pwrmgr | +56.9 / +3.7 (6,652) | +187.2 / +129.1 (3,118) |
-| alp_csr | +213.5 / +163.6 (3,785) | +213.5 / +163.5 (3,758) |
+| alp_regfile int | +188.4 / +97.6 (86,108) | +188.6 / +96.7 (45,522) |
+| alp_regfile fp | +188.5 / +98.2 (76,385) | +188.6 / +97.5 (35,842) |
+| alp_wbuf int | +80.9 / +1.8 (18,925) | +70.4 / +7.1 (9,302) |
+| alp_wbuf fp | +77.6 / +0.8 (13,336) | +62.4 / +1.0 (6,992) |
+| alp_rcache int | -158.0 / -0.7 (104,019) | +82.7 / +5.5 (27,217) |
+| alp_rcache fp | +15.9 / +19.0 (53,572) | +40.0 / +7.4 (14,569) |
+| alp_rdarb int | +59.5 / +18.9 (20,365) | +39.9 / +0.9 (6,783) |
+| alp_rdarb fp | +17.6 / +2.0 (8,828) | +52.3 / +19.1 (3,382) |
+| alp_pwrmgr | +43.3 / +13.3 (6,636) | +186.8 / +142.3 (3,108) |
+| alp_csr | +213.5 / +163.6 (3,788) | +213.5 / +163.5 (3,745) |
 
-The top level (`make synth`, `syn/alp_top.sdc`, commit 891c47b) gives
--282.1 / +3.9 ps on the large build (637,266 cells), whose worst path runs
-from `redir_ckpt` through the checkpoint unit to its offer flops, and
-+10.0 / +5.9 ps on the small build (236,681 cells), which meets the period
-on ideal clocks and by the estimate.
+The top level (`make synth`, `syn/alp_top.sdc`, commit 2ec0f7e) gives
+-136.9 / +0.9 ps on the large build (646,307 cells), whose worst path runs
+from the integer allocator's occupancy flops through its bank occupancy
+output into the power manager's free sum, and +103.0 / +31.4 ps on the
+small build (241,907 cells), which meets the period on ideal clocks and by
+the estimate.
 
-Layout (`make pnr`) has not been run on this version. It runs the border
-check, the small build whole and every large unit in one call, and its
-table fails on a missing run or section (`doc/physical.rst`). The layouts
-recorded there were taken before the timing change and do not hold for it,
-and the gate-level runs (`make gatesim`) were not repeated.
+Layout (`make pnr`) was called once, on commit ed5e487, before the
+checkpoint, writeback, register file, cache and rename changes of this
+version, and had not ended after two hours. The small top level meets setup
+and hold at both corners with every net routed and no DRC violation
+(+214.4 ps setup at WC), but its equivalence proof gave no answer within its
+budget. Seven large units pass, the checkpoint unit misses setup on its
+error output (-167.1 ps at WC, since registered), and six large units had
+no layout (`doc/physical.rst`). The gate-level runs (`make gatesim`) were
+not repeated.
 
 ### Verification
 
@@ -240,16 +247,21 @@ retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- The long-miss gating target is missed on the large build: 33.1% of
+- The long-miss gating target is missed on the large build: 33.3% of
   integer bank-cycles gated or retained against at least 40%, at an
-  occupancy of 29% (`make test`, `measure_long_miss_large`). The small build
-  meets it (72.8%). The run shows about 300 gate entries and 300 wakes
-  in its 6,000-cycle window, so banks are gated and woken again over and
-  over. Gating and the wakes ahead of demand both use the capacity left
-  after one more full offer, and the gap between the two floors is one bank's
-  two registers, which leaves little hysteresis. Before this version, with
-  the wakes on the group capacity, the figure was 45.5% but rename missed its
-  rate with the reset policy. The cause has not been traced further.
+  occupancy of 30% (`make test`, `measure_long_miss_large`); the small build
+  meets it (48.8%). In the large run thread 0 lives in three integer banks
+  and one bank is retained for the whole window. Packing drains two of the
+  three live banks down to their two-register reserve, so the spare capacity
+  after one more full offer swings between 6 and 12, across both the gating
+  floor (10) and the wake floor (8), which are one bank's two registers
+  apart. About 110 gate and 106 wake decisions follow in 6,000 cycles, and
+  even two banks gated throughout would give only 37.5%. A trial rule that
+  suppressed wakes on a spare-capacity shortfall alone for GATE_DELAY cycles
+  after a gate reached 40.1%, but lost a counted rename cycle (7.98 with the
+  reset policy) and was not taken. Meeting the target needs a wake floor that
+  follows each group's real need, which the allocator does not export. This
+  is the second attempt at this figure, and the miss stands.
 - Rename misses its rate target on the small build with gating and retention
   off: 3.997 micro-ops per counted cycle against 4, one counted cycle in
   1,324 with ready low (`make test`, `measure_rename_small`). With the reset
@@ -258,62 +270,60 @@ retry-bound assertion still fires when the retry priority is broken.
   1 and 7 free registers with 6 integer destinations still in rename, and the
   waiting group needed 2. An offer from such a file holds at most three
   registers (two from bank 3, one from bank 2), so the cycle is lost to the
-  two-per-bank rule alone. The one ready-low cycle of the large build with
-  the reset policy seen during the change (cycle 463, free registers 3, 3, 3,
-  2, 2, 17, 3, 3) came with every bank on as well. The picker's own flops
-  were not traced.
-- `late_ack_small` misses its cover point of an allocation into a bank
-  whose acknowledge is still low. With wakes ahead of demand on the capacity
-  left after one more full offer, the small build wakes banks before a group
-  needs them, and the test's stimulus no longer meets that case. Every
-  operand and assertion passes.
-- `dr14_one_shortfall` fails on both builds. The testbench's wake check,
-  written from the interface's wake rule on the free registers and the
-  spare capacity of the cycle before the decision, sees gated banks woken
-  while the spare capacity sits exactly at its floor (large: FP bank 4 in
-  cycle 238, 71 free registers and a spare capacity of 8). Either the
-  design's figure is one step off at the floor or the check cannot see a
-  held candidate, and this has not been settled. No operand or assertion
-  error is seen.
+  two-per-bank rule alone.
+- The small build's long-miss figure fell from 72.8% to 48.8%, and its
+  occupancy in the stall rose from 24% to 37%, with the checkpoint change
+  (DR-24a: a redirect's checkpoints are free a cycle later). The same run on
+  the branches without that change gives the old figures. Why more
+  registers are live when the stall starts has not been traced. The target
+  is still met, and the leak checks of `dr16_rn2_kills` pass on both builds.
+- `dr14_one_shortfall` on both builds and `long_miss_checks` (the long-miss
+  stimulus with the wake and gate checks) fail. A gated bank is woken with
+  the spare capacity of the cycle before the decision at its floor, and each
+  such case has destinations without a new tag (eliminated moves, zero
+  idioms) in the group shown the cycle before. By the interface a candidate
+  is held only until its group's events reach the allocator, but the
+  allocator's capacity figures keep those unused candidates out for one more
+  cycle. Wakes come early, never late, and no data is at risk. The small
+  build also shows two gates with a register released the cycle before the
+  base counted free. The testbench's own two misreadings (a release counted
+  free a cycle early, and abandoned gating it could not see) were fixed.
 - Timing is not closed on ideal clocks for the large build. `make synth`
-  gives -282.1 / +3.9 ps (ideal / estimate) on the large build, on a path
-  from `redir_ckpt` through the checkpoint unit to its offer flops, while the
-  small build meets the period (+10.0 / +5.9 ps). `make synth-units` misses
-  for the checkpoint unit on both builds (its error output is logic from the
-  resolution and redirect ports into the control block, -205.1 ps large),
-  the large register caches (the R0 lookup, -117.3 and -163.6 ps), the
-  large integer writeback buffer (WB1 tags to the ready flop, -34.4 ps) and
-  the large rename unit (a chained move root's base select and add through
-  the count check, -1.8 ps).
+  gives -136.9 / +0.9 ps (ideal / estimate) on the large build, from the
+  integer allocator's occupancy flops through its bank occupancy output into
+  the power manager's free sum (a net that breaks the border rule), while the
+  small build meets the period (+103.0 / +31.4 ps). `make synth-units` misses
+  only for the large rename unit (-47.9 / +8.3 ps, from the allocators' offer
+  valid bits through the RN1 stall, border nets again) and the large integer
+  register cache (-158.0 / -0.7 ps, its WB1 insert path, since changed). This
+  is the second attempt at these figures.
 - Nets between units that still run logic on both sides, besides the R0
   operand chain, are listed by `make pnr-borders`: the allocators' bank
-  occupancy, candidate offer valid and written bits; rename's pick take,
-  need and checkpoint reserve and write; the checkpoint unit's restore map,
-  walk and error outputs; the two caches' fill-slot errors, which the top
-  level ORs; the register files' read data; and the writeback buffers' bank
-  requests and write enables into the power manager. Each keeps a split row
-  in `syn/alp_unit.sdc` whose reason says so, and each needs an RTL change.
-- `make pnr` was not run on this version, so it is not a release. The
-  layouts recorded in `doc/physical.rst` were taken before the timing change
-  and do not hold for it. The gate-level runs (`make gatesim`) were not
-  repeated either.
-- The allocator holds every candidate up to a renamed group's need until its
-  events are pending, so the candidates of moves that the second rename
-  stage eliminates count as taken in the group capacity and the spare
-  capacity for up to two cycles. A wake can come early, never late, and no
-  data is at risk.
+  occupancy, candidate offer valid and written bits, and rename's pick take,
+  need, valid (large build) and checkpoint reserve. They form the offer and
+  take handshake of the first rename stage with the allocators and the
+  checkpoint unit, and a registered take would either offer a candidate
+  twice or withhold every offered candidate for a cycle, which the rename
+  rate does not allow without a change to the allocator's offer. Each keeps a
+  split row in `syn/alp_unit.sdc` whose reason says so.
+- `make pnr` does not pass, so this version is not a release. Its one call,
+  on commit ed5e487 before this version's changes, was stopped after two
+  hours, during the layout of the large FP register cache, when the
+  machine's disk filled. The small top level met timing at both corners
+  with every net routed and no DRC violation, but its equivalence proof gave
+  no answer in 30 minutes, and a second proof with a two-hour budget was
+  stopped after 42 minutes. The large checkpoint unit missed setup on its
+  error output, which this version registers. Six large units have no
+  layout. The gate-level runs (`make gatesim`) were not repeated.
 - The eliminated-move count is an upper bound. A move is checked against
   the stored counts of its first rename stage, which hold the releases
   presented up to four cycles before the group appears on the output, so a
   move can be renamed as a copy although its count would allow the
   elimination.
-- The proofs that settle mutants M05, M12, M16 and M26 were taken on the
-  rename before its last change (chained move roots add the group ahead's
-  increments to a fresh stored-count sum) and were not run again on this
-  tree. M26 is proved only at the small build with 2-bit tags.
-- A mutant row whose old text appears on more than one line of its file is
-  applied to the nearest of them when its line number is stale. The table's
-  line numbers were set again on this tree.
+- M26 is proved only at the small build with 2-bit tags.
+- The release of a register whose result waits in the delayed-write queue
+  is reached by `stale_write_queue` three times on the small build and once
+  on the large build on their seeds.
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
 - The picker's per-bank free-entry search keeps its own add of the
