@@ -415,6 +415,23 @@ waits for.
      - Checkpoint unit ``walk_commits``, ``flush_during_walk`` and
        ``reset_mid``, rename unit ``walk_other_thread``, top level
        ``corner_walk`` and ``rand_mix`` on both builds, ``make pnr-borders``
+   * - DR-25
+     - The capacity figures took the candidates of a group as held for a
+       cycle after its events reached the allocator, because the picker's
+       free set is built a cycle ahead and leaves out the whole output
+       stage. A bank with three or four free registers lost one from its
+       spare capacity for each candidate the group left unused (eliminated
+       moves and zero idioms), and gated banks woke at the floor
+       (``dr14_one_shortfall``, ``long_miss_checks``).
+     - Medium
+     - The allocator counts, per bank, the output stage's candidates that
+       its events did not allocate, registers them, and adds them back in
+       both capacity figures. The offer still leaves them out for that
+       cycle, so no register is offered twice.
+     - Allocator unit testbench on both builds with the model on the hold
+       rule and the bound checker's capacity assertions, top level
+       ``dr14_one_shortfall`` and ``long_miss_checks`` with the testbench's
+       wake check, ``measure_rename_gating``, ``measure_long_miss``
    * - DR-27
      - The border rule was broken by the bank read data, which ran through
        the read mux of the register file and then through the arbiter's

@@ -937,7 +937,9 @@ rename width.
 A held candidate is a register offered to a group that has entered the
 second rename stage, from that cycle until the group's allocation events have
 reached the allocator, or until the group is killed in the second rename
-stage.
+stage. The events reach the allocator in the cycle the group is shown on
+rename's output, so a candidate that the group did not use (an eliminated
+move or zero idiom) counts as free again from the cycle after.
 
 An empty bank adds its whole size (36 integer or 32 FP registers large, 40 or
 32 small) to the free registers and two to the spare capacity.

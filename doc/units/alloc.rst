@@ -151,14 +151,16 @@ Y+1    In RN2                              RN2 stage, ends in this cycle on a
 Y+2    On rename's output register, its    Output stage
        events on the allocator's inputs
 Y+3    Events in the pending register      Ended, the counts cover the
-                                           allocated registers
+                                           allocated registers, and unused
+                                           candidates are free
 =====  ==================================  ====================================
 
 The offer of every cycle leaves out the candidates of both stages. Because
 the kept entries of the picker are computed a cycle ahead, a candidate of the
 output stage in Y+2 is also left out of the offer in Y+3, so an unused
-candidate is offered again from Y+4. A candidate past the need is not held
-and stays on offer in Y+1.
+candidate is offered again from Y+4. The capacity figures of Y+3 count it as
+free, as the hold has ended. A candidate past the need is not held and stays
+on offer in Y+1.
 
 A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
 the group in RN2, and rename never sends its events. The kill is known early
@@ -185,9 +187,9 @@ Group capacity
 --------------
 
 Both capacity figures sum over the banks with ``pm_bank_on`` or
-``pm_bank_waking``, with f the bank's offerable registers (free by the count,
-no pending increment, not in the output stage, nor in the RN2 stage unless
-its group is killed in this cycle):
+``pm_bank_waking``, with f the bank's free registers (zero count, no pending
+increment) less its held candidates (the output stage, and the RN2 stage
+unless its group is killed in this cycle):
 
 =================  =========================================================
 Output             Per bank
@@ -215,10 +217,13 @@ comes late from the slot select and the count did not fit ahead of them. The
 power manager reads ``al_gate_cap`` and ``al_held_bank`` only.
 
 The output stage holds every candidate up to the need, including those of
-moves that the group eliminated, because the allocator learns which were
-used only from the group's allocation events. Those candidates count as
-taken for the two cycles of the hold, so both figures can be low by up to
-two per bank then. The error only makes a wake early, never late.
+moves and zero idioms that the group eliminated, because the allocator learns
+which were used only from the group's allocation events. They count as held
+in Y+1 and Y+2 and as free from Y+3. The picker's free set still leaves out
+the whole output stage of Y+2 in Y+3, so the figures add its unused
+candidates back per bank. Each bank's share of them (none, one or two) is
+the output stage's held count less the allocations in that bank, taken from
+the bank fields of the event tags in Y+2 and registered.
 
 Reset
 -----
@@ -329,6 +334,8 @@ follows:
 * A kill in RN2 is the redirect bit of the held group's thread, selected by
   a flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
+* The unused candidates of the output stage come from flops, so they only
+  shift each bank's capped free count ahead of the capacity sums.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>

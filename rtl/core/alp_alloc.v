@@ -356,6 +356,61 @@ module alp_alloc (
 
   assign al_held_bank = al_held_bank_q;
 
+  // UNUSED CANDIDATES OF THE OUTPUT GROUP
+  // Candidates that the output group's events leave unused are free again in
+  // the next cycle by the hold rule, but the free set of that cycle still
+  // leaves out the whole group. The capacity figures add them back per bank.
+  // The offer keeps them out for one more cycle, which never offers a
+  // register twice.
+  reg [NUM_BANKS-1:0] al_out_one_q;
+  reg [NUM_BANKS-1:0] al_out_two_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_out_one_q <= {NUM_BANKS{1'b0}};
+      al_out_two_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      al_out_one_q <= al_held_one_q & {NUM_BANKS{~held_kill}};
+      al_out_two_q <= al_held_two_q & {NUM_BANKS{~held_kill}};
+    end
+  end
+
+  // Allocations per bank, one or at least two
+  reg [NUM_BANKS-1:0] alloc_one;
+  reg [NUM_BANKS-1:0] alloc_two;
+  reg [RN_WIDTH-1:0] alloc_hit;
+  integer ab;
+  integer as;
+  integer at;
+
+  always @* begin
+    for (ab = 0; ab < NUM_BANKS; ab = ab + 1) begin
+      for (as = 0; as < RN_WIDTH; as = as + 1) begin
+        alloc_hit[as] = rn_alloc_valid[as] && (rn_alloc_tag[as*TAG_W+ENTRY_W+:BANK_W] == ab[BANK_W-1:0]);
+      end
+      alloc_one[ab] = |alloc_hit;
+      alloc_two[ab] = 1'b0;
+      for (as = 0; as < RN_WIDTH; as = as + 1) begin
+        for (at = as + 1; at < RN_WIDTH; at = at + 1) begin
+          alloc_two[ab] = alloc_two[ab] | (alloc_hit[as] & alloc_hit[at]);
+        end
+      end
+    end
+  end
+
+  reg [NUM_BANKS-1:0] al_unused_one_q;
+  reg [NUM_BANKS-1:0] al_unused_two_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_unused_one_q <= {NUM_BANKS{1'b0}};
+      al_unused_two_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      al_unused_one_q <= (al_out_one_q & ~alloc_one) | (al_out_two_q & ~alloc_two);
+      al_unused_two_q <= al_out_two_q & ~alloc_one;
+    end
+  end
+
   // PICKER
   // The next-cycle free set leaves out both stages, because the output
   // stage's events only become pending at the end of this cycle. A held
@@ -384,6 +439,8 @@ module alp_alloc (
       .al_held_one   (al_held_one_q),
       .al_held_two   (al_held_two_q),
       .al_held_kill  (held_kill),
+      .al_unused_one (al_unused_one_q),
+      .al_unused_two (al_unused_two_q),
       .pm_bank_on    (pm_bank_on),
       .pm_bank_waking(pm_bank_waking),
       .al_occ_owned  (al_occ_owned),

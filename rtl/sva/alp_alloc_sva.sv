@@ -82,14 +82,11 @@ module alp_alloc_sva (
   logic [TAG_SPACE-1:0][4:0] inc_q;
   logic [TAG_SPACE-1:0][4:0] dec_q;
   // A taken offer is held while its group is in RN2 (held) and while the
-  // group is on rename's output register (out). The group before that has
-  // its events pending (last).
+  // group is on rename's output register (out).
   logic [RN_WIDTH-1:0] held_valid_q;
   logic [RN_WIDTH*TAG_W-1:0] held_tag_q;
   logic [RN_WIDTH-1:0] out_valid_q;
   logic [RN_WIDTH*TAG_W-1:0] out_tag_q;
-  logic [RN_WIDTH-1:0] last_valid_q;
-  logic [RN_WIDTH*TAG_W-1:0] last_tag_q;
   logic [THREAD_W-1:0] held_tid_q;
   logic held_kill;  // held group killed in RN2
   logic took_q;
@@ -122,15 +119,11 @@ module alp_alloc_sva (
       held_tag_q <= '0;
       out_valid_q <= '0;
       out_tag_q <= '0;
-      last_valid_q <= '0;
-      last_tag_q <= '0;
       held_tid_q <= '0;
       took_q <= 1'b0;
     end else begin
       out_valid_q <= held_kill ? '0 : held_valid_q;
       out_tag_q <= held_tag_q;
-      last_valid_q <= out_valid_q;
-      last_tag_q <= out_tag_q;
       took_q <= rn_pick_valid && rn_pick_take;
       if (rn_pick_valid && rn_pick_take) held_tid_q <= rn_pick_tid;
       inc_q <= inc_now;
@@ -304,11 +297,13 @@ module alp_alloc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !cand_counted);
 
   // GROUP CAPACITY
-  // Free here means offerable: zero stored count, no pending increment, and
-  // held by neither stage nor by the group whose events are pending, with a
-  // group killed in RN2 holding nothing. The capacity also leaves out the
-  // candidates the RN1 group takes of this offer. The gating figure assumes
-  // a full offer of two from every bank instead.
+  // Free here means a zero stored count, no pending increment, and held by
+  // neither stage, with a group killed in RN2 holding nothing. Candidates of
+  // the group whose events are pending are held no longer, so those it left
+  // unused count as free although the offer still leaves them out. The
+  // capacity also leaves out the candidates the RN1 group takes of this
+  // offer. The gating figure assumes a full offer of two from every bank
+  // instead.
   logic [CAP_W-1:0] cap_now;
   logic [CAP_W-1:0] gate_now;
   logic [CAP_W-1:0] cap_q;
@@ -339,7 +334,6 @@ module alp_alloc_sva (
         for (int h = 0; h < RN_WIDTH; h++) begin
           if (held_valid_q[h] && !held_kill && (held_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
           if (out_valid_q[h] && (out_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
-          if (last_valid_q[h] && (last_tag_q[h*TAG_W+:TAG_W] == tag)) held_any = 1'b1;
         end
         if ((stored(tag) == '0) && (inc_q[tag] == '0) && !held_any) free_in_bank++;
       end

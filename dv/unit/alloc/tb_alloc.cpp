@@ -150,6 +150,20 @@ struct Model {
     return n;
   }
 
+  // The capacity figures count a register free when it is not live and not
+  // held. A candidate is held from its group's RN2 cycle until the group's
+  // events reach the allocator on the output register, so those of the group
+  // whose events are pending are no longer held, unlike for the offer.
+  bool counted_free(int t, bool now_killed) const {
+    return is_reg(t) && !live(t) && !((!now_killed && has(held, t)) || has(out, t));
+  }
+  int cap_bank_free(int b, bool now_killed) const {
+    int n = 0;
+    for (int e = 0; e < BANK_REGS; e++)
+      if (counted_free(tag_of(b, e), now_killed)) n++;
+    return n;
+  }
+
   // Free registers of powered and waking banks less what the RN1 group
   // takes of this offer (its first need candidates), at most two per bank.
   // The candidates of a group killed in RN2 count as free in the kill cycle.
@@ -158,7 +172,7 @@ struct Model {
     size_t taken = std::min<size_t>(cands.size(), in.pick_valid ? in.need : 0);
     for (int b = 0; b < NB; b++) {
       if (!(in.on[b] || in.waking[b])) continue;
-      int left = bank_free(b, now_killed);
+      int left = cap_bank_free(b, now_killed);
       for (size_t k = 0; k < taken; k++)
         if (bank_of(cands[k]) == b) left--;
       cap += std::min(left, 2);
@@ -170,7 +184,7 @@ struct Model {
   int gate_capacity(const Inputs& in, bool now_killed) const {
     int cap = 0;
     for (int b = 0; b < NB; b++)
-      if (in.on[b] || in.waking[b]) cap += std::min(std::max(bank_free(b, now_killed) - 2, 0), 2);
+      if (in.on[b] || in.waking[b]) cap += std::min(std::max(cap_bank_free(b, now_killed) - 2, 0), 2);
     return cap;
   }
 
