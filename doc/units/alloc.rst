@@ -69,7 +69,10 @@ Occupancy
 A register is live while its stored count is nonzero or an increment for it
 is pending. ``al_bank_live`` counts the live registers of each bank by owner
 thread, and ``al_bank_awaiting`` counts the live registers of each bank whose
-written bit is clear. Both are built from registered state in the same cycle.
+written bit is clear. Both leave flops. They are counted a cycle ahead over
+the registers whose count will be nonzero after the edge, with the
+allocations that will then be pending added as extra terms of the same
+trees, so each port shows the live set of its own cycle.
 A bank is owned by a thread while only that thread has live registers in it,
 mixed while both do, and empty otherwise.
 
@@ -305,9 +308,9 @@ otherwise.
 Timing
 ------
 
-The stored counts, the free, the gating capacity and both bank masks leave
-flops. The offer (``al_cand_valid``, ``al_cand_tag``) and the wake request
-end in flops of rename and of the power manager. The occupancy counts and the
+The stored counts, the free, the gating capacity, both bank masks and the
+occupancy counts leave flops. The offer (``al_cand_valid``, ``al_cand_tag``)
+and the wake request end in flops of rename and of the power manager. The
 written bits add the pending allocations after their flops, and the group
 capacity leaves its register through a count of the reserve bits and one
 subtract. The paths that set the clock are the count update through the
@@ -324,8 +327,8 @@ follows:
   room left below its release total, both thermometer coded, and its result
   is registered before it leaves the unit.
 * The occupancy and awaiting counts of a bank are carry-save trees of full
-  adders with one carry add at the end, because the write buffer and the
-  power manager use them in the same cycle.
+  adders with one carry add at the end, ahead of their flops. The bank bits
+  of the incoming allocations join the trees past the bank's registers.
 * The kept-entry search and every sum of the picker are thermometer coded
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,

@@ -173,44 +173,11 @@ module alp_alloc_occ (
     end
   endfunction
 
-  // STORED COUNTS
-  // Occupancy is counted a cycle ahead over the registers whose count will
-  // be nonzero after the edge, and registered, so the population counts end
-  // in flops instead of the outputs. The allocations that are pending after
-  // the edge are added behind the flops. A pending allocation names a
-  // register with a zero stored count, and a pending share one with a
-  // nonzero stored count or allocated by the same group (both asserted by
-  // the checker), so the two parts never count a register twice and match
-  // the live set of the cycle.
-  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] stored_live;
-  reg [NUM_BANKS*OCC_W-1:0] stored_awaiting;
-  reg [63:0] live_bits;
-  reg [63:0] await_bits;
+  // Bank of every allocation
+  reg [RN_WIDTH*NUM_BANKS-1:0] alloc_bank;
   integer b;
   integer t;
   integer e;
-
-  always @* begin
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        live_bits = 64'd0;
-        for (e = 0; e < BANK_REGS; e = e + 1) begin
-          live_bits[e] = al_stored_next[b*BANK_STRIDE+e] &&
-                         (al_owner_next[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
-        end
-        stored_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = ones64(live_bits);
-      end
-      await_bits = 64'd0;
-      for (e = 0; e < BANK_REGS; e = e + 1) begin
-        await_bits[e] = al_stored_next[b*BANK_STRIDE+e] && !al_written_next[b*BANK_STRIDE+e];
-      end
-      stored_awaiting[b*OCC_W+:OCC_W] = ones64(await_bits);
-    end
-  end
-
-  // Bank of every allocation, decoded ahead of a private copy of the
-  // pending events
-  reg [RN_WIDTH*NUM_BANKS-1:0] alloc_bank;
   integer s;
 
   always @* begin
@@ -222,57 +189,75 @@ module alp_alloc_occ (
     end
   end
 
-  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_stored_live_q;
-  reg [NUM_BANKS*OCC_W-1:0] al_stored_awaiting_q;
-  reg [RN_WIDTH*NUM_BANKS-1:0] al_alloc_bank_q;
-  reg [THREAD_W-1:0] al_alloc_tid_q;
+  // STORED COUNTS
+  // Occupancy is counted a cycle ahead over the registers whose count will
+  // be nonzero after the edge, and registered, so the outputs leave flops.
+  // The allocations that will be pending after the edge go into the same
+  // trees as extra terms past the bank size. A pending allocation names a
+  // register with a zero stored count, and a pending share one with a
+  // nonzero stored count or allocated by the same group (both asserted by
+  // the checker), so the two parts never count a register twice and match
+  // the live set of the cycle.
+  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] stored_live;
+  reg [NUM_BANKS*OCC_W-1:0] stored_awaiting;
+  reg [63:0] live_bits;
+  reg [63:0] await_bits;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_stored_live_q <= {(NUM_BANKS * NUM_THREADS * OCC_W) {1'b0}};
-      al_stored_awaiting_q <= {(NUM_BANKS * OCC_W) {1'b0}};
-      al_alloc_bank_q <= {(RN_WIDTH * NUM_BANKS) {1'b0}};
-    end else begin
-      al_stored_live_q <= stored_live;
-      al_stored_awaiting_q <= stored_awaiting;
-      al_alloc_bank_q <= alloc_bank;
+  always @* begin
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        live_bits = 64'd0;
+        for (e = 0; e < BANK_REGS; e = e + 1) begin
+          live_bits[e] = al_stored_next[b*BANK_STRIDE+e] &&
+                         (al_owner_next[(b*BANK_STRIDE+e)*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
+        end
+        for (s = 0; s < RN_WIDTH; s = s + 1) begin
+          live_bits[BANK_REGS+s] = alloc_bank[s*NUM_BANKS+b] && (al_alloc_tid == t[THREAD_W-1:0]);
+        end
+        stored_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = ones64(live_bits);
+      end
+      await_bits = 64'd0;
+      for (e = 0; e < BANK_REGS; e = e + 1) begin
+        await_bits[e] = al_stored_next[b*BANK_STRIDE+e] && !al_written_next[b*BANK_STRIDE+e];
+      end
+      for (s = 0; s < RN_WIDTH; s = s + 1) begin
+        await_bits[BANK_REGS+s] = alloc_bank[s*NUM_BANKS+b];
+      end
+      stored_awaiting[b*OCC_W+:OCC_W] = ones64(await_bits);
     end
   end
 
-  always @(posedge clk) begin
-    al_alloc_tid_q <= al_alloc_tid;
+  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live_q;
+  reg [NUM_BANKS*OCC_W-1:0] al_bank_awaiting_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_bank_live_q <= {(NUM_BANKS * NUM_THREADS * OCC_W) {1'b0}};
+      al_bank_awaiting_q <= {(NUM_BANKS * OCC_W) {1'b0}};
+    end else begin
+      al_bank_live_q <= stored_live;
+      al_bank_awaiting_q <= stored_awaiting;
+    end
   end
 
+  assign al_bank_live = al_bank_live_q;
+  assign al_bank_awaiting = al_bank_awaiting_q;
+
   // LIVE COUNTS
-  reg [NUM_BANKS*NUM_THREADS*OCC_W-1:0] bank_live;
-  reg [NUM_BANKS*OCC_W-1:0] bank_awaiting;
   reg [TOTAL_W-1:0] bank_total[0:NUM_BANKS-1];
   reg [NUM_BANKS*NUM_THREADS-1:0] bank_owned;
-  reg [OCC_W-1:0] alloc_num;
   reg [OCC_W-1:0] live_count;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      alloc_num = {OCC_W{1'b0}};
-      for (s = 0; s < RN_WIDTH; s = s + 1) begin
-        alloc_num = alloc_num + {{(OCC_W - 1) {1'b0}}, al_alloc_bank_q[s*NUM_BANKS+b]};
-      end
       bank_total[b] = {TOTAL_W{1'b0}};
       for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        live_count = al_stored_live_q[(b*NUM_THREADS+t)*OCC_W+:OCC_W];
-        if (al_alloc_tid_q == t[THREAD_W-1:0]) begin
-          live_count = live_count + alloc_num;
-        end
-        bank_live[(b*NUM_THREADS+t)*OCC_W+:OCC_W] = live_count;
+        live_count = al_bank_live_q[(b*NUM_THREADS+t)*OCC_W+:OCC_W];
         bank_owned[b*NUM_THREADS+t] = (live_count != {OCC_W{1'b0}});
         bank_total[b] = bank_total[b] + {1'b0, live_count};
       end
-      bank_awaiting[b*OCC_W+:OCC_W] = al_stored_awaiting_q[b*OCC_W+:OCC_W] + alloc_num;
     end
   end
-
-  assign al_bank_live = bank_live;
-  assign al_bank_awaiting = bank_awaiting;
 
   // ORDER FOR THE NEXT CYCLE
   // The picker ranks banks by the occupancy of the cycle before, which takes
