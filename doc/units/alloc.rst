@@ -350,24 +350,22 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +72.3             +10.3             ``pm_bank_on`` to
+Large      int    +70.1             +22.5             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Large      FP     +62.9             +11.2             occupancy flops to
-                                                      ``al_bank_live``
-Small      int    +114.1            +41.9             ``pm_bank_on`` to
+Large      FP     +39.9             +0.1              ``pm_bank_on`` to
+                                                      ``al_cand_tag``
+Small      int    +154.7            +92.1             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Small      FP     +124.7            +13.5             ``pm_bank_on`` to
+Small      FP     +205.3            +129.8            ``pm_bank_on`` to
                                                       ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-These runs used the unit constraints with the allocator's rows brought to
-its new ports: the count read rows removed, 700 ps on ``al_count``,
-``al_free_valid``, ``al_offer_bank``, ``al_gate_cap`` and ``al_held_bank``
-(flop outputs), and 700 ps on rename's event inputs (``rn_alloc_*``,
-``rn_share_*``), which leave rename's output register. Other ports kept their
-rows or the default half period. With the rows still naming the count read
-ports, the constraints stop at the first missing port and every later row of
-the unit falls back to the default.
+These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
+on the outputs that leave flops (``al_count``, ``al_free_valid``,
+``al_offer_bank``, ``al_gate_cap``, ``al_held_bank``, ``al_bank_live`` and
+``al_bank_awaiting``) and on rename's event inputs (``rn_alloc_*``,
+``rn_share_*``), which leave rename's output register. Other ports keep their
+rows or the default half period.
 
 Counting the reserve bits of the group capacity ahead of its register
 missed the clock by 26.5 ps (large integer class, the same constraints),
