@@ -69,7 +69,10 @@ Occupancy
 A register is live while its stored count is nonzero or an increment for it
 is pending. ``al_bank_live`` counts the live registers of each bank by owner
 thread, and ``al_bank_awaiting`` counts the live registers of each bank whose
-written bit is clear. Both are built from registered state in the same cycle.
+written bit is clear. Both leave flops. They are counted a cycle ahead over
+the registers whose count will be nonzero after the edge, with the
+allocations that will then be pending added as extra terms of the same
+trees, so each port shows the live set of its own cycle.
 A bank is owned by a thread while only that thread has live registers in it,
 mixed while both do, and empty otherwise.
 
@@ -151,14 +154,16 @@ Y+1    In RN2                              RN2 stage, ends in this cycle on a
 Y+2    On rename's output register, its    Output stage
        events on the allocator's inputs
 Y+3    Events in the pending register      Ended, the counts cover the
-                                           allocated registers
+                                           allocated registers, and unused
+                                           candidates are free
 =====  ==================================  ====================================
 
 The offer of every cycle leaves out the candidates of both stages. Because
 the kept entries of the picker are computed a cycle ahead, a candidate of the
 output stage in Y+2 is also left out of the offer in Y+3, so an unused
-candidate is offered again from Y+4. A candidate past the need is not held
-and stays on offer in Y+1.
+candidate is offered again from Y+4. The capacity figures of Y+3 count it as
+free, as the hold has ended. A candidate past the need is not held and stays
+on offer in Y+1.
 
 A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
 the group in RN2, and rename never sends its events. The kill is known early
@@ -185,9 +190,9 @@ Group capacity
 --------------
 
 Both capacity figures sum over the banks with ``pm_bank_on`` or
-``pm_bank_waking``, with f the bank's offerable registers (free by the count,
-no pending increment, not in the output stage, nor in the RN2 stage unless
-its group is killed in this cycle):
+``pm_bank_waking``, with f the bank's free registers (zero count, no pending
+increment) less its held candidates (the output stage, and the RN2 stage
+unless its group is killed in this cycle):
 
 =================  =========================================================
 Output             Per bank
@@ -215,10 +220,13 @@ comes late from the slot select and the count did not fit ahead of them. The
 power manager reads ``al_gate_cap`` and ``al_held_bank`` only.
 
 The output stage holds every candidate up to the need, including those of
-moves that the group eliminated, because the allocator learns which were
-used only from the group's allocation events. Those candidates count as
-taken for the two cycles of the hold, so both figures can be low by up to
-two per bank then. The error only makes a wake early, never late.
+moves and zero idioms that the group eliminated, because the allocator learns
+which were used only from the group's allocation events. They count as held
+in Y+1 and Y+2 and as free from Y+3. The picker's free set still leaves out
+the whole output stage of Y+2 in Y+3, so the figures add its unused
+candidates back per bank. Each bank's share of them (none, one or two) is
+the output stage's held count less the allocations in that bank, taken from
+the bank fields of the event tags in Y+2 and registered.
 
 Reset
 -----
@@ -300,9 +308,9 @@ otherwise.
 Timing
 ------
 
-The stored counts, the free, the gating capacity and both bank masks leave
-flops. The offer (``al_cand_valid``, ``al_cand_tag``) and the wake request
-end in flops of rename and of the power manager. The occupancy counts and the
+The stored counts, the free, the gating capacity, both bank masks and the
+occupancy counts leave flops. The offer (``al_cand_valid``, ``al_cand_tag``)
+and the wake request end in flops of rename and of the power manager. The
 written bits add the pending allocations after their flops, and the group
 capacity leaves its register through a count of the reserve bits and one
 subtract. The paths that set the clock are the count update through the
@@ -319,8 +327,8 @@ follows:
   room left below its release total, both thermometer coded, and its result
   is registered before it leaves the unit.
 * The occupancy and awaiting counts of a bank are carry-save trees of full
-  adders with one carry add at the end, because the write buffer and the
-  power manager use them in the same cycle.
+  adders with one carry add at the end, ahead of their flops. The bank bits
+  of the incoming allocations join the trees past the bank's registers.
 * The kept-entry search and every sum of the picker are thermometer coded
   balanced trees.
 * The held registers of each bank are counted from the offer a cycle ahead,
@@ -329,6 +337,8 @@ follows:
 * A kill in RN2 is the redirect bit of the held group's thread, selected by
   a flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
+* The unused candidates of the output stage come from flops, so they only
+  shift each bank's capped free count ahead of the capacity sums.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
@@ -340,24 +350,22 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +72.3             +10.3             ``pm_bank_on`` to
+Large      int    +70.1             +22.5             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Large      FP     +62.9             +11.2             occupancy flops to
-                                                      ``al_bank_live``
-Small      int    +114.1            +41.9             ``pm_bank_on`` to
+Large      FP     +39.9             +0.1              ``pm_bank_on`` to
+                                                      ``al_cand_tag``
+Small      int    +154.7            +92.1             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Small      FP     +124.7            +13.5             ``pm_bank_on`` to
+Small      FP     +205.3            +129.8            ``pm_bank_on`` to
                                                       ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-These runs used the unit constraints with the allocator's rows brought to
-its new ports: the count read rows removed, 700 ps on ``al_count``,
-``al_free_valid``, ``al_offer_bank``, ``al_gate_cap`` and ``al_held_bank``
-(flop outputs), and 700 ps on rename's event inputs (``rn_alloc_*``,
-``rn_share_*``), which leave rename's output register. Other ports kept their
-rows or the default half period. With the rows still naming the count read
-ports, the constraints stop at the first missing port and every later row of
-the unit falls back to the default.
+These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
+on the outputs that leave flops (``al_count``, ``al_free_valid``,
+``al_offer_bank``, ``al_gate_cap``, ``al_held_bank``, ``al_bank_live`` and
+``al_bank_awaiting``) and on rename's event inputs (``rn_alloc_*``,
+``rn_share_*``), which leave rename's output register. Other ports keep their
+rows or the default half period.
 
 Counting the reserve bits of the group capacity ahead of its register
 missed the clock by 26.5 ps (large integer class, the same constraints),
