@@ -224,15 +224,14 @@ The check also reports the constraint lists that no longer match these nets
 (``cs_err_set`` and ``rc_err_fill`` under ``from_flop``, ``wb_wr_en`` under
 ``to_flop``), 39 errors on the large build and 38 on the small build in all.
 
-The call had not ended when these results were written, after 123 minutes:
-the border check took 6 minutes, the small top level 37 minutes of synthesis
-and layout and 30 of equivalence, and the first eight units 45 minutes. The
-layout of alp_rcache-fp-large was under way, and the five units after it
-(alp_alloc-int-large, alp_rename-large, alp_regfile-fp-large,
-alp_regfile-int-large and alp_rcache-int-large) had not started. The rows
-below are the runs that it had finished, read from their folders by
-``syn/pnr_table.py`` run alone, because the call writes its table only at
-its end.
+The call did not end. The border check took 6 minutes, the small top level
+37 minutes of synthesis and layout and 30 of equivalence, and the first
+eight units 45 minutes. The call was then stopped, after about 2 hours 40
+minutes, during the layout of alp_rcache-fp-large, when the machine's disk
+filled, so the five units after it (alp_alloc-int-large, alp_rename-large,
+alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) were
+never started and the call wrote no table. The rows below are the runs that
+it had finished, read from their folders by ``syn/pnr_table.py`` run alone.
 
 ===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 Run                  Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
@@ -278,8 +277,8 @@ threads. The budget was raised to the checker's own default of two hours
 (``EQ_BUDGET_S``, commit e87746a), and ``make pnr-eq-alp_top-small
 NUM_CORES=2`` was started again alone while the call went on. The units of
 the call from the power manager on ran with the new budget, and the control
-block with the old one. The second proof had run for 42 minutes with no
-answer yet when these results were written.
+block with the old one. The second proof was stopped with the call, after
+2,520 s of its 7,200 s budget, with no answer.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
@@ -297,13 +296,23 @@ check is the gate's enable setup, and it is met. A negative hold skew is a
 pair whose capture clock is later than its launch clock, which takes from
 the hold slack.
 
-This tree is not a release. The border check fails on both builds, the small
-top level has no passing equivalence proof, the checkpoint unit misses setup
-at both corners, six of the 14 large units have no layout on this tree, and
-unit synthesis misses 400 MHz on ideal clocks for the checkpoint unit, the
-large register caches, the large integer writeback buffer and the large
-rename unit (``make synth-units``), as does ``make synth`` of the large top
-level. Those misses and the nets that break the border rule need RTL work.
+The RTL changed after ed5e487, and no layout was taken on the later tree.
+The checkpoint unit registers its error, its released checkpoints, restore,
+walk outputs and rename's checkpoint write. The writeback buffer registers
+each result's write port with WB1, and the register file selects each
+operand's bank port. The integer register cache compares and reads the use
+count for inserts a cycle early, the control block takes one fill-slot error
+per cache, the power manager registers the writeback write enables and queue
+requests, and the allocators' bank occupancy leaves flops. On that tree the
+border check lists, besides the operand chain, 9 nets on the large build and
+8 on the small build, all in the first rename stage's offer and take
+handshake: ``al_cand_valid``, ``al_written``, ``rn_pick_take``,
+``rn_pick_int_need``, ``rn_pick_fp_need``, ``rn_ck_reserve`` and, on the
+large build, ``rn_pick_valid``.
+
+No tree is a release yet. The border check fails on both builds, the small
+top level has no passing equivalence proof, six of the 14 large units have
+no layout on ed5e487, and no layout was taken on the later tree.
 
 Layouts before the border rule
 ------------------------------
