@@ -166,10 +166,9 @@ of the run (`build/ci/times.txt`):
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
-the make target that measured it. The top-level figures come from one
-`make test` of commit 2ec0f7e, whose RTL is that of this version but for
-the allocator, rename and register cache changes listed under known issues
-as not taken, on an 8-core machine.
+the make target that measured it. The top-level figures come from the
+`make test` stage of one `.ci/run` of commit f5eaf85's tree on a clean clone
+(Running, above), on an 8-core machine.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -179,7 +178,7 @@ as not taken, on an 8-core machine.
 | The same, two threads | 79.2% | | at least 60% | `make test` (`measure_read_2t`) |
 | Bank-conflict replays per issued micro-op, one thread | 0.22% | 0.09% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.19% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall | 33.3% (occupancy 30%, at most 36%; known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall | 32.6% (occupancy 30%, at most 36%; known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 3 cycles (57 tests) | 3 cycles (57 tests) | at most 4 | `make test` (every top-level test) |
 
 A cycle counts for the rename figure when a group waits at the input, the
@@ -191,46 +190,49 @@ outside the 18 cycles after each reset in which the banks power up
 (`doc/test_plan.rst`). Each top-level test fails on a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`
-(`make synth-units` on commit 4ccd7f0, whose RTL is that of 2ec0f7e,
-slacks in ps). The ideal-clock figure is the synthesizer's timing before
-layout buffering, and the estimate is its own figure after an estimate of
-wires, clock tree and port buffers. The split times of `syn/alp_unit.sdc`
-follow the border rule of `doc/physical.rst`, and the nets that still break
-it keep rows that say so.
+(`make synth-units` on commit f5eaf85, slacks in ps). The ideal-clock
+figure is the synthesizer's timing before layout buffering, and the
+estimate is its own figure after an estimate of wires, clock tree and port
+buffers. The split times of `syn/alp_unit.sdc` follow the border rule of
+`doc/physical.rst`, and the nets that still break it keep rows that say so.
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
 | alp_rename | -47.9 / +8.3 (107,519) | +84.5 / +0.4 (33,475) |
 | alp_ckpt | +47.8 / +25.1 (57,596) | +142.5 / +116.7 (21,943) |
-| alp_alloc int | +54.7 / +3.0 (56,375) | +132.6 / +4.3 (19,159) |
-| alp_alloc fp | +66.2 / +36.3 (50,735) | +112.1 / +31.7 (15,503) |
+| alp_alloc int | +70.1 / +22.5 (57,357) | +154.7 / +92.1 (19,273) |
+| alp_alloc fp | +39.9 / +0.1 (51,004) | +205.3 / +129.8 (15,677) |
 | alp_regfile int | +188.4 / +97.6 (86,108) | +188.6 / +96.7 (45,522) |
 | alp_regfile fp | +188.5 / +98.2 (76,385) | +188.6 / +97.5 (35,842) |
-| alp_wbuf int | +80.9 / +1.8 (18,925) | +70.4 / +7.1 (9,302) |
-| alp_wbuf fp | +77.6 / +0.8 (13,336) | +62.4 / +1.0 (6,992) |
-| alp_rcache int | -158.0 / -0.7 (104,019) | +82.7 / +5.5 (27,217) |
-| alp_rcache fp | +15.9 / +19.0 (53,572) | +40.0 / +7.4 (14,569) |
+| alp_wbuf int | +80.8 / +1.1 (18,879) | +72.8 / +4.8 (9,308) |
+| alp_wbuf fp | +86.3 / +8.3 (13,354) | +62.4 / +0.9 (6,998) |
+| alp_rcache int | +31.4 / +29.5 (105,027) | +69.7 / +3.3 (27,263) |
+| alp_rcache fp | +62.6 / +37.6 (53,542) | +66.8 / +2.3 (14,598) |
 | alp_rdarb int | +59.5 / +18.9 (20,365) | +39.9 / +0.9 (6,783) |
 | alp_rdarb fp | +17.6 / +2.0 (8,828) | +52.3 / +19.1 (3,382) |
-| alp_pwrmgr | +43.3 / +13.3 (6,636) | +186.8 / +142.3 (3,108) |
+| alp_pwrmgr | +213.5 / +163.5 (6,719) | +213.6 / +163.8 (3,213) |
 | alp_csr | +213.5 / +163.6 (3,788) | +213.5 / +163.5 (3,745) |
 
-The top level (`make synth`, `syn/alp_top.sdc`, commit 2ec0f7e) gives
--136.9 / +0.9 ps on the large build (646,307 cells), whose worst path runs
-from the integer allocator's occupancy flops through its bank occupancy
-output into the power manager's free sum, and +103.0 / +31.4 ps on the
-small build (241,907 cells), which meets the period on ideal clocks and by
-the estimate.
+Every unit meets the period on ideal clocks and by the estimate except the
+large rename unit, whose worst path runs from the allocators' offer valid
+bits through the first rename stage's stall (a net that still breaks the
+border rule). The top level (`make synth`, `syn/alp_top.sdc`, commit
+f5eaf85) gives -63.5 / +15.8 ps on the large build (651,398 cells), whose
+worst path runs inside the second rename stage from a root's register to the
+registered increments of the group ahead, and +95.6 / +2.2 ps on the small
+build (241,559 cells), which meets the period on ideal clocks and by the
+estimate.
 
 Layout (`make pnr`) was called once, on commit ed5e487, before the
-checkpoint, writeback, register file, cache and rename changes of this
-version, and had not ended after two hours. The small top level meets setup
-and hold at both corners with every net routed and no DRC violation
-(+214.4 ps setup at WC), but its equivalence proof gave no answer within its
-budget. Seven large units pass, the checkpoint unit misses setup on its
-error output (-167.1 ps at WC, since registered), and six large units had
-no layout (`doc/physical.rst`). The gate-level runs (`make gatesim`) were
-not repeated.
+checkpoint, writeback, register file, cache, allocator and rename changes of
+this version, and was stopped after about 2 hours 40 minutes when the
+machine's disk filled. The small top level met setup and hold at both
+corners with every net routed and no DRC violation (+214.4 ps setup at WC),
+but its equivalence proof gave no answer within its budget. Seven large
+units passed, the checkpoint unit missed setup on its error output
+(-167.1 ps at WC, since registered), and six large units have no layout
+(`doc/physical.rst`). The gate-level runs (`make gatesim`) were not
+repeated.
 
 ### Verification
 
@@ -247,7 +249,7 @@ retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- The long-miss gating target is missed on the large build: 33.3% of
+- The long-miss gating target is missed on the large build: 32.6% of
   integer bank-cycles gated or retained against at least 40%, at an
   occupancy of 30% (`make test`, `measure_long_miss_large`); the small build
   meets it (48.8%). In the large run thread 0 lives in three integer banks
@@ -277,26 +279,23 @@ retry-bound assertion still fires when the retry priority is broken.
   the branches without that change gives the old figures. Why more
   registers are live when the stall starts has not been traced. The target
   is still met, and the leak checks of `dr16_rn2_kills` pass on both builds.
-- `dr14_one_shortfall` on both builds and `long_miss_checks` (the long-miss
-  stimulus with the wake and gate checks) fail. A gated bank is woken with
-  the spare capacity of the cycle before the decision at its floor, and each
-  such case has destinations without a new tag (eliminated moves, zero
-  idioms) in the group shown the cycle before. By the interface a candidate
-  is held only until its group's events reach the allocator, but the
-  allocator's capacity figures keep those unused candidates out for one more
-  cycle. Wakes come early, never late, and no data is at risk. The small
-  build also shows two gates with a register released the cycle before the
-  base counted free. The testbench's own two misreadings (a release counted
-  free a cycle early, and abandoned gating it could not see) were fixed.
+- `dr14_one_shortfall_small` fails on three gate decisions. Each gates a
+  bank with free registers one bank short of GATE_HEADROOM by the
+  interface's count timing, because a register released in the cycle before
+  the figure is still live there. The power manager takes its free figure
+  from the allocator's live counts, which count a release of X as free in
+  X+1, a cycle earlier than the interface. The gated bank is empty, so no
+  data is at risk. The wake failures of this test and of the long-miss
+  checks are fixed: the allocator's capacity figures kept the unused
+  candidates of the group on rename's output register one cycle longer than
+  the hold rule says (DR-25).
 - Timing is not closed on ideal clocks for the large build. `make synth`
-  gives -136.9 / +0.9 ps (ideal / estimate) on the large build, from the
-  integer allocator's occupancy flops through its bank occupancy output into
-  the power manager's free sum (a net that breaks the border rule), while the
-  small build meets the period (+103.0 / +31.4 ps). `make synth-units` misses
-  only for the large rename unit (-47.9 / +8.3 ps, from the allocators' offer
-  valid bits through the RN1 stall, border nets again) and the large integer
-  register cache (-158.0 / -0.7 ps, its WB1 insert path, since changed). This
-  is the second attempt at these figures.
+  gives -63.5 / +15.8 ps (ideal / estimate) on the large build, inside the
+  second rename stage, while the small build meets the period
+  (+95.6 / +2.2 ps). `make synth-units` misses only for the large rename
+  unit (-47.9 / +8.3 ps), from the allocators' offer valid bits through the
+  first rename stage's stall, a net of the handshake below. This is the
+  second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
   operand chain, are listed by `make pnr-borders`: the allocators' bank
   occupancy, candidate offer valid and written bits, and rename's pick take,
