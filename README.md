@@ -149,26 +149,25 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of commit e85eee2 on a clean clone, on an
-8-core machine that was also running synthesis and other work during part
-of the run (`build/ci/times.txt`):
+Wall times of one `.ci/run` of commit 450b42b on a clean clone, on an
+8-core machine (`build/ci/times.txt`):
 
 | Target | Result | Wall time |
 |---|---|---|
 | `make lint` | 4 passed | 181 s |
 | `make elab` | 2 passed | 11 s |
-| `make test` | 687 passed, 4 known failures | 994 s |
-| `make coverage` | 77 passed, 1 known failure | 15 s |
-| `make formal` | 12 passed | 89 s |
-| `make mutants` | 36 passed, 1 failed (M37, applied to the reset branch of its text after its line moved; set to its drawn line afterwards and killed by `pwrmgr_large_random`) | 656 s |
-| Whole run, with the package installs | 818 passed, 1 failed (M37, above) | |
+| `make test` | 692 passed, 3 known failures | 817 s |
+| `make coverage` | 80 passed | 18 s |
+| `make formal` | 12 passed | 133 s |
+| `make mutants` | 37 passed | 716 s |
+| Whole run, with the package installs | 827 passed, 0 failed | |
 
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-`make test` stage of one `.ci/run` of commit f5eaf85's tree on a clean clone
-(Running, above), on an 8-core machine.
+`make test` stage of the `.ci/run` of commit 450b42b above, whose RTL is
+that of f5eaf85.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -238,9 +237,9 @@ repeated.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound); the two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before its last change | `make formal` |
-| Mutants | 37 live rows: 28 killed, 8 proved equivalent, 1 waived (M28), with M37 killed by its test in a run of its own after its line was set again (M20 and M43 left the table, M45 and M46 replace them) | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.5% of branch points (large 100.0% / 99.3%, small 99.1% / 96.5%); every cover point of the test plan hit except the wake-check point, which only the failing `dr14_one_shortfall` tests reach (known issues) | `make coverage` |
+| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound); the two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
+| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28); every row's line checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename; M23 was proved again on this version's checkpoint unit, and the proof of M22 predates it (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%); every cover point of the test plan hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
@@ -319,7 +318,9 @@ retry-bound assertion still fires when the retry priority is broken.
   presented up to four cycles before the group appears on the output, so a
   move can be renamed as a copy although its count would allow the
   elimination.
-- M26 is proved only at the small build with 2-bit tags.
+- M26 is proved only at the small build with 2-bit tags, and the SAT proof
+  that settles M22 was taken before this version's checkpoint unit change
+  and not run again.
 - The release of a register whose result waits in the delayed-write queue
   is reached by `stale_write_queue` three times on the small build and once
   on the large build on their seeds.
