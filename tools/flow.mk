@@ -71,8 +71,8 @@ synth: $(foreach build,$(BUILDS),$(OUT)/synth/top/alp_top.$(build)/summary.txt)
 # gatesyn, then laypnr under the stock OpenROAD-flow-scripts, then eqcheck of
 # the routed netlist against the RTL. A run is named <top>-<build>, with -int
 # or -fp for a class unit, e.g. alp_top-small or alp_alloc-int-large. make pnr
-# runs them all, one at a time and the units smallest first, and
-# PNR_RUN=<run> selects one.
+# runs them all, the small top level and then the units largest first, and
+# PNR_RUN=<run> selects one. PNR_JOBS runs that many at a time (default 1).
 LAYPNR ?= /usr/local/bin/laypnr
 EQCHECK ?= eqcheck
 NUM_CORES ?= 2
@@ -80,7 +80,8 @@ PNR_UNITS := alp_csr alp_pwrmgr alp_rdarb-fp alp_wbuf-fp alp_wbuf-int alp_rdarb-
     alp_ckpt alp_alloc-fp alp_rcache-fp alp_alloc-int alp_rename alp_regfile-fp \
     alp_regfile-int alp_rcache-int
 PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
-PNR_RUN ?= alp_top-small $(addsuffix -large,$(PNR_UNITS))
+PNR_RUN ?= alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
+PNR_JOBS ?= 1
 PNR_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,\
     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
@@ -94,18 +95,23 @@ pnr_build = $(lastword $(subst -, ,$(1)))
 pnr_kind = $(if $(filter alp_top,$(call pnr_top,$(1))),top,unit)
 pnr_params = $(if $(findstring -int-,$(1)),IS_FP=0,$(if $(findstring -fp-,$(1)),IS_FP=1,))
 pnr_dir = $(abspath $(OUT))/pnr/$(1)
+pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
 .PHONY: pnr $(foreach step,pnr pnr-synth pnr-layout pnr-eq,$(addprefix $(step)-,$(PNR_RUNS)))
 
-# Runs go one after the other to keep memory in bounds. A failing border
-# check or run does not stop the others, and the table fails on any of them.
-# The commit is taken when the call starts.
+# Runs go one after the other by default to keep memory in bounds; with
+# PNR_JOBS=n, n runs go at once in the order of PNR_RUN, each writing its
+# output to $(OUT)/pnr/log/<run>.log, which is printed when the run ends. A
+# failing border check or run does not stop the others, and the table fails
+# on any of them. The commit is taken when the call starts.
 pnr:
 	@mkdir -p $(OUT)/pnr && rm -f $(OUT)/borders/borders.txt
 	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
 	    > $(OUT)/pnr/commit.txt
 	@$(MAKE) --no-print-directory pnr-borders || echo "FAIL pnr-borders"
-	@for run in $(PNR_RUN); do $(MAKE) --no-print-directory pnr-$$run || echo "FAIL pnr-$$run"; done
+	@rm -rf $(OUT)/pnr/log && mkdir -p $(OUT)/pnr/log
+	@printf '%s\n' $(PNR_RUN) | xargs -P $(PNR_JOBS) -I{} sh -c \
+	    '$(MAKE) --no-print-directory pnr-{} > $(OUT)/pnr/log/{}.log 2>&1 || echo "FAIL pnr-{}" >> $(OUT)/pnr/log/{}.log; cat $(OUT)/pnr/log/{}.log'
 	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(cat $(OUT)/pnr/commit.txt)" \
 	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
 
