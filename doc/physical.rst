@@ -186,6 +186,29 @@ models:
 
 ``make gatesim`` runs both.
 
+The figures below come from one call of ``make gatesim`` on the netlist
+of commit 37fc9a8, the small top level as synthesized by the layout call
+on that commit (``pnr/alp_top-small/synth/alp_top.v`` in its output
+folder, the default of ``GATE_NETLIST``), with 241,559 cells and 37,695
+registers. Both targets pass. The call took 34 s of wall time, with the
+testbench build at two threads and the layout call running beside it.
+
+=====================================  ==================  =============================================  ==============
+Run                                    Result              Figures                                        Wall time
+=====================================  ==================  =============================================  ==============
+``make gatesim-reset``                 pass                640 of 640 output checks known after reset     4 s, both runs
+``make gatesim-reset``, ``+no_reset``  fails, as required  448 of 640 output checks unknown
+``make gatesim-test``                  pass                ``rand_init_small``: 8,325 operands checked    30 s
+                                                           over 3,523 cycles, no error
+=====================================  ==================  =============================================  ==============
+
+Without reset, ``irq``, ``rn_in_ready``, the rename valid outputs, the
+writeback ready outputs and the power switch, isolation and retention
+outputs are unknown in each of the 32 cycles. The replay and operand-valid
+outputs, ``PREADY`` and ``PSLVERR`` are known. Most of the time of
+``make gatesim-test`` is the testbench build (27 s), and the test itself
+runs in about 2 s.
+
 Results
 -------
 
