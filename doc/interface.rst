@@ -665,6 +665,8 @@ following cycles, ``WALK_RATE`` entries per cycle (8 cycles large, 16 small).
 Commits of C are applied to the commit map before the copy. ``rn_in_ready[t]``
 is low from C+1 until the copy is complete. The other thread renames at full
 width meanwhile. A second exception or flush during the copy restarts it.
+The reorder buffer sends no commit of t while the copy runs, except in the
+cycle of such a second exception or flush.
 
 The reorder buffer sends squash releases for every micro-op of t that left the
 rename output and did not commit.
@@ -676,8 +678,8 @@ flush frees the thread's checkpoints in the same way. A resolution or mispredict
 naming a checkpoint that is not live (for the mispredict, not live for that
 thread) sets the checkpoint error bit and has no other effect. The error is
 registered in the checkpoint unit first, so for a bad request in cycle C the
-``CKPT`` bit of the error status is set at the end of C+1 and ``irq`` follows
-in C+2.
+``CKPT`` bit of the error status is set at the end of C+1 and, with its
+enable set, ``irq`` is high from C+3.
 
 ``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
 retention only.
@@ -1284,43 +1286,56 @@ Errors
 
 Errors of the parties around the block set a sticky bit in the error status
 register and raise ``irq`` if enabled. The block then carries on as stated.
+Each bit is set at the end of the cycle given below, and ``irq`` is high
+from the cycle after the bit is set while its enable is set.
 
 .. list-table::
    :header-rows: 1
 
    * - Error
      - Status bit
+     - Set at the end of
      - Outcome
    * - Release of an integer register with a count of zero
      - ``UNDERFLOW_INT``
+     - X+2, for a release in X
      - Count stays zero
    * - Release of an FP register with a count of zero
      - ``UNDERFLOW_FP``
+     - X+2, for a release in X
      - Count stays zero
    * - Result for a free integer register
      - ``WFREE_INT``
-     - Result dropped
+     - W+1, for a result accepted in W
+     - No effect on any operand of a later allocation of the register
    * - Result for a free FP register
      - ``WFREE_FP``
-     - Result dropped
+     - W+1, for a result accepted in W
+     - No effect on any operand of a later allocation of the register
    * - Unhinted integer read of a register with no value
      - ``NOVALUE_INT``
+     - R1, for a request in R0
      - Data undefined
    * - Unhinted FP read of a register with no value
      - ``NOVALUE_FP``
+     - R1, for a request in R0
      - Data undefined
    * - Resolution or mispredict of a checkpoint that is not live
      - ``CKPT``
+     - C+1, for a request in C
      - Ignored
    * - Credit beyond ``RN_CREDIT_MAX``
      - ``CREDIT``
+     - C+1, for a credit in C
      - Credit dropped
    * - More than two branches in a group, or integer ``x0`` as a destination
      - ``RENAME``
+     - C+1, for a group accepted in C
      - As given under the rename bus
    * - First attempt of a three-source FP micro-op in an FP read slot whose
        fill entries are held
      - ``FILL_SLOT``
+     - b+2, for a first attempt in R0 cycle b
      - The micro-op takes the slot's fill entries over
 
 A group presented while its thread's ready is low, or a result presented while

@@ -83,12 +83,12 @@ Registers
    * - 0x020
      - BANK_STATE_INT
      - RO
-     - 0
+     - 0x492492 (0x492)
      - 3 bits per integer bank, bank b at 3b+2:3b
    * - 0x024
      - BANK_STATE_FP
      - RO
-     - 0
+     - 0x492492 (0x492)
      - 3 bits per FP bank, bank b at 3b+2:3b
    * - 0x028
      - CKPT_FREE
@@ -107,7 +107,9 @@ Registers
      - 31:0 count of event n, n from 0 to 18
 
 Bank states read as 0 on, 1 gating, 2 gated, 3 waking, 4 retained and
-5 exiting retention. Bits above the last bank read as zero.
+5 exiting retention. Bits above the last bank read as zero. Every bank reads
+as gated in reset and until its power-up wake starts, hence the reset values
+(the small build's in parentheses).
 
 Error status
 ------------
