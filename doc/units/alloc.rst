@@ -133,10 +133,6 @@ This relies on rename sharing only a register with a nonzero count or one
 allocated by the same group. A register free by its count then has no
 pending share, and the picker does not test for one.
 
-This relies on rename sharing only a register with a nonzero count or one
-allocated by the same group. A register free by its count then has no
-pending share, and the picker does not test for one.
-
 Held candidates
 ---------------
 
@@ -227,6 +223,77 @@ the whole output stage of Y+2 in Y+3, so the figures add its unused
 candidates back per bank. Each bank's share of them (none, one or two) is
 the output stage's held count less the allocations in that bank, taken from
 the bank fields of the event tags in Y+2 and registered.
+
+Ports
+-----
+
+The names are those of the module. In ``alp_top`` the outputs, the need,
+the events and the results carry the class (``al_int_cand_valid``,
+``rn_pick_fp_need``, ``rn_fp_share_tag``, ``wb_int_tag``), the bank inputs
+are the power manager's ``pm_F_bank_offer`` and ``pm_F_bank_waking``, and
+the pick, the release bus and the redirects are shared by both instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``rn_pick_valid``, ``rn_pick_tid``, ``rn_pick_need``
+     - in
+     - A group in RN1, its thread and the upper bound of its allocations of
+       this class
+   * - ``rn_pick_take``
+     - in
+     - The group moves into RN2 and takes the offer
+   * - ``al_cand_valid``, ``al_cand_tag``
+     - out
+     - Offer of the cycle, thermometer coded from slot 0, combinational
+   * - ``rn_alloc_tid``, ``rn_alloc_valid``, ``rn_alloc_tag``
+     - in
+     - Allocations of the group on rename's output register
+   * - ``rn_share_valid``, ``rn_share_tag``
+     - in
+     - Eliminated moves of that group, one increment each
+   * - ``redir_valid``
+     - in
+     - Redirect per thread, ends the RN2 hold of that thread's group
+   * - ``rl_valid``, ``rl_commit``, ``rl_fp``, ``rl_tag``, ``rl_prev_tag``
+     - in
+     - Release bus, the slots of this class
+   * - ``wb_acc_valid``, ``wb_acc_tag``
+     - in
+     - Results accepted on the writeback bus, for the written bits and the
+       write-to-free error
+   * - ``pm_bank_on``, ``pm_bank_waking``
+     - in
+     - Banks that may be offered
+   * - ``al_count``
+     - out
+     - Stored count of every tag, from flops
+   * - ``al_free_valid``, ``al_free_tag``
+     - out
+     - Registered free, one slot per release slot
+   * - ``al_written``
+     - out
+     - Written bit of every tag, with the pending allocations applied
+   * - ``al_wake_req``
+     - out
+     - The offer is smaller than the need of a valid pick
+   * - ``al_bank_live``, ``al_bank_awaiting``
+     - out
+     - Live registers per bank and thread, and live registers without a
+       result per bank, from flops
+   * - ``al_offer_bank``, ``al_held_bank``
+     - out
+     - Banks of the offer of the cycle before, and banks holding a candidate
+       of either hold stage, from flops
+   * - ``al_group_cap``, ``al_gate_cap``
+     - out
+     - Group capacity and spare capacity, as above
+   * - ``al_err_underflow``, ``al_err_wfree``
+     - out
+     - Error pulses, from flops
 
 Reset
 -----

@@ -202,6 +202,55 @@ Events in one cycle
    * - Flush of ``t`` during its walk
      - The walk restarts at step 0
 
+Ports
+-----
+
+The redirect, resolution and release ports are those of ``alp_top``.
+``rn_ck_tid`` is rename's pick thread (``rn_pick_tid``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``rn_ck_tid``
+     - in
+     - Thread of the group in RN1
+   * - ``ck_avail_valid``, ``ck_avail_id``
+     - out
+     - Offer, one thermometer per thread and the lowest free ids in slot
+       order, from flops
+   * - ``rn_ck_reserve``
+     - in
+     - Takes each offered id for ``rn_ck_tid`` as the group enters RN2
+   * - ``rn_ck_write``, ``rn_ck_write_id``, ``rn_ck_write_tid``,
+       ``rn_ck_write_map``
+     - in
+     - Checkpoint writes of the RN2 group, from rename's flops
+   * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
+     - in
+     - Redirects per thread
+   * - ``br_valid``, ``br_ckpt``
+     - in
+     - Resolutions of correctly predicted branches
+   * - ``rl_valid``, ``rl_commit``, ``rl_tid``, ``rl_fp``, ``rl_lreg``,
+       ``rl_tag``
+     - in
+     - Release bus, whose commit slots write the commit maps
+   * - ``ck_restore_valid``, ``ck_restore_map``
+     - out
+     - Restore of a thread's map, a cycle after its mispredict, from flops
+   * - ``ck_walk_busy``, ``ck_walk_valid``, ``ck_walk_step``, ``ck_walk_tag``
+     - out
+     - Walk per thread, as in the table above, from flops
+   * - ``ck_free_count``
+     - out
+     - Free checkpoints, read as CKPT_FREE
+   * - ``ck_err``
+     - out
+     - Error pulse, from a flop
+
 Checks
 ------
 

@@ -53,6 +53,49 @@ in the status flops with no logic between the units. The FP cache raises it
 when a first attempt takes over an FP read slot's fill entries. The integer
 cache's input is always low.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``PSEL``, ``PENABLE``, ``PWRITE``, ``PADDR``, ``PWDATA``, ``PSTRB``,
+       ``PPROT``
+     - in
+     - APB4 requests, the ports of ``alp_top``
+   * - ``PRDATA``, ``PREADY``, ``PSLVERR``
+     - out
+     - APB4 responses, the ports of ``alp_top``
+   * - ``cs_move_en``, ``cs_zero_en``, ``cs_rc_int_en``, ``cs_rc_fp_en``,
+       ``cs_gate_en``, ``cs_ret_en``
+     - out
+     - CTRL enables, from flops
+   * - ``cs_gate_headroom``, ``cs_gate_delay``, ``cs_ret_idle``
+     - out
+     - GATE_HEADROOM (``TAG_W`` + 1 bits), GATE_DELAY and RET_IDLE, from flops
+   * - ``pm_int_bank_state``, ``pm_fp_bank_state``
+     - in
+     - Bank state codes, three bits per bank, read as BANK_STATE_INT and
+       BANK_STATE_FP
+   * - ``ck_free_count``
+     - in
+     - Free checkpoints, read as CKPT_FREE
+   * - ``cs_ev_count``
+     - in
+     - Per-cycle count of every event, ``EV_W`` bits each, in counter order
+   * - ``cs_err_set``
+     - in
+     - Error pulses of status bits 0 to 8
+   * - ``rc_int_err_fill``, ``rc_fp_err_fill``
+     - in
+     - Slot take-over pulses of the two caches, for ``FILL_SLOT``
+   * - ``irq``
+     - out
+     - Interrupt, the port of ``alp_top``, from a flop
+
 Checks
 ------
 

@@ -21,8 +21,11 @@ The cycle sequences, the decision rules and the counters seen at the ports are
 specified in the bank power section of ``doc/interface.rst``. This note covers
 how they are built.
 
-Ports to the other units
-------------------------
+Ports
+-----
+
+The switch, isolation and retention ports and ``lm_stall`` are those of
+``alp_top``. The rest connect to the other units.
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +33,21 @@ Ports to the other units
    * - Signal
      - Dir
      - Meaning
+   * - ``pw_F_switch_en``, ``pw_F_iso``, ``pw_F_ret``
+     - out
+     - Switch, isolation and retention enables per bank, from flops
+   * - ``pw_F_switch_ack``
+     - in
+     - Switch acknowledge per bank, asynchronous, synchronized here
+   * - ``lm_stall``
+     - in
+     - Long-miss stall per thread, registered here
+   * - ``cs_gate_en``, ``cs_ret_en``
+     - in
+     - Gating and retention enables (CTRL)
+   * - ``cs_gate_headroom``, ``cs_gate_delay``, ``cs_ret_idle``
+     - in
+     - Thresholds (GATE_HEADROOM, GATE_DELAY, RET_IDLE)
    * - ``al_F_bank_live``, ``al_F_bank_awaiting``
      - in
      - Live registers per bank and thread, and registers awaiting a result
@@ -71,6 +89,11 @@ Ports to the other units
    * - ``pm_F_bank_on``, ``pm_F_bank_state``
      - out
      - Powered and not isolated, and the state code read by software
+   * - ``pm_ev_gated_int``, ``pm_ev_gated_fp``, ``pm_ev_ret_int``,
+       ``pm_ev_ret_fp``, ``pm_ev_wake``
+     - out
+     - Event counts of gated and retained bank-cycles per file and of wakes,
+       ``EV_W`` bits
 
 States
 ------

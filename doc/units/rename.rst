@@ -197,6 +197,85 @@ source produced by an allocating slot of the same group is not ready, and a
 source produced by an eliminated move of the group carries the ready bit of
 the move's source.
 
+Ports
+-----
+
+The rename bus, the renamed-group bus, ``rn_out_credit`` and the redirect
+inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``rn_in_*``
+     - in
+     - Rename bus
+   * - ``rn_in_ready``
+     - out
+     - Registered ready per thread
+   * - ``rn_out_*``
+     - out
+     - Renamed group, from the output register
+   * - ``rn_out_credit``
+     - in
+     - Returns one output credit
+   * - ``cs_move_en``, ``cs_zero_en``
+     - in
+     - Move elimination and zero idiom enables
+   * - ``rn_pick_valid``, ``rn_pick_tid``
+     - out
+     - Group considered in RN1 and its thread (``rn_pick_tid`` from a flop)
+   * - ``rn_pick_int_need``, ``rn_pick_fp_need``
+     - out
+     - Upper bound of the group's allocations per class
+   * - ``rn_pick_take``
+     - out
+     - The group moves into RN2 and takes the offers
+   * - ``al_F_cand_valid``, ``al_F_cand_tag``
+     - in
+     - Candidates offered by the allocators
+   * - ``al_F_count``
+     - in
+     - Stored counts, for the count check
+   * - ``al_F_written``
+     - in
+     - Written bits, for the source ready bits
+   * - ``wb_F_acc_valid``, ``wb_F_acc_tag``
+     - in
+     - Results accepted on the writeback bus, for the source ready bits
+   * - ``rn_alloc_tid``, ``rn_F_alloc_valid``, ``rn_F_alloc_tag``,
+       ``rn_F_share_valid``, ``rn_F_share_tag``, ``rn_F_use_valid``,
+       ``rn_F_use_tag``
+     - out
+     - Events of the group on the output register, as below
+   * - ``ck_avail_valid``, ``ck_avail_id``
+     - in
+     - Checkpoint offer of the checkpoint unit
+   * - ``rn_ck_reserve``
+     - out
+     - Takes the offered ids as the group enters RN2
+   * - ``rn_ck_write``, ``rn_ck_write_id``, ``rn_ck_write_tid``,
+       ``rn_ck_write_map``
+     - out
+     - Checkpoint writes of the RN2 group, from flops
+   * - ``ck_restore_valid``, ``ck_restore_map``
+     - in
+     - Map restore after a mispredict
+   * - ``ck_walk_busy``, ``ck_walk_valid``, ``ck_walk_step``, ``ck_walk_tag``
+     - in
+     - Commit-map walk
+   * - ``redir_valid``, ``redir_kind``
+     - in
+     - Redirects per thread
+   * - ``rn_ev_uops``, ``rn_ev_stall``
+     - out
+     - Renamed micro-ops and rename stall cycles, for the counters
+   * - ``rn_err_credit``, ``rn_err_proto``
+     - out
+     - Credit and rename protocol error pulses, from flops
+
 Events
 ------
 
