@@ -13,8 +13,10 @@ array write, and computed the group capacity with the offer. It was reviewed
 the same way (DR-15 to DR-19), and four more faults were found while it was
 built and are kept here with their fixes (DR-20 to DR-23). Timing work on
 the checkpoint unit changed port timing that the plan had fixed, and each
-change is kept as a row of its own (DR-24 on). A later change moved the
-operand select of the bank read into the register file (DR-27). The table keeps
+change is kept as a row of its own (DR-24 to DR-24b). The capacity figures
+were corrected to the hold rule (DR-25), the operand select of the bank read
+moved into the register file (DR-27), and the integer cache's insert compare
+moved a cycle ahead of WB1 (DR-28). Number 26 is not used. The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -237,10 +239,10 @@ waits for.
      - Headroom counts the free registers of powered and waking banks, as the
        group capacity does, and one shortfall wakes only as many gated banks
        as restore both.
-     - Top level ``dr14_one_shortfall`` on both builds (wake count checked
-       against the model; on the large build a gated FP bank still starts
-       waking without a shortfall by the model's count, a known issue),
-       ``measure_long_miss``
+     - Top level ``dr14_one_shortfall`` on both builds, which checks every
+       wake and gate decision against the model's figures (the small build
+       fails on three gate decisions taken one bank short of the headroom, a
+       known issue), ``measure_long_miss``
    * - DR-15
      - A chain of moves across back-to-back groups (``mv x11,x10``, then
        ``mv x12,x11``, then ``mv x13,x12``) with the root at a count of 5.
@@ -344,11 +346,10 @@ waits for.
      - Wakes ahead of demand use the capacity left after one more full offer,
        as the gating test does, so the bank is on before the group that needs
        it.
-     - Top level ``measure_rename_gating`` on both builds, ``dr14_one_shortfall``
-       with the testbench's wake check on the same rule (fails at the floor
-       of the spare capacity on both builds, a known issue), and
-       ``measure_long_miss``, which misses its target on the large build
-       with this rule (known issues)
+     - Top level ``measure_rename_gating`` on both builds,
+       ``dr14_one_shortfall`` and ``long_miss_checks`` with the testbench's
+       wake check on the same rule, and ``measure_long_miss``, which misses
+       its target on the large build with this rule (known issues)
    * - DR-23
      - The power manager sees the banks of an offer a cycle late, so a bank
        offered in the cycle of its retention decision could still get a
