@@ -76,10 +76,10 @@ it does not meet are listed under known issues.
 
 ## Builds
 
-| Build | Threads | Width | Integer registers | FP registers | Operand reads int / FP | Writeback int / FP |
-|---|---|---|---|---|---|---|
-| large | 2 | 8 | 8 banks x 36 | 8 banks x 32 | 12 / 6 | 6 / 3 |
-| small | 1 | 4 | 4 banks x 40 | 4 banks x 32 | 6 / 3 | 3 / 2 |
+| Build | Threads | Width | Integer registers | FP registers | Operand reads int / FP | Writeback int / FP | Checkpoints | Cache entries int / FP |
+|---|---|---|---|---|---|---|---|---|
+| large | 2 | 8 | 8 banks x 36 | 8 banks x 32 | 12 / 6 | 6 / 3 | 16 | 32 / 16 |
+| small | 1 | 4 | 4 banks x 40 | 4 banks x 32 | 6 / 3 | 3 / 2 | 8 | 16 / 8 |
 
 Each build has its include file (`rtl/large/alp_cfg.vh`, `rtl/small/alp_cfg.vh`)
 and file list (`rtl/alp_large.f`, `rtl/alp_small.f`). The bound checkers are
@@ -235,6 +235,8 @@ repeated.
 
 ### Verification
 
+These results come from the same `.ci/run` of commit 450b42b.
+
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound); the two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
@@ -263,6 +265,9 @@ retry-bound assertion still fires when the retry priority is broken.
   reset policy) and was not taken. Meeting the target needs a wake floor that
   follows each group's real need, which the allocator does not export. This
   is the second attempt at this figure, and the miss stands.
+  `long_miss_checks_large` runs the same stimulus with the testbench's wake
+  and gate checks on, finds no decision against the rule, and fails on the
+  same target figure.
 - Rename misses its rate target on the small build with gating and retention
   off: 3.997 micro-ops per counted cycle against 4, one counted cycle in
   1,324 with ready low (`make test`, `measure_rename_small`). With the reset
@@ -305,14 +310,20 @@ retry-bound assertion still fires when the retry priority is broken.
   rate does not allow without a change to the allocator's offer. Each keeps a
   split row in `syn/alp_unit.sdc` whose reason says so.
 - `make pnr` does not pass, so this version is not a release. Its one call,
-  on commit ed5e487 before this version's changes, was stopped after two
-  hours, during the layout of the large FP register cache, when the
-  machine's disk filled. The small top level met timing at both corners
+  on commit ed5e487 before this version's changes, was stopped after about
+  2 hours 40 minutes, during the layout of the large FP register cache, when
+  the machine's disk filled. The small top level met timing at both corners
   with every net routed and no DRC violation, but its equivalence proof gave
   no answer in 30 minutes, and a second proof with a two-hour budget was
   stopped after 42 minutes. The large checkpoint unit missed setup on its
   error output, which this version registers. Six large units have no
   layout. The gate-level runs (`make gatesim`) were not repeated.
+- Both capacity figures of the allocator count every candidate up to a
+  renamed group's need as held in its second rename stage and output
+  register cycles, those of eliminated moves and zero idioms included, and
+  free from the cycle after, as the hold rule says. The offer still leaves
+  them out in that cycle, so their reuse waits one cycle more. No register
+  is offered twice.
 - The eliminated-move count is an upper bound. A move is checked against
   the stored counts of its first rename stage, which hold the releases
   presented up to four cycles before the group appears on the output, so a
@@ -323,7 +334,9 @@ retry-bound assertion still fires when the retry priority is broken.
   and not run again.
 - The release of a register whose result waits in the delayed-write queue
   is reached by `stale_write_queue` three times on the small build and once
-  on the large build on their seeds.
+  on the large build on their seeds, and zero or one time on other seeds.
+  Whether the queued entry drains in the cycle of the free or is dropped is
+  not seen at the ports, so the tests cannot tell the two apart.
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
 - The picker's per-bank free-entry search keeps its own add of the
