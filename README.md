@@ -235,7 +235,9 @@ repeated.
 
 ### Verification
 
-These results come from the same `.ci/run` of commit 450b42b.
+The results of `make formal`, `make mutants` and `make coverage` come from
+the same `.ci/run` of commit 450b42b. The mutant proofs named below were
+run apart from it, with `dv/mutants/eqy/run.sh`.
 
 | Check | Result | Measured by |
 |---|---|---|
