@@ -122,6 +122,23 @@ There is one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``.
 The APB4 port runs on the core clock, so ``PCLK`` is ``clk`` and ``PRESETn`` is
 ``rst_n``. The block has no other reset and no other clock domain.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, every flop on its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, asserted low asynchronously, released synchronously to ``clk``
+       (the block has no reset synchronizer)
+
 While ``rst_n`` is low every ready, credit and ``PREADY`` output is low and no
 port accepts a transfer. Inputs are ignored. Release, redirect, resolution and
 operand request inputs presented during reset have no effect.
@@ -331,7 +348,8 @@ within a thread. Groups of the two threads can leave in any interleaving.
 
 The destination tag is a newly allocated register for an ordinary micro-op,
 the tag of source 0 for an eliminated move, and ``ZERO_TAG`` for an eliminated
-zero idiom. A source that names a logical register written by an earlier slot
+zero idiom. A slot without a destination shows ``ZERO_TAG`` as its destination
+and previous tags. A source that names a logical register written by an earlier slot
 of the same group gets that slot's destination tag. The previous mapping of a
 destination is resolved the same way, so two slots of one group that write the
 same register release each other's tags in order.
