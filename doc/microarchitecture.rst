@@ -17,15 +17,18 @@ block holds the policy enables, the error status and the counters.
                      |  |
                      v  |
                   ALLOC int / ALLOC fp (counts, picker) <------------- release bus
-                     | frees                     ^ bank state
-                     v                           |
-    operand requests --> RDARB int/fp <-- RCACHE int/fp        (power manager)
-                          |   ^              ^
-                          v   |              |
-                       REGFILE int/fp <-- WBUF int/fp <------------- writeback bus
-                          |
-                          v
-                    operand data, replay                        CSR <--> APB4
+                     | frees         | group capacity, wake request
+                     |               v          ^ offered, waking banks
+                     |             PWRMGR --------------> switch, isolation, retention
+                     |               |  ^  <------------- switch acknowledge
+                     v               |  |  bank clock enables, read and write gates
+    operand requests --> RDARB int/fp <-- RCACHE int/fp (cache, FP fill entries)
+                           |   ^              ^
+                           v   |              |
+                        REGFILE int/fp <-- WBUF int/fp <------------- writeback bus
+                           |
+                           v
+                     operand data, replay        lm_stall --> PWRMGR    CSR <--> APB4
 
 Units
 -----
@@ -149,12 +152,14 @@ every earlier increment and still credit the releases that the stored counts
 hold. Releases since the read are not subtracted, so the checked count is
 never below the true count. The unit notes give the rules in full.
 
-Timing is closed unit by unit. Paths that missed were split inside their unit,
-and the port timing of the interface specification is unchanged, but for the
-checkpoint error bit, which is set a cycle later (DR-24), and for checkpoints
-freed by a redirect or resolution, which are taken by groups a cycle later
-(DR-24a). A group of the redirected thread still renames against the
-restored map from the cycle after the redirect.
+Timing is worked unit by unit. Paths that missed were split inside their
+unit, and the port timing of the interface specification is unchanged, but
+for the checkpoint error bit, which is set a cycle later (DR-24), and for
+checkpoints freed by a redirect or resolution, which are taken by groups a
+cycle later (DR-24a). A group of the redirected thread still renames against
+the restored map from the cycle after the redirect. The large rename unit and
+the large top level still miss the period on ideal clocks, and the README's
+known issues give the figures.
 
 How the plan was changed
 ------------------------
