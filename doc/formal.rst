@@ -195,7 +195,7 @@ rows for ckpt_small and ckpt_large, and so on.
 Proof  Property                   Checker           Assertion
 =====  =========================  ================  ============================================
 alloc  a_count_no_wrap            alp_alloc_sva.sv  a_count_no_wrap
-alloc  a_count_read               alp_alloc_sva.sv  a_count_read
+alloc  a_count_export             alp_alloc_sva.sv  a_count_update
 alloc  a_offer_not_live           alp_alloc_sva.sv  a_cand_free
 alloc  a_offer_not_held           alp_alloc_sva.sv  a_cand_once
 alloc  a_alloc_was_free           alp_alloc_sva.sv  a_alloc_was_free
@@ -224,7 +224,7 @@ tracked tag or checkpoint. Some proof invariants have no concurrent twin:
 
 * ``a_model_pending``, ``a_release_slots`` and ``a_held_copy`` compare flops
   inside the allocator's count pipeline with the wrapper's copies. Their
-  effect at the ports is what ``a_count_read``, the free checks and
+  effect at the ports is what ``a_count_update``, the free checks and
   ``a_cand_once`` state.
 * ``a_model_bounded`` (stored count plus pending increments at most
   COUNT_MAX) rests on the count check of the interface, which credits no
