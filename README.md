@@ -96,6 +96,9 @@ configuration and one set of constraints (`syn/`).
 - `doc/test_plan.rst`: tests and cover points
 - `doc/formal.rst`: the formal proofs, their sizes and assumptions
 - `doc/coverage.rst`: how line and branch coverage is measured
+- `doc/physical.rst`: synthesis, layout, the border rule between units and
+  the layout results
+- `dv/mutants/README.rst`: the mutant table and how each row is settled
 - `tools/README.rst`: which tool runs each step, and their versions
 
 ## Running
@@ -303,14 +306,15 @@ retry-bound assertion still fires when the retry priority is broken.
   first rename stage's stall, a net of the handshake below. This is the
   second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
-  operand chain, are listed by `make pnr-borders`: the allocators' bank
-  occupancy, candidate offer valid and written bits, and rename's pick take,
-  need, valid (large build) and checkpoint reserve. They form the offer and
-  take handshake of the first rename stage with the allocators and the
-  checkpoint unit, and a registered take would either offer a candidate
-  twice or withhold every offered candidate for a cycle, which the rename
-  rate does not allow without a change to the allocator's offer. Each keeps a
-  split row in `syn/alp_unit.sdc` whose reason says so.
+  operand chain, are listed by `make pnr-borders`, 9 on the large build and
+  8 on the small build: the allocators' candidate offer valid and written
+  bits, and rename's pick take, need, valid (large build) and checkpoint
+  reserve. They form the offer and take handshake of the first rename stage
+  with the allocators and the checkpoint unit, and a registered take would
+  either offer a candidate twice or withhold every offered candidate for a
+  cycle, which the rename rate does not allow without a change to the
+  allocator's offer. Each keeps a split row in `syn/alp_unit.sdc` whose
+  reason says so.
 - `make pnr` does not pass, so this version is not a release. Its one call,
   on commit ed5e487 before this version's changes, was stopped after about
   2 hours 40 minutes, during the layout of the large FP register cache, when
