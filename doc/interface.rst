@@ -363,7 +363,8 @@ writeback bus in any cycle up to and including the cycle before the group
 appears on the output. A result accepted in the output cycle itself is seen by
 the issue side on the bus, so no wakeup is lost. A source mapped to
 ``ZERO_TAG`` is ready. A source produced by an earlier ordinary slot of the
-same group is not ready.
+same group is not ready, and one produced by an earlier eliminated move of
+the group has the ready bit of that move's source 0.
 
 Output flow control is a credit per group. The credit count is zero after
 reset. Each cycle with ``rn_out_credit`` high adds one credit, and the issue
