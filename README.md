@@ -307,7 +307,7 @@ retry-bound assertion still fires when the retry priority is broken.
   second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
   operand chain, are listed by `make pnr-borders`, 9 on the large build and
-  8 on the small build: the allocators' candidate offer valid and written
+  8 on the small build on commit 37fc9a8: the allocators' candidate offer valid and written
   bits, and rename's pick take, need, valid (large build) and checkpoint
   reserve. They form the offer and take handshake of the first rename stage
   with the allocators and the checkpoint unit, and a registered take would
