@@ -191,7 +191,7 @@ waits for.
        so a thread's own banks give up their reserve before an empty bank is
        opened.
      - Top level ``measure_long_miss`` on both builds, and ``measure_rename``
-       with gating and retention disabled and with the reset policy;
+       with gating and retention disabled and with the reset policy, and
        allocator unit cases of the reserve order
    * - DR-11
      - Replay fills were held in the shared FP cache. Four three-source

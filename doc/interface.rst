@@ -244,7 +244,7 @@ A group is accepted in a cycle in which ``rn_in_valid`` is high and
 ``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread is
 presented in that cycle, in which case the group is taken and discarded. A
 group that is not accepted must be presented again, unchanged or replaced by
-another group; the block has no memory of it. ``rn_in_ready`` is the output of
+another group, because the block keeps no copy of it. ``rn_in_ready`` is the output of
 a register and does not depend on the inputs of the same cycle.
 
 The rules for a group are:
@@ -532,7 +532,7 @@ Writeback bus
 A result is accepted in a cycle in which its ``wb_F_valid`` bit and
 ``wb_F_ready`` are high. A result that is not accepted stays with the
 producer and must be presented again, on any port. Every accepted result is
-kept; none is ever dropped, whatever banks the results of a cycle address.
+kept, and none is ever dropped, whatever banks the results of a cycle address.
 
 Each allocated register is written exactly once per allocation. A result must
 not be presented earlier than three cycles after its group appears on the

@@ -180,7 +180,7 @@ that of f5eaf85.
 | The same, two threads | 79.2% | | at least 60% | `make test` (`measure_read_2t`) |
 | Bank-conflict replays per issued micro-op, one thread | 0.22% | 0.09% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.19% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall | 32.6% (occupancy 30%, at most 36%; known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall | 32.6% (occupancy 30%, at most 36%, known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 3 cycles (57 tests) | 3 cycles (57 tests) | at most 4 | `make test` (every top-level test) |
 
 A cycle counts for the rename figure when a group waits at the input, the
@@ -244,9 +244,9 @@ run apart from it, with `dv/mutants/eqy/run.sh`.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound); the two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
-| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28); every row's line checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename; M23 was proved again on this version's checkpoint unit, and the proof of M22 predates it (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%); every cover point of the test plan hit | `make coverage` |
+| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
+| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename. M23 was proved again on this version's checkpoint unit, and the proof of M22 predates it (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%). Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
