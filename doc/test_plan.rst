@@ -82,6 +82,16 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Errors and reset
      - ``err_release_free``, ``err_write_free``, ``reset_traffic`` (reset in
        mid-traffic, an APB4 access and a group in the first cycle after it)
+   * - Protocol errors
+     - ``err_x0_dst``, ``err_third_branch``, ``err_stray_resolve``,
+       ``err_stray_mispredict``, ``err_credit_over``, each with the error
+       bit it must set
+   * - Repeated resets and policy
+     - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
+       elimination, zero idioms and both caches disabled)
+   * - Retry bound
+     - ``retry_bound``, ``retry_bound_fp3`` (replays retried in their slot
+       two cycles later, against the interface's bound)
    * - Design review
      - ``dr1_boundary``, ``dr2_ckpt_credit``, ``dr3_one_bank``,
        ``dr4_bus_hints``, ``dr5_move_loop``, ``dr5_move_loop_mispredict``,
@@ -101,7 +111,12 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Bank power
      - the tests of the bank power section below
    * - Instruction streams
-     - Spike streams of the test programs
+     - Spike streams of the test programs: ``spike_int_fp``,
+       ``spike_chase_calls``, ``spike_moves_branches``, ``spike_zero_chase``
+       and ``spike_branches_fp`` (large), ``spike_moves_zero``,
+       ``spike_int_alu``, ``spike_fp_fma``, ``spike_move_saturate``,
+       ``spike_pointer_chase``, ``spike_calls`` and ``spike_branches``
+       (small)
 
 ``dr3_one_bank`` and ``dr4_bus_hints`` fill the write ports of one bank and
 the delayed-write queue until writeback ready falls. On the large build the
