@@ -370,8 +370,10 @@ Output flow control is a credit per group. The credit count is zero after
 reset. Each cycle with ``rn_out_credit`` high adds one credit, and the issue
 side grants its capacity after reset this way. A group takes a credit when it
 enters the second rename stage, so a group never appears on the output without
-one. A credit beyond ``RN_CREDIT_MAX`` is dropped and sets the credit error
-bit.
+one. A credit returned in cycle C can be taken from C+1. A group killed in the
+second rename stage gives its credit back. The count is checked after the
+credits taken and given back in the same cycle, and a credit that would take
+it beyond ``RN_CREDIT_MAX`` is dropped and sets the credit error bit.
 
 Operand requests
 ----------------
@@ -1230,6 +1232,9 @@ Where requests meet
        credit
      - The first takes them on entering the second rename stage, and the
        second waits
+   * - A credit is returned while a group waits for the last credit
+     - The group takes only a credit held at the start of the cycle, so it
+       enters the second rename stage in the next cycle
    * - Flush or exception of thread t and commits of t
      - Commits are applied first, then the walk copies the commit map
    * - Two redirects of different threads
