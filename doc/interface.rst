@@ -1234,7 +1234,7 @@ Where requests meet
        second waits
    * - A credit is returned while a group waits for the last credit
      - The group takes only a credit held at the start of the cycle, so it
-       enters the second rename stage in the next cycle
+       can enter the second rename stage from the next cycle
    * - Flush or exception of thread t and commits of t
      - Commits are applied first, then the walk copies the commit map
    * - Two redirects of different threads
