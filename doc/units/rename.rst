@@ -401,23 +401,22 @@ With one thread holding its checkpoints through a long miss, the other
 thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone (``make synth-unit UNIT=alp_rename
-BUILD=large`` and ``BUILD=small``, with syn/alp_unit.sdc) gives these worst
-setup slacks:
+Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-units`` on
+commit f5eaf85) gives these worst setup slacks:
 
-======= ================= ============== ======== ==========
-Build   Ideal clocks      Layout         Cells    Area (um2)
+======= ================= ============== ========
+Build   Ideal clocks      Layout         Cells
                           estimate
-======= ================= ============== ======== ==========
-Large   +40.8 ps          +3.1 ps        108,197  13,672
-Small   +113.0 ps         +10.5 ps       33,434   4,208
-======= ================= ============== ======== ==========
+======= ================= ============== ========
+Large   -47.9 ps          +8.3 ps        107,519
+Small   +84.5 ps          +0.4 ps        33,475
+======= ================= ============== ========
 
-The worst large paths are those of the nets that still run logic on both
-sides of the allocator border, on their split rows in syn/alp_unit.sdc: the
-candidate need from the thread pick to ``rn_pick_fp_need`` (+40.8 ps ideal),
-and the offer valid bits through the stall check to ``rn_pick_take``
-(+47.2 ps) and to the stall event ``rn_ev_stall`` (the estimate's +3.1 ps). Inside the unit the
-checkpoint map output from the RN2 flops through the count check and the
-candidate assignment has +69.1 ps, and the RN1 count select into RN2 has
-+114.7 ps.
+The large unit misses the period on ideal clocks. Its worst path runs from
+the allocators' offer valid bits (``al_int_cand_valid``) through the first
+stage's stall check into the holding flops, a net of the offer and take
+handshake that still runs logic on both sides of the allocator border and
+keeps its split row in syn/alp_unit.sdc. An earlier run of the same unit,
+before the functions were made automatic and before the unit constraints of
+f5eaf85, gave +40.8 / +3.1 ps (large) and +113.0 / +10.5 ps (small), with
+the candidate need to ``rn_pick_fp_need`` as the worst large path.
