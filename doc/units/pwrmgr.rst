@@ -319,7 +319,9 @@ enables and the queue requests of the writeback buffer end in flops
 writeback buffer to the register file or into the decisions.
 
 Synthesis of the unit alone (``make synth-unit UNIT=alp_pwrmgr BUILD=large``,
-slow corner, 2,500 ps, unit border budget) gives the figures below.
+slow corner, 2,500 ps, unit border budget) gives the figures below, one row
+per version of the unit. The last row is the present unit with 6,719 cells,
+and the small build gives +213.6 / +163.8 ps with 3,213 cells.
 
 .. list-table::
    :header-rows: 1
@@ -344,6 +346,10 @@ slow corner, 2,500 ps, unit border budget) gives the figures below.
      - +43.3
      - +13.3
      - ``al_int_bank_live`` to a bank's on flop
+   * - The same, with the unit constraints of f5eaf85 (``make synth-units``)
+     - +213.5
+     - +163.5
+     - ``wb_int_bank_req`` to its input flop (``queue_req_q``)
 
 The unit layout has not been run again since these changes.
 

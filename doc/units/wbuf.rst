@@ -144,7 +144,8 @@ paths. These choices keep them short:
   entries, so no adder follows the valid flops.
 
 Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
-(``make synth-unit UNIT=alp_wbuf BUILD=<build> PARAMS=IS_FP=<0|1>``):
+(``make synth-units`` on commit f5eaf85, or ``make synth-unit UNIT=alp_wbuf
+BUILD=<build> PARAMS=IS_FP=<0|1>`` for one instance):
 
 .. list-table::
    :header-rows: 1
@@ -154,21 +155,21 @@ Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
      - Estimate of the layout (ps)
      - Cells
    * - Large, integer
-     - +80.9
-     - +1.8
-     - 18,920
-   * - Large, FP
-     - +77.6
+     - +80.8
      - +1.1
-     - 13,340
+     - 18,879
+   * - Large, FP
+     - +86.3
+     - +8.3
+     - 13,354
    * - Small, integer
-     - +70.4
-     - +7.1
-     - 9,302
+     - +72.8
+     - +4.8
+     - 9,308
    * - Small, FP
      - +62.4
-     - +1.1
-     - 6,991
+     - +0.9
+     - 6,998
 
 The worst path of every run is the queue lookup of the R0 operand chain,
 from ``ra_wq_tag`` to ``wb_wq_hit``. The ready flop and the queue valid bits
