@@ -284,3 +284,8 @@ store select, which fans out to every checkpoint, sit in separate cycles.
 ``rn_ck_reserve`` still runs logic on both sides of the border, because the
 offer of the next cycle must know which ids it takes
 (``make pnr-borders``).
+
+Synthesized alone with syn/alp_unit.sdc (``make synth-units`` on commit
+f5eaf85), the unit has a setup slack of +47.8 ps on ideal clocks and +25.1 ps
+on the layout estimate in the large build (57,596 cells), and +142.5 ps and
++116.7 ps in the small build (21,943 cells).
