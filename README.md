@@ -257,8 +257,8 @@ retry-bound assertion still fires when the retry priority is broken.
 
 - The long-miss gating target is missed on the large build: 32.6% of
   integer bank-cycles gated or retained against at least 40%, at an
-  occupancy of 30% (`make test`, `measure_long_miss_large`); the small build
-  meets it (48.8%). In the large run thread 0 lives in three integer banks
+  occupancy of 30% (`make test` on 450b42b, `measure_long_miss_large`). The
+  small build meets it (48.8%). In the large run thread 0 lives in three integer banks
   and one bank is retained for the whole window. Packing drains two of the
   three live banks down to their two-register reserve, so the spare capacity
   after one more full offer swings between 6 and 12, across both the gating
@@ -275,7 +275,7 @@ retry-bound assertion still fires when the retry priority is broken.
   same target figure.
 - Rename misses its rate target on the small build with gating and retention
   off: 3.997 micro-ops per counted cycle against 4, one counted cycle in
-  1,324 with ready low (`make test`, `measure_rename_small`). With the reset
+  1,324 with ready low (`make test` on 450b42b, `measure_rename_small`). With the reset
   power policy both builds meet it, and no counted cycle loses ready to the
   power policy. In that cycle every integer bank was on, the banks held 0, 0,
   1 and 7 free registers with 6 integer destinations still in rename, and the
@@ -298,18 +298,18 @@ retry-bound assertion still fires when the retry priority is broken.
   checks are fixed: the allocator's capacity figures kept the unused
   candidates of the group on rename's output register one cycle longer than
   the hold rule says (DR-25).
-- Timing is not closed on ideal clocks for the large build. `make synth`
-  gives -63.5 / +15.8 ps (ideal / estimate) on the large build, inside the
-  second rename stage, while the small build meets the period
-  (+95.6 / +2.2 ps). `make synth-units` misses only for the large rename
-  unit (-47.9 / +8.3 ps), from the allocators' offer valid bits through the
+- Timing is not closed on ideal clocks for the large build. `make synth` on
+  f5eaf85 gives -63.5 / +15.8 ps (ideal / estimate) on the large build,
+  inside the second rename stage, while the small build meets the period
+  (+95.6 / +2.2 ps). `make synth-units` on the same commit misses only for
+  the large rename unit (-47.9 / +8.3 ps), from the allocators' offer valid bits through the
   first rename stage's stall, a net of the handshake below. This is the
   second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
   operand chain, are listed by `make pnr-borders`, 9 on the large build and
-  8 on the small build on commit 37fc9a8: the allocators' candidate offer valid and written
-  bits, and rename's pick take, need, valid (large build) and checkpoint
-  reserve. They form the offer and take handshake of the first rename stage
+  8 on the small build on commit 37fc9a8: the allocators' candidate offer
+  valid and written bits, and rename's pick take, need, valid (large build)
+  and checkpoint reserve. They form the offer and take handshake of the first rename stage
   with the allocators and the checkpoint unit, and a registered take would
   either offer a candidate twice or withhold every offered candidate for a
   cycle, which the rename rate does not allow without a change to the
