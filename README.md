@@ -255,96 +255,92 @@ retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- The long-miss gating target is missed on the large build: 32.6% of
-  integer bank-cycles gated or retained against at least 40%, at an
-  occupancy of 30% (`make test` on 450b42b, `measure_long_miss_large`). The
-  small build meets it (48.8%). In the large run thread 0 lives in three integer banks
-  and one bank is retained for the whole window. Packing drains two of the
-  three live banks down to their two-register reserve, so the spare capacity
-  after one more full offer swings between 6 and 12, across both the gating
-  floor (10) and the wake floor (8), which are one bank's two registers
-  apart. About 110 gate and 106 wake decisions follow in 6,000 cycles, and
-  even two banks gated throughout would give only 37.5%. A trial rule that
-  suppressed wakes on a spare-capacity shortfall alone for GATE_DELAY cycles
-  after a gate reached 40.1%, but lost a counted rename cycle (7.98 with the
-  reset policy) and was not taken. Meeting the target needs a wake floor that
-  follows each group's real need, which the allocator does not export. This
-  is the second attempt at this figure, and the miss stands.
-  `long_miss_checks_large` runs the same stimulus with the testbench's wake
-  and gate checks on, finds no decision against the rule, and fails on the
-  same target figure.
+- The long-miss gating target is missed on the large build: 32.6% of integer
+  bank-cycles gated or retained against at least 40%, at an occupancy of 30%
+  (`make test` on 450b42b, `measure_long_miss_large`). The small build meets
+  it (48.8%). In the large run thread 0 lives in three integer banks and one
+  bank is retained for the whole window. Packing drains two of the three live
+  banks down to their two-register reserve, so the spare capacity after one
+  more full offer swings between 6 and 12, across both the gating floor (10)
+  and the wake floor (8), which are one bank's two registers apart. About 110
+  gate and 106 wake decisions follow in 6,000 cycles, and even two banks gated
+  throughout would give only 37.5%. A trial rule that suppressed wakes on a
+  spare-capacity shortfall alone for GATE_DELAY cycles after a gate reached
+  40.1%, but lost a counted rename cycle (7.98 with the reset policy) and was
+  not taken. Meeting the target needs a wake floor that follows each group's
+  real need, which the allocator does not export. This is the second attempt
+  at this figure, and the miss stands. `long_miss_checks_large` runs the same
+  stimulus with the testbench's wake and gate checks on, finds no decision
+  against the rule, and fails on the same target figure.
 - Rename misses its rate target on the small build with gating and retention
-  off: 3.997 micro-ops per counted cycle against 4, one counted cycle in
-  1,324 with ready low (`make test` on 450b42b, `measure_rename_small`). With the reset
-  power policy both builds meet it, and no counted cycle loses ready to the
-  power policy. In that cycle every integer bank was on, the banks held 0, 0,
-  1 and 7 free registers with 6 integer destinations still in rename, and the
-  waiting group needed 2. An offer from such a file holds at most three
+  off: 3.997 micro-ops per counted cycle against 4, one counted cycle in 1,324
+  with ready low (`make test` on 450b42b, `measure_rename_small`). With the
+  reset power policy both builds meet it, and no counted cycle loses ready to
+  the power policy. In that cycle every integer bank was on, the banks held 0,
+  0, 1 and 7 free registers with 6 integer destinations still in rename, and
+  the waiting group needed 2. An offer from such a file holds at most three
   registers (two from bank 3, one from bank 2), so the cycle is lost to the
   two-per-bank rule alone.
 - The small build's long-miss figure fell from 72.8% to 48.8%, and its
   occupancy in the stall rose from 24% to 37%, with the checkpoint change
   (DR-24a: a redirect's checkpoints are free a cycle later). The same run on
-  the branches without that change gives the old figures. Why more
-  registers are live when the stall starts has not been traced. The target
-  is still met, and the leak checks of `dr16_rn2_kills` pass on both builds.
-- `dr14_one_shortfall_small` fails on three gate decisions. Each gates a
-  bank with free registers one bank short of GATE_HEADROOM by the
-  interface's count timing, because a register released in the cycle before
-  the figure is still live there. The power manager takes its free figure
-  from the allocator's live counts, which count a release of X as free in
-  X+1, a cycle earlier than the interface. The gated bank is empty, so no
-  data is at risk. The wake failures of this test and of the long-miss
-  checks are fixed: the allocator's capacity figures kept the unused
-  candidates of the group on rename's output register one cycle longer than
-  the hold rule says (DR-25).
+  the branches without that change gives the old figures. Why more registers
+  are live when the stall starts has not been traced. The target is still met,
+  and the leak checks of `dr16_rn2_kills` pass on both builds.
+- `dr14_one_shortfall_small` fails on three gate decisions. Each gates a bank
+  with free registers one bank short of GATE_HEADROOM by the interface's count
+  timing, because a register released in the cycle before the figure is still
+  live there. The power manager takes its free figure from the allocator's
+  live counts, which count a release of X as free in X+1, a cycle earlier than
+  the interface. The gated bank is empty, so no data is at risk. The wake
+  failures of this test and of the long-miss checks are fixed: the allocator's
+  capacity figures kept the unused candidates of the group on rename's output
+  register one cycle longer than the hold rule says (DR-25).
 - Timing is not closed on ideal clocks for the large build. `make synth` on
-  f5eaf85 gives -63.5 / +15.8 ps (ideal / estimate) on the large build,
-  inside the second rename stage, while the small build meets the period
-  (+95.6 / +2.2 ps). `make synth-units` on the same commit misses only for
-  the large rename unit (-47.9 / +8.3 ps), from the allocators' offer valid bits through the
-  first rename stage's stall, a net of the handshake below. This is the
+  f5eaf85 gives -63.5 / +15.8 ps (ideal / estimate) on the large build, inside
+  the second rename stage, while the small build meets the period (+95.6 /
+  +2.2 ps). `make synth-units` on the same commit misses only for the large
+  rename unit (-47.9 / +8.3 ps), from the allocators' offer valid bits through
+  the first rename stage's stall, a net of the handshake below. This is the
   second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
-  operand chain, are listed by `make pnr-borders`, 9 on the large build and
-  8 on the small build on commit 37fc9a8: the allocators' candidate offer
-  valid and written bits, and rename's pick take, need, valid (large build)
-  and checkpoint reserve. They form the offer and take handshake of the first rename stage
-  with the allocators and the checkpoint unit, and a registered take would
-  either offer a candidate twice or withhold every offered candidate for a
-  cycle, which the rename rate does not allow without a change to the
-  allocator's offer. Each keeps a split row in `syn/alp_unit.sdc` whose
+  operand chain, are listed by `make pnr-borders`, 9 on the large build and 8
+  on the small build on commit 37fc9a8: the allocators' candidate offer valid
+  and written bits, and rename's pick take, need, valid (large build) and
+  checkpoint reserve. They form the offer and take handshake of the first
+  rename stage with the allocators and the checkpoint unit, and a registered
+  take would either offer a candidate twice or withhold every offered
+  candidate for a cycle, which the rename rate does not allow without a change
+  to the allocator's offer. Each keeps a split row in `syn/alp_unit.sdc` whose
   reason says so.
-- `make pnr` does not pass, so this version is not a release. Its one call,
-  on commit ed5e487 before this version's changes, was stopped after about
-  2 hours 40 minutes, during the layout of the large FP register cache, when
-  the machine's disk filled. The small top level met timing at both corners
-  with every net routed and no DRC violation, but its equivalence proof gave
-  no answer in 30 minutes, and a second proof with a two-hour budget was
-  stopped after 42 minutes. The large checkpoint unit missed setup on its
-  error output, which this version registers. Six large units have no
-  layout. The gate-level runs (`make gatesim`) were not repeated.
-- Both capacity figures of the allocator count every candidate up to a
-  renamed group's need as held in its second rename stage and output
-  register cycles, those of eliminated moves and zero idioms included, and
-  free from the cycle after, as the hold rule says. The offer still leaves
-  them out in that cycle, so their reuse waits one cycle more. No register
-  is offered twice.
-- The eliminated-move count is an upper bound. A move is checked against
-  the stored counts of its first rename stage, which hold the releases
-  presented up to four cycles before the group appears on the output, so a
-  move can be renamed as a copy although its count would allow the
-  elimination.
+- `make pnr` does not pass, so this version is not a release. Its one call, on
+  commit ed5e487 before this version's changes, was stopped after about 2
+  hours 40 minutes, during the layout of the large FP register cache, when the
+  machine's disk filled. The small top level met timing at both corners with
+  every net routed and no DRC violation, but its equivalence proof gave no
+  answer in 30 minutes, and a second proof with a two-hour budget was stopped
+  after 42 minutes. The large checkpoint unit missed setup on its error
+  output, which this version registers. Six large units have no layout. The
+  gate-level runs (`make gatesim`) were not repeated.
+- Both capacity figures of the allocator count every candidate up to a renamed
+  group's need as held in its second rename stage and output register cycles,
+  those of eliminated moves and zero idioms included, and free from the cycle
+  after, as the hold rule says. The offer still leaves them out in that cycle,
+  so their reuse waits one cycle more. No register is offered twice.
+- The eliminated-move count is an upper bound. A move is checked against the
+  stored counts of its first rename stage, which hold the releases presented
+  up to four cycles before the group appears on the output, so a move can be
+  renamed as a copy although its count would allow the elimination.
 - M26 is proved only at the small build with 2-bit tags, and the SAT proof
-  that settles M22 was taken before this version's checkpoint unit change
-  and not run again.
-- The release of a register whose result waits in the delayed-write queue
-  is reached by `stale_write_queue` three times on the small build and once
-  on the large build on their seeds, and zero or one time on other seeds.
-  Whether the queued entry drains in the cycle of the free or is dropped is
-  not seen at the ports, so the tests cannot tell the two apart.
+  that settles M22 was taken before this version's checkpoint unit change and
+  not run again.
+- The release of a register whose result waits in the delayed-write queue is
+  reached by `stale_write_queue` three times on the small build and once on
+  the large build on their seeds, and zero or one time on other seeds. Whether
+  the queued entry drains in the cycle of the free or is dropped is not seen
+  at the ports, so the tests cannot tell the two apart.
 - A thread whose group waits for checkpoints is retried every eighth cycle, so
   the other thread gets seven cycles in eight of the rename stages.
-- The picker's per-bank free-entry search keeps its own add of the
-  thermometer counts, while the count array and the picker's offer share
+- The picker's per-bank free-entry search keeps its own add of the thermometer
+  counts, while the count array and the picker's offer share
   `alp_alloc_therm.v`.
