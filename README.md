@@ -305,14 +305,16 @@ retry-bound assertion still fires when the retry priority is broken.
   second attempt at these figures, and the misses stand.
 - Nets between units that still run logic on both sides, besides the R0
   operand chain, are listed by `make pnr-borders`, 9 on the large build and 8
-  on the small build on commit 37fc9a8: the allocators' candidate offer valid
-  and written bits, and rename's pick take, need, valid (large build) and
-  checkpoint reserve. They form the offer and take handshake of the first
-  rename stage with the allocators and the checkpoint unit, and a registered
-  take would either offer a candidate twice or withhold every offered
-  candidate for a cycle, which the rename rate does not allow without a change
-  to the allocator's offer. Each keeps a split row in `syn/alp_unit.sdc` whose
-  reason says so.
+  on the small build on commit 37fc9a8. The allocators' candidate offer valid
+  bits and rename's pick take, need, valid (large build) and checkpoint
+  reserve form the offer and take handshake of the first rename stage with the
+  allocators and the checkpoint unit, and a registered take would either offer
+  a candidate twice or withhold every offered candidate for a cycle, which the
+  rename rate does not allow without a change to the allocator's offer. These
+  keep split rows in `syn/alp_unit.sdc` whose reasons say so. The allocators'
+  written bits, which add the pending allocations after their flops and feed
+  rename's source ready bits and the arbiter's no-value check, break the rule
+  too and have no row, so they take the default split of half the period.
 - `make pnr` does not pass, so this version is not a release. Its one call, on
   commit ed5e487 before this version's changes, was stopped after about 2
   hours 40 minutes, during the layout of the large FP register cache, when the
