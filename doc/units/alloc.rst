@@ -376,8 +376,12 @@ Timing
 ------
 
 The stored counts, the free, the gating capacity, both bank masks and the
-occupancy counts leave flops. The offer (``al_cand_valid``, ``al_cand_tag``)
-and the wake request end in flops of rename and of the power manager. The
+occupancy counts leave flops. The candidate tags (``al_cand_tag``), the group
+capacity and the wake request end in flops of rename and of the power
+manager. The offer valid bits (``al_cand_valid``) run into rename's stall
+check and the written bits (``al_written``) into rename's ready bits and the
+arbiter's no-value check, so both still break the border rule
+(``make pnr-borders``). The
 written bits add the pending allocations after their flops, and the group
 capacity leaves its register through a count of the reserve bits and one
 subtract. The paths that set the clock are the count update through the

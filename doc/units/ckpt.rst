@@ -227,7 +227,8 @@ The redirect, resolution and release ports are those of ``alp_top``.
    * - ``rn_ck_write``, ``rn_ck_write_id``, ``rn_ck_write_tid``,
        ``rn_ck_write_map``
      - in
-     - Checkpoint writes of the RN2 group, from rename's flops
+     - Checkpoint writes of the RN2 group. The valid, id and thread leave
+       rename's flops, and the maps end in the write register here
    * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
      - in
      - Redirects per thread

@@ -259,7 +259,8 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
    * - ``rn_ck_write``, ``rn_ck_write_id``, ``rn_ck_write_tid``,
        ``rn_ck_write_map``
      - out
-     - Checkpoint writes of the RN2 group, from flops
+     - Checkpoint writes of the RN2 group. The valid, id and thread leave
+       flops, and the maps end in the checkpoint unit's write register
    * - ``ck_restore_valid``, ``ck_restore_map``
      - in
      - Map restore after a mispredict
