@@ -62,8 +62,8 @@ Clock gating
 The clock of bank ``b`` runs exactly in the cycles in which its write
 register holds a write and the bank is powered. The power manager computes
 ``pm_bank_clk_en[b]`` from its own registered copy of the bank's write
-enables and its bank state flops, so the enable comes from flops and no path
-runs from the writeback buffer into the clock gates. The bank stays powered
+enables and its bank state flops, so the enable is one AND of flops and no
+path runs from the writeback buffer into the clock gates. The bank stays powered
 and not isolated in the cycle after its last write port use, because the
 power manager closes a bank for three cycles and stops writes in the third.
 Reads are combinational and need no clock. A write to a bank that is not
@@ -102,7 +102,7 @@ rf_opnd_data           out     Bank value of each operand, combinational
 ra_fill_sel            in      Read port of each FP fill lane, R1
 rf_fill_data           out     Bank value of each fill lane, combinational
 pm_bank_on             in      Bank powered, for the checker
-pm_bank_clk_en         in      Bank clock enable, from flops
+pm_bank_clk_en         in      Bank clock enable, an AND of flops
 pm_switch_ack          in      Power switch acknowledge, simulation model
 pm_iso                 in      Isolation, clamps read data to zero
 =====================  ======  =============================================
