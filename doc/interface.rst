@@ -244,8 +244,8 @@ A group is accepted in a cycle in which ``rn_in_valid`` is high and
 ``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread is
 presented in that cycle, in which case the group is taken and discarded. A
 group that is not accepted must be presented again, unchanged or replaced by
-another group, because the block keeps no copy of it. ``rn_in_ready`` is the output of
-a register and does not depend on the inputs of the same cycle.
+another group, because the block keeps no copy of it. ``rn_in_ready`` is the
+output of a register and does not depend on the inputs of the same cycle.
 
 The rules for a group are:
 
@@ -348,9 +348,9 @@ within a thread. Groups of the two threads can leave in any interleaving.
 
 The destination tag is a newly allocated register for an ordinary micro-op,
 the tag of source 0 for an eliminated move, and ``ZERO_TAG`` for an eliminated
-zero idiom. A slot without a destination shows ``ZERO_TAG`` as its destination
-and previous tags. A source that names a logical register written by an earlier slot
-of the same group gets that slot's destination tag. The previous mapping of a
+zero idiom. A slot without a destination shows ``ZERO_TAG`` as its
+destination and previous tags. A source that names a logical register written
+by an earlier slot of the same group gets that slot's destination tag. The previous mapping of a
 destination is resolved the same way, so two slots of one group that write the
 same register release each other's tags in order.
 
@@ -1310,8 +1310,8 @@ Errors
 
 Errors of the parties around the block set a sticky bit in the error status
 register and raise ``irq`` if enabled. The block then carries on as stated.
-Each bit is set at the end of the cycle given below, and ``irq`` is high
-from the cycle after the bit is set while its enable is set.
+Each bit is set at the end of the cycle S given below, and ``irq`` is high
+from S+2 while the bit and its enable are set.
 
 .. list-table::
    :header-rows: 1
