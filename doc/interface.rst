@@ -122,6 +122,23 @@ There is one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``.
 The APB4 port runs on the core clock, so ``PCLK`` is ``clk`` and ``PRESETn`` is
 ``rst_n``. The block has no other reset and no other clock domain.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, every flop on its rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, asserted low asynchronously, released synchronously to ``clk``
+       (the block has no reset synchronizer)
+
 While ``rst_n`` is low every ready, credit and ``PREADY`` output is low and no
 port accepts a transfer. Inputs are ignored. Release, redirect, resolution and
 operand request inputs presented during reset have no effect.
@@ -227,8 +244,8 @@ A group is accepted in a cycle in which ``rn_in_valid`` is high and
 ``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread is
 presented in that cycle, in which case the group is taken and discarded. A
 group that is not accepted must be presented again, unchanged or replaced by
-another group; the block has no memory of it. ``rn_in_ready`` is the output of
-a register and does not depend on the inputs of the same cycle.
+another group, because the block keeps no copy of it. ``rn_in_ready`` is the
+output of a register and does not depend on the inputs of the same cycle.
 
 The rules for a group are:
 
@@ -331,8 +348,9 @@ within a thread. Groups of the two threads can leave in any interleaving.
 
 The destination tag is a newly allocated register for an ordinary micro-op,
 the tag of source 0 for an eliminated move, and ``ZERO_TAG`` for an eliminated
-zero idiom. A source that names a logical register written by an earlier slot
-of the same group gets that slot's destination tag. The previous mapping of a
+zero idiom. A slot without a destination shows ``ZERO_TAG`` as its
+destination and previous tags. A source that names a logical register written
+by an earlier slot of the same group gets that slot's destination tag. The previous mapping of a
 destination is resolved the same way, so two slots of one group that write the
 same register release each other's tags in order.
 
@@ -345,14 +363,17 @@ writeback bus in any cycle up to and including the cycle before the group
 appears on the output. A result accepted in the output cycle itself is seen by
 the issue side on the bus, so no wakeup is lost. A source mapped to
 ``ZERO_TAG`` is ready. A source produced by an earlier ordinary slot of the
-same group is not ready.
+same group is not ready, and one produced by an earlier eliminated move of
+the group has the ready bit of that move's source 0.
 
 Output flow control is a credit per group. The credit count is zero after
 reset. Each cycle with ``rn_out_credit`` high adds one credit, and the issue
 side grants its capacity after reset this way. A group takes a credit when it
 enters the second rename stage, so a group never appears on the output without
-one. A credit beyond ``RN_CREDIT_MAX`` is dropped and sets the credit error
-bit.
+one. A credit returned in cycle C can be taken from C+1. A group killed in the
+second rename stage gives its credit back. The count is checked after the
+credits taken and given back in the same cycle, and a credit that would take
+it beyond ``RN_CREDIT_MAX`` is dropped and sets the credit error bit.
 
 Operand requests
 ----------------
@@ -513,7 +534,7 @@ Writeback bus
 A result is accepted in a cycle in which its ``wb_F_valid`` bit and
 ``wb_F_ready`` are high. A result that is not accepted stays with the
 producer and must be presented again, on any port. Every accepted result is
-kept; none is ever dropped, whatever banks the results of a cycle address.
+kept, and none is ever dropped, whatever banks the results of a cycle address.
 
 Each allocated register is written exactly once per allocation. A result must
 not be presented earlier than three cycles after its group appears on the
@@ -665,6 +686,8 @@ following cycles, ``WALK_RATE`` entries per cycle (8 cycles large, 16 small).
 Commits of C are applied to the commit map before the copy. ``rn_in_ready[t]``
 is low from C+1 until the copy is complete. The other thread renames at full
 width meanwhile. A second exception or flush during the copy restarts it.
+The reorder buffer sends no commit of t while the copy runs, except in the
+cycle of such a second exception or flush.
 
 The reorder buffer sends squash releases for every micro-op of t that left the
 rename output and did not commit.
@@ -676,8 +699,8 @@ flush frees the thread's checkpoints in the same way. A resolution or mispredict
 naming a checkpoint that is not live (for the mispredict, not live for that
 thread) sets the checkpoint error bit and has no other effect. The error is
 registered in the checkpoint unit first, so for a bad request in cycle C the
-``CKPT`` bit of the error status is set at the end of C+1 and ``irq`` follows
-in C+2.
+``CKPT`` bit of the error status is set at the end of C+1 and, with its
+enable set, ``irq`` is high from C+3.
 
 ``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
 retention only.
@@ -1209,6 +1232,9 @@ Where requests meet
        credit
      - The first takes them on entering the second rename stage, and the
        second waits
+   * - A credit is returned while a group waits for the last credit
+     - The group takes only a credit held at the start of the cycle, so it
+       can enter the second rename stage from the next cycle
    * - Flush or exception of thread t and commits of t
      - Commits are applied first, then the walk copies the commit map
    * - Two redirects of different threads
@@ -1284,43 +1310,56 @@ Errors
 
 Errors of the parties around the block set a sticky bit in the error status
 register and raise ``irq`` if enabled. The block then carries on as stated.
+Each bit is set at the end of the cycle S given below, and ``irq`` is high
+from S+2 while the bit and its enable are set.
 
 .. list-table::
    :header-rows: 1
 
    * - Error
      - Status bit
+     - Set at the end of
      - Outcome
    * - Release of an integer register with a count of zero
      - ``UNDERFLOW_INT``
+     - X+2, for a release in X
      - Count stays zero
    * - Release of an FP register with a count of zero
      - ``UNDERFLOW_FP``
+     - X+2, for a release in X
      - Count stays zero
    * - Result for a free integer register
      - ``WFREE_INT``
-     - Result dropped
+     - W+1, for a result accepted in W
+     - No effect on any operand of a later allocation of the register
    * - Result for a free FP register
      - ``WFREE_FP``
-     - Result dropped
+     - W+1, for a result accepted in W
+     - No effect on any operand of a later allocation of the register
    * - Unhinted integer read of a register with no value
      - ``NOVALUE_INT``
+     - R1, for a request in R0
      - Data undefined
    * - Unhinted FP read of a register with no value
      - ``NOVALUE_FP``
+     - R1, for a request in R0
      - Data undefined
    * - Resolution or mispredict of a checkpoint that is not live
      - ``CKPT``
+     - C+1, for a request in C
      - Ignored
    * - Credit beyond ``RN_CREDIT_MAX``
      - ``CREDIT``
+     - C+1, for a credit in C
      - Credit dropped
    * - More than two branches in a group, or integer ``x0`` as a destination
      - ``RENAME``
+     - C+1, for a group accepted in C
      - As given under the rename bus
    * - First attempt of a three-source FP micro-op in an FP read slot whose
        fill entries are held
      - ``FILL_SLOT``
+     - b+2, for a first attempt in R0 cycle b
      - The micro-op takes the slot's fill entries over
 
 A group presented while its thread's ready is low, or a result presented while

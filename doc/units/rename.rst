@@ -197,6 +197,86 @@ source produced by an allocating slot of the same group is not ready, and a
 source produced by an eliminated move of the group carries the ready bit of
 the move's source.
 
+Ports
+-----
+
+The rename bus, the renamed-group bus, ``rn_out_credit`` and the redirect
+inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``rn_in_*``
+     - in
+     - Rename bus
+   * - ``rn_in_ready``
+     - out
+     - Registered ready per thread
+   * - ``rn_out_*``
+     - out
+     - Renamed group, from the output register
+   * - ``rn_out_credit``
+     - in
+     - Returns one output credit
+   * - ``cs_move_en``, ``cs_zero_en``
+     - in
+     - Move elimination and zero idiom enables
+   * - ``rn_pick_valid``, ``rn_pick_tid``
+     - out
+     - Group considered in RN1 and its thread (``rn_pick_tid`` from a flop)
+   * - ``rn_pick_int_need``, ``rn_pick_fp_need``
+     - out
+     - Upper bound of the group's allocations per class
+   * - ``rn_pick_take``
+     - out
+     - The group moves into RN2 and takes the offers
+   * - ``al_F_cand_valid``, ``al_F_cand_tag``
+     - in
+     - Candidates offered by the allocators
+   * - ``al_F_count``
+     - in
+     - Stored counts, for the count check
+   * - ``al_F_written``
+     - in
+     - Written bits, for the source ready bits
+   * - ``wb_F_acc_valid``, ``wb_F_acc_tag``
+     - in
+     - Results accepted on the writeback bus, for the source ready bits
+   * - ``rn_alloc_tid``, ``rn_F_alloc_valid``, ``rn_F_alloc_tag``,
+       ``rn_F_share_valid``, ``rn_F_share_tag``, ``rn_F_use_valid``,
+       ``rn_F_use_tag``
+     - out
+     - Events of the group on the output register, as below
+   * - ``ck_avail_valid``, ``ck_avail_id``
+     - in
+     - Checkpoint offer of the checkpoint unit
+   * - ``rn_ck_reserve``
+     - out
+     - Takes the offered ids as the group enters RN2
+   * - ``rn_ck_write``, ``rn_ck_write_id``, ``rn_ck_write_tid``,
+       ``rn_ck_write_map``
+     - out
+     - Checkpoint writes of the RN2 group. The valid, id and thread leave
+       flops, and the maps end in the checkpoint unit's write register
+   * - ``ck_restore_valid``, ``ck_restore_map``
+     - in
+     - Map restore after a mispredict
+   * - ``ck_walk_busy``, ``ck_walk_valid``, ``ck_walk_step``, ``ck_walk_tag``
+     - in
+     - Commit-map walk
+   * - ``redir_valid``, ``redir_kind``
+     - in
+     - Redirects per thread
+   * - ``rn_ev_uops``, ``rn_ev_stall``
+     - out
+     - Renamed micro-ops and rename stall cycles, for the counters
+   * - ``rn_err_credit``, ``rn_err_proto``
+     - out
+     - Credit and rename protocol error pulses, from flops
+
 Events
 ------
 
@@ -322,23 +402,22 @@ With one thread holding its checkpoints through a long miss, the other
 thread renamed 6.99 micro-ops per cycle in the large build, and during a
 walk the other thread was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone (``make synth-unit UNIT=alp_rename
-BUILD=large`` and ``BUILD=small``, with syn/alp_unit.sdc) gives these worst
-setup slacks:
+Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-units`` on
+commit f5eaf85) gives these worst setup slacks:
 
-======= ================= ============== ======== ==========
-Build   Ideal clocks      Layout         Cells    Area (um2)
+======= ================= ============== ========
+Build   Ideal clocks      Layout         Cells
                           estimate
-======= ================= ============== ======== ==========
-Large   +40.8 ps          +3.1 ps        108,197  13,672
-Small   +113.0 ps         +10.5 ps       33,434   4,208
-======= ================= ============== ======== ==========
+======= ================= ============== ========
+Large   -47.9 ps          +8.3 ps        107,519
+Small   +84.5 ps          +0.4 ps        33,475
+======= ================= ============== ========
 
-The worst large paths are those of the nets that still run logic on both
-sides of the allocator border, on their split rows in syn/alp_unit.sdc: the
-candidate need from the thread pick to ``rn_pick_fp_need`` (+40.8 ps ideal),
-and the offer valid bits through the stall check to ``rn_pick_take``
-(+47.2 ps) and to the stall event ``rn_ev_stall`` (the estimate's +3.1 ps). Inside the unit the
-checkpoint map output from the RN2 flops through the count check and the
-candidate assignment has +69.1 ps, and the RN1 count select into RN2 has
-+114.7 ps.
+The large unit misses the period on ideal clocks. Its worst path runs from
+the allocators' offer valid bits (``al_int_cand_valid``) through the first
+stage's stall check into the holding flops, a net of the offer and take
+handshake that still runs logic on both sides of the allocator border and
+keeps its split row in syn/alp_unit.sdc. An earlier run of the same unit,
+before the functions were made automatic and before the unit constraints of
+f5eaf85, gave +40.8 / +3.1 ps (large) and +113.0 / +10.5 ps (small), with
+the candidate need to ``rn_pick_fp_need`` as the worst large path.
