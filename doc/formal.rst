@@ -396,7 +396,10 @@ from 4 to 43 on 8 cores). M16 took 531 s with one eqy job and 394 s with
 two. A run of it with one job under a load average near 25 was stopped at
 its 600 s limit with 339 of its 359 partitions proved, so its time depends
 mostly on the load. M22 and M23 were measured with two to four proofs at a
-time (load average from 16 to 33).
+time (load average from 16 to 33). After the checkpoint unit registered its
+error, releases and outputs, M22 was proved again on commit 37fc9a8 in about
+1,400 s beside a layout call (load average near 15), and its variant V22 was
+found unequal by the same script.
 
 The four rename proofs were run again after RN2 took over the base count
 terms from RN1, first on the rtl of commit 3aed736 and then on that of

@@ -245,7 +245,7 @@ run apart from it, with `dv/mutants/eqy/run.sh`.
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
-| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename. M23 was proved again on this version's checkpoint unit, and the proof of M22 predates it (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename. M22 and M23 were proved again on this version's checkpoint unit (M22 on 37fc9a8 in about 1,400 s) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%). Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -333,9 +333,7 @@ retry-bound assertion still fires when the retry priority is broken.
   stored counts of its first rename stage, which hold the releases presented
   up to four cycles before the group appears on the output, so a move can be
   renamed as a copy although its count would allow the elimination.
-- M26 is proved only at the small build with 2-bit tags, and the SAT proof
-  that settles M22 was taken before this version's checkpoint unit change and
-  not run again.
+- M26 is proved only at the small build with 2-bit tags.
 - The release of a register whose result waits in the delayed-write queue is
   reached by `stale_write_queue` three times on the small build and once on
   the large build on their seeds, and zero or one time on other seeds. Whether
