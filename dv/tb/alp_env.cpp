@@ -1253,6 +1253,7 @@ void AlpEnv::inject_stray_ckpt() {
     stray_resolve_done_ = true;
     expected_errors |= kErrCkpt;
     std::printf("INFO cycle %ld: resolution of free checkpoint %d\n", cycle_, id);
+    if (on_stray_ckpt) on_stray_ckpt(*this);
   } else if (mis && !redirect_[0]) {
     put_field(top_->redir_valid, 0, 1, 1);
     put_field(top_->redir_kind, 0, 2, 0);
@@ -1260,6 +1261,7 @@ void AlpEnv::inject_stray_ckpt() {
     stray_mispredict_done_ = true;
     expected_errors |= kErrCkpt;
     std::printf("INFO cycle %ld: mispredict of free checkpoint %d\n", cycle_, id);
+    if (on_stray_ckpt) on_stray_ckpt(*this);
   }
 }
 
@@ -1345,7 +1347,7 @@ void AlpEnv::drive_apb() {
     apb_pwdata_ = op.write ? op.data : static_cast<uint32_t>(rng_());
     apb_pprot_ = rng_() & 7;
     top_->PWDATA = apb_pwdata_;
-    top_->PSTRB = op.write ? 0xf : 0;
+    top_->PSTRB = op.write ? op.strb : 0;
     top_->PPROT = apb_pprot_;
     apb_phase_ = 1;
     return;
@@ -1357,7 +1359,7 @@ void AlpEnv::drive_apb() {
   top_->PWRITE = op.write;
   top_->PADDR = op.addr;
   top_->PWDATA = apb_pwdata_;
-  top_->PSTRB = op.write ? 0xf : 0;
+  top_->PSTRB = op.write ? op.strb : 0;
   top_->PPROT = apb_pprot_;
   apb_phase_ = 2;
 }
@@ -1544,6 +1546,7 @@ bool AlpEnv::step() {
 
   // port checks of the power manager, after this cycle's allocations and releases reach the model
   power_.sample(cycle_, false, get_field(top_->lm_stall, 0, cfg_->num_threads));
+  if (on_sample) on_sample(*this);
   note_wait();
   note_bank_live();
   if (stall_on_) last_progress_ = cycle_;

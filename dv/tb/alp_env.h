@@ -193,6 +193,7 @@ class AlpEnv {
     uint32_t addr = 0;
     uint32_t data = 0;
     bool expect_error = false;
+    uint32_t strb = 0xf;         // write strobes
     std::function<void(uint32_t, bool)> done;
   };
   void apb(const ApbOp& op) { apb_queue_.push_back(op); }
@@ -207,6 +208,15 @@ class AlpEnv {
   std::function<void(AlpEnv&)> on_cycle;  // test hook, called before inputs are driven
   std::function<void(AlpEnv&)> on_reset;  // after every reset
   std::function<void(AlpEnv&)> on_traffic_end;
+  std::function<void(AlpEnv&)> on_sample;      // every cycle, after the port checks and before the clock edge
+  std::function<void(AlpEnv&)> on_stray_ckpt;  // a resolution or mispredict of a free checkpoint was driven
+  const Valp_top& pins() const { return *top_; }
+  bool measuring() const { return measuring_; }
+  // another resolution of a free checkpoint, at the first chance from the given cycle on
+  void arm_stray_resolve(long at) {
+    k_.stray_resolve_at = at;
+    stray_resolve_done_ = false;
+  }
   bool stopped() const { return stopped_; }
   uint32_t expected_errors = 0;  // error status bits the injected errors must set
   // Protocol errors asked for but never driven

@@ -12,6 +12,7 @@
 #include "alp_env.h"
 #include "alp_options.h"
 #include "alp_apb.h"
+#include "alp_csr.h"
 #include "alp_stream.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -248,9 +249,16 @@ int main(int argc, char** argv) {
 
   // REGISTER ACCESSES
   AlpRegs regs(env, cfg);
+  std::unique_ptr<AlpCsr> csr;
+  if (o.num("csr-check", 0) != 0) {
+    csr.reset(new AlpCsr(env, cfg, o, seed));
+    csr->setup();
+  }
   bool ok = regs.setup(o);
+  if (csr) csr->hook();
   if (ok) ok = env.run(cycles);
   if (ok || !env.stopped()) ok = regs.finish(o) && ok;
+  if (csr) ok = csr->report() && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
 
   // FIGURES
