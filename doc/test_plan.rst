@@ -98,6 +98,9 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``measure_rename`` (gating and retention cleared over APB),
        ``measure_rename_gating`` (reset policy), ``measure_read_1t``,
        ``measure_read_2t`` (large)
+   * - Control block
+     - ``csr_traffic`` (every register over the top's APB4 port beside
+       rename and writeback traffic, see the control block section)
    * - Bank power
      - the tests of the bank power section below
    * - Instruction streams
@@ -673,3 +676,68 @@ and a micro-op may take up to 64 attempts.
        retried in another slot
      - ``--need-fp3-breach``, ``--need-fp3-breach-pair``
      - ``err_fill_slot``
+
+Control block at the top level
+------------------------------
+
+``csr_traffic`` runs on both builds with long-miss stalls, exceptions and a
+reset in mid-traffic (``--csr-check``). A monitor watches the APB4 port in
+every cycle and keeps its own model of the register map, written from the
+register map document, so every transfer of the test is checked, whichever
+part of the harness drives it. The register traffic reads every register,
+writes the read-write ones with random data, strobes and address bits 1:0,
+writes the read-only ones, uses unmapped addresses, and runs back to back or
+after idle gaps of up to 40 cycles. CTRL keeps its move, zero idiom and cache
+bits, because the streams and the model assume them, and flips GATE_EN and
+RET_EN, which the power checks follow from the next cycle.
+
+Checked in every cycle:
+
+- ``PREADY`` is low in the first cycle after reset and high from the second.
+- ``PRDATA`` is zero outside the access phase of a read.
+- ``irq`` equals the AND of ERR_STATUS and ERR_ENABLE of the cycle before.
+
+Checked on every transfer:
+
+- ``PSLVERR`` is high exactly for an unmapped address or a write to a
+  read-only register, whatever the strobes.
+- A read returns the model's value of its setup phase. ID, CONFIG, CTRL, the
+  thresholds, ERR_STATUS, ERR_ENABLE and CNT_CTRL are exact, with the build's
+  masks and reserved bits as zero. A bank state must fit the power ports of
+  the setup cycle. CKPT_FREE is exact until the first group after reset and
+  otherwise at most the number of checkpoints.
+- The power counters (14 to 18) are exact. The model adds the count of cycle
+  X, taken from ``switch_en`` and ``ret`` at the ports, at the end of X+1,
+  zeroes every counter at a CLEAR edge and adds nothing while FREEZE stands.
+  The other counters are zero after a CLEAR, never fall, and read the same
+  while frozen. Their per-cycle counts are not taken from the ports.
+
+The harness arms 12 resolutions of a free checkpoint, one at a time, at a
+random phase of a stream of W1C writes to ERR_STATUS. CKPT is set at the end
+of the cycle after the request, so the clears fall in that cycle, one cycle
+before it and one cycle after it. The last request gets no clear after it,
+so the status holds CKPT for the check at the end of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Option
+     - Test
+   * - Back-to-back transfers, idle gaps, misaligned addresses, unmapped
+       reads and writes, read-only writes with and without strobes, writes
+       with no strobes and with some, a read and a write of every register
+     - ``--need-csr``
+     - ``csr_traffic``
+   * - A W1C of CKPT in the cycle of the error, one cycle before and one
+       cycle after, a W1C with its byte lane off, a status read across the
+       setting edge, an ERR_ENABLE write with a status bit set, irq rise and
+       fall
+     - ``--need-csr``
+     - ``csr_traffic``
+   * - CLEAR and FREEZE written with a count due, counts due while frozen, a
+       counter read across the edge that adds to it, each power counter read
+       nonzero, a GATE_EN or RET_EN change, a setup phase in the first cycle
+       after reset, a reset during a transfer
+     - ``--need-csr``
+     - ``csr_traffic``
