@@ -736,8 +736,9 @@ so the status holds CKPT for the check at the end of the test.
      - ``--need-csr``
      - ``csr_traffic``
    * - CLEAR and FREEZE written with a count due, counts due while frozen, a
-       counter read across the edge that adds to it, each power counter read
-       nonzero, a GATE_EN or RET_EN change, a setup phase in the first cycle
-       after reset, a reset during a transfer
+       counter read across the edge that adds to it, a refused write to a
+       power counter with a count due, each power counter read nonzero, a
+       GATE_EN or RET_EN change, a setup phase in the first cycle after
+       reset, a reset during a transfer
      - ``--need-csr``
      - ``csr_traffic``

@@ -81,10 +81,17 @@ bool AlpCsr::read_only(Kind k) const {
 void AlpCsr::fail(const std::string& what) { env_.fail("CSR " + what); }
 
 // HOOKS
+// Every bank counts as gated until its power-up wake, so the counter writes meet a count due.
+void AlpCsr::queue_after_reset() {
+  queue_write(counter(14) | low_bits(), static_cast<uint32_t>(rng_()), strobes());
+  queue_write(counter(15), 0, 0);
+  queue_sweep();
+}
+
 void AlpCsr::setup() {
   // reset values, and the policy bits off and on again while no group is renamed; gating and retention stay on as
   // the power checks expect
-  queue_sweep();
+  queue_after_reset();
   queue_write(kCtrl, 0xFFFFFFC0u | kGateEn | kRetEn, 0xF);
   queue_read(kCtrl);
   queue_write(kCtrl, 0xFFFFFFFF, 0xF);
@@ -137,7 +144,7 @@ void AlpCsr::hook() {
   auto before_reset = env_.on_reset;
   env_.on_reset = [this, before_reset](AlpEnv& e) {
     if (before_reset) before_reset(e);
-    queue_sweep();
+    if (e.stats().resets > 1) queue_after_reset();
   };
   auto before_end = env_.on_traffic_end;
   env_.on_traffic_end = [this, before_end](AlpEnv& e) {
@@ -208,6 +215,7 @@ void AlpCsr::sample(AlpEnv& e) {
     if (k == UNMAPPED) hit(t.PWRITE ? "unmapped_write" : "unmapped_read");
     if (t.PWRITE) {
       if (read_only(k)) hit(t.PSTRB ? "read_only_write" : "read_only_write_no_strobes");
+      if (k == COUNTER && modeled(n) && due_[n] != 0 && !cur_.freeze) hit("counter_write_with_count_due");
       if (!err_want) {
         write = true;
         wk = k;
@@ -491,7 +499,7 @@ void AlpCsr::queue_burst() {
       // refused write to a read-only register
       const Kind ro[6] = {ID, CONFIG, BANK_INT, BANK_FP, CKPT_FREE, COUNTER};
       const Kind k = ro[rnd(0, 5)];
-      const uint32_t a = any_addr(k, rnd(0, kCounters - 1));
+      const uint32_t a = any_addr(k, chance(0.5) ? rnd(14, kCounters - 1) : rnd(0, kCounters - 1));
       queue_write(a, static_cast<uint32_t>(rng_()), chance(0.3) ? 0 : strobes());
       queue_read(a);
       break;
@@ -560,7 +568,8 @@ void AlpCsr::cycle(AlpEnv& e) {
   // a transfer under way when a mid-traffic reset comes
   for (long at : resets_at_)
     if (at > e.cycle() && at <= e.cycle() + 4) {
-      queue_sweep();
+      queue_read(any_addr(CTRL));
+      queue_read(any_addr(COUNTER, 14));
       return;
     }
   if (gap_ > 0 && !(stray_phase_ && stray_seen_)) {
@@ -668,6 +677,7 @@ bool AlpCsr::report() {
                                  "unfreeze",
                                  "counter_read_while_changing",
                                  "counter_read_frozen",
+                                 "counter_write_with_count_due",
                                  "policy_change",
                                  "setup_in_first_cycle_after_reset",
                                  "reset_under_traffic",

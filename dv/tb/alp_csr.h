@@ -58,6 +58,7 @@ class AlpCsr {
   void queue_read(uint32_t addr);
   void queue_write(uint32_t addr, uint32_t data, uint32_t strb);
   void queue_sweep();
+  void queue_after_reset();
   void queue_masks();
   void queue_burst();
   uint32_t any_addr(Kind k, int counter = 0);
