@@ -119,6 +119,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   credit_returns_.clear();
   apb_phase_ = 0;
   review_reset();
+  collide_reset();
   for (int c = 0; c < 2; c++) {
     aim_[c].clear();
     aim_release_[c] = -1;
@@ -281,6 +282,7 @@ void AlpEnv::observe_rename() {
   note_chain(tid, g, true);
   const long sat_before = model_.saturated_moves;
   model_.rename_group(cycle_, tid, g.slots);
+  collide_shown_ = g.slots;
   note_chain(tid, g, false);
   if (model_.saturated_moves != sat_before) {
     last_sat_cycle_ = cycle_;
@@ -670,6 +672,7 @@ void AlpEnv::drive_redirects_and_commits() {
       if (sat) stats_.mispredict_sat++;
       if (chain_sat) stats_.chain_mispredict_sat++;
     }
+    collide_note_kill(t);
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;
     th.ended = false;
@@ -1426,6 +1429,7 @@ bool AlpEnv::step() {
     drive_writeback();
     drive_redirects_and_commits();
     drive_resolutions();
+    collide_resolutions();
     hold_decode_ = (k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at) ||
                    (k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at) ||
                    (k_.credit_over_at >= 0 && !credit_over_done_ && cycle_ >= k_.credit_over_at);
@@ -1540,6 +1544,7 @@ bool AlpEnv::step() {
   }
   for (int t = 0; t < k_.threads; t++)
     if (threads_[t].walk_until > cycle_) stats_.walk_cycles++;
+  collide_cycle_end();
   review_cycle_end();
 
   // port checks of the power manager, after this cycle's allocations and releases reach the model

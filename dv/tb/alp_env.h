@@ -11,6 +11,7 @@
 
 #include "Valp_top.h"
 #include "alp_cfg.h"
+#include "alp_collide.h"
 #include "alp_model.h"
 #include "alp_power.h"
 #include "alp_stream.h"
@@ -77,6 +78,7 @@ struct EnvKnobs {
   bool trace = false;
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
   PowerKnobs power;
+  CollideKnobs collide;
   bool form_early = false;       // a waiting thread's next group is formed before it is presented, so its need is known
   int wb_bunch = 0;              // results of one bank held back and sent together, 0 off
   long wb_bunch_wait = 64;       // longest hold of a bunched result, cycles
@@ -183,6 +185,7 @@ class AlpEnv {
   // Runs the traffic phase, the drain and the leak check. True when nothing failed.
   bool run(long cycles);
   const EnvStats& stats() const { return stats_; }
+  const CollideStats& collide_stats() const { return collide_; }
   AlpModel& model() { return model_; }
   AlpPower& power() { return power_; }
   uint32_t ctrl_value = 0x3F;    // CTRL as the test wrote it before traffic
@@ -328,6 +331,12 @@ class AlpEnv {
   void note_kill(int t);
   bool wake_blame();
   void queue_power_counters();
+  // requests meeting on one resource
+  void collide_reset();
+  void collide_note_kill(int t);
+  void collide_resolutions();
+  void collide_cycle_end();
+  void collide_ports();
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -466,6 +475,16 @@ class AlpEnv {
   std::vector<long> stale_free_[2];
   std::vector<long> stale_alloc_[2];
   std::vector<char> stale_queued_[2];  // the register's last release met its result in the queue
+  // requests meeting on one resource
+  CollideStats collide_;
+  std::vector<UopP> collide_shown_;     // slots of the group shown this cycle
+  bool collide_live_[16] = {};          // checkpoint live at the end of the cycle before
+  long collide_freed_at_[16] = {};      // cycle that last freed the checkpoint
+  int collide_freed_by_[16] = {};       // thread whose mispredict freed it, -1 otherwise
+  int collide_owner_[16] = {};          // thread of the group that took it
+  int collide_live_run_[2][8] = {};     // cycles in a row with a live register in the bank
+  std::vector<int> collide_must_;       // slots of the last issue that the ports cover
+  bool collide_walk_mark_[2][64] = {};  // commit map entry last written by two commits of one cycle
   // three-source FP slot rule
   bool fp3_sure_[8] = {};        // the owner's replay surely took the slot's fill entries
   long fp3_fill_at_[8] = {};     // cycle of that replay

@@ -129,6 +129,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.fp3_bound = static_cast<int>(o.num("fp3-bound", k.fp3_bound));
   k.fp3_breach = o.num("fp3-breach", k.fp3_breach);
   k.wake_result_aim = o.num("wake-result-aim", 0) != 0;
+  collide_options(o, k.collide);
   if (k.fp3_breach > 0) k.fp3_slot_rule = false;
   // directed cases
   k.kill_phases = static_cast<int>(o.num("kill-phases", k.kill_phases));
@@ -341,6 +342,7 @@ int main(int argc, char** argv) {
   need_count("need-stale-queue", s.stale_queued_rereads, "such a register read with its new value");
   need_count("need-fp3-breach", s.fp3_breaches, "first attempt in a slot holding another micro-op's fills");
   need_count("need-fp3-breach-pair", s.fp3_breach_pairs, "... while the owner is retried in another slot");
+  ok = collide_report(o, env.collide_stats(), [&](const std::string& what) { env.fail(what); }) && ok;
 
   // PARKED GROUPS AND THREE-SOURCE FP SLOTS
   if (knobs.park_thread >= 0) {

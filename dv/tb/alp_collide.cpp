@@ -1,0 +1,324 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <utility>
+
+#include "alp_env.h"
+
+void collide_options(const Options& o, CollideKnobs& k) {
+  k.resolve_mispredicted = o.num("resolve-mispredicted", k.resolve_mispredicted);
+  k.resolve_twice = o.num("resolve-twice", k.resolve_twice);
+  k.check_ports = o.num("check-ports", 0) != 0;
+}
+
+bool collide_report(const Options& o, const CollideStats& s, const std::function<void(const std::string&)>& fail) {
+  std::printf("COVER release_elim %ld multi_release %ld multi_release_free %ld rn2_kill_moves %ld\n", s.release_elim,
+              s.multi_release, s.multi_release_free, s.rn2_kill_moves);
+  std::printf("COVER ckpt_reuse_earliest %ld ckpt_other_thread %ld last_credit_pairs %ld last_ckpt_pairs %ld "
+              "resolve_mispredicted %ld resolve_twice %ld\n",
+              s.ckpt_reuse_earliest, s.ckpt_other_thread, s.last_credit_pairs, s.last_ckpt_pairs,
+              s.resolve_mispredicted, s.resolve_twice);
+  std::printf("COVER exception_commits %ld both_redirects %ld multi_commit_lreg %ld multi_commit_walked %ld "
+              "wb_over_ports %ld redirect_fills %ld redirect_fills_survivor %ld\n",
+              s.exception_commits, s.both_redirects, s.multi_commit_lreg, s.multi_commit_walked, s.wb_over_ports,
+              s.redirect_fills, s.redirect_fills_survivor);
+  std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld\n", s.port_checks, s.shared_tag_reads,
+              s.retry_priority);
+  bool ok = true;
+  // --need-X N asks for at least N, 1 when given without a number
+  auto need = [&](const char* opt, long value, const char* what) {
+    const long want = static_cast<long>(o.num(opt, 0));
+    if (want > 0 && value < want) {
+      fail(std::string("cover point not hit: ") + what + " (" + std::to_string(value) + " of " +
+           std::to_string(want) + ")");
+      ok = false;
+    }
+  };
+  need("need-release-elim", s.release_elim, "release and elimination of one tag in one cycle");
+  need("need-multi-release", s.multi_release, "releases of one tag on two or more slots of one cycle");
+  need("need-multi-release-free", s.multi_release_free, "such releases taking the count to zero");
+  need("need-rn2-kill-moves", s.rn2_kill_moves, "mispredict killing a group with a move in the second rename stage");
+  need("need-ckpt-earliest", s.ckpt_reuse_earliest, "checkpoint shown again four cycles after its free");
+  need("need-ckpt-other", s.ckpt_other_thread, "checkpoint of a mispredict taken by the other thread");
+  need("need-last-credit", s.last_credit_pairs, "two groups back to back with one credit between them");
+  need("need-last-ckpt", s.last_ckpt_pairs, "two groups back to back with checkpoints for the first only");
+  need("need-resolve-mispredicted", s.resolve_mispredicted, "resolution and mispredict of one checkpoint");
+  need("need-resolve-twice", s.resolve_twice, "two resolutions of one checkpoint in one cycle");
+  need("need-exception-commits", s.exception_commits, "exception or flush with commits of its thread");
+  need("need-both-redirects", s.both_redirects, "redirects of both threads in one cycle");
+  need("need-multi-commit-walk", s.multi_commit_walked, "commit map entry of two commits copied by a walk");
+  need("need-wb-over-ports", s.wb_over_ports, "three or more results accepted for one bank in one cycle");
+  need("need-redirect-fills", s.redirect_fills, "redirect of a thread that owns held FP fill entries");
+  need("need-redirect-fills-survivor", s.redirect_fills_survivor, "... with the owner surviving the redirect");
+  need("need-port-checks", s.port_checks, "slots covered by the read ports of their banks");
+  need("need-shared-tag", s.shared_tag_reads, "such slots in a bank with more reads than ports");
+  need("need-retry-priority", s.retry_priority, "retried slots covered while their bank had more than two tags");
+  return ok;
+}
+
+void AlpEnv::collide_reset() {
+  collide_shown_.clear();
+  for (int id = 0; id < 16; id++) {
+    collide_live_[id] = false;
+    collide_freed_at_[id] = -1000;
+    collide_freed_by_[id] = -1;
+    collide_owner_[id] = 0;
+  }
+  for (int t = 0; t < 2; t++)
+    for (int i = 0; i < 64; i++) collide_walk_mark_[t][i] = false;
+  collide_must_.clear();
+}
+
+// Only the oldest group of the thread can be in the second rename stage, from two cycles after its acceptance, so
+// the count is of groups that may be there.
+void AlpEnv::collide_note_kill(int t) {
+  const Thread& th = threads_[t];
+  if (th.accepted.empty() || th.accepted.front().accept_cycle > cycle_ - 2) return;
+  for (const auto& p : th.accepted.front().slots) {
+    if (!p || !p->d.move || !p->d.dst.valid || !p->d.src[0].valid || p->d.src[0].fp != p->d.dst.fp) continue;
+    if (!p->d.src[0].fp && p->d.src[0].num == 0) continue;
+    if (model_.spec_map(t, p->d.src[0].index()) == cfg_->zero_tag) continue;
+    collide_.rn2_kill_moves++;
+    return;
+  }
+}
+
+// RESOLUTIONS MEETING A MISPREDICT OR EACH OTHER
+void AlpEnv::collide_resolutions() {
+  const CollideKnobs& k = k_.collide;
+  auto put = [&](int id) {
+    const int i = static_cast<int>(resolves_now_.size());
+    put_field(top_->br_valid, i, 1, 1);
+    put_field(top_->br_ckpt, i * cfg_->ckpt_w, cfg_->ckpt_w, id);
+    resolves_now_.push_back(id);
+  };
+  for (int t = 0; t < k_.threads; t++) {
+    if (!redirect_[t] || redirect_kind_[t] != 0 || !chance(k.resolve_mispredicted)) continue;
+    if (static_cast<int>(resolves_now_.size()) >= cfg_->br_resolve) break;
+    const int id = redirect_ckpt_[t];
+    if (std::find(resolves_now_.begin(), resolves_now_.end(), id) != resolves_now_.end()) continue;
+    put(id);
+    collide_.resolve_mispredicted++;
+  }
+  if (resolves_now_.size() == 1 && cfg_->br_resolve >= 2 && chance(k.resolve_twice)) {
+    put(resolves_now_[0]);
+    collide_.resolve_twice++;
+  }
+}
+
+// END OF CYCLE, AFTER THE TRANSFERS REACHED THE MODEL
+void AlpEnv::collide_cycle_end() {
+  collide_ports();
+
+  // releases and eliminations of one tag
+  std::map<std::pair<int, int>, int> released;
+  std::map<std::pair<int, int>, int> eliminated;
+  for (const auto& u : commits_now_)
+    if (u->d.dst.valid && cfg_->tag_in_range(u->d.dst.fp, u->prev_tag)) released[{u->d.dst.fp, u->prev_tag}]++;
+  for (const auto& u : squashes_now_)
+    if (cfg_->tag_in_range(u->d.dst.fp, u->dst_tag)) released[{u->d.dst.fp, u->dst_tag}]++;
+  for (const auto& p : collide_shown_)
+    if (p && p->d.dst.valid && p->elim && cfg_->tag_in_range(p->d.dst.fp, p->dst_tag))
+      eliminated[{p->d.dst.fp, p->dst_tag}]++;
+  for (const auto& r : released) {
+    if (eliminated.count(r.first)) collide_.release_elim++;
+    if (r.second >= 2) {
+      collide_.multi_release++;
+      if (model_.count_of(r.first.first, r.first.second) == 0) collide_.multi_release_free++;
+    }
+  }
+
+  // checkpoints taken by the group shown this cycle: offered from two cycles after their free, so shown from four
+  for (const auto& p : collide_shown_) {
+    if (!p) continue;
+    if (!p->ckpt_valid || p->ckpt_id < 0 || p->ckpt_id >= cfg_->num_ckpts || p->ckpt_id >= 16) continue;
+    const int id = p->ckpt_id;
+    const long age = cycle_ - collide_freed_at_[id];
+    if (age < 4)
+      fail("checkpoint " + std::to_string(id) + " shown for thread " + std::to_string(p->tid) + " " +
+           std::to_string(age) + " cycles after the cycle that freed it, four at the earliest");
+    if (age == 4) collide_.ckpt_reuse_earliest++;
+    if (collide_freed_by_[id] >= 0 && collide_freed_by_[id] != p->tid && age <= 5) collide_.ckpt_other_thread++;
+    collide_owner_[id] = p->tid;
+  }
+  for (int id = 0; id < cfg_->num_ckpts && id < 16; id++) {
+    const bool live = model_.ckpt_live(id);
+    bool given_now = false;
+    for (const auto& p : collide_shown_) given_now |= p && p->ckpt_valid && p->ckpt_id == id;
+    if ((collide_live_[id] || given_now) && !live) {
+      const int owner = collide_owner_[id];
+      collide_freed_at_[id] = cycle_;
+      collide_freed_by_[id] = redirect_[owner] && redirect_kind_[owner] == 0 ? owner : -1;
+    }
+    collide_live_[id] = live;
+  }
+
+  // two groups back to back in rename with the last credit or the last checkpoints between them
+  std::vector<const Thread::Group*> inside;
+  for (int t = 0; t < k_.threads; t++)
+    for (const auto& g : threads_[t].accepted) inside.push_back(&g);
+  if (inside.size() == 2) {
+    const Thread::Group* older = inside[0];
+    const Thread::Group* younger = inside[1];
+    if (older->accept_cycle > younger->accept_cycle) std::swap(older, younger);
+    if (younger->accept_cycle == cycle_ && older->accept_cycle == cycle_ - 1) {
+      if (credit_granted_ - groups_since_reset_ == 1) collide_.last_credit_pairs++;
+      auto branches = [](const Thread::Group* g) {
+        int n = 0;
+        for (const auto& p : g->slots) n += p && p->d.branch && !p->no_ckpt;
+        return n;
+      };
+      auto tid_of = [](const Thread::Group* g) {
+        for (const auto& p : g->slots)
+          if (p) return p->tid;
+        return 0;
+      };
+      // free checkpoints that can be offered to the older group, less the reserve owed to the other thread
+      int offered = 0;
+      for (int id = 0; id < cfg_->num_ckpts && id < 16; id++)
+        offered += !model_.ckpt_live(id) && collide_freed_at_[id] <= cycle_ - 2;
+      auto owed = [&](int t) {
+        if (k_.threads < 2) return 0;
+        return std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(1 - t));
+      };
+      const int b1 = branches(older);
+      const int b2 = branches(younger);
+      const int first = offered - owed(tid_of(older));
+      const int second = offered - b1 - owed(tid_of(younger));
+      if (b1 > 0 && b2 > 0 && b1 <= first && b2 > second) collide_.last_ckpt_pairs++;
+    }
+  }
+
+  // redirects meeting commits, each other and held FP fills
+  if (k_.threads == 2 && redirect_[0] && redirect_[1]) collide_.both_redirects++;
+  std::map<std::pair<int, int>, int> commits;
+  for (const auto& u : commits_now_)
+    if (u->d.dst.valid) commits[{u->tid, u->d.dst.index()}]++;
+  for (const auto& c : commits) {
+    bool& mark = collide_walk_mark_[c.first.first][c.first.second];
+    mark = c.second >= 2;
+    if (mark) collide_.multi_commit_lreg++;
+  }
+  for (int t = 0; t < k_.threads; t++) {
+    if (!redirect_[t]) continue;
+    if (redirect_kind_[t] != 0) {
+      bool own = false;
+      for (const auto& u : commits_now_) own |= u->tid == t && u->d.dst.valid;
+      if (own) collide_.exception_commits++;
+      for (int i = 0; i < 64; i++) {
+        if (!collide_walk_mark_[t][i]) continue;
+        collide_.multi_commit_walked++;
+        collide_walk_mark_[t][i] = false;
+      }
+    }
+    for (int s = 0; s < cfg_->rd_slots[1] && s < 8; s++) {
+      const UopP& o = fp3_owner_[s];
+      if (!o || o->tid != t) continue;
+      collide_.redirect_fills++;
+      if (!o->squashed) collide_.redirect_fills_survivor++;
+    }
+  }
+
+  // results beyond the two write ports of one bank
+  std::map<std::pair<int, int>, int> per_bank;
+  for (const auto& p : accepted_results_)
+    if (cfg_->tag_in_range(p->d.dst.fp, p->dst_tag)) per_bank[{p->d.dst.fp, cfg_->bank_of(p->dst_tag)}]++;
+  for (const auto& b : per_bank)
+    if (b.second >= 3) {
+      collide_.wb_over_ports++;
+      break;
+    }
+
+  collide_shown_.clear();
+}
+
+// READ PORTS
+// A slot is replayed only when an operand finds no port in its bank, names a bank that is not powered, or has an
+// unmatched bus hint. Reads of one tag share a port and retried slots go first, so a slot whose banks see two tags
+// at most, or a retried slot whose banks see two retried tags at most, is granted. Only an empty bank starts
+// gating, so a bank with a live register in the model for five cycles in a row is not closing for it, and a
+// closing bank that abandons its gating shows nothing at the ports. Retention entries cannot be ruled out in the
+// same way, so the check runs only without long-miss stalls.
+void AlpEnv::collide_ports() {
+  if (!collide_must_.empty()) {
+    for (const auto& r : issued_) {
+      if (r.cycle != cycle_ - 1) continue;
+      for (int i : collide_must_) {
+        const SlotRec& sr = r.slots[i];
+        if (!sr.replayed) continue;
+        std::string tags;
+        for (const auto& op : sr.ops) tags += " " + std::to_string(op.tag);
+        fail(std::string(sr.cls ? "FP" : "integer") + " slot " + std::to_string(sr.slot) + " of seq " +
+             std::to_string(sr.u->seq) + (sr.u->attempts > 1 ? " (retry)" : "") + " issued in cycle " +
+             std::to_string(r.cycle) + " with tags" + tags +
+             " replayed, although the read ports of its banks cover every tag requested from them");
+      }
+    }
+    collide_must_.clear();
+  }
+
+  // banks with a live register
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < cfg_->num_banks && b < 8; b++) {
+      bool live = false;
+      for (int e = 0; e < cfg_->bank_regs[c] && !live; e++) live = model_.count_of(c, (b << cfg_->entry_w) | e) > 0;
+      collide_live_run_[c][b] = live ? collide_live_run_[c][b] + 1 : 0;
+    }
+
+  if (!k_.collide.check_ports) return;
+  if (k_.power.lm_thread >= 0 || k_.lm_stall_toggle) {
+    fail("--check-ports needs a test without long-miss stalls");
+    k_.collide.check_ports = false;
+    return;
+  }
+  if (issued_.empty() || issued_.back().cycle != cycle_) return;
+  const IssueRec& rec = issued_.back();
+  for (int c = 0; c < 2; c++) {
+    std::map<int, std::set<int>> tags;
+    std::map<int, std::set<int>> retried;
+    std::map<int, int> reads;
+    for (const auto& sr : rec.slots) {
+      if (sr.cls != c) continue;
+      for (const auto& op : sr.ops) {
+        if (op.tag == cfg_->zero_tag || op.hint != 0) continue;
+        const int b = cfg_->bank_of(op.tag);
+        tags[b].insert(op.tag);
+        reads[b]++;
+        if (sr.u->attempts > 0) retried[b].insert(op.tag);
+      }
+    }
+    for (std::size_t i = 0; i < rec.slots.size(); i++) {
+      const SlotRec& sr = rec.slots[i];
+      if (sr.cls != c) continue;
+      bool any = false;
+      bool open = true;
+      bool two = true;
+      bool retry_two = sr.u->attempts > 0;
+      bool shared = false;
+      for (const auto& op : sr.ops) {
+        if (op.tag == cfg_->zero_tag || op.hint == 2) continue;
+        if (op.hint == 1) {
+          open = false;
+          break;
+        }
+        const int b = cfg_->bank_of(op.tag);
+        if (bank_closed(c, b) || b >= 8 || collide_live_run_[c][b] < 5) {
+          open = false;
+          break;
+        }
+        any = true;
+        two &= tags[b].size() <= 2;
+        retry_two &= retried[b].size() <= 2;
+        shared |= reads[b] > 2;
+      }
+      if (!any || !open || !(two || retry_two)) continue;
+      collide_must_.push_back(static_cast<int>(i));
+      collide_.port_checks++;
+      if (!two)
+        collide_.retry_priority++;
+      else if (shared)
+        collide_.shared_tag_reads++;
+    }
+  }
+}

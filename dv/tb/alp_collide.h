@@ -1,0 +1,48 @@
+#ifndef ALP_COLLIDE_H
+#define ALP_COLLIDE_H
+
+#include <functional>
+#include <string>
+
+#include "alp_options.h"
+
+// Requests that meet on one register, tag, checkpoint or port in one cycle
+struct CollideKnobs {
+  double resolve_mispredicted = 0.0;  // resolution of a mispredict's own checkpoint in the redirect cycle
+  double resolve_twice = 0.0;         // a resolution presented on two slots of one cycle
+  bool check_ports = false;           // slots that a bank's two read ports cover must not be replayed
+};
+
+struct CollideStats {
+  // reference counts
+  long release_elim = 0;          // tag released and eliminated onto in one cycle
+  long multi_release = 0;         // tag released on two or more slots of one cycle
+  long multi_release_free = 0;    // ... reaching a count of zero
+  long rn2_kill_moves = 0;        // mispredict killing a group with a move two or more cycles after acceptance
+  // checkpoints and credit
+  long ckpt_reuse_earliest = 0;   // checkpoint shown four cycles after the cycle that freed it
+  long ckpt_other_thread = 0;     // checkpoint freed by a mispredict, shown for the other thread within five cycles
+  long last_credit_pairs = 0;     // two groups accepted back to back in rename with one credit between them
+  long last_ckpt_pairs = 0;       // ... with free checkpoints for the older group only
+  long resolve_mispredicted = 0;  // resolution and mispredict of one checkpoint in one cycle
+  long resolve_twice = 0;         // two resolutions of one checkpoint in one cycle
+  // redirects
+  long exception_commits = 0;     // exception or flush of a thread with commits of the thread in one cycle
+  long both_redirects = 0;        // redirects of both threads in one cycle
+  long multi_commit_lreg = 0;     // two or more commits of one cycle to one commit map entry
+  long multi_commit_walked = 0;   // such an entry copied by a walk before it was written again
+  // writeback and FP fills
+  long wb_over_ports = 0;         // cycles with three or more results accepted for one bank
+  long redirect_fills = 0;        // redirect of a thread that owns held FP fill entries
+  long redirect_fills_survivor = 0;  // ... whose owner survives the redirect
+  // read ports
+  long port_checks = 0;           // slots checked as covered by the ports of their banks
+  long shared_tag_reads = 0;      // ... in a bank with more reads than ports, of two tags at most
+  long retry_priority = 0;        // retried slots checked as covered while their bank had more than two tags
+};
+
+void collide_options(const Options& o, CollideKnobs& k);
+// Prints the cover counts and fails the cover points a test names
+bool collide_report(const Options& o, const CollideStats& s, const std::function<void(const std::string&)>& fail);
+
+#endif
