@@ -9,6 +9,7 @@
 void collide_options(const Options& o, CollideKnobs& k) {
   k.resolve_mispredicted = o.num("resolve-mispredicted", k.resolve_mispredicted);
   k.resolve_twice = o.num("resolve-twice", k.resolve_twice);
+  k.commit_on_result = o.num("commit-on-result", k.commit_on_result);
   k.check_ports = o.num("check-ports", 0) != 0;
 }
 
@@ -23,6 +24,9 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
               "wb_over_ports %ld redirect_fills %ld redirect_fills_survivor %ld\n",
               s.exception_commits, s.both_redirects, s.multi_commit_lreg, s.multi_commit_walked, s.wb_over_ports,
               s.redirect_fills, s.redirect_fills_survivor);
+  std::printf("COVER fill_frees %ld toggle_fills %ld\n", s.fill_frees, s.toggle_fills);
+  std::printf("COVER free_in_wb %ld free_in_wb_reallocs %ld free_in_wb_rereads %ld\n", s.free_in_wb,
+              s.free_in_wb_reallocs, s.free_in_wb_rereads);
   std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld\n", s.port_checks, s.shared_tag_reads,
               s.retry_priority);
   bool ok = true;
@@ -51,6 +55,11 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
   need("need-wb-over-ports", s.wb_over_ports, "three or more results accepted for one bank in one cycle");
   need("need-redirect-fills", s.redirect_fills, "redirect of a thread that owns held FP fill entries");
   need("need-redirect-fills-survivor", s.redirect_fills_survivor, "... with the owner surviving the redirect");
+  need("need-free-in-wb", s.free_in_wb, "register released to zero in the cycle its result is accepted");
+  need("need-free-in-wb", s.free_in_wb_reallocs, "such a register allocated again");
+  need("need-free-in-wb", s.free_in_wb_rereads, "such a register read after its new allocation");
+  need("need-fill-frees", s.fill_frees, "register freed while held fill entries may hold it");
+  need("need-toggle-fills", s.toggle_fills, "FP cache disabled while a slot holds fill entries");
   need("need-port-checks", s.port_checks, "slots covered by the read ports of their banks");
   need("need-shared-tag", s.shared_tag_reads, "such slots in a bank with more reads than ports");
   need("need-retry-priority", s.retry_priority, "retried slots covered while their bank had more than two tags");
@@ -68,6 +77,22 @@ void AlpEnv::collide_reset() {
   for (int t = 0; t < 2; t++)
     for (int i = 0; i < 64; i++) collide_walk_mark_[t][i] = false;
   collide_must_.clear();
+  collide_commit_ok_.clear();
+  for (int c = 0; c < 2; c++) collide_wb_free_[c].assign(cfg_->tag_space(), 0);
+}
+
+// COMMIT IN THE CYCLE OF THE RESULT
+// The reorder buffer may commit a micro-op whose result is accepted in the same cycle, so a younger writer of
+// the same register committed with it releases the register while its result enters the writeback stage.
+void AlpEnv::collide_pick_commits() {
+  collide_commit_ok_.clear();
+  if (k_.collide.commit_on_result <= 0) return;
+  for (const auto& p : accepted_results_)
+    if (!p->squashed && !p->d.branch && chance(k_.collide.commit_on_result)) collide_commit_ok_.push_back(p);
+}
+
+bool AlpEnv::collide_commit_now(const UopP& u) const {
+  return std::find(collide_commit_ok_.begin(), collide_commit_ok_.end(), u) != collide_commit_ok_.end();
 }
 
 // Only the oldest group of the thread can be in the second rename stage, from two cycles after its acceptance, so
@@ -123,9 +148,32 @@ void AlpEnv::collide_cycle_end() {
       eliminated[{p->d.dst.fp, p->dst_tag}]++;
   for (const auto& r : released) {
     if (eliminated.count(r.first)) collide_.release_elim++;
+    if (r.first.first == 1 && model_.count_of(1, r.first.second) == 0) {
+      bool held = false;
+      for (int slot = 0; slot < cfg_->rd_slots[1] && slot < 8; slot++)
+        held |= fp3_owner_[slot] && std::find(fp3_maybe_[slot].begin(), fp3_maybe_[slot].end(), r.first.second) !=
+                                        fp3_maybe_[slot].end();
+      if (held) collide_.fill_frees++;
+    }
+    if (model_.count_of(r.first.first, r.first.second) == 0)
+      for (const auto& p : accepted_results_)
+        if (p->d.dst.fp == r.first.first && p->dst_tag == r.first.second) {
+          collide_.free_in_wb++;
+          collide_wb_free_[r.first.first][r.first.second] = 1;
+        }
     if (r.second >= 2) {
       collide_.multi_release++;
       if (model_.count_of(r.first.first, r.first.second) == 0) collide_.multi_release_free++;
+    }
+  }
+
+  // registers freed with their result in the writeback stage, allocated again
+  for (const auto& p : collide_shown_) {
+    if (!p || !p->d.dst.valid || p->elim || !cfg_->tag_in_range(p->d.dst.fp, p->dst_tag)) continue;
+    char& mark = collide_wb_free_[p->d.dst.fp][p->dst_tag];
+    if (mark == 1) {
+      mark = 2;
+      collide_.free_in_wb_reallocs++;
     }
   }
 
@@ -220,6 +268,14 @@ void AlpEnv::collide_cycle_end() {
     }
   }
 
+  // FP cache disabled with fill entries held
+  if (collide_cache_fp_ && !k_.cache_fp) {
+    bool held = false;
+    for (int slot = 0; slot < cfg_->rd_slots[1] && slot < 8; slot++) held |= static_cast<bool>(fp3_owner_[slot]);
+    if (held) collide_.toggle_fills++;
+  }
+  collide_cache_fp_ = k_.cache_fp;
+
   // results beyond the two write ports of one bank
   std::map<std::pair<int, int>, int> per_bank;
   for (const auto& p : accepted_results_)
@@ -241,22 +297,32 @@ void AlpEnv::collide_cycle_end() {
 // closing bank that abandons its gating shows nothing at the ports. Retention entries cannot be ruled out in the
 // same way, so the check runs only without long-miss stalls.
 void AlpEnv::collide_ports() {
-  if (!collide_must_.empty()) {
-    for (const auto& r : issued_) {
-      if (r.cycle != cycle_ - 1) continue;
-      for (int i : collide_must_) {
-        const SlotRec& sr = r.slots[i];
-        if (!sr.replayed) continue;
-        std::string tags;
-        for (const auto& op : sr.ops) tags += " " + std::to_string(op.tag);
-        fail(std::string(sr.cls ? "FP" : "integer") + " slot " + std::to_string(sr.slot) + " of seq " +
-             std::to_string(sr.u->seq) + (sr.u->attempts > 1 ? " (retry)" : "") + " issued in cycle " +
-             std::to_string(r.cycle) + " with tags" + tags +
-             " replayed, although the read ports of its banks cover every tag requested from them");
+  for (const auto& r : issued_) {
+    if (r.cycle != cycle_ - 1) continue;
+    // reads served after a free with the result in the writeback stage and a new allocation
+    for (const auto& sr : r.slots) {
+      if (sr.replayed) continue;
+      for (const auto& op : sr.ops) {
+        if (op.hint != 0 || !cfg_->tag_in_range(sr.cls, op.tag)) continue;
+        char& mark = collide_wb_free_[sr.cls][op.tag];
+        if (mark == 2) {
+          mark = 0;
+          collide_.free_in_wb_rereads++;
+        }
       }
     }
-    collide_must_.clear();
+    for (int i : collide_must_) {
+      const SlotRec& sr = r.slots[i];
+      if (!sr.replayed) continue;
+      std::string tags;
+      for (const auto& op : sr.ops) tags += " " + std::to_string(op.tag);
+      fail(std::string(sr.cls ? "FP" : "integer") + " slot " + std::to_string(sr.slot) + " of seq " +
+           std::to_string(sr.u->seq) + (sr.u->attempts > 1 ? " (retry)" : "") + " issued in cycle " +
+           std::to_string(r.cycle) + " with tags" + tags +
+           " replayed, although the read ports of its banks cover every tag requested from them");
+    }
   }
+  collide_must_.clear();
 
   // banks with a live register
   for (int c = 0; c < 2; c++)

@@ -10,6 +10,7 @@
 struct CollideKnobs {
   double resolve_mispredicted = 0.0;  // resolution of a mispredict's own checkpoint in the redirect cycle
   double resolve_twice = 0.0;         // a resolution presented on two slots of one cycle
+  double commit_on_result = 0.0;      // a micro-op committed in the cycle its result is accepted
   bool check_ports = false;           // slots that a bank's two read ports cover must not be replayed
 };
 
@@ -32,9 +33,14 @@ struct CollideStats {
   long multi_commit_lreg = 0;     // two or more commits of one cycle to one commit map entry
   long multi_commit_walked = 0;   // such an entry copied by a walk before it was written again
   // writeback and FP fills
+  long free_in_wb = 0;            // register released to zero in the cycle its result is accepted
+  long free_in_wb_reallocs = 0;   // ... allocated again
+  long free_in_wb_rereads = 0;    // ... and read
   long wb_over_ports = 0;         // cycles with three or more results accepted for one bank
   long redirect_fills = 0;        // redirect of a thread that owns held FP fill entries
   long redirect_fills_survivor = 0;  // ... whose owner survives the redirect
+  long fill_frees = 0;            // register freed while a slot's held fill entries may hold it
+  long toggle_fills = 0;          // FP cache disabled while a slot holds fill entries
   // read ports
   long port_checks = 0;           // slots checked as covered by the ports of their banks
   long shared_tag_reads = 0;      // ... in a bank with more reads than ports, of two tags at most

@@ -588,6 +588,7 @@ void AlpEnv::drive_writeback() {
 
 // REORDER BUFFER
 bool AlpEnv::committable(const UopP& u) const {
+  if (collide_commit_now(u)) return true;
   if (u->squashed || !u->executed || u->done_cycle >= cycle_) return false;
   if (u->d.branch && !u->resolved) return false;
   return true;
@@ -1427,6 +1428,7 @@ bool AlpEnv::step() {
   if (k_.power.lm_burst_aim) aim_track();
   if (traffic_) {
     drive_writeback();
+    collide_pick_commits();
     drive_redirects_and_commits();
     drive_resolutions();
     collide_resolutions();

@@ -337,6 +337,8 @@ class AlpEnv {
   void collide_resolutions();
   void collide_cycle_end();
   void collide_ports();
+  void collide_pick_commits();
+  bool collide_commit_now(const UopP& u) const;
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -484,6 +486,9 @@ class AlpEnv {
   int collide_owner_[16] = {};          // thread of the group that took it
   int collide_live_run_[2][8] = {};     // cycles in a row with a live register in the bank
   std::vector<int> collide_must_;       // slots of the last issue that the ports cover
+  bool collide_cache_fp_ = true;        // FP cache enable of the cycle before
+  std::vector<UopP> collide_commit_ok_; // micro-ops that may commit in the cycle of their result
+  std::vector<char> collide_wb_free_[2];  // 1 freed with its result in the writeback stage, 2 allocated again
   bool collide_walk_mark_[2][64] = {};  // commit map entry last written by two commits of one cycle
   // three-source FP slot rule
   bool fp3_sure_[8] = {};        // the owner's replay surely took the slot's fill entries
