@@ -137,6 +137,258 @@ The cover points are a replay, a move count saturation, a mispredict, a
 mispredict next to a saturated move, a read of a freed and reallocated tag, a
 full group of one thread during the other's walk, and an exception or flush.
 
+Requests that meet
+------------------
+
+The interface specification lists the events that meet in one cycle on one
+register, tag, bank port, checkpoint or queue entry, with their outcomes
+(Interface specification, Where requests meet). The table below names, for
+each row, the top-level test that makes the meeting happen, the cover point
+that counts it and what checks the outcome. A test fails when a cover point
+that it names with a ``--need-`` option is not hit, and "both" means a line
+for each build. The meetings are counted from the ports and the model, never
+from the design, and the counts are printed on the ``COVER`` lines of each
+test.
+
+The tests of this section are the ``collide_`` lines of
+``dv/tests/top/tests.list`` and ``dr4_bus_hints_held_large``. They add these
+stimuli and checks to the harness:
+
+- Checkpoint reuse, in every test. An id freed by a resolution, mispredict,
+  exception or flush in cycle C is offered to the first rename stage from
+  C+2, so it is shown on the rename output again no earlier than C+4. An
+  earlier reuse fails the test.
+- Read ports (``--check-ports``). A slot is replayed only when an operand finds
+  no port, names a bank that is not powered or has an unmatched bus hint.
+  Reads of one tag share a port and retried slots go first, so a slot whose
+  banks see at most two tags among the unhinted requests of the cycle, or a
+  retried slot whose banks see at most two tags among the retried requests,
+  must not be replayed. The check leaves out slots with a bus hint and banks
+  that are isolated, retained or switched off in R0. Only an empty bank starts
+  gating, so it also leaves out banks without a live register in the model in
+  each of the last five cycles, since a gating that is abandoned shows nothing
+  at the ports. A retention entry cannot be ruled out in the same way, so the
+  option fails a test that has long-miss stalls. Reads served by the cache,
+  the writeback stage or the queue need no port, which can only make a
+  replay less likely.
+- Resolutions (``--resolve-mispredicted P``, ``--resolve-twice P``). With
+  chance P a mispredict's own checkpoint is also resolved in the redirect
+  cycle, and a single resolution is presented on both resolution slots. The
+  error status read at the end must hold no ``CKPT`` bit, and ``CKPT_FREE``
+  must count every checkpoint after the drain.
+- Commit with the result (``--commit-on-result P``). The reorder buffer model
+  may commit a micro-op in the cycle its result is accepted, with chance P, so
+  a younger writer of the same logical register that commits with it releases
+  the register while its result enters the writeback stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Test
+     - Cover point
+     - Outcome checked by
+   * - Several releases, eliminations and an allocation name one tag
+     - ``collide_counts`` (both)
+     - ``--need-release-elim``, ``--need-multi-release``,
+       ``--need-multi-release-free``
+     - The model's counts: a new tag whose model count is not zero, or shown
+       less than four cycles after its last release, fails, as does a move
+       eliminated past seven or left a copy while its count fits, and the leak
+       check finds a register that is never freed. An allocation cannot meet a
+       release of its tag without an underflow, which ``err_release_free``
+       tests apart
+   * - A count reaches zero and a result for that tag is in the writeback stage
+     - ``collide_free_in_wb`` (both)
+     - ``--need-free-in-wb`` (the free, the next allocation and a read)
+     - The read of the new value, and no ``WFREE`` bit in the error status
+   * - A register is freed and an operand request names it
+     - None
+     - None
+     - Not driven. The request breaks the issue side's protocol and its data
+       is undefined at the ports. A hit on the freed tag after a new
+       allocation is the row of a freed and reallocated register below
+   * - A count reaches zero and a cache lookup names the register in that cycle
+       or the next
+     - None
+     - None
+     - Not seen at the ports. Every reader of a register is served before its
+       last release, so a request that follows the protocol never makes this
+       lookup. Later lookups are covered by the row of a reallocated register
+   * - A register is freed, allocated again and read through the cache
+     - ``corner_stale_cache`` (both), ``collide_free_in_wb`` (both)
+     - ``--need-stale``, ``--need-free-in-wb``
+     - Every operand against the model. Which source served the read is not
+       at the ports, so a hit in the cache is likely but not counted
+   * - Mispredict of thread t and a move elimination of t in the second rename
+       stage
+     - ``corner_mispredict_saturation`` (both), ``collide_counts`` (both)
+     - ``--need-mispredict-sat``, ``--need-rn2-kill-moves`` (a group with a
+       move killed two or more cycles after acceptance, so it may be in the
+       second stage)
+     - The model takes none of the killed increments, so a kept increment
+       fails the leak check or a later move's count check
+   * - Mispredict of thread t in cycle C and rename activity of the other thread
+     - ``collide_ckpt_large``
+     - ``--need-ckpt-other`` (an id freed by the mispredict shown for the other
+       thread within five cycles), ``--need-ckpt-earliest``
+     - The checkpoint reuse check, and the other thread's groups against the
+       model. The small build has one thread
+   * - Two groups back to back want the last free checkpoints or the last
+       credit
+     - ``collide_ckpt`` (both), ``collide_ckpt_scarce`` (both)
+     - ``--need-last-credit`` (two groups in rename, accepted back to back,
+       with one unused credit), ``--need-last-ckpt`` (free checkpoints for the
+       older group only)
+     - A group shown without a credit fails, and so does a checkpoint given
+       while live or reused early
+   * - Flush or exception of thread t and commits of t
+     - ``collide_redirects`` (both)
+     - ``--need-exception-commits``
+     - The model applies the commits before the copy, and the sources and
+       previous mappings of t's later groups are checked against it
+   * - Two redirects of different threads
+     - ``collide_redirects_large``, ``collide_ckpt_large``
+     - ``--need-both-redirects``
+     - Each thread's later groups against its own restored map
+   * - Resolution and mispredict free the same checkpoint
+     - ``collide_ckpt`` (both), ``collide_ckpt_scarce`` (both)
+     - ``--need-resolve-mispredicted``
+     - No ``CKPT`` bit in the error status, ``CKPT_FREE`` after the drain,
+       checkpoint reuse
+   * - Two resolutions name the same checkpoint
+     - ``collide_ckpt`` (both), ``collide_ckpt_scarce`` (both)
+     - ``--need-resolve-twice``
+     - As the row above. A double free would also show as an id given twice
+   * - Several commits of one cycle write one commit map entry
+     - ``collide_redirects`` (both)
+     - ``--need-multi-commit-walk`` (such an entry copied by a walk before it
+       is written again)
+     - The model keeps the youngest, and the groups after the walk are checked
+       against it
+   * - Results of one cycle for one bank beyond its two write ports
+     - ``dr3_one_bank`` (both), ``collide_wb_ports`` (both)
+     - ``--need-wb-backpressure``, ``--need-wb-over-ports``
+     - Every operand against the model. A dropped result shows as a wrong
+       operand or stops progress
+   * - A queued result and a new result for one bank
+     - None
+     - None
+     - Nothing to check. They never name the same register, and their order
+       is free
+   * - A register is freed while its result is in the writeback stage or the
+       queue
+     - ``collide_free_in_wb`` (both), ``stale_write_queue`` (both),
+       ``stale_write_realloc`` (both, the result in the array write register)
+     - ``--need-free-in-wb``, ``--need-stale-queue``, ``--need-stale-write``
+     - The new value read after the next allocation, no ``WFREE`` bit.
+       Whether a queued entry drained or was dropped is not at the ports
+       (``reasoning/stale-write-queue``)
+   * - Read requests for one tag in one cycle
+     - ``collide_ports`` (both), ``collide_ports_fp3`` (both)
+     - ``--need-shared-tag`` (slots in a bank with more unhinted reads than
+       ports and two tags at most)
+     - The read port check
+   * - More reads for one bank than its two ports
+     - ``collide_ports`` (both), ``retry_bound`` (both)
+     - ``--need-retry-priority``, ``--need-timed-retry``
+     - The read port check for retried slots, and the retry bound. The
+       rotating order among first attempts is not seen at the ports
+   * - Bus hint and a result held back by writeback ready
+     - ``dr4_bus_hints_small``, ``dr4_bus_hints_held_large``
+     - ``--need-hint-held``
+     - A slot with an unmatched bus hint that is not replayed fails
+   * - Cache insertion and a hit on the victim entry
+     - None
+     - None
+     - Not seen at the ports, because the victim is chosen inside the cache.
+       Every operand is checked, so a wrong value would fail any test
+   * - Retry of a three-source FP split in a slot that keeps the fills of
+       another micro-op
+     - ``err_fill_slot`` (both)
+     - ``--need-fp3-breach`` (on the small build the old owner then retries
+       in the slot that the new owner holds), ``--need-fp3-breach-pair``
+       (large)
+     - The harness expects no fill for such a retry, and every operand
+   * - First attempt of a three-source FP micro-op in a slot whose fill entries
+       are held
+     - ``err_fill_slot`` (both)
+     - ``--need-fp3-breach``
+     - ``FILL_SLOT`` in the error status, every operand
+   * - Take-over of a slot and a redirect of the owner's thread in the same
+       cycle
+     - None
+     - None
+     - Not reached. ``err_fill_slot`` runs without redirects, and the harness
+       counts a breach only while the owner's thread had no redirect since the
+       fill
+   * - Redirect of thread t and kept FP fills of t's micro-op
+     - ``collide_fills_redirect`` (both)
+     - ``--need-redirect-fills``
+     - Every operand, the retry limit and the watchdog. The stream has no
+       branches, so every owner is squashed, and a surviving owner's refill
+       is not reached
+   * - Free of a register and a kept FP fill of it, or a fill of it in flight
+     - None
+     - None (``fill_frees`` is printed)
+     - Not reached. A source of a kept fill is freed only after its reader,
+       the owner, is served or squashed, and a redirect releases the fills
+       before any squash release
+   * - FP cache disabled with kept fills
+     - ``collide_fills_toggle`` (both)
+     - ``--need-toggle-fills`` (the enable cleared over APB every five cycles)
+     - Every operand, the retry limit and the watchdog
+   * - Queue drain and a read of the draining entry
+     - None
+     - None
+     - Not seen at the ports, because the drain cycle of a queued result is
+       inside the block. Every operand is checked
+   * - A bank meets the gating rules and is offered for allocation
+     - ``dr17_empty_bank_gating`` (both)
+     - ``--need-empty-bank-last``
+     - The gated-bank invariant
+   * - A bank meets the retention rules and a result for it is accepted, in the
+       writeback stage or queued
+     - ``retention_last_writeback`` (both), ``retention_results_race`` (both)
+     - ``--need-entry-result``, ``--need-burst-result``
+     - Every operand and the power port rules
+   * - Read of a bank in its second or third closing cycle, or of a bank that
+       is retained, gated, waking or exiting
+     - ``retention_read_race`` (both)
+     - ``--need-entry-read``
+     - A read served from a gated or waking bank returns scrambled data and
+       fails the operand check, and a read that never brings its bank out
+       reaches the attempt limit. A read wrongly granted from a retained bank
+       keeps its value and is not caught
+   * - Result for a bank that is closing
+     - ``retention_results_race`` (both)
+     - ``--need-burst-result``
+     - Every operand, and the writeback ready rule (no result dropped)
+   * - Result for a bank that is retained, gated, waking or exiting
+     - ``retention_last_writeback`` (both), ``late_ack`` (both)
+     - ``--need-ret-result``, ``--need-wake-result``
+     - Every operand and the power port rules
+   * - A group waits for registers while a bank of its file is closing for
+       gating
+     - None
+     - None
+     - Not seen at the ports. An abandoned gating never raises ``iso``, so
+       the closing cycles do not show. ``dr14_one_shortfall`` and
+       ``long_miss_checks`` check the wakes that answer a waiting group
+   * - An exit cause while a bank is closing for retention
+     - ``retention_read_race`` (both), ``retention_last_writeback`` (both)
+     - ``--need-entry-read``, ``--need-entry-result``
+     - The power port rules and every operand. That the exit starts in the
+       first retained cycle is not checked
+   * - Gating or retention disabled while banks are gated or retained
+     - ``policy_toggle`` (both)
+     - ``--need-toggle-gated``, ``--need-toggle-retained``
+     - Every bank woken or out of retention after each clear
+   * - APB write and a hardware update of one register
+     - None
+     - None
+     - Not reached by a top-level test of this list
+
 Parked groups and FP replay fills
 ---------------------------------
 

@@ -239,7 +239,8 @@ void AlpEnv::collide_cycle_end() {
   }
 
   // redirects meeting commits, each other and held FP fills
-  if (k_.threads == 2 && redirect_[0] && redirect_[1]) collide_.both_redirects++;
+  // the flush of every thread that ends a leak check phase is not counted
+  if (k_.threads == 2 && measuring_ && redirect_[0] && redirect_[1]) collide_.both_redirects++;
   std::map<std::pair<int, int>, int> commits;
   for (const auto& u : commits_now_)
     if (u->d.dst.valid) commits[{u->tid, u->d.dst.index()}]++;
