@@ -150,9 +150,9 @@ for each build. The meetings are counted from the ports and the model, never
 from the design, and the counts are printed on the ``COVER`` lines of each
 test.
 
-The tests of this section are the ``collide_`` lines of
-``dv/tests/top/tests.list`` and ``dr4_bus_hints_held_large``. They add these
-stimuli and checks to the harness:
+The tests made for this table are the ``collide_`` lines of
+``dv/tests/top/tests.list`` and ``dr4_bus_hints_held_large``. The harness has
+these stimuli and checks for them:
 
 - Checkpoint reuse, in every test. An id freed by a resolution, mispredict,
   exception or flush in cycle C is offered to the first rename stage from
