@@ -317,11 +317,14 @@ these stimuli and checks for them:
      - ``FILL_SLOT`` in the error status, every operand
    * - Take-over of a slot and a redirect of the owner's thread in the same
        cycle
-     - None
-     - None
-     - Not reached. ``err_fill_slot`` runs without redirects, and the harness
-       counts a breach only while the owner's thread had no redirect since the
-       fill
+     - ``collide_takeover_redirect`` (both)
+     - ``--need-takeover-redirect`` (a sure breach presented in b with the old
+       owner's thread redirected in b+1, when the entries are taken over)
+     - ``FILL_SLOT`` in the error status and every operand. The bit is sticky
+       and the test's other breaches set it too, so a bit missed on this
+       meeting alone would not show. On the small build, and in some cases on
+       the large build, the new owner's thread is redirected in the same
+       cycle, and whether its fills are kept is not seen at the ports
    * - Redirect of thread t and kept FP fills of t's micro-op
      - ``collide_fills_redirect`` (both)
      - ``--need-redirect-fills``

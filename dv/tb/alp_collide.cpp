@@ -24,7 +24,8 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
               "wb_over_ports %ld redirect_fills %ld redirect_fills_survivor %ld\n",
               s.exception_commits, s.both_redirects, s.multi_commit_lreg, s.multi_commit_walked, s.wb_over_ports,
               s.redirect_fills, s.redirect_fills_survivor);
-  std::printf("COVER fill_frees %ld toggle_fills %ld\n", s.fill_frees, s.toggle_fills);
+  std::printf("COVER fill_frees %ld toggle_fills %ld takeover_redirects %ld takeover_redirects_own %ld\n",
+              s.fill_frees, s.toggle_fills, s.takeover_redirects, s.takeover_redirects_own);
   std::printf("COVER free_in_wb %ld free_in_wb_reallocs %ld free_in_wb_rereads %ld\n", s.free_in_wb,
               s.free_in_wb_reallocs, s.free_in_wb_rereads);
   std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld\n", s.port_checks, s.shared_tag_reads,
@@ -60,6 +61,7 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
   need("need-free-in-wb", s.free_in_wb_rereads, "such a register read after its new allocation");
   need("need-fill-frees", s.fill_frees, "register freed while held fill entries may hold it");
   need("need-toggle-fills", s.toggle_fills, "FP cache disabled while a slot holds fill entries");
+  need("need-takeover-redirect", s.takeover_redirects, "take-over of a slot as the old owner's thread is redirected");
   need("need-port-checks", s.port_checks, "slots covered by the read ports of their banks");
   need("need-shared-tag", s.shared_tag_reads, "such slots in a bank with more reads than ports");
   need("need-retry-priority", s.retry_priority, "retried slots covered while their bank had more than two tags");
@@ -79,6 +81,9 @@ void AlpEnv::collide_reset() {
   collide_must_.clear();
   collide_commit_ok_.clear();
   for (int c = 0; c < 2; c++) collide_wb_free_[c].assign(cfg_->tag_space(), 0);
+  for (int slot = 0; slot < 8; slot++) collide_fill_tid_[slot] = -1;
+  collide_breaches_ = stats_.fp3_breaches;
+  collide_takeovers_.clear();
 }
 
 // COMMIT IN THE CYCLE OF THE RESULT
@@ -268,6 +273,25 @@ void AlpEnv::collide_cycle_end() {
       if (!o->squashed) collide_.redirect_fills_survivor++;
     }
   }
+
+  // A sure breach presented in cycle b takes the slot over at the end of b+1, so a redirect of the old owner's
+  // thread in b+1 meets it. The breach itself is not counted sure after a redirect of that thread in b.
+  for (const auto& t : collide_takeovers_)
+    if (redirect_[t.first]) {
+      collide_.takeover_redirects++;
+      if (redirect_[t.second]) collide_.takeover_redirects_own++;
+    }
+  collide_takeovers_.clear();
+  if (stats_.fp3_breaches != collide_breaches_) {
+    for (int slot = 0; slot < cfg_->rd_slots[1] && slot < 8; slot++) {
+      const UopP& o = fp3_owner_[slot];
+      if (o && o->attempts == 0 && o->issue_cycle == cycle_ && collide_fill_tid_[slot] >= 0)
+        collide_takeovers_.push_back({collide_fill_tid_[slot], o->tid});
+    }
+    collide_breaches_ = stats_.fp3_breaches;
+  }
+  for (int slot = 0; slot < cfg_->rd_slots[1] && slot < 8; slot++)
+    collide_fill_tid_[slot] = fp3_owner_[slot] ? fp3_owner_[slot]->tid : -1;
 
   // FP cache disabled with fill entries held
   if (collide_cache_fp_ && !k_.cache_fp) {

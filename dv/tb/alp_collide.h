@@ -41,6 +41,8 @@ struct CollideStats {
   long redirect_fills_survivor = 0;  // ... whose owner survives the redirect
   long fill_frees = 0;            // register freed while a slot's held fill entries may hold it
   long toggle_fills = 0;          // FP cache disabled while a slot holds fill entries
+  long takeover_redirects = 0;    // sure take-over of a slot with the old owner's thread redirected as it lands
+  long takeover_redirects_own = 0;  // ... with the new owner's thread redirected in that cycle too
   // read ports
   long port_checks = 0;           // slots checked as covered by the ports of their banks
   long shared_tag_reads = 0;      // ... in a bank with more reads than ports, of two tags at most

@@ -487,6 +487,9 @@ class AlpEnv {
   int collide_live_run_[2][8] = {};     // cycles in a row with a live register in the bank
   std::vector<int> collide_must_;       // slots of the last issue that the ports cover
   bool collide_cache_fp_ = true;        // FP cache enable of the cycle before
+  int collide_fill_tid_[8] = {-1, -1, -1, -1, -1, -1, -1, -1};  // thread owning each FP slot's fills, cycle before
+  long collide_breaches_ = 0;           // sure breaches of the slot rule seen so far
+  std::vector<std::pair<int, int>> collide_takeovers_;  // threads of the old and new owners of this cycle's take-overs
   std::vector<UopP> collide_commit_ok_; // micro-ops that may commit in the cycle of their result
   std::vector<char> collide_wb_free_[2];  // 1 freed with its result in the writeback stage, 2 allocated again
   bool collide_walk_mark_[2][64] = {};  // commit map entry last written by two commits of one cycle
