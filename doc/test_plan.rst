@@ -388,9 +388,14 @@ these stimuli and checks for them:
      - ``--need-toggle-gated``, ``--need-toggle-retained``
      - Every bank woken or out of retention after each clear
    * - APB write and a hardware update of one register
+     - ``measure_long_miss_small`` (CLEAR), the tests with
+       ``--power-counters`` (FREEZE), ``policy_toggle`` (both, CTRL)
      - None
-     - None
-     - Not reached by a top-level test of this list
+     - The gated, retained and wake counters against the counts taken at the
+       ports from the CLEAR access phase to the cycle before the FREEZE access
+       phase, and the power rules from the cycle after each CTRL write. No
+       cover point counts a count due in the CLEAR or FREEZE cycle, and a W1C
+       write of ERR_STATUS meeting a new error of that bit is not reached
 
 Parked groups and FP replay fills
 ---------------------------------

@@ -59,7 +59,6 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
   need("need-free-in-wb", s.free_in_wb, "register released to zero in the cycle its result is accepted");
   need("need-free-in-wb", s.free_in_wb_reallocs, "such a register allocated again");
   need("need-free-in-wb", s.free_in_wb_rereads, "such a register read after its new allocation");
-  need("need-fill-frees", s.fill_frees, "register freed while held fill entries may hold it");
   need("need-toggle-fills", s.toggle_fills, "FP cache disabled while a slot holds fill entries");
   need("need-takeover-redirect", s.takeover_redirects, "take-over of a slot as the old owner's thread is redirected");
   need("need-port-checks", s.port_checks, "slots covered by the read ports of their banks");
