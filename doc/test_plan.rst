@@ -176,6 +176,13 @@ these stimuli and checks for them:
   cycle, and a single resolution is presented on both resolution slots. The
   error status read at the end must hold no ``CKPT`` bit, and ``CKPT_FREE``
   must count every checkpoint after the drain.
+- Retained reads (``--check-retained-reads``, with ``--cache-int 0``). A result
+  accepted up to the cycle after a retention decision is written into the bank,
+  and the entry waits for the bank's queued results, so a value accepted four
+  or more cycles before ``ret`` rose is held in the retained array. An unhinted
+  integer read of it needs a port in that bank while ``ret`` is high, and its
+  slot must be replayed. FP reads are left out, because fill entries can
+  serve them with the FP cache disabled.
 - Commit with the result (``--commit-on-result P``). The reorder buffer model
   may commit a micro-op in the cycle its result is accepted, with chance P, so
   a younger writer of the same logical register that commits with it releases
@@ -357,12 +364,13 @@ these stimuli and checks for them:
      - Every operand and the power port rules
    * - Read of a bank in its second or third closing cycle, or of a bank that
        is retained, gated, waking or exiting
-     - ``retention_read_race`` (both)
-     - ``--need-entry-read``
-     - A read served from a gated or waking bank returns scrambled data and
-       fails the operand check, and a read that never brings its bank out
-       reaches the attempt limit. A read wrongly granted from a retained bank
-       keeps its value and is not caught
+     - ``retention_read_race`` (both), ``collide_retained_read`` (both)
+     - ``--need-entry-read``, ``--need-retained-reads``
+     - The retained read check for integer reads of a retained bank. A read
+       served from a gated or waking bank returns scrambled data and fails the
+       operand check, and a read that never brings its bank out reaches the
+       attempt limit. FP reads of a retained bank and reads in the closing
+       cycles are not checked for a replay
    * - Result for a bank that is closing
      - ``retention_results_race`` (both)
      - ``--need-burst-result``

@@ -11,6 +11,8 @@ void collide_options(const Options& o, CollideKnobs& k) {
   k.resolve_twice = o.num("resolve-twice", k.resolve_twice);
   k.commit_on_result = o.num("commit-on-result", k.commit_on_result);
   k.check_ports = o.num("check-ports", 0) != 0;
+  k.check_retained_reads = o.num("check-retained-reads", 0) != 0;
+  k.cache_int = o.num("cache-int", 1) != 0;
 }
 
 bool collide_report(const Options& o, const CollideStats& s, const std::function<void(const std::string&)>& fail) {
@@ -28,8 +30,8 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
               s.fill_frees, s.toggle_fills, s.takeover_redirects, s.takeover_redirects_own);
   std::printf("COVER free_in_wb %ld free_in_wb_reallocs %ld free_in_wb_rereads %ld\n", s.free_in_wb,
               s.free_in_wb_reallocs, s.free_in_wb_rereads);
-  std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld\n", s.port_checks, s.shared_tag_reads,
-              s.retry_priority);
+  std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld retained_reads %ld\n", s.port_checks,
+              s.shared_tag_reads, s.retry_priority, s.retained_reads);
   bool ok = true;
   // --need-X N asks for at least N, 1 when given without a number
   auto need = [&](const char* opt, long value, const char* what) {
@@ -63,6 +65,7 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
   need("need-takeover-redirect", s.takeover_redirects, "take-over of a slot as the old owner's thread is redirected");
   need("need-port-checks", s.port_checks, "slots covered by the read ports of their banks");
   need("need-shared-tag", s.shared_tag_reads, "such slots in a bank with more reads than ports");
+  need("need-retained-reads", s.retained_reads, "integer reads of values held in a retained bank");
   need("need-retry-priority", s.retry_priority, "retried slots covered while their bank had more than two tags");
   return ok;
 }
@@ -78,6 +81,8 @@ void AlpEnv::collide_reset() {
   for (int t = 0; t < 2; t++)
     for (int i = 0; i < 64; i++) collide_walk_mark_[t][i] = false;
   collide_must_.clear();
+  collide_must_replay_.clear();
+  for (int b = 0; b < 8; b++) collide_ret_since_[b] = -1;
   collide_commit_ok_.clear();
   for (int c = 0; c < 2; c++) collide_wb_free_[c].assign(cfg_->tag_space(), 0);
   for (int slot = 0; slot < 8; slot++) collide_fill_tid_[slot] = -1;
@@ -139,6 +144,7 @@ void AlpEnv::collide_resolutions() {
 // END OF CYCLE, AFTER THE TRANSFERS REACHED THE MODEL
 void AlpEnv::collide_cycle_end() {
   collide_ports();
+  collide_retained_reads();
 
   // releases and eliminations of one tag
   std::map<std::pair<int, int>, int> released;
@@ -410,5 +416,53 @@ void AlpEnv::collide_ports() {
       else if (shared)
         collide_.shared_tag_reads++;
     }
+  }
+}
+
+// RETAINED BANKS
+// A result accepted up to the cycle after a retention decision is written into the bank, and the entry waits
+// for queued results, so a value accepted four cycles or more before ret rose sits in the retained array. With
+// the integer cache disabled an unhinted read of it needs a port there, and the slot must be replayed.
+void AlpEnv::collide_retained_reads() {
+  for (const auto& r : issued_) {
+    if (r.cycle != cycle_ - 1) continue;
+    for (int i : collide_must_replay_) {
+      const SlotRec& sr = r.slots[i];
+      if (sr.replayed) continue;
+      std::string tags;
+      for (const auto& op : sr.ops) tags += " " + std::to_string(op.tag);
+      fail("integer slot " + std::to_string(sr.slot) + " of seq " + std::to_string(sr.u->seq) + " issued in cycle " +
+           std::to_string(r.cycle) + " with tags" + tags + " not replayed, although it reads a retained bank");
+    }
+  }
+  collide_must_replay_.clear();
+
+  if (k_.collide.check_retained_reads && k_.collide.cache_int) {
+    fail("--check-retained-reads needs the integer cache disabled (--cache-int 0)");
+    k_.collide.check_retained_reads = false;
+  }
+  const uint64_t ret = get_field(top_->pw_int_ret, 0, cfg_->num_banks);
+  if (k_.collide.check_retained_reads && !issued_.empty() && issued_.back().cycle == cycle_) {
+    const IssueRec& rec = issued_.back();
+    for (std::size_t i = 0; i < rec.slots.size(); i++) {
+      const SlotRec& sr = rec.slots[i];
+      if (sr.cls != 0) continue;
+      bool held = false;
+      for (const auto& op : sr.ops) {
+        if (op.tag == cfg_->zero_tag || op.hint != 0 || !cfg_->tag_in_range(0, op.tag)) continue;
+        const int b = cfg_->bank_of(op.tag);
+        if (b >= 8 || !((ret >> b) & 1) || collide_ret_since_[b] < 0) continue;
+        held |= op.producer_wb >= 0 && op.producer_wb <= collide_ret_since_[b] - 4;
+      }
+      if (!held) continue;
+      collide_must_replay_.push_back(static_cast<int>(i));
+      collide_.retained_reads++;
+    }
+  }
+  for (int b = 0; b < cfg_->num_banks && b < 8; b++) {
+    if (!((ret >> b) & 1))
+      collide_ret_since_[b] = -1;
+    else if (collide_ret_since_[b] < 0)
+      collide_ret_since_[b] = cycle_;
   }
 }

@@ -12,6 +12,8 @@ struct CollideKnobs {
   double resolve_twice = 0.0;         // a resolution presented on two slots of one cycle
   double commit_on_result = 0.0;      // a micro-op committed in the cycle its result is accepted
   bool check_ports = false;           // slots that a bank's two read ports cover must not be replayed
+  bool check_retained_reads = false;  // integer reads of values in a retained bank must be replayed
+  bool cache_int = true;              // integer cache enable written before traffic
 };
 
 struct CollideStats {
@@ -47,6 +49,7 @@ struct CollideStats {
   long port_checks = 0;           // slots checked as covered by the ports of their banks
   long shared_tag_reads = 0;      // ... in a bank with more reads than ports, of two tags at most
   long retry_priority = 0;        // retried slots checked as covered while their bank had more than two tags
+  long retained_reads = 0;        // integer slots reading a value held in a retained bank
 };
 
 void collide_options(const Options& o, CollideKnobs& k);

@@ -337,6 +337,7 @@ class AlpEnv {
   void collide_resolutions();
   void collide_cycle_end();
   void collide_ports();
+  void collide_retained_reads();
   void collide_pick_commits();
   bool collide_commit_now(const UopP& u) const;
 
@@ -486,6 +487,8 @@ class AlpEnv {
   int collide_owner_[16] = {};          // thread of the group that took it
   int collide_live_run_[2][8] = {};     // cycles in a row with a live register in the bank
   std::vector<int> collide_must_;       // slots of the last issue that the ports cover
+  std::vector<int> collide_must_replay_;  // slots of the last issue that read a retained bank
+  long collide_ret_since_[8] = {};      // cycle ret of an integer bank rose, -1 while low
   bool collide_cache_fp_ = true;        // FP cache enable of the cycle before
   int collide_fill_tid_[8] = {-1, -1, -1, -1, -1, -1, -1, -1};  // thread owning each FP slot's fills, cycle before
   long collide_breaches_ = 0;           // sure breaches of the slot rule seen so far
