@@ -119,6 +119,7 @@ void AlpEnv::do_reset(int cycles, bool garbage) {
   credit_returns_.clear();
   apb_phase_ = 0;
   review_reset();
+  collide_reset();
   for (int c = 0; c < 2; c++) {
     aim_[c].clear();
     aim_release_[c] = -1;
@@ -281,6 +282,7 @@ void AlpEnv::observe_rename() {
   note_chain(tid, g, true);
   const long sat_before = model_.saturated_moves;
   model_.rename_group(cycle_, tid, g.slots);
+  collide_shown_ = g.slots;
   note_chain(tid, g, false);
   if (model_.saturated_moves != sat_before) {
     last_sat_cycle_ = cycle_;
@@ -586,6 +588,7 @@ void AlpEnv::drive_writeback() {
 
 // REORDER BUFFER
 bool AlpEnv::committable(const UopP& u) const {
+  if (collide_commit_now(u)) return true;
   if (u->squashed || !u->executed || u->done_cycle >= cycle_) return false;
   if (u->d.branch && !u->resolved) return false;
   return true;
@@ -670,6 +673,7 @@ void AlpEnv::drive_redirects_and_commits() {
       if (sat) stats_.mispredict_sat++;
       if (chain_sat) stats_.chain_mispredict_sat++;
     }
+    collide_note_kill(t);
     squash_thread(t, b->seq, false);
     th.pos = b->pos + 1;
     th.ended = false;
@@ -1426,8 +1430,10 @@ bool AlpEnv::step() {
   if (k_.power.lm_burst_aim) aim_track();
   if (traffic_) {
     drive_writeback();
+    collide_pick_commits();
     drive_redirects_and_commits();
     drive_resolutions();
+    collide_resolutions();
     hold_decode_ = (k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at) ||
                    (k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at) ||
                    (k_.credit_over_at >= 0 && !credit_over_done_ && cycle_ >= k_.credit_over_at);
@@ -1542,6 +1548,7 @@ bool AlpEnv::step() {
   }
   for (int t = 0; t < k_.threads; t++)
     if (threads_[t].walk_until > cycle_) stats_.walk_cycles++;
+  collide_cycle_end();
   review_cycle_end();
 
   // port checks of the power manager, after this cycle's allocations and releases reach the model
