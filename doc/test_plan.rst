@@ -414,14 +414,13 @@ these stimuli and checks for them:
      - ``--need-toggle-gated``, ``--need-toggle-retained``
      - Every bank woken or out of retention after each clear
    * - APB write and a hardware update of one register
-     - ``measure_long_miss_small`` (CLEAR), the tests with
+     - ``csr_traffic`` (W1C of CKPT against the error, CLEAR and FREEZE
+       with a count due), ``measure_long_miss_small`` (CLEAR), the tests with
        ``--power-counters`` (FREEZE), ``policy_toggle`` (both, CTRL)
-     - None
-     - The gated, retained and wake counters against the counts taken at the
-       ports from the CLEAR access phase to the cycle before the FREEZE access
-       phase, and the power rules from the cycle after each CTRL write. No
-       cover point counts a count due in the CLEAR or FREEZE cycle, and a W1C
-       write of ERR_STATUS meeting a new error of that bit is not reached
+     - ``--need-csr``
+     - Every transfer against the register model of ``csr_traffic``
+       (Control block at the top level), the power counters exact, and the
+       power rules from the cycle after each CTRL write
 
 Parked groups and FP replay fills
 ---------------------------------
