@@ -302,6 +302,7 @@ class AlpEnv {
   // long-miss stall and power policy traffic
   void update_stall();
   void end_stall();
+  void report_stall(const char* when);
   bool decode_capped(int tid) const;
   int inflight(int tid) const;
   void power_traffic();

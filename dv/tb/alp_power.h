@@ -49,6 +49,7 @@ struct PowerKnobs {
   int reset_ack_resets = 0;      // resets taken while a switch acknowledge lags its enable
   int wake_stall_limit = 4;      // longest wake stall allowed, 0 for no check
   long reset_window = 18;        // cycles after reset in which rename waits for the first wakes
+  long stall_report = 0;         // in-flight state of the long-miss thread every N cycles and at each stall start
 };
 
 // FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE

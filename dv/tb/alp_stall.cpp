@@ -35,6 +35,7 @@ void AlpEnv::update_stall() {
   const PowerKnobs& pk = k_.power;
   if (pk.lm_thread < 0 || pk.lm_cycles <= 0 || !measuring_ || stalls_over_) return;
   const long rel = cycle_ - traffic_start_;
+  if (pk.stall_report > 0 && rel % pk.stall_report == 0) report_stall("at");
   int active = -1;
   for (int i = 0; i < pk.lm_count; i++) {
     const long s = pk.lm_at + i * (pk.lm_cycles + pk.lm_gap);
@@ -46,6 +47,7 @@ void AlpEnv::update_stall() {
     stall_start_ = cycle_;
     stall_end_ = cycle_ + pk.lm_cycles;
     std::printf("INFO cycle %ld: thread %d stalls on a long miss until %ld\n", cycle_, pk.lm_thread, stall_end_);
+    if (pk.stall_report > 0) report_stall("start");
     // the oldest micro-op still waiting for its result is the missing load
     miss_pending_ = true;
     for (auto& p : threads_[pk.lm_thread].rob) {
@@ -83,6 +85,65 @@ void AlpEnv::end_stall() {
   power_.window(false);
   if (!k_.power.measure) return;
   queue_power_counters();
+}
+
+// STALL REPORT
+// In-flight state of the long-miss thread before this cycle's edge. Every live integer register of the model is
+// counted once: mapped by the thread, the destination of a squashed micro-op whose release is still due, or the
+// destination of an in-flight micro-op that a younger one has overwritten in the map.
+void AlpEnv::report_stall(const char* when) {
+  const int t = k_.power.lm_thread;
+  const Thread& th = threads_[t];
+  int rob_int = 0;
+  int rob_written = 0;
+  int rob_branches = 0;
+  int rob_open_branches = 0;
+  for (auto& p : th.rob) {
+    rob_int += p->d.dst.valid && !p->d.dst.fp && cfg_->tag_in_range(0, p->dst_tag) && !p->elim;
+    rob_written += p->wb_cycle >= 0;
+    rob_branches += p->d.branch;
+    rob_open_branches += p->d.branch && !p->resolved;
+  }
+  int groups = 0;
+  int group_slots = 0;
+  for (auto& g : th.accepted) {
+    groups++;
+    for (auto& p : g.slots) group_slots += static_cast<bool>(p);
+  }
+  int pending = 0;
+  for (auto& p : th.pending) pending += static_cast<bool>(p);
+  std::vector<char> squash_due(cfg_->tag_space(), 0);
+  int squash_int = 0;
+  for (auto& e : th.squashq)
+    if (!e.second->d.dst.fp && cfg_->tag_in_range(0, e.second->dst_tag)) {
+      squash_due[e.second->dst_tag] = 1;
+      squash_int++;
+    }
+  std::vector<char> mapped(cfg_->tag_space(), 0);
+  for (int i = 1; i < 32; i++) {
+    const int tag = model_.spec_map(t, i);
+    if (cfg_->tag_in_range(0, tag)) mapped[tag] = 1;
+  }
+  int live = 0;
+  int live_mapped = 0;
+  int live_squash = 0;
+  for (int b = 0; b < cfg_->num_banks; b++)
+    for (int e = 0; e < cfg_->bank_regs[0]; e++) {
+      const int tag = (b << cfg_->entry_w) | e;
+      if (model_.reg(0, tag).count <= 0) continue;
+      live++;
+      if (mapped[tag])
+        live_mapped++;
+      else if (squash_due[tag])
+        live_squash++;
+    }
+  std::printf("STALL %s cycle %ld rel %ld stall %d inflight %d rob %d (int dst %d written %d branches %d unresolved %d) "
+              "groups %d slots %d pending %d squash due %d (int %d) ckpts live %d live int %d (mapped %d squash due %d "
+              "overwritten %d) renamed %ld mispredicts %ld\n",
+              when, cycle_, cycle_ - traffic_start_, stall_on_ ? 1 : 0, inflight(t), static_cast<int>(th.rob.size()),
+              rob_int, rob_written, rob_branches, rob_open_branches, groups, group_slots, pending,
+              static_cast<int>(th.squashq.size()), squash_int, model_.live_ckpts(t), live, live_mapped, live_squash,
+              live - live_mapped - live_squash, model_.renamed_uops, stats_.mispredicts);
 }
 
 // freeze, read the power counters against the ports, run again

@@ -98,6 +98,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   p.measure = o.num("measure-power", 0) != 0;
   p.run_inflight = static_cast<int>(o.num("run-inflight", p.run_inflight));
   p.check_counters = o.num("power-counters", 0) != 0;
+  p.stall_report = static_cast<long>(o.num("stall-report", p.stall_report));
   p.check_wakes = o.num("check-wakes", 0) != 0;
   p.reset_ack_resets = static_cast<int>(o.num("ack-resets", 0));
   p.ack_transport = static_cast<int>(o.num("ack-transport", 0));
