@@ -137,13 +137,25 @@ void AlpEnv::report_stall(const char* when) {
       else if (squash_due[tag])
         live_squash++;
     }
-  std::printf("STALL %s cycle %ld rel %ld stall %d inflight %d rob %d (int dst %d written %d branches %d unresolved %d) "
-              "groups %d slots %d pending %d squash due %d (int %d) ckpts live %d live int %d (mapped %d squash due %d "
-              "overwritten %d) renamed %ld mispredicts %ld\n",
+  std::printf("STALL %s cycle %ld rel %ld stall %d inflight %d rob %d (int dst %d written %d branches %d "
+              "unresolved %d) groups %d slots %d pending %d squash due %d (int %d) ckpts live %d live int %d "
+              "(mapped %d squash due %d overwritten %d) renamed %ld mispredicts %ld\n",
               when, cycle_, cycle_ - traffic_start_, stall_on_ ? 1 : 0, inflight(t), static_cast<int>(th.rob.size()),
               rob_int, rob_written, rob_branches, rob_open_branches, groups, group_slots, pending,
               static_cast<int>(th.squashq.size()), squash_int, model_.live_ckpts(t), live, live_mapped, live_squash,
               live - live_mapped - live_squash, model_.renamed_uops, stats_.mispredicts);
+
+  // live registers and power state per integer bank
+  const int nb = cfg_->num_banks;
+  std::printf("STALL %s cycle %ld integer banks live", when, cycle_);
+  for (int b = 0; b < nb; b++) {
+    int n = 0;
+    for (int e = 0; e < cfg_->bank_regs[0]; e++) n += model_.reg(0, (b << cfg_->entry_w) | e).count > 0;
+    std::printf(" %d", n);
+  }
+  std::printf(" switch_en %lx iso %lx ret %lx\n", static_cast<unsigned long>(get_field(top_->pw_int_switch_en, 0, nb)),
+              static_cast<unsigned long>(get_field(top_->pw_int_iso, 0, nb)),
+              static_cast<unsigned long>(get_field(top_->pw_int_ret, 0, nb)));
 }
 
 // freeze, read the power counters against the ports, run again
