@@ -283,19 +283,24 @@ retry-bound assertion still fires when the retry priority is broken.
   two-per-bank rule alone.
 - The small build's long-miss figure fell from 72.8% to 48.8%, and its
   occupancy in the stall rose from 24% to 37%, with the checkpoint change
-  (DR-24a: a redirect's checkpoints are free a cycle later). The same run on
-  the branches without that change gives the old figures. Why more registers
-  are live when the stall starts has not been traced. The target is still met,
-  and the leak checks of `dr16_rn2_kills` pass on both builds.
+  (DR-24a: a redirect's checkpoints are free a cycle later). This is a change
+  of stimulus and not a fault. The runs part in cycle 93, where a resolved
+  branch's checkpoint is offered a cycle later, and the harness's random
+  draws differ from then on. In the stall the thread takes no group, so the
+  live set is what was in flight when it started, and the figure follows the
+  number of banks that hold it (48.8% to 50.0% for two banks, 71.5% to 73.1%
+  for three, over seeds 101 to 112 of both trees), not the occupancy. The
+  target is still met.
 - `dr14_one_shortfall_small` fails on three gate decisions. Each gates a bank
-  with free registers one bank short of GATE_HEADROOM by the interface's count
-  timing, because a register released in the cycle before the figure is still
-  live there. The power manager takes its free figure from the allocator's
-  live counts, which count a release of X as free in X+1, a cycle earlier than
-  the interface. The gated bank is empty, so no data is at risk. The wake
-  failures of this test and of the long-miss checks are fixed: the allocator's
-  capacity figures kept the unused candidates of the group on rename's output
-  register one cycle longer than the hold rule says (DR-25).
+  on a free figure two registers above the interface's. The power manager
+  takes its free figure from the allocator's live counts, which count the
+  registers allocated by the group on rename's output in cycle X only from
+  X+1, while the interface counts them live from the end of the second
+  rename stage. Releases are counted as the interface says. The gated bank is
+  empty, so no data is at risk. A trial on a copy of the RTL that takes these
+  allocations off the free figure, from rename's output register, passes the
+  test and every other small top-level test, and was not taken into this
+  version because the layout call was already running on its RTL.
 - Timing is not closed on ideal clocks for the large build. `make synth` on
   f5eaf85 gives -63.5 / +15.8 ps (ideal / estimate) on the large build, inside
   the second rename stage, while the small build meets the period (+95.6 /
