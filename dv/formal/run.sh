@@ -28,6 +28,7 @@ fi
 # Proof name, .sby file, task and time limit in seconds, longest first. With
 # four at a time the limits add up to under ten minutes in the worst case.
 PROOFS=(
+  "count_small count.sby prove 480"
   "ckpt_large ckpt.sby large 300"
   "wbuf_int wbuf.sby int 300"
   "wbuf_fp wbuf.sby fp 300"
@@ -38,6 +39,7 @@ PROOFS=(
   "alloc_fp alloc.sby fp 120"
   "alloc_int_cover alloc.sby int_cover 60"
   "alloc_fp_cover alloc.sby fp_cover 60"
+  "count_small_cover count.sby cover 60"
 )
 
 # Run only when named. The allocator at the four-bank size needs minutes of
@@ -45,6 +47,7 @@ PROOFS=(
 EXTRA=(
   "alloc_int_banks4 alloc.sby int_banks4 600"
   "alloc_fp_banks4 alloc.sby fp_banks4 600"
+  "count_small_bmc count.sby bmc 600"
 )
 
 # FORMAL BUILD
@@ -68,6 +71,21 @@ if [ "$changed" -ne 7 ]; then
   exit 1
 fi
 export FORMAL_CFG=$CFG
+
+# The rename count proof uses the small build with 2-bit tags, as the
+# rename proofs of the mutant flow do.
+RENAME=$OUT/rename_cfg
+mkdir -p "$RENAME"
+sed -e 's/^localparam TAG_W .*/localparam TAG_W           = 2;/' \
+  -e 's/^localparam TAG_SPACE .*/localparam TAG_SPACE       = 4;/' \
+  "$ROOT/rtl/small/alp_cfg.vh" > "$RENAME/alp_cfg.vh"
+changed=$(diff "$ROOT/rtl/small/alp_cfg.vh" "$RENAME/alp_cfg.vh" | grep -c '^>')
+if [ "$changed" -ne 2 ]; then
+  echo "FAIL config (expected 2 changed constants in the rename build, found $changed)"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+export RENAME_CFG=$RENAME
 
 # RUN
 prove() {
@@ -109,7 +127,11 @@ prove() {
   elif grep -q 'engine_[0-9]* (abc pdr) returned PASS' "$log"; then
     how="abc pdr, unbounded"
   elif grep -qE '^mode bmc' "$work/config.sby"; then
-    how="smtbmc bmc, bounded at depth ${depth:-20}"
+    if grep -q 'engine_[0-9]* (abc bmc3) returned PASS' "$log"; then
+      how="abc bmc3, bounded at depth ${depth:-20}"
+    else
+      how="smtbmc bmc, bounded at depth ${depth:-20}"
+    fi
   else
     echo "FAIL $name (passed, but the log names no engine result)"
     return
