@@ -259,7 +259,11 @@ waits for.
        and ``dr15_move_chain_mispredict``, the bound assertion
        ``alp_rename_count_sva`` (the checked count is never below the stored
        count plus the pending and output-register increments) in every
-       top-level test. No formal proof of that assertion was run.
+       top-level test. The assertion is proved by k-induction on rename
+       alone at the small build with 2-bit tags (``count_small`` in
+       ``make formal``), under the allocator contract that the allocator
+       proofs prove and the release rules of the interface, which no proof
+       covers (Formal proofs, section Rename count proof).
    * - DR-16
      - Candidates were held until their group's events were applied, but a
        group killed in the second rename stage never reaches the output

@@ -3,7 +3,8 @@ Formal proofs
 
 We prove with SymbiYosys the properties that simulation misses most easily:
 nothing lost or duplicated in the writeback buffer, exclusive ownership of
-checkpoints, reference counts that never wrap, and a bound on retries in the
+checkpoints, reference counts that never wrap, a lower bound on the count
+that rename checks before it eliminates a move, and a bound on retries in the
 read arbiter. Each proof runs one unit inside a wrapper in ``dv/formal``. The
 wrapper drives every input freely, holds reset in the first cycle only, and
 constrains the inputs by the contract that the unit notes and the interface
@@ -31,11 +32,12 @@ set, and the number of cores where neither is. It is capped at 4.
 ``make formal`` sets it to half its thread budget, because a k-induction
 proof runs its base case and its step side by side, and runs the assertion
 self-test (``dv/sva/selftest.sh``) as a job of its own beside the proofs.
-The limits are set so that with four at a time the run ends within ten
-minutes even if every proof runs to its limit (460 s with the kill margin).
-Proofs that need longer, the four-bank allocator proofs and the mutant
-equivalence proofs, run only when named or through
-``dv/mutants/eqy/run.sh``.
+The limits are set so that with four at a time the run ends within about
+ten minutes even if every proof runs to its limit (630 s with the kill
+margin, 460 s before the rename count proof was added). Proofs that need
+longer, the four-bank allocator proofs and the mutant equivalence proofs,
+run only when named or through ``dv/mutants/eqy/run.sh``, and so does the
+bounded rename count check from reset (``count_small_bmc``).
 
 With the whole machine, ``make formal`` runs four proofs at a time, and the
 CI run of commit e85eee2 took 89 s for the ten proofs and the self-test. The
@@ -55,17 +57,20 @@ Allocator build  2 banks of 3 integer or 2 FP registers (stride 16),  alloc
                  5-bit tags, 2 rename slots, 2 release slots, 2
                  integer and 1 FP writeback ports, one thread,
                  3-bit counts with COUNT_MAX = 7
+Rename build     Small build with 2-bit tags (``TAG_W = 2``,          count
+                 ``TAG_SPACE = 4``), as in the rename proofs of the
+                 mutant flow
 Small build      As shipped                                           ckpt_small
 Large build      As shipped (two threads, 16 checkpoints, reserve 2)  ckpt_large
 ===============  ===================================================  ==========
 
-The run script derives the formal build from the small build and changes only
-the tag and register constants. The allocator build is a header of its own
-(``dv/formal/alloc/alp_cfg.vh``). Its zero tag falls on a hole of the second
-bank, as it does in both shipped builds. Checkpoint maps play no part in
-ownership and fall out of the checkpoint proof. The writeback proof checks a
-four-bit slice of the result value, because the data path is a set of
-identical bit slices.
+The run script derives the formal build and the rename build from the small
+build and changes only the tag and register constants. The allocator build is
+a header of its own (``dv/formal/alloc/alp_cfg.vh``). Its zero tag falls on a
+hole of the second bank, as it does in both shipped builds. Checkpoint maps
+play no part in ownership and fall out of the checkpoint proof. The writeback
+proof checks a four-bit slice of the result value, because the data path is a
+set of identical bit slices.
 
 The allocator build keeps four entry bits at two banks. The count update
 now splits the entry number of its predecoded event tags to suit short
@@ -87,23 +92,32 @@ self-test 119 s after them. An earlier run with two proofs at a time took
 wall-clock times of each proof and vary with the load, which is why the
 limits leave a wide margin.
 
-===============  ========================================  =========  ====================  ==========  ======
-Proof            Property                                  Build      Engine                Result      Time
-===============  ========================================  =========  ====================  ==========  ======
-wbuf_int         Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   64 s
-wbuf_fp          Same, FP class                            Formal     k-induction, depth 8  unbounded   24 s
-alloc_int        Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   9 s
-                 update, never offered while live, every
-                 free sent once
-alloc_fp         Same, FP class                            Allocator  k-induction, depth 4  unbounded   11 s
-alloc_int_cover  The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     15 s
-                 sharing to COUNT_MAX and frees reachable
-alloc_fp_cover   Same, FP class                            Allocator  cover, depth 16       reached     15 s
-ckpt_small       A live checkpoint is never offered        Small      abc pdr               unbounded   16 s
-ckpt_large       Same, two threads                         Large      abc pdr               unbounded   75 s
-rdarb_int        Retry bound of 4 attempts                 Formal     abc pdr               unbounded   3 s
-rdarb_fp         Retry bound of 3 attempts                 Formal     abc pdr               unbounded   5 s
-===============  ========================================  =========  ====================  ==========  ======
+=================  ========================================  =========  ====================  ==========  ======
+Proof              Property                                  Build      Engine                Result      Time
+=================  ========================================  =========  ====================  ==========  ======
+wbuf_int           Nothing lost or duplicated, no overflow   Formal     k-induction, depth 8  unbounded   64 s
+wbuf_fp            Same, FP class                            Formal     k-induction, depth 8  unbounded   24 s
+alloc_int          Count never wraps, reads see the pending  Allocator  k-induction, depth 4  unbounded   9 s
+                   update, never offered while live, every
+                   free sent once
+alloc_fp           Same, FP class                            Allocator  k-induction, depth 4  unbounded   11 s
+alloc_int_cover    The contract leaves offer, allocation,    Allocator  cover, depth 16       reached     15 s
+                   sharing to COUNT_MAX and frees reachable
+alloc_fp_cover     Same, FP class                            Allocator  cover, depth 16       reached     15 s
+ckpt_small         A live checkpoint is never offered        Small      abc pdr               unbounded   16 s
+ckpt_large         Same, two threads                         Large      abc pdr               unbounded   75 s
+rdarb_int          Retry bound of 4 attempts                 Formal     abc pdr               unbounded   3 s
+rdarb_fp           Retry bound of 3 attempts                 Formal     abc pdr               unbounded   5 s
+count_small        Rename's checked count of a move's root   Rename     k-induction, depth 4  unbounded   194 s
+                   is never below the stored count plus the
+                   pending and output increments
+count_small_cover  The contract leaves checks of the         Rename     cover, depth 12       reached     13 s
+                   tracked register reachable
+=================  ========================================  =========  ====================  ==========  ======
+
+The two count rows are not from that run. They come from
+``dv/formal/run.sh`` on the tree that added the proof, one proof at a
+time beside other jobs (load average from 7 to 13 on 8 cores).
 
 The retry bounds are tight for the small integer arbiter (the proof fails
 with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
@@ -219,6 +233,10 @@ wbuf   a_queue_no_overflow        alp_wbuf_sva.sv   a_queue_no_overflow
 wbuf   a_track_queue_unique       alp_wbuf_sva.sv   a_queue_tag_unique
 =====  =========================  ================  ============================================
 
+The rename count proof has no row, because its wrapper instantiates the
+checker itself (``alp_rename_count_sva.sv``) and proves its assertion
+``a_count_covered``.
+
 A checker states a property of the whole unit where the proof follows one
 tracked tag or checkpoint. Some proof invariants have no concurrent twin:
 
@@ -269,6 +287,112 @@ The allocator cover tasks (``alloc_int_cover``, ``alloc_fp_cover``) show
 that these assumptions leave the interesting cases reachable: the tracked
 register is offered, allocated, read while live, shared up to COUNT_MAX, and
 freed, also by two releases in one cycle.
+
+Rename count proof
+------------------
+
+``count_small`` proves the bound assertion of rename's count path
+(``alp_rename_count_sva``, design review DR-15): for the outside root of
+every move in RN2, the count that RN2 checks is never below the allocator's
+stored count of the root plus its pending increments and the increments on
+rename's output register, capped at COUNT_MAX. The wrapper
+(``dv/formal/count/alp_count_formal.sv``) holds rename alone, with every
+rename file, at the small build with 2-bit tags, and instantiates the
+checker of the top level unchanged. The checker is shown only the RN2
+slots whose root is the tracked register, so the proof about it holds for
+every root. The tracked tag (any tag but ``ZERO_TAG``) and its class are
+constants of the run.
+
+We proved it by assume-guarantee rather than on a wrapper with both
+allocators. The allocators' stored counts and candidates are free inputs of
+the wrapper, and the pending register that the checker reads is kept in the
+wrapper from rename's events. They are constrained by the allocator contract
+below, which the allocator proofs (``alloc_int``, ``alloc_fp``) prove on the
+allocator except where the table says otherwise. The release bus is outside
+both units, and with free releases the assertion does not hold: a mapped
+register can be released to a count of zero, offered and allocated by the
+group in RN2 while RN1 still reads it from the map, and then the allocation
+is missing from the checked count. With the map read rule below left out,
+``count_small_bmc`` finds such a trace, in which the map gets the register
+from a restore. So the wrapper also assumes the release rules of the
+interface (release bus), in the form that rename relies on. No proof covers
+that half.
+
+===================================================  ===========================================
+Assumption                                           Where it is proved
+===================================================  ===========================================
+The stored count of the tracked register rises       ``alloc_int``, ``alloc_fp``
+only by the pending increments of the cycle before.  (``a_count_export``, ``a_model_stored``)
+Releases may lower it at any time.
+The pending register holds rename's allocations      ``alloc_int``, ``alloc_fp``
+and shares of the cycle before.                      (``a_model_pending``)
+The register is offered only with a zero stored      ``alloc_int``, ``alloc_fp``
+count and no pending increment.                      (``a_offer_not_live``)
+It is not offered while the offer taken by the       ``alloc_int``, ``alloc_fp``
+group in RN2 or on the output register holds it.     (``a_offer_not_held``)
+It is offered in one slot at most.                   Checker ``a_cand_once`` in simulation only
+It is not offered while the output register has      Follows from the two rows above and the
+an increment on it.                                  share rule below, not proved on its own
+A map read used by a group that leaves RN1 returns   Release rules of the interface, not proved
+the register only while its stored count, pending
+increments and output increments hold a
+reference.
+A share on the register reaches the allocator only   Release rules. The allocator proofs assume
+while its stored count and pending increments hold   the same rule of rename.
+a reference, or the same group allocates it.
+===================================================  ===========================================
+
+The allocator proofs run at the allocator build (two banks, 5-bit tags, two
+rename slots), not at the build of this proof, and they assume rename's
+count check in turn. The circle is broken by time, because each side's
+assumption in a cycle rests on the other side's guarantee in earlier
+cycles only.
+
+The proof is by k-induction at depth 4 with bitwuzla, in 194 s through the
+run script and 225 s in an earlier run. Two strengthening invariants of the
+wrapper make it inductive: a group held in RN1 or in the skid register keeps
+the fields that the input decode gives it (``a_rn1_group``,
+``a_skid_group``: a move has a destination and a valid source 0 of the same
+class, a destination or source belongs to a valid slot, a zero idiom has a
+destination and no integer destination is ``x0``). Without them the
+induction finds a held move whose source and destination classes differ. The
+proof script maps the two one-word group memories to flops and connects the
+probes to them, and to the RN2 and map read nets, after flattening, so a
+missing name stops the script.
+
+``count_small_cover`` runs the same wrapper in cover mode and shows that
+the contract leaves the check reachable: a check of the tracked register
+(``c_checked``) and one with at least two references (``c_checked_shared``)
+are reached from reset in cycle 5. ``count_small_bmc``, run only when
+named, checks the assertion from reset with ``abc bmc3`` to depth 9, so
+that a fault shows up with a trace from reset.
+
+To see that the proof can fail, we applied two deliberate test bugs, one at
+a time, to copies of the RTL and ran ``count_small`` and
+``count_small_bmc`` on each with ``dv/formal/run.sh``. They are not part of
+the run and not mutants of the mutation table. The run script counts the
+failed induction step as a failure, and the bounded task gives the trace
+from reset.
+
+=======================  ==============================================  ============================
+File                     Deliberate test bug                             Result
+=======================  ==============================================  ============================
+``alp_rename_rn1.v``     The head count leaves out the increments of     ``count_small`` fails by an
+                         the group on the output register (the kept      induction counterexample
+                         loop starts at ``W``)                           (47 s), ``count_small_bmc``
+                                                                         in cycle 7 (32 s)
+``alp_rename_rn1.v``     The head count leaves out the increments of     ``count_small`` fails by an
+                         the group before it (the kept loop ends at      induction counterexample
+                         ``W``)                                          (38 s), ``count_small_bmc``
+                                                                         in cycle 8 (92 s)
+=======================  ==============================================  ============================
+
+Other engines were tried on the same wrapper before the proof closed.
+``abc pdr`` was undecided after 13 minutes, and the induction step at
+depth 4 was undecided with yices after 500 s and with boolector after
+390 s, when they were stopped. The bounded check from reset slows down
+quickly past cycle 6. ``abc bmc3`` took 61 s for cycle 7, and yices had not
+finished cycle 6 after 90 s.
 
 Mutant equivalence proofs
 -------------------------
@@ -416,5 +540,6 @@ What is not proved
   bank, have no bound.
 * The allocator's bank order, packing and wake request. Only the safety of
   the counts, offers and frees is proved.
-* Rename, the register cache, the register arrays and the control unit have
-  no formal proof.
+* Rename has a formal proof of its count check only, and that proof assumes
+  the release rules of the interface (Rename count proof). The register
+  cache, the register arrays and the control unit have no formal proof.
