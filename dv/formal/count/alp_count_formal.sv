@@ -311,9 +311,9 @@ module alp_count_formal (
   // The stored count rises only by its pending increments, and releases may
   // lower it at any time. The tracked register is offered in one slot at
   // most, and only with a zero count, no pending increment, no increment on
-  // rename's output register and while no taken offer holds it. A taken offer is held while its group is in RN2
-  // and on rename's output register, unless a redirect kills the group in
-  // RN2.
+  // rename's output register and while no taken offer holds it. A taken
+  // offer is held while its group is in RN2 and on rename's output register,
+  // unless a redirect kills the group in RN2.
   logic [EVENT_W:0] stored_up_q;
   logic [W-1:0] held_valid;
   logic [W*TAG_W-1:0] held_tag;
@@ -434,14 +434,6 @@ module alp_count_formal (
     end
   end
 
-  // REACHABILITY
-  // Run in cover mode, so that an over-constrained contract shows up as an
-  // unreached cover rather than as an empty proof.
-  wire checked = rst_n && probe_rn2_valid && |(track_slot & probe_rn2_root_ext);
-
-  c_checked : cover property (@(posedge clk) checked);
-  c_checked_shared : cover property (@(posedge clk) checked && refs >= 2);
-
   alp_rename_count_sva u_count_sva (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -463,5 +455,13 @@ module alp_count_formal (
       .rn_fp_alloc_valid (rn_fp_alloc_valid),
       .rn_fp_share_valid (rn_fp_share_valid)
   );
+
+  // REACHABILITY
+  // Run in cover mode, so that an over-constrained contract shows up as an
+  // unreached cover rather than as an empty proof.
+  wire checked = rst_n && probe_rn2_valid && |(track_slot & probe_rn2_root_ext);
+
+  c_checked : cover property (@(posedge clk) checked);
+  c_checked_shared : cover property (@(posedge clk) checked && refs >= 2);
 
 endmodule
