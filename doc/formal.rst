@@ -108,16 +108,17 @@ ckpt_small         A live checkpoint is never offered        Small      abc pdr 
 ckpt_large         Same, two threads                         Large      abc pdr               unbounded   75 s
 rdarb_int          Retry bound of 4 attempts                 Formal     abc pdr               unbounded   3 s
 rdarb_fp           Retry bound of 3 attempts                 Formal     abc pdr               unbounded   5 s
-count_small        Rename's checked count of a move's root   Rename     k-induction, depth 4  unbounded   194 s
+count_small        Rename's checked count of a move's root   Rename     k-induction, depth 4  unbounded   176 s
                    is never below the stored count plus the
                    pending and output increments
-count_small_cover  The contract leaves checks of the         Rename     cover, depth 12       reached     13 s
+count_small_cover  The contract leaves checks of the         Rename     cover, depth 12       reached     14 s
                    tracked register reachable
 =================  ========================================  =========  ====================  ==========  ======
 
-The two count rows are not from that run. They come from
-``dv/formal/run.sh`` on the tree that added the proof, one proof at a
-time beside other jobs (load average from 7 to 13 on 8 cores).
+The two count rows are not from that run. They come from a run of
+``dv/formal/run.sh`` with one proof at a time on the tree that added the
+proof, beside other jobs (load average from 7 to 13 on 8 cores), in which
+all twelve proofs passed in 378 s.
 
 The retry bounds are tight for the small integer arbiter (the proof fails
 with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
@@ -344,12 +345,12 @@ a reference, or the same group allocates it.
 
 The allocator proofs run at the allocator build (two banks, 5-bit tags, two
 rename slots), not at the build of this proof, and they assume rename's
-count check in turn. The circle is broken by time, because each side's
-assumption in a cycle rests on the other side's guarantee in earlier
-cycles only.
+count check in turn. Each guarantee that one side uses in a cycle rests only
+on what the other side did in earlier cycles, which is what makes the
+circular argument sound. That was argued by hand and not checked by a tool.
 
-The proof is by k-induction at depth 4 with bitwuzla, in 194 s through the
-run script and 225 s in an earlier run. Two strengthening invariants of the
+The proof is by k-induction at depth 4 with bitwuzla, in 176 s and 194 s in
+two runs of the run script and 225 s in an earlier run. Two strengthening invariants of the
 wrapper make it inductive: a group held in RN1 or in the skid register keeps
 the fields that the input decode gives it (``a_rn1_group``,
 ``a_skid_group``: a move has a destination and a valid source 0 of the same
@@ -365,7 +366,8 @@ the contract leaves the check reachable: a check of the tracked register
 (``c_checked``) and one with at least two references (``c_checked_shared``)
 are reached from reset in cycle 5. ``count_small_bmc``, run only when
 named, checks the assertion from reset with ``abc bmc3`` to depth 9, so
-that a fault shows up with a trace from reset.
+that a fault shows up with a trace from reset. It passed in 256 s, a bounded
+result that covers the checks of cycles 5 to 8.
 
 To see that the proof can fail, we applied two deliberate test bugs, one at
 a time, to copies of the RTL and ran ``count_small`` and
