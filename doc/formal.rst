@@ -315,9 +315,9 @@ register can be released to a count of zero, offered and allocated by the
 group in RN2 while RN1 still reads it from the map, and then the allocation
 is missing from the checked count. With the map read rule below left out,
 ``count_small_bmc`` finds such a trace, in which the map gets the register
-from a restore. So the wrapper also assumes the release rules of the
-interface (release bus), in the form that rename relies on. No proof covers
-that half.
+through the restore and walk inputs from the checkpoint unit. So the wrapper
+also assumes the release rules of the interface (release bus), in the form
+that rename relies on. No proof covers that half.
 
 ===================================================  ===========================================
 Assumption                                           Where it is proved
