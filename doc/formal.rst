@@ -76,10 +76,11 @@ The allocator build keeps four entry bits at two banks. The count update
 now splits the entry number of its predecoded event tags to suit short
 entries, so the allocator proofs also build at the four-bank formal build
 (``alloc_int_banks4``, ``alloc_fp_banks4``). They run only when named,
-because each takes about six minutes, and both proved by k-induction at
-depth 4 in 389 s and 386 s (``dv/formal/run.sh`` on the allocator before its
-written-bit change at a zero count, on a loaded machine). They are not part of
-``make formal``, and were not run again after that change.
+because they would add minutes to the formal run of CI. Both proved by
+k-induction at depth 4 on commit 37fc9a8, in 115 s and 119 s
+(``dv/formal/run.sh OUT alloc_int_banks4 alloc_fp_banks4``, two proofs at a
+time beside a layout call), after 389 s and 386 s on the allocator before its
+written-bit change at a zero count. They are not part of ``make formal``.
 
 Results
 -------

@@ -42,8 +42,8 @@ PROOFS=(
   "count_small_cover count.sby cover 60"
 )
 
-# Run only when named. The allocator at the four-bank size needs minutes of
-# an idle machine, which the run budget does not have.
+# Run only when named, to keep the formal run of CI short. The allocator at
+# the four-bank size takes about two minutes a proof.
 EXTRA=(
   "alloc_int_banks4 alloc.sby int_banks4 600"
   "alloc_fp_banks4 alloc.sby fp_banks4 600"

@@ -244,7 +244,7 @@ run apart from it, with `dv/mutants/eqy/run.sh`.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 10 of 10 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs prove outside CI (`dv/formal/run.sh`), on the allocator before this version's capacity and occupancy changes | `make formal` |
+| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and proved on 37fc9a8 | `make formal` |
 | Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename. M22 and M23 were proved again on this version's checkpoint unit (M22 on 37fc9a8 in about 1,400 s) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%). Every cover point of the test plan was hit | `make coverage` |
 
