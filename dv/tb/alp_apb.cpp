@@ -1,26 +1,7 @@
 #include "alp_apb.h"
+#include "alp_regmap.h"
 
 #include <cstdio>
-
-// REGISTER MAP
-namespace {
-const uint32_t kId = 0x000;
-const uint32_t kConfig = 0x004;
-const uint32_t kCtrl = 0x008;
-const uint32_t kGateHeadroom = 0x00C;
-const uint32_t kGateDelay = 0x010;
-const uint32_t kRetIdle = 0x014;
-const uint32_t kErrStatus = 0x018;
-const uint32_t kErrEnable = 0x01C;
-const uint32_t kCkptFree = 0x028;
-const uint32_t kCntCtrl = 0x02C;
-const uint32_t kUnmapped = 0x030;
-uint32_t counter(int n) { return 0x100 + 4 * n; }
-const uint32_t kIdValue = 0x414C5001;
-const uint32_t kCtrlReset = 0x3F;
-const uint32_t kErrAll = 0x3FF;
-const int kCounters = 19;
-}  // namespace
 
 void AlpRegs::read_expect(uint32_t addr, uint32_t value, const char* name) {
   AlpEnv::ApbOp op;

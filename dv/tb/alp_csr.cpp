@@ -1,28 +1,11 @@
 #include "alp_csr.h"
+#include "alp_regmap.h"
 
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 
 namespace {
-const uint32_t kId = 0x000;
-const uint32_t kConfig = 0x004;
-const uint32_t kCtrl = 0x008;
-const uint32_t kGateHeadroom = 0x00C;
-const uint32_t kGateDelay = 0x010;
-const uint32_t kRetIdle = 0x014;
-const uint32_t kErrStatus = 0x018;
-const uint32_t kErrEnable = 0x01C;
-const uint32_t kBankStateInt = 0x020;
-const uint32_t kBankStateFp = 0x024;
-const uint32_t kCkptFree = 0x028;
-const uint32_t kCntCtrl = 0x02C;
-const uint32_t kIdValue = 0x414C5001;
-const uint32_t kErrMask = 0x3FF;
-const uint32_t kErrCkpt = 0x040;
-const uint32_t kGateEn = 0x10;
-const uint32_t kRetEn = 0x20;
-uint32_t counter(int n) { return 0x100 + 4 * n; }
 int popcount(uint64_t v) { return __builtin_popcountll(v); }
 const char* kNames[] = {"unmapped", "ID",       "CONFIG",        "CTRL",          "GATE_HEADROOM",
                         "GATE_DELAY", "RET_IDLE", "ERR_STATUS",  "ERR_ENABLE",    "BANK_STATE_INT",
@@ -241,8 +224,8 @@ void AlpCsr::sample(AlpEnv& e) {
       case HEADROOM: next.headroom = merge(cur_.headroom, headroom_mask()); break;
       case DELAY: next.delay = merge(cur_.delay, 0xFFFF); break;
       case IDLE: next.idle = merge(cur_.idle, 0xFFFF); break;
-      case STATUS: w1c = t.PWDATA & lanes & kErrMask; break;
-      case ENABLE: next.enable = merge(cur_.enable, kErrMask); break;
+      case STATUS: w1c = t.PWDATA & lanes & kErrAll; break;
+      case ENABLE: next.enable = merge(cur_.enable, kErrAll); break;
       case CNT_CTRL:
         next.freeze = merge(cur_.freeze ? 1 : 0, 1) != 0;
         clear = (lanes & 2) && (t.PWDATA & 2);
@@ -534,7 +517,7 @@ void AlpCsr::queue_burst() {
       queue_write(any_addr(STATUS), static_cast<uint32_t>(rng_()) & ~kErrCkpt, strobes());
       queue_read(any_addr(STATUS));
       // a clear of CKPT with its byte lane off
-      queue_write(any_addr(STATUS), kErrCkpt | (static_cast<uint32_t>(rng_()) & kErrMask), strobes() & 0xE);
+      queue_write(any_addr(STATUS), kErrCkpt | (static_cast<uint32_t>(rng_()) & kErrAll), strobes() & 0xE);
       queue_read(any_addr(STATUS));
       break;
     case 10: {
@@ -594,7 +577,7 @@ void AlpCsr::cycle(AlpEnv& e) {
       return;
     }
     if (chance(0.85))
-      queue_write(any_addr(STATUS), (static_cast<uint32_t>(rng_()) & kErrMask) | kErrCkpt,
+      queue_write(any_addr(STATUS), (static_cast<uint32_t>(rng_()) & kErrAll) | kErrCkpt,
                   chance(0.85) ? 0xF : strobes());
     else
       queue_read(any_addr(STATUS));
@@ -609,7 +592,7 @@ void AlpCsr::cycle(AlpEnv& e) {
     next_stray_ = e.cycle() + cycles_ / (strays_max_ + 2);
     // the request comes after the enable write, at a random phase of the clears
     e.arm_stray_resolve(e.cycle() + rnd(2, 9));
-    if (chance(0.5)) queue_write(any_addr(ENABLE), kErrMask, 0xF);
+    if (chance(0.5)) queue_write(any_addr(ENABLE), kErrAll, 0xF);
     return;
   }
 
@@ -622,7 +605,7 @@ void AlpCsr::traffic_end(AlpEnv& e) {
   (void)e;
   stray_phase_ = false;
   // the end of the test expects every error bit enabled and the counters running
-  queue_write(kErrEnable, kErrMask, 0xF);
+  queue_write(kErrEnable, kErrAll, 0xF);
   queue_write(kCntCtrl, 0, 0xF);
   queue_sweep();
 }

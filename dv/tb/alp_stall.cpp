@@ -2,18 +2,7 @@
 #include <cstdio>
 
 #include "alp_env.h"
-
-// register offsets used by the power traffic
-namespace {
-const uint32_t kCtrl = 0x008;
-const uint32_t kBankStateInt = 0x020;
-const uint32_t kBankStateFp = 0x024;
-const uint32_t kCntCtrl = 0x02C;
-const uint32_t kGateEn = 0x10;
-const uint32_t kRetEn = 0x20;
-const uint32_t kCacheFp = 0x08;
-const int kFirstPowerCounter = 14;
-}  // namespace
+#include "alp_regmap.h"
 
 // LONG-MISS STALL
 int AlpEnv::inflight(int tid) const {
