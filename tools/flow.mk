@@ -152,9 +152,11 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
 # and on 2 threads of a loaded machine it ran out of a 30-minute budget
 # with no answer.
 EQ_BUDGET_S ?= 7200
-# EQ_RESET names the reset for the claim from reset, e.g. EQ_RESET='rst_n: 0';
-# without it every power-up of the routed netlist must act as one of the RTL.
+# EQ_RESET names the reset for the claim from reset, e.g. EQ_RESET='rst_n: 0',
+# held for EQ_RESET_CYCLES ticks as in the gate-level tests; without it every
+# power-up of the routed netlist must act as one of the RTL.
 EQ_RESET ?=
+EQ_RESET_CYCLES ?= 8
 .PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
 $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
@@ -178,7 +180,7 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	    "clock: ['clk']" \
 	    "hints: ['in/st']" \
 	    "budget_wall_s: $(EQ_BUDGET_S)" \
-	    $(if $(EQ_RESET),"reset: {$(EQ_RESET)}") \
+	    $(if $(EQ_RESET),"reset: {$(EQ_RESET)}" "reset_cycles: $(EQ_RESET_CYCLES)") \
 	    "threads: $(NUM_CORES)" \
 	    "report_json: report.json" \
 	    > $(call pnr_dir,$*)/eq/job.yaml
