@@ -213,95 +213,81 @@ Results
 -------
 
 The figures below come from one call of
-``make pnr NUM_CORES=2 SYNTH_THREADS=2`` on commit ed5e487, the commit that
-the table names. Its corner report and table script are those of 1568203,
-which add the clock skew per corner and change nothing else. They were in
-place before the first run reached its corner report, so every row has
-them. Slacks and skews are in ps at the slow (WC) and fast (BC) corners.
-Cells are the placed standard cells without fill, and the area is theirs.
+``make pnr PNR_JOBS=3 NUM_CORES=2 SYNTH_THREADS=2`` on commit 37fc9a8, the
+commit that the table names, which ran three layouts at a time and took
+2 hours 15 minutes. Slacks and skews are in ps at the slow (WC) and fast (BC)
+corners. Cells are the placed standard cells without fill, and the area is
+theirs.
 
 The border check fails on both builds. Besides the 12 nets of the operand
-chain, 28 nets of the large build and 27 of the small build break the rule
-(the large build adds ``rn_pick_valid``):
+chain, 9 nets of the large build and 8 of the small build break the rule:
 
 ====================================  =================================================================
 Driver to receivers                   Nets
 ====================================  =================================================================
-Allocators to rename                  ``al_cand_valid``, and ``al_written``, which also reaches the
-                                      read arbiter
-Allocators to the power manager       ``al_bank_live``, and ``al_bank_awaiting``, which also reaches
-                                      the writeback buffer
+Allocators to rename                  ``al_cand_valid``, the candidate offer valid bits
+Allocators to rename and the read     ``al_written``, whose pending allocations are added after the
+arbiter                               flops
 Rename to allocators                  ``rn_pick_take``, ``rn_pick_int_need``, ``rn_pick_fp_need``, and
                                       on the large build ``rn_pick_valid``
-Rename to checkpoint unit             ``rn_ck_reserve``, ``rn_ck_write``
-Checkpoint unit to rename             ``ck_restore_map``, ``ck_restore_valid``, ``ck_walk_busy``,
-                                      ``ck_walk_valid``, ``ck_walk_tag``
-Checkpoint unit to control block      ``ck_err``
-Register caches to control block      ``rc_err_fill``, through the top level's OR of the two caches
-Register file to read arbiter         ``rf_rd_data``
-Writeback buffers                     ``wb_wr_en`` to the register file and the power manager,
-                                      ``wb_bank_req`` to the power manager
+Rename to checkpoint unit             ``rn_ck_reserve``
 ====================================  =================================================================
 
-The check also reports the constraint lists that no longer match these nets
-(``cs_err_set`` and ``rc_err_fill`` under ``from_flop``, ``wb_wr_en`` under
-``to_flop``), 39 errors on the large build and 38 on the small build in all.
+The first four rows are the offer and take handshake of the first rename
+stage. Each keeps the split row of ``syn/alp_unit.sdc`` that names the logic
+on both sides, and ``al_written`` takes the default split of 1,250 ps.
 
-The call did not end. The border check took 6 minutes, the small top level
-37 minutes of synthesis and layout and 30 of equivalence, and the first
-eight units 45 minutes. The call was then stopped, after about 2 hours 40
-minutes, during the layout of alp_rcache-fp-large, when the machine's disk
-filled, so the five units after it (alp_alloc-int-large, alp_rename-large,
-alp_regfile-fp-large, alp_regfile-int-large and alp_rcache-int-large) were
-never started and the call wrote no table. The rows below are the runs that
-it had finished, read from their folders by ``syn/pnr_table.py`` run alone.
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  =============  ===  ========  ===========  ======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC        DRC  Unrouted  Equivalence  Result
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  =============  ===  ========  ===========  ======
+alp_top-small          291,809  37,976.6    55.8%  +275.7    +42.4    +1,154.9  +8.8     227.2 / 209.0  126.6 / 116.0  0    0         no answer    fail
+alp_rcache-int-large   136,568  15,336.3    60.1%  +16.1     +88.7    +287.1    +31.8    25.8 / -30.4   21.7 / -23.4   0    0         pass         pass
+alp_regfile-int-large  108,592  15,241.2    57.7%  +99.4     +46.5    +210.6    +21.2    25.5 / -26.7   11.1 / -21.3   0    0         no answer    fail
+alp_regfile-fp-large   96,658   13,565.3    57.8%  +121.7    +40.8    +218.0    +20.0    20.8 / -26.8   12.6 / -18.3   0    0         pass         pass
+alp_rename-large       149,847  16,731.5    61.6%  +45.0     +55.3    +186.9    +15.9    19.5 / -19.9   19.1 / -19.4   0    0         pass         pass
+alp_alloc-int-large    69,384   8,057.7     56.3%  +42.0     +41.1    +289.4    +4.8     21.5 / -21.3   15.8 / -14.4   0    0         pass         pass
+alp_rcache-fp-large    65,119   7,115.7     56.9%  +76.6     +53.2    +193.7    +13.8    17.8 / -17.7   12.8 / -12.6   0    0         pass         pass
+alp_alloc-fp-large     61,039   7,067.4     55.9%  +48.1     +41.4    +294.9    +6.1     16.8 / -15.9   12.2 / -11.2   0    0         pass         pass
+alp_ckpt-large         77,677   10,444.8    59.4%  +117.3    +59.0    +215.8    +18.5    19.1 / -20.3   13.0 / -12.6   0    0         pass         pass
+alp_rdarb-int-large    37,583   4,273.1     72.9%  +76.3     +20.4    +142.7    +9.9     18.4 / -18.9   12.0 / -12.4   0    0         pass         pass
+alp_wbuf-int-large     27,382   3,288.9     62.6%  +64.0     +43.6    +269.8    +16.0    21.3 / -21.3   15.3 / -15.6   0    0         pass         pass
+alp_wbuf-fp-large      18,191   2,169.8     60.8%  +103.0    +37.1    +287.9    +15.0    13.5 / -14.8   9.1 / -8.4     0    0         pass         pass
+alp_rdarb-fp-large     16,886   1,894.3     74.1%  +46.5     +29.5    +128.5    +11.0    14.3 / -14.3   9.5 / -9.7     0    0         pass         pass
+alp_pwrmgr-large       8,536    1,043.0     57.1%  +183.7    +42.1    +227.3    +9.4     15.1 / -14.2   9.5 / -8.6     0    0         pass         pass
+alp_csr-large          4,974    648.5       57.4%  +191.7    +33.5    +228.8    +18.3    12.1 / -12.3   8.0 / -8.8     0    0         pass         pass
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  =============  ===  ========  ===========  ======
 
-===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
-Run                  Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
-===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
-alp_top-small        288,653  37,403.6    56.2%  +214.4    +14.6    +1,130.4  +7.2     193.4 / 174.9  106.3 / 96.0  0    0         no answer    fail
-alp_csr-large        4,963    648.1       57.4%  +193.1    +32.2    +229.3    +17.3    12.0 / -12.1   7.6 / -7.2    0    0         pass         pass
-alp_pwrmgr-large     8,328    1,008.7     56.6%  +190.4    +36.3    +231.3    +7.1     13.9 / -13.3   9.2 / -8.7    0    0         pass         pass
-alp_rdarb-fp-large   20,116   2,329.6     64.6%  +120.6    +33.3    +162.3    +11.0    16.0 / -16.2   12.8 / -12.0  0    0         pass         pass
-alp_wbuf-fp-large    18,115   2,155.6     60.9%  +110.2    +40.0    +288.6    +20.8    14.2 / -13.0   9.6 / -8.8    0    0         pass         pass
-alp_wbuf-int-large   27,303   3,258.2     63.0%  +78.4     +49.1    +277.1    +14.8    18.1 / -17.1   14.7 / -12.6  0    0         pass         pass
-alp_rdarb-int-large  39,436   4,617.5     65.9%  +58.9     +23.9    +136.1    +13.4    14.5 / -15.8   9.6 / -11.9   0    0         pass         pass
-alp_ckpt-large       73,033   9,920.4     60.2%  -167.1    +59.0    -33.5     +19.4    17.1 / -16.3   13.5 / -12.6  0    0         pass         fail
-alp_alloc-fp-large   61,226   7,022.0     55.9%  +30.5     +45.5    +260.7    +7.7     19.5 / -17.7   16.9 / -12.9  0    0         pass         pass
-===================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+
+Every large unit meets setup and hold at both corners, with every net
+routed and no router DRC violation. Thirteen of the 14 have a passing
+equivalence proof. The large rename unit, which missed by 1,309.8 ps at WC
+before the border rule, now meets by 45.0 ps. Its worst path runs from the
+slot valid input ``rn_in_slot_valid`` into the first stage's group
+register. The tightest unit is the large integer register cache
+(+16.1 ps at WC, from the free tag ``al_free_tag`` to the hit output
+``rc_hit``, a path of the operand chain).
+
+The equivalence proof of the large integer register file gave no answer.
+It grew to about 25 GB beside the small top level's proof (about 10 GB), and
+the machine ran out of memory and swap. The proof was suspended for about
+40 minutes to let the small top level's proof go on, and then stopped by
+hand after 3,481 s of its 7,200 s budget, so the call's row shows no answer.
+Its layout meets timing (+99.4 ps at WC, from the write data input
+``wb_wr_data`` to the file's write register).
 
 The small top level meets setup and hold at both corners, with every net
-routed and no DRC violation, and fails only because its equivalence proof
-gave no answer (below). Its worst setup path at WC runs from the redirect
-checkpoint input (``redir_ckpt[1]``) to the checkpoint unit's offer flop
-(``u_ckpt.ck_offer_id_q[1]``) with 214.4 ps of slack, and its worst hold
-path at BC from the read arbiter's event flop
-``u_rdarb_fp.ra_ev_req_r2_q[1]`` to ``u_csr.cs_ev_q[16]`` in the control
-block with 7.2 ps.
+routed and no DRC violation. Its worst setup path at WC runs from the
+operand tag input ``op_int_tag`` to the read arbiter's bypass flop
+(``u_rdarb_int.ra_bypass_r1_q``) with 275.7 ps of slack, and its worst hold
+path at BC from rename's output register (``u_rename.u_rn2.rn_fp_use_valid``)
+to the FP register cache's use flops with 8.8 ps. The equivalence proof gave
+no answer after 4,400 s on two threads: it found no relation between the
+registers of the two designs, with 1,774 registers of the RTL left without
+partner, and suggested naming the reset. The proof claims that every
+power-up of the routed netlist acts as one of the RTL, which the earlier
+layouts of the small top level passed (Layouts before the border rule).
 
-The checkpoint unit misses setup at both corners (-167.1 ps at WC, -33.5 ps
-at BC), as its unit synthesis did (-205.1 ps on ideal clocks). Its worst
-path at WC runs from the branch checkpoint input ``br_ckpt[3]`` through
-about 260 ps of logic to the error output ``ck_err``, which arrives at
-767 ps against the 600 ps that its split row of 700 ps leaves. The port
-enters at 500 ps, its top-level budget, and ``ck_err`` breaks the border
-rule, so it needs a flop in the unit.
-
-The other units that the call finished pass, including the large integer
-writeback buffer, which misses by 34.4 ps in unit synthesis on ideal clocks
-and meets its layout by 78.4 ps at WC (worst path from the queue lookup tag
-``ra_wq_tag[17]`` to ``wb_wq_hit[1]``).
-
-Equivalence of the small top level. The call's proof ran out of its wall
-budget of 30 minutes with no answer (exit 2) on 2 threads, on a machine that
-other jobs kept loaded (the proof got 1,229 s of processor time in 1,800 s
-and peaked at 9.2 GB), where the earlier proof had taken 9.3 minutes on 4
-threads. The budget was raised to the checker's own default of two hours
-(``EQ_BUDGET_S``, commit e87746a), and ``make pnr-eq-alp_top-small
-NUM_CORES=2`` was started again alone while the call went on. The units of
-the call from the power manager on ran with the new budget, and the control
-block with the old one. The second proof was stopped with the call, after
-2,520 s of its 7,200 s budget, with no answer.
+RESETPROOF
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
@@ -310,32 +296,26 @@ latency, and hold skew the early launch against the late capture latency,
 of the worst pair joined by a path, less the clock reconvergence
 pessimism. The timer's skew report adds the clock uncertainty, which the
 script takes off. The flow's final report (``6_finish.rpt``) gives only the
-worst over both corners, with the uncertainty included (293.4 ps at setup
+worst over both corners, with the uncertainty included (327.2 ps at setup
 for the small top level, the WC figure plus 100 ps). In the small top level
-the worst setup pair at WC is a power manager flop that drives the
-enable of a register-file bank clock gate. The gates sit near the root of
-the tree, so their clock pin is about 200 ps ahead of the flops at WC. That
-check is the gate's enable setup, and it is met. A negative hold skew is a
+the worst setup pair is the FP register file's write enable register,
+which drives the enable of a bank clock gate, and that gate. The gates sit
+near the root of the tree, so their clock pin is about 235 ps ahead of the
+flops at WC. That check is the gate's enable setup, and it is met. A negative hold skew is a
 pair whose capture clock is later than its launch clock, which takes from
 the hold slack.
 
-The RTL changed after ed5e487, and no layout was taken on the later tree.
-The checkpoint unit registers its error, its released checkpoints, restore,
-walk outputs and rename's checkpoint write. The writeback buffer registers
-each result's write port with WB1, and the register file selects each
-operand's bank port. The integer register cache compares and reads the use
-count for inserts a cycle early, the control block takes one fill-slot error
-per cache, the power manager registers the writeback write enables and queue
-requests, and the allocators' bank occupancy leaves flops. On that tree the
-border check lists, besides the operand chain, 9 nets on the large build and
-8 on the small build, all in the first rename stage's offer and take
-handshake: ``al_cand_valid``, ``al_written``, ``rn_pick_take``,
-``rn_pick_int_need``, ``rn_pick_fp_need``, ``rn_ck_reserve`` and, on the
-large build, ``rn_pick_valid``.
-
-No tree is a release yet. The border check fails on both builds, the small
-top level has no passing equivalence proof, six of the 14 large units have
-no layout on ed5e487, and no layout was taken on the later tree.
+An earlier call on commit ed5e487, before the checkpoint unit registered its
+error and outputs, the writeback buffer registered its write ports, the
+register file took the arbiter's port selects, the register caches, control
+block, power manager and allocators moved their border nets to flops, ran
+the layouts one at a time and was stopped after about 2 hours 40 minutes,
+when the machine's disk filled, with five large units not started. Its small
+top level met timing (+214.4 ps setup at WC) with an equivalence proof that
+gave no answer in 30 minutes, and its large checkpoint unit missed setup on
+the error output (-167.1 ps at WC). The border check listed 28 nets on the
+large build and 27 on the small build. No row of the table above comes
+from that call.
 
 Layouts before the border rule
 ------------------------------
@@ -461,23 +441,14 @@ with the array write hold time of 170 ps, with their write outputs changing
 no earlier than 330 ps after the edge at WC and 173 ps at BC.
 
 Gate-level runs on the small build's synthesized netlist of commit 05d1c3d
-(``make gatesim``):
-
-- ``make gatesim-test``: ``rand_init_small`` passes with 8,303 operands
-  checked over 3,495 cycles and no error.
-- ``make gatesim-reset``: every control output is known in each of the 32
-  cycles after reset (640 checks). The target also runs the bench without
-  reset and requires that run to fail. It does, with 448 of the 640 checks
-  unknown (``irq``, ``rn_in_ready``, the rename valid outputs, the writeback
-  ready outputs and the power switch, isolation and retention outputs).
+passed as those of 37fc9a8 do (Gate-level simulation), with 8,303 operands
+checked over 3,495 cycles.
 
 Not run
 -------
 
-- The layout runs that the call had not reached when these results were
-  written (see Results).
-- ``make gatesim`` on the netlist of this call, for want of time. The
-  gate-level results above are those of commit 05d1c3d.
+- A passing equivalence proof of the large integer register file's layout
+  (Results).
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.

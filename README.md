@@ -225,16 +225,38 @@ registered increments of the group ahead, and +95.6 / +2.2 ps on the small
 build (241,559 cells), which meets the period on ideal clocks and by the
 estimate.
 
-Layout (`make pnr`) was called once, on commit ed5e487, before the
-checkpoint, writeback, register file, cache, allocator and rename changes of
-this version, and was stopped after about 2 hours 40 minutes when the
-machine's disk filled. The small top level met setup and hold at both
-corners with every net routed and no DRC violation (+214.4 ps setup at WC),
-but its equivalence proof gave no answer within its budget. Seven large
-units passed, the checkpoint unit missed setup on its error output
-(-167.1 ps at WC, since registered), and six large units have no layout
-(`doc/physical.rst`). The gate-level runs (`make gatesim`) were not
-repeated.
+Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 SYNTH_THREADS=2`, one call on
+commit 37fc9a8, this version's RTL) places and routes the small top level
+whole and the 14 large units one by one. Slacks and skews are in ps at the
+slow (WC) and fast (BC) corners, from the call's table
+(`syn/pnr_table.py`):
+
+| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC (setup / hold) | Skew BC | DRC | Unrouted | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| alp_top-small | 291,809 | +275.7 | +42.4 | +1,154.9 | +8.8 | 227.2 / 209.0 | 126.6 / 116.0 | 0 | 0 | no answer | fail |
+| alp_rcache-int-large | 136,568 | +16.1 | +88.7 | +287.1 | +31.8 | 25.8 / -30.4 | 21.7 / -23.4 | 0 | 0 | pass | pass |
+| alp_regfile-int-large | 108,592 | +99.4 | +46.5 | +210.6 | +21.2 | 25.5 / -26.7 | 11.1 / -21.3 | 0 | 0 | no answer | fail |
+| alp_regfile-fp-large | 96,658 | +121.7 | +40.8 | +218.0 | +20.0 | 20.8 / -26.8 | 12.6 / -18.3 | 0 | 0 | pass | pass |
+| alp_rename-large | 149,847 | +45.0 | +55.3 | +186.9 | +15.9 | 19.5 / -19.9 | 19.1 / -19.4 | 0 | 0 | pass | pass |
+| alp_alloc-int-large | 69,384 | +42.0 | +41.1 | +289.4 | +4.8 | 21.5 / -21.3 | 15.8 / -14.4 | 0 | 0 | pass | pass |
+| alp_rcache-fp-large | 65,119 | +76.6 | +53.2 | +193.7 | +13.8 | 17.8 / -17.7 | 12.8 / -12.6 | 0 | 0 | pass | pass |
+| alp_alloc-fp-large | 61,039 | +48.1 | +41.4 | +294.9 | +6.1 | 16.8 / -15.9 | 12.2 / -11.2 | 0 | 0 | pass | pass |
+| alp_ckpt-large | 77,677 | +117.3 | +59.0 | +215.8 | +18.5 | 19.1 / -20.3 | 13.0 / -12.6 | 0 | 0 | pass | pass |
+| alp_rdarb-int-large | 37,583 | +76.3 | +20.4 | +142.7 | +9.9 | 18.4 / -18.9 | 12.0 / -12.4 | 0 | 0 | pass | pass |
+| alp_wbuf-int-large | 27,382 | +64.0 | +43.6 | +269.8 | +16.0 | 21.3 / -21.3 | 15.3 / -15.6 | 0 | 0 | pass | pass |
+| alp_wbuf-fp-large | 18,191 | +103.0 | +37.1 | +287.9 | +15.0 | 13.5 / -14.8 | 9.1 / -8.4 | 0 | 0 | pass | pass |
+| alp_rdarb-fp-large | 16,886 | +46.5 | +29.5 | +128.5 | +11.0 | 14.3 / -14.3 | 9.5 / -9.7 | 0 | 0 | pass | pass |
+| alp_pwrmgr-large | 8,536 | +183.7 | +42.1 | +227.3 | +9.4 | 15.1 / -14.2 | 9.5 / -8.6 | 0 | 0 | pass | pass |
+| alp_csr-large | 4,974 | +191.7 | +33.5 | +228.8 | +18.3 | 12.1 / -12.3 | 8.0 / -8.8 | 0 | 0 | pass | pass |
+
+Every layout meets setup and hold at both corners, with every net routed
+and no router DRC violation. Thirteen large units have a passing
+equivalence proof. The call fails on the border check of both builds (the
+offer and take nets of known issues) and on two equivalence proofs with no
+answer: the large integer register file's, stopped by hand when the machine
+ran out of memory, and the small top level's, which found no relation
+between the registers. RESETREADME The gate-level runs of the call's small
+netlist pass (`make gatesim`). Details are in `doc/physical.rst`.
 
 ### Verification
 
