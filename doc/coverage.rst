@@ -120,10 +120,10 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured by ``make coverage`` in one ``.ci/run`` on an 8-core machine, on
-the counts of that run's ``make test`` (both builds, every unit testbench and
-every top-level test) with the exclusions above. It takes the counts that
-``make test`` left and built nothing itself, in 20 s.
+Measured by ``make coverage`` in one ``.ci/run`` of commit adc32b3 on an
+8-core machine, on the counts of that run's ``make test`` (both builds, every
+unit testbench and every top-level test) with the exclusions above. It takes
+the counts that ``make test`` left and built nothing itself, in 17 s.
 
 .. list-table::
    :header-rows: 1
@@ -132,14 +132,14 @@ every top-level test) with the exclusions above. It takes the counts that
      - Line points
      - Branch points
    * - Large build
-     - 100.0% (650/650)
-     - 99.4% (507/510)
+     - 100.0% (733/733)
+     - 99.5% (607/610)
    * - Small build
-     - 99.1% (644/650)
-     - 96.1% (490/510)
+     - 99.2% (727/733)
+     - 96.9% (591/610)
    * - Both builds
-     - 100.0% (650/650)
-     - 99.6% (508/510)
+     - 100.0% (733/733)
+     - 99.7% (608/610)
 
 Every cover point of the test plan and every ``--need-`` option of the
 top-level tests was hit by a passing test in the same run.

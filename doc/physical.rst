@@ -11,9 +11,10 @@ large top level is synthesized and timed by ``make synth``.
 Flow
 ----
 
-``make pnr`` runs the border check and then every layout one after the
-other in one call: the small top level first, then the large units from the
-smallest up. ``PNR_RUN`` selects runs, for example
+``make pnr`` runs the border check and then every layout in one call: the
+small top level first, then the large units from the largest down.
+``PNR_JOBS`` sets how many runs go at once (one by default), and each run's
+output goes to ``$(OUT)/pnr/log/<run>.log``. ``PNR_RUN`` selects runs, for example
 ``make pnr PNR_RUN=alp_csr-small`` or ``PNR_RUN=alp_top-small``. A run is
 named by its top module and build, with ``-int`` or ``-fp`` for the two
 instances of a class unit (``alp_alloc-int-large``). Each run has three
@@ -23,7 +24,10 @@ steps, which can also be called alone as ``pnr-synth-<run>``,
 - Synthesis against the run's constraints at the slow corner.
 - Floorplan, placement, clock tree, routing and finishing with the stock
   flow scripts, timed at the slow (WC) and fast (BC) corners.
-- An equivalence proof of the routed netlist against the RTL.
+- An equivalence proof of the routed netlist against the RTL, which claims
+  that every power-up of the netlist acts as one of the RTL. With
+  ``EQ_RESET='rst_n: 0'`` it claims instead that the netlist acts as the
+  RTL after a reset held for ``EQ_RESET_CYCLES`` cycles (8 by default).
 
 A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it

@@ -152,25 +152,27 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of commit 450b42b on a clean clone, on an
-8-core machine (`build/ci/times.txt`):
+Wall times of one `.ci/run` of commit b8b04b3 on a clean clone, on an
+8-core machine that was also running an equivalence proof of the layout
+(`build/ci/times.txt`). The run takes about 37 minutes, over the half hour
+that CI aims at.
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 181 s |
+| `make lint` | 4 passed | 226 s |
 | `make elab` | 2 passed | 11 s |
-| `make test` | 692 passed, 3 known failures | 817 s |
-| `make coverage` | 80 passed | 18 s |
-| `make formal` | 12 passed | 133 s |
-| `make mutants` | 37 passed | 716 s |
-| Whole run, with the package installs | 827 passed, 0 failed | |
+| `make test` | 719 passed, 3 known failures | 957 s |
+| `make coverage` | 125 passed | 22 s |
+| `make formal` | 14 passed | 260 s |
+| `make mutants` | 37 passed | 741 s |
+| Whole run, with the package installs | 901 passed, 0 failed | |
 
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-`make test` stage of the `.ci/run` of commit 450b42b above, whose RTL is
-that of f5eaf85.
+`make test` stage of the `.ci/run` of commit b8b04b3 above, whose RTL is
+that of the layout call's commit 37fc9a8 and unchanged since f5eaf85.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -181,7 +183,7 @@ that of f5eaf85.
 | Bank-conflict replays per issued micro-op, one thread | 0.22% | 0.09% | under 2% | `make test` (`measure_read_1t`) |
 | The same, two threads | 0.19% | | under 2% | `make test` (`measure_read_2t`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall | 32.6% (occupancy 30%, at most 36%, known issues) | 48.8% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 3 cycles (57 tests) | 3 cycles (57 tests) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over every top-level test with acknowledges within the interface's delay | 4 cycles (71 tests, `collide_takeover_redirect_large`) | 3 cycles (70 tests) | at most 4 | `make test` (every top-level test) |
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the file's free
@@ -261,7 +263,7 @@ netlist pass (`make gatesim`). Details are in `doc/physical.rst`.
 ### Verification
 
 The results of `make formal`, `make mutants` and `make coverage` come from
-the same `.ci/run` of commit 450b42b. The mutant proofs named below were
+the same `.ci/run` of commit b8b04b3. The mutant proofs named below were
 run apart from it, with `dv/mutants/eqy/run.sh`.
 
 | Check | Result | Measured by |
@@ -279,7 +281,7 @@ retry-bound assertion still fires when the retry priority is broken.
 
 - The long-miss gating target is missed on the large build: 32.6% of integer
   bank-cycles gated or retained against at least 40%, at an occupancy of 30%
-  (`make test` on 450b42b, `measure_long_miss_large`). The small build meets
+  (`make test` on b8b04b3, `measure_long_miss_large`). The small build meets
   it (48.8%). In the large run thread 0 lives in three integer banks and one
   bank is retained for the whole window. Packing drains two of the three live
   banks down to their two-register reserve, so the spare capacity after one
@@ -296,7 +298,7 @@ retry-bound assertion still fires when the retry priority is broken.
   against the rule, and fails on the same target figure.
 - Rename misses its rate target on the small build with gating and retention
   off: 3.997 micro-ops per counted cycle against 4, one counted cycle in 1,324
-  with ready low (`make test` on 450b42b, `measure_rename_small`). With the
+  with ready low (`make test` on b8b04b3, `measure_rename_small`). With the
   reset power policy both builds meet it, and no counted cycle loses ready to
   the power policy. In that cycle every integer bank was on, the banks held 0,
   0, 1 and 7 free registers with 6 integer destinations still in rename, and
@@ -342,15 +344,15 @@ retry-bound assertion still fires when the retry priority is broken.
   written bits, which add the pending allocations after their flops and feed
   rename's source ready bits and the arbiter's no-value check, break the rule
   too and have no row, so they take the default split of half the period.
-- `make pnr` does not pass, so this version is not a release. Its one call, on
-  commit ed5e487 before this version's changes, was stopped after about 2
-  hours 40 minutes, during the layout of the large FP register cache, when the
-  machine's disk filled. The small top level met timing at both corners with
-  every net routed and no DRC violation, but its equivalence proof gave no
-  answer in 30 minutes, and a second proof with a two-hour budget was stopped
-  after 42 minutes. The large checkpoint unit missed setup on its error
-  output, which this version registers. Six large units have no layout. The
-  gate-level runs (`make gatesim`) were not repeated.
+- `make pnr` does not pass, so this version is not a release. Its call on
+  37fc9a8 (second attempt) laid out the small top level and all 14 large
+  units, each meeting setup and hold at both corners with every net routed
+  and no DRC violation. It fails on the border check of both builds (the
+  handshake nets above) and on two equivalence proofs that gave no answer.
+  The large integer register file's proof grew to about 25 GB and was
+  stopped by hand after 3,481 s of its 7,200 s budget when the machine ran
+  out of memory. The small top level's proof found no relation between the
+  registers after 4,400 s. RESETKNOWN
 - Both capacity figures of the allocator count every candidate up to a renamed
   group's need as held in its second rename stage and output register cycles,
   those of eliminated moves and zero idioms included, and free from the cycle
