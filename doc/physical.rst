@@ -291,7 +291,16 @@ partner, and suggested naming the reset. The proof claims that every
 power-up of the routed netlist acts as one of the RTL, which the earlier
 layouts of the small top level passed (Layouts before the border rule).
 
-RESETPROOF
+A second proof of the same routed netlist, from a reset held for eight
+cycles (``make pnr-eq-alp_top-small EQ_RESET='rst_n: 0' NUM_CORES=4``, run
+alone after the call on its layout), claims less: the netlist acts as the
+RTL after a reset, not from every power-up. It was stopped for time after
+4,440 s of its 7,200 s budget with no answer, beside a ``.ci/run``, at up to
+18 GB.
+
+No tree is a release yet. The border check fails on both builds, and the
+small top level and the large integer register file have no passing
+equivalence proof of their layouts.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
