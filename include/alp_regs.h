@@ -14,6 +14,10 @@
 #define ALP_BANK_STATE_FP_OFFSET  0x024u
 #define ALP_CKPT_FREE_OFFSET      0x028u
 #define ALP_CNT_CTRL_OFFSET       0x02Cu
+#define ALP_FLOOR_INT_OFFSET      0x030u
+#define ALP_FLOOR_FP_OFFSET       0x034u
+#define ALP_FLOOR_INT_LM_OFFSET   0x038u
+#define ALP_FLOOR_FP_LM_OFFSET    0x03Cu
 #define ALP_COUNTER_OFFSET(n)     (0x100u + 4u * (n))
 
 /* Reset values */
@@ -25,6 +29,12 @@
 #define ALP_ERR_STATUS_RESET      0x00000000u
 #define ALP_ERR_ENABLE_RESET      0x00000000u
 #define ALP_CNT_CTRL_RESET        0x00000000u
+
+/* Reset values of the capacity floor registers, per build (both files) */
+#define ALP_FLOOR_RESET_LARGE     0x0000080Au
+#define ALP_FLOOR_LM_RESET_LARGE  0x00000204u
+#define ALP_FLOOR_RESET_SMALL     0x00000406u
+#define ALP_FLOOR_LM_RESET_SMALL  0x00000204u
 
 /* CONFIG fields */
 #define ALP_CONFIG_THREADS_SHIFT  0
@@ -50,6 +60,14 @@
 #define ALP_GATE_HEADROOM_MASK    0x000003FFu
 #define ALP_GATE_DELAY_MASK       0x0000FFFFu
 #define ALP_RET_IDLE_MASK         0x0000FFFFu
+
+/* FLOOR_INT, FLOOR_FP, FLOOR_INT_LM and FLOOR_FP_LM fields. A write that
+   leaves GATE less than WAKE + 2 is refused with PSLVERR. */
+#define ALP_FLOOR_GATE_SHIFT      0
+#define ALP_FLOOR_GATE_MASK       0x0000001Fu
+#define ALP_FLOOR_WAKE_SHIFT      8
+#define ALP_FLOOR_WAKE_MASK       0x00001F00u
+#define ALP_FLOOR_MIN_GAP         2u
 
 /* ERR_STATUS and ERR_ENABLE bits */
 #define ALP_ERR_UNDERFLOW_INT     0x00000001u

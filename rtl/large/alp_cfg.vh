@@ -67,6 +67,15 @@ localparam FP_RC_ENTRIES   = 16;
 localparam USE_W           = 2;
 localparam RC_FILL_SLOT    = 2;     // FP replay fill entries per read slot
 
+// CAPACITY FLOORS
+// Reset values of the gating and wake floors, for the normal pair and for the
+// pair in force during a long-miss stall
+localparam FLOOR_W         = 5;
+localparam [FLOOR_W-1:0] FLOOR_GATE_RESET    = 5'd10;
+localparam [FLOOR_W-1:0] FLOOR_WAKE_RESET    = 5'd8;
+localparam [FLOOR_W-1:0] FLOOR_LM_GATE_RESET = 5'd4;
+localparam [FLOOR_W-1:0] FLOOR_LM_WAKE_RESET = 5'd2;
+
 // BANK STATES
 localparam [2:0] BANK_ON       = 3'd0;
 localparam [2:0] BANK_GATING   = 3'd1;
