@@ -16,7 +16,10 @@ the checkpoint unit changed port timing that the plan had fixed, and each
 change is kept as a row of its own (DR-24 to DR-24b). The capacity figures
 were corrected to the hold rule (DR-25), the operand select of the bank read
 moved into the register file (DR-27), and the integer cache's insert compare
-moved a cycle ahead of WB1 (DR-28). Number 26 is not used. The table keeps
+moved a cycle ahead of WB1 (DR-28). Number 26 is not used. A fourth change
+made the capacity floors programmable in two pairs, added shortfall wakes,
+the take-back of a gating bank and a capacity test for retention, and was
+reviewed the same way (DR-29 to DR-32). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -467,3 +470,59 @@ waits for.
        and its rules at every port.
      - Register cache unit testbench on both builds with ``a_bus_tag``,
        ``make synth-unit`` of the four cache instances
+   * - DR-29
+     - Low floors on the large build, one powered bank able to give two
+       registers and four empty banks gated. A group with eight integer
+       destinations was short by six, each request woke one bank, and the
+       group waited six cycles for three wakes in a row.
+     - High
+     - The allocator sends the group's shortfall, the need less the offer,
+       and the power manager brings back in one decision as many banks as
+       cover it at two registers each: banks in their gating handshake
+       first, then gated banks, then retained banks.
+     - Top level ``dr20_shortfall`` (short by six, by eight and by the whole
+       powered capacity at the lowest floors) and ``floors_lowest`` on both
+       builds with the wake-stall limit, the power manager's bound assertion
+       that a shortfall wake covers the shortfall in one decision, power
+       manager unit cases
+   * - DR-30
+     - Reset floors, one thread renaming eight wide while its commits pause.
+       A fifth empty bank was gated on a spare capacity of ten, the next two
+       groups took the other banks down to two registers, and the third group
+       waited about five cycles while the gating bank held 36 free registers
+       and could not be woken. The spare capacity also left out the current
+       offer.
+     - High
+     - A wake can take back a bank at any point of its gating handshake. The
+       bank is offered from the decision and its switch enable rises only
+       once its acknowledge reads low. The spare capacity takes out the
+       candidates of the current offer as well.
+     - Top level ``dr21_gating_takeback`` on both builds (a short group in
+       each cycle of a gating handshake, slowest switch model, every operand
+       checked), the handshake-order assertions and the take-back assertion
+       of the power manager's checker, allocator and power manager unit cases
+   * - DR-31
+     - With the floors programmable only by software, a long miss of a few
+       hundred cycles comes and goes before software can lower them. At the
+       reset floors at most three of eight banks could be gated or retained
+       on the large build, and floors kept low cost both threads rename
+       cycles all the time.
+     - Medium
+     - Two floor pairs per file, the normal pair and a long-miss pair in force
+       while any thread's long-miss stall input is high, each with reset
+       values.
+     - Top level ``measure_long_miss`` and ``long_miss_checks`` at reset
+       values on both builds, with the running thread's rename rate,
+       ``measure_rename`` and ``measure_rename_gating``, ``floors_rewrite``
+       (pair switches in mid-traffic), ``csr_traffic`` (floor registers)
+   * - DR-32
+     - Retention had no capacity test. A stalled thread's four banks were
+       retained with 40 free registers, the running thread's banks were
+       drained in two groups, and the third group waited for a retention
+       exit. The bank then became mixed and could not be retained again.
+     - Medium
+     - A bank enters retention only while the spare capacity without it stays
+       at or above the gating floor in force.
+     - Top level ``dr23_spare_held`` on both builds with the wake-stall
+       limit, the power manager's bound assertion that no bank enters
+       retention against the capacity test, power manager unit cases
