@@ -7,6 +7,9 @@ rtl/core/alp_wbuf_queue.v
 rtl/core/alp_wbuf.v
 rtl/core/alp_rcache_use.v
 rtl/core/alp_rcache_victim.v
+rtl/core/alp_rcache_lookup.v
+rtl/core/alp_rcache_fill.v
+rtl/core/alp_rcache_insert.v
 rtl/core/alp_rcache.v
 rtl/core/alp_rdarb_grant.v
 rtl/core/alp_rdarb_select.v

@@ -5,13 +5,13 @@
 # table is the same in both and is kept as a black box, so its outputs are
 # free inputs of the proof.
 [gold]
-read_slang -I gold/large --top alp_rcache --blackboxed-module alp_rcache_use -G IS_FP=1 gold/core/alp_rcache.v gold/core/alp_rcache_use.v gold/core/alp_rcache_victim.v
+read_slang -I gold/large --top alp_rcache --blackboxed-module alp_rcache_use -G IS_FP=1 gold/core/alp_rcache.v gold/core/alp_rcache_use.v gold/core/alp_rcache_victim.v gold/core/alp_rcache_lookup.v gold/core/alp_rcache_fill.v gold/core/alp_rcache_insert.v
 prep -flatten -top alp_rcache
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk
 
 [gate]
-read_slang -I gate/large --top alp_rcache --blackboxed-module alp_rcache_use -G IS_FP=1 gate/core/alp_rcache.v gate/core/alp_rcache_use.v gate/core/alp_rcache_victim.v
+read_slang -I gate/large --top alp_rcache --blackboxed-module alp_rcache_use -G IS_FP=1 gate/core/alp_rcache.v gate/core/alp_rcache_use.v gate/core/alp_rcache_victim.v gate/core/alp_rcache_lookup.v gate/core/alp_rcache_fill.v gate/core/alp_rcache_insert.v
 prep -flatten -top alp_rcache
 memory_map
 fminit -seq rst_n 0,1'bz -posedge clk

@@ -1,0 +1,179 @@
+// Operand lookup of the register cache, tag compare through hit and value
+module alp_rcache_lookup (
+    cs_rc_en,
+    ra_rc_tag,
+    al_free_valid,
+    al_free_tag,
+    rc_valid_q,
+    rc_tag_q,
+    rc_data_q,
+    rc_freed_now,
+    rc_fill_valid_q,
+    rc_fill_tag_q,
+    rc_fill_data_q,
+    rc_fill_freed_now,
+    rc_hit,
+    rc_data
+);
+
+  // Build constants are shared by every unit, so not all are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "alp_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter IS_FP = 0;
+
+  localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
+  localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
+  localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
+  localparam RC_CODE_W = $clog2(RC_ENTRIES + 1);  // entry index plus one
+  localparam FILL_CODE_W = $clog2(FP_FILLS + 1);
+
+  input cs_rc_en;
+
+  // REQUESTS
+  input [OPNDS*TAG_W-1:0] ra_rc_tag;
+  input [RL_SLOTS-1:0] al_free_valid;
+  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+
+  // ENTRIES
+  input [RC_ENTRIES-1:0] rc_valid_q;
+  input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  input [RC_ENTRIES*DATA_W-1:0] rc_data_q;
+  input [RC_ENTRIES-1:0] rc_freed_now;  // stored tag freed in this cycle
+
+  // FILL ENTRIES
+  input [FP_FILLS-1:0] rc_fill_valid_q;
+  input [FP_FILLS*TAG_W-1:0] rc_fill_tag_q;
+  input [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
+  input [FP_FILLS-1:0] rc_fill_freed_now;
+
+  // ANSWERS
+  output [OPNDS-1:0] rc_hit;
+  output [OPNDS*DATA_W-1:0] rc_data;
+
+  integer i;
+  integer o;
+  integer f;
+
+  // TAG COMPARE R0
+  // The low and high tag fields are compared apart and joined per entry.
+  reg [OPNDS*RC_ENTRIES-1:0] rc_match_r0;
+  reg [OPNDS*FP_FILLS-1:0] rc_fill_match_r0;
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_match_r0[o*RC_ENTRIES+i] =
+            rc_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
+            rc_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+      end
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        rc_fill_match_r0[o*FP_FILLS+i] =
+            rc_fill_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
+            rc_fill_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+      end
+    end
+  end
+
+  // HIT R0
+  // A request whose tag is freed in this cycle misses. A request can only
+  // match an entry of its own tag, so the free can be compared with the
+  // stored tags or with the request tags. The integer cache compares the
+  // stored tags, because its free tags already drive the invalidation
+  // compares and a compare per request would load them further. The FP
+  // cache, with half as many requests, compares the request tags, which takes
+  // the free off the entry tree. The enable joins after the tree, and fill
+  // entries answer whether or not the cache is enabled.
+  reg [OPNDS-1:0] rc_hit_r0;
+  reg [OPNDS-1:0] rc_req_freed;
+  reg [RC_ENTRIES-1:0] rc_live;
+  reg [FP_FILLS-1:0] rc_fill_live;
+
+  always @* begin
+    if (IS_FP != 0) begin
+      rc_live = rc_valid_q;
+      rc_fill_live = rc_fill_valid_q;
+    end else begin
+      rc_live = rc_valid_q & ~rc_freed_now;
+      rc_fill_live = rc_fill_valid_q & ~rc_fill_freed_now;
+    end
+
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_req_freed[o] = 1'b0;
+      for (f = 0; f < RL_SLOTS; f = f + 1) begin
+        if ((IS_FP != 0) && al_free_valid[f] &&
+            al_free_tag[f*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
+          rc_req_freed[o] = 1'b1;
+        end
+      end
+      rc_hit_r0[o] = !rc_req_freed[o] &&
+          ((cs_rc_en && |(rc_match_r0[o*RC_ENTRIES+:RC_ENTRIES] & rc_live)) ||
+          |(rc_fill_match_r0[o*FP_FILLS+:FP_FILLS] & rc_fill_live));
+    end
+  end
+
+  assign rc_hit = rc_hit_r0;
+
+  // DATA SELECT R0
+  // The matching entry is encoded as its index plus one, zero for none, and
+  // the value is selected by that code. The match bits then load only the hit
+  // tree and a few code gates, and the wide value select hangs off the code.
+  // At most one valid entry holds a tag, but several fills can, so the first
+  // matching fill gives the fill code. A fill and a use-based entry of one tag
+  // hold the same value, so their values are ORed.
+  reg [OPNDS*RC_CODE_W-1:0] rc_code_r0;
+  reg [OPNDS*FILL_CODE_W-1:0] rc_fill_code_r0;
+  reg [OPNDS*DATA_W-1:0] rc_data_r0;
+  reg [RC_CODE_W-1:0] rc_code;
+  reg [FILL_CODE_W-1:0] rc_fill_code;
+  reg [RC_CODE_W-1:0] rc_code_of;  // code of the entry in the loop
+  reg [FILL_CODE_W-1:0] rc_fill_code_of;
+  reg [DATA_W-1:0] rc_lookup_data;
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_code = {RC_CODE_W{1'b0}};
+      rc_code_of = {RC_CODE_W{1'b0}};
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_code_of = rc_code_of + 1'b1;
+        if (rc_valid_q[i] && rc_match_r0[o*RC_ENTRIES+i]) begin
+          rc_code = rc_code | rc_code_of;
+        end
+      end
+      rc_fill_code = {FILL_CODE_W{1'b0}};
+      rc_fill_code_of = {FILL_CODE_W{1'b0}};
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        rc_fill_code_of = rc_fill_code_of + 1'b1;
+        if (rc_fill_valid_q[i] && rc_fill_match_r0[o*FP_FILLS+i] &&
+            rc_fill_code == {FILL_CODE_W{1'b0}}) begin
+          rc_fill_code = rc_fill_code_of;
+        end
+      end
+      rc_code_r0[o*RC_CODE_W+:RC_CODE_W] = rc_code;
+      rc_fill_code_r0[o*FILL_CODE_W+:FILL_CODE_W] = rc_fill_code;
+    end
+
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_lookup_data = {DATA_W{1'b0}};
+      rc_code_of = {RC_CODE_W{1'b0}};
+      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+        rc_code_of = rc_code_of + 1'b1;
+        if (rc_code_r0[o*RC_CODE_W+:RC_CODE_W] == rc_code_of) begin
+          rc_lookup_data = rc_lookup_data | rc_data_q[i*DATA_W+:DATA_W];
+        end
+      end
+      rc_fill_code_of = {FILL_CODE_W{1'b0}};
+      for (i = 0; i < FP_FILLS; i = i + 1) begin
+        rc_fill_code_of = rc_fill_code_of + 1'b1;
+        if (rc_fill_code_r0[o*FILL_CODE_W+:FILL_CODE_W] == rc_fill_code_of) begin
+          rc_lookup_data = rc_lookup_data | rc_fill_data_q[i*DATA_W+:DATA_W];
+        end
+      end
+      rc_data_r0[o*DATA_W+:DATA_W] = rc_lookup_data;
+    end
+  end
+
+  assign rc_data = rc_data_r0;
+
+endmodule
