@@ -24,12 +24,43 @@ CAM of a few dozen entries and not a RAM search.
      - 8
      - 2 (1 slot x 2)
 
-We keep the cache in three files:
+We keep the cache in six files, one module each:
 
-- ``alp_rcache.v`` holds the entries, the lookups, insertion, invalidation and
-  the fill entries.
-- ``alp_rcache_use.v`` holds the use table.
-- ``alp_rcache_victim.v`` holds the age order and the victim list.
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Instance
+     - Contents
+   * - ``alp_rcache.v``
+     - (unit top)
+     - Entries, free and allocation kills, served hits, entry update
+   * - ``alp_rcache_lookup.v``
+     - ``u_lookup``
+     - R0 tag compares, ``rc_hit`` and the value select of ``rc_data``
+   * - ``alp_rcache_fill.v``
+     - ``u_fill``
+     - Fill entries, redirect window, slot rule, fill release and take
+   * - ``alp_rcache_insert.v``
+     - ``u_insert``
+     - WB1 insert decision: stale and repeated requests, in-place compare,
+       victim reservation and the entry each request writes
+   * - ``alp_rcache_use.v``
+     - ``u_use``
+     - Use table
+   * - ``alp_rcache_victim.v``
+     - ``u_victim``
+     - Age order and the victim list
+
+The entry flops stay in ``alp_rcache``, and the lookup and the insert
+decision read them from there. The insert decision returns a write enable
+and a one-hot target entry per request, and ``alp_rcache`` merges the
+request's tag, value and use count into the target. The entries written in a
+cycle go back to ``u_insert`` for its registered in-place compare and to
+``u_victim`` as touches. The fill entries keep their own flops in
+``u_fill``, which also compares the free tags with the fill tags for the
+lookup. Synthesis takes the unit as one design, so the module borders are
+not timing borders.
 
 An entry holds a valid bit, the tag, the 64-bit value and a two-bit count of
 remaining uses. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
@@ -410,7 +441,9 @@ every lookup misses, and inserts work.
 Assertions
 ----------
 
-The bound checker ``alp_rcache_sva`` holds these properties.
+The bound checker ``alp_rcache_sva`` holds these properties. It is bound
+into ``alp_rcache`` and reads the fill take, the fill tags to be written and
+the slot take-over from ``u_fill``.
 
 .. list-table::
    :header-rows: 1
@@ -523,6 +556,12 @@ the estimate from ``al_free_tag`` (integer) and ``ra_rc_tag`` (FP) to
 ``rc_hit``. We saw these figures move by a few tens of picoseconds between
 netlists of the same function written in another form, so small margins
 here are not firm.
+
+The large instances were synthesized again with the same command on commit
+ead0e05, after the lookup, the fill entries and the insert decision moved
+into modules of their own. Both gave the cell counts and slacks of the
+table, and the netlists differ from those of the single module in names
+only. The small instances were not synthesized again.
 
 Verification
 ------------
