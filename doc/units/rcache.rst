@@ -557,11 +557,10 @@ the estimate from ``al_free_tag`` (integer) and ``ra_rc_tag`` (FP) to
 netlists of the same function written in another form, so small margins
 here are not firm.
 
-The large instances were synthesized again with the same command on commit
+All four instances were synthesized again with the same command on commit
 ead0e05, after the lookup, the fill entries and the insert decision moved
-into modules of their own. Both gave the cell counts and slacks of the
-table, and the netlists differ from those of the single module in names
-only. The small instances were not synthesized again.
+into modules of their own. Each gave the cell count and slacks of the table,
+and each netlist differs from that of the single module in names only.
 
 Verification
 ------------
