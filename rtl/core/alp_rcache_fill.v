@@ -67,9 +67,9 @@ module alp_rcache_fill (
   integer s;
   integer t;
 
-  // Thread of the slot's fills. The integer instance never takes a fill, so
-  // its fill entries stay invalid and are removed by synthesis.
-  reg [FP_RD_SLOTS*THREAD_W-1:0] rc_fill_tid_q;
+  // The integer instance never takes a fill, so its fill entries stay
+  // invalid and are removed by synthesis.
+  reg [FP_RD_SLOTS*THREAD_W-1:0] rc_fill_tid_q;  // thread of the slot's fills
 
   // STORED TAGS FREED NOW
   always @* begin
