@@ -85,6 +85,19 @@ bool AlpRegs::setup(const Options& o) {
     env_.apb(w);
     read_expect(th.addr, w.data, th.name);
   }
+  // capacity floors; a pair less than two apart is refused and keeps the reset value
+  const PowerKnobs& pk = env_.power().knobs();
+  static const char* floor_names[kFloorRegs] = {"FLOOR_INT", "FLOOR_FP", "FLOOR_INT_LM", "FLOOR_FP_LM"};
+  for (int i = 0; i < kFloorRegs; i++) {
+    if (pk.floor_set[i] < 0) continue;
+    AlpEnv::ApbOp w;
+    w.write = true;
+    w.addr = kFloorInt + 4 * i;
+    w.data = static_cast<uint32_t>(pk.floor_set[i]);
+    w.expect_error = env_.power().floor_refused(w.addr, w.data, w.strb);
+    env_.apb(w);
+    read_expect(w.addr, w.expect_error ? floor_reset(cfg_.rn_width, i >= 2) : w.data, floor_names[i]);
+  }
   if (o.has("expect-errors")) {
     AlpEnv::ApbOp w;
     w.write = true;

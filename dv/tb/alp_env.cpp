@@ -5,7 +5,6 @@
 #include <map>
 
 // error status bits
-static const uint32_t kErrCkpt = 0x040;
 static const uint32_t kErrCredit = 0x080;
 static const uint32_t kErrRename = 0x100;
 
@@ -269,6 +268,7 @@ void AlpEnv::observe_rename() {
     if (!bank_live_[c].empty() && bank_live_[c][b] < cycle_ - 2 - gate_delay) stats_.empty_bank_last++;
     break;
   }
+  note_shown_banks(tid, g.accept_cycle, g.slots);
   if (k_.power.check_wakes) {
     power_.note_shown(cycle_);
     for (auto& p : g.slots) {
@@ -326,6 +326,8 @@ void AlpEnv::observe_rename() {
   }
   stats_.uops_out += n;
   if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_uops += n;
+  // the running thread's renames over the first long-miss stall
+  if (stall_on_ && power_.in_window() && tid != k_.power.lm_thread) stats_.lm_run_uops += n;
 }
 
 // OPERAND REPLAY (R1)
@@ -1475,6 +1477,7 @@ bool AlpEnv::step() {
     if (err != op.expect_error)
       fail("APB " + std::string(op.write ? "write" : "read") + " of address " + std::to_string(op.addr) +
            (err ? " answered with PSLVERR" : " answered without PSLVERR"));
+    if (op.write) power_.apb_write(cycle_, op.addr, op.data, op.strb, err);
     if (op.done) op.done(top_->PRDATA, err);
   } else if (top_->PSLVERR && top_->PSEL && top_->PENABLE) {
     fail("PSLVERR outside an access phase");

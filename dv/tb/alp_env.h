@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <random>
 #include <set>
 #include <string>
@@ -176,6 +177,11 @@ struct EnvStats {
   // broken three-source slot rule
   long fp3_breaches = 0;         // first attempts in a slot that surely holds fill entries of another micro-op
   long fp3_breach_pairs = 0;     // ... in the cycle the owner is retried in another slot
+  // rename figure and long-miss stall
+  long rename_two_per_bank = 0;  // covered cycles not counted, the two-per-bank rule leaving the group short
+  long lm_counted_cycles = 0;    // counted cycles inside the first long-miss stall
+  long lm_counted_uops = 0;
+  long lm_run_uops = 0;          // micro-ops of the running threads renamed in the first long-miss stall
 };
 
 class AlpEnv {
@@ -221,6 +227,8 @@ class AlpEnv {
     stray_resolve_done_ = false;
   }
   bool stopped() const { return stopped_; }
+  // counts the rename cycles still waiting for the banks of the groups ahead
+  void finish_measure() { resolve_rename(true); }
   uint32_t expected_errors = 0;  // error status bits the injected errors must set
   // Protocol errors asked for but never driven
   std::string injections_missed() const;
@@ -342,6 +350,8 @@ class AlpEnv {
   void note_kill(int t);
   bool wake_blame();
   void queue_power_counters();
+  void note_shown_banks(int tid, long accept_cycle, const std::vector<UopP>& slots);
+  void resolve_rename(bool all);
   // requests meeting on one resource
   void collide_reset();
   void collide_note_kill(int t);
@@ -430,6 +440,21 @@ class AlpEnv {
   bool group_cover_[2] = {false, false};
   bool group_need_[2][2] = {{false, false}, {false, false}};  // classes the waiting group writes
   bool rename_counted_ = false;
+  // rename figure: cycles waiting for the banks of the groups ahead
+  struct RenameRecord {
+    long cycle = 0;
+    int presented = -1;
+    bool cover[2] = {false, false};      // credit, checkpoints and the file's free registers cover the thread's group
+    bool ready[2] = {false, false};
+    int want[2][2] = {{0, 0}, {0, 0}};   // destinations per thread and class
+    int uops = 0;                         // micro-ops accepted in the cycle
+    bool stall_window = false;
+    std::vector<int> free_regs[2];        // per bank, freed at least three cycles before
+    std::vector<std::pair<int, long>> ahead;  // thread and accept cycle of the groups in rename
+  };
+  std::deque<RenameRecord> rename_records_;
+  std::map<std::pair<int, long>, std::vector<int>> shown_banks_;  // new tags per class and bank of a shown group
+  int group_want_[2][2] = {{0, 0}, {0, 0}};
   int power_ack_resets_done_ = 0;
   int bunch_bank_[2] = {0, 0};
   bool bunch_open_[2] = {false, false};

@@ -29,6 +29,7 @@ AlpPower::AlpPower(Valp_top* top, const AlpCfg* cfg, const AlpModel* model, cons
     trans_start_[c].assign(n, -1);
     ack_low_seen_[c].assign(n, -1000);
   }
+  for (int i = 0; i < kFloorRegs; i++) floor_reg_[i] = floor_reset(cfg->rn_width, i >= 2);
 }
 
 // SWITCH MODEL
@@ -154,6 +155,10 @@ void AlpPower::reset_asserted(long cycle) {
     for (long& v : count_) v = 0;
   }
   burst_start_[0] = burst_start_[1] = -1000;
+  // reset brings the floor registers back to their reset values
+  floor_pending_.clear();
+  for (int i = 0; i < kFloorRegs; i++) floor_reg_[i] = floor_reset(cfg_->rn_width, i >= 2);
+  short_pending_.clear();
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < cfg_->num_banks; b++) {
       en_rise_[c][b] = en_fall_[c][b] = ret_rise_[c][b] = ret_fall_[c][b] = iso_rise_[c][b] = -1;
@@ -178,7 +183,16 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < nb; b++) p.ack[c] |= static_cast<uint64_t>(ack_[c][b]) << b;
   p.lm = lm_stall;
+  while (!floor_pending_.empty() && floor_pending_.front().effective <= cycle) {
+    floor_reg_[floor_pending_.front().index] = floor_pending_.front().value;
+    floor_pending_.pop_front();
+  }
+  for (int i = 0; i < kFloorRegs; i++) p.floor[i] = floor_reg_[i];
   const Ports* last = at(cycle - 1);
+  if (last && (last->lm != 0) != pair_lm_) {
+    pair_lm_ = last->lm != 0;
+    s_.floor_pair_switches++;
+  }
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < nb && b < 8; b++) {
       const bool on = !in_reset && (p.en[c] >> b & 1) && !(p.iso[c] >> b & 1) && !(p.ret[c] >> b & 1);
@@ -194,11 +208,21 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   std::vector<WakeCheck> later;
   for (const WakeCheck& w : wake_pending_) (in_reset || w.cycle <= cycle - 2 ? due : later).push_back(w);
   wake_pending_.swap(later);
+  // shortfall decisions are judged eight cycles later still, once gating banks taken back show
+  std::vector<ShortCheck> short_later;
+  for (const ShortCheck& w : short_pending_) {
+    if (in_reset) continue;
+    if (w.cycle <= cycle - 10)
+      check_shortfall(w.cycle, w.cls);
+    else
+      short_later.push_back(w);
+  }
+  short_pending_.swap(short_later);
   for (const WakeCheck& w : due) {
     if (in_reset)
       s_.wake_checks_reset += w.bank >= 0;
     else if (w.bank >= 0)
-      check_wake(w.cycle, w.cls, w.bank);
+      check_wake(w.cycle, w.cls, w.bank, w.first_base);
     else
       check_wake_count(w.cycle, w.cls, w.started);
   }
@@ -230,6 +254,7 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
     if (in_reset) return;
   }
 
+  takeback_now_[0] = takeback_now_[1] = 0;
   for (int c = 0; c < 2; c++) {
     for (int b = 0; b < nb; b++) {
       // edges of this cycle
@@ -249,7 +274,14 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           trans_[c][b] = WAKE;
           trans_start_[c][b] = cycle;
           if (counting_) count_[4]++;
-          if (k_.check_wakes) start_wake(cycle, c, b);
+          // a bank not yet gated for the manager was taken back in its gating handshake
+          const bool takeback = !gated_sure(cycle - 1, c, b);
+          if (takeback && cycle - reset_end_ >= 32 + k_.ack_rise_max) {
+            s_.takebacks++;
+            if (en_fall_[c][b] > iso_rise_[c][b]) s_.takebacks_after_off++;
+          }
+          takeback_now_[c] |= static_cast<uint64_t>(takeback) << b;
+          if (k_.check_wakes) start_wake(cycle, c, b, takeback);
         }
         if (!en && pen) {
           if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off before its wake or exit completed");
@@ -264,6 +296,8 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           if (trans_[c][b] != NONE) fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " retained before its wake or exit completed");
           ret_rise_[c][b] = cycle;
           s_.ret_entries++;
+          if (k_.check_wakes && cycle - reset_end_ >= 32 + k_.ack_rise_max && cycle - policy_cycle_ >= k_.settle + 8)
+            check_retention(cycle, c, b);
           owner_low_[c][b] = -1;
           if (last_result_[c][b] >= cycle - 6) s_.entry_results++;
           if (last_burst_[c][b] >= cycle - 6) s_.burst_results++;
@@ -392,9 +426,10 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
 
   if (k_.check_wakes && prev && !prev->reset)
     for (int c = 0; c < 2; c++) {
-      const int started = popcount(p.en[c] & ~prev->en[c] & mask);
-      if (started > 0 && cycle - reset_end_ >= 32 + k_.ack_rise_max && cycle - policy_cycle_ >= k_.settle + 8)
-        wake_pending_.push_back({cycle, c, -1, started});
+      const int started = popcount(p.en[c] & ~prev->en[c] & ~takeback_now_[c] & mask);
+      const bool settled = cycle - reset_end_ >= 32 + k_.ack_rise_max && cycle - policy_cycle_ >= k_.settle + 8;
+      if (started > 0 && settled) wake_pending_.push_back({cycle, c, -1, started, cycle - 2});
+      if (settled) short_pending_.push_back({cycle, c});
     }
 
   // WINDOW FIGURES
@@ -548,7 +583,7 @@ AlpPower::Held& AlpPower::held_at(long cycle) {
   Held& h = held_.back();
   h.cycle = cycle;
   for (int c = 0; c < 2; c++) h.new_tags[c].assign(cfg_->num_banks, 0);
-  while (held_.size() > 16) held_.pop_front();
+  while (held_.size() > 32) held_.pop_front();
   return held_.back();
 }
 
@@ -570,11 +605,150 @@ void AlpPower::note_kill(long cycle, int groups, const int* rn2_dst) {
   for (int c = 0; c < 2; c++) h.killed_rn2[c] += rn2_dst[c];
 }
 
+// CAPACITY FLOORS
+bool AlpPower::floor_refused(uint32_t addr, uint32_t data, uint32_t strb) const {
+  const int index = floor_index(addr);
+  if (index < 0) return false;
+  uint32_t old_value = floor_reg_[index];
+  for (const FloorWrite& w : floor_pending_)
+    if (w.index == index) old_value = w.value;
+  uint32_t value = 0;
+  return !floor_write(old_value, data, strb, &value);
+}
+
+bool AlpPower::apb_write(long cycle, uint32_t addr, uint32_t data, uint32_t strb, bool pslverr) {
+  const int index = floor_index(addr);
+  if (index < 0) return true;
+  const bool refused = floor_refused(addr, data, strb);
+  static const char* names[kFloorRegs] = {"FLOOR_INT", "FLOOR_FP", "FLOOR_INT_LM", "FLOOR_FP_LM"};
+  if (refused != pslverr) {
+    char buf[200];
+    std::snprintf(buf, sizeof buf, "%s write of 0x%08x (strobes %x) %s PSLVERR, the register map %s it", names[index],
+                  data, strb, pslverr ? "answered with" : "answered without", refused ? "refuses" : "takes");
+    fail(buf);
+  }
+  if (refused) {
+    s_.floor_refused++;
+    return false;
+  }
+  uint32_t old_value = floor_reg_[index];
+  for (const FloorWrite& w : floor_pending_)
+    if (w.index == index) old_value = w.value;
+  uint32_t value = 0;
+  floor_write(old_value, data, strb, &value);
+  // the units see a control write from the cycle after its access phase
+  floor_pending_.push_back({cycle + 1, index, value});
+  s_.floor_writes++;
+  return true;
+}
+
+// A decision in X compares flops: the pair follows the stall input registered from X-1, and the floors are the
+// registers of X. The manager may register either once more, so are allowed as well, and the check
+// takes the most lenient of these values.
+AlpPower::FloorRange AlpPower::floors(long decision, int cls) const {
+  FloorRange r;
+  const Ports* regs[2] = {at(decision), at(decision - 1)};
+  const Ports* stall[2] = {at(decision - 1), at(decision - 2)};
+  if (!regs[0] || !regs[1] || !stall[0] || !stall[1]) return r;
+  bool first = true;
+  for (const Ports* st : stall)
+    for (const Ports* rg : regs) {
+      const bool lm = st->lm != 0;
+      const uint32_t v = rg->floor[cls + (lm ? 2 : 0)];
+      r.long_miss |= lm;
+      const int g = floor_gate(v), w = floor_wake(v);
+      r.gate_lo = first ? g : std::min(r.gate_lo, g);
+      r.gate_hi = first ? g : std::max(r.gate_hi, g);
+      r.wake_lo = first ? w : std::min(r.wake_lo, w);
+      r.wake_hi = first ? w : std::max(r.wake_hi, w);
+      first = false;
+    }
+  r.known = true;
+  return r;
+}
+
+// The lowest spare capacity that an offer can leave: each counted bank gives clamp(f - o - 2, 0, 2) for an offer of
+// o registers, at least known and at most two or f, with at most budget registers offered beyond the known ones.
+static int spare_min(const std::vector<int>& f, const std::vector<int>& known, const std::vector<char>& counted,
+                     int budget) {
+  auto spare = [](int free_regs, int offer) { return std::min(std::max(free_regs - offer - 2, 0), 2); };
+  budget = std::max(budget, 0);
+  std::vector<int> best(budget + 1, 0);  // largest drop for each number of extra registers
+  int base = 0;
+  for (size_t b = 0; b < f.size(); b++) {
+    if (!counted[b]) continue;
+    const int k0 = std::min(known[b], std::min(2, f[b]));
+    base += spare(f[b], k0);
+    const int room = std::max(0, std::min(2, f[b]) - k0);
+    std::vector<int> next = best;
+    for (int used = 0; used <= budget; used++)
+      for (int extra = 1; extra <= room && used + extra <= budget; extra++)
+        next[used + extra] = std::max(next[used + extra], best[used] + spare(f[b], k0) - spare(f[b], k0 + extra));
+    best.swap(next);
+  }
+  return base - *std::max_element(best.begin(), best.end());
+}
+
+// A bank is gated for the manager once the acknowledge has read low through the synchronizer
+bool AlpPower::gated_sure(long cycle, int cls, int bank) const {
+  for (long x = cycle - 4; x <= cycle; x++) {
+    const Ports* q = at(x);
+    if (!q || (q->en[cls] >> bank & 1)) return false;
+    if (x <= cycle - 2 && (q->ack[cls] >> bank & 1)) return false;
+  }
+  return true;
+}
+
+// A bank closing or closed for gating in the base cycle and not yet gated, whose switch_en rises or whose iso falls
+// in the twelve cycles after, with no retention in between: a wake may have taken it back in the base cycle.
+bool AlpPower::maybe_taken_back(long base, int cls, int bank) const {
+  const Ports* q = at(base);
+  if (!q || !(q->iso[cls] >> bank & 1) || (q->ret[cls] >> bank & 1)) return false;
+  if ((q->waking[cls] | q->exiting[cls]) >> bank & 1) return false;
+  if (gated_sure(base, cls, bank)) return false;
+  for (long x = base + 1; x <= std::min(cycle_, base + 12); x++) {
+    const Ports* r = at(x);
+    const Ports* before = at(x - 1);
+    if (!r || !before || (r->ret[cls] >> bank & 1)) return false;
+    if ((r->en[cls] & ~before->en[cls]) >> bank & 1) return true;
+    if ((before->iso[cls] & ~r->iso[cls]) >> bank & 1) return true;
+  }
+  return false;
+}
+
+bool AlpPower::iso_rose_in(int cls, int bank, long from, long to) const {
+  for (long x = from; x <= to; x++) {
+    const Ports* r = at(x);
+    const Ports* before = at(x - 1);
+    if (r && before && ((r->iso[cls] & ~before->iso[cls]) >> bank & 1)) return true;
+  }
+  return false;
+}
+
+int AlpPower::offered_at(long cycle, int cls, int bank) const {
+  const Ports* q = at(cycle);
+  if (!q) return -1;
+  const bool en = q->en[cls] >> bank & 1, iso = q->iso[cls] >> bank & 1, ret = q->ret[cls] >> bank & 1;
+  const bool moving = (q->waking[cls] | q->exiting[cls]) >> bank & 1;
+  return en && !ret && (!iso || moving) ? 1 : 0;
+}
+
+// Groups in the first rename stage of the base cycle: accepted before it, less the one shown in the cycle after
+int AlpPower::rn1_count(long base) const {
+  const FreeView* view = view_at(base);
+  if (!view) return -1;
+  const Held* next = held_find(base + 1);
+  return view->rn1_groups - (next && next->shown ? 1 : 0);
+}
+
 // Banks on or waking in the base cycle. A bank whose iso rises in the three cycles after was decided for gating or
 // retention by then and is closing, not offered. A bank leaving retention is offered too, so only the high figures
-// count it. A gating entry that is abandoned never raises iso, so the low figures also leave out every bank whose
-// gating the rule allowed in one of the three cycles before the base.
-AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
+// count it, and so is a gating bank that a wake may have taken back. A gating entry that is abandoned never raises
+// iso, so the low figures also leave out every bank whose gating the rule allowed in one of the three cycles before
+// the base. The spare capacity takes out the offer of the base cycle, which the ports do not show: the new tags of
+// the group shown two cycles later came from it, and the low figures add the worst placement of the rest of a full
+// offer (the rename width, at most two per bank).
+AlpPower::Figures AlpPower::figures(long base, int cls, bool low, int exclude) const {
   Figures f;
   const FreeView* view = view_at(base);
   const Ports* q = at(base);
@@ -582,9 +756,14 @@ AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
   if (!view || !q || !d || static_cast<int>(view->free_regs[cls].size()) != cfg_->num_banks) return f;
   const Held* now = held_find(base);
   const Held* next = held_find(base + 1);
-  for (int o = 0; o < cfg_->num_banks; o++) {
+  const Held* after = held_find(base + 2);
+  const int nb = cfg_->num_banks;
+  std::vector<int> unheld(nb, 0), released(nb, 0), known(nb, 0);
+  std::vector<char> counted(nb, 0), unseen(nb, 0);
+  for (int o = 0; o < nb; o++) {
     if (!(d->en[cls] >> o & 1)) f.gated++;
     const bool on = (q->en[cls] >> o & 1) && !(q->iso[cls] >> o & 1) && !(q->ret[cls] >> o & 1);
+    const bool moving = (q->waking[cls] | q->exiting[cls]) >> o & 1;
     bool closing = false;
     for (long x = base + 1; x <= base + 3; x++) {
       const Ports* r = at(x);
@@ -592,24 +771,36 @@ AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
       if (!r || !before) return f;
       if ((r->iso[cls] >> o & 1) && !(before->iso[cls] >> o & 1)) closing = true;
     }
-    const bool counted = (on && !closing) || (q->waking[cls] >> o & 1) || (!low && (q->exiting[cls] >> o & 1));
-    if (!counted) continue;
+    const bool takeback = maybe_taken_back(base, cls, o);
+    f.takeback_banks += takeback;
     const int free_regs = view->free_regs[cls][o];
-    const int released = view->just_freed[cls][o];
+    if (((!on || closing) && !moving) && free_regs > 0 && o != exclude) f.available++;
+    const bool is_counted = (on && !closing) || (q->waking[cls] >> o & 1) ||
+                            (!low && ((q->exiting[cls] >> o & 1) || takeback));
+    if (!is_counted || o == exclude) continue;
     const int held = next ? next->new_tags[cls][o] : 0;
-    const int spare = std::min(std::max(free_regs - held - 2, 0), 2);
-    const int spare_released = std::min(std::max(free_regs + released - held - 2, 0), 2);
+    unheld[o] = std::max(free_regs - held, 0);
+    released[o] = std::max(free_regs + view->just_freed[cls][o] - held, 0);
+    known[o] = after ? after->new_tags[cls][o] : 0;
+    counted[o] = 1;
     f.free_unseen += free_regs;
-    f.spare_unseen += spare;
-    if (low && on && !(q->waking[cls] >> o & 1) && may_be_closing(base, cls, o)) {
+    if (low && on && !moving && may_be_closing(base, cls, o)) {
       f.unseen_banks++;
+      unseen[o] = 1;
       continue;
     }
     f.free_regs += free_regs;
-    f.spare += spare;
-    f.free_released += free_regs + released;
-    f.spare_released += spare_released;
+    f.free_released += free_regs + view->just_freed[cls][o];
+    f.capacity += std::min(unheld[o], 2);
   }
+  int taken = 0;
+  for (int o = 0; o < nb; o++) taken += counted[o] ? std::min(known[o], 2) : 0;
+  const int budget = low ? cfg_->rn_width - taken : 0;
+  std::vector<char> seen(counted);
+  for (int o = 0; o < nb; o++) seen[o] = counted[o] && !unseen[o];
+  f.spare = spare_min(unheld, known, seen, budget);
+  f.spare_released = spare_min(released, known, seen, budget);
+  f.spare_unseen = spare_min(unheld, known, counted, budget);
   if (low) {
     int unknown = 0;
     if (now) unknown += now->no_tag[cls];
@@ -618,6 +809,7 @@ AlpPower::Figures AlpPower::figures(long base, int cls, bool low) const {
     f.spare -= unknown;
     f.spare_released -= unknown;
     f.spare_unseen -= unknown;
+    f.capacity -= unknown;
   }
   f.known = true;
   return f;
@@ -645,8 +837,9 @@ bool AlpPower::may_be_closing(long base, int cls, int bank) const {
     const Held* rn2 = held_find(x + 1);
     if (rn2 && rn2->new_tags[cls][bank]) continue;
     const Figures before = figures(x - 1, cls, false);
-    if (!before.known) continue;
-    if (before.free_regs - cfg_->bank_regs[cls] >= headroom() && before.spare - 2 >= cfg_->rn_width) return true;
+    const FloorRange fl = floors(x, cls);
+    if (!before.known || !fl.known) continue;
+    if (before.free_regs - cfg_->bank_regs[cls] >= headroom() && before.spare - 2 >= fl.gate_lo) return true;
   }
   return false;
 }
@@ -683,25 +876,32 @@ bool AlpPower::group_waited(long base) const {
   return groups > moved;
 }
 
-// Banks of one file whose wake starts in C, decided in C-1 on the figures of C-2: at most the k gated banks that
-// bring the free registers to GATE_HEADROOM and the spare capacity to the rename width, counted low, and at least
-// one for a waiting group.
+// Banks of one file whose wake starts in C, decided in C-1 on the figures of C-2, gating banks taken back left
+// out: at most the k gated banks that bring the free registers to GATE_HEADROOM and the spare capacity to the wake
+// floor in force, counted low, and for a waiting group at least one and at most the banks that cover the largest
+// shortfall it can have at two registers each.
 void AlpPower::check_wake_count(long cycle, int cls, int started) {
   const long base = cycle - 2;
   const Figures f = figures(base, cls, true);
-  if (!f.known) {
+  const FloorRange fl = floors(base + 1, cls);
+  if (!f.known || !fl.known) {
     fail("no free register view for the wakes of cycle " + std::to_string(cycle));
     return;
   }
   int k = 0;
-  while (k < f.gated && (f.free_regs + k * cfg_->bank_regs[cls] < headroom() || f.spare + 2 * k < cfg_->rn_width)) k++;
+  while (k < f.gated && (f.free_regs + k * cfg_->bank_regs[cls] < headroom() || f.spare + 2 * k < fl.wake_hi)) k++;
   int allowed = decided_in(base, cls) ? 0 : k;
-  if (group_waited(base)) allowed = std::max(k, 1);
+  if (group_waited(base)) {
+    const FreeView* view = view_at(base);
+    const int need = view ? view->need_max[cls] : cfg_->rn_width;
+    const int cover = (std::max(need - std::max(f.capacity, 0), 0) + 1) / 2;
+    allowed = std::max(k, std::max(cover, 1));
+  }
   if (started > allowed)
     fail(std::to_string(started) + (cls ? " FP" : " integer") + " banks started waking in cycle " +
          std::to_string(cycle) + " where the figures of cycle " + std::to_string(base) + " (free registers " +
-         std::to_string(f.free_regs) + ", spare capacity " + std::to_string(f.spare) + ") allow " +
-         std::to_string(allowed));
+         std::to_string(f.free_regs) + ", spare capacity " + std::to_string(f.spare) + ", wake floor " +
+         std::to_string(fl.wake_hi) + ") allow " + std::to_string(allowed));
 }
 
 void AlpPower::note_free(const FreeView& view) {
@@ -717,11 +917,13 @@ void AlpPower::note_free(const FreeView& view) {
     }
   }
   views_.push_back(v);
-  while (views_.size() > 16) views_.pop_front();
+  while (views_.size() > 24) views_.pop_front();
 }
 
-// Reads and results for the bank in the twelve cycles before its wake are left to the replay checks.
-void AlpPower::start_wake(long cycle, int cls, int bank) {
+// Reads and results for the bank in the twelve cycles before its wake are left to the replay checks. A gating bank
+// taken back may have been decided in any cycle from its gating decision on, so its check looks for a cause in every
+// base cycle from then.
+void AlpPower::start_wake(long cycle, int cls, int bank, bool takeback) {
   if (cycle - burst_start_[cls] > k_.wake_cycles + k_.ack_rise_max) {
     burst_start_[cls] = cycle;
     burst_banks_[cls] = 0;
@@ -731,57 +933,181 @@ void AlpPower::start_wake(long cycle, int cls, int bank) {
   s_.wake_burst_max = std::max(s_.wake_burst_max, burst_banks_[cls]);
   if (cycle - reset_end_ < 32 + k_.ack_rise_max || cycle - policy_cycle_ < k_.settle + 8) return;
   if (last_read_[cls][bank] >= cycle - 12 || last_result_[cls][bank] >= cycle - 12) return;
-  wake_pending_.push_back({cycle, cls, bank, 1});
+  long first_base = cycle - 2;
+  if (takeback) first_base = std::max(cycle - 14, std::min(cycle - 2, iso_rise_[cls][bank] - 5));
+  wake_pending_.push_back({cycle, cls, bank, 1, first_base});
 }
 
 // A wake decided in Y = C-1 answers a shortfall in Y-1 with no decision of the file in Y-1, or a group that waited
 // in the first rename stage in Y-1.
-void AlpPower::check_wake(long cycle, int cls, int bank) {
-  const long base = cycle - 2;
-  const Figures f = figures(base, cls, true);
+void AlpPower::check_wake(long cycle, int cls, int bank, long first_base) {
   s_.wake_checks++;
-  if (!f.known) {
-    fail("no free register view for the wake of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
-    return;
+  Figures f;
+  FloorRange fl;
+  bool shortfall = false;
+  bool decided = false;
+  long base = first_base;
+  for (; base <= cycle - 2; base++) {
+    f = figures(base, cls, true);
+    fl = floors(base + 1, cls);
+    if (!f.known || !fl.known) {
+      fail("no free register view for the wake of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
+      return;
+    }
+    s_.lm_decisions += fl.long_miss && base == cycle - 2;
+    shortfall = f.free_regs < headroom() || f.spare < fl.wake_hi;
+    decided = decided_in(base, cls);
+    if (shortfall && !decided) {
+      s_.wake_checks_freed += f.free_released >= headroom() && f.spare_released >= fl.wake_hi;
+      s_.wake_checks_unseen += f.free_unseen >= headroom() && f.spare_unseen >= fl.wake_hi;
+      return;
+    }
+    if (group_waited(base)) {
+      s_.wake_checks_waiting++;
+      return;
+    }
   }
-  const bool shortfall = f.free_regs < headroom() || f.spare < cfg_->rn_width;
-  const bool decided = decided_in(base, cls);
-  if (shortfall && !decided) {
-    s_.wake_checks_freed += f.free_released >= headroom() && f.spare_released >= cfg_->rn_width;
-    s_.wake_checks_unseen += f.free_unseen >= headroom() && f.spare_unseen >= cfg_->rn_width;
-    return;
-  }
-  if (group_waited(base)) {
-    s_.wake_checks_waiting++;
-    return;
-  }
+  base = cycle - 2;
   // what the block may have counted that the rule does not: candidates of the group shown in the cycle before the
   // base that took no new tag
   const Held* before = held_find(base - 1);
   const int unused = before ? before->no_tag[cls] : 0;
   fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " started waking with no shortfall: in cycle " +
        std::to_string(base) + " the free registers were " + std::to_string(f.free_regs) + " and the spare capacity " +
-       std::to_string(f.spare) + (shortfall ? ", with a decision of the file in that cycle" : "") +
+       std::to_string(f.spare) + " against the wake floor " + std::to_string(fl.wake_hi) +
+       (shortfall ? ", with a decision of the file in that cycle" : "") +
        ", and no group waited in the first rename stage (destinations of the file without a new tag in the group " +
-       "shown in cycle " + std::to_string(base - 1) + ": " + std::to_string(unused) + ")");
+       "shown in cycle " + std::to_string(base - 1) + ": " + std::to_string(unused) +
+       (first_base < base ? "; a gating bank taken back, base cycles from " + std::to_string(first_base) : "") + ")");
 }
 
 // A bank whose switch_en falls in E was decided for gating in X = E-5 on the figures of X-1, which less one bank
-// size and two must still reach GATE_HEADROOM and the rename width. The high figures are used.
+// size and two must still reach GATE_HEADROOM and the gating floor in force. The high figures are used.
 void AlpPower::check_gate(long cycle, int cls, int bank) {
   const long base = cycle - 6;
   const Figures f = figures(base, cls, false);
+  const FloorRange fl = floors(base + 1, cls);
   s_.gate_checks++;
-  if (!f.known) {
+  if (!f.known || !fl.known) {
     fail("no free register view for the gating of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
     return;
   }
-  if (f.free_regs - cfg_->bank_regs[cls] < headroom() || f.spare - 2 < cfg_->rn_width)
+  s_.lm_decisions += fl.long_miss;
+  if (f.free_regs - cfg_->bank_regs[cls] < headroom() || f.spare - 2 < fl.gate_lo)
     fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " gated in cycle " + std::to_string(cycle - 5) +
          " on the figures of cycle " + std::to_string(base) + ": free registers " + std::to_string(f.free_regs) +
-         " and spare capacity " + std::to_string(f.spare) + " leave less than GATE_HEADROOM and the rename width " +
-         "without the bank (registers of the counted banks released in cycle " + std::to_string(base - 1) +
+         " and spare capacity " + std::to_string(f.spare) + " leave less than GATE_HEADROOM and the gating floor " +
+         std::to_string(fl.gate_lo) + (fl.long_miss ? " (long-miss pair possible)" : "") +
+         " without the bank (registers of the counted banks released in cycle " + std::to_string(base - 1) +
          ", still live in " + std::to_string(base) + ": " + std::to_string(f.free_released - f.free_regs) + ")");
+}
+
+// A bank whose ret rises in R was decided for retention in X = R-5 on the figures of X-1. The spare capacity of
+// the other banks must reach the gating floor in force. The high figures are used.
+void AlpPower::check_retention(long cycle, int cls, int bank) {
+  const long base = cycle - 6;
+  if (iso_rise_[cls][bank] != cycle - 1) return;
+  const Figures f = figures(base, cls, false, bank);
+  const FloorRange fl = floors(base + 1, cls);
+  s_.ret_checks++;
+  if (!f.known || !fl.known) {
+    fail("no free register view for the retention of bank " + std::to_string(bank) + (cls ? " FP" : " integer"));
+    return;
+  }
+  s_.lm_decisions += fl.long_miss;
+  if (f.spare < fl.gate_lo)
+    fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " retained in cycle " +
+         std::to_string(cycle - 5) + " on the figures of cycle " + std::to_string(base) +
+         ": the spare capacity without it is " + std::to_string(f.spare) + ", below the gating floor " +
+         std::to_string(fl.gate_lo));
+}
+
+// A group that waits in the first rename stage in v = C-2 for registers alone, whose need is above the highest group
+// capacity the figures of v allow, is short by at least that much. The decision of C-1 must bring back banks that
+// cover it at two registers each, as far as banks not offered with free registers are left: gating banks taken
+// back, gated banks woken and retained banks leaving retention. A gated bank is only woken when every gating bank
+// is taken back, and a retained bank only when no gating or gated bank is left. A gating bank taken back shows
+// when its switch_en rises or its iso falls, up to eight cycles later.
+void AlpPower::check_shortfall(long cycle, int cls) {
+  const long base = cycle - 2;
+  const long decision = cycle - 1;
+  const FreeView* view = view_at(base);
+  const Held* next = held_find(base + 1);
+  const Held* after = held_find(base + 2);
+  if (!view || !view->young_only_registers || rn1_count(base) != 1) return;
+  if (after && after->shown) return;
+  if (decided_in(base, cls)) return;
+  const int need = view->young_need[cls];
+  if (need <= 0) return;
+  const Figures f = figures(base, cls, false);
+  const Figures low = figures(base, cls, true);
+  if (!f.known || !low.known) return;
+  const int shortfall = need - std::min(f.capacity, cfg_->rn_width);
+  if (shortfall <= 0) return;
+  (void)next;
+  s_.short_checks++;
+  const int wanted = std::min((shortfall + 1) / 2, low.available);
+
+  // banks brought back by the decision, as far as the ports show them
+  const int nb = cfg_->num_banks;
+  const Ports* y = at(decision);
+  const Ports* c = at(cycle);
+  if (!y || !c) return;
+  std::vector<char> brought(nb, 0), gated_at(nb, 0), gating_at(nb, 0), retained_at(nb, 0);
+  for (int o = 0; o < nb; o++) {
+    const bool en_rise = (c->en[cls] & ~y->en[cls]) >> o & 1;
+    const bool ret_fall = (y->ret[cls] & ~c->ret[cls]) >> o & 1;
+    if (en_rise || ret_fall) brought[o] = 1;
+    const bool moving = (y->waking[cls] | y->exiting[cls]) >> o & 1;
+    retained_at[o] = y->ret[cls] >> o & 1;
+    if (retained_at[o]) continue;
+    if (gated_sure(decision, cls, o)) {
+      gated_at[o] = 1;
+      continue;
+    }
+    // closing for gating, or closed with the acknowledge not yet seen low
+    bool closing = iso_rose_in(cls, o, decision + 1, decision + 3);
+    for (long x = decision + 2; x <= decision + 5 && closing; x++)
+      if (at(x) && (at(x)->ret[cls] >> o & 1)) closing = false;
+    const bool handshake = (y->iso[cls] >> o & 1) && !moving &&
+                           ((y->en[cls] >> o & 1) || (at(decision - 2) && (at(decision - 2)->ack[cls] >> o & 1)));
+    if (!(closing || handshake)) continue;
+    gating_at[o] = 1;
+    for (long x = cycle; x <= std::min(cycle_, cycle + 8) && !brought[o]; x++) {
+      const Ports* r = at(x);
+      const Ports* before = at(x - 1);
+      if (!r || !before) break;
+      if (((r->en[cls] & ~before->en[cls]) | (before->iso[cls] & ~r->iso[cls])) >> o & 1) brought[o] = 1;
+    }
+  }
+  int count = 0;
+  for (int o = 0; o < nb; o++) count += brought[o];
+  s_.short_banks_max = std::max(s_.short_banks_max, static_cast<long>(count));
+  char buf[320];
+  if (count < wanted) {
+    std::snprintf(buf, sizeof buf,
+                  "%s group in the first rename stage in cycle %ld short by at least %d registers (need %d, group "
+                  "capacity at most %d): the decision of cycle %ld brought back %d banks where %d were wanted",
+                  cls ? "FP" : "integer", base, shortfall, need, f.capacity, decision, count, wanted);
+    fail(buf);
+    return;
+  }
+  if (count > (shortfall + 1) / 2) return;
+  s_.order_checks++;
+  bool gated_brought = false, retained_brought = false, gating_left = false, gated_left = false;
+  for (int o = 0; o < nb; o++) {
+    if (gated_at[o] && brought[o]) gated_brought = true;
+    if (retained_at[o] && brought[o]) retained_brought = true;
+    if (gating_at[o] && !brought[o]) gating_left = true;
+    if (gated_at[o] && !brought[o]) gated_left = true;
+  }
+  if ((gated_brought && gating_left) || (retained_brought && (gating_left || gated_left))) {
+    std::snprintf(buf, sizeof buf,
+                  "%s shortfall decision of cycle %ld brought back a %s bank while a %s bank was left",
+                  cls ? "FP" : "integer", decision, retained_brought ? "retained" : "gated",
+                  gating_left ? "gating" : "gated");
+    fail(buf);
+  }
 }
 
 // BANK STATE REGISTERS
@@ -850,6 +1176,10 @@ void AlpPower::report(const std::string& build) const {
               s_.wake_checks, s_.wake_checks_reset, s_.wake_checks_waiting, s_.wake_checks_freed, s_.wake_checks_unseen,
               s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
               s_.resets_ack_low);
+  std::printf("COVER ret_checks %ld short_checks %ld short_banks_max %ld order_checks %ld takebacks %ld "
+              "takebacks_after_off %ld lm_decisions %ld floor_writes %ld floor_refused %ld floor_pair_switches %ld\n",
+              s_.ret_checks, s_.short_checks, s_.short_banks_max, s_.order_checks, s_.takebacks, s_.takebacks_after_off,
+              s_.lm_decisions, s_.floor_writes, s_.floor_refused, s_.floor_pair_switches);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

@@ -12,6 +12,7 @@
 #include "Valp_top.h"
 #include "alp_cfg.h"
 #include "alp_model.h"
+#include "alp_regmap.h"
 
 // SWITCHES, LONG-MISS STALLS AND POWER POLICY OF A TEST
 struct PowerKnobs {
@@ -50,6 +51,9 @@ struct PowerKnobs {
   int wake_stall_limit = 4;      // longest wake stall allowed, 0 for no check
   long reset_window = 18;        // cycles after reset in which rename waits for the first wakes
   long stall_report = 0;         // in-flight state of the long-miss thread every N cycles and at each stall start
+  // capacity floors
+  long floor_set[kFloorRegs] = {-1, -1, -1, -1};  // register values written before traffic, -1 keeps the reset value
+  long floor_toggle = 0;         // floor registers rewritten every N cycles under traffic, 0 off
 };
 
 // FREE REGISTERS AS THE HARNESS SEES THEM BEFORE A CYCLE'S EDGE
@@ -59,6 +63,9 @@ struct FreeView {
   std::vector<int> just_freed[2];  // per bank, last reference released in the cycle before, still live
   std::vector<long> empty_since[2];  // per bank, first cycle of its current run with no live register, -1 if live
   int rn1_groups = 0;              // groups accepted before the cycle and not yet shown
+  int young_need[2] = {0, 0};      // register need of the youngest of them per class
+  int need_max[2] = {0, 0};        // largest register need of any of them
+  bool young_only_registers = false;  // credit and checkpoints cover the youngest, and no walk or redirect holds it
 };
 
 struct PowerStats {
@@ -100,6 +107,16 @@ struct PowerStats {
   long wake_checks_freed = 0;    // ... short only with the registers released in the cycle before the base held live
   long wake_checks_unseen = 0;   // ... short only without a bank whose gating may have started and been abandoned
   long gate_checks = 0;          // gate decisions checked against the headroom and the spare capacity
+  long ret_checks = 0;           // retention entries checked against the spare capacity without the bank
+  long short_checks = 0;         // decisions after a group surely short of registers, checked for cover
+  long short_banks_max = 0;      // most banks brought back by one such decision
+  long order_checks = 0;         // such decisions checked for the order gating, gated, retained
+  long takebacks = 0;            // banks brought back during their gating handshake
+  long takebacks_after_off = 0;  // ... after switch_en had fallen
+  long lm_decisions = 0;         // gate, wake and retention decisions checked under the long-miss pair
+  long floor_writes = 0;         // floor register writes taken
+  long floor_refused = 0;        // floor register writes refused
+  long floor_pair_switches = 0;  // cycles in which the pair in force changed
   long wake_bursts = 0;
   int wake_burst_max = 0;        // most banks of one file starting to wake within a wake time
   long enable_rises_after_reset = 0;
@@ -123,6 +140,22 @@ class AlpPower {
   // Port sample of a cycle, taken after the inputs are driven; runs the port checks
   void sample(long cycle, bool in_reset, uint64_t lm_stall);
   void reset_asserted(long cycle);
+  // A completed APB write; floor registers follow it from the next cycle. Returns false when the register map
+  // refuses it, and fails the test when PSLVERR says otherwise.
+  bool apb_write(long cycle, uint32_t addr, uint32_t data, uint32_t strb, bool pslverr);
+  // Would the register map refuse this write of a floor register, given the writes already queued
+  bool floor_refused(uint32_t addr, uint32_t data, uint32_t strb) const;
+  // floor register as the last write taken leaves it
+  uint32_t floor_register(int index) const {
+    uint32_t value = floor_reg_[index];
+    for (const FloorWrite& w : floor_pending_)
+      if (w.index == index) value = w.value;
+    return value;
+  }
+  // offered for allocation in a past cycle as far as the ports show, or -1 when the cycle is out of the history
+  int offered_at(long cycle, int cls, int bank) const;
+  // iso rose in a cycle of [from, to]: a gating or retention entry decided four cycles earlier
+  bool iso_rose_in(int cls, int bank, long from, long to) const;
 
   // Events seen by the harness in the current cycle
   void on_alloc(long cycle, int cls, int tag);
@@ -185,7 +218,19 @@ class AlpPower {
     uint64_t waking[2] = {0, 0};
     uint64_t exiting[2] = {0, 0};
     long on_since[2][8] = {};   // first cycle of the bank's current run in the on state, -1 when not on
+    uint32_t floor[kFloorRegs] = {0, 0, 0, 0};  // floor registers as the units see them in the cycle
   };
+  // floors of a decision, the lowest and highest the interface's timing allows: the pair from the registered
+  // stall input of the cycle before (or the one before that), the registers of the cycle (or the one before)
+  struct FloorRange {
+    bool known = false;
+    bool long_miss = false;      // the long-miss pair may be in force
+    int gate_lo = 0;
+    int gate_hi = 0;
+    int wake_lo = 0;
+    int wake_hi = 0;
+  };
+  FloorRange floors(long decision, int cls) const;
   const Ports* at(long cycle) const;
   int live(int cls, int bank, int* owners) const;
   void check_bank(int cls, int bank);
@@ -254,6 +299,7 @@ class AlpPower {
     int cls;
     int bank;     // -1 for the count of banks started in the cycle
     int started;
+    long first_base;  // earliest base cycle of a gating bank taken back
   };
   std::vector<WakeCheck> wake_pending_;  // wakes judged two cycles later, once the entries of their base cycle show
   // held candidates as far as the output shows them: new tags of the group shown in a cycle, destinations that
@@ -279,17 +325,40 @@ class AlpPower {
     int unseen_banks = 0;    // banks left out because their gating may have started unseen
     int free_unseen = 0;     // the figures with those banks counted
     int spare_unseen = 0;
+    int capacity = 0;        // group capacity for the group in the first rename stage, before its offer
+    int takeback_banks = 0;  // banks in their gating handshake that a wake may have taken back
+    int available = 0;       // banks not offered with a free register: closing, gating, gated or retained
   };
   // the two figures of a base cycle, low (every uncertain candidate held, every bank that may be closing left out)
   // or high (none)
-  Figures figures(long base, int cls, bool low) const;
+  Figures figures(long base, int cls, bool low, int exclude = -1) const;
+  bool gated_sure(long cycle, int cls, int bank) const;
+  bool maybe_taken_back(long base, int cls, int bank) const;
+  long takeback_rise(int cls, int bank, long cycle) const;
+  int rn1_count(long base) const;
+  void check_shortfall(long cycle, int cls);
+  void check_retention(long cycle, int cls, int bank);
+  uint32_t floor_reg_[kFloorRegs] = {0, 0, 0, 0};
+  struct FloorWrite {
+    long effective;
+    int index;
+    uint32_t value;
+  };
+  std::deque<FloorWrite> floor_pending_;
+  bool pair_lm_ = false;
+  struct ShortCheck {
+    long cycle;
+    int cls;
+  };
+  std::vector<ShortCheck> short_pending_;
+  uint64_t takeback_now_[2] = {0, 0};       // banks of each file whose switch_en rises this cycle out of a gating handshake   // decisions after a sure shortfall, judged once take-backs show
   const FreeView* view_at(long cycle) const;
   bool may_be_closing(long base, int cls, int bank) const;
   bool decided_in(long base, int cls) const;
   bool group_waited(long base) const;
   long headroom() const { return k_.gate_headroom >= 0 ? k_.gate_headroom : 16; }
-  void start_wake(long cycle, int cls, int bank);
-  void check_wake(long cycle, int cls, int bank);
+  void start_wake(long cycle, int cls, int bank, bool takeback);
+  void check_wake(long cycle, int cls, int bank, long first_base);
   void check_gate(long cycle, int cls, int bank);
   void check_enable_rise(long cycle, int cls, int bank);
   void check_wake_count(long cycle, int cls, int started);

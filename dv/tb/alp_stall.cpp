@@ -222,6 +222,31 @@ void AlpEnv::power_traffic() {
     apb(r);
     stats_.cache_fp_toggles++;
   }
+  if (pk.floor_toggle > 0 && rel > 0 && rel % pk.floor_toggle == 0 && apb_idle()) {
+    // one floor register rewritten: a legal pair from the lowest to the reset values or above, and one write in
+    // four a pair less than two apart, which must be refused and keep the value
+    const int index = rnd(0, kFloorRegs - 1);
+    const int wake = rnd(0, cfg_->rn_width + 2);
+    const bool bad = rnd(0, 3) == 0;
+    const int gate = bad ? rnd(0, wake + 1) : rnd(wake + kFloorMinGap, cfg_->rn_width + 4);
+    ApbOp w;
+    w.write = true;
+    w.addr = kFloorInt + 4 * index;
+    w.data = floor_value(gate, wake) | (static_cast<uint32_t>(rng_()) & ~(kFloorGateMask | kFloorWakeMask));
+    w.expect_error = power_.floor_refused(w.addr, w.data, w.strb);
+    const uint32_t keep = power_.floor_register(index);
+    uint32_t want = keep;
+    if (!w.expect_error) floor_write(keep, w.data, w.strb, &want);
+    apb(w);
+    ApbOp r;
+    r.addr = w.addr;
+    r.done = [this, want, index](uint32_t data, bool) {
+      if (data != want)
+        fail("floor register " + std::to_string(index) + " reads " + std::to_string(data) + " after a rewrite, expected " +
+             std::to_string(want));
+    };
+    apb(r);
+  }
   if (pk.policy_toggle > 0 && rel > 0 && rel % pk.policy_toggle == 0 && apb_idle()) {
     // both off, on, gating off, on, retention off, on
     static const int kPattern[6] = {0, 3, 2, 3, 1, 3};
@@ -300,6 +325,8 @@ bool AlpEnv::group_covered(int tid, bool* need) {
   }
   need[0] = want[0] > 0;
   need[1] = want[1] > 0;
+  group_want_[tid][0] = want[0];
+  group_want_[tid][1] = want[1];
 
   int groups = 0;
   int flight_branches[2] = {0, 0};
@@ -361,15 +388,34 @@ void AlpEnv::note_group_wait() {
     covered_ready |= rdy_[t] != 0;
   }
 
-  // a covered cycle counts unless decode sat idle with a ready thread
-  if (covered_any && (presented_tid_ >= 0 || !covered_ready) && cycle_ - reset_cycle_ > k_.warmup) {
-    rename_counted_ = true;
-    stats_.rename_counted_cycles++;
-    if (!covered_ready) stats_.rename_counted_ready_low++;
+  // A covered cycle counts unless decode sat idle with a ready thread. The two-per-bank test needs the banks of the
+  // groups ahead, which show on the output a cycle or two later, so the cycle is recorded and counted then.
+  if (covered_any && cycle_ - reset_cycle_ > k_.warmup) {
+    RenameRecord r;
+    r.cycle = cycle_;
+    r.presented = presented_tid_;
+    for (int t = 0; t < 2; t++) {
+      r.cover[t] = group_cover_[t];
+      r.ready[t] = rdy_[t] != 0;
+      for (int c = 0; c < 2; c++) r.want[t][c] = group_want_[t][c];
+    }
     const int p = presented_tid_;
     if (p >= 0 && rdy_[p] && !redirect_[p])
-      for (auto& u : threads_[p].pending) stats_.rename_counted_uops += static_cast<bool>(u);
+      for (auto& u : threads_[p].pending) r.uops += static_cast<bool>(u);
+    for (int c = 0; c < 2; c++) {
+      r.free_regs[c].assign(cfg_->num_banks, 0);
+      for (int b = 0; b < cfg_->num_banks; b++)
+        for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+          const AlpModel::Reg& reg = model_.reg(c, (b << cfg_->entry_w) | e);
+          r.free_regs[c][b] += reg.count == 0 && reg.freed <= cycle_ - 3;
+        }
+    }
+    for (int t = 0; t < 2; t++)
+      for (auto& g : threads_[t].accepted) r.ahead.push_back({t, g.accept_cycle});
+    r.stall_window = stall_on_ && power_.in_window();
+    rename_records_.push_back(r);
   }
+  resolve_rename(false);
 
   // The model drops a count in the cycle of its release, while the block's count reaches zero at the end of the
   // cycle after it, so a register released in the cycle before is still live in this one.
@@ -389,10 +435,132 @@ void AlpEnv::note_group_wait() {
             v.free_regs[c][b]++;
         }
     }
+    const Thread::Group* young = nullptr;
+    int owner = -1;
+    int ahead = 0;
     for (int t = 0; t < k_.threads; t++)
-      for (auto& g : threads_[t].accepted) v.rn1_groups += g.accept_cycle < cycle_;
+      for (auto& g : threads_[t].accepted) {
+        if (g.accept_cycle >= cycle_) continue;
+        v.rn1_groups++;
+        int need[2] = {0, 0};
+        int branches = 0;
+        for (auto& p : g.slots) {
+          if (!p) continue;
+          if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) need[p->d.dst.fp]++;
+          branches += p->d.branch;
+        }
+        for (int c = 0; c < 2; c++) v.need_max[c] = std::max(v.need_max[c], need[c]);
+        if (!young || g.accept_cycle > young->accept_cycle) {
+          young = &g;
+          owner = t;
+          v.young_need[0] = need[0];
+          v.young_need[1] = need[1];
+        }
+      }
+    // the youngest group can wait only for registers when credit and checkpoints cover it and no walk or redirect
+    // holds its thread
+    if (young) {
+      int ahead_branches[2] = {0, 0};
+      int young_branches = 0;
+      for (auto& p : young->slots) young_branches += p && p->d.branch;
+      for (int t = 0; t < k_.threads; t++)
+        for (auto& g : threads_[t].accepted) {
+          if (&g == young || g.accept_cycle >= cycle_) continue;
+          ahead++;
+          for (auto& p : g.slots) ahead_branches[t] += p && p->d.branch;
+        }
+      const int held = model_.live_ckpts(0) + model_.live_ckpts(1) + ahead_branches[0] + ahead_branches[1];
+      int keep = 0;
+      if (k_.threads == 2)
+        keep = std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(1 - owner) - ahead_branches[1 - owner]);
+      const bool credit = credit_granted_ - groups_since_reset_ - (ahead + 1) >= 0;
+      const bool ckpts = cfg_->num_ckpts - held - keep >= young_branches;
+      const Thread& th = threads_[owner];
+      v.young_only_registers = credit && ckpts && th.walk_until < cycle_ - 1 && cycle_ - last_redirect_[owner] >= 4 &&
+                               !redirect_[owner];
+    }
     power_.note_free(v);
   }
+}
+
+// RENAME FIGURE
+// A recorded cycle counts when a covered group's destinations of each class fit in what one group can take from the
+// offered banks of the next cycle, its first rename stage: the sum over those banks of the free registers, less the
+// new tags of the groups ahead, capped at two. A bank whose iso rises up to three cycles after that was decided for
+// an entry by then and is not offered. A group ahead that a redirect kills holds nothing. A destination ahead that
+// takes no new tag (an eliminated move or a zero idiom) is not taken off any bank.
+void AlpEnv::note_shown_banks(int tid, long accept_cycle, const std::vector<UopP>& slots) {
+  std::vector<int>& banks = shown_banks_[{tid, accept_cycle}];
+  banks.assign(2 * cfg_->num_banks, 0);
+  for (auto& p : slots)
+    if (p && p->d.dst.valid && !p->elim && cfg_->tag_in_range(p->d.dst.fp, p->dst_tag))
+      banks[p->d.dst.fp * cfg_->num_banks + cfg_->bank_of(p->dst_tag)]++;
+}
+
+void AlpEnv::resolve_rename(bool all) {
+  while (!rename_records_.empty()) {
+    const RenameRecord& r = rename_records_.front();
+    if (!all && cycle_ < r.cycle + 5) break;
+    bool waiting = false;
+    for (auto& a : r.ahead) {
+      if (shown_banks_.count(a)) continue;
+      for (auto& g : threads_[a.first].accepted) waiting |= g.accept_cycle == a.second;
+    }
+    if (waiting && !all && cycle_ < r.cycle + 64) break;
+    bool cover[2] = {false, false};
+    bool covered_any = false;
+    bool covered_ready = false;
+    for (int t = 0; t < 2; t++) {
+      if (!r.cover[t]) continue;
+      cover[t] = true;
+      for (int c = 0; c < 2 && cover[t]; c++) {
+        if (!r.want[t][c]) continue;
+        int capacity = 0;
+        for (int b = 0; b < cfg_->num_banks; b++) {
+          const int offered = power_.offered_at(r.cycle + 1, c, b);
+          if (offered < 0) cover[t] = false;
+          if (offered != 1 || power_.iso_rose_in(c, b, r.cycle + 2, r.cycle + 4)) continue;
+          int held = 0;
+          for (auto& a : r.ahead) {
+            auto it = shown_banks_.find(a);
+            if (it != shown_banks_.end()) held += it->second[c * cfg_->num_banks + b];
+          }
+          capacity += std::min(std::max(r.free_regs[c][b] - held, 0), 2);
+        }
+        if (capacity < r.want[t][c]) cover[t] = false;
+      }
+      covered_any |= cover[t];
+      covered_ready |= cover[t] && r.ready[t];
+    }
+    if (covered_any && (r.presented >= 0 || !covered_ready)) {
+      stats_.rename_counted_cycles++;
+      if (!covered_ready) stats_.rename_counted_ready_low++;
+      stats_.rename_counted_uops += r.uops;
+      if (r.stall_window) {
+        stats_.lm_counted_cycles++;
+        stats_.lm_counted_uops += r.uops;
+      }
+      if (!covered_ready && k_.trace) {
+        std::printf("TRACE %ld counted rename cycle with ready low, integer free per bank", r.cycle);
+        for (int b = 0; b < cfg_->num_banks; b++) {
+          int held = 0;
+          for (auto& a : r.ahead) {
+            auto it = shown_banks_.find(a);
+            if (it != shown_banks_.end()) held += it->second[b];
+          }
+          std::printf(" %d-%d", r.free_regs[0][b], held);
+        }
+        std::printf(", need %d %d, groups ahead %zu\n", r.want[0][0], r.want[1][0], r.ahead.size());
+      }
+    } else if (r.cover[0] || r.cover[1]) {
+      stats_.rename_two_per_bank++;
+    }
+    rename_records_.pop_front();
+  }
+  // groups ahead of no record left are forgotten
+  long oldest = rename_records_.empty() ? cycle_ : rename_records_.front().cycle;
+  for (auto it = shown_banks_.begin(); it != shown_banks_.end();)
+    it = it->second.empty() || it->first.second < oldest - 128 ? shown_banks_.erase(it) : std::next(it);
 }
 
 // After the edge: a covered group whose thread's ready is low, and whether the wait is a wake stall

@@ -13,6 +13,7 @@
 #include "alp_options.h"
 #include "alp_apb.h"
 #include "alp_csr.h"
+#include "alp_regmap.h"
 #include "alp_stream.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -111,6 +112,20 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   p.reset_window = static_cast<long>(o.num("reset-window", p.reset_window));
   p.wake_stall_limit = static_cast<int>(o.num("wake-stall-limit", p.wake_stall_limit));
   if (p.ack_rise_max > 1 || p.ack_fall_max > 1) p.wake_stall_limit = 0;
+  // Capacity floors written before traffic: --floor-int, --floor-fp, --floor-int-lm and --floor-fp-lm take
+  // GATE,WAKE, and --floors-lowest 1 writes the lowest legal pair (2,0) to all four. --floor-toggle N rewrites them
+  // under traffic every N cycles.
+  static const char* floor_options[kFloorRegs] = {"floor-int", "floor-fp", "floor-int-lm", "floor-fp-lm"};
+  for (int i = 0; i < kFloorRegs; i++) {
+    if (o.num("floors-lowest", 0) != 0) p.floor_set[i] = floor_value(kFloorMinGap, 0);
+    if (!o.has(floor_options[i])) continue;
+    const std::string text = o.str(floor_options[i], "");
+    const size_t comma = text.find(',');
+    const int gate = std::atoi(text.substr(0, comma).c_str());
+    const int wake = comma == std::string::npos ? 0 : std::atoi(text.substr(comma + 1).c_str());
+    p.floor_set[i] = floor_value(gate, wake);
+  }
+  p.floor_toggle = static_cast<long>(o.num("floor-toggle", p.floor_toggle));
   // --mix-fp0 and --mix-fp1 set the FP destination share of one thread, its wrong paths included
   for (int t = 0; t < 2; t++) k.thread_fp[t] = o.num("mix-fp" + std::to_string(t), -1);
   k.wb_bunch = static_cast<int>(o.num("wb-bunch", k.wb_bunch));
@@ -258,7 +273,24 @@ int main(int argc, char** argv) {
   }
   bool ok = regs.setup(o);
   if (csr) csr->hook();
+  // the harness keeps its own copy of the floor reset values; a build whose constants differ needs it updated
+  for (int i = 0; i < kFloorRegs; i++) {
+    static const char* gate_names[2] = {"FLOOR_GATE_RESET", "FLOOR_LM_GATE_RESET"};
+    static const char* wake_names[2] = {"FLOOR_WAKE_RESET", "FLOOR_LM_WAKE_RESET"};
+    bool has_gate = false, has_wake = false;
+    const long gate = cfg.get(gate_names[i >= 2], has_gate);
+    const long wake = cfg.get(wake_names[i >= 2], has_wake);
+    const uint32_t mine = floor_reset(cfg.rn_width, i >= 2);
+    if (has_gate && has_wake && floor_value(gate, wake) != mine) {
+      env.fail("build constants give floor reset " + std::to_string(gate) + "," + std::to_string(wake) +
+               " where the harness register map has " + std::to_string(floor_gate(mine)) + "," +
+               std::to_string(floor_wake(mine)));
+      ok = false;
+      break;
+    }
+  }
   if (ok) ok = env.run(cycles);
+  env.finish_measure();
   if (ok || !env.stopped()) ok = regs.finish(o) && ok;
   if (csr) ok = csr->report() && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
@@ -422,6 +454,15 @@ int main(int argc, char** argv) {
     measure("long_miss_occupancy_max", build, static_cast<double>(ps.occupancy_max) / int_regs);
     measure("long_miss_gated_or_retained_int", build, share);
     measure("wake_stall_longest", build, ps.wake_stall_max, " cycles");
+    // the running thread's rename over the stall: per cycle of the window and per counted cycle in it
+    if (knobs.threads > 1 && ps.window_cycles > 0) {
+      measure("long_miss_running_uops_per_cycle", build, static_cast<double>(s.lm_run_uops) / ps.window_cycles);
+      measure("long_miss_running_uops_per_counted_cycle", build,
+              s.lm_counted_cycles ? static_cast<double>(s.lm_counted_uops) / s.lm_counted_cycles : 0);
+      measure("long_miss_running_counted_cycles", build, static_cast<double>(s.lm_counted_cycles));
+    } else {
+      std::printf("MEASURE long_miss_running_uops_per_cycle %s not applicable: one thread\n", build.c_str());
+    }
     if (ps.window_cycles == 0) {
       std::printf("TARGET FAIL long_miss_gated_or_retained_int %s not measured: no long-miss window\n", build.c_str());
       ok = false;
@@ -465,6 +506,7 @@ int main(int argc, char** argv) {
     measure(("rename_counted_cycles_ready_low_" + phase).c_str(), build,
             static_cast<double>(s.rename_counted_ready_low));
     measure(("rename_uops_per_traffic_cycle_" + phase).c_str(), build, all);
+    measure(("rename_short_by_two_per_bank_" + phase).c_str(), build, static_cast<double>(s.rename_two_per_bank));
     if (counted == 0)
       std::printf("TARGET FAIL %s %s not measured: no counted cycle\n", fig.c_str(), build.c_str());
     else
