@@ -557,6 +557,30 @@ RET_IDLE and GATE_HEADROOM over APB before traffic where they need other
 values than the reset ones, and can clear and set GATE_EN and RET_EN under
 traffic.
 
+Capacity floors. The harness keeps its own copy of the four floor registers
+(FLOOR_INT, FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM). They start from the reset
+values of the register map after every reset, and every APB write that
+completes, from any part of the testbench, updates the copy from the cycle
+after its access phase, byte lanes as the strobes give them. A write that
+leaves the gating floor less than two above the wake floor must be answered
+with ``PSLVERR`` and keeps the old value, and a test fails when the block
+answers otherwise. Floors are written before traffic with ``--floor-int``,
+``--floor-fp``, ``--floor-int-lm`` and ``--floor-fp-lm`` (gate and wake
+floor), or ``--floors-lowest`` for the lowest legal pair (2 and 0) in all
+four, and rewritten under traffic with ``--floor-toggle N``, which writes one
+register every N cycles, one write in four a refused pair, and reads it back.
+The harness also compares its reset values with the floor constants of the
+build and fails when they differ, so a retuned long-miss pair cannot leave the
+checks on old values.
+
+The floors of a decision in cycle X are those of the pair in force, the
+long-miss pair when any ``lm_stall`` bit was high in X-1 (the input is
+registered) and the normal pair otherwise, with the register values of X.
+The interface leaves open whether the manager registers either once more, so
+the checks also allow the stall input of X-2 and the registers of X-1, and
+take whichever of these values makes the check pass. Outside a pair switch or
+a floor write the four choices agree.
+
 Checks in every cycle, each bank of each file:
 
 - In reset and in the first cycle after it, ``switch_en`` and ``ret`` are low
@@ -595,10 +619,11 @@ Checks in every cycle, each bank of each file:
   after reset) to the cycle before the FREEZE access phase, leaving out frozen
   cycles. Every power test freezes and reads them at the end of the test, and
   the long-miss test also over its first stall.
-- With ``--check-wakes``, wakes and gate decisions are checked against the
-  two figures of the interface (free registers and spare capacity), rebuilt
-  for each file from the model in the base cycle. The rules and the quantities
-  that the ports do not show are given below.
+- With ``--check-wakes``, wakes, gate decisions, retention entries and the
+  answer to a group short of registers are checked against the two figures
+  of the interface (free registers and spare capacity) and the floors in
+  force, rebuilt for each file from the model in the base cycle. The rules and
+  the quantities that the ports do not show are given below.
 
 The figures of a base cycle v are counted over the banks on or waking in v.
 A bank whose ``iso`` rises in v+1 to v+3 was decided for gating or retention
@@ -620,6 +645,24 @@ taken as follows:
   redirect in v kills two or more cycles after it was accepted, may be held
   candidates of unknown bank. Each can lower the spare capacity by at most
   one.
+- The spare capacity also takes out the candidates of the offer made in v,
+  which are not on the ports. The group shown in v+2 was in the first rename
+  stage in v and took its new tags from that offer, so they are taken off
+  their banks in every figure. The rest of the offer is unknown. The low
+  figures place the rest of a full offer (the rename width, at most two per
+  bank, only in offered banks) where it lowers the spare capacity most, and
+  the high figures assume no more was offered. Whether the block takes out an
+  offer in a cycle with no group in the first rename stage is not stated, and
+  the low figures assume it may.
+- A gating bank that a wake takes back is offered from the decision, but the
+  ports show it only when its ``switch_en`` rises or, if it never fell, when
+  its ``iso`` falls. A bank that is isolated by a gating entry in v, is not
+  yet gated for the manager (``switch_en`` low and the acknowledge low in
+  v-4 to v-2), and shows such a rise or fall within 12 cycles without
+  entering retention may have been taken back in v. The high figures count
+  it as offered and the low figures do not. A ``switch_en`` rise of a bank
+  that was not yet gated in the cycle before is counted as a take-back, and
+  its wake may have been decided in any cycle from its gating entry on.
 
 Every such doubt is resolved so that the check can only fail when the
 interface's rule is broken. The wake checks use the low figures (each
@@ -633,20 +676,39 @@ rules, for a gated bank whose ``switch_en`` rises in C (wake decided in
 Y = C-1, base cycle C-2):
 
 - The wake must answer a shortfall or a waiting group. A shortfall is free
-  registers below GATE_HEADROOM or spare capacity below the rename width in
-  C-2, with no gate, retention, wake or exit decision of the file in C-2 (an
-  ``iso`` rise in C+2, a ``switch_en`` rise or a ``ret`` fall in C-1). A
-  waiting group is a group accepted before C-2 that is neither shown in C-1
-  or C nor killed before C-2. Whether it waited for registers, credit
-  or checkpoints is not on the ports, so any such group counts.
-- The banks of the file whose ``switch_en`` rises in C are at most k, the
-  smallest number for which the free registers plus k bank sizes reach
-  GATE_HEADROOM and the spare capacity plus 2k reaches the rename width (all
-  banks with ``switch_en`` low in C-1 if no k does). With a decision in C-2
-  and no waiting group none may start, and with a waiting group at least one
-  may. That they are the lowest-numbered gated banks is not checked, because
-  a bank still closing its switch cannot be told from a gated one at the
-  ports.
+  registers below GATE_HEADROOM or spare capacity below the wake floor in
+  force in C-2, with no gate, retention, wake or exit decision of the file in
+  C-2 (an ``iso`` rise in C+2, a ``switch_en`` rise or a ``ret`` fall in
+  C-1). A waiting group is a group accepted before C-2 that is neither shown
+  in C-1 or C nor killed before C-2. Whether it waited for registers, credit
+  or checkpoints is not on the ports, so any such group counts. A bank taken
+  back from its gating handshake passes when any base cycle from five cycles
+  before its gating ``iso`` rise (at most 12 before C-2) to C-2 has a
+  shortfall or a waiting group.
+- The banks of the file whose ``switch_en`` rises in C, take-backs left out,
+  are at most k, the smallest number for which the free registers plus k bank
+  sizes reach GATE_HEADROOM and the spare capacity plus 2k reaches the wake
+  floor in force (all banks with ``switch_en`` low in C-1 if no k does). With
+  a decision in C-2 and no waiting group none may start. With a waiting group
+  as many may start as cover, at two registers each, the largest shortfall it
+  can have (its need less the low group capacity), and at least one. That
+  they are the lowest-numbered gated banks is not checked, because a bank
+  still closing its switch cannot be told from a gated one at the ports.
+- Shortfall wake. When the youngest group accepted before C-2 is the only one
+  in the first rename stage in C-2 (not shown in C), credit, checkpoints, a
+  walk or a redirect cannot hold it, and its register need in a class exceeds
+  the high group capacity of C-2 (offered banks, the sum of each bank's free
+  registers less its held candidates capped at two), the group is short by
+  at least the difference. Unless the file had a decision in C-2, the
+  decision of C-1 must bring back banks that cover that shortfall at two
+  registers each, or every bank not offered that has free registers: a
+  ``switch_en`` rise or ``ret`` fall in C, or a gating bank whose
+  ``switch_en`` rises or ``iso`` falls in C to C+8. When it brings back no
+  more banks than the shortfall needs, it must not wake a gated bank while a
+  bank in its gating handshake is left (``iso`` raised by a gating entry in
+  C to C+2, or isolated with ``switch_en`` high or the acknowledge still
+  high in C-3), nor bring a retained bank out while a gating or gated bank is
+  left. These checks are made in C+10, so that take-backs show.
 - Both checks are made in C+2, so that an entry decided in C-2 shows. A wake
   followed by a reset within those two cycles is not judged, and these are
   counted apart. Wakes within 12 cycles of a read or a result for the bank
@@ -654,7 +716,10 @@ Y = C-1, base cycle C-2):
 
 A bank whose ``switch_en`` falls in E was decided for gating in X = E-5. The
 free registers of X-1 less one bank size must reach GATE_HEADROOM, and the
-spare capacity of X-1 less two must reach the rename width.
+spare capacity of X-1 less two must reach the gating floor in force. A bank
+whose ``ret`` rises in R was decided for retention in X = R-5, and the spare
+capacity of X-1 over the other banks must reach the gating floor in force.
+Both use the high figures.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -670,6 +735,20 @@ because the block offers it from the second cycle after its release and its
 ready is registered. Tests that measure form a thread's next group before it
 is presented, so its need is known.
 
+A cycle counts for the rename figure when a group waits at the input, the
+output has credit, a checkpoint is free for each branch, and the free
+registers that one group can take under the two-per-bank rule cover the
+group's need. That is the sum, over the banks offered in the cycle after
+(when the group is in the first rename stage), of each bank's free registers
+less the new tags of the groups ahead of it in rename, capped at two. The
+banks of those new tags show on the output a cycle or two later, so the
+cycle is counted then. A bank whose ``iso`` rises up to three cycles after
+that cycle was decided for an entry and is not counted. A group ahead that a
+redirect kills holds nothing, and a destination ahead that took no new tag is
+taken off no bank, so the figure counts a cycle whenever the block could have
+covered the group. Covered cycles that this rule leaves out are printed
+(``rename_short_by_two_per_bank``).
+
 - Rename rate. The cycles after the warm-up in which a covered group waits
   are counted, except cycles in which decode sat idle with a ready covered
   thread. The figure is the micro-ops accepted in those cycles over the
@@ -683,7 +762,11 @@ is presented, so its need is known.
   integer occupancy of the model over the same cycles. It is only taken as a
   target result while the occupancy stays under half, and the large build
   caps the running thread at 64 micro-ops in flight for it
-  (``--run-inflight``). The test fails when the target is missed.
+  (``--run-inflight``). The test fails when the target is missed. The floors
+  keep their reset values, so the long-miss pair is in force over the stall.
+  Beside it the large build prints the running thread's rename over the
+  stall, as micro-ops per cycle of the window and per counted cycle in it.
+  The small build has one thread and prints that figure as not applicable.
 - Wake stall. See the wake stall section below. The longest run is printed by every test
   (``POWER wake stall longest``), and the tests that measure power also print
   it as a figure against the four-cycle target.
