@@ -6,9 +6,12 @@ module alp_pwrmgr (
     al_int_bank_awaiting,
     al_int_offer_bank,
     al_int_held_bank,
-    al_int_wake_req,
+    al_int_short,
     al_int_group_cap,
     al_int_gate_cap,
+    al_int_bank_spare,
+    rn_int_alloc_valid,
+    rn_int_alloc_tag,
     wb_int_acc_valid,
     wb_int_tag,
     wb_int_wb1_valid,
@@ -22,9 +25,12 @@ module alp_pwrmgr (
     al_fp_bank_awaiting,
     al_fp_offer_bank,
     al_fp_held_bank,
-    al_fp_wake_req,
+    al_fp_short,
     al_fp_group_cap,
     al_fp_gate_cap,
+    al_fp_bank_spare,
+    rn_fp_alloc_valid,
+    rn_fp_alloc_tag,
     wb_fp_acc_valid,
     wb_fp_tag,
     wb_fp_wb1_valid,
@@ -39,6 +45,10 @@ module alp_pwrmgr (
     cs_gate_headroom,
     cs_gate_delay,
     cs_ret_idle,
+    cs_int_floor,
+    cs_fp_floor,
+    cs_int_floor_lm,
+    cs_fp_floor_lm,
     lm_stall,
     pw_int_switch_en,
     pw_int_iso,
@@ -82,9 +92,12 @@ module alp_pwrmgr (
   input [NUM_BANKS*OCC_W-1:0] al_int_bank_awaiting;
   input [NUM_BANKS-1:0] al_int_offer_bank;
   input [NUM_BANKS-1:0] al_int_held_bank;
-  input al_int_wake_req;
+  input [RN_CNT_W-1:0] al_int_short;
   input [CAP_W-1:0] al_int_group_cap;
   input [CAP_W-1:0] al_int_gate_cap;
+  input [2*NUM_BANKS-1:0] al_int_bank_spare;
+  input [RN_WIDTH-1:0] rn_int_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_int_alloc_tag;
   input [INT_WB_PORTS-1:0] wb_int_acc_valid;
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_tag;
   input [INT_WB_PORTS-1:0] wb_int_wb1_valid;
@@ -100,9 +113,12 @@ module alp_pwrmgr (
   input [NUM_BANKS*OCC_W-1:0] al_fp_bank_awaiting;
   input [NUM_BANKS-1:0] al_fp_offer_bank;
   input [NUM_BANKS-1:0] al_fp_held_bank;
-  input al_fp_wake_req;
+  input [RN_CNT_W-1:0] al_fp_short;
   input [CAP_W-1:0] al_fp_group_cap;
   input [CAP_W-1:0] al_fp_gate_cap;
+  input [2*NUM_BANKS-1:0] al_fp_bank_spare;
+  input [RN_WIDTH-1:0] rn_fp_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_fp_alloc_tag;
   input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_tag;
   input [FP_WB_PORTS-1:0] wb_fp_wb1_valid;
@@ -119,6 +135,10 @@ module alp_pwrmgr (
   input [TAG_W:0] cs_gate_headroom;
   input [15:0] cs_gate_delay;
   input [15:0] cs_ret_idle;
+  input [2*FLOOR_W-1:0] cs_int_floor;  // {wake, gate}
+  input [2*FLOOR_W-1:0] cs_fp_floor;
+  input [2*FLOOR_W-1:0] cs_int_floor_lm;
+  input [2*FLOOR_W-1:0] cs_fp_floor_lm;
   input [NUM_THREADS-1:0] lm_stall;
 
   // INTEGER FILE OUTPUTS
@@ -178,9 +198,12 @@ module alp_pwrmgr (
       .al_bank_awaiting(al_int_bank_awaiting),
       .al_offer_bank   (al_int_offer_bank),
       .al_held_bank    (al_int_held_bank),
-      .al_wake_req     (al_int_wake_req),
+      .al_short        (al_int_short),
       .al_group_cap    (al_int_group_cap),
       .al_gate_cap     (al_int_gate_cap),
+      .al_bank_spare   (al_int_bank_spare),
+      .rn_alloc_valid  (rn_int_alloc_valid),
+      .rn_alloc_tag    (rn_int_alloc_tag),
       .wb_acc_valid    (wb_int_acc_valid),
       .wb_acc_tag      (wb_int_tag),
       .wb_wb1_valid    (wb_int_wb1_valid),
@@ -195,6 +218,8 @@ module alp_pwrmgr (
       .cs_gate_headroom(cs_gate_headroom),
       .cs_gate_delay   (cs_gate_delay),
       .cs_ret_idle     (cs_ret_idle),
+      .cs_floor        (cs_int_floor),
+      .cs_floor_lm     (cs_int_floor_lm),
       .pm_stall        (stall_q),
       .pw_switch_en    (pw_int_switch_en),
       .pw_iso          (pw_int_iso),
@@ -222,9 +247,12 @@ module alp_pwrmgr (
       .al_bank_awaiting(al_fp_bank_awaiting),
       .al_offer_bank   (al_fp_offer_bank),
       .al_held_bank    (al_fp_held_bank),
-      .al_wake_req     (al_fp_wake_req),
+      .al_short        (al_fp_short),
       .al_group_cap    (al_fp_group_cap),
       .al_gate_cap     (al_fp_gate_cap),
+      .al_bank_spare   (al_fp_bank_spare),
+      .rn_alloc_valid  (rn_fp_alloc_valid),
+      .rn_alloc_tag    (rn_fp_alloc_tag),
       .wb_acc_valid    (wb_fp_acc_valid),
       .wb_acc_tag      (wb_fp_tag),
       .wb_wb1_valid    (wb_fp_wb1_valid),
@@ -239,6 +267,8 @@ module alp_pwrmgr (
       .cs_gate_headroom(cs_gate_headroom),
       .cs_gate_delay   (cs_gate_delay),
       .cs_ret_idle     (cs_ret_idle),
+      .cs_floor        (cs_fp_floor),
+      .cs_floor_lm     (cs_fp_floor_lm),
       .pm_stall        (stall_q),
       .pw_switch_en    (pw_fp_switch_en),
       .pw_iso          (pw_fp_iso),

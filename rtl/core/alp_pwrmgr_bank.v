@@ -26,6 +26,7 @@ module alp_pwrmgr_bank (
     pm_begin,
     pm_gate_ready,
     pm_ret_ready,
+    pm_gating,
     pm_gated,
     pm_retained
 );
@@ -59,6 +60,7 @@ module alp_pwrmgr_bank (
   localparam [STATE_W-1:0] S_WAKE_WAIT = 4'd12;  // switch off, waiting for a stale acknowledge to fall
   localparam [STATE_W-1:0] S_GATE_CLOSE3 = 4'd13;  // last array writes, no new ones
   localparam [STATE_W-1:0] S_RET_CLOSE3 = 4'd14;
+  localparam [STATE_W-1:0] S_WAKE_BACK = 4'd15;  // taken back after the switch went off
 
   input clk;
   input rst_n;
@@ -66,7 +68,7 @@ module alp_pwrmgr_bank (
   // DECISIONS
   input pm_gate_go;
   input pm_ret_go;
-  input pm_wake_go;
+  input pm_wake_go;  // also takes back a bank in its gating handshake
   input pm_exit_go;
   input pm_abandon;
   input pm_ret_abandon;  // a held candidate reached the closing bank
@@ -96,6 +98,7 @@ module alp_pwrmgr_bank (
   // POLICY STATUS
   output pm_gate_ready;
   output pm_ret_ready;
+  output pm_gating;
   output pm_gated;
   output pm_retained;
 
@@ -117,13 +120,20 @@ module alp_pwrmgr_bank (
           state_next = S_RET_CLOSE1;
         end
       end
-      S_GATE_CLOSE1: state_next = pm_abandon ? S_ON : S_GATE_CLOSE2;
-      S_GATE_CLOSE2: state_next = pm_abandon ? S_ON : S_GATE_CLOSE3;
-      S_GATE_CLOSE3: state_next = pm_abandon ? S_ON : S_GATE_ISO;
-      S_GATE_ISO: state_next = S_GATE_OFF;
+      S_GATE_CLOSE1: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE2;
+      S_GATE_CLOSE2: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE3;
+      S_GATE_CLOSE3: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_ISO;
+      S_GATE_ISO: state_next = pm_wake_go ? S_WAKING : S_GATE_OFF;
       S_GATE_OFF: begin
-        if (!pm_ack_sync) begin
+        if (pm_wake_go) begin
+          state_next = pm_ack_sync ? S_WAKE_BACK : S_WAKING;
+        end else if (!pm_ack_sync) begin
           state_next = S_GATED;
+        end
+      end
+      S_WAKE_BACK: begin
+        if (!pm_ack_sync) begin
+          state_next = S_WAKING;
         end
       end
       S_GATED: begin
@@ -165,14 +175,17 @@ module alp_pwrmgr_bank (
   // the last write of the second closing cycle into the array in the third.
   // Reset drops the switch enable and starts the power-up wake in
   // S_WAKE_WAIT, so an acknowledge still high from before the reset must
-  // fall before the enable rises again.
+  // fall before the enable rises again. A bank taken back in S_GATE_ISO
+  // keeps its enable and only waits out the wake, while one taken back after
+  // the enable fell waits in S_WAKE_BACK for the acknowledge to read low.
   wire next_on = state_next == S_ON;
   wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
   wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
   wire next_close3 = state_next == S_GATE_CLOSE3 || state_next == S_RET_CLOSE3;
-  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED || state_next == S_WAKE_WAIT;
-  wire next_waking = state_next == S_WAKING || state_next == S_EXITING;
-  wire next_begin = next_waking && state_next != state_q;
+  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED || state_next == S_WAKE_WAIT ||
+      state_next == S_WAKE_BACK;
+  wire next_waking = state_next == S_WAKING || state_next == S_EXITING || state_next == S_WAKE_BACK;
+  wire next_begin = (state_next == S_WAKING || state_next == S_EXITING) && state_next != state_q;
   reg [2:0] next_code;
 
   always @* begin
@@ -180,7 +193,7 @@ module alp_pwrmgr_bank (
       S_ON: next_code = BANK_ON;
       S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_CLOSE3, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
       S_GATED, S_WAKE_WAIT: next_code = BANK_GATED;
-      S_WAKING: next_code = BANK_WAKING;
+      S_WAKING, S_WAKE_BACK: next_code = BANK_WAKING;
       S_EXITING: next_code = BANK_EXITING;
       default: next_code = BANK_RETAINED;
     endcase
@@ -271,6 +284,8 @@ module alp_pwrmgr_bank (
   // POLICY STATUS
   assign pm_gate_ready = state_on && pm_empty && empty_run_q >= cs_gate_delay;
   assign pm_ret_ready = state_on && !pm_access && idle_run_q >= cs_ret_idle;
+  assign pm_gating = state_q == S_GATE_CLOSE1 || state_q == S_GATE_CLOSE2 || state_q == S_GATE_CLOSE3 ||
+      state_q == S_GATE_ISO || state_q == S_GATE_OFF;
   assign pm_gated = state_q == S_GATED;
   assign pm_retained = state_q == S_RETAINED;
 

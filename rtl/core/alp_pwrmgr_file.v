@@ -6,9 +6,12 @@ module alp_pwrmgr_file (
     al_bank_awaiting,
     al_offer_bank,
     al_held_bank,
-    al_wake_req,
+    al_short,
     al_group_cap,
     al_gate_cap,
+    al_bank_spare,
+    rn_alloc_valid,
+    rn_alloc_tag,
     wb_acc_valid,
     wb_acc_tag,
     wb_wb1_valid,
@@ -23,6 +26,8 @@ module alp_pwrmgr_file (
     cs_gate_headroom,
     cs_gate_delay,
     cs_ret_idle,
+    cs_floor,
+    cs_floor_lm,
     pm_stall,
     pw_switch_en,
     pw_iso,
@@ -54,10 +59,10 @@ module alp_pwrmgr_file (
   localparam ROOM_W = TAG_W + 2;  // headroom plus one bank
   localparam [ROOM_W-1:0] BANK_ROOM = BANK_REGS;
   localparam [LIVE_W-1:0] BANK_SIZE = BANK_REGS;
-  localparam CAP_SUM_W = CAP_W + 1;  // capacity plus two per gated bank
-  localparam [CAP_SUM_W-1:0] GROUP_CAP = RN_WIDTH;
-  localparam [CAP_SUM_W-1:0] BANK_CAP = 2;
-  localparam RANK_W = BANK_W + 1;  // gated banks below a bank
+  localparam [LIVE_W-1:0] ROOMY_LIVE = BANK_REGS - 2;  // most live registers that leave two free
+  localparam CAP_SUM_W = FLOOR_W + 2;  // a floor plus two per bank
+  localparam RANK_W = BANK_W + 1;  // banks ahead of a bank in the wake order
+  localparam ALLOC_W = RN_CNT_W;  // allocations on rename's output register
 
   input clk;
   input rst_n;
@@ -67,12 +72,17 @@ module alp_pwrmgr_file (
   input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   input [NUM_BANKS-1:0] al_offer_bank;
   input [NUM_BANKS-1:0] al_held_bank;  // holds a candidate of a renamed group
-  input al_wake_req;
+  input [RN_CNT_W-1:0] al_short;  // need of the waiting group less its offer
   // The group capacity is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   input [CAP_W-1:0] al_group_cap;
   /* verilator lint_on UNUSEDSIGNAL */
   input [CAP_W-1:0] al_gate_cap;  // capacity left after one more full offer
+  input [2*NUM_BANKS-1:0] al_bank_spare;  // each bank's share of al_gate_cap
+
+  // RENAME OUTPUT REGISTER
+  input [RN_WIDTH-1:0] rn_alloc_valid;
+  input [RN_WIDTH*TAG_W-1:0] rn_alloc_tag;
 
   // WRITEBACK AND READS
   input [WB_PORTS-1:0] wb_acc_valid;
@@ -93,6 +103,8 @@ module alp_pwrmgr_file (
   input [TAG_W:0] cs_gate_headroom;
   input [15:0] cs_gate_delay;
   input [15:0] cs_ret_idle;
+  input [2*FLOOR_W-1:0] cs_floor;  // {wake, gate}
+  input [2*FLOOR_W-1:0] cs_floor_lm;
   input [NUM_THREADS-1:0] pm_stall;  // registered long-miss stall
 
   // OUTPUTS
@@ -234,9 +246,15 @@ module alp_pwrmgr_file (
   // Summed over the banks and registered, so the policy sees the free count
   // of the cycle before. A decision holds off the next cycle's gating and
   // ahead-of-demand wakes until the sum has caught up with it.
+  // The allocator counts a group's registers live only a cycle after the
+  // group is on rename's output register, so the allocations on that register
+  // are taken off here.
   reg [FREE_W-1:0] free_sum;
   reg [FREE_W-1:0] free_sum_q;
+  reg [ALLOC_W-1:0] alloc_new;
   wire [NUM_BANKS-1:0] bank_usable = pm_bank_offer | pm_bank_waking;
+  wire [FREE_W-1:0] alloc_sum = {{(FREE_W - ALLOC_W) {1'b0}}, alloc_new};
+  integer slot;
 
   always @* begin
     free_sum = {FREE_W{1'b0}};
@@ -245,18 +263,48 @@ module alp_pwrmgr_file (
         free_sum = free_sum + {{(FREE_W - LIVE_W) {1'b0}}, BANK_SIZE - bank_total[bank*LIVE_W+:LIVE_W]};
       end
     end
+
+    alloc_new = {ALLOC_W{1'b0}};
+    for (slot = 0; slot < RN_WIDTH; slot = slot + 1) begin
+      if (rn_alloc_valid[slot] && bank_usable[rn_alloc_tag[slot*TAG_W+ENTRY_W+:BANK_W]]) begin
+        alloc_new = alloc_new + 1'b1;
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_sum_q <= {FREE_W{1'b0}};
+    end else if (free_sum > alloc_sum) begin
+      free_sum_q <= free_sum - alloc_sum;
     end else begin
-      free_sum_q <= free_sum;
+      free_sum_q <= {FREE_W{1'b0}};
+    end
+  end
+
+  // FLOORS IN FORCE
+  // The long-miss pair holds while any thread's registered stall is high.
+  // Both pairs come from flops of the control block and are selected into
+  // flops here, so a switch or a write counts from the next decision.
+  reg [FLOOR_W-1:0] floor_gate_q;
+  reg [FLOOR_W-1:0] floor_wake_q;
+  wire long_miss = |pm_stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_gate_q <= FLOOR_GATE_RESET;
+      floor_wake_q <= FLOOR_WAKE_RESET;
+    end else if (long_miss) begin
+      floor_gate_q <= cs_floor_lm[FLOOR_W-1:0];
+      floor_wake_q <= cs_floor_lm[2*FLOOR_W-1:FLOOR_W];
+    end else begin
+      floor_gate_q <= cs_floor[FLOOR_W-1:0];
+      floor_wake_q <= cs_floor[2*FLOOR_W-1:FLOOR_W];
     end
   end
 
   // HEADROOM AND CAPACITY
-  // room_ok[k] tells whether free registers and group capacity both meet
+  // room_ok[k] tells whether free registers and spare capacity both meet
   // their floors with k more empty banks, each adding a whole bank and two.
   // The threshold is taken a cycle after the register, so the wake decision
   // starts from flops only. The capacity is the one left after one more full
@@ -274,65 +322,118 @@ module alp_pwrmgr_file (
 
   wire [ROOM_W-1:0] free_room = {1'b0, free_sum_q};
   wire [ROOM_W-1:0] headroom = {1'b0, headroom_q};
-  wire [CAP_SUM_W-1:0] next_cap = {1'b0, al_gate_cap};
-  wire room_to_gate = free_room >= headroom + BANK_ROOM && next_cap >= GROUP_CAP + BANK_CAP;
+  wire [CAP_SUM_W-1:0] spare = {{(CAP_SUM_W - CAP_W) {1'b0}}, al_gate_cap};
+  wire [CAP_SUM_W-1:0] gate_floor = {2'b00, floor_gate_q};
+  wire [CAP_SUM_W-1:0] wake_floor = {2'b00, floor_wake_q};
+  wire free_to_gate = free_room >= headroom + BANK_ROOM;
+  wire [NUM_BANKS-1:0] spare_to_gate;  // the spare capacity without the bank meets the gating floor
   wire [NUM_BANKS:0] room_ok;
 
   genvar gk;
   generate
+    for (gk = 0; gk < NUM_BANKS; gk = gk + 1) begin : g_spare
+      assign spare_to_gate[gk] = spare >= gate_floor + {{(CAP_SUM_W - 2) {1'b0}}, al_bank_spare[gk*2+:2]};
+    end
     for (gk = 0; gk <= NUM_BANKS; gk = gk + 1) begin : g_room
       localparam [ROOM_W-1:0] ROOM_ADD = gk * BANK_REGS;
       localparam [CAP_SUM_W-1:0] CAP_ADD = gk * 2;
-      assign room_ok[gk] = free_room + ROOM_ADD >= headroom && next_cap + CAP_ADD >= GROUP_CAP;
+      assign room_ok[gk] = free_room + ROOM_ADD >= headroom && spare + CAP_ADD >= wake_floor;
     end
   endgenerate
 
-  // WAKE REQUEST AND READ REQUESTS
+  // SHORTFALL AND READ REQUESTS
   // A replayed read of a bank that is not on is kept until the bank is on,
   // because the issue side may not retry it before the bank's entry ends.
-  reg wake_req_q;
-  reg wake_served_q;  // a request was answered in the cycle before
+  reg [RN_CNT_W-1:0] short_q;
+  reg short_served_q;  // a shortfall was answered in the cycle before
   reg [NUM_BANKS-1:0] read_req_q;
   reg hold_q;  // a decision was taken in the cycle before
   wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | bank_queued;
+  wire short_wait = short_q != {RN_CNT_W{1'b0}};
 
-  // The request of the cycle after a wake was raised before the woken bank
-  // was offered, so it is not served twice.
-  wire alloc_wake = wake_req_q && !wake_served_q;
+  // The shortfall of the cycle after a wake was measured before the woken
+  // banks were offered, so it is not served twice. Each bank brought back
+  // covers two registers.
+  wire short_serve = short_wait && !short_served_q;
+  wire [RANK_W-1:0] short_banks = {{(RANK_W - RN_CNT_W + 1) {1'b0}}, short_q[RN_CNT_W-1:1]} +
+      {{(RANK_W - 1) {1'b0}}, short_q[0]};
 
   // BANK STATUS
   wire [NUM_BANKS-1:0] gate_ready;
   wire [NUM_BANKS-1:0] ret_ready;
+  wire [NUM_BANKS-1:0] bank_gating;
   wire [NUM_BANKS-1:0] bank_gated;
   wire [NUM_BANKS-1:0] bank_retained;
   wire [NUM_BANKS-1:0] bank_begin;
 
   // DECISIONS
   reg [NUM_BANKS-1:0] gate_cand;
+  reg [NUM_BANKS-1:0] ret_cand;
   reg [NUM_BANKS-1:0] gate_go;
   reg [NUM_BANKS-1:0] ret_go;
   reg [NUM_BANKS-1:0] wake_go;
   reg [NUM_BANKS-1:0] exit_go;
   reg [NUM_BANKS-1:0] abandon;
-  reg [NUM_BANKS-1:0] wake_room;  // gated banks that restore headroom and capacity
-  reg [NUM_BANKS-1:0] wake_alloc;  // the same, at least one
-  reg [NUM_BANKS-1:0] exit_pick;  // lowest retained bank
+  reg [NUM_BANKS-1:0] wake_room;  // banks that restore headroom and capacity
+  reg [NUM_BANKS-1:0] wake_short;  // banks that cover the shortfall
+  reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of it
+  reg [CAP_SUM_W-1:0] ret_need;  // gating floor plus the spare of this cycle's entries
+  reg [RANK_W-1:0] gating_total;
+  reg [RANK_W-1:0] gated_total;
+  reg [RANK_W-1:0] gating_rank;
+  reg [RANK_W-1:0] gated_rank;
+  reg [RANK_W-1:0] roomy_total;
+  reg [RANK_W-1:0] roomy_rank;
+  reg [RANK_W-1:0] ret_rank;
   reg [RANK_W-1:0] rank;
   reg found_gate;
   reg found_exit;
-  wire any_gated = |bank_gated;
   wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
+  wire [NUM_BANKS-1:0] bank_back = bank_gating | bank_gated;
+  wire room_wake_en = !hold_q || short_serve;
+  reg [NUM_BANKS-1:0] bank_roomy;  // retained with two free registers or more
 
   always @* begin
-    gate_cand = {NUM_BANKS{cs_gate_en && room_to_gate && !wake_req_q && !hold_q}} &
-        gate_ready & ~bank_taken & ~bank_busy & ~bank_req;
+    ret_cand = {NUM_BANKS{cs_ret_en && !short_wait && !hold_q}} & ret_ready & bank_owned & ~bank_taken &
+        ~bank_busy & ~bank_req;
 
-    // Gated banks wake in bank order. The bank of rank k wakes when k woken
-    // banks would still leave a shortfall.
+    // A bank due for retention holds off gating, so the two entries never
+    // share one cycle's spare capacity.
+    gate_cand = {NUM_BANKS{cs_gate_en && free_to_gate && !short_wait && !hold_q && ret_cand == {NUM_BANKS{1'b0}}}} &
+        gate_ready & spare_to_gate & ~bank_taken & ~bank_busy & ~bank_req;
+
+    // Retention entries take the spare capacity in bank order
+    ret_go = {NUM_BANKS{1'b0}};
+    ret_need = gate_floor;
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      if (ret_cand[bank]) begin
+        ret_need = ret_need + {{(CAP_SUM_W - 2) {1'b0}}, al_bank_spare[bank*2+:2]};
+        ret_go[bank] = spare >= ret_need;
+      end
+    end
+
+    // Wake order: banks in their gating handshake, then gated banks, then
+    // retained banks with two free registers or more, then the other retained
+    // banks, each in bank order. The bank of rank k wakes when k banks ahead
+    // of it would still leave a shortfall.
+    gating_total = {RANK_W{1'b0}};
+    gated_total = {RANK_W{1'b0}};
+    roomy_total = {RANK_W{1'b0}};
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      bank_roomy[bank] = bank_retained[bank] && bank_total[bank*LIVE_W+:LIVE_W] <= ROOMY_LIVE;
+      gating_total = gating_total + {{(RANK_W - 1) {1'b0}}, bank_gating[bank]};
+      gated_total = gated_total + {{(RANK_W - 1) {1'b0}}, bank_gated[bank]};
+      roomy_total = roomy_total + {{(RANK_W - 1) {1'b0}}, bank_roomy[bank]};
+    end
+
     gate_go = {NUM_BANKS{1'b0}};
     wake_room = {NUM_BANKS{1'b0}};
-    wake_alloc = {NUM_BANKS{1'b0}};
+    wake_short = {NUM_BANKS{1'b0}};
     exit_pick = {NUM_BANKS{1'b0}};
+    gating_rank = {RANK_W{1'b0}};
+    gated_rank = gating_total;
+    roomy_rank = gating_total + gated_total;
+    ret_rank = gating_total + gated_total + roomy_total;
     rank = {RANK_W{1'b0}};
     found_gate = 1'b0;
     found_exit = 1'b0;
@@ -341,39 +442,47 @@ module alp_pwrmgr_file (
         gate_go[bank] = 1'b1;
         found_gate = 1'b1;
       end
-      if (bank_gated[bank]) begin
-        wake_room[bank] = !room_ok[rank];
-        wake_alloc[bank] = !room_ok[rank] || rank == {RANK_W{1'b0}};
-        rank = rank + 1'b1;
+      rank = bank_gating[bank] ? gating_rank : gated_rank;
+      if (bank_back[bank]) begin
+        wake_room[bank]  = !room_ok[rank];
+        wake_short[bank] = rank < short_banks;
       end
-      if (bank_retained[bank] && !found_exit) begin
+      if (bank_gating[bank]) begin
+        gating_rank = gating_rank + 1'b1;
+      end
+      if (bank_gated[bank]) begin
+        gated_rank = gated_rank + 1'b1;
+      end
+      rank = bank_roomy[bank] ? roomy_rank : ret_rank;
+      if (bank_retained[bank] && rank < short_banks) begin
         exit_pick[bank] = 1'b1;
         found_exit = 1'b1;
       end
+      if (bank_roomy[bank]) begin
+        roomy_rank = roomy_rank + 1'b1;
+      end else if (bank_retained[bank]) begin
+        ret_rank = ret_rank + 1'b1;
+      end
     end
 
-    ret_go = {NUM_BANKS{cs_ret_en && !wake_req_q}} & ret_ready & bank_owned & ~bank_taken & ~bank_busy &
-        ~bank_req;
-
-    wake_go = bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req |
-                            (wake_room & {NUM_BANKS{!hold_q}}) |
-                            (wake_alloc & {NUM_BANKS{alloc_wake}}));
+    wake_go = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) |
+        (bank_back & ((wake_room & {NUM_BANKS{room_wake_en}}) | (wake_short & {NUM_BANKS{short_serve}})));
 
     exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req |
-                               (exit_pick & {NUM_BANKS{alloc_wake && !any_gated}}));
+                               (exit_pick & {NUM_BANKS{short_serve}}));
 
-    abandon = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en || wake_req_q}} | bank_req;
+    abandon = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en}} | bank_req;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_req_q <= 1'b0;
-      wake_served_q <= 1'b0;
+      short_q <= {RN_CNT_W{1'b0}};
+      short_served_q <= 1'b0;
       read_req_q <= {NUM_BANKS{1'b0}};
       hold_q <= 1'b0;
     end else begin
-      wake_req_q <= al_wake_req;
-      wake_served_q <= alloc_wake && (any_gated || found_exit);
+      short_q <= al_short;
+      short_served_q <= short_serve && ((wake_short & bank_back) != {NUM_BANKS{1'b0}} || found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
       hold_q <= |(gate_go | ret_go | wake_go | exit_go);
     end
@@ -410,6 +519,7 @@ module alp_pwrmgr_file (
           .pm_begin       (bank_begin[gb]),
           .pm_gate_ready  (gate_ready[gb]),
           .pm_ret_ready   (ret_ready[gb]),
+          .pm_gating      (bank_gating[gb]),
           .pm_gated       (bank_gated[gb]),
           .pm_retained    (bank_retained[gb])
       );

@@ -7,6 +7,7 @@ module alp_pwrmgr_sva (
     al_held_bank,
     al_group_cap,
     al_gate_cap,
+    al_bank_spare,
     pw_switch_ack,
     cs_gate_en,
     cs_ret_en,
@@ -21,14 +22,18 @@ module alp_pwrmgr_sva (
     pm_bank_closing,
     pm_bank_state,
     ack_sync,
-    alloc_wake,
+    short_serve,
+    short_banks,
+    floor_gate_q,
     hold_q,
     room_ok,
     bank_req,
     bank_owned,
+    bank_gating,
     bank_gated,
     bank_retained,
     gate_go,
+    ret_go,
     wb_wr_en,
     pm_bank_clk_en
 );
@@ -47,6 +52,7 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] al_held_bank;
   input [CAP_W-1:0] al_group_cap;
   input [CAP_W-1:0] al_gate_cap;
+  input [2*NUM_BANKS-1:0] al_bank_spare;
   input [NUM_BANKS-1:0] pw_switch_ack;
   input cs_gate_en;
   input cs_ret_en;
@@ -61,14 +67,18 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] pm_bank_closing;
   input [NUM_BANKS*3-1:0] pm_bank_state;
   input [NUM_BANKS-1:0] ack_sync;
-  input alloc_wake;
+  input short_serve;
+  input [BANK_W:0] short_banks;
+  input [FLOOR_W-1:0] floor_gate_q;
   input hold_q;
   input [NUM_BANKS:0] room_ok;
   input [NUM_BANKS-1:0] bank_req;
   input [NUM_BANKS-1:0] bank_owned;
+  input [NUM_BANKS-1:0] bank_gating;
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
   input [NUM_BANKS-1:0] gate_go;
+  input [NUM_BANKS-1:0] ret_go;
   input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
   input [NUM_BANKS-1:0] pm_bank_clk_en;
 
@@ -76,32 +86,50 @@ module alp_pwrmgr_sva (
   a_one_gate_start :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gate_go));
 
-  // GATING TEST
+  // GATING AND RETENTION TESTS
   // The gated bank is neither offered nor holding a candidate, and the
-  // capacity left after one more full offer still covers a group without it.
+  // capacity left after one more full offer stays at the gating floor in
+  // force without it. Retention entries of one cycle keep the floor together.
+  function automatic int spare_of(input logic [NUM_BANKS-1:0] banks, input logic [2*NUM_BANKS-1:0] share);
+    int sum;
+    sum = 0;
+    for (int i = 0; i < NUM_BANKS; i++) begin
+      if (banks[i]) sum += int'(share[i*2+:2]);
+    end
+    return sum;
+  endfunction
+
   a_gate_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (gate_go & (al_offer_bank | al_held_bank)) == '0);
 
   a_gate_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_go != '0 |-> al_gate_cap >= CAP_W'(RN_WIDTH + 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(gate_go, al_bank_spare));
+
+  a_ret_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(ret_go, al_bank_spare));
+
+  a_gate_ret_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_go == '0 || ret_go == '0);
 
   // A full offer takes at least as much as the group that was offered to
   a_spare_within_group :
   assert property (@(posedge clk) disable iff (!rst_n) al_gate_cap <= al_group_cap);
 
-  // WAKE AND EXIT ON A SHORT OFFER
-  // A waiting group wakes a gated bank in the next cycle, settling cycle or
-  // not, or brings a retained bank out when no bank is gated.
-  a_wake_req_served :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_wake && bank_gated != '0 |=> ($past(
-      bank_gated
-  ) & pw_switch_en) != '0);
+  // SHORTFALL WAKES
+  // One decision brings back banks to cover the shortfall at two registers
+  // each, settling cycle or not: banks in their gating handshake, gated banks
+  // whose acknowledge reads low, and retained banks, as far as there are any.
+  // Each is offered or waking in the next cycle.
+  logic [NUM_BANKS-1:0] back_cand;
+  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | bank_retained;
 
-  a_exit_req_served :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_wake && bank_gated == '0 && bank_retained != '0 |=> ($past(
-      bank_retained
-  ) & ~pw_ret) != '0);
+  a_shortfall_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) short_serve |=>
+      $countones($past(back_cand) & (pm_bank_offer | pm_bank_waking)) >=
+      (int'($past(short_banks)) < $countones($past(back_cand)) ? int'($past(short_banks)) :
+                                                                $countones($past(back_cand))));
 
   // SHORTFALL WAKES
   // Outside the settling cycle a shortfall wakes every gated bank it needs
@@ -115,14 +143,19 @@ module alp_pwrmgr_sva (
     return k;
   endfunction
 
+  logic [NUM_BANKS-1:0] bank_back;
+  assign bank_back = bank_gating | bank_gated;
+
   a_shortfall_wakes_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !hold_q && cs_gate_en && bank_req == '0 && bank_gated != '0 && !room_ok[0] |=>
-      $countones($past(bank_gated) & pw_switch_en) >= wake_need($past(room_ok), $countones($past(bank_gated))));
+      !hold_q && cs_gate_en && bank_req == '0 && bank_back != '0 && !room_ok[0] |=>
+      $countones($past(bank_back) & (pm_bank_offer | pm_bank_waking)) >=
+      wake_need($past(room_ok), $countones($past(bank_back))));
 
   a_no_wake_without_need :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cs_gate_en && bank_req == '0 && !alloc_wake && room_ok[0] |=> ($past(bank_gated) & pw_switch_en) == '0);
+      cs_gate_en && bank_req == '0 && !short_serve && room_ok[0] |=>
+      ($past(bank_gated) & pw_switch_en) == '0 && ($past(bank_gating) & pm_bank_waking) == '0);
 
   // FOUR-PHASE HANDSHAKE
   // ack_low_seen marks a low synchronized acknowledge since the enable rose.
@@ -202,8 +235,23 @@ module alp_pwrmgr_sva (
       ));
 
       // A GATED BANK HOLDS NO LIVE VALUE
+      // A bank taken back after its switch went off is offered while it
+      // waits for the acknowledge to fall, so its new registers may be live
+      // before the switch is on again. They take no write until it is on.
       a_off_not_live :
-      assert property (@(posedge clk) disable iff (!rst_n) !pw_switch_en[bank] |-> al_bank_live[bank*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !pw_switch_en[bank] && !pm_bank_waking[bank] |-> al_bank_live[bank*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+
+      // TAKE-BACK ORDER
+      // A bank offered as waking with its switch still off raises the
+      // enable only in the cycle after its acknowledge reads low.
+      a_take_back_waits :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_waking[bank] && !pw_switch_en[bank] && ack_sync[bank] |=> !pw_switch_en[bank]);
+
+      a_take_back_rises :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_waking[bank] && !pw_switch_en[bank] && !ack_sync[bank] |=> pw_switch_en[bank]);
 
       // UNIT-SIDE TIMING
       a_closing_before_write_stop :
@@ -243,7 +291,8 @@ module alp_pwrmgr_sva (
 
       a_waking_powered :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_waking[bank] |-> pw_switch_en[bank] && pw_iso[bank] && !pw_ret[bank] && !pm_bank_offer[bank] && !pm_bank_on[bank]);
+          pm_bank_waking[bank] |-> (pw_switch_en[bank] || pm_bank_state[bank*3+:3] == BANK_WAKING) &&
+          pw_iso[bank] && !pw_ret[bank] && !pm_bank_offer[bank] && !pm_bank_on[bank]);
 
       a_state_code :
       assert property (@(posedge clk) disable iff (!rst_n) pm_bank_state[bank*3+:3] <= BANK_EXITING);
@@ -285,7 +334,7 @@ module alp_pwrmgr_sva (
       a_switch_off_after_iso :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           pw_iso[bank]
-      ) && pm_bank_state[bank*3+:3] == BANK_GATING |=> !pw_switch_en[bank]);
+      ) && pm_bank_state[bank*3+:3] == BANK_GATING |=> !pw_switch_en[bank] || pm_bank_waking[bank]);
 
       a_ret_after_entry :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -294,7 +343,8 @@ module alp_pwrmgr_sva (
 
       a_gated_on_ack :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_state[bank*3+:3] == BANK_GATING && !pw_switch_en[bank] && !ack_sync[bank] |=> pm_bank_state[bank*3+:3] == BANK_GATED);
+          pm_bank_state[bank*3+:3] == BANK_GATING && !pw_switch_en[bank] && !ack_sync[bank] |=>
+          pm_bank_state[bank*3+:3] == BANK_GATED || pm_bank_waking[bank]);
 
       // WAKES AND EXITS
       a_wake_served :
@@ -303,8 +353,8 @@ module alp_pwrmgr_sva (
 
       a_wake_length :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_state[bank*3+:3] == BANK_WAKING && ack_sync[bank] && $past(
-          pm_bank_state[bank*3+:3] == BANK_WAKING, 3
+          pm_bank_state[bank*3+:3] == BANK_WAKING && pw_switch_en[bank] && ack_sync[bank] && $past(
+          pm_bank_state[bank*3+:3] == BANK_WAKING && pw_switch_en[bank], 3
       ) |=> pm_bank_state[bank*3+:3] == BANK_ON);
 
       a_wake_not_early :

@@ -31,16 +31,19 @@ static const int MAX_WBP = 8;
 
 // BANK STATES OF THE MODEL
 enum State {
-  ON, GCLOSE1, GCLOSE2, GCLOSE3, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RCLOSE3, RISO, RETAINED, EXITING, WAKE_WAIT
+  ON, GCLOSE1, GCLOSE2, GCLOSE3, GISO, GOFF, GATED, WAKING, RCLOSE1, RCLOSE2, RCLOSE3, RISO, RETAINED, EXITING, WAKE_WAIT,
+  WAKE_BACK
 };
 enum Code { C_ON = 0, C_GATING = 1, C_GATED = 2, C_WAKING = 3, C_RETAINED = 4, C_EXITING = 5 };
+
+static bool gating_state(State s) { return s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == GISO || s == GOFF; }
 
 static int code_of(State s) {
   switch (s) {
     case ON: return C_ON;
     case GCLOSE1: case GCLOSE2: case GCLOSE3: case GISO: case GOFF: return C_GATING;
     case GATED: case WAKE_WAIT: return C_GATED;
-    case WAKING: return C_WAKING;
+    case WAKING: case WAKE_BACK: return C_WAKING;
     case EXITING: return C_EXITING;
     default: return C_RETAINED;
   }
@@ -52,9 +55,11 @@ struct FileIn {
   int awaiting[16] = {};
   bool offer_bank[16] = {};
   bool held_bank[16] = {};
-  bool wake_req = false;
+  int short_n = 0;  // the waiting group's need less its offer
   int group_cap = 0;
   int gate_cap = 0;
+  int spare[16] = {};
+  int rn_alloc_bank[16] = {};  // allocations on rename's output register, by bank
   bool acc_valid[MAX_WBP] = {};
   int acc_tag[MAX_WBP] = {};
   bool wb1_valid[MAX_WBP] = {};
@@ -72,6 +77,10 @@ struct Policy {
   int headroom = 16;
   int gate_delay = 64;
   int ret_idle = 256;
+  int floor_gate = RW + 2;
+  int floor_wake = RW;
+  int floor_lm_gate = 4;
+  int floor_lm_wake = 2;
 };
 
 // OUTPUTS OF ONE FILE
@@ -88,6 +97,9 @@ struct Causes {
   long wake_policy = 0, wake_req = 0, wake_room = 0, wake_wait = 0;
   long wake_cap = 0, wake_multi = 0, wake_wait_hold = 0, wake_stale = 0;
   long exit_policy = 0, exit_owner = 0, exit_req = 0, exit_wait = 0;
+  long back_close = 0, back_iso = 0, back_off_high = 0, back_off_low = 0, back_room = 0;
+  long short_multi = 0, short_exit_mixed = 0, ret_refused = 0, ret_multi = 0, gate_lm = 0, wake_lm = 0;
+  long free_live_out = 0;
   long gated_cycles = 0, ret_cycles = 0;
 };
 
@@ -110,8 +122,10 @@ struct FileModel {
   bool ack1[16];
   bool ack2[16];
   bool read_req[16];
-  bool wake_req_q;
+  int short_q;
   bool served_q;
+  int floor_gate_q;
+  int floor_wake_q;
   bool hold_q;
   int free_q;
   int headroom_q;  // GATE_HEADROOM of the cycle before
@@ -133,8 +147,10 @@ struct FileModel {
       ack2[b] = true;
       read_req[b] = false;
     }
-    wake_req_q = false;
+    short_q = 0;
     served_q = false;
+    floor_gate_q = RW + 2;
+    floor_wake_q = RW;
     hold_q = false;
     free_q = 0;
     headroom_q = 0;
@@ -146,13 +162,13 @@ struct FileModel {
     o.ev_ret = 0;
     for (int b = 0; b < NB; b++) {
       State s = st[b];
-      o.sw[b] = !(s == GOFF || s == GATED || s == WAKE_WAIT);
+      o.sw[b] = !(s == GOFF || s == GATED || s == WAKE_WAIT || s == WAKE_BACK);
       o.on[b] = s == ON || s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == RCLOSE1 || s == RCLOSE2 ||
                 s == RCLOSE3;
       o.iso[b] = !o.on[b];
       o.ret[b] = s == RETAINED;
       o.offer[b] = s == ON;
-      o.waking[b] = s == WAKING || s == EXITING;
+      o.waking[b] = s == WAKING || s == EXITING || s == WAKE_BACK;
       o.rd_ok[b] = rd_ok[b];
       o.wr_ok[b] = wr_ok[b];
       o.closing[b] = s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == RCLOSE1 || s == RCLOSE2 || s == RCLOSE3;
@@ -193,8 +209,13 @@ struct FileModel {
       // cycle before cover the queue of this cycle
       busy[b] = queued_q[b] || write_q[b];
       req[b] = read_req[b] || in.ra_bank_req[b] || queued_q[b];
-      if (o.offer[b] || o.waking[b]) free_now += regs - total;
+      // registers of the group on rename's output register are live already
+      if (o.offer[b] || o.waking[b]) {
+        free_now += regs - total - in.rn_alloc_bank[b];
+        if (in.rn_alloc_bank[b]) causes.free_live_out++;
+      }
     }
+    free_now = std::max(0, free_now);
     for (int w = 0; w < WBP[fp]; w++) {
       if (in.acc_valid[w] && in.acc_tag[w] != ZERO_TAG) busy[in.acc_tag[w] >> EW] = true;
       if (in.wb1_valid[w]) busy[in.wb1_tag[w] >> EW] = true;
@@ -202,42 +223,111 @@ struct FileModel {
 
     // decisions
     // Free registers (a cycle late) and the capacity left after one more full
-    // offer must stay at their floors with one empty bank less, and k more
-    // empty banks restore them.
-    auto room_ok = [&](int k) { return free_q + k * regs >= headroom_q && in.gate_cap + 2 * k >= RW; };
-    const bool room_gate = free_q >= headroom_q + regs && in.gate_cap >= RW + 2;
-    const bool alloc_wake = wake_req_q && !served_q;
-    int gate_bank = -1, exit_bank = -1, gated = 0;
-    int wake_room_n = 0, wake_alloc_n = 0;  // lowest gated banks to wake
+    // offer must stay at their floors without the bank, and k more banks
+    // brought back restore them. The floors are those in force a cycle ago.
+    auto room_ok = [&](int k) { return free_q + k * regs >= headroom_q && in.gate_cap + 2 * k >= floor_wake_q; };
+    const bool waiting = short_q > 0;
+    const bool short_serve = waiting && !served_q;
+    const int short_banks = short_serve ? (short_q + 1) / 2 : 0;
+    const bool long_miss = [&] {
+      for (int t = 0; t < NT; t++)
+        if (stall[t]) return true;
+      return false;
+    }();
+
+    // retention candidates, and the capacity left after each in bank order
+    bool ret_cand[16], ret_go[16];
+    bool any_ret_cand = false;
+    int ret_need = floor_gate_q, ret_count = 0;
     for (int b = 0; b < NB; b++) {
-      bool ready = st[b] == ON && empty[b] && empty_run[b] >= p.gate_delay;
-      const bool policy_ok = p.gate_en && !wake_req_q && !hold_q && ready && !in.offer_bank[b] && !busy[b] && !req[b];
-      if (gate_bank < 0 && policy_ok && room_gate && !in.held_bank[b]) gate_bank = b;
-      if (policy_ok && room_gate && in.held_bank[b]) causes.gate_held++;
-      if (policy_ok && !in.held_bank[b] && free_q >= headroom_q + regs && !room_gate) causes.gate_short++;
-      if (st[b] == GATED) gated++;
-      if (exit_bank < 0 && st[b] == RETAINED) exit_bank = b;
+      const bool taken = in.offer_bank[b] || in.held_bank[b];
+      const bool due = p.ret_en && !waiting && !hold_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle &&
+                       owned[b] && !taken;
+      if (due && busy[b]) causes.ret_deferred++;
+      ret_cand[b] = due && !busy[b] && !req[b];
+      ret_go[b] = false;
+      if (ret_cand[b]) {
+        any_ret_cand = true;
+        ret_need += in.spare[b];
+        ret_go[b] = in.gate_cap >= ret_need;
+        if (!ret_go[b]) causes.ret_refused++;
+        ret_count += ret_go[b];
+      }
     }
-    for (int k = 0; k < gated && !room_ok(k); k++) wake_room_n = k + 1;
-    wake_alloc_n = std::max(wake_room_n, gated > 0 ? 1 : 0);
-    int rank = 0, woken = 0;
+    if (ret_count > 1) causes.ret_multi++;
+
+    int gate_bank = -1;
+    int n_gating = 0, n_gated = 0;
+    const bool free_gate = free_q >= headroom_q + regs;
+    for (int b = 0; b < NB; b++) {
+      const bool ready = st[b] == ON && empty[b] && empty_run[b] >= p.gate_delay;
+      const bool policy_ok = p.gate_en && !waiting && !hold_q && !any_ret_cand && ready && !in.offer_bank[b] &&
+                             !busy[b] && !req[b];
+      const bool cap_ok = in.gate_cap >= floor_gate_q + in.spare[b];
+      if (gate_bank < 0 && policy_ok && free_gate && cap_ok && !in.held_bank[b]) gate_bank = b;
+      if (policy_ok && free_gate && cap_ok && in.held_bank[b]) causes.gate_held++;
+      if (policy_ok && !in.held_bank[b] && free_gate && !cap_ok) causes.gate_short++;
+      if (gating_state(st[b])) n_gating++;
+      if (st[b] == GATED) n_gated++;
+    }
+    if (gate_bank >= 0 && long_miss) causes.gate_lm++;
+
+    // wake order: banks in their gating handshake, gated banks, retained banks
+    // with retained banks that can give two registers ahead of the others
+    int rank[16];
+    int room_n = 0;  // banks needed by the ahead-of-demand rule
+    {
+      bool roomy[16];
+      int n_roomy = 0;
+      for (int b = 0; b < NB; b++) {
+        int total = 0;
+        for (int t = 0; t < NT; t++) total += in.live[b][t];
+        roomy[b] = st[b] == RETAINED && regs - total >= 2;
+        n_roomy += roomy[b];
+      }
+      int r_gating = 0, r_gated = n_gating, r_roomy = n_gating + n_gated, r_ret = n_gating + n_gated + n_roomy;
+      for (int b = 0; b < NB; b++) {
+        rank[b] = -1;
+        if (gating_state(st[b])) rank[b] = r_gating++;
+        if (st[b] == GATED) rank[b] = r_gated++;
+        if (st[b] == RETAINED) rank[b] = roomy[b] ? r_roomy++ : r_ret++;
+      }
+      for (int k = 0; k < n_gating + n_gated && !room_ok(k); k++) room_n = k + 1;
+    }
+    const bool room_en = !hold_q || short_serve;
+    bool take[16];
+    int short_taken = 0, ret_taken = 0, back_taken = 0;
+    for (int b = 0; b < NB; b++) {
+      take[b] = false;
+      if (rank[b] < 0) continue;
+      if (st[b] == RETAINED) {
+        take[b] = rank[b] < short_banks;
+        ret_taken += take[b];
+      } else {
+        const bool by_room = rank[b] < room_n && room_en;
+        const bool by_short = rank[b] < short_banks;
+        take[b] = by_room || by_short;
+        back_taken += by_short;
+        if (by_room && !by_short && gating_state(st[b])) causes.back_room++;
+      }
+      short_taken += take[b] && rank[b] < short_banks;
+    }
+    if (short_taken > 1) causes.short_multi++;
+    if (short_taken > 0 && hold_q) causes.wake_wait_hold++;
+    if (ret_taken > 0 && back_taken > 0) causes.short_exit_mixed++;
+
+    int woken = 0;
     bool any = false;
     State next[16];
     for (int b = 0; b < NB; b++) {
       next[b] = st[b];
-      const bool taken = in.offer_bank[b] || in.held_bank[b];
-      const bool ret_go = p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle &&
-                          owned[b] && !taken && !busy[b] && !req[b];
-      if (p.ret_en && !wake_req_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle && owned[b] && !taken &&
-          busy[b])
-        causes.ret_deferred++;
       switch (st[b]) {
         case ON:
           if (b == gate_bank) {
             next[b] = GCLOSE1;
             causes.gate++;
             any = true;
-          } else if (ret_go) {
+          } else if (ret_go[b]) {
             next[b] = RCLOSE1;
             causes.ret++;
             any = true;
@@ -246,36 +336,58 @@ struct FileModel {
         case GCLOSE1:
         case GCLOSE2:
         case GCLOSE3: {
-          const bool abandon = !empty[b] || in.held_bank[b] || !p.gate_en || wake_req_q || req[b];
-          if (abandon) {
+          const bool abandon = !empty[b] || in.held_bank[b] || !p.gate_en || req[b];
+          if (abandon || take[b]) {
             next[b] = ON;
             causes.abandon++;
             if (empty[b] && in.held_bank[b]) causes.abandon_held++;
+            if (take[b]) {
+              causes.back_close++;
+              any = true;
+            }
           } else {
             next[b] = st[b] == GCLOSE1 ? GCLOSE2 : st[b] == GCLOSE2 ? GCLOSE3 : GISO;
           }
           break;
         }
-        case GISO: next[b] = GOFF; break;
+        case GISO:
+          if (take[b]) {
+            next[b] = WAKING;
+            causes.back_iso++;
+            any = true;
+          } else {
+            next[b] = GOFF;
+          }
+          break;
         case GOFF:
-          if (!ack2[b]) next[b] = GATED;
+          if (take[b]) {
+            next[b] = ack2[b] ? WAKE_BACK : WAKING;
+            if (ack2[b])
+              causes.back_off_high++;
+            else
+              causes.back_off_low++;
+            any = true;
+          } else if (!ack2[b]) {
+            next[b] = GATED;
+          }
+          break;
+        case WAKE_BACK:
+          if (!ack2[b]) next[b] = WAKING;
           break;
         case GATED: {
-          const bool by_room = rank < wake_room_n && !hold_q;
-          const bool by_wait = rank < wake_alloc_n && alloc_wake;
-          rank++;
-          if (!p.gate_en || req[b] || by_wait || by_room) {
+          const bool by_take = take[b];
+          if (!p.gate_en || req[b] || by_take) {
             next[b] = ack2[b] ? WAKE_WAIT : WAKING;
             any = true;
             woken++;
             if (ack2[b]) causes.wake_stale++;
+            if (long_miss) causes.wake_lm++;
             if (!p.gate_en)
               causes.wake_policy++;
             else if (req[b])
               causes.wake_req++;
-            else if (by_wait) {
+            else if (rank[b] < short_banks) {
               causes.wake_wait++;
-              if (hold_q) causes.wake_wait_hold++;
             } else {
               causes.wake_room++;
               if (free_q >= headroom_q) causes.wake_cap++;
@@ -301,8 +413,7 @@ struct FileModel {
           break;
         case RISO: next[b] = RETAINED; break;
         case RETAINED: {
-          const bool by_wait = b == exit_bank && alloc_wake && gated == 0;
-          if (!p.ret_en || !owned[b] || req[b] || by_wait) {
+          if (!p.ret_en || !owned[b] || req[b] || take[b]) {
             next[b] = EXITING;
             any = true;
             if (!p.ret_en)
@@ -357,13 +468,16 @@ struct FileModel {
     }
     for (int w = 0; w < WBP[fp]; w++)
       if (in.wb1_valid[w]) queued_q[in.wb1_tag[w] >> EW] = true;
-    served_q = alloc_wake && (gated > 0 || exit_bank >= 0);
-    wake_req_q = in.wake_req;
+    served_q = short_serve && short_taken > 0;
+    short_q = in.short_n;
     headroom_q = p.headroom;
     hold_q = any;
     free_q = free_now;
+    floor_gate_q = long_miss ? p.floor_lm_gate : p.floor_gate;
+    floor_wake_q = long_miss ? p.floor_lm_wake : p.floor_wake;
   }
 };
+
 
 // CASE KNOBS
 struct Knobs {
@@ -391,6 +505,9 @@ struct Knobs {
   int target_live = 50;       // percent of a file
   bool cap_late = false;      // group capacity of the cycle before, as from a registered sum
   long idle_cycles = 0;       // cycles without traffic, from cycle 1000
+  bool hold_groups = false;   // a group short of registers stays in RN1 until it is covered
+  double p_floors = 0.0;      // new legal floor pairs
+  double p_slow_close = 0.0;  // a shortfall aimed at a bank in its gating handshake
   Policy policy;
 };
 
@@ -427,6 +544,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.headroom = 0;
     k.policy.gate_delay = 0;
     k.p_short = 0.06;
+    k.cycles = 60000;
   } else if (name == "retain") {
     k.p_stall_flip = 0.01;
     k.p_late = 0.03;
@@ -447,6 +565,8 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_stall_flip = 0;
     k.p_close_wait = 0.5;
     k.p_close_held = 0.1;
+    k.policy.floor_gate = 3;
+    k.policy.floor_wake = 1;
   } else if (name == "policy") {
     k.p_policy = 0.01;
     k.p_thresholds = 0.01;
@@ -467,6 +587,66 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.ret_en = false;
     k.policy.gate_delay = 65535;
     k.policy.ret_idle = 65535;
+    // low enough that both gating and retention fit under the capacity
+    k.policy.floor_lm_gate = 2;
+    k.policy.floor_lm_wake = 0;
+  } else if (name == "floors") {
+    // floor pairs rewritten and stalls switching the pair in force, groups
+    // held in RN1 until their banks come back
+    k.p_floors = 0.01;
+    k.p_stall_flip = 0.01;
+    k.hold_groups = true;
+    k.p_burst = 0.02;
+    k.target_live = 25;
+    k.policy.gate_delay = 2;
+    k.policy.ret_idle = 6;
+  } else if (name == "shortfall") {
+    // the lowest legal floors, so that full groups meet offers far short of
+    // their need and one decision brings back several banks
+    k.cycles = 30000;
+    k.hold_groups = true;
+    k.p_pick = 0.05;
+    k.p_burst = 0.05;
+    k.burst_max = 3;
+    k.p_release = 0.6;
+    k.target_live = 12;
+    k.p_short = 0.05;
+    k.p_stall_flip = 0.004;
+    k.policy.ret_idle = 4;
+    k.policy.gate_delay = 0;
+    k.policy.headroom = 0;
+    k.policy.floor_gate = 2;
+    k.policy.floor_wake = 0;
+    k.policy.floor_lm_gate = 2;
+    k.policy.floor_lm_wake = 0;
+  } else if (name == "takeback") {
+    // slow switches stretch the gating handshake, and full groups come while
+    // banks are in every step of it
+    k.cycles = 30000;
+    k.hold_groups = true;
+    k.p_pick = 0.05;
+    k.p_release = 0.6;
+    k.target_live = 10;
+    k.p_slow_close = 0.3;
+    k.ack_min = 1;
+    k.ack_max = 8;
+    k.policy.gate_delay = 0;
+    k.policy.headroom = 0;
+    k.policy.floor_gate = 2;
+    k.policy.floor_wake = 0;
+    k.policy.floor_lm_gate = 2;
+    k.policy.floor_lm_wake = 0;
+  } else if (name == "retcap") {
+    // a stalled thread holds much of the spare capacity, so the gating floor
+    // in force turns retention entries away
+    k.p_stall_flip = 0.01;
+    k.p_late = 0.01;
+    k.p_floors = 0.005;
+    k.target_live = 45;
+    k.hold_groups = true;
+    k.policy.ret_idle = 4;
+    k.policy.floor_lm_gate = 2 * NB - 2;
+    k.policy.floor_lm_wake = 2 * NB - 4;
   } else if (name == "reset") {
     k.p_reset = 0.004;
     k.p_policy = 0.002;
@@ -515,6 +695,10 @@ struct FileEnv {
   int burst_left;
   int cap_q;
   int gate_cap_q;
+  int spare_q[16];
+  int wait_need;   // a group held in RN1 for registers, 0 if none
+  int wait_thread;
+  long wait_since;
 
   void reset() {
     for (int b = 0; b < NB; b++) {
@@ -539,6 +723,10 @@ struct FileEnv {
     }
     cap_q = 0;
     gate_cap_q = 0;
+    for (int b = 0; b < NB; b++) spare_q[b] = 0;
+    wait_need = 0;
+    wait_thread = 0;
+    wait_since = -1;
     allocs.clear();
     for (int w = 0; w < MAX_WBP; w++) wb1_valid[w] = false;
     burst_left = 0;
@@ -562,7 +750,7 @@ struct Stats {
   long resets = 0, after_reset_access = 0;
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
-  long stale_acks = 0, clk_en = 0, ack_pulses = 0;
+  long stale_acks = 0, clk_en = 0, ack_pulses = 0, back_off_cycles = 0;
 };
 
 // HARNESS
@@ -580,6 +768,19 @@ struct Bench {
   Stats stats;
   Knobs busy_knobs;
   long gates_at_open = 0, rets_at_open = 0;
+  long last_reset = 0;
+  long trace_from = getenv("PWRMGR_TRACE") ? atol(getenv("PWRMGR_TRACE")) : -1;
+  long waits_checked = 0, wait_max = 0;
+
+  // A group held for registers is covered within four cycles of its first
+  // short offer, apart from the power-up after a reset.
+  void check_wait(int c, long wait) {
+    if (cycle - wait < last_reset + 40) return;
+    waits_checked++;
+    wait_max = std::max(wait_max, wait);
+    if (wait > 4)
+      fail(std::string(c ? "fp" : "int") + " group waited " + std::to_string(wait) + " cycles for its banks");
+  }
   long saturated_gates = 0, saturated_rets = 0;
 
   Bench(Valp_pwrmgr* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
@@ -687,8 +888,15 @@ struct Bench {
         e.sw_rise[b] = -1;
         e.ret_fall[b] = -1;
       }
-      if (!o.sw[b] && e.total(b) + e.pending(b) > 0)
+      // A bank taken back after its switch went off is offered as waking
+      // before the switch is on again, and takes no write until it is on
+      if (!o.sw[b] && !o.waking[b] && e.total(b) + e.pending(b) > 0)
         fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " switched off with live registers");
+      if (!o.sw[b] && o.waking[b]) {
+        if (o.wr_ok[b] || o.rd_ok[b] || o.on[b] || o.offer[b])
+          fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " usable while taken back and off");
+        stats.back_off_cycles++;
+      }
       e.prev_sw[b] = o.sw[b];
       e.prev_iso[b] = o.iso[b];
       e.prev_ret[b] = o.ret[b];
@@ -758,26 +966,16 @@ struct Bench {
       e.held[b] = false;
     }
 
-    // group capacity: free registers capped at two over offered and waking
-    // banks, and what is left of it after one more offer of two per bank
-    int cap = 0;
-    int gate_cap = 0;
-    for (int b = 0; b < NB; b++) {
-      if (!o.offer[b] && !o.waking[b]) continue;
-      const int free_regs = regs - e.total(b) - e.pending(b);
-      cap += std::min(2, std::max(0, free_regs));
-      gate_cap += std::min(2, std::max(0, free_regs - 2));
-    }
-    in.group_cap = knobs.cap_late ? e.cap_q : cap;
-    in.gate_cap = knobs.cap_late ? e.gate_cap_q : gate_cap;
-    e.cap_q = cap;
-    e.gate_cap_q = gate_cap;
+    // rename's output register: the allocations that become live next cycle
+    for (const Alloc& a : e.allocs)
+      if (a.due == cycle + 1) in.rn_alloc_bank[a.bank] += a.n;
 
     // pick: banks in the allocator's preference order
     // A full group rarely waits while capacity is kept, so a closing bank
     // also meets a cleared GATE_EN now and then.
     for (int b = 0; b < NB; b++) {
       if (o.closing[b] && o.state[b] == C_GATING && chance(knobs.p_close_held)) in.held_bank[b] = true;
+      if (o.state[b] == C_GATING && chance(knobs.p_slow_close)) e.burst_left = 1;
       if (!o.closing[b] || o.state[b] != C_GATING || !chance(knobs.p_close_wait)) continue;
       if (chance(0.3))
         pol.gate_en = false;
@@ -787,13 +985,19 @@ struct Bench {
     const bool burst = e.burst_left > 0;
     if (burst) e.burst_left--;
     if (knobs.p_burst > 0 && chance(knobs.p_burst)) e.burst_left = 1 + below(knobs.burst_max);
-    if (chance(knobs.p_pick) || burst || first_after_reset) {
+    int offered[16] = {};
+    const bool held_group = e.wait_need > 0 && knobs.hold_groups;
+    if (chance(knobs.p_pick) || burst || first_after_reset || held_group) {
       int t = below(NT);
       if (stall[t] && NT > 1) t = 1 - t;
       int need = burst ? RW : 1 + below(RW);
       int live_all = 0;
       for (int b = 0; b < NB; b++) live_all += e.total(b) + e.pending(b);
       if (live_all * 100 > knobs.target_live * NB * regs) need = burst ? need : 0;
+      if (held_group) {
+        t = e.wait_thread;
+        need = e.wait_need;
+      }
       std::vector<int> order;
       if (need > 0 && chance(knobs.p_empty_last)) {
         // one register from the lowest empty bank, taken last in the group
@@ -830,12 +1034,39 @@ struct Bench {
         if (n <= 0) continue;
         offer.push_back({b, n});
         cands += n;
+        offered[b] = n;
         in.offer_bank[b] = true;
       }
-      if (need > 1 && chance(knobs.p_short)) cands = std::min(cands, below(need));
+      if (need > 1 && !held_group && chance(knobs.p_short)) cands = std::min(cands, below(need));
+      if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + 60) {
+        std::printf("T %ld c%d t%d need %d cands %d spare_q %d free:", cycle, c, t, need, cands, e.gate_cap_q);
+        for (int b = 0; b < NB; b++)
+          std::printf(" %d/%s%s%d", regs - e.total(b) - e.pending(b), o.offer[b] ? "O" : o.waking[b] ? "W" : "-",
+                      e.live[b][0] ? "a" : "", o.state[b]);
+        std::printf(" model short_q %d served %d hold %d fl %d/%d\n", model[c].short_q, model[c].served_q,
+                    model[c].hold_q, model[c].floor_gate_q, model[c].floor_wake_q);
+      }
       if (need > 0) {
-        in.wake_req = cands < need;
-        if (!in.wake_req && chance(knobs.p_take)) {
+        in.short_n = std::max(0, need - cands);
+        if (in.short_n > 0) {
+          if (e.wait_need == 0) {
+            // the bound holds while the banks that can be brought back
+            // cover the shortfall
+            int back = 0;
+            for (int b = 0; b < NB; b++) {
+              const State st = model[c].st[b];
+              if (gating_state(st) || st == GATED || st == RETAINED)
+                back += std::min(2, std::max(0, regs - e.total(b) - e.pending(b)));
+            }
+            e.wait_since = back >= in.short_n ? cycle : -1;
+          }
+          e.wait_need = need;
+          e.wait_thread = t;
+        } else {
+          if (e.wait_need > 0 && knobs.hold_groups && e.wait_since >= 0) check_wait(c, cycle - e.wait_since);
+          e.wait_need = 0;
+        }
+        if (in.short_n == 0 && (chance(knobs.p_take) || held_group)) {
           int left = need;
           for (auto& p : offer) {
             if (left == 0) break;
@@ -848,6 +1079,26 @@ struct Bench {
         }
       }
     }
+
+    // group and spare capacity, over offered and waking banks: free registers
+    // capped at two, and what is left after the candidates of this offer and
+    // one more offer of two per bank
+    int cap = 0;
+    int gate_cap = 0;
+    int spare[16] = {};
+    for (int b = 0; b < NB; b++) {
+      if (!o.offer[b] && !o.waking[b]) continue;
+      const int free_regs = regs - e.total(b) - e.pending(b);
+      cap += std::min(2, std::max(0, free_regs));
+      spare[b] = std::min(2, std::max(0, free_regs - offered[b] - 2));
+      gate_cap += spare[b];
+    }
+    in.group_cap = knobs.cap_late ? e.cap_q : cap;
+    in.gate_cap = knobs.cap_late ? e.gate_cap_q : gate_cap;
+    for (int b = 0; b < NB; b++) in.spare[b] = knobs.cap_late ? e.spare_q[b] : spare[b];
+    e.cap_q = cap;
+    e.gate_cap_q = gate_cap;
+    for (int b = 0; b < NB; b++) e.spare_q[b] = spare[b];
 
     // writeback stage of the results accepted in the cycle before
     int ports_used[16] = {};
@@ -963,9 +1214,21 @@ struct Bench {
     for (int p = 0; p < WRP; p++) bit_put(dut->wb_##F##_wr_en, b * WRP + p, in[c].wr_en[b][p]); \
     for (int p = 0; p < RDP; p++) bit_put(dut->ra_##F##_rd_en, b * RDP + p, in[c].rd_en[b][p]); \
   }                                                                                            \
-  dut->al_##F##_wake_req = in[c].wake_req;                                                     \
+  dut->al_##F##_short = in[c].short_n;                                                         \
   dut->al_##F##_group_cap = in[c].group_cap;                                                   \
   dut->al_##F##_gate_cap = in[c].gate_cap;                                                     \
+  {                                                                                            \
+    int slot = 0;                                                                              \
+    dut->rn_##F##_alloc_valid = 0;                                                             \
+    for (int b = 0; b < NB; b++) {                                                             \
+      field_put(dut->al_##F##_bank_spare, b * 2, 2, in[c].spare[b]);                            \
+      for (int k = 0; k < in[c].rn_alloc_bank[b] && slot < RW; k++, slot++) {                  \
+        bit_put(dut->rn_##F##_alloc_valid, slot, 1);                                           \
+        field_put(dut->rn_##F##_alloc_tag, slot * TW, TW, (b << EW) | below(BANK_REGS[c]));     \
+      }                                                                                        \
+    }                                                                                          \
+    for (; slot < RW; slot++) field_put(dut->rn_##F##_alloc_tag, slot * TW, TW, below(1 << TW)); \
+  }                                                                                            \
   for (int w = 0; w < WBP[c]; w++) {                                                           \
     bit_put(dut->wb_##F##_acc_valid, w, in[c].acc_valid[w]);                                   \
     field_put(dut->wb_##F##_tag, w * TW, TW, in[c].acc_tag[w]);                                \
@@ -980,6 +1243,10 @@ struct Bench {
     dut->cs_gate_headroom = pol.headroom;
     dut->cs_gate_delay = pol.gate_delay;
     dut->cs_ret_idle = pol.ret_idle;
+    dut->cs_int_floor = (pol.floor_wake << CFG_FLOOR_W) | pol.floor_gate;
+    dut->cs_fp_floor = (pol.floor_wake << CFG_FLOOR_W) | pol.floor_gate;
+    dut->cs_int_floor_lm = (pol.floor_lm_wake << CFG_FLOOR_W) | pol.floor_lm_gate;
+    dut->cs_fp_floor_lm = (pol.floor_lm_wake << CFG_FLOOR_W) | pol.floor_lm_gate;
     for (int t = 0; t < NT; t++) bit_put(dut->lm_stall, t, stall[t]);
   }
 
@@ -1000,9 +1267,13 @@ struct Bench {
           in[c].rd_en[b][p] = chance(0.5);
         }
       }
-      in[c].wake_req = chance(0.5);
+      in[c].short_n = below(RW + 1);
       in[c].group_cap = below(1 << CAPW);
       in[c].gate_cap = below(1 << CAPW);
+      for (int b = 0; b < NB; b++) {
+        in[c].spare[b] = below(3);
+        in[c].rn_alloc_bank[b] = below(3);
+      }
       for (int w = 0; w < WBP[c]; w++) {
         in[c].acc_valid[w] = chance(0.5);
         in[c].acc_tag[w] = below(1 << TW);
@@ -1014,6 +1285,10 @@ struct Bench {
     for (int t = 0; t < NT; t++) bit_put(dut->lm_stall, t, chance(0.5));
     dut->cs_gate_en = chance(0.5);
     dut->cs_ret_en = chance(0.5);
+    dut->cs_int_floor = below(1 << 10);
+    dut->cs_fp_floor = below(1 << 10);
+    dut->cs_int_floor_lm = below(1 << 10);
+    dut->cs_fp_floor_lm = below(1 << 10);
   }
 
   void tick() {
@@ -1050,6 +1325,7 @@ struct Bench {
       }
     }
     stall_q[0] = stall_q[1] = false;
+    last_reset = cycle;
     dut->rst_n = 1;
   }
 
@@ -1061,6 +1337,18 @@ struct Bench {
         pol.ret_en = !pol.ret_en;
     }
     if (knobs.p_policy > 0 && (!pol.gate_en || !pol.ret_en) && chance(0.02)) pol.gate_en = pol.ret_en = true;
+    if (knobs.p_floors > 0 && chance(knobs.p_floors)) {
+      // a legal pair keeps the gating floor two above the wake floor
+      const int wake = below(2 * NB - 1);
+      const int gate = std::min(31, wake + 2 + below(4));
+      if (chance(0.5)) {
+        pol.floor_gate = gate;
+        pol.floor_wake = wake;
+      } else {
+        pol.floor_lm_gate = gate;
+        pol.floor_lm_wake = wake;
+      }
+    }
     if (knobs.p_thresholds > 0 && chance(knobs.p_thresholds)) {
       pol.gate_delay = below(20);
       pol.ret_idle = below(30);
@@ -1211,7 +1499,26 @@ struct Bench {
       s.exit_wait += m.exit_wait;
       s.gated_cycles += m.gated_cycles;
       s.ret_cycles += m.ret_cycles;
+      s.back_close += m.back_close;
+      s.back_iso += m.back_iso;
+      s.back_off_high += m.back_off_high;
+      s.back_off_low += m.back_off_low;
+      s.back_room += m.back_room;
+      s.short_multi += m.short_multi;
+      s.short_exit_mixed += m.short_exit_mixed;
+      s.ret_refused += m.ret_refused;
+      s.ret_multi += m.ret_multi;
+      s.gate_lm += m.gate_lm;
+      s.wake_lm += m.wake_lm;
+      s.free_live_out += m.free_live_out;
     }
+    std::printf("  taken back: closing %ld isolated %ld switched off with the acknowledge high %ld low %ld, "
+                "ahead of demand %ld; shortfall wakes of several banks %ld, with retention exits %ld\n",
+                s.back_close, s.back_iso, s.back_off_high, s.back_off_low, s.back_room, s.short_multi,
+                s.short_exit_mixed);
+    std::printf("  retention refused by the capacity %ld, cycles with several entries %ld; gates under the long-miss "
+                "pair %ld, wakes %ld; cycles with allocations on rename's output %ld; held groups %ld, longest wait %ld\n",
+                s.ret_refused, s.ret_multi, s.gate_lm, s.wake_lm, s.free_live_out, waits_checked, wait_max);
     std::printf("  gates %ld abandoned %ld retentions %ld deferred %ld gated-cycles %ld retained-cycles %ld\n", s.gate,
                 s.abandon, s.ret, s.ret_deferred, s.gated_cycles, s.ret_cycles);
     std::printf("  gating held off by a held candidate %ld, by the capacity after one more offer %ld; "
@@ -1224,7 +1531,7 @@ struct Bench {
                 "replayed reads %ld; allocations in waking banks %ld\n",
                 stats.wakes, stats.wakes_fast, stats.wakes_slow, stats.exits, stats.resets, stats.results_to_closing,
                 stats.results_to_retained, stats.reads_replayed, stats.allocs_waking);
-    std::printf("  capacity wakes %ld, cycles with several wakes %ld, waiting-group wakes in a settling cycle %ld, "
+    std::printf("  capacity wakes %ld, cycles with several wakes %ld, shortfall wakes in a settling cycle %ld, "
                 "wakes behind a stale acknowledge %ld; stale acknowledges at reset %ld; rises finished after reset %ld; "
                 "clocked bank-cycles %ld\n",
                 s.wake_cap, s.wake_multi, s.wake_wait_hold, s.wake_stale, stats.stale_acks, stats.ack_pulses,
@@ -1248,9 +1555,9 @@ struct Bench {
     }
     if (name == "wake") {
       require("wakes on a waiting group", s.wake_wait, 10);
-      require("capacity wakes", s.wake_cap, 50);
+      require("capacity wakes, gated or taken back", s.wake_cap + s.back_room, 50);
       require("cycles with several wakes", s.wake_multi, 5);
-      require("waiting-group wakes in a settling cycle", s.wake_wait_hold, 2);
+      require("shortfall wakes in a settling cycle", s.wake_wait_hold, 2);
     }
     if (name == "retain") {
       require("retention entries", s.ret, 50);
@@ -1275,6 +1582,29 @@ struct Bench {
       std::printf("  entries on saturated runs: gating %ld retention %ld\n", saturated_gates, saturated_rets);
       require("gating entries on a saturated empty run", saturated_gates, 1);
       require("retention entries on a saturated idle run", saturated_rets, 1);
+    }
+    require("cycles with allocations on rename's output register", s.free_live_out, 100);
+    if (name == "floors") {
+      require("gates under the long-miss pair", s.gate_lm, 3);
+      require("wakes under the long-miss pair", s.wake_lm, 5);
+      require("held groups", waits_checked, 50);
+    }
+    if (name == "shortfall") {
+      require("shortfall wakes of several banks", s.short_multi, 20);
+      require("wakes on a waiting group", s.wake_wait, 50);
+      require("held groups", waits_checked, 100);
+      if (NT > 1) require("retention exits on a shortfall", s.exit_wait, 1);
+    }
+    if (name == "takeback") {
+      require("banks taken back while closing", s.back_close, 5);
+      require("banks taken back while isolated", s.back_iso, 5);
+      require("banks taken back with the switch off and the acknowledge high", s.back_off_high, 5);
+      require("banks taken back with the switch off and the acknowledge low", s.back_off_low, 3);
+      require("held groups", waits_checked, 100);
+    }
+    if (name == "retcap") {
+      require("retention entries", s.ret, 20);
+      require("retention entries refused by the capacity", s.ret_refused, 10);
     }
     if (name == "reset") {
       require("resets", stats.resets, 20);
