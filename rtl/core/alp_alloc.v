@@ -27,12 +27,13 @@ module alp_alloc (
     al_free_valid,
     al_free_tag,
     al_written,
-    al_wake_req,
+    al_short,
     al_bank_live,
     al_bank_awaiting,
     al_offer_bank,
     al_group_cap,
     al_gate_cap,
+    al_bank_spare,
     al_held_bank,
     al_err_underflow,
     al_err_wfree
@@ -91,12 +92,13 @@ module alp_alloc (
   output [RL_SLOTS-1:0] al_free_valid;
   output [RL_SLOTS*TAG_W-1:0] al_free_tag;
   output [TAG_SPACE-1:0] al_written;
-  output al_wake_req;
+  output [RN_CNT_W-1:0] al_short;  // need less the offer of a valid pick
   output [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   output [NUM_BANKS-1:0] al_offer_bank;
   output [CAP_W-1:0] al_group_cap;
   output [CAP_W-1:0] al_gate_cap;  // left after one more full offer
+  output [2*NUM_BANKS-1:0] al_bank_spare;  // the same per bank, 0 to 2
   output [NUM_BANKS-1:0] al_held_bank;
   output al_err_underflow;
   output al_err_wfree;
@@ -138,11 +140,38 @@ module alp_alloc (
   // EFFECTIVE COUNTS
   wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
+  // ALLOCATIONS ON THE INPUTS, PREDECODED
+  // The written bits take rename's allocations in the cycle they arrive, so
+  // each event tag is split into one-hot fields here and every register
+  // ANDs three field bits, as the count update does a cycle later.
+  localparam LO_W = (ENTRY_W > 3) ? 3 : ENTRY_W - 1;
+  localparam HI_W = ENTRY_W - LO_W;
+  localparam LO_NUM = 1 << LO_W;
+  localparam HI_NUM = 1 << HI_W;
+
+  reg [RN_WIDTH*NUM_BANKS-1:0] new_bank;
+  reg [RN_WIDTH*HI_NUM-1:0] new_hi;
+  reg [RN_WIDTH*LO_NUM-1:0] new_lo;
+  integer v;
+  integer f;
+
+  always @* begin
+    for (v = 0; v < RN_WIDTH; v = v + 1) begin
+      for (f = 0; f < NUM_BANKS; f = f + 1) begin
+        new_bank[v*NUM_BANKS+f] = rn_alloc_valid[v] && (rn_alloc_tag[v*TAG_W+ENTRY_W+:BANK_W] == f[BANK_W-1:0]);
+      end
+      for (f = 0; f < HI_NUM; f = f + 1) begin
+        new_hi[v*HI_NUM+f] = (rn_alloc_tag[v*TAG_W+LO_W+:HI_W] == f[HI_W-1:0]);
+      end
+      for (f = 0; f < LO_NUM; f = f + 1) begin
+        new_lo[v*LO_NUM+f] = (rn_alloc_tag[v*TAG_W+:LO_W] == f[LO_W-1:0]);
+      end
+    end
+  end
+
   // OWNER AND WRITTEN BITS
-  // Both take an allocation from the pending events, which keeps the tag
-  // decode of every register off the event inputs. Until the
-  // flops catch up, a pending allocation overrides them, so the written
-  // bits see the new register in the same cycle as the count.
+  // The owner takes an allocation from the pending events, and a pending
+  // allocation overrides the stored owner until the flop catches up.
   reg [THREAD_W-1:0] al_pend_tid_q;
 
   always @(posedge clk) begin
@@ -167,12 +196,18 @@ module alp_alloc (
           reg [THREAD_W-1:0] owner_q;
           reg written_q;
           reg result_hit;
+          reg alloc_hit;
           integer i;
 
           always @* begin
             result_hit = 1'b0;
             for (i = 0; i < WB_PORTS; i = i + 1) begin
               result_hit = result_hit || (wb_acc_valid[i] && (wb_acc_tag[i*TAG_W+:TAG_W] == TAG));
+            end
+            alloc_hit = 1'b0;
+            for (i = 0; i < RN_WIDTH; i = i + 1) begin
+              alloc_hit = alloc_hit | (new_bank[i*NUM_BANKS+b] & new_hi[i*HI_NUM+(e>>LO_W)] &
+                                       new_lo[i*LO_NUM+(e%LO_NUM)]);
             end
           end
 
@@ -182,26 +217,29 @@ module alp_alloc (
             end
           end
 
-          // A result in the pending cycle comes after the allocation, so it
-          // wins over the clear. A free register also drops its bit, because
-          // rename's events reach the pending register only a cycle after
-          // the group that allocates it, and a source forwarded from that
-          // group's eliminated move reads this bit before the pending mask.
+          // An allocation clears the bit at the end of the cycle in which its
+          // group is on rename's output register. A result in that same
+          // cycle can only be for the free register, so the allocation wins.
+          // A free register also drops its bit, because a source forwarded
+          // from the allocating group's eliminated move can read the bit in
+          // the output register's cycle, before the clear.
           wire stored_zero = (al_count[TAG*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
 
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               written_q <= 1'b0;
+            end else if (alloc_hit) begin
+              written_q <= 1'b0;
             end else if (result_hit) begin
               written_q <= 1'b1;
-            end else if (pend_alloc[TAG] || stored_zero) begin
+            end else if (stored_zero) begin
               written_q <= 1'b0;
             end
           end
 
           assign al_owner[TAG*THREAD_W+:THREAD_W] = pend_alloc[TAG] ? al_pend_tid_q : owner_q;
-          assign written[TAG] = written_q & ~pend_alloc[TAG];
-          assign written_next[TAG] = result_hit | written[TAG];
+          assign written[TAG] = written_q;
+          assign written_next[TAG] = result_hit | written_q;
           assign reg_valid[TAG] = 1'b1;
         end else begin : g_hole
           assign al_owner[TAG*THREAD_W+:THREAD_W] = {THREAD_W{1'b0}};
@@ -423,7 +461,6 @@ module alp_alloc (
   wire [START_W-1:0] pick_total;
   wire [CAP_W-1:0] cap_base;
   wire [2*NUM_BANKS-1:0] cap_reserve;
-  wire [CAP_W-1:0] gate_total;
 
   assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~al_out_held_q;
 
@@ -452,8 +489,7 @@ module alp_alloc (
       .al_take_two   (take_two),
       .al_pick_total (pick_total),
       .al_cap_base   (cap_base),
-      .al_cap_reserve(cap_reserve),
-      .al_gate_total (gate_total)
+      .al_cap_reserve(cap_reserve)
   );
 
   assign al_cand_valid = cand_valid;
@@ -475,27 +511,23 @@ module alp_alloc (
   assign al_offer_bank = al_offer_bank_q;
 
   // GROUP CAPACITY
-  // The gating figure leaves a flop. The group capacity is registered as its
-  // base and the reserve registers that the offer takes, and the count is
-  // taken out after the flops. The take comes late from the slot select, and
-  // counting it ahead of the flops missed the clock. The power manager does
-  // not read the group capacity.
+  // The group capacity is registered as its base and the reserve registers
+  // that the offer takes, and the count is taken out after the flops. The
+  // take comes late from the slot select, and counting it ahead of the flops
+  // missed the clock. The power manager does not read the group capacity.
   localparam RESERVE_BITS = 2 * NUM_BANKS;
   localparam TAKEN_NODES = 2 * RESERVE_BITS - 1;
 
   reg [CAP_W-1:0] al_cap_base_q;
   reg [RESERVE_BITS-1:0] al_cap_reserve_q;
-  reg [CAP_W-1:0] al_gate_cap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_cap_base_q <= {CAP_W{1'b0}};
       al_cap_reserve_q <= {RESERVE_BITS{1'b0}};
-      al_gate_cap_q <= {CAP_W{1'b0}};
     end else begin
       al_cap_base_q <= cap_base;
       al_cap_reserve_q <= cap_reserve;
-      al_gate_cap_q <= gate_total;
     end
   end
 
@@ -512,10 +544,131 @@ module alp_alloc (
   end
 
   assign al_group_cap = al_cap_base_q - taken_node[0];
-  assign al_gate_cap  = al_gate_cap_q;
 
-  // WAKE REQUEST
-  assign al_wake_req = rn_pick_valid && (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});
+  // SPARE CAPACITY
+  // A bank's free registers are counted from flops: the bank size less its
+  // live registers and the candidates of both hold stages, with a group
+  // killed in RN2 holding nothing. The candidates that the group with pending
+  // events left unused are neither live nor held, so they count as free here
+  // although the offer still leaves them out. The take of the current offer
+  // comes late from the slot select, so it only selects one of three figures
+  // per bank, and reaches the sum as a count of the taken registers that
+  // lower their bank's figure, taken off a base sum that is ready early.
+  localparam FREE_W = OCC_W + 1;
+  localparam SPARE_MAX = 2 * NUM_BANKS;
+  localparam LOSS_BITS = 2 * NUM_BANKS;
+
+  wire [NUM_BANKS-1:0] bank_usable = pm_bank_on | pm_bank_waking;
+  reg [FREE_W-1:0] bank_used;
+  reg [FREE_W-1:0] bank_left;
+  reg [3:0] above;  // bit j set for more than j + 2 free registers
+  reg [1:0] spare_left;  // thermometer
+  reg [2*NUM_BANKS-1:0] spare_next;
+  reg [NUM_BANKS*SPARE_MAX-1:0] base_leaves;
+  reg [LOSS_BITS*RN_WIDTH-1:0] loss_leaves;
+  integer sb;
+  integer st;
+  integer sj;
+
+  always @* begin
+    for (sb = 0; sb < NUM_BANKS; sb = sb + 1) begin
+      bank_used = {{(FREE_W - 1) {1'b0}}, al_out_one_q[sb]} + {{(FREE_W - 1) {1'b0}}, al_out_two_q[sb]};
+      if (!held_kill) begin
+        bank_used = bank_used + {{(FREE_W - 1) {1'b0}}, al_held_one_q[sb]} +
+                    {{(FREE_W - 1) {1'b0}}, al_held_two_q[sb]};
+      end
+      for (st = 0; st < NUM_THREADS; st = st + 1) begin
+        bank_used = bank_used + {1'b0, al_bank_live[(sb*NUM_THREADS+st)*OCC_W+:OCC_W]};
+      end
+      bank_left = BANK_REGS[FREE_W-1:0] - bank_used;
+      for (sj = 0; sj < 4; sj = sj + 1) begin
+        above[sj] = bank_usable[sb] && (bank_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
+      end
+      if (take_two[sb]) begin
+        spare_left = above[3:2];
+      end else if (take_one[sb]) begin
+        spare_left = above[2:1];
+      end else begin
+        spare_left = above[1:0];
+      end
+      spare_next[2*sb+:2] = {spare_left[1], spare_left[0] & ~spare_left[1]};
+      base_leaves[sb*SPARE_MAX+:SPARE_MAX] = {{(SPARE_MAX - 2) {1'b0}}, above[1:0]};
+      loss_leaves[2*sb*RN_WIDTH+:RN_WIDTH] = {{(RN_WIDTH - 1) {1'b0}}, take_one[sb] & above[0] & ~above[2]};
+      loss_leaves[(2*sb+1)*RN_WIDTH+:RN_WIDTH] = {{(RN_WIDTH - 1) {1'b0}}, take_two[sb] & above[1] & ~above[3]};
+    end
+  end
+
+  wire [SPARE_MAX-1:0] base_sum;  // thermometer
+  wire [RN_WIDTH-1:0] loss_sum;  // thermometer, at most the need
+
+  alp_alloc_therm #(
+      .WIDTH(SPARE_MAX),
+      .TERMS(NUM_BANKS)
+  ) u_spare_base (
+      .al_terms(base_leaves),
+      .al_sum  (base_sum)
+  );
+
+  alp_alloc_therm #(
+      .WIDTH(RN_WIDTH),
+      .TERMS(LOSS_BITS)
+  ) u_spare_loss (
+      .al_terms(loss_leaves),
+      .al_sum  (loss_sum)
+  );
+
+  // Base less loss, still thermometer coded, then counted in binary
+  reg [SPARE_MAX+RN_WIDTH-1:0] base_at;
+  reg [RN_WIDTH+1:0] loss_at;
+  reg [SPARE_MAX-1:0] spare_code;
+  reg [CAP_W-1:0] spare_total;
+  integer sk;
+  integer sm;
+
+  always @* begin
+    base_at = {{RN_WIDTH{1'b0}}, base_sum};
+    loss_at = {1'b0, loss_sum, 1'b1};
+    for (sj = 0; sj < SPARE_MAX; sj = sj + 1) begin
+      spare_code[sj] = 1'b0;
+      for (sk = 0; sk <= RN_WIDTH; sk = sk + 1) begin
+        spare_code[sj] = spare_code[sj] | (loss_at[sk] & ~loss_at[sk+1] & base_at[sj+sk]);
+      end
+    end
+    for (sj = 0; sj < CAP_W; sj = sj + 1) begin
+      spare_total[sj] = 1'b0;
+      for (sm = (1 << sj) - 1; sm < SPARE_MAX; sm = sm + (2 << sj)) begin
+        if (sm + (1 << sj) < SPARE_MAX) begin
+          spare_total[sj] = spare_total[sj] | (spare_code[sm] & ~spare_code[sm+(1<<sj)]);
+        end else begin
+          spare_total[sj] = spare_total[sj] | spare_code[sm];
+        end
+      end
+    end
+  end
+
+  reg [2*NUM_BANKS-1:0] al_bank_spare_q;
+  reg [CAP_W-1:0] al_gate_cap_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_bank_spare_q <= {(2 * NUM_BANKS) {1'b0}};
+      al_gate_cap_q <= {CAP_W{1'b0}};
+    end else begin
+      al_bank_spare_q <= spare_next;
+      al_gate_cap_q <= spare_total;
+    end
+  end
+
+  assign al_bank_spare = al_bank_spare_q;
+  assign al_gate_cap = al_gate_cap_q;
+
+  // SHORTFALL
+  // An offer short of the need has fewer candidates than the slots, so the
+  // offer size fits the width of the need
+  wire need_short = (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});
+  wire [RN_CNT_W-1:0] short_num = rn_pick_need - pick_total[RN_CNT_W-1:0];
+
+  assign al_short = (rn_pick_valid && need_short) ? short_num : {RN_CNT_W{1'b0}};
 
   // ERRORS
   reg wfree;

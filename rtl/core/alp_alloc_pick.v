@@ -24,8 +24,7 @@ module alp_alloc_pick (
     al_take_two,
     al_pick_total,
     al_cap_base,
-    al_cap_reserve,
-    al_gate_total
+    al_cap_reserve
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -76,7 +75,6 @@ module alp_alloc_pick (
   output [START_W-1:0] al_pick_total;
   output [CAP_W-1:0] al_cap_base;  // capacity before the take
   output [2*NUM_BANKS-1:0] al_cap_reserve;  // reserve registers taken
-  output [CAP_W-1:0] al_gate_total;
 
   // KEPT ENTRIES PER BANK
   // The search over a bank runs a cycle ahead on the counts as they will be
@@ -494,20 +492,16 @@ module alp_alloc_pick (
   // group in RN1 takes of this offer, capped at two. A killed RN2 group
   // holds nothing. The capped sum before the take is ready early, and the
   // late take only marks each reserve register it takes, because a register
-  // taken from beyond the reserve leaves the capped figure as it was. The
-  // gating figure assumes one more full offer instead, two from every bank.
+  // taken from beyond the reserve leaves the capped figure as it was.
   // Candidates that the output group of the cycle before left unused are no
   // longer held and count as free here, though the free set leaves them out.
   reg [KEEP-1:0] held_free;  // thermometer
   reg [KEEP-1:0] cap_free;
-  reg [NUM_W-1:0] gate_left;  // thermometer
   reg [2*NUM_BANKS-1:0] reserve_taken;  // first and second register of a bank
   reg [CAP_W-1:0] cap_base;
-  reg [CAP_W-1:0] gate_total;
 
   always @* begin
-    cap_base   = {CAP_W{1'b0}};
-    gate_total = {CAP_W{1'b0}};
+    cap_base = {CAP_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       held_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
       if (al_unused_two[b]) begin
@@ -517,18 +511,15 @@ module alp_alloc_pick (
       end else begin
         cap_free = held_free;
       end
-      gate_left = cap_free[3:2];
       reserve_taken[2*b] = bank_ok[b] & take_one[b] & ~cap_free[2];
       reserve_taken[2*b+1] = bank_ok[b] & take_two[b] & ~cap_free[3];
       if (bank_ok[b]) begin
-        cap_base   = cap_base + {{(CAP_W - NUM_W) {1'b0}}, cap_free[1], cap_free[0] & ~cap_free[1]};
-        gate_total = gate_total + {{(CAP_W - NUM_W) {1'b0}}, gate_left[1], gate_left[0] & ~gate_left[1]};
+        cap_base = cap_base + {{(CAP_W - NUM_W) {1'b0}}, cap_free[1], cap_free[0] & ~cap_free[1]};
       end
     end
   end
 
   assign al_cap_base = cap_base;
   assign al_cap_reserve = reserve_taken;
-  assign al_gate_total = gate_total;
 
 endmodule

@@ -30,6 +30,9 @@ bind alp_alloc alp_alloc_sva #(
     .al_err_wfree    (al_err_wfree),
     .al_group_cap    (al_group_cap),
     .al_gate_cap     (al_gate_cap),
+    .al_bank_spare   (al_bank_spare),
+    .al_short        (al_short),
+    .al_written      (al_written),
     .al_held_bank    (al_held_bank),
     .al_count        (al_count)
 );

@@ -28,6 +28,9 @@ module alp_alloc_sva (
     al_err_wfree,
     al_group_cap,
     al_gate_cap,
+    al_bank_spare,
+    al_short,
+    al_written,
     al_held_bank,
     al_count
 );
@@ -72,6 +75,9 @@ module alp_alloc_sva (
   input al_err_wfree;
   input [CAP_W-1:0] al_group_cap;
   input [CAP_W-1:0] al_gate_cap;
+  input [2*NUM_BANKS-1:0] al_bank_spare;
+  input [RN_CNT_W-1:0] al_short;
+  input [TAG_SPACE-1:0] al_written;
   input [NUM_BANKS-1:0] al_held_bank;
   input [TAG_SPACE*COUNT_W-1:0] al_count;
 
@@ -296,27 +302,28 @@ module alp_alloc_sva (
   a_cand_eff_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !cand_counted);
 
-  // GROUP CAPACITY
+  // GROUP AND SPARE CAPACITY
   // Free here means a zero stored count, no pending increment, and held by
   // neither stage, with a group killed in RN2 holding nothing. Candidates of
   // the group whose events are pending are held no longer, so those it left
-  // unused count as free although the offer still leaves them out. The
-  // capacity also leaves out the candidates the RN1 group takes of this
-  // offer. The gating figure assumes a full offer of two from every bank
-  // instead.
+  // unused count as free although the offer still leaves them out. Both
+  // figures also leave out the candidates the RN1 group takes of this offer.
+  // The spare figure of a bank is what is left after one more offer of two.
   logic [CAP_W-1:0] cap_now;
-  logic [CAP_W-1:0] gate_now;
+  logic [NUM_BANKS-1:0][1:0] spare_now;
   logic [CAP_W-1:0] cap_q;
-  logic [CAP_W-1:0] gate_q;
+  logic [NUM_BANKS-1:0][1:0] spare_q;
+  logic [CAP_W-1:0] gate_sum;
   logic [NUM_BANKS-1:0] held_banks;
 
   always_comb begin
     logic [TAG_W-1:0] tag;
     int free_in_bank;
     int taken_in_bank;
+    int left;
     logic held_any;
     cap_now = '0;
-    gate_now = '0;
+    spare_now = '0;
     held_banks = '0;
     for (int h = 0; h < RN_WIDTH; h++) begin
       if (held_valid_q[h]) held_banks[held_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
@@ -337,32 +344,80 @@ module alp_alloc_sva (
         end
         if ((stored(tag) == '0) && (inc_q[tag] == '0) && !held_any) free_in_bank++;
       end
+      left = free_in_bank - taken_in_bank;
       if (pm_bank_on[b] || pm_bank_waking[b]) begin
-        cap_now = cap_now + CAP_W'((free_in_bank - taken_in_bank > 2) ? 2 : free_in_bank - taken_in_bank);
-        gate_now = gate_now + CAP_W'((free_in_bank > 4) ? 2 : (free_in_bank < 2) ? 0 : free_in_bank - 2);
+        cap_now = cap_now + CAP_W'((left > 2) ? 2 : left);
+        spare_now[b] = 2'((left > 4) ? 2 : (left < 2) ? 0 : left - 2);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_q  <= '0;
-      gate_q <= '0;
+      cap_q   <= '0;
+      spare_q <= '0;
     end else begin
-      cap_q  <= cap_now;
-      gate_q <= gate_now;
+      cap_q   <= cap_now;
+      spare_q <= spare_now;
     end
+  end
+
+  always_comb begin
+    gate_sum = '0;
+    for (int b = 0; b < NUM_BANKS; b++) gate_sum = gate_sum + CAP_W'(al_bank_spare[2*b+:2]);
   end
 
   a_group_cap :
   assert property (@(posedge clk) disable iff (!rst_n) al_group_cap == cap_q);
 
+  a_bank_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) al_bank_spare == spare_q);
+
+  // The power manager takes the total and the bank figures of one cycle
   a_gate_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) al_gate_cap == gate_q);
+  assert property (@(posedge clk) disable iff (!rst_n) al_gate_cap == gate_sum);
 
   // A bank counts as holding a candidate in the kill cycle too
   a_held_bank :
   assert property (@(posedge clk) disable iff (!rst_n) al_held_bank == held_banks);
+
+  // SHORTFALL
+  logic [RN_CNT_W-1:0] short_now;
+
+  always_comb begin
+    int offered;
+    offered = 0;
+    for (int k = 0; k < RN_WIDTH; k++) offered += int'(al_cand_valid[k]);
+    short_now = (rn_pick_valid && (int'(rn_pick_need) > offered)) ? RN_CNT_W'(int'(rn_pick_need) - offered) : '0;
+  end
+
+  a_short :
+  assert property (@(posedge clk) disable iff (!rst_n) al_short == short_now);
+
+  // WRITTEN BITS
+  // The bit falls from the cycle after the group is on rename's output
+  // register, and rises in the cycle after a result for the tag is accepted
+  // unless the same cycle allocated it.
+  logic [TAG_SPACE-1:0] alloc_now;
+  logic [TAG_SPACE-1:0] result_now;
+
+  always_comb begin
+    alloc_now  = '0;
+    result_now = '0;
+    for (int i = 0; i < RN_WIDTH; i++) begin
+      if (rn_alloc_valid[i]) alloc_now[rn_alloc_tag[i*TAG_W+:TAG_W]] = 1'b1;
+    end
+    for (int w = 0; w < WB_PORTS; w++) begin
+      if (wb_acc_valid[w] && is_reg(wb_acc_tag[w*TAG_W+:TAG_W])) result_now[wb_acc_tag[w*TAG_W+:TAG_W]] = 1'b1;
+    end
+  end
+
+  a_written_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ((al_written & $past(alloc_now)) == '0));
+
+  a_written_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> (($past(result_now & ~alloc_now) & ~al_written) == '0));
 
   // A share names a counted register or one allocated by the same group, so
   // a register free by its count and not held has no pending share, and the

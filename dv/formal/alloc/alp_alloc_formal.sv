@@ -69,12 +69,13 @@ module alp_alloc_formal (
   wire [RL_SLOTS-1:0] al_free_valid;
   wire [RL_SLOTS*TAG_W-1:0] al_free_tag;
   wire [TAG_SPACE-1:0] al_written;
-  wire al_wake_req;
+  wire [RN_CNT_W-1:0] al_short;
   wire [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   wire [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   wire [NUM_BANKS-1:0] al_offer_bank;
   wire [CAP_W-1:0] al_group_cap;
   wire [CAP_W-1:0] al_gate_cap;
+  wire [2*NUM_BANKS-1:0] al_bank_spare;
   wire [NUM_BANKS-1:0] al_held_bank;
   wire al_err_underflow;
   wire al_err_wfree;
@@ -109,12 +110,13 @@ module alp_alloc_formal (
       .al_free_valid   (al_free_valid),
       .al_free_tag     (al_free_tag),
       .al_written      (al_written),
-      .al_wake_req     (al_wake_req),
+      .al_short        (al_short),
       .al_bank_live    (al_bank_live),
       .al_bank_awaiting(al_bank_awaiting),
       .al_offer_bank   (al_offer_bank),
       .al_group_cap    (al_group_cap),
       .al_gate_cap     (al_gate_cap),
+      .al_bank_spare   (al_bank_spare),
       .al_held_bank    (al_held_bank),
       .al_err_underflow(al_err_underflow),
       .al_err_wfree    (al_err_wfree)

@@ -10,7 +10,7 @@ BUILD=$1
 OUT=$2
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 CFG=$ROOT/rtl/$BUILD/alp_cfg.vh
-CASES="random fullrate collide saturate underflow wfree held banks reset fill reserve capacity kill"
+CASES="random fullrate collide saturate underflow wfree held banks reset fill reserve capacity kill short spare written"
 SEEDS=${ALLOC_SEEDS:-"1 2 3"}
 
 if [ ! -f "$CFG" ]; then

@@ -84,6 +84,10 @@ struct Model {
   int occ_live[NB][NT];  // registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
   int gate_q = 0;        // capacity after one more full offer, registered
+  int spare_q[NB] = {};  // the same per bank
+  bool gate_offer_cut_q = false;  // the RN1 group's share of the offer lowered it
+  bool gate_kill_q = false;       // a kill in RN2 raised it
+  bool gate_unused_q = false;     // candidates left unused by the pending group raised it
   bool offer_bank_q[NB] = {};  // banks of the offer in the cycle before
   bool cap_waking_q = false;  // a waking bank added to it
   bool kill_cap_q = false;    // a kill in RN2 raised it
@@ -110,6 +114,10 @@ struct Model {
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
     cap_q = 0;
     gate_q = 0;
+    for (int b = 0; b < NB; b++) spare_q[b] = 0;
+    gate_offer_cut_q = false;
+    gate_kill_q = false;
+    gate_unused_q = false;
     for (int b = 0; b < NB; b++) offer_bank_q[b] = false;
     cap_waking_q = false;
     kill_cap_q = false;
@@ -157,10 +165,12 @@ struct Model {
   bool counted_free(int t, bool now_killed) const {
     return is_reg(t) && !live(t) && !((!now_killed && has(held, t)) || has(out, t));
   }
-  int cap_bank_free(int b, bool now_killed) const {
+  int cap_bank_free(int b, bool now_killed, bool keep_last = false) const {
     int n = 0;
-    for (int e = 0; e < BANK_REGS; e++)
-      if (counted_free(tag_of(b, e), now_killed)) n++;
+    for (int e = 0; e < BANK_REGS; e++) {
+      int t = tag_of(b, e);
+      if (counted_free(t, now_killed) && !(keep_last && has(last, t))) n++;
+    }
     return n;
   }
 
@@ -180,12 +190,25 @@ struct Model {
     return cap;
   }
 
-  // The same after one more full offer of two from every bank
-  int gate_capacity(const Inputs& in, bool now_killed) const {
-    int cap = 0;
-    for (int b = 0; b < NB; b++)
-      if (in.on[b] || in.waking[b]) cap += std::min(std::max(cap_bank_free(b, now_killed) - 2, 0), 2);
-    return cap;
+  // What each bank keeps after the RN1 group's share of this offer and one
+  // more full offer of two from every bank, between zero and two
+  std::vector<int> spare(const Inputs& in, bool now_killed, const std::vector<int>& cands,
+                         bool keep_last = false) const {
+    std::vector<int> per_bank(NB, 0);
+    size_t taken = std::min<size_t>(cands.size(), in.pick_valid ? in.need : 0);
+    for (int b = 0; b < NB; b++) {
+      if (!(in.on[b] || in.waking[b])) continue;
+      int left = cap_bank_free(b, now_killed, keep_last);
+      for (size_t k = 0; k < taken; k++)
+        if (bank_of(cands[k]) == b) left--;
+      per_bank[b] = std::min(std::max(left - 2, 0), 2);
+    }
+    return per_bank;
+  }
+  static int total(const std::vector<int>& v) {
+    int n = 0;
+    for (int x : v) n += x;
+    return n;
   }
 
   // Banks of the expected offer, one entry per candidate
@@ -257,8 +280,12 @@ struct Model {
   void clock(const Inputs& in, const std::vector<int>& cands) {
     bool kill = killed_now(in);
     int cap = capacity(in, kill, cands);
-    int gate = gate_capacity(in, kill);
+    std::vector<int> spares = spare(in, kill, cands);
+    int gate = total(spares);
     kill_cap_q = kill && cap != capacity(in, false, cands);
+    gate_kill_q = kill && gate != total(spare(in, false, cands));
+    gate_offer_cut_q = gate != total(spare(in, kill, std::vector<int>()));
+    gate_unused_q = gate != total(spare(in, kill, cands, true));
     cap_offer_cut_q = cap != capacity(in, kill, std::vector<int>());
     std::vector<int> freed;
     for (int t = 0; t < TS; t++)
@@ -323,6 +350,7 @@ struct Model {
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
     cap_q = cap;
     gate_q = gate;
+    for (int b = 0; b < NB; b++) spare_q[b] = spares[b];
     for (int b = 0; b < NB; b++) offer_bank_q[b] = false;
     for (int t : cands) offer_bank_q[bank_of(t)] = true;
     cap_waking_q = cap_waking;
@@ -353,6 +381,8 @@ struct Knobs {
   bool saturate = false;
   bool fill = false;
   bool one_thread = false;
+  bool short_need = false;  // needs from one to the width, few banks on
+  double p_wb_new = 0.0;    // result for a register allocated in this or the cycle before
 };
 
 static bool pick_case(const std::string& name, Knobs& k) {
@@ -413,6 +443,30 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_bank = 0.02;
     k.full_need = true;
     k.cycles = 3000;
+  } else if (name == "short") {
+    k.fill = true;
+    k.short_need = true;
+    k.p_bank = 0.08;
+    k.p_take = 1.0;
+    k.cycles = 2000;
+  } else if (name == "spare") {
+    k.fill = true;
+    k.p_pick = 0.95;
+    k.p_take = 0.9;
+    k.p_kill = 0.25;
+    k.p_kill_redir = 0.5;
+    k.p_bank = 0.05;
+    k.cycles = 3000;
+  } else if (name == "written") {
+    k.p_pick = 1.0;
+    k.p_take = 1.0;
+    k.p_kill = 0.2;
+    k.p_kill_redir = 0.5;
+    k.p_rel = 0.8;
+    k.p_wb = 0.6;
+    k.p_wb_new = 0.3;
+    k.target_live = 0.5;
+    k.cycles = 3000;
   } else if (name == "fill") {
     k.fill = true;
     k.p_take = 1.0;
@@ -433,6 +487,9 @@ struct Stats {
   long own_reserve = 0, full_at_reserve = 0, kills = 0, kill_cap = 0;
   long out_unused = 0, killed_reoffered = 0, free_then_offer = 0, out_bank_only = 0;
   long cap_offer_cut = 0, gate_short = 0, gate_full = 0;
+  long short_all = 0, short_part = 0, short_many = 0;
+  long spare_seen[3] = {}, spare_waking = 0, gate_offer_cut = 0, gate_kill = 0, gate_unused = 0;
+  long wb_with_alloc = 0, wb_after_alloc = 0, wb_two_after = 0, realloc_written = 0, squash_written = 0;
 };
 
 // HARNESS
@@ -450,6 +507,8 @@ struct Bench {
   bool took_last = false;
   int hot_tags[3] = {-1, -1, -1};
   int sat_tag = -1;
+  bool had_result[TS] = {};  // a result reached this incarnation of the register
+  long alloc_cycle[TS] = {};  // cycle of the last allocation on the inputs
 
   Bench(Valp_alloc* d, const Knobs& k, uint64_t seed) : dut(d), knobs(k), rng(seed) {
     for (int b = 0; b < NB; b++) bank[b] = BANK_ON;
@@ -530,6 +589,18 @@ struct Bench {
     return pool[below(pool.size())];
   }
 
+  // A register allocated by this cycle's events, or by the pending ones
+  int random_new(const Inputs& in, bool same_cycle) {
+    std::vector<int> pool;
+    for (int s = 0; s < RW; s++)
+      if (same_cycle && in.alloc_v[s]) pool.push_back(in.alloc_tag[s]);
+    if (!same_cycle)
+      for (int t = 0; t < TS; t++)
+        if (is_reg(t) && model.cnt[t] == 0 && model.pend_inc[t] > 0) pool.push_back(t);
+    if (pool.empty()) return -1;
+    return pool[below(pool.size())];
+  }
+
   int random_tag() {
     int b = below(NB);
     return tag_of(b, below(1 << EW));
@@ -545,7 +616,7 @@ struct Bench {
 
     in.pick_valid = chance(knobs.p_pick);
     in.tid = knobs.one_thread ? 0 : below(NT);
-    in.need = knobs.full_need ? RW : below(RW + 1);
+    in.need = knobs.full_need ? RW : knobs.short_need ? 1 + below(RW) : below(RW + 1);
 
     // Count at the end of the next cycle, before this cycle's events
     int proj[TS];
@@ -577,6 +648,8 @@ struct Bench {
       for (int i = 0; i < take; i++) {
         in.alloc_v[slots[i]] = true;
         in.alloc_tag[slots[i]] = model.out[i];
+        if (had_result[model.out[i]]) stats.realloc_written++;
+        had_result[model.out[i]] = false;
         used[slots[i]] = true;
         proj[model.out[i]] += 1;
       }
@@ -627,6 +700,7 @@ struct Bench {
         continue;
       }
       if (tag != ZERO_TAG) proj[tag] -= 1;
+      if (!in.rl_commit[s] && tag != ZERO_TAG && model.written[tag]) stats.squash_written++;
       if (in.rl_commit[s]) {
         in.rl_prev[s] = tag;
       } else {
@@ -662,7 +736,11 @@ struct Bench {
       in.wb_tag[p] = random_tag();
       if (!chance(knobs.p_wb)) continue;
       int tag;
-      if (chance(knobs.p_wfree)) {
+      if (chance(knobs.p_wb_new)) {
+        // This cycle's allocations are for free registers, which is an error
+        // of the issue side, so those stay rare
+        tag = random_new(in, chance(0.15));
+      } else if (chance(knobs.p_wfree)) {
         tag = random_free();
       } else if (chance(0.02)) {
         tag = ZERO_TAG;
@@ -703,13 +781,20 @@ struct Bench {
       bool exp = model.offer_bank_q[b];
       if (bit_get(dut->al_offer_bank, b) != exp) fail("offer bank", b, bit_get(dut->al_offer_bank, b), exp);
     }
-    bool wake = in.pick_valid && (int)seq.size() < in.need;
-    if (bool(dut->al_wake_req) != wake) fail("wake request", dut->al_wake_req, wake, in.need);
+    int short_exp = in.pick_valid ? std::max(in.need - (int)seq.size(), 0) : 0;
+    int short_got = (int)dut->al_short;
+    if (short_got != short_exp) fail("shortfall", short_got, short_exp, in.need);
 
     int cap = (int)dut->al_group_cap;
     if (cap != model.cap_q) fail("group capacity", cap, model.cap_q);
     int gate = (int)dut->al_gate_cap;
     if (gate != model.gate_q) fail("gating capacity", gate, model.gate_q);
+    for (int b = 0; b < NB; b++) {
+      int got = (int)field_get(dut->al_bank_spare, 2 * b, 2);
+      if (got != model.spare_q[b]) fail("bank spare", b, got, model.spare_q[b]);
+      stats.spare_seen[model.spare_q[b]]++;
+      if (model.spare_q[b] > 0 && !in.on[b] && in.waking[b]) stats.spare_waking++;
+    }
     std::vector<bool> held_banks = model.held_banks();
     for (int b = 0; b < NB; b++) {
       if (bit_get(dut->al_held_bank, b) != held_banks[b]) fail("held bank", b, bit_get(dut->al_held_bank, b));
@@ -722,6 +807,9 @@ struct Bench {
       }
     }
     stats.cap_offer_cut += model.cap_offer_cut_q;
+    stats.gate_offer_cut += model.gate_offer_cut_q;
+    stats.gate_kill += model.gate_kill_q;
+    stats.gate_unused += model.gate_unused_q;
     stats.gate_short += model.gate_q < RW;
     stats.gate_full += model.gate_q >= RW;
     stats.cap_short += model.cap_q < RW;
@@ -787,7 +875,10 @@ struct Bench {
     for (int t = 0; t < TS; t++)
       if (is_reg(t) && model.cnt[t] == COUNT_MAX) stats.counts_at_max++;
     stats.frees += freed.size();
-    stats.wakes += dut->al_wake_req;
+    stats.wakes += short_exp > 0;
+    if (short_exp > 0 && short_exp >= in.need) stats.short_all++;
+    if (short_exp > 0 && short_exp < in.need) stats.short_part++;
+    if (short_exp > 1) stats.short_many++;
     stats.underflows += dut->al_err_underflow;
     stats.wfrees += dut->al_err_wfree;
 
@@ -825,6 +916,22 @@ struct Bench {
       if (dec[t] > 0 && inc[t] == 0) release_other = true;
     }
     if (any_alloc && release_other) stats.alloc_release++;
+    for (int p = 0; p < WBP; p++) {
+      if (!in.wb_v[p] || !is_reg(in.wb_tag[p])) continue;
+      int t = in.wb_tag[p];
+      bool same = false;
+      for (int s = 0; s < RW; s++)
+        if (in.alloc_v[s] && in.alloc_tag[s] == t) same = true;
+      if (same) {
+        stats.wb_with_alloc++;
+        continue;
+      }
+      if (alloc_cycle[t] == (long)cycle - 1) stats.wb_after_alloc++;
+      if (alloc_cycle[t] == (long)cycle - 2) stats.wb_two_after++;
+      had_result[t] = true;
+    }
+    for (int s = 0; s < RW; s++)
+      if (in.alloc_v[s]) alloc_cycle[in.alloc_tag[s]] = (long)cycle;
     bool take = in.pick_valid && in.take && !cands.empty();
     if (take) stats.takes++;
     if (take && took_last) stats.back_to_back++;
@@ -858,6 +965,15 @@ struct Bench {
                 c.free_then_offer, c.out_bank_only);
     std::printf("  capacity lowered by the offer %ld gating capacity below the width %ld at the width or more %ld\n",
                 c.cap_offer_cut, c.gate_short, c.gate_full);
+    std::printf("  shortfall of part of the need %ld of all of it %ld of two or more %ld\n", c.short_part,
+                c.short_all, c.short_many);
+    std::printf("  bank spare 0 %ld 1 %ld 2 %ld, from a waking bank %ld, spare lowered by the offer %ld raised by a kill %ld "
+                "raised by unused candidates %ld\n",
+                c.spare_seen[0], c.spare_seen[1], c.spare_seen[2], c.spare_waking, c.gate_offer_cut, c.gate_kill,
+                c.gate_unused);
+    std::printf("  results with their allocation %ld one cycle after %ld two cycles after %ld, reallocated after a "
+                "result %ld, squash releases of written registers %ld\n",
+                c.wb_with_alloc, c.wb_after_alloc, c.wb_two_after, c.realloc_written, c.squash_written);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -906,8 +1022,30 @@ struct Bench {
       require("capacity raised by a kill in RN2", c.kill_cap, 20);
       require("killed candidates offered in the next cycle", c.killed_reoffered, 20);
     }
+    if (name == "short") {
+      require("shortfalls of part of the need", c.short_part, 20);
+      require("shortfalls of the whole need", c.short_all, 5);
+      require("shortfalls of two or more", c.short_many, 20);
+    }
+    if (name == "spare") {
+      require("banks with a spare of 0", c.spare_seen[0], 20);
+      require("banks with a spare of 1", c.spare_seen[1], 20);
+      require("banks with a spare of 2", c.spare_seen[2], 20);
+      require("waking banks with a spare", c.spare_waking, 20);
+      require("cycles with the spare capacity lowered by the offer", c.gate_offer_cut, 50);
+      require("cycles with the spare capacity raised by a kill in RN2", c.gate_kill, 10);
+      require("cycles with the spare capacity raised by unused candidates", c.gate_unused, 10);
+    }
+    if (name == "written") {
+      require("results in their allocation's cycle", c.wb_with_alloc, 10);
+      require("results one cycle after the allocation", c.wb_after_alloc, 50);
+      require("results two cycles after the allocation", c.wb_two_after, 20);
+      require("reallocations of registers written before their free", c.realloc_written, 50);
+      require("squash releases of written registers", c.squash_written, 50);
+      require("held groups killed in RN2", c.kills, cyc / 30);
+    }
     if (name == "fill") {
-      require("wake requests", c.wakes, 20);
+      require("shortfalls", c.wakes, 20);
       require("cycles with capacity below the width", c.cap_short, 20);
     }
   }
