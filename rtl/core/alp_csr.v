@@ -21,6 +21,10 @@ module alp_csr (
     cs_gate_headroom,
     cs_gate_delay,
     cs_ret_idle,
+    cs_int_floor,
+    cs_fp_floor,
+    cs_int_floor_lm,
+    cs_fp_floor_lm,
     pm_int_bank_state,
     pm_fp_bank_state,
     ck_free_count,
@@ -43,6 +47,8 @@ module alp_csr (
   localparam FREE_W = CKPT_W + 1;
   localparam CTRL_W = 6;
   localparam SET_ERRS = NUM_ERRS - 1;  // errors of cs_err_set, below FILL_SLOT
+  localparam PAIR_W = 2 * FLOOR_W;  // {wake, gate}
+  localparam NUM_FLOORS = 4;
 
   // REGISTER WORD OFFSETS
   localparam [WORD_W-1:0] REG_ID = 10'h000;
@@ -57,6 +63,10 @@ module alp_csr (
   localparam [WORD_W-1:0] REG_BANK_STATE_FP = 10'h009;
   localparam [WORD_W-1:0] REG_CKPT_FREE = 10'h00A;
   localparam [WORD_W-1:0] REG_CNT_CTRL = 10'h00B;
+  localparam [WORD_W-1:0] REG_FLOOR_INT = 10'h00C;
+  localparam [WORD_W-1:0] REG_FLOOR_FP = 10'h00D;
+  localparam [WORD_W-1:0] REG_FLOOR_INT_LM = 10'h00E;
+  localparam [WORD_W-1:0] REG_FLOOR_FP_LM = 10'h00F;
   localparam [WORD_W-1:0] REG_COUNTER0 = 10'h040;  // byte offset 0x100
 
   // CTRL FIELDS
@@ -71,6 +81,17 @@ module alp_csr (
   localparam CNT_FREEZE = 0;
   localparam CNT_CLEAR = 1;
 
+  // FLOOR FIELDS
+  localparam FLOOR_GATE_LSB = 0;
+  localparam FLOOR_WAKE_LSB = 8;
+  localparam FLOOR_MIN_GAP = 2;  // one bank's contribution to the spare capacity
+
+  // FLOOR REGISTERS, in word order
+  localparam FLOOR_INT = 0;
+  localparam FLOOR_FP = 1;
+  localparam FLOOR_INT_LM = 2;
+  localparam FLOOR_FP_LM = 3;
+
   // RESET VALUES AND CONSTANTS
   localparam [31:0] ID_VALUE = 32'h414C_5001;
   localparam [CTRL_W-1:0] CTRL_RESET = 6'h3F;
@@ -83,6 +104,11 @@ module alp_csr (
   localparam [9:0] CFG_INT_REGS = INT_REGS;
   localparam [9:0] CFG_FP_REGS = FP_REGS;
   localparam [31:0] CONFIG_VALUE = {CFG_FP_REGS, CFG_INT_REGS, CFG_BANKS, CFG_WIDTH, CFG_THREADS};
+  localparam [PAIR_W-1:0] FLOOR_RESET = {FLOOR_WAKE_RESET, FLOOR_GATE_RESET};
+  localparam [PAIR_W-1:0] FLOOR_LM_RESET = {FLOOR_LM_WAKE_RESET, FLOOR_LM_GATE_RESET};
+  localparam [NUM_FLOORS*PAIR_W-1:0] FLOORS_RESET = {
+    FLOOR_LM_RESET, FLOOR_LM_RESET, FLOOR_RESET, FLOOR_RESET
+  };
 
   input clk;
   input rst_n;
@@ -116,6 +142,10 @@ module alp_csr (
   output [HEADROOM_W-1:0] cs_gate_headroom;
   output [15:0] cs_gate_delay;
   output [15:0] cs_ret_idle;
+  output [PAIR_W-1:0] cs_int_floor;
+  output [PAIR_W-1:0] cs_fp_floor;
+  output [PAIR_W-1:0] cs_int_floor_lm;
+  output [PAIR_W-1:0] cs_fp_floor_lm;
 
   // STATUS AND EVENTS
   input [STATE_W-1:0] pm_int_bank_state;
@@ -133,6 +163,7 @@ module alp_csr (
   reg [HEADROOM_W-1:0] cs_headroom_q;
   reg [15:0] cs_gate_delay_q;
   reg [15:0] cs_ret_idle_q;
+  reg [NUM_FLOORS*PAIR_W-1:0] cs_floor_q;
   reg [NUM_ERRS-1:0] cs_err_status_q;
   reg [NUM_ERRS-1:0] cs_err_enable_q;
   reg cs_freeze_q;
@@ -150,23 +181,30 @@ module alp_csr (
   reg cs_wr_err_status_q;
   reg cs_wr_err_enable_q;
   reg cs_wr_cnt_ctrl_q;
+  reg [NUM_FLOORS-1:0] cs_wr_floor_q;
+  reg [PAIR_W-1:0] cs_floor_new_q;  // {wake, gate} after the write's strobes
   reg cs_clear_q;
 
   // DECODE
   reg [31:0] read_data;
   reg mapped;
   reg writable;
+  reg floor_hit;
+  reg [PAIR_W-1:0] floor_old;
   wire [WORD_W-1:0] word = PADDR[APB_ADDR_W-1:2];
   wire setup = PSEL && !PENABLE;
   wire access = PSEL && PENABLE && cs_ready_q;
   wire write_ok = access && PWRITE && !cs_err_q;
   wire [WORD_W-1:0] counter_word = word - REG_COUNTER0;
+  wire [1:0] floor_index = word[1:0];  // the floors fill words 0x00C to 0x00F
 
   always @* begin : b_decode
     integer e;
     read_data = 32'd0;
     mapped = 1'b1;
     writable = 1'b1;
+    floor_hit = 1'b0;
+    floor_old = {PAIR_W{1'b0}};
     case (word)
       REG_ID: begin
         read_data = ID_VALUE;
@@ -195,6 +233,12 @@ module alp_csr (
         writable = 1'b0;
       end
       REG_CNT_CTRL: read_data[CNT_FREEZE] = cs_freeze_q;
+      REG_FLOOR_INT, REG_FLOOR_FP, REG_FLOOR_INT_LM, REG_FLOOR_FP_LM: begin
+        floor_hit = 1'b1;
+        floor_old = cs_floor_q[floor_index*PAIR_W+:PAIR_W];
+        read_data[FLOOR_GATE_LSB+:FLOOR_W] = floor_old[0+:FLOOR_W];
+        read_data[FLOOR_WAKE_LSB+:FLOOR_W] = floor_old[FLOOR_W+:FLOOR_W];
+      end
       default: begin
         mapped   = 1'b0;
         writable = 1'b0;
@@ -211,6 +255,19 @@ module alp_csr (
     end
   end
 
+  // FLOOR PAIR CHECK
+  // The new pair is merged in the setup phase, so that a write whose gating
+  // floor would sit less than two above its wake floor is refused from a flop.
+  // Only APB writes change the floors, so the old pair cannot move before the
+  // access phase.
+  wire [FLOOR_W-1:0] floor_gate_new = PSTRB[0] ? PWDATA[FLOOR_GATE_LSB+:FLOOR_W] :
+      floor_old[0+:FLOOR_W];
+  wire [FLOOR_W-1:0] floor_wake_new = PSTRB[1] ? PWDATA[FLOOR_WAKE_LSB+:FLOOR_W] :
+      floor_old[FLOOR_W+:FLOOR_W];
+  wire floor_refused = floor_hit &&
+      ({1'b0, floor_gate_new} < {1'b0, floor_wake_new} + FLOOR_MIN_GAP[FLOOR_W:0]);
+  wire [NUM_FLOORS-1:0] floor_select = {{(NUM_FLOORS - 1) {1'b0}}, 1'b1} << floor_index;
+
   // SETUP PHASE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,10 +280,12 @@ module alp_csr (
       cs_wr_err_status_q <= 1'b0;
       cs_wr_err_enable_q <= 1'b0;
       cs_wr_cnt_ctrl_q <= 1'b0;
+      cs_wr_floor_q <= {NUM_FLOORS{1'b0}};
+      cs_floor_new_q <= {PAIR_W{1'b0}};
       cs_clear_q <= 1'b0;
     end else begin
       cs_rdata_q <= (setup && !PWRITE && mapped) ? read_data : 32'd0;
-      cs_err_q <= setup && (!mapped || (PWRITE && !writable));
+      cs_err_q <= setup && (!mapped || (PWRITE && (!writable || floor_refused)));
       cs_wr_ctrl_q <= setup && (word == REG_CTRL);
       cs_wr_headroom_q <= setup && (word == REG_GATE_HEADROOM);
       cs_wr_gate_delay_q <= setup && (word == REG_GATE_DELAY);
@@ -234,6 +293,8 @@ module alp_csr (
       cs_wr_err_status_q <= setup && (word == REG_ERR_STATUS);
       cs_wr_err_enable_q <= setup && (word == REG_ERR_ENABLE);
       cs_wr_cnt_ctrl_q <= setup && (word == REG_CNT_CTRL);
+      cs_wr_floor_q <= {NUM_FLOORS{setup && floor_hit}} & floor_select;
+      cs_floor_new_q <= {floor_wake_new, floor_gate_new};
       cs_clear_q <= setup && PWRITE && mapped && writable && (word == REG_CNT_CTRL) &&
           PSTRB[0] && PWDATA[CNT_CLEAR];
     end
@@ -260,6 +321,7 @@ module alp_csr (
   wire wr_err_status = write_ok && cs_wr_err_status_q;
   wire wr_err_enable = write_ok && cs_wr_err_enable_q;
   wire wr_cnt_ctrl = write_ok && cs_wr_cnt_ctrl_q;
+  wire [NUM_FLOORS-1:0] wr_floor = {NUM_FLOORS{write_ok}} & cs_wr_floor_q;
 
   // The clear is decoded in the setup phase. The access phase always follows
   // it and holds the same write data, so the counters see a flop rather than
@@ -298,6 +360,20 @@ module alp_csr (
       end
     end
   end
+
+  // CAPACITY FLOORS
+  genvar gf;
+  generate
+    for (gf = 0; gf < NUM_FLOORS; gf = gf + 1) begin : g_floor
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cs_floor_q[gf*PAIR_W+:PAIR_W] <= FLOORS_RESET[gf*PAIR_W+:PAIR_W];
+        end else if (wr_floor[gf]) begin
+          cs_floor_q[gf*PAIR_W+:PAIR_W] <= cs_floor_new_q;
+        end
+      end
+    end
+  endgenerate
 
   // ERROR SET
   // Each cache sends its slot error from its own flop, and the two are ORed
@@ -354,6 +430,10 @@ module alp_csr (
   assign cs_gate_headroom = cs_headroom_q;
   assign cs_gate_delay = cs_gate_delay_q;
   assign cs_ret_idle = cs_ret_idle_q;
+  assign cs_int_floor = cs_floor_q[FLOOR_INT*PAIR_W+:PAIR_W];
+  assign cs_fp_floor = cs_floor_q[FLOOR_FP*PAIR_W+:PAIR_W];
+  assign cs_int_floor_lm = cs_floor_q[FLOOR_INT_LM*PAIR_W+:PAIR_W];
+  assign cs_fp_floor_lm = cs_floor_q[FLOOR_FP_LM*PAIR_W+:PAIR_W];
   assign irq = cs_irq_q;
 
 endmodule
