@@ -13,7 +13,11 @@ module alp_csr_sva (
     PREADY,
     PSLVERR,
     cs_err_set,
-    cs_err_status_q
+    cs_err_status_q,
+    cs_int_floor,
+    cs_fp_floor,
+    cs_int_floor_lm,
+    cs_fp_floor_lm
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -37,6 +41,10 @@ module alp_csr_sva (
   input PSLVERR;
   input [NUM_ERRS-1:0] cs_err_set;
   input [NUM_ERRS-1:0] cs_err_status_q;
+  input [2*FLOOR_W-1:0] cs_int_floor;
+  input [2*FLOOR_W-1:0] cs_fp_floor;
+  input [2*FLOOR_W-1:0] cs_int_floor_lm;
+  input [2*FLOOR_W-1:0] cs_fp_floor_lm;
 
   // MASTER PROTOCOL
   // An access phase follows a setup phase or a waited access phase
@@ -98,5 +106,54 @@ module alp_csr_sva (
 
   a_err_sticky :
   assert property (p_err_sticky);
+
+  // CAPACITY FLOORS
+  localparam int FloorOffset = 'h030;  // FLOOR_INT, then FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM
+  localparam logic [FLOOR_W:0] MinGap = 2;
+
+  logic [2*FLOOR_W-1:0] floors[4];
+  wire [8*FLOOR_W-1:0] all_floors = {cs_int_floor, cs_fp_floor, cs_int_floor_lm, cs_fp_floor_lm};
+  logic [2*FLOOR_W-1:0] addressed;
+  logic floor_write;
+  logic [FLOOR_W:0] gate_new;
+  logic [FLOOR_W:0] wake_new;
+  logic floor_gap_broken;
+  logic floors_legal;
+
+  always_comb begin
+    floors[0] = cs_int_floor;
+    floors[1] = cs_fp_floor;
+    floors[2] = cs_int_floor_lm;
+    floors[3] = cs_fp_floor_lm;
+    floor_write = PSEL && PENABLE && PREADY && PWRITE &&
+        (PADDR[APB_ADDR_W-1:4] == FloorOffset[APB_ADDR_W-1:4]);
+    addressed = floors[PADDR[3:2]];
+    gate_new = {1'b0, PSTRB[0] ? PWDATA[FLOOR_W-1:0] : addressed[FLOOR_W-1:0]};
+    wake_new = {1'b0, PSTRB[1] ? PWDATA[8+:FLOOR_W] : addressed[FLOOR_W+:FLOOR_W]};
+    floor_gap_broken = gate_new < wake_new + MinGap;
+    floors_legal = 1'b1;
+    for (int f = 0; f < 4; f++) begin
+      if ({1'b0, floors[f][FLOOR_W-1:0]} < {1'b0, floors[f][FLOOR_W+:FLOOR_W]} + MinGap) begin
+        floors_legal = 1'b0;
+      end
+    end
+  end
+
+  // A write that leaves a pair less than two apart is refused
+  a_floor_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) floor_write && floor_gap_broken |-> PSLVERR);
+
+  // A refused write, of a floor or not, leaves every floor as it was
+  a_floor_refused_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) PSLVERR |=> $stable(all_floors));
+
+  // Only a completed write of a floor register changes the floors
+  a_floor_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !(floor_write && !PSLVERR) |=> $stable(
+      all_floors
+  ));
+
+  a_floor_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) floors_legal);
 
 endmodule
