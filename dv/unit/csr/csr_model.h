@@ -3,6 +3,7 @@
 
 #include <cstdint>
 
+#include "alp_regs.h"
 #include "csr_cfg.h"
 
 // Reference model of the APB4 registers, written from doc/registers.rst
@@ -29,8 +30,44 @@ enum Offset : uint32_t {
   kBankStateFp = 0x024,
   kCkptFree = 0x028,
   kCntCtrl = 0x02C,
+  kFloorInt = 0x030,
+  kFloorFp = 0x034,
+  kFloorIntLm = 0x038,
+  kFloorFpLm = 0x03C,
   kCounter0 = 0x100,
 };
+
+// CAPACITY FLOORS
+// GATE in bits 4:0 and WAKE in bits 12:8. A write is refused when the new
+// GATE is below the new WAKE plus two. Reset values come from the register
+// header, which names them per build, and the RTL takes its own from the
+// build constants, so a reset read compares the two.
+const int kFloors = 4;
+const uint32_t kFloorOffsets[kFloors] = {kFloorInt, kFloorFp, kFloorIntLm, kFloorFpLm};
+const uint32_t kFloorGateMask = 0x0000001Fu;
+const uint32_t kFloorWakeMask = 0x00001F00u;
+const uint32_t kFloorFields = kFloorGateMask | kFloorWakeMask;
+const uint32_t kFloorMinGap = 2;
+const uint32_t kLastMapped = kFloorFpLm;  // last offset below the counters
+#if defined(CSR_BUILD_LARGE)
+const uint32_t kFloorReset = ALP_FLOOR_RESET_LARGE;
+const uint32_t kFloorLmReset = ALP_FLOOR_LM_RESET_LARGE;
+#elif defined(CSR_BUILD_SMALL)
+const uint32_t kFloorReset = ALP_FLOOR_RESET_SMALL;
+const uint32_t kFloorLmReset = ALP_FLOOR_LM_RESET_SMALL;
+#else
+#error "csr_cfg.h names no build"
+#endif
+const uint32_t kFloorResets[kFloors] = {kFloorReset, kFloorReset, kFloorLmReset, kFloorLmReset};
+
+inline uint32_t floor_gate(uint32_t value) { return value & kFloorGateMask; }
+inline uint32_t floor_wake(uint32_t value) { return (value & kFloorWakeMask) >> 8; }
+inline bool floor_legal(uint32_t value) { return floor_gate(value) >= floor_wake(value) + kFloorMinGap; }
+inline int floor_number(uint32_t word) {
+  for (int f = 0; f < kFloors; f++)
+    if (kFloorOffsets[f] == word) return f;
+  return -1;
+}
 
 const uint32_t kIdValue = 0x414C5001u;
 const uint32_t kCtrlReset = 0x3F;
@@ -87,6 +124,7 @@ class Model {
     enable = 0;
     freeze = false;
     irq = false;
+    for (int f = 0; f < kFloors; f++) floor[f] = kFloorResets[f];
     for (int n = 0; n < kEvents; n++) {
       staged[n] = 0;
       count[n] = 0;
@@ -115,6 +153,10 @@ class Model {
       case kBankStateFp: d.value = in.bank_fp; break;
       case kCkptFree: d.value = in.ckpt_free; break;
       case kCntCtrl: d.value = freeze ? 1u : 0u; d.writable = true; break;
+      case kFloorInt:
+      case kFloorFp:
+      case kFloorIntLm:
+      case kFloorFpLm: d.value = floor[floor_number(word)]; d.writable = true; break;
       default:
         if (word >= kCounter0 && word < kCounter0 + 4u * kEvents) {
           d.value = count[(word - kCounter0) / 4];
@@ -144,12 +186,18 @@ class Model {
     // setup phase decode
     bool setup = in.psel && !in.penable;
     Decode d = decode(in.paddr, in);
+    uint32_t setup_mask = strobe_mask(in.pstrb);
+    int setup_floor = floor_number(in.paddr & ~3u & 0xFFFu);
+    bool refused = setup_floor >= 0 &&
+                   !floor_legal(((floor[setup_floor] & ~setup_mask) | (in.pwdata & setup_mask)) & kFloorFields);
 
     // access phase write
     bool clear = false;
     uint32_t next_ctrl = ctrl, next_headroom = headroom, next_delay = gate_delay;
     uint32_t next_idle = ret_idle, next_enable = enable, w1c = 0;
     bool next_freeze = freeze;
+    uint32_t next_floor[kFloors];
+    for (int f = 0; f < kFloors; f++) next_floor[f] = floor[f];
     if (access(in) && in.pwrite && setup_valid && !expect_err) {
       uint32_t mask = strobe_mask(in.pstrb);
       uint32_t word = in.paddr & ~3u & 0xFFFu;
@@ -167,6 +215,14 @@ class Model {
             clear = (in.pwdata >> 1) & 1;
           }
           break;
+        case kFloorInt:
+        case kFloorFp:
+        case kFloorIntLm:
+        case kFloorFpLm: {
+          int f = floor_number(word);
+          next_floor[f] = merge(floor[f], kFloorFields);
+          break;
+        }
         default: break;
       }
     }
@@ -188,18 +244,20 @@ class Model {
     ret_idle = next_idle;
     enable = next_enable;
     freeze = next_freeze;
+    for (int f = 0; f < kFloors; f++) floor[f] = next_floor[f];
     status = next_status;
     irq = next_irq;
     ready = true;
 
     setup_valid = setup;
     expect_rdata = (setup && !in.pwrite && d.mapped) ? d.value : 0;
-    expect_err = setup && (!d.mapped || (in.pwrite && !d.writable));
+    expect_err = setup && (!d.mapped || (in.pwrite && (!d.writable || refused)));
   }
 
   bool ready;
   uint32_t ctrl, headroom, gate_delay, ret_idle, status, enable;
   bool freeze, irq;
+  uint32_t floor[kFloors];  // register values, GATE and WAKE in place
   uint32_t staged[kEvents];
   uint32_t count[kEvents];
   bool setup_valid;

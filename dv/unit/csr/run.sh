@@ -10,8 +10,8 @@ BUILD=$1
 OUT=$2
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 CFG=$ROOT/rtl/$BUILD/alp_cfg.vh
-CASES="reset_values read_write strobes read_only unmapped status errors fill_slot counters freeze clear
-       reset_traffic back_to_back random wrap"
+CASES="reset_values read_write strobes read_only unmapped status errors fill_slot floors floor_strobes
+       counters freeze clear reset_traffic back_to_back random wrap"
 SEEDS=${CSR_SEEDS:-"1 2 3"}
 
 if [ ! -f "$CFG" ]; then
@@ -24,6 +24,7 @@ OUT=$(cd "$OUT" && pwd)
 # Plain numeric constants of the build, for the C++ model
 awk '/^localparam [A-Z_0-9]+ *= *[0-9]+;/ { gsub(";", ""); print "#define CFG_" $2 " " $4 }' \
   "$CFG" > "$OUT/csr_cfg.h"
+echo "#define CSR_BUILD_$(echo "$BUILD" | tr a-z A-Z) 1" >> "$OUT/csr_cfg.h"
 
 RTL="$ROOT/rtl/core/alp_csr.v $ROOT/rtl/sva/alp_csr_sva.sv $ROOT/rtl/sva/alp_csr_bind.sv"
 MDIR=$OUT/obj

@@ -284,6 +284,16 @@ class Bench {
                     dut_->cs_gate_delay, dut_->cs_ret_idle, headroom, delay, idle);
       fail(msg);
     }
+    const uint32_t floor_out[csr::kFloors] = {dut_->cs_int_floor, dut_->cs_fp_floor, dut_->cs_int_floor_lm,
+                                              dut_->cs_fp_floor_lm};
+    for (int f = 0; f < csr::kFloors; f++) {
+      uint32_t value = in_reset ? csr::kFloorResets[f] : model_.floor[f];
+      uint32_t expect = (csr::floor_wake(value) << CFG_FLOOR_W) | csr::floor_gate(value);
+      if (floor_out[f] != expect) {
+        std::snprintf(msg, sizeof msg, "floor output %d 0x%03x expected 0x%03x", f, floor_out[f], expect);
+        fail(msg);
+      }
+    }
     bool irq = in_reset ? false : model_.irq;
     if (dut_->irq != irq) {
       std::snprintf(msg, sizeof msg, "irq %d expected %d", dut_->irq, irq);
@@ -310,17 +320,18 @@ static const uint32_t kRoRegs[] = {csr::kId, csr::kConfig, csr::kBankStateInt, c
 static uint32_t counter_addr(int n) { return csr::kCounter0 + 4u * n; }
 
 static uint32_t random_mapped(Bench& b) {
-  int pick = b.rand_below(20);
+  int pick = b.rand_below(24);
   if (pick < 5) return kRwRegs[pick];
   if (pick < 10) return kRoRegs[pick - 5];
   if (pick < 12) return pick == 10 ? csr::kErrStatus : csr::kCntCtrl;
+  if (pick < 16) return csr::kFloorOffsets[pick - 12];
   return counter_addr(b.rand_below(csr::kEvents));
 }
 
 static uint32_t random_unmapped(Bench& b) {
   for (;;) {
     uint32_t addr = b.rand32() & 0xFFC;
-    bool mapped = addr <= csr::kCntCtrl || (addr >= csr::kCounter0 && addr < counter_addr(csr::kEvents));
+    bool mapped = addr <= csr::kLastMapped || (addr >= csr::kCounter0 && addr < counter_addr(csr::kEvents));
     if (!mapped) return addr;
   }
 }
@@ -353,6 +364,15 @@ static void case_reset_values(Bench& b) {
   b.expect_read(csr::kCkptFree, b.base.ckpt_free, "CKPT_FREE");
   b.expect_read(csr::kCntCtrl, 0, "CNT_CTRL");
   for (int n = 0; n < csr::kEvents; n++) b.expect_read(counter_addr(n), 0, "counter");
+
+  // normal pair: the rename width plus two for gating, the width for waking
+  const uint32_t normal = (uint32_t(CFG_RN_WIDTH) << 8) | uint32_t(CFG_RN_WIDTH + 2);
+  b.expect_read(csr::kFloorInt, normal, "FLOOR_INT");
+  b.expect_read(csr::kFloorFp, normal, "FLOOR_FP");
+  b.expect_read(csr::kFloorIntLm, csr::kFloorLmReset, "FLOOR_INT_LM");
+  b.expect_read(csr::kFloorFpLm, csr::kFloorLmReset, "FLOOR_FP_LM");
+  if (csr::kFloorReset != normal) b.fail("register header's normal floor reset differs from the rename width pair");
+  if (!csr::floor_legal(csr::kFloorLmReset)) b.fail("register header's long-miss floor reset is not a legal pair");
 }
 
 static void case_read_write(Bench& b) {
@@ -540,6 +560,142 @@ static void case_fill_slot(Bench& b) {
   b.run_until_idle();
 }
 
+// Floor registers: masks, refused pairs, pairs exactly two apart, lanes
+static const char* const kFloorNames[csr::kFloors] = {"FLOOR_INT", "FLOOR_FP", "FLOOR_INT_LM", "FLOOR_FP_LM"};
+
+static void expect_floors(Bench& b, const uint32_t* values, const char* what) {
+  char name[80];
+  for (int f = 0; f < csr::kFloors; f++) {
+    std::snprintf(name, sizeof name, "%s %s", kFloorNames[f], what);
+    b.expect_read(csr::kFloorOffsets[f], values[f], name);
+  }
+}
+
+static void expect_write(Bench& b, uint32_t addr, uint32_t data, unsigned strobe, bool refused, const char* what) {
+  Transfer t = b.write(addr, data, strobe);
+  if (!t.done || t.err != refused) {
+    char msg[160];
+    std::snprintf(msg, sizeof msg, "%s: write 0x%08x strobe 0x%x to 0x%03x %s PSLVERR", what, data, strobe, addr,
+                  refused ? "without" : "with");
+    b.fail(msg);
+  }
+}
+
+static void case_floors(Bench& b) {
+  b.reset();
+  if (ALP_FLOOR_GATE_MASK != csr::kFloorGateMask || ALP_FLOOR_WAKE_MASK != csr::kFloorWakeMask ||
+      ALP_FLOOR_GATE_SHIFT != 0 || ALP_FLOOR_WAKE_SHIFT != 8 || ALP_FLOOR_MIN_GAP != csr::kFloorMinGap)
+    b.fail("register header and FLOOR fields disagree");
+  if (ALP_FLOOR_INT_OFFSET != csr::kFloorInt || ALP_FLOOR_FP_OFFSET != csr::kFloorFp ||
+      ALP_FLOOR_INT_LM_OFFSET != csr::kFloorIntLm || ALP_FLOOR_FP_LM_OFFSET != csr::kFloorFpLm)
+    b.fail("register header and FLOOR offsets disagree");
+
+  uint32_t value[csr::kFloors];
+  for (int f = 0; f < csr::kFloors; f++) value[f] = csr::kFloorResets[f];
+  expect_floors(b, value, "after reset");
+
+  for (int f = 0; f < csr::kFloors; f++) {
+    const uint32_t addr = csr::kFloorOffsets[f];
+
+    // masks: GATE 31 and WAKE 29 with every other bit set
+    expect_write(b, addr, 0xFFFFFDFFu, 0xF, false, "fields with every other bit set");
+    value[f] = (29u << 8) | 31u;
+    expect_floors(b, value, "after the mask write");
+
+    // pairs less than two apart are refused and change nothing
+    for (int i = 0; i < 12; i++) {
+      uint32_t wake = 2 + b.rand_below(30);
+      uint32_t gate = i < 4 ? wake - 1 : i < 8 ? wake : b.rand_below(wake - 1);
+      expect_write(b, addr, (b.rand32() & ~csr::kFloorFields) | (wake << 8) | gate, 0xF, true, "refused pair");
+      expect_floors(b, value, "after a refused write");
+    }
+    expect_write(b, addr, (1u << 8) | 2u, 0xF, true, "one apart at the bottom");
+    expect_write(b, addr, 0, 0xF, true, "zero pair");
+    expect_write(b, addr, 0xFFFFFFFFu, 0xF, true, "all ones");
+    expect_floors(b, value, "after the refused edge pairs");
+
+    // pairs exactly two apart are taken
+    for (uint32_t wake : {0u, 29u, uint32_t(b.rand_below(30)), uint32_t(b.rand_below(30))}) {
+      expect_write(b, addr, (wake << 8) | (wake + 2), 0xF, false, "pair two apart");
+      value[f] = (wake << 8) | (wake + 2);
+      expect_floors(b, value, "after a pair two apart");
+    }
+
+    // a lane alone is checked against the other field's old value
+    expect_write(b, addr, (10u << 8) | 14u, 0xF, false, "start of the lane checks");
+    value[f] = (10u << 8) | 14u;
+    expect_write(b, addr, 11u, 0x1, true, "GATE lane one below the old WAKE plus two");
+    expect_write(b, addr, (13u << 8) | 31u, 0x2, true, "WAKE lane one above the old GATE less two");
+    expect_floors(b, value, "after refused lane writes");
+    expect_write(b, addr, 12u | (31u << 8), 0x1, false, "GATE lane exactly two above");
+    value[f] = (10u << 8) | 12u;
+    expect_write(b, addr, (4u << 8) | 1u, 0x2, false, "WAKE lane lowered");
+    value[f] = (4u << 8) | 12u;
+    expect_write(b, addr, 0xFFFFFFFFu, 0xC, false, "upper lanes only");
+    expect_write(b, addr, 0, 0x0, false, "no lane");
+    expect_floors(b, value, "after lane writes");
+  }
+
+  // a refused write directly ahead of a read and of a legal write
+  const uint32_t old = (4u << 8) | 12u;
+  for (int f = 0; f < csr::kFloors; f++) {
+    Transfer t;
+    t.write = true;
+    t.addr = csr::kFloorOffsets[f];
+    t.data = (8u << 8) | 9u;
+    b.master().push(t);
+    t.write = false;
+    b.master().push(t);
+    t.write = true;
+    t.data = (8u << 8) | 10u;
+    b.master().push(t);
+    t.write = false;
+    b.master().push(t);
+    size_t first = b.done().size();
+    b.run_until_idle();
+    value[f] = (8u << 8) | 10u;
+    if (b.done().size() != first + 4 || !b.done()[first].err || b.done()[first + 1].err ||
+        b.done()[first + 1].rdata != old || b.done()[first + 2].err || b.done()[first + 3].rdata != value[f])
+      b.fail("back-to-back floor transfers");
+  }
+  expect_floors(b, value, "after back-to-back transfers");
+
+  // 0x040 is the first unmapped offset after the floors
+  for (uint32_t addr : {0x040u, 0x0FCu}) {
+    Transfer t = b.read(addr);
+    if (!t.err || t.rdata != 0) b.fail("read of an unmapped offset after the floors");
+    expect_write(b, addr, (2u << 8) | 4u, 0xF, true, "write of an unmapped offset after the floors");
+  }
+  expect_floors(b, value, "after unmapped writes");
+
+  // reset restores the reset pairs
+  b.reset();
+  for (int f = 0; f < csr::kFloors; f++) value[f] = csr::kFloorResets[f];
+  expect_floors(b, value, "after a second reset");
+}
+
+// Every strobe pattern on every floor, from a random legal pair
+static void case_floor_strobes(Bench& b) {
+  b.reset();
+  for (int f = 0; f < csr::kFloors; f++) {
+    const uint32_t addr = csr::kFloorOffsets[f];
+    for (unsigned strobe = 0; strobe < 16; strobe++) {
+      for (int i = 0; i < 4; i++) {
+        uint32_t wake = b.rand_below(30);
+        uint32_t gate = wake + 2 + b.rand_below(30 - wake);
+        uint32_t old = (wake << 8) | gate;
+        expect_write(b, addr, old, 0xF, false, "legal start pair");
+        uint32_t data = b.rand32();
+        uint32_t mask = csr::strobe_mask(strobe);
+        uint32_t merged = ((old & ~mask) | (data & mask)) & csr::kFloorFields;
+        bool legal = csr::floor_gate(merged) >= csr::floor_wake(merged) + 2;
+        expect_write(b, addr, data, strobe, !legal, "strobed floor write");
+        b.expect_read(addr, legal ? merged : old, "strobed floor write");
+      }
+    }
+  }
+}
+
 static void case_counters(Bench& b) {
   b.reset();
   b.random_events = true;
@@ -688,6 +844,8 @@ int main(int argc, char** argv) {
   else if (name == "status") case_status(b);
   else if (name == "errors") case_errors(b);
   else if (name == "fill_slot") case_fill_slot(b);
+  else if (name == "floors") case_floors(b);
+  else if (name == "floor_strobes") case_floor_strobes(b);
   else if (name == "counters") case_counters(b);
   else if (name == "freeze") case_freeze(b);
   else if (name == "clear") case_clear(b);
