@@ -20,7 +20,11 @@ Access rules
   zero and ignore writes.
 - An unmapped address, or a write to a read-only register whatever its
   strobes, completes with ``PSLVERR`` high and has no effect. A read of an
-  unmapped address returns zero.
+  unmapped address returns zero. The offsets from 0x040 to 0x0FC are
+  unmapped.
+- A write to a capacity floor register that would leave its GATE field below
+  its WAKE field plus two also completes with ``PSLVERR`` high and has no
+  effect (Capacity floors below).
 - Control outputs (enables and thresholds) change at the edge of the write and
   are seen by the units from the next cycle.
 
@@ -100,6 +104,26 @@ Registers
      - RW
      - 0
      - 0 FREEZE, 1 CLEAR (write 1 to clear every counter, reads as 0)
+   * - 0x030
+     - FLOOR_INT
+     - RW
+     - 0x080A (0x0406)
+     - Normal floor pair of the integer file, 4:0 GATE, 12:8 WAKE
+   * - 0x034
+     - FLOOR_FP
+     - RW
+     - 0x080A (0x0406)
+     - Normal floor pair of the FP file, 4:0 GATE, 12:8 WAKE
+   * - 0x038
+     - FLOOR_INT_LM
+     - RW
+     - 0x0204
+     - Long-miss floor pair of the integer file, 4:0 GATE, 12:8 WAKE
+   * - 0x03C
+     - FLOOR_FP_LM
+     - RW
+     - 0x0204
+     - Long-miss floor pair of the FP file, 4:0 GATE, 12:8 WAKE
    * - 0x100 + 4n
      - COUNTER n
      - RO
@@ -110,6 +134,67 @@ Bank states read as 0 on, 1 gating, 2 gated, 3 waking, 4 retained and
 5 exiting retention. Bits above the last bank read as zero. Every bank reads
 as gated in reset and until its power-up wake starts, hence the reset values
 (the small build's in parentheses).
+
+Capacity floors
+---------------
+
+The power manager gates and wakes the banks of a file against two floors on
+its spare capacity, the registers that would be left after one more full
+offer (``doc/interface.rst``, Bank power). Each file has two pairs of floors.
+The normal pair is in force while no thread's long-miss stall is high, and the
+long-miss pair while any thread's is. A bank may be gated only if the spare
+capacity left without it stays at or above GATE, and a bank enters retention
+only under the same test. When the spare capacity falls below WAKE, the
+manager wakes as many gated banks as bring it back to WAKE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 4:0
+     - GATE
+     - Gating floor, in registers
+   * - 12:8
+     - WAKE
+     - Wake floor, in registers
+
+The other bits read as zero and ignore writes. The reset values depend on the
+build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Large build
+     - Small build
+   * - FLOOR_INT, FLOOR_FP
+     - 0x080A (GATE 10, WAKE 8)
+     - 0x0406 (GATE 6, WAKE 4)
+   * - FLOOR_INT_LM, FLOOR_FP_LM
+     - 0x0204 (GATE 4, WAKE 2)
+     - 0x0204 (GATE 4, WAKE 2)
+
+The normal pair resets to the rename width plus two and the rename width. The
+long-miss pair resets lower, because a long miss is over before software could
+lower the floors, and lower floors trade rename cycles of the running thread
+for gated bank-cycles.
+
+GATE must stay at least two above WAKE. Gating one bank takes two registers
+off the spare capacity, so a smaller gap would let a gate decision by itself
+bring the spare capacity under the wake floor. A write is therefore refused
+with ``PSLVERR`` and no effect when the register as the write would leave it
+has GATE less than WAKE + 2. The check takes the strobes into account. A write
+of byte lane 0 alone is checked against the present WAKE, and a write of lane
+1 alone against the present GATE. A write that touches neither lane changes
+nothing and is accepted. Software that writes the two lanes in separate
+accesses must order them so that each access leaves a legal pair, or it can
+write both lanes in one access.
+
+The outputs of the registers come from flops. A write, or a switch between the
+pairs, takes effect at the next decision of the power manager, and no bank
+changes state for the switch alone.
 
 Error status
 ------------
@@ -230,6 +315,8 @@ Collisions
      - The value of the setup phase is returned
    * - Write of CTRL or a threshold while a unit uses it
      - The unit sees the new value from the next cycle
+   * - Floor write that leaves GATE below WAKE + 2
+     - ``PSLVERR``, and every floor keeps its value
    * - Write of ERR_ENABLE while a status bit is set
      - ``irq`` follows one cycle later
 

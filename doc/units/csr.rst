@@ -2,8 +2,9 @@ Control and counters
 ====================
 
 The control unit (``alp_csr``, prefix ``cs_``) is the APB4 slave of the block.
-It holds the policy enables, the gating and retention thresholds, the sticky
-error status with its interrupt, and one 32-bit counter per event. The
+It holds the policy enables, the gating and retention thresholds, the four
+capacity floor pairs of the power manager, the sticky error status with its
+interrupt, and one 32-bit counter per event. The
 register map and every collision rule are in ``doc/registers.rst``, and the C
 header is ``include/alp_regs.h``.
 
@@ -25,6 +26,27 @@ are held at zero outside an access phase.
 Writes to reserved bits are dropped. No writable field reaches above bit 15,
 so byte lanes 2 and 3 only matter for read-only registers, where any write is
 an error.
+
+Capacity floors
+---------------
+
+FLOOR_INT, FLOOR_FP, FLOOR_INT_LM and FLOOR_FP_LM sit at words 0x00C to 0x00F,
+so the low two bits of the word select the register. Each holds a GATE and a
+WAKE field of ``FLOOR_W`` (5) bits and resets to the build constants
+``FLOOR_GATE_RESET`` and ``FLOOR_WAKE_RESET`` (normal pairs) or
+``FLOOR_LM_GATE_RESET`` and ``FLOOR_LM_WAKE_RESET`` (long-miss pairs) of
+``alp_cfg.vh``. The outputs ``cs_int_floor``, ``cs_fp_floor``,
+``cs_int_floor_lm`` and ``cs_fp_floor_lm`` carry ``{WAKE, GATE}`` straight
+from the flops. Choosing the pair in force is left to the power manager.
+
+Unlike the other registers, a floor write is merged in the setup phase. The
+addressed pair is read out with the decode, ``PWDATA`` is merged into it under
+lanes 0 and 1, and the merged pair is compared against the two-register gap.
+A pair whose GATE is below WAKE + 2 sets the error flop, so ``PSLVERR`` still
+leaves a flop and the write select is blocked as for any refused access.
+The merged pair is registered with the write select and loaded at the end of
+the access phase. Only APB writes change the floors, so the pair cannot move
+between the setup phase and the access phase.
 
 Counters
 --------
@@ -76,6 +98,11 @@ Ports
    * - ``cs_gate_headroom``, ``cs_gate_delay``, ``cs_ret_idle``
      - out
      - GATE_HEADROOM (``TAG_W`` + 1 bits), GATE_DELAY and RET_IDLE, from flops
+   * - ``cs_int_floor``, ``cs_fp_floor``, ``cs_int_floor_lm``,
+       ``cs_fp_floor_lm``
+     - out
+     - ``{WAKE, GATE}`` of FLOOR_INT, FLOOR_FP, FLOOR_INT_LM and FLOOR_FP_LM,
+       2 x ``FLOOR_W`` bits each, from flops
    * - ``pm_int_bank_state``, ``pm_fp_bank_state``
      - in
      - Bank state codes, three bits per bank, read as BANK_STATE_INT and
@@ -107,15 +134,26 @@ transfer, ``PENABLE`` drops after a completed access) and for the slave
 access phase, ``PRDATA`` zero outside a read access). It also checks that a
 set from the block is never lost to a clear in the same cycle.
 
+For the floors it works out the pair that each floor write would leave from
+the present outputs, ``PWDATA`` and ``PSTRB``, and checks that:
+
+- a write that leaves GATE below WAKE + 2 gets ``PSLVERR``,
+- the floor outputs do not change in the cycle after any access with
+  ``PSLVERR``, a refused floor write included,
+- they change only after a completed floor write,
+- every pair keeps GATE at or above WAKE + 2.
+
 Testbench
 ---------
 
 ``dv/unit/csr/run.sh BUILD OUTDIR`` builds the unit with its checker in
 Verilator and runs each case below with seeds 1, 2 and 3. An APB4 master
 drives the port, and a C++ model written from the register map predicts
-``PREADY``, ``PRDATA``, ``PSLVERR``, the enables, the thresholds and ``irq`` in
-every cycle. Several cases also compare reads with values worked out in the
-case itself.
+``PREADY``, ``PRDATA``, ``PSLVERR``, the enables, the thresholds, the four
+floor outputs and ``irq`` in every cycle. Several cases also compare reads with
+values worked out in the case itself. The model takes the floor reset values
+from the register header, which names them per build, while the RTL takes
+them from ``alp_cfg.vh``, so a reset read also checks that the two agree.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +161,8 @@ case itself.
    * - Case
      - What it covers
    * - reset_values
-     - Every register after reset
+     - Every register after reset, the normal floor pairs against the rename
+       width plus two and the rename width
    * - read_write
      - Full writes of the writable registers, read back against their fields
    * - strobes
@@ -143,6 +182,17 @@ case itself.
        either cache's input and from both, sticky, cleared only by a one in
        byte lane 1, interrupt once enabled, a set in the access cycle of its
        clear, and no ``ERR_ENABLE`` bit above it
+   * - floors
+     - Offsets and fields of the register header, reset values of the four
+       floors, masks, refused pairs one apart, equal and reversed with the
+       value kept, pairs exactly two apart (WAKE 0, 29 and random), a lane
+       alone refused and taken against the other field, upper lanes and no
+       lane, a refused write directly followed by a read and a legal write,
+       offsets 0x040 and 0x0FC unmapped, and the reset pairs after a second
+       reset
+   * - floor_strobes
+     - All 16 strobe patterns on every floor, with random data over a random
+       legal pair, refused or taken as the merged pair gives
    * - counters
      - Random event counts and counter reads
    * - freeze
@@ -160,12 +210,16 @@ case itself.
    * - random
      - Random reads and writes of every address with events and errors
 
+The random, back_to_back and reset_traffic cases also write the floors with
+random data and strobes.
+
 The wrap case loads the counters through the simulator because counting to
 2^32 at 31 per cycle takes about 1.4 x 10^8 cycles, over four minutes per
-build. All 45 runs pass in each build (``dv/unit/csr/run.sh large`` and
+build. All 51 runs pass in each build (``dv/unit/csr/run.sh large`` and
 ``small``).
 
 Synthesized alone with the unit constraints (``make synth-unit UNIT=alp_csr
-BUILD=large SYNTH_THREADS=2``, and ``BUILD=small``), the block has a setup
-slack of +213.5 ps on ideal clocks and +163.6 ps (large) and +163.5 ps
-(small) on the layout estimate, with 3,788 and 3,745 cells.
+BUILD=large SYNTH_THREADS=2``, and ``BUILD=small``), the block with the floor
+registers has a setup slack of +213.5 ps on ideal clocks and +163.5 ps on
+the layout estimate in both builds, with 3,990 cells (large) and 3,976 cells
+(small). The worst path runs from the event inputs into their staging flops.
