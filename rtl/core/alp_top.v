@@ -212,6 +212,10 @@ module alp_top (
   wire [TAG_W:0] cs_gate_headroom;
   wire [15:0] cs_gate_delay;
   wire [15:0] cs_ret_idle;
+  wire [2*FLOOR_W-1:0] cs_int_floor;
+  wire [2*FLOOR_W-1:0] cs_fp_floor;
+  wire [2*FLOOR_W-1:0] cs_int_floor_lm;
+  wire [2*FLOOR_W-1:0] cs_fp_floor_lm;
 
   // WRITEBACK ACCEPTED
   wire [INT_WB_PORTS-1:0] wb_int_acc_valid;
@@ -269,8 +273,10 @@ module alp_top (
   wire [RL_SLOTS*TAG_W-1:0] al_fp_free_tag;
   wire [TAG_SPACE-1:0] al_int_written;
   wire [TAG_SPACE-1:0] al_fp_written;
-  wire al_int_wake_req;
-  wire al_fp_wake_req;
+  wire [RN_CNT_W-1:0] al_int_short;
+  wire [RN_CNT_W-1:0] al_fp_short;
+  wire [2*NUM_BANKS-1:0] al_int_bank_spare;
+  wire [2*NUM_BANKS-1:0] al_fp_bank_spare;
   wire [CAP_W-1:0] al_int_group_cap;
   wire [CAP_W-1:0] al_fp_group_cap;
   wire [CAP_W-1:0] al_int_gate_cap;
@@ -553,9 +559,10 @@ module alp_top (
       .al_free_valid   (al_int_free_valid),
       .al_free_tag     (al_int_free_tag),
       .al_written      (al_int_written),
-      .al_wake_req     (al_int_wake_req),
+      .al_short        (al_int_short),
       .al_group_cap    (al_int_group_cap),
       .al_gate_cap     (al_int_gate_cap),
+      .al_bank_spare   (al_int_bank_spare),
       .al_held_bank    (al_int_held_bank),
       .al_bank_live    (al_int_bank_live),
       .al_bank_awaiting(al_int_bank_awaiting),
@@ -594,9 +601,10 @@ module alp_top (
       .al_free_valid   (al_fp_free_valid),
       .al_free_tag     (al_fp_free_tag),
       .al_written      (al_fp_written),
-      .al_wake_req     (al_fp_wake_req),
+      .al_short        (al_fp_short),
       .al_group_cap    (al_fp_group_cap),
       .al_gate_cap     (al_fp_gate_cap),
+      .al_bank_spare   (al_fp_bank_spare),
       .al_held_bank    (al_fp_held_bank),
       .al_bank_live    (al_fp_bank_live),
       .al_bank_awaiting(al_fp_bank_awaiting),
@@ -874,10 +882,13 @@ module alp_top (
       .al_int_bank_live    (al_int_bank_live),
       .al_int_bank_awaiting(al_int_bank_awaiting),
       .al_int_offer_bank   (al_int_offer_bank),
-      .al_int_wake_req     (al_int_wake_req),
+      .al_int_short        (al_int_short),
       .al_int_group_cap    (al_int_group_cap),
       .al_int_held_bank    (al_int_held_bank),
       .al_int_gate_cap     (al_int_gate_cap),
+      .al_int_bank_spare   (al_int_bank_spare),
+      .rn_int_alloc_valid  (rn_int_alloc_valid),
+      .rn_int_alloc_tag    (rn_int_alloc_tag),
       .wb_int_acc_valid    (wb_int_acc_valid),
       .wb_int_tag          (wb_int_tag),
       .wb_int_wb1_valid    (wb_int_wb1_valid),
@@ -890,10 +901,13 @@ module alp_top (
       .al_fp_bank_live     (al_fp_bank_live),
       .al_fp_bank_awaiting (al_fp_bank_awaiting),
       .al_fp_offer_bank    (al_fp_offer_bank),
-      .al_fp_wake_req      (al_fp_wake_req),
+      .al_fp_short         (al_fp_short),
       .al_fp_group_cap     (al_fp_group_cap),
       .al_fp_held_bank     (al_fp_held_bank),
       .al_fp_gate_cap      (al_fp_gate_cap),
+      .al_fp_bank_spare    (al_fp_bank_spare),
+      .rn_fp_alloc_valid   (rn_fp_alloc_valid),
+      .rn_fp_alloc_tag     (rn_fp_alloc_tag),
       .wb_fp_acc_valid     (wb_fp_acc_valid),
       .wb_fp_tag           (wb_fp_tag),
       .wb_fp_wb1_valid     (wb_fp_wb1_valid),
@@ -908,6 +922,10 @@ module alp_top (
       .cs_gate_headroom    (cs_gate_headroom),
       .cs_gate_delay       (cs_gate_delay),
       .cs_ret_idle         (cs_ret_idle),
+      .cs_int_floor        (cs_int_floor),
+      .cs_fp_floor         (cs_fp_floor),
+      .cs_int_floor_lm     (cs_int_floor_lm),
+      .cs_fp_floor_lm      (cs_fp_floor_lm),
       .lm_stall            (lm_stall),
       .pw_int_switch_en    (pw_int_switch_en),
       .pw_int_iso          (pw_int_iso),
@@ -992,6 +1010,10 @@ module alp_top (
       .cs_gate_headroom (cs_gate_headroom),
       .cs_gate_delay    (cs_gate_delay),
       .cs_ret_idle      (cs_ret_idle),
+      .cs_int_floor     (cs_int_floor),
+      .cs_fp_floor      (cs_fp_floor),
+      .cs_int_floor_lm  (cs_int_floor_lm),
+      .cs_fp_floor_lm   (cs_fp_floor_lm),
       .pm_int_bank_state(pm_int_bank_state),
       .pm_fp_bank_state (pm_fp_bank_state),
       .ck_free_count    (ck_free_count),

@@ -38,6 +38,8 @@ bind alp_top alp_top_sva u_top_sva (
     .al_fp_bank_live(al_fp_bank_live),
     .pm_int_bank_on(pm_int_bank_on),
     .pm_fp_bank_on(pm_fp_bank_on),
+    .pm_int_bank_waking(pm_int_bank_waking),
+    .pm_fp_bank_waking(pm_fp_bank_waking),
     .pm_int_bank_clk_en(pm_int_bank_clk_en),
     .pm_fp_bank_clk_en(pm_fp_bank_clk_en),
     .wb_int_wr_en(wb_int_wr_en),

@@ -38,6 +38,8 @@ module alp_top_sva (
     al_fp_bank_live,
     pm_int_bank_on,
     pm_fp_bank_on,
+    pm_int_bank_waking,
+    pm_fp_bank_waking,
     pm_int_bank_clk_en,
     pm_fp_bank_clk_en,
     wb_int_wr_en,
@@ -89,6 +91,8 @@ module alp_top_sva (
   input logic [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_fp_bank_live;
   input logic [NUM_BANKS-1:0] pm_int_bank_on;
   input logic [NUM_BANKS-1:0] pm_fp_bank_on;
+  input logic [NUM_BANKS-1:0] pm_int_bank_waking;
+  input logic [NUM_BANKS-1:0] pm_fp_bank_waking;
   input logic [NUM_BANKS-1:0] pm_int_bank_clk_en;
   input logic [NUM_BANKS-1:0] pm_fp_bank_clk_en;
   input logic [NUM_BANKS*WR_PORTS-1:0] wb_int_wr_en;
@@ -258,15 +262,19 @@ module alp_top_sva (
       ));
     end
 
-    // A bank whose switch is off holds no live register, reset included
+    // A bank whose switch is off holds no live register, reset included,
+    // unless it was taken back from gating and waits for its acknowledge to
+    // fall. It is offered as waking then and takes no write until it is on.
     for (sb = 0; sb < NUM_BANKS; sb = sb + 1) begin : g_live
       a_int_off_not_live :
       assert property (@(posedge clk)
-          !pw_int_switch_en[sb] |-> al_int_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+          !pw_int_switch_en[sb] && !pm_int_bank_waking[sb] |->
+          al_int_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
 
       a_fp_off_not_live :
       assert property (@(posedge clk)
-          !pw_fp_switch_en[sb] |-> al_fp_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
+          !pw_fp_switch_en[sb] && !pm_fp_bank_waking[sb] |->
+          al_fp_bank_live[sb*NUM_THREADS*OCC_W+:NUM_THREADS*OCC_W] == '0);
 
       // CLOCK ENABLES
       // The register file writes a bank a cycle after its write ports
