@@ -798,7 +798,7 @@ BANK_STATE_FP. The ports show them as follows.
      - Neither read, written nor offered
    * - Waking
      - 3
-     - 1
+     - 1, or 0 until a taken-back bank's acknowledge falls
      - 1
      - 0
      - Offered, but neither read nor written
@@ -889,8 +889,8 @@ the bank as not powered, so results accepted from X+2 on, which reach the
 writeback stage when the bank takes no new writes, fit in the queue.
 
 Gating started in X is abandoned when, in X+1, X+2 or X+3, the bank holds a live
-register or a held candidate, gating is disabled, a group waits for registers
-(see below), or a read or queued result names the bank. The bank is then on
+register or a held candidate, gating is disabled, a wake takes the bank back
+(see Wakes), or a read or queued result names the bank. The bank is then on
 again from the next cycle, with ``iso`` never raised. A retention entry started
 in X is abandoned in the same way only when the bank holds a held candidate in
 X+1, X+2 or X+3, because the offer of X is known to the power manager only a
@@ -934,28 +934,69 @@ A gated bank whose acknowledge still reads high when its wake is decided
 low and is not offered until the acknowledge has read low for 16 cycles in a
 row, as after a reset, and its wake then runs from the cycle after as above.
 
+Taking back a gating bank
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A wake decided in cycle Y can take back a bank at any point of its gating
+handshake. The bank is offered from Y+1 in every case, and the four-phase
+order holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gating step in Y
+     - From Y+1
+   * - Closing (X+1 to X+3)
+     - On, as for an abandoned gating. ``iso`` never rises
+   * - ``iso`` high, ``switch_en`` still high (X+4)
+     - Waking with ``switch_en`` kept high. ``iso`` falls in Y+5, because the
+       acknowledge is already high
+   * - ``switch_en`` low, acknowledge seen low in Y
+     - Waking. ``switch_en`` rises in Y+1 and the wake runs as for a gated
+       bank
+   * - ``switch_en`` low, acknowledge still seen high in Y
+     - Waking (code 3) with ``switch_en`` low. ``switch_en`` rises in the cycle
+       after the synchronized acknowledge first reads low, and the wake then
+       runs as for a gated bank
+
+In the last case registers may be allocated in the bank, and become live,
+before its switch is on again. Their results wait in the delayed-write queue,
+because the bank is not written until it is on, and the writeback ready rule
+counts it as not powered. The bank holds no value while its switch is off.
+
 Headroom and group capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two figures of each file steer gating and wakes. Both count the banks that are
-offered (on) or waking, and both are taken from the cycle before, as is the
-value of GATE_HEADROOM that they are compared with:
+offered (on) or waking, and both are taken from the cycle before, as are the
+value of GATE_HEADROOM and the floors that they are compared with:
 
 - The free registers, the registers of those banks less their live registers.
-  The floor is GATE_HEADROOM.
+  The registers allocated by the group on rename's output register count as
+  live from that cycle. The floor is GATE_HEADROOM.
 - The spare capacity, the sum over those banks of
-  ``min(max(f - 2, 0), 2)``, where f is the bank's free registers less its
-  held candidates. This is what would be left of the group capacity after a
-  full offer of two registers from every bank. The floor is the rename width
-  (8 large, 4 small).
+  ``min(max(f - c - 2, 0), 2)``, where f is the bank's free registers less its
+  held candidates and c the candidates of the current offer in the bank. This
+  is what would be left of the group capacity after the current offer and one
+  more full offer of two registers from every bank. It is compared with the
+  gating floor and the wake floor in force.
+
+Each file has two floor pairs in the register map (FLOOR_INT, FLOOR_FP and
+FLOOR_INT_LM, FLOOR_FP_LM), each with a gating floor and a wake floor. The
+long-miss pair is in force while ``lm_stall`` of any thread was high two cycles
+before, and the normal pair otherwise. A pair switch or a floor write counts
+from the decisions of the cycle after the power manager takes it, which is the
+second cycle after the stall input changes or the write's access phase. A
+bank in an entry, a wake or an exit carries on, and no bank changes state for
+the switch or the write alone. The decisions that follow apply the new
+floors, and may gate or wake banks by the rules below.
 
 The group capacity, the sum over the same banks of ``min(f, 2)`` less the
 candidates that the group in the first rename stage takes, is the largest
 group that the allocator can cover in the next cycle. A bank gated in cycle X
 leaves the offer in X+1, and a bank that starts waking in cycle Y is offered
 from Y+1, in both cases to a group after the one offered to in X or Y. The
-policy therefore keeps the spare capacity, not the group capacity, at the
-rename width.
+policy therefore steers the spare capacity, not the group capacity.
 
 A held candidate is a register offered to a group that has entered the
 second rename stage, from that cycle until the group's allocation events have
@@ -981,20 +1022,23 @@ A bank is gated in cycle X when all of these hold:
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage or waits in the queue (as seen below).
 - Without the bank, the free registers stay at or above GATE_HEADROOM and the
-  spare capacity at or above the rename width. That is, the free registers of
-  X-1 less one bank size are at least GATE_HEADROOM, and the spare capacity of
-  X-1 less two is at least the rename width.
-- No group of the file waits for registers (registered, so as seen in X-1), and
-  no bank of the file had a gating, retention, wake or exit decision in X-1.
+  spare capacity at or above the gating floor in force. That is, the free
+  registers of X-1 less one bank size are at least GATE_HEADROOM, and the
+  spare capacity of X-1 less the bank's own share of it is at least the
+  gating floor.
+- No group of the file waits for registers (registered, so as seen in X-1), no
+  bank of the file had a gating, retention, wake or exit decision in X-1, and
+  no bank of the file meets the retention rules in X other than the capacity
+  test (see Retention), so gating and retention never share a cycle.
 - It is the lowest-numbered bank of its file that meets the rest. At most one
   bank per file starts gating in a cycle.
 
 A register is live from the end of the second rename stage that allocates it
 until its count has dropped to zero. A gated bank therefore never holds a live
-register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16), no rename
-traffic and switches that acknowledge within one cycle, gating is decided for
-one bank every two cycles, until the capacity floor
-stops it with 4 banks per file on (2 in the small build). The first decision
+register. With the reset values (GATE_DELAY 64, GATE_HEADROOM 16, the normal
+floor pair), no rename traffic and switches that acknowledge within one
+cycle, gating is decided for one bank every two cycles, until the gating floor
+stops it with 5 banks per file on (3 in the small build). The first decision
 is in cycle 86, 64 cycles after the banks are on.
 
 The power manager sees the queue through its bank requests and the banks of
@@ -1008,26 +1052,44 @@ the cycle before still counts as holding one in this cycle.
 Wakes
 ~~~~~
 
+Wakes bring banks back in a fixed order: banks in their gating handshake
+first, then gated banks, then retained banks, each group in bank order. The
+retained banks with at least two free registers come before the other
+retained banks. A bank's rank is its place in this order. A wake of a bank in
+its gating handshake takes it back as above, and a retained bank brought back
+starts its exit.
+
 A gated bank starts waking in cycle Y when any of these holds:
 
 - Gating is disabled. Every gated bank wakes.
 - An operand request named the bank and was replayed (flagged in R1, and kept
   until the bank is on), or a result for the bank waits in the queue. These
   only follow a protocol error, because a gated bank holds no live register.
-- Shortfall: the free registers of Y-1 are below GATE_HEADROOM or the spare
-  capacity of Y-1 is below the rename width, and no bank of the file had a
-  decision in Y-1. The k lowest-numbered gated banks wake together, where k is
-  the smallest number for which the free registers plus k bank sizes reach
-  GATE_HEADROOM and the spare capacity plus 2k reaches the rename width, or
-  every gated bank if no k does.
-- A group waited in the first rename stage in Y-1 because the offer was
-  smaller than its need, and no waiting-group wake or exit of the file was
-  decided in Y-1. The same k gated banks wake, and at least the
-  lowest-numbered one. A decision in Y-1 does not delay this wake.
 
-A waking bank is offered from Y+1, so a group that waits for registers is
-renamed no later than Y+1 and sees at most two stall cycles from the wake,
-since one wake decision restores the capacity for a whole group.
+A gating or gated bank is brought back in Y when any of these holds:
+
+- Ahead of demand: the free registers of Y-1 are below GATE_HEADROOM or the
+  spare capacity of Y-1 is below the wake floor in force. The banks of rank
+  below k are brought back, where k is the smallest number for which the free
+  registers plus k bank sizes reach GATE_HEADROOM and the spare capacity plus
+  2k reaches the wake floor, or every gating and gated bank if no k does. This
+  rule waits while a bank of the file had a decision in Y-1, unless a
+  shortfall is served in Y.
+- Shortfall: the allocator's shortfall of Y-1, the need of the group in the
+  first rename stage less the candidates offered to it, is s > 0, and no
+  shortfall was served in Y-1. The banks of rank below ``ceil(s/2)`` are
+  brought back, retained banks included, so that each covers two registers. A
+  decision in Y-1 does not delay this wake.
+
+A shortfall is served in Y when it brought back at least one bank. The
+shortfall of Y was measured before those banks were offered, so it is not
+served again in Y+1.
+
+A bank brought back is offered from Y+1, so a group that waits for registers
+is renamed no later than Y+1 and sees at most two stall cycles from the wake,
+as long as the banks that can be brought back cover its shortfall. A retained
+bank with fewer than two free registers covers less, and the group's next
+shortfall is then served in Y+2.
 
 Retention
 ~~~~~~~~~
@@ -1047,11 +1109,15 @@ hold:
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage, in the array write register or waits in the queue. Entry
   waits while they do.
-- No group of the file waits for registers (as seen in X-1).
+- No group of the file waits for registers (as seen in X-1), and no bank of
+  the file had a gating, retention, wake or exit decision in X-1.
+- Capacity: the spare capacity of X-1 less the bank's share of it stays at or
+  above the gating floor in force. Banks that meet every other rule are taken
+  in bank order, and each one's share is taken off before the next bank is
+  tested, so the banks that enter together keep the floor together.
 
 Registers of the bank may still await their results. Several banks may enter
-retention in one cycle. Retention is not held back by the headroom or the
-capacity, and a shortfall that it causes wakes gated banks as above.
+retention in one cycle. Retention is not held back by the headroom.
 
 A retained bank starts its exit in cycle Y when any of these holds:
 
@@ -1061,9 +1127,7 @@ A retained bank starts its exit in cycle Y when any of these holds:
 - An operand request named the bank and was replayed (flagged in R1, and kept
   until the bank is on), or a result for the bank waits in the queue. The read
   is replayed, and the result is written once the bank is on.
-- A group waited for registers in Y-1, no waiting-group wake or exit was
-  decided in Y-1, and no bank of the file is gated in Y. The lowest-numbered
-  retained bank exits.
+- A shortfall brings it back (see Wakes).
 
 Events on one bank
 ~~~~~~~~~~~~~~~~~~
@@ -1089,8 +1153,22 @@ Events on one bank
      - Queued, and the bank starts its exit
    * - Waiting group in a cycle after another decision
      - The wake is decided at once
-   * - Waiting group and no gated bank
-     - The lowest-numbered retained bank exits
+   * - Waiting group and no gating or gated bank
+     - Retained banks exit, those with two free registers first
+   * - Shortfall wake and a bank in its gating handshake
+     - The bank is taken back first and offered from the next cycle. A closing
+       bank is on again, an isolated one wakes with ``switch_en`` kept high,
+       and one whose ``switch_en`` is low raises it only after its
+       acknowledge reads low
+   * - Floor write or pair switch while a bank is gating
+     - The gating carries on. It is abandoned or taken back only by the rules
+       above, which use the new floors from the cycle after
+   * - Floor write or pair switch while a bank is waking or exiting
+     - The wake or exit carries on. The new floors steer the next decisions
+   * - Retention due for a bank whose share would take the spare capacity
+       under the gating floor
+     - No entry. The bank stays on and is tested again in every cycle, and
+       gating waits while it is due
    * - GATE_EN cleared while a bank closes for gating
      - Gating is abandoned
    * - Reset while an acknowledge is high, still falling or still rising
@@ -1112,7 +1190,8 @@ Every bank keeps these rules in every cycle, reset included.
   while ``switch_en`` is low.
 - ``ret`` is high only while ``iso`` and ``switch_en`` are high. It rises at
   least one cycle after ``iso`` and falls at least one cycle before ``iso``.
-- ``switch_en`` is low only while the bank holds no live register.
+- ``switch_en`` is low only while the bank holds no live register, or while
+  it is waking (code 3) after it was taken back. It then takes no write.
 - No operand is read from a bank in a cycle in which its ``iso`` is high, and
   no result is written into it then.
 - A wake or exit, once decided, completes. Its cause is never dropped: a
@@ -1133,7 +1212,8 @@ Counters
      - The integer (FP) banks with ``ret`` high
    * - Bank wakes
      - The banks of both files whose wake or exit begins in the cycle, which
-       is the cycle ``switch_en`` rises or ``ret`` falls for it
+       is the cycle ``switch_en`` rises or ``ret`` falls for it, or the first
+       waking cycle of a bank taken back with ``switch_en`` still high
 
 Banks count as gated while ``switch_en`` is low after reset, until their
 power-up wake starts.

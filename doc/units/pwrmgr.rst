@@ -48,6 +48,10 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
    * - ``cs_gate_headroom``, ``cs_gate_delay``, ``cs_ret_idle``
      - in
      - Thresholds (GATE_HEADROOM, GATE_DELAY, RET_IDLE)
+   * - ``cs_F_floor``, ``cs_F_floor_lm``
+     - in
+     - Normal and long-miss floor pairs, ``{wake, gate}`` (FLOOR_INT,
+       FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM), from flops of the control block
    * - ``al_F_bank_live``, ``al_F_bank_awaiting``
      - in
      - Live registers per bank and thread, and registers awaiting a result
@@ -58,13 +62,22 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
      - in
      - Banks holding a candidate of a group in RN2 or on rename's output
        register, from a flop of the allocator
-   * - ``al_F_wake_req``
+   * - ``al_F_short``
      - in
-     - The group in RN1 needs more candidates than are offered
+     - Shortfall of the group in RN1, its need less the offered candidates,
+       from the offer and take handshake, registered here
    * - ``al_F_gate_cap``
      - in
-     - Spare capacity, what is left of the group capacity after a full offer
-       of two registers from every bank, from a flop of the allocator
+     - Spare capacity, what is left of the group capacity after the current
+       offer and a full offer of two registers from every bank, from a flop
+       of the allocator
+   * - ``al_F_bank_spare``
+     - in
+     - Each bank's share of the spare capacity, 0 to 2, from flops of the
+       allocator
+   * - ``rn_F_alloc_valid``, ``rn_F_alloc_tag``
+     - in
+     - Allocations of the group on rename's output register, from its flops
    * - ``al_F_group_cap``
      - in
      - Group capacity, read only by the bound checker
@@ -98,7 +111,7 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
 States
 ------
 
-The bank machine has fifteen states. Six codes are seen by software, and the
+The bank machine has sixteen states. Six codes are seen by software, and the
 other states split the entry sequences into single cycles or wait for the
 switch.
 
@@ -116,15 +129,21 @@ switch.
    * - ``S_GATE_CLOSE1``, ``S_GATE_CLOSE2``, ``S_GATE_CLOSE3``
      - 1
      - next closing state or ``S_GATE_ISO``, or ``S_ON``
-     - Always, or ``S_ON`` when the gating is abandoned
+     - Always, or ``S_ON`` when the gating is abandoned or taken back
    * - ``S_GATE_ISO``
      - 1
-     - ``S_GATE_OFF``
-     - Always
+     - ``S_GATE_OFF``, or ``S_WAKING``
+     - Always, or ``S_WAKING`` with the enable kept high when taken back
    * - ``S_GATE_OFF``
      - 1
-     - ``S_GATED``
-     - Synchronized acknowledge low
+     - ``S_GATED``, or ``S_WAKING`` or ``S_WAKE_BACK``
+     - Synchronized acknowledge low, or taken back: to ``S_WAKE_BACK`` while
+       the synchronized acknowledge is still high
+   * - ``S_WAKE_BACK``
+     - 3
+     - ``S_WAKING``
+     - Synchronized acknowledge low. The bank is offered as waking with its
+       enable low
    * - ``S_GATED``
      - 2
      - ``S_WAKING``, or ``S_WAKE_WAIT``
@@ -151,6 +170,12 @@ switch.
      - 5
      - ``S_ON``
      - Synchronized acknowledge high
+
+A wake of a bank in ``S_GATE_ISO`` keeps its enable high, because the
+switch never turned off, so the bank is on four cycles later. A wake of a
+bank whose enable fell raises it only after the synchronized acknowledge reads
+low, in ``S_WAKE_BACK`` if need be. Registers can become live in a bank in
+``S_WAKE_BACK``, and the bank takes no write until it is on.
 
 Every output of the bank (``pw_switch_en``, ``pw_iso``, ``pw_ret``,
 ``pm_bank_on``, ``pm_bank_offer``, ``pm_bank_waking``, ``pm_bank_rd_ok``,
@@ -222,15 +247,17 @@ specification. Its inputs are taken as they are in the cycle, except these,
 which are registered:
 
 - ``lm_stall``, in the top of the unit,
-- ``al_wake_req``, which comes late from the picker,
-- the sum of free registers over the banks that are offered or waking,
-- the spare capacity and the banks holding a held candidate, both registered
-  in the allocator,
-- GATE_HEADROOM, taken a cycle after the register so that the floors are
-  compared with flops only,
+- ``al_short``, which comes late from the picker (``short_q``),
+- the sum of free registers over the banks that are offered or waking, less
+  the allocations on rename's output register,
+- the spare capacity, its share per bank and the banks holding a held
+  candidate, all registered in the allocator,
+- GATE_HEADROOM, taken a cycle after the register, and the floor pair in
+  force (``floor_gate_q``, ``floor_wake_q``), chosen by the registered stall,
+  so that the floors are compared with flops only,
 - the flag that a decision was taken in the cycle before (``hold_q``),
-- the flag that a waiting group's wake or exit was decided in the cycle before
-  (``wake_served_q``),
+- the flag that a shortfall was served in the cycle before
+  (``short_served_q``),
 - the write enables of the writeback buffer, one flop per port (``wr_en_q``),
 - the queue's bank requests (``queue_req_q``) and the banks of the results in
   WB1 (``wb1_bank_q``), whose OR stands for the queue of this cycle.
@@ -244,7 +271,11 @@ last queued result was dropped. Its drain is an array write of the next cycle,
 which holds off the entry in any case.
 
 The free sum adds one subtraction and a tree of ``NUM_BANKS`` additions to the
-population counts of the allocator, so it gets a cycle of its own. The spare
+population counts of the allocator, so it gets a cycle of its own. The
+allocator counts a group's registers live only from the cycle after the group
+is on rename's output register, while the interface counts them from that
+cycle, so the sum takes off the allocations on that register whose bank is
+counted (``alloc_new``). The spare
 capacity is registered for the same reason. A decision changes the set of
 counted banks only from the next cycle, and both sums catch up a cycle after
 that. ``hold_q`` holds off gating and the wakes ahead of demand for that one
@@ -252,9 +283,21 @@ cycle, so a bank is never gated or woken on a stale sum.
 
 Gating takes one bank per cycle, the lowest-numbered one that qualifies, and
 only while the free sum less a whole bank is at least GATE_HEADROOM and the
-spare capacity less two is at least the rename width. An empty bank counts all
-of its registers as free and two towards the spare capacity, so these are the
-sums that would be left.
+spare capacity less the bank's own share (``al_bank_spare``) is at least the
+gating floor in force. An empty bank counts all of its registers as free, so
+these are the sums that would be left. The comparison adds the share to the
+floor, both flops, rather than subtracting it from the spare capacity, so
+inputs that disagree never wrap.
+
+Retention takes the same capacity test. The banks due for retention in a
+cycle are taken in bank order, and each adds its share to the floor before
+the next is compared (``ret_need``), so banks that enter together keep the
+floor together. Retention also waits out ``hold_q``, because the spare
+capacity shows a decision only two cycles later. A bank due for retention
+holds off gating in its cycle, so the two never take the same spare
+capacity. Such a bank holds off gating even where its own capacity test
+fails, and gating would fail there too, because an empty bank's share is two
+and no bank's share is more.
 
 We take the spare capacity rather than the group capacity because both a gate
 and a wake change the offer one cycle after the decision, and the group in RN1
@@ -269,27 +312,39 @@ its group's allocation events have reached the allocator, and
 ``al_held_bank`` covers the cycles from RN2 until then, so an empty bank that
 has just been allocated from is never gated.
 
-Wakes restore both floors in one decision. ``room_ok[k]`` tells whether the
-free sum plus k whole banks meets GATE_HEADROOM and the spare capacity plus
-2k meets the rename width. These are constant multiples, one comparator pair
-per k. The
-gated bank of rank r (r gated banks below it) wakes when ``room_ok[r]`` is
-false, which wakes exactly the smallest sufficient number of gated banks, or
-all of them.
+Wakes take banks in one order: banks in their gating handshake, gated banks,
+retained banks with two free registers or more, and the other retained banks,
+each in bank order. The rank of a bank is the number of banks ahead of it,
+from population counts of the state flops and a running count per group.
 
-A waiting group wakes at least one bank, in the cycle after ``al_wake_req``,
-whether or not ``hold_q`` is set. Its request of the following cycle was
-raised before the woken bank was offered, so ``wake_served_q`` keeps it from
-waking a second bank. When no bank is gated, the waiting group brings the
-lowest-numbered retained bank out of retention instead.
+Wakes ahead of demand restore both floors in one decision. ``room_ok[k]``
+tells whether the free sum plus k whole banks meets GATE_HEADROOM and the
+spare capacity plus 2k meets the wake floor in force. These are constant
+multiples, one comparator pair per k. A gating or gated bank of rank r comes
+back when ``room_ok[r]`` is false, which brings back exactly the smallest
+sufficient number of banks, or all of them. Retained banks are not counted
+here.
+
+A shortfall s brings back the banks of rank below ``ceil(s/2)``
+(``short_banks``), retained banks included, in the cycle after ``al_short``,
+whether or not ``hold_q`` is set. The shortfall of the following cycle was
+measured before those banks were offered, so ``short_served_q`` keeps it from
+bringing back more. In a cycle that serves a shortfall the wakes ahead of
+demand are not held off by ``hold_q`` either, as before this change.
+
+A retained bank with fewer than two free registers is ranked after the
+others because it cannot give its two. Taken in plain bank order, a full
+retained bank could be brought out for a group short by two, and the group
+would wait two more cycles for the next decision.
 
 The empty and idle counters are 16 bits per bank and saturate. They count only
 cycles in the on state, so a bank that was just woken is not gated again before
 the programmed delay. The thresholds are compared with the counters, which are
 flops.
 
-Retention entries, and the wakes and exits for requests and for a disabled
-policy, can start for several banks at once.
+Retention entries, shortfall and ahead-of-demand wakes, and the wakes and
+exits for requests and for a disabled policy, can start for several banks at
+once.
 
 A read that was replayed because its bank could not be read raises
 ``ra_bank_req`` in R1, once. The policy block keeps it in ``read_req_q`` until
@@ -368,7 +423,10 @@ for every bank:
   off, and released only with the synchronized and raw acknowledge high,
 - ``pw_ret`` high only inside ``pw_iso`` and ``pw_switch_en``, rising after
   ``pw_iso`` and falling before it,
-- no live register while the switch is off,
+- no live register while the switch is off, except in a bank taken back and
+  waiting for its acknowledge to fall,
+- a taken-back bank with its enable low raises it only in the cycle after the
+  synchronized acknowledge reads low, and then does so at once,
 - ``pm_bank_closing`` high in the two cycles before ``pm_bank_wr_ok`` falls and
   before isolation, ``pm_bank_rd_ok`` low in the cycle before isolation, and a
   bank read in R1 is on and not isolated,
@@ -376,8 +434,10 @@ for every bank:
   bank powered, isolated and not offered,
 - an entry starts only in a cycle with ``al_offer_bank`` low,
 - a gate decision never names a bank that is offered or holds a held
-  candidate, and is taken only with a spare capacity of at least the rename
-  width plus two,
+  candidate, and is taken only while the spare capacity less the bank's share
+  stays at the gating floor in force,
+- the retention entries of a cycle leave the spare capacity less their shares
+  at the gating floor in force, and never share a cycle with a gate decision,
 - a bank closing for gating that holds a held candidate is on again in the
   next cycle,
 - the spare capacity never exceeds the group capacity,
@@ -385,11 +445,13 @@ for every bank:
 - a gated bank wakes in the next cycle when gating is disabled or a request
   names it, and a retained bank exits in the next cycle when retention is
   disabled, its owner is no longer stalled or a request names it,
-- a waiting group wakes a gated bank in the next cycle, also in a settling
-  cycle, or when no bank is gated, brings a retained bank out,
-- outside a settling cycle a shortfall wakes at least as many gated banks as
-  restore both floors, and no bank wakes without a shortfall, a request or a
-  waiting group,
+- a served shortfall s leaves, in the next cycle, at least ``ceil(s/2)`` of
+  the gating, gated (acknowledge low) and retained banks offered or waking,
+  or all of them, also in a settling cycle,
+- outside a settling cycle a capacity or headroom shortfall brings back at
+  least as many gating and gated banks as restore both floors, and no gated
+  bank wakes, and no gating bank is taken back, without a shortfall, a
+  request or a disabled policy,
 - a bank is clocked in the cycle after its write ports are used and only
   then, and a clocked bank is on and not isolated.
 
@@ -462,6 +524,19 @@ switched off while the harness holds a live or pending register in it.
        reset, acknowledges still high after it, rises that the switch
        finishes after it, and a pick, a result and a read in the first cycle
        after each
+   * - floors
+     - Legal floor pairs rewritten at random and stalls that switch the pair
+       in force, with groups held in RN1 until they are covered
+   * - shortfall
+     - The lowest legal floors (gating 2, wake 0), bursts of full groups and
+       offers cut short, so that one shortfall brings back several banks,
+       retained ones among them
+   * - takeback
+     - Switches that acknowledge 1 to 8 cycles late and full groups while
+       banks are in every step of their gating handshake
+   * - retcap
+     - Long-miss stalls under a high long-miss gating floor, so that the
+       capacity test turns retention entries away
    * - idle
      - Both enables cleared and both thresholds at 65,535, then 66,000
        cycles without traffic, with thread 0 stalled and only empty banks and
@@ -470,5 +545,18 @@ switched off while the harness holds a live or pending register in it.
        retained on the saturated runs before random traffic resumes
 
 Every case checks that its events happened often enough, and fails otherwise:
-among them capacity wakes, cycles that wake several banks, waiting-group
-wakes in a settling cycle, stale acknowledges at reset, and slow wakes.
+among them capacity wakes, cycles that wake several banks, shortfall wakes in
+a settling cycle, banks taken back in each step of the gating handshake,
+retention entries refused by the capacity, stale acknowledges at reset, and
+slow wakes.
+
+The harness plays the allocator's shortfall, its per-bank spare capacity
+(free registers less the candidates of the current offer, less two, capped
+to 0..2) and the allocations on rename's output register (the cycle before
+its registers show in the live counts). In the cases that hold groups, a
+group short of registers stays in RN1 until its offer covers it. The harness
+then checks at the ports that it waited no more than four cycles, whenever the
+banks in their gating handshake, gated or retained at the start of the wait
+could give at least its shortfall at two registers each, and outside the
+power-up after a reset. A taken-back bank whose switch is still off must be
+neither read, written nor offered as on.
