@@ -28,6 +28,7 @@ AlpPower::AlpPower(Valp_top* top, const AlpCfg* cfg, const AlpModel* model, cons
     trans_[c].assign(n, NONE);
     trans_start_[c].assign(n, -1);
     ack_low_seen_[c].assign(n, -1000);
+    ack_low_from_[c].assign(n, -1000);
   }
   for (int i = 0; i < kFloorRegs; i++) floor_reg_[i] = floor_reset(cfg->rn_width, i >= 2);
 }
@@ -232,7 +233,10 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
   if (!in_reset && prev && prev->reset) reset_end_ = cycle;
   for (int c = 0; c < 2; c++)
     for (int b = 0; b < nb; b++) {
-      if (!(p.ack[c] >> b & 1)) ack_low_seen_[c][b] = cycle;
+      if (!(p.ack[c] >> b & 1)) {
+        if (ack_low_seen_[c][b] != cycle - 1) ack_low_from_[c][b] = cycle;
+        ack_low_seen_[c][b] = cycle;
+      }
       // an enable rising out of reset counts as a rise too
       if (!in_reset && prev && (p.en[c] >> b & 1) && !(prev->en[c] >> b & 1)) {
         check_enable_rise(cycle, c, b);
@@ -338,6 +342,11 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
               break;
             }
           }
+          if (trans_[c][b] == NONE && !pret) {
+            // a bank taken back with switch_en still high wakes from four cycles before iso falls
+            s_.takebacks++;
+            if (counting_) count_[4]++;
+          }
           if (trans_[c][b] == WAKE) {
             const int w = static_cast<int>(cycle - trans_start_[c][b]);
             const int d = ack_delay_[c][b];
@@ -374,7 +383,9 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
         fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " ret high without iso and switch_en");
       int owners = 0;
       const int n = live(c, b, &owners);
-      if (!en && n > 0)
+      if (!en && n > 0 && takeback_off(cycle, c, b))
+        s_.live_while_off++;
+      else if (!en && n > 0)
         fail("bank " + std::to_string(b) + (c ? " FP" : " integer") + " switched off while it holds " +
              std::to_string(n) + " live registers");
       // A retained bank that loses its stalled owner exits: ret falls two cycles after the stall input falls,
@@ -459,7 +470,9 @@ void AlpPower::on_alloc(long cycle, int cls, int tag) {
   const int b = cfg_->bank_of(tag);
   const uint64_t en = cls ? get_field(top_->pw_fp_switch_en, b, 1) : get_field(top_->pw_int_switch_en, b, 1);
   const uint64_t ret = cls ? get_field(top_->pw_fp_ret, b, 1) : get_field(top_->pw_int_ret, b, 1);
-  if (!en || ret)
+  if (!en && !ret && takeback_off(cycle, cls, b))
+    s_.alloc_takeback++;
+  else if (!en || ret)
     fail(std::string("new ") + (cls ? "FP" : "integer") + " tag " + std::to_string(tag) + " in bank " +
          std::to_string(b) + (en ? " that is retained" : " that is switched off"));
   if (en_rise_[cls][b] >= 0 && cycle - en_rise_[cls][b] <= 12 && short_at_rise_[cls][b]) s_.forced_allocs++;
@@ -642,27 +655,17 @@ bool AlpPower::apb_write(long cycle, uint32_t addr, uint32_t data, uint32_t strb
   return true;
 }
 
-// A decision in X compares flops: the pair follows the stall input registered from X-1, and the floors are the
-// registers of X. The manager may register either once more, so are allowed as well, and the check
-// takes the most lenient of these values.
+// A decision in X takes the pair from the stall input of X-2 and the floor registers as the units saw them in X-1
+// (a write's access phase in A counts from the decisions of A+2).
 AlpPower::FloorRange AlpPower::floors(long decision, int cls) const {
   FloorRange r;
-  const Ports* regs[2] = {at(decision), at(decision - 1)};
-  const Ports* stall[2] = {at(decision - 1), at(decision - 2)};
-  if (!regs[0] || !regs[1] || !stall[0] || !stall[1]) return r;
-  bool first = true;
-  for (const Ports* st : stall)
-    for (const Ports* rg : regs) {
-      const bool lm = st->lm != 0;
-      const uint32_t v = rg->floor[cls + (lm ? 2 : 0)];
-      r.long_miss |= lm;
-      const int g = floor_gate(v), w = floor_wake(v);
-      r.gate_lo = first ? g : std::min(r.gate_lo, g);
-      r.gate_hi = first ? g : std::max(r.gate_hi, g);
-      r.wake_lo = first ? w : std::min(r.wake_lo, w);
-      r.wake_hi = first ? w : std::max(r.wake_hi, w);
-      first = false;
-    }
+  const Ports* regs = at(decision - 1);
+  const Ports* stall = at(decision - 2);
+  if (!regs || !stall) return r;
+  r.long_miss = stall->lm != 0;
+  const uint32_t v = regs->floor[cls + (r.long_miss ? 2 : 0)];
+  r.gate_lo = r.gate_hi = floor_gate(v);
+  r.wake_lo = r.wake_hi = floor_wake(v);
   r.known = true;
   return r;
 }
@@ -714,6 +717,14 @@ bool AlpPower::maybe_taken_back(long base, int cls, int bank) const {
     if ((before->iso[cls] & ~r->iso[cls]) >> bank & 1) return true;
   }
   return false;
+}
+
+// A bank taken back while its switch_en is low may hold live registers and take allocations until switch_en
+// rises, in the cycle after the synchronized acknowledge first reads low (three cycles after it falls)
+bool AlpPower::takeback_off(long cycle, int cls, int bank) const {
+  const bool ack_low = ack_low_seen_[cls][bank] == cycle_;
+  if (!ack_low) return true;
+  return cycle < ack_low_from_[cls][bank] + k_.ack_sync + 1;
 }
 
 bool AlpPower::iso_rose_in(int cls, int bank, long from, long to) const {
@@ -836,10 +847,10 @@ bool AlpPower::may_be_closing(long base, int cls, int bank) const {
     if (v->empty_since[cls][bank] < 0 || v->empty_since[cls][bank] > x - delay) continue;
     const Held* rn2 = held_find(x + 1);
     if (rn2 && rn2->new_tags[cls][bank]) continue;
-    const Figures before = figures(x - 1, cls, false);
+    const Figures before = figures(x - 1, cls, false, bank);
     const FloorRange fl = floors(x, cls);
     if (!before.known || !fl.known) continue;
-    if (before.free_regs - cfg_->bank_regs[cls] >= headroom() && before.spare - 2 >= fl.gate_lo) return true;
+    if (before.free_regs >= headroom() && before.spare >= fl.gate_lo) return true;
   }
   return false;
 }
@@ -985,7 +996,7 @@ void AlpPower::check_wake(long cycle, int cls, int bank, long first_base) {
 // size and two must still reach GATE_HEADROOM and the gating floor in force. The high figures are used.
 void AlpPower::check_gate(long cycle, int cls, int bank) {
   const long base = cycle - 6;
-  const Figures f = figures(base, cls, false);
+  const Figures f = figures(base, cls, false, bank);
   const FloorRange fl = floors(base + 1, cls);
   s_.gate_checks++;
   if (!f.known || !fl.known) {
@@ -993,12 +1004,12 @@ void AlpPower::check_gate(long cycle, int cls, int bank) {
     return;
   }
   s_.lm_decisions += fl.long_miss;
-  if (f.free_regs - cfg_->bank_regs[cls] < headroom() || f.spare - 2 < fl.gate_lo)
+  if (f.free_regs < headroom() || f.spare < fl.gate_lo)
     fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " gated in cycle " + std::to_string(cycle - 5) +
          " on the figures of cycle " + std::to_string(base) + ": free registers " + std::to_string(f.free_regs) +
-         " and spare capacity " + std::to_string(f.spare) + " leave less than GATE_HEADROOM and the gating floor " +
+         " and spare capacity " + std::to_string(f.spare) + " of the other banks are less than GATE_HEADROOM and the gating floor " +
          std::to_string(fl.gate_lo) + (fl.long_miss ? " (long-miss pair possible)" : "") +
-         " without the bank (registers of the counted banks released in cycle " + std::to_string(base - 1) +
+         " (registers of the counted banks released in cycle " + std::to_string(base - 1) +
          ", still live in " + std::to_string(base) + ": " + std::to_string(f.free_released - f.free_regs) + ")");
 }
 
@@ -1022,68 +1033,87 @@ void AlpPower::check_retention(long cycle, int cls, int bank) {
          std::to_string(fl.gate_lo));
 }
 
+// Banks brought back by a decision in Y, as far as the ports show them: switch_en rising or ret falling in Y+1, or
+// a bank in its gating handshake in Y whose switch_en rises or whose iso falls in Y+1 to Y+9 (a take-back waits for
+// the acknowledge to read low, or lets iso fall in Y+5). Each bank is also classed by its rank group in Y: 1 in its
+// gating handshake, 2 gated, 3 retained, 0 on or moving, -1 not sure.
+int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, std::vector<int>& group) const {
+  const int nb = cfg_->num_banks;
+  brought.assign(nb, 0);
+  group.assign(nb, 0);
+  const Ports* y = at(decision);
+  const Ports* c = at(decision + 1);
+  const Ports* back = at(decision - 2);
+  if (!y || !c || !back) return -1;
+  int count = 0;
+  for (int o = 0; o < nb; o++) {
+    if (((c->en[cls] & ~y->en[cls]) | (y->ret[cls] & ~c->ret[cls])) >> o & 1) brought[o] = 1;
+    const bool moving = (y->waking[cls] | y->exiting[cls]) >> o & 1;
+    if (y->ret[cls] >> o & 1) {
+      group[o] = 3;
+    } else if (moving) {
+      group[o] = 0;
+    } else if (gated_sure(decision, cls, o)) {
+      group[o] = 2;
+    } else {
+      bool closing = iso_rose_in(cls, o, decision + 1, decision + 3);
+      for (long x = decision + 2; x <= decision + 5 && closing; x++)
+        if (at(x) && (at(x)->ret[cls] >> o & 1)) closing = false;
+      const bool isolated = y->iso[cls] >> o & 1;
+      const bool handshake = isolated && ((y->en[cls] >> o & 1) || (back->ack[cls] >> o & 1));
+      group[o] = closing || handshake ? 1 : isolated ? -1 : 0;
+    }
+    if (group[o] == 1 || group[o] == -1)
+      for (long x = decision + 1; x <= std::min(cycle_, decision + 9) && !brought[o]; x++) {
+        const Ports* r = at(x);
+        const Ports* before = at(x - 1);
+        if (!r || !before) break;
+        if (((r->en[cls] & ~before->en[cls]) | (before->iso[cls] & ~r->iso[cls])) >> o & 1) brought[o] = 1;
+      }
+    count += brought[o];
+  }
+  return count;
+}
+
 // A group that waits in the first rename stage in v = C-2 for registers alone, whose need is above the highest group
 // capacity the figures of v allow, is short by at least that much. The decision of C-1 must bring back banks that
-// cover it at two registers each, as far as banks not offered with free registers are left: gating banks taken
-// back, gated banks woken and retained banks leaving retention. A gated bank is only woken when every gating bank
-// is taken back, and a retained bank only when no gating or gated bank is left. A gating bank taken back shows
-// when its switch_en rises or its iso falls, up to eight cycles later.
+// cover it at two registers each, as far as gating, gated and retained banks are left, in rank order: banks in their
+// gating handshake, then gated banks, each in bank order, then retained banks with two free registers, then the
+// other retained banks. A shortfall served in C-2 is not served again, so a decision that may have brought a bank
+// back in C-2 is not judged. A closing bank taken back before its iso rises does not show at the ports, so every
+// bank whose gating the rules allowed in the three cycles before the decision lowers the banks wanted by one.
 void AlpPower::check_shortfall(long cycle, int cls) {
   const long base = cycle - 2;
   const long decision = cycle - 1;
   const FreeView* view = view_at(base);
-  const Held* next = held_find(base + 1);
   const Held* after = held_find(base + 2);
   if (!view || !view->young_only_registers || rn1_count(base) != 1) return;
   if (after && after->shown) return;
-  if (decided_in(base, cls)) return;
   const int need = view->young_need[cls];
   if (need <= 0) return;
   const Figures f = figures(base, cls, false);
-  const Figures low = figures(base, cls, true);
-  if (!f.known || !low.known) return;
+  if (!f.known) return;
   const int shortfall = need - std::min(f.capacity, cfg_->rn_width);
   if (shortfall <= 0) return;
-  (void)next;
-  s_.short_checks++;
-  const int wanted = std::min((shortfall + 1) / 2, low.available);
 
-  // banks brought back by the decision, as far as the ports show them
+  std::vector<char> brought, earlier;
+  std::vector<int> group, group_before;
+  if (brought_banks(decision - 1, cls, earlier, group_before) != 0) return;
+  const int count = brought_banks(decision, cls, brought, group);
+  if (count < 0) return;
+  s_.short_checks++;
   const int nb = cfg_->num_banks;
-  const Ports* y = at(decision);
-  const Ports* c = at(cycle);
-  if (!y || !c) return;
-  std::vector<char> brought(nb, 0), gated_at(nb, 0), gating_at(nb, 0), retained_at(nb, 0);
+  int left = 0;
+  int unseen = 0;
   for (int o = 0; o < nb; o++) {
-    const bool en_rise = (c->en[cls] & ~y->en[cls]) >> o & 1;
-    const bool ret_fall = (y->ret[cls] & ~c->ret[cls]) >> o & 1;
-    if (en_rise || ret_fall) brought[o] = 1;
-    const bool moving = (y->waking[cls] | y->exiting[cls]) >> o & 1;
-    retained_at[o] = y->ret[cls] >> o & 1;
-    if (retained_at[o]) continue;
-    if (gated_sure(decision, cls, o)) {
-      gated_at[o] = 1;
-      continue;
-    }
-    // closing for gating, or closed with the acknowledge not yet seen low
-    bool closing = iso_rose_in(cls, o, decision + 1, decision + 3);
-    for (long x = decision + 2; x <= decision + 5 && closing; x++)
-      if (at(x) && (at(x)->ret[cls] >> o & 1)) closing = false;
-    const bool handshake = (y->iso[cls] >> o & 1) && !moving &&
-                           ((y->en[cls] >> o & 1) || (at(decision - 2) && (at(decision - 2)->ack[cls] >> o & 1)));
-    if (!(closing || handshake)) continue;
-    gating_at[o] = 1;
-    for (long x = cycle; x <= std::min(cycle_, cycle + 8) && !brought[o]; x++) {
-      const Ports* r = at(x);
-      const Ports* before = at(x - 1);
-      if (!r || !before) break;
-      if (((r->en[cls] & ~before->en[cls]) | (before->iso[cls] & ~r->iso[cls])) >> o & 1) brought[o] = 1;
-    }
+    left += group[o] != 0;
+    const Ports* q = at(decision);
+    const bool on = q && (q->en[cls] >> o & 1) && !(q->iso[cls] >> o & 1) && !(q->ret[cls] >> o & 1);
+    unseen += group[o] == 0 && on && may_be_closing(decision, cls, o);
   }
-  int count = 0;
-  for (int o = 0; o < nb; o++) count += brought[o];
+  const int wanted = std::min((shortfall + 1) / 2, left) - unseen;
   s_.short_banks_max = std::max(s_.short_banks_max, static_cast<long>(count));
-  char buf[320];
+  char buf[360];
   if (count < wanted) {
     std::snprintf(buf, sizeof buf,
                   "%s group in the first rename stage in cycle %ld short by at least %d registers (need %d, group "
@@ -1092,21 +1122,32 @@ void AlpPower::check_shortfall(long cycle, int cls) {
     fail(buf);
     return;
   }
-  if (count > (shortfall + 1) / 2) return;
+
+  // rank order, when every bank's group is sure
+  std::vector<int> order;
+  for (int g = 1; g <= 2; g++)
+    for (int o = 0; o < nb; o++)
+      if (group[o] == g) order.push_back(o);
+  for (int pass = 0; pass < 2; pass++)
+    for (int o = 0; o < nb; o++)
+      if (group[o] == 3 && (view->free_regs[cls][o] >= 2) == (pass == 0)) order.push_back(o);
+  for (int o = 0; o < nb; o++)
+    if (group[o] < 0) return;
   s_.order_checks++;
-  bool gated_brought = false, retained_brought = false, gating_left = false, gated_left = false;
-  for (int o = 0; o < nb; o++) {
-    if (gated_at[o] && brought[o]) gated_brought = true;
-    if (retained_at[o] && brought[o]) retained_brought = true;
-    if (gating_at[o] && !brought[o]) gating_left = true;
-    if (gated_at[o] && !brought[o]) gated_left = true;
-  }
-  if ((gated_brought && gating_left) || (retained_brought && (gating_left || gated_left))) {
-    std::snprintf(buf, sizeof buf,
-                  "%s shortfall decision of cycle %ld brought back a %s bank while a %s bank was left",
-                  cls ? "FP" : "integer", decision, retained_brought ? "retained" : "gated",
-                  gating_left ? "gating" : "gated");
-    fail(buf);
+  bool gap = false;
+  for (int o : order) {
+    if (!brought[o]) {
+      gap = true;
+    } else if (gap) {
+      std::string list;
+      for (int q : order) list += " " + std::to_string(q) + (brought[q] ? "*" : "");
+      std::snprintf(buf, sizeof buf,
+                    "%s shortfall decision of cycle %ld brought back bank %d out of rank order (ranks:%s; * brought "
+                    "back)",
+                    cls ? "FP" : "integer", decision, o, list.c_str());
+      fail(buf);
+      return;
+    }
   }
 }
 

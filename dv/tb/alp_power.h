@@ -113,6 +113,8 @@ struct PowerStats {
   long order_checks = 0;         // such decisions checked for the order gating, gated, retained
   long takebacks = 0;            // banks brought back during their gating handshake
   long takebacks_after_off = 0;  // ... after switch_en had fallen
+  long live_while_off = 0;       // bank-cycles of a bank taken back with switch_en low and live registers
+  long alloc_takeback = 0;       // new tags in a bank taken back with switch_en still low
   long lm_decisions = 0;         // gate, wake and retention decisions checked under the long-miss pair
   long floor_writes = 0;         // floor register writes taken
   long floor_refused = 0;        // floor register writes refused
@@ -156,6 +158,7 @@ class AlpPower {
   int offered_at(long cycle, int cls, int bank) const;
   // iso rose in a cycle of [from, to]: a gating or retention entry decided four cycles earlier
   bool iso_rose_in(int cls, int bank, long from, long to) const;
+  bool takeback_off(long cycle, int cls, int bank) const;
 
   // Events seen by the harness in the current cycle
   void on_alloc(long cycle, int cls, int tag);
@@ -292,6 +295,7 @@ class AlpPower {
   std::deque<FreeView> views_;
   long reset_end_ = -1000;
   std::vector<long> ack_low_seen_[2];  // last cycle the acknowledge was low
+  std::vector<long> ack_low_from_[2];  // first cycle of the acknowledge's current low run
   long burst_start_[2] = {-1000, -1000};
   int burst_banks_[2] = {0, 0};
   struct WakeCheck {
@@ -337,6 +341,7 @@ class AlpPower {
   long takeback_rise(int cls, int bank, long cycle) const;
   int rn1_count(long base) const;
   void check_shortfall(long cycle, int cls);
+  int brought_banks(long decision, int cls, std::vector<char>& brought, std::vector<int>& group) const;
   void check_retention(long cycle, int cls, int bank);
   uint32_t floor_reg_[kFloorRegs] = {0, 0, 0, 0};
   struct FloorWrite {
