@@ -574,12 +574,10 @@ build and fails when they differ, so a retuned long-miss pair cannot leave the
 checks on old values.
 
 The floors of a decision in cycle X are those of the pair in force, the
-long-miss pair when any ``lm_stall`` bit was high in X-1 (the input is
-registered) and the normal pair otherwise, with the register values of X.
-The interface leaves open whether the manager registers either once more, so
-the checks also allow the stall input of X-2 and the registers of X-1, and
-take whichever of these values makes the check pass. Outside a pair switch or
-a floor write the four choices agree.
+long-miss pair when any ``lm_stall`` bit was high in X-2 and the normal pair
+otherwise, with the register values that the units saw in X-1, so a write
+whose access phase is in A counts from the decisions of A+2, as the interface
+gives them.
 
 Checks in every cycle, each bank of each file:
 
