@@ -1157,7 +1157,7 @@ static bool state_fits(uint32_t code, bool en, bool iso, bool ret) {
     case 0: return en && !iso && !ret;   // on
     case 1: return !ret;                 // gating, closing included
     case 2: return !en && iso && !ret;   // gated
-    case 3: return en && iso && !ret;    // waking
+    case 3: return iso && !ret;          // waking, switch_en low only when taken back (checked apart)
     case 4: return en;                   // retained, closing included
     case 5: return en && iso && !ret;    // exiting
     default: return false;
@@ -1177,7 +1177,19 @@ void AlpPower::check_state(long setup_cycle, int cls, uint32_t value) {
       fail("no port sample for the setup cycle of a BANK_STATE read");
       return;
     }
-    if (!state_fits(code, q->en[cls] >> b & 1, q->iso[cls] >> b & 1, q->ret[cls] >> b & 1)) {
+    // a bank taken back with switch_en low reads waking until switch_en rises, three cycles after its
+    // acknowledge falls
+    bool fits = state_fits(code, q->en[cls] >> b & 1, q->iso[cls] >> b & 1, q->ret[cls] >> b & 1);
+    if (fits && code == 3 && !(q->en[cls] >> b & 1)) {
+      long low_from = -1;
+      for (long x = setup_cycle; x >= setup_cycle - 8; x--) {
+        const Ports* r = at(x);
+        if (!r || (r->ack[cls] >> b & 1)) break;
+        low_from = x;
+      }
+      fits = low_from < 0 || setup_cycle < low_from + k_.ack_sync + 1;
+    }
+    if (!fits) {
       char buf[200];
       std::snprintf(buf, sizeof buf,
                     "BANK_STATE_%s bank %d reads %u in setup cycle %ld, ports switch_en %d iso %d ret %d",
