@@ -597,8 +597,10 @@ Checks in every cycle, each bank of each file:
   first cycle with ``iso`` low, where D is the acknowledge delay, and an exit
   lasts one cycle from the fall of ``ret``. A wake or exit is never followed
   by a new entry before it completes.
-- A bank with ``switch_en`` low holds no register that the model counts live.
-  A new destination tag is never in a bank that is switched off or retained.
+- A bank with ``switch_en`` low holds no register that the model counts live,
+  and a new destination tag is never in a bank that is switched off or
+  retained, except a bank taken back before its acknowledge fell, until its
+  ``switch_en`` rises in the third cycle after the acknowledge falls.
 - A bank enters retention with live registers of at most one thread, which
   had ``lm_stall`` high in one of the eight cycles before ``ret`` rose, and
   ``ret`` falls within three cycles of the bank losing its stalled owner.
@@ -606,7 +608,9 @@ Checks in every cycle, each bank of each file:
   every ``switch_en`` is high, after RET_EN is cleared every ``ret`` is low, and
   with both cleared every ``iso`` is low.
 - BANK_STATE_INT and BANK_STATE_FP, read at random times, hold codes that fit
-  the ports of the setup cycle as the state table gives them. A test with
+  the ports of the setup cycle as the state table gives them. A bank taken
+  back with ``switch_en`` low may read waking until its ``switch_en`` rises,
+  in the third cycle after its acknowledge falls. A test with
   state reads makes the integer read the first access after every reset, with
   its setup phase in the first cycle after reset, and expects every bank
   gated. The harness recognizes that cycle by the cycles counted since the
