@@ -480,6 +480,7 @@ class AlpEnv {
   bool aim_pause_ = false;            // decode holds this cycle
   int aim_pause_run_ = 0;
   long aim_pause_rest_ = -1;          // decode not held again before this cycle
+  bool aim_at_iso_[2] = {false, false};  // an early estimate was seen: let results go only when iso rises
 
   // APB
   std::deque<ApbOp> apb_queue_;

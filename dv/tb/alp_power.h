@@ -156,6 +156,7 @@ class AlpPower {
   }
   // offered for allocation in a past cycle as far as the ports show, or -1 when the cycle is out of the history
   int offered_at(long cycle, int cls, int bank) const;
+  long last_cycle() const { return cycle_; }
   // iso rose in a cycle of [from, to]: a gating or retention entry decided four cycles earlier
   bool iso_rose_in(int cls, int bank, long from, long to) const;
   bool takeback_off(long cycle, int cls, int bank) const;

@@ -774,6 +774,8 @@ void AlpEnv::aim_track() {
       if (a.released >= 0 && cycle_ > a.released + 8) {
         stats_.aimed_no_entry++;
         a.released = -1;
+        // the estimate was early, so later bursts of the file wait for iso to rise
+        aim_at_iso_[c] = true;
       }
     }
     aim_iso_[c] = iso;
@@ -807,6 +809,21 @@ long AlpEnv::aim_decision(int c, int b) const {
   x = std::max(x, a.owned_since + 3);
   // no group in rename in the cycle before and in the cycle itself
   x = std::max(x, rename_empty_since_ < 0 ? cycle_ + 2 : rename_empty_since_ + 1);
+  // The capacity test: the spare capacity of the other offered banks, with no held candidate or offer while rename
+  // is empty, must reach the gating floor of the long-miss pair. Lower-numbered banks of the stalled thread are
+  // tested first and may take their share, so they are left out. A bank that fails it is not aimed at.
+  int spare = 0;
+  for (int o = 0; o < cfg_->num_banks; o++) {
+    if (o == b || power_.offered_at(power_.last_cycle(), c, o) != 1) continue;
+    if (o < b && aim_[c][o].owned_since >= 0) continue;
+    int free_regs = 0;
+    for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+      const AlpModel::Reg& r = model_.reg(c, (o << cfg_->entry_w) | e);
+      free_regs += r.count == 0 && r.freed <= cycle_ - 2;
+    }
+    spare += std::min(std::max(free_regs - 2, 0), 2);
+  }
+  if (spare < floor_gate(power_.floor_register(c + 2))) return cycle_ + 1000;
   return x;
 }
 
@@ -852,8 +869,8 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
       if (a.plan >= 0) {
         // The window ends with the cycle before ret rises, since results from then on are for a retained bank.
         // Seeing iso rise gives the decision cycle when the estimate was late.
-        long at = a.plan + a.offset;
-        long last = a.plan + 4;
+        long at = aim_at_iso_[c] ? a.plan + 1000 : a.plan + a.offset;
+        long last = a.plan + (aim_at_iso_[c] ? 12 : 4);
         if (a.entry >= a.plan - 4) {
           at = a.entry + 4;
           last = a.entry + 4;
