@@ -810,12 +810,12 @@ long AlpEnv::aim_decision(int c, int b) const {
   // no group in rename in the cycle before and in the cycle itself
   x = std::max(x, rename_empty_since_ < 0 ? cycle_ + 2 : rename_empty_since_ + 1);
   // The capacity test: the spare capacity of the other offered banks, with no held candidate or offer while rename
-  // is empty, must reach the gating floor of the long-miss pair. Lower-numbered banks of the stalled thread are
-  // tested first and may take their share, so they are left out. A bank that fails it is not aimed at.
+  // is empty, must reach the gating floor of the long-miss pair. Lower-numbered banks of the stalled thread that are
+  // due by then are tested first and take their share, so they are left out. A bank that fails it is not aimed at.
   int spare = 0;
   for (int o = 0; o < cfg_->num_banks; o++) {
     if (o == b || power_.offered_at(power_.last_cycle(), c, o) != 1) continue;
-    if (o < b && aim_[c][o].owned_since >= 0) continue;
+    if (o < b && aim_[c][o].owned_since >= 0 && aim_decision(c, o) <= x) continue;
     int free_regs = 0;
     for (int e = 0; e < cfg_->bank_regs[c]; e++) {
       const AlpModel::Reg& r = model_.reg(c, (o << cfg_->entry_w) | e);
