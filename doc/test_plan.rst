@@ -816,7 +816,11 @@ covered the group. Covered cycles that this rule leaves out are printed
        early, holds decode for a few cycles before it so that no group waits
        on the bank, and releases the bank's held results together one to
        three cycles after it, or in the cycle ``iso`` rises when the
-       prediction was late (``--lm-burst-aim``). Every array write is
+       prediction was late (``--lm-burst-aim``). The prediction includes the
+       capacity test, with the spare capacity of the other offered banks
+       less the lower-numbered banks of the stalled thread due by the same
+       cycle. After a release that met no entry, the file's later releases
+       wait for ``iso`` to rise. Every array write is
        counted in the cycle the write register writes the bank. A retained
        bank with held results gets one of them, which brings it out so that
        its next entry can be aimed. The large integer variant writes integer
