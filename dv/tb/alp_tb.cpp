@@ -281,7 +281,12 @@ int main(int argc, char** argv) {
     const long gate = cfg.get(gate_names[i >= 2], has_gate);
     const long wake = cfg.get(wake_names[i >= 2], has_wake);
     const uint32_t mine = floor_reset(cfg.rn_width, i >= 2);
-    if (has_gate && has_wake && floor_value(gate, wake) != mine) {
+    if (!has_gate || !has_wake) {
+      env.fail(std::string("build constants ") + gate_names[i >= 2] + " and " + wake_names[i >= 2] + " missing");
+      ok = false;
+      break;
+    }
+    if (floor_value(gate, wake) != mine) {
       env.fail("build constants give floor reset " + std::to_string(gate) + "," + std::to_string(wake) +
                " where the harness register map has " + std::to_string(floor_gate(mine)) + "," +
                std::to_string(floor_wake(mine)));
