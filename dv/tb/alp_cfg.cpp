@@ -1,5 +1,8 @@
 #include "alp_cfg.h"
 
+#include "../../include/alp_regs.h"
+
+#include <cstdlib>
 #include <fstream>
 #include <regex>
 #include <sstream>
@@ -77,4 +80,48 @@ long AlpCfg::get(const std::string& name, bool& ok) const {
   auto it = raw.find(name);
   ok = it != raw.end();
   return ok ? it->second : 0;
+}
+
+// CAPACITY FLOOR TESTS
+bool FloorKnobs::active() const {
+  for (const auto& p : preset)
+    if (p[0] >= 0) return true;
+  return rewrite > 0 || state_reads > 0;
+}
+
+static bool floor_pair(const std::string& text, int* pair) {
+  const auto comma = text.find(',');
+  if (comma == std::string::npos) return false;
+  char* end = nullptr;
+  const long gate = std::strtol(text.c_str(), &end, 10);
+  if (end != text.c_str() + comma) return false;
+  const long wake = std::strtol(text.c_str() + comma + 1, &end, 10);
+  if (*end != 0 || gate < 0 || gate > 31 || wake < 0 || wake > 31) return false;
+  pair[0] = static_cast<int>(gate);
+  pair[1] = static_cast<int>(wake);
+  return true;
+}
+
+bool floor_options(const Options& o, FloorKnobs& k, std::string& err) {
+  static const char* const names[4] = {"floor-int", "floor-fp", "floor-int-lm", "floor-fp-lm"};
+  for (int r = 0; r < 4; r++) {
+    const std::string text = o.str(names[r], o.str("floors", ""));
+    if (text.empty()) continue;
+    if (!floor_pair(text, k.preset[r])) {
+      err = std::string("--") + names[r] + " takes GATE,WAKE, each 0 to 31, not " + text;
+      return false;
+    }
+  }
+  k.rewrite = static_cast<long>(o.num("floor-rewrite", k.rewrite));
+  k.aim = o.num("floor-aim", k.aim);
+  k.lowest = o.num("floor-lowest", k.lowest);
+  k.refused = o.num("floor-refused", k.refused);
+  k.state_reads = static_cast<long>(o.num("floor-state-reads", k.state_reads));
+  return true;
+}
+
+// The long-miss pair has no rule of its own, so its reset value is the register header's.
+uint32_t floor_reset(const AlpCfg& cfg, int reg) {
+  if (reg < 2) return floor_value(cfg.rn_width + 2, cfg.rn_width);
+  return cfg.large ? ALP_FLOOR_LM_RESET_LARGE : ALP_FLOOR_LM_RESET_SMALL;
 }

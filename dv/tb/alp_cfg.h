@@ -6,6 +6,7 @@
 #include <string>
 #include <type_traits>
 
+#include "alp_options.h"
 #include "verilated.h"
 
 // BUILD CONSTANTS
@@ -97,5 +98,28 @@ template <std::size_t N>
 inline void clear_port(VlWide<N>& sig) {
   for (std::size_t i = 0; i < N; i++) sig[i] = 0;
 }
+
+// CAPACITY FLOOR TESTS
+// Registers 0 to 3 are FLOOR_INT, FLOOR_FP, FLOOR_INT_LM and FLOOR_FP_LM, each {wake at 12:8, gate at 4:0}
+struct FloorKnobs {
+  int preset[4][2] = {{-1, -1}, {-1, -1}, {-1, -1}, {-1, -1}};  // gate, wake written before traffic, -1 keeps reset
+  long rewrite = 0;              // mean cycles between floor writes in traffic, 0 for none
+  double aim = 0.0;              // chance that a write waits for a bank of its file gating or waking
+  double lowest = 0.2;           // share of rewrites to the lowest legal pair
+  double refused = 0.15;         // share of rewrites that break the two-register gap
+  long state_reads = 0;          // bank state read every N cycles, for the closing cycles of a gating
+  bool active() const;
+};
+
+// --floors G,W sets all four registers, --floor-int, --floor-fp, --floor-int-lm and --floor-fp-lm one each
+bool floor_options(const Options& o, FloorKnobs& k, std::string& err);
+// reset value of a floor register by the register map (normal pair: rename width plus two and rename width)
+uint32_t floor_reset(const AlpCfg& cfg, int reg);
+inline uint32_t floor_value(int gate, int wake) {
+  return (static_cast<uint32_t>(wake & 0x1F) << 8) | static_cast<uint32_t>(gate & 0x1F);
+}
+inline int floor_gate(uint32_t v) { return static_cast<int>(v & 0x1F); }
+inline int floor_wake(uint32_t v) { return static_cast<int>((v >> 8) & 0x1F); }
+inline bool floor_legal(uint32_t v) { return floor_gate(v) >= floor_wake(v) + 2; }
 
 #endif

@@ -7,9 +7,16 @@
 
 namespace {
 int popcount(uint64_t v) { return __builtin_popcountll(v); }
-const char* kNames[] = {"unmapped", "ID",       "CONFIG",        "CTRL",          "GATE_HEADROOM",
-                        "GATE_DELAY", "RET_IDLE", "ERR_STATUS",  "ERR_ENABLE",    "BANK_STATE_INT",
-                        "BANK_STATE_FP", "CKPT_FREE", "CNT_CTRL", "COUNTER"};
+const char* kNames[] = {"unmapped",      "ID",        "CONFIG",    "CTRL",         "GATE_HEADROOM",
+                        "GATE_DELAY",    "RET_IDLE",  "ERR_STATUS", "ERR_ENABLE",  "BANK_STATE_INT",
+                        "BANK_STATE_FP", "CKPT_FREE", "CNT_CTRL",  "FLOOR_INT",    "FLOOR_FP",
+                        "FLOOR_INT_LM",  "FLOOR_FP_LM", "COUNTER"};
+uint32_t lanes_of(uint32_t strb) {
+  uint32_t lanes = 0;
+  for (int i = 0; i < 4; i++)
+    if (strb >> i & 1) lanes |= 0xFFu << (8 * i);
+  return lanes;
+}
 }  // namespace
 
 AlpCsr::AlpCsr(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed)
@@ -25,12 +32,14 @@ AlpCsr::AlpCsr(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed)
     p = q + 1;
   }
   cur_ = prev_ = reset_state();
+  for (int r = 0; r < 4; r++) floor_queued_[r] = cur_.floor[r];
 }
 
 // REGISTER MAP
 AlpCsr::State AlpCsr::reset_state() const {
   State s;
   for (int n = 0; n < kCounters; n++) s.exact[n] = true;
+  for (int r = 0; r < 4; r++) s.floor[r] = floor_reset(cfg_, r);
   return s;
 }
 
@@ -53,12 +62,22 @@ AlpCsr::Kind AlpCsr::kind(uint32_t addr, int* n) const {
     case kBankStateFp: return BANK_FP;
     case kCkptFree: return CKPT_FREE;
     case kCntCtrl: return CNT_CTRL;
+    case kFloorInt: return FLOOR_INT;
+    case kFloorFp: return FLOOR_FP;
+    case kFloorIntLm: return FLOOR_INT_LM;
+    case kFloorFpLm: return FLOOR_FP_LM;
     default: return UNMAPPED;
   }
 }
 
 bool AlpCsr::read_only(Kind k) const {
   return k == ID || k == CONFIG || k == BANK_INT || k == BANK_FP || k == CKPT_FREE || k == COUNTER;
+}
+
+bool AlpCsr::floor_refused(Kind k, uint32_t old, uint32_t data, uint32_t strb) const {
+  if (!is_floor(k)) return false;
+  const uint32_t lanes = lanes_of(strb);
+  return !floor_legal(((old & ~lanes) | (data & lanes)) & kFloorMask);
 }
 
 void AlpCsr::fail(const std::string& what) { env_.fail("CSR " + what); }
@@ -83,8 +102,8 @@ void AlpCsr::setup() {
 
 // masks, strobes and refused writes, at the start of traffic
 void AlpCsr::queue_masks() {
-  queue_read(0x030 + 4 * rnd(0, 51));
-  queue_write(0x030 + 4 * rnd(0, 51), static_cast<uint32_t>(rng_()), 0xF);
+  queue_read(kUnmapped + 4 * rnd(0, 47));
+  queue_write(kUnmapped + 4 * rnd(0, 47), static_cast<uint32_t>(rng_()), 0xF);
   queue_read(counter(kCounters));
   queue_write(0xFFC, 0xFFFFFFFF, 0xF);
   const uint32_t ro[6] = {kId, kConfig, kBankStateInt, kBankStateFp, kCkptFree, counter(0)};
@@ -111,10 +130,61 @@ void AlpCsr::queue_masks() {
   queue_write(kGateHeadroom, 16, 0xF);
   queue_write(kGateDelay, 64, 0xF);
   queue_write(kRetIdle, 256, 0xF);
+  queue_floor_masks();
+}
+
+// Each floor register: its reset value, every bit written, no strobes, a pair exactly two apart with bits outside
+// the fields, pairs one apart and equal, one byte lane that breaks the gap and one that keeps it, then the reset
+// value again
+void AlpCsr::queue_floor_masks() {
+  const uint32_t addr[4] = {kFloorInt, kFloorFp, kFloorIntLm, kFloorFpLm};
+  for (int r = 0; r < 4; r++) {
+    const uint32_t a = addr[r];
+    const uint32_t reset = floor_reset(cfg_, r);
+    queue_read(a);
+    queue_write(a, 0xFFFFFFFF, 0xF);
+    queue_read(a);
+    queue_write(a | 2, 0, 0x0);
+    queue_read(a);
+    queue_write(a, 0xE0E0E0E0u | floor_value(7, 5), 0xF);
+    queue_read(a | 1);
+    queue_write(a, floor_value(6, 5), 0xF);
+    queue_read(a);
+    queue_write(a, floor_value(5, 5), 0xF);
+    queue_read(a);
+    queue_write(a, floor_value(0, 6), 0x2);
+    queue_read(a);
+    queue_write(a, floor_value(9, 0), 0x1);
+    queue_read(a);
+    queue_write(a, floor_value(2, 0), 0x3);
+    queue_read(a);
+    queue_write(a, floor_value(31, 29), 0xF);
+    queue_read(a);
+    queue_write(a, floor_value(31, 30), 0xF);
+    queue_read(a);
+    queue_write(a, reset, 0xF);
+    queue_read(a);
+  }
+}
+
+// a floor rewritten while the power manager uses it: legal, refused, or one byte lane
+void AlpCsr::queue_floor_burst() {
+  const Kind floors[4] = {FLOOR_INT, FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM};
+  const Kind k = floors[rnd(0, 3)];
+  const int wake = chance(0.8) ? rnd(0, cfg_.rn_width + 2) : rnd(0, 31);
+  const int gate = chance(0.25) ? rnd(0, 31) : std::min(31, wake + 2 + rnd(0, 4));
+  uint32_t data = floor_value(gate, wake) | (static_cast<uint32_t>(rng_()) & ~kFloorMask);
+  if (chance(0.1)) data = floor_reset(cfg_, k - FLOOR_INT);
+  queue_write(any_addr(k), data, chance(0.7) ? 0xF : strobes());
+  queue_read(any_addr(k));
 }
 
 void AlpCsr::hook() {
-  env_.on_sample = [this](AlpEnv& e) { sample(e); };
+  auto before_sample = env_.on_sample;
+  env_.on_sample = [this, before_sample](AlpEnv& e) {
+    if (before_sample) before_sample(e);
+    sample(e);
+  };
   env_.on_stray_ckpt = [this](AlpEnv& e) {
     stray_at_ = e.cycle();
     stray_seen_ = true;
@@ -187,7 +257,8 @@ void AlpCsr::sample(AlpEnv& e) {
     last_access_ = c;
     int n = 0;
     const Kind k = kind(t.PADDR, &n);
-    const bool err_want = k == UNMAPPED || (t.PWRITE && read_only(k));
+    const bool refused = t.PWRITE && floor_refused(k, is_floor(k) ? cur_.floor[k - FLOOR_INT] : 0, t.PWDATA, t.PSTRB);
+    const bool err_want = k == UNMAPPED || (t.PWRITE && read_only(k)) || refused;
     if ((t.PSLVERR != 0) != err_want) {
       char buf[120];
       std::snprintf(buf, sizeof buf, "%s of %s at 0x%03x %s PSLVERR", t.PWRITE ? "write" : "read", kNames[k],
@@ -196,6 +267,11 @@ void AlpCsr::sample(AlpEnv& e) {
     }
     if (t.PADDR & 3) hit("misaligned");
     if (k == UNMAPPED) hit(t.PWRITE ? "unmapped_write" : "unmapped_read");
+    if (refused) {
+      hit("floor_refused");
+      if (t.PSTRB != 0xF) hit("floor_refused_by_lane");
+      if ((t.PWDATA & kFloorMask) == kFloorMask && t.PSTRB == 0xF) hit("floor_refused_all_ones");
+    }
     if (t.PWRITE) {
       if (read_only(k)) hit(t.PSTRB ? "read_only_write" : "read_only_write_no_strobes");
       if (k == COUNTER && modeled(n) && due_[n] != 0 && !cur_.freeze) hit("counter_write_with_count_due");
@@ -230,6 +306,19 @@ void AlpCsr::sample(AlpEnv& e) {
         next.freeze = merge(cur_.freeze ? 1 : 0, 1) != 0;
         clear = (lanes & 2) && (t.PWDATA & 2);
         break;
+      case FLOOR_INT:
+      case FLOOR_FP:
+      case FLOOR_INT_LM:
+      case FLOOR_FP_LM: {
+        const int r = wk - FLOOR_INT;
+        next.floor[r] = merge(cur_.floor[r], kFloorMask);
+        next.floor_written[r] = true;
+        if (floor_gate(next.floor[r]) == floor_wake(next.floor[r]) + static_cast<int>(kFloorMinGap))
+          hit("floor_gap_two");
+        if (floor_gate(next.floor[r]) == 2 && floor_wake(next.floor[r]) == 0) hit("floor_lowest");
+        if (t.PWDATA & ~kFloorMask & lanes) hit("floor_write_outside_fields");
+        break;
+      }
       default: break;
     }
     if (wk == ENABLE && (cur_.status & (next.enable ^ cur_.enable))) hit("enable_write_with_status_set");
@@ -335,6 +424,13 @@ void AlpCsr::check_read(uint32_t addr, uint32_t data, long setup) {
       break;
     case ENABLE: want = s.enable; break;
     case CNT_CTRL: want = s.freeze ? 1 : 0; break;
+    case FLOOR_INT:
+    case FLOOR_FP:
+    case FLOOR_INT_LM:
+    case FLOOR_FP_LM:
+      want = s.floor[k - FLOOR_INT];
+      if (!s.floor_written[k - FLOOR_INT]) hit("floor_reset_read");
+      break;
     case BANK_INT:
     case BANK_FP:
       check = false;
@@ -399,12 +495,19 @@ void AlpCsr::queue_write(uint32_t addr, uint32_t data, uint32_t strb) {
   op.data = data;
   op.strb = strb & 0xF;
   const Kind k = kind(op.addr, nullptr);
-  op.expect_error = k == UNMAPPED || read_only(k);
+  bool refused = false;
+  if (is_floor(k)) {
+    const int r = k - FLOOR_INT;
+    if (env_.apb_idle()) floor_queued_[r] = cur_.floor[r];
+    refused = floor_refused(k, floor_queued_[r], data, op.strb);
+    if (!refused) floor_queued_[r] = ((floor_queued_[r] & ~lanes_of(op.strb)) | (data & lanes_of(op.strb))) & kFloorMask;
+  }
+  op.expect_error = k == UNMAPPED || read_only(k) || refused;
   env_.apb(op);
 }
 
 void AlpCsr::queue_sweep() {
-  for (uint32_t a = 0; a <= kCntCtrl; a += 4) queue_read(a);
+  for (uint32_t a = 0; a <= kFloorFpLm; a += 4) queue_read(a);
   for (int n = 0; n < kCounters; n++) queue_read(counter(n));
 }
 
@@ -416,11 +519,12 @@ uint32_t AlpCsr::strobes() {
 }
 
 uint32_t AlpCsr::any_addr(Kind k, int n) {
-  static const uint32_t base[] = {0, kId, kConfig, kCtrl, kGateHeadroom, kGateDelay, kRetIdle, kErrStatus,
-                                  kErrEnable, kBankStateInt, kBankStateFp, kCkptFree, kCntCtrl, 0x100};
+  static const uint32_t base[] = {0,          kId,         kConfig,   kCtrl,      kGateHeadroom, kGateDelay,
+                                  kRetIdle,   kErrStatus,  kErrEnable, kBankStateInt, kBankStateFp, kCkptFree,
+                                  kCntCtrl,   kFloorInt,   kFloorFp,  kFloorIntLm, kFloorFpLm,   0x100};
   uint32_t a = 0;
   if (k == UNMAPPED)
-    a = chance(0.5) ? 0x030 + 4 * rnd(0, 51) : 0x100 + 4 * rnd(kCounters, 959);
+    a = chance(0.5) ? kUnmapped + 4 * rnd(0, 47) : 0x100 + 4 * rnd(kCounters, 959);
   else if (k == COUNTER)
     a = counter(n);
   else
@@ -429,7 +533,7 @@ uint32_t AlpCsr::any_addr(Kind k, int n) {
 }
 
 void AlpCsr::queue_burst() {
-  const int pick = rnd(0, 12);
+  const int pick = rnd(0, 13);
   const Kind thresholds[3] = {HEADROOM, DELAY, IDLE};
   switch (pick) {
     case 0:
@@ -532,6 +636,13 @@ void AlpCsr::queue_burst() {
       const Kind k = rw[rnd(0, 4)];
       queue_write(any_addr(k), static_cast<uint32_t>(rng_()), 0);
       queue_read(any_addr(k));
+      break;
+    }
+    case 12: {
+      // a reset restarts a queued write against the reset value, so no floor write goes out just before one
+      bool reset_near = false;
+      for (long at : resets_at_) reset_near |= at > env_.cycle() && at <= env_.cycle() + 300;
+      if (!reset_near) queue_floor_burst();
       break;
     }
     default:
@@ -669,7 +780,22 @@ bool AlpCsr::report() {
                                  "counter_nonzero_15",
                                  "counter_nonzero_16",
                                  "counter_nonzero_17",
-                                 "counter_nonzero_18"};
+                                 "counter_nonzero_18",
+                                 "write_FLOOR_INT",
+                                 "write_FLOOR_FP",
+                                 "write_FLOOR_INT_LM",
+                                 "write_FLOOR_FP_LM",
+                                 "read_FLOOR_INT",
+                                 "read_FLOOR_FP",
+                                 "read_FLOOR_INT_LM",
+                                 "read_FLOOR_FP_LM",
+                                 "floor_reset_read",
+                                 "floor_refused",
+                                 "floor_refused_by_lane",
+                                 "floor_refused_all_ones",
+                                 "floor_gap_two",
+                                 "floor_lowest",
+                                 "floor_write_outside_fields"};
   std::printf("COVER csr");
   for (const auto& kv : cover_) std::printf(" %s %ld", kv.first.c_str(), kv.second);
   std::printf(" strays %d\n", strays_);

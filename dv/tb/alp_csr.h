@@ -24,7 +24,7 @@ class AlpCsr {
   bool report();
 
   enum Kind { UNMAPPED, ID, CONFIG, CTRL, HEADROOM, DELAY, IDLE, STATUS, ENABLE, BANK_INT, BANK_FP, CKPT_FREE,
-              CNT_CTRL, COUNTER };
+              CNT_CTRL, FLOOR_INT, FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM, COUNTER };
 
  private:
   static const int kCounters = 19;
@@ -36,12 +36,17 @@ class AlpCsr {
     uint32_t status = 0;
     uint32_t enable = 0;
     bool freeze = false;
+    uint32_t floor[4] = {0, 0, 0, 0};
+    bool floor_written[4] = {false, false, false, false};  // since reset
     uint32_t count[kCounters] = {};
     bool exact[kCounters] = {};  // the count is known, otherwise it is a lower bound
   };
   State reset_state() const;
   Kind kind(uint32_t addr, int* counter) const;
   bool read_only(Kind k) const;
+  static bool is_floor(Kind k) { return k >= FLOOR_INT && k <= FLOOR_FP_LM; }
+  // a floor write is refused when the value it leaves breaks the gap between the floors
+  bool floor_refused(Kind k, uint32_t old, uint32_t data, uint32_t strb) const;
   bool modeled(int n) const { return n >= 14; }
   uint32_t headroom_mask() const { return cfg_.large ? 0x3FFu : 0x1FFu; }
   uint32_t ckpt_mask() const { return cfg_.large ? 0x1Fu : 0x0Fu; }
@@ -61,6 +66,8 @@ class AlpCsr {
   void queue_after_reset();
   void queue_masks();
   void queue_burst();
+  void queue_floor_masks();
+  void queue_floor_burst();
   uint32_t any_addr(Kind k, int counter = 0);
   uint32_t low_bits();
   uint32_t strobes();
@@ -109,6 +116,7 @@ class AlpCsr {
   long next_stray_ = 0;
   bool stray_seen_ = false;
   bool sweep_due_ = false;
+  uint32_t floor_queued_[4] = {0, 0, 0, 0};  // floor values after the writes queued so far
 
   std::map<std::string, long> cover_;
   void hit(const std::string& name, long n = 1) { cover_[name] += n; }

@@ -179,6 +179,8 @@ struct EnvStats {
 };
 
 class AlpEnv {
+  friend class AlpFloors;  // floor test covers read the harness's view of the waiting group
+
  public:
   AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed);
   void set_stream(int tid, UopStream* stream) { threads_[tid].stream = stream; }

@@ -17,7 +17,11 @@ const uint32_t kBankStateInt = 0x020;
 const uint32_t kBankStateFp = 0x024;
 const uint32_t kCkptFree = 0x028;
 const uint32_t kCntCtrl = 0x02C;
-const uint32_t kUnmapped = 0x030;
+const uint32_t kFloorInt = 0x030;
+const uint32_t kFloorFp = 0x034;
+const uint32_t kFloorIntLm = 0x038;
+const uint32_t kFloorFpLm = 0x03C;
+const uint32_t kUnmapped = 0x040;
 inline uint32_t counter(int n) { return 0x100 + 4 * n; }
 
 // VALUES AND FIELDS
@@ -30,5 +34,9 @@ const uint32_t kErrAll = 0x3FF;
 const uint32_t kErrCkpt = 0x040;
 const int kCounters = 19;
 const int kFirstPowerCounter = 14;
+const uint32_t kFloorGateMask = 0x001F;
+const uint32_t kFloorWakeShift = 8;
+const uint32_t kFloorMask = 0x1F1F;
+const uint32_t kFloorMinGap = 2;
 
 #endif

@@ -10,6 +10,7 @@
 #include "Valp_top.h"
 #include "alp_cfg.h"
 #include "alp_env.h"
+#include "alp_floor.h"
 #include "alp_options.h"
 #include "alp_apb.h"
 #include "alp_csr.h"
@@ -256,11 +257,23 @@ int main(int argc, char** argv) {
     csr.reset(new AlpCsr(env, cfg, o, seed));
     csr->setup();
   }
+  FloorKnobs floor_knobs;
+  if (!floor_options(o, floor_knobs, err)) {
+    std::printf("FAIL %s: %s\n", name.c_str(), err.c_str());
+    return 2;
+  }
+  std::unique_ptr<AlpFloors> floors;
+  if (floor_knobs.active()) {
+    floors.reset(new AlpFloors(env, cfg, floor_knobs, o, seed));
+    floors->setup();
+  }
   bool ok = regs.setup(o);
   if (csr) csr->hook();
+  if (floors) floors->hook();
   if (ok) ok = env.run(cycles);
   if (ok || !env.stopped()) ok = regs.finish(o) && ok;
   if (csr) ok = csr->report() && ok;
+  if (floors) ok = floors->report() && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
 
   // FIGURES
