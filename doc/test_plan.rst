@@ -981,11 +981,18 @@ Checked in every cycle:
 
 Checked on every transfer:
 
-- ``PSLVERR`` is high exactly for an unmapped address or a write to a
-  read-only register, whatever the strobes.
+- ``PSLVERR`` is high exactly for an unmapped address, a write to a
+  read-only register whatever the strobes, or a write to a capacity floor
+  register that would leave its GATE field below its WAKE field plus two.
+  The model merges the write's byte lanes into the present value before it
+  checks the gap, as the register map says.
 - A read returns the model's value of its setup phase. ID, CONFIG, CTRL, the
-  thresholds, ERR_STATUS, ERR_ENABLE and CNT_CTRL are exact, with the build's
-  masks and reserved bits as zero. A bank state must fit the power ports of
+  thresholds, ERR_STATUS, ERR_ENABLE, CNT_CTRL and the four floor registers
+  are exact, with the build's masks and reserved bits as zero. The normal
+  floor pair resets to the rename width plus two and the rename width, and
+  the long-miss pair to the value of the register header, which the register
+  map gives no rule for. The harness also checks the header's normal reset
+  value against the rule. A bank state must fit the power ports of
   the setup cycle. CKPT_FREE is exact until the first group after reset and
   otherwise at most the number of checkpoints.
 - The power counters (14 to 18) are exact. The model adds the count of cycle
@@ -1011,6 +1018,12 @@ so the status holds CKPT for the check at the end of the test.
        with no strobes and with some, a read and a write of every register
      - ``--need-csr``
      - ``csr_traffic``
+   * - Each floor register read at its reset value, written with every bit
+       set, with no strobes, with bits outside its fields, exactly two apart,
+       at the lowest legal pair, and refused: one apart, equal, all ones and
+       by one byte lane against the other field's present value
+     - ``--need-csr``
+     - ``csr_traffic``
    * - A W1C of CKPT in the cycle of the error, one cycle before and one
        cycle after, a W1C with its byte lane off, a status read across the
        setting edge, an ERR_ENABLE write with a status bit set, irq rise and
@@ -1024,3 +1037,81 @@ so the status holds CKPT for the check at the end of the test.
        reset, a reset during a transfer
      - ``--need-csr``
      - ``csr_traffic``
+
+Capacity floors
+---------------
+
+The floor tests write the four floor registers over the top's APB4 port and
+read each write back against the harness's own model of the registers. A
+write whose merged value breaks the two-register gap must be answered with
+``PSLVERR`` and leave the value. Every test also checks every operand, the
+port rules of the bank power section, and the four-cycle wake stall limit,
+with switches that acknowledge within the interface's delay.
+
+The harness takes its covers from the ports and the model only:
+
+- A group is short of registers when rename takes no group, a thread waits
+  with its ready low and nothing of its own holding it, and the group in the
+  first rename stage has credit, checkpoints and enough free registers of its
+  class in the model's file, less the destinations of the groups ahead. The
+  offer is not looked at, so a wait next to a closing bank counts too.
+- The gating handshake of a bank decided in X shows at the ports from the
+  first isolated cycle X+4 (taken a cycle later, once ``ret`` stayed low),
+  then X+5 with the enable low and the acknowledge high, then X+6 to X+8 with
+  the acknowledge low but not yet through the synchronizer, with the switch
+  that follows its enable after one cycle (``--ack-transport 1``). The
+  closing cycles X+1 to X+3 show only in BANK_STATE, so the DR-21 test reads
+  both state registers every five cycles and counts a bank at code 1 with
+  ``iso`` low in the setup cycle.
+- At the lowest floors with GATE_HEADROOM at zero no wake is ahead of demand,
+  so the banks whose ``switch_en`` rises or whose ``ret`` falls in one cycle,
+  right after a group was short, are the banks of one shortfall decision. Three
+  banks (one on the small build) cover a shortfall of the rename width less
+  two, four banks (two) the whole width.
+- A stalled thread holds the file's spare capacity when the integer banks on
+  that it owns alone carry spare capacity, and the other banks on carry less
+  than the gating floor of the long-miss pair without them and reach it with
+  them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (both builds)
+     - Stimulus
+     - Cover points named
+   * - ``floors_rewrite``
+     - A floor register written every 60 to 180 cycles in traffic, 60% of the
+       writes held until a bank of its file gates or wakes. Values are the
+       lowest legal pair, a refused pair (whole or by one byte lane), or a
+       legal pair around the rename width. The stall input of every thread
+       follows the cycle count (``--lm-stall``), so the pairs switch. Commits
+       pause for 100 of every 300 cycles, and GATE_DELAY is 8
+     - ``--need-floor-writes``, ``--need-floor-refused``,
+       ``--need-floor-gating``, ``--need-floor-waking``,
+       ``--need-pair-switches``
+   * - ``floors_lowest``
+     - Both pairs of both files at GATE 2, WAKE 0, random traffic with
+       mispredicts and exceptions, stall input switching, commits paused for
+       120 of every 400 cycles
+     - ``--need-short-cycles``, ``--need-gated``, ``--need-wake``
+   * - ``dr20_shortfall``
+     - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 4, full integer groups with
+       no idle decode, commits paused for 160 of every 400 cycles
+     - ``--need-shortfall-wakes`` (a shortfall of the width less two, of the
+       whole width, and one that brings back every gated and retained bank)
+   * - ``dr21_gating_takeback``
+     - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 2, the slowest switch in
+       the interface's delay on both edges, commits paused for 60 of every
+       200 cycles, both bank state registers read every five cycles
+     - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
+       X+5, X+6, X+7 and X+8)
+   * - ``dr23_spare_held``
+     - Large: thread 1 stalls four times for 1,500 cycles holding at most 24
+       micro-ops, while thread 0 renames full groups. Small: the one thread
+       stalls holding up to 120 micro-ops. RET_IDLE 16, reset floors
+     - ``--need-spare-held``, ``--need-retained``, ``--need-exit``
+   * - ``corner_forced_gated_lowest``
+     - The stimulus of ``forced_alloc_gated_bank`` at the lowest floors
+     - ``--need-forced-alloc``, ``--need-wake``
+
+The covers are printed on the ``COVER floors`` line of each test.

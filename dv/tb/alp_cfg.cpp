@@ -86,7 +86,7 @@ long AlpCfg::get(const std::string& name, bool& ok) const {
 bool FloorKnobs::active() const {
   for (const auto& p : preset)
     if (p[0] >= 0) return true;
-  return rewrite > 0 || state_reads > 0;
+  return rewrite > 0 || state_reads > 0 || covers_named;
 }
 
 static bool floor_pair(const std::string& text, int* pair) {
@@ -117,6 +117,10 @@ bool floor_options(const Options& o, FloorKnobs& k, std::string& err) {
   k.lowest = o.num("floor-lowest", k.lowest);
   k.refused = o.num("floor-refused", k.refused);
   k.state_reads = static_cast<long>(o.num("floor-state-reads", k.state_reads));
+  static const char* const needs[] = {"need-floor-writes", "need-floor-refused", "need-floor-gating",
+                                      "need-floor-waking", "need-pair-switches", "need-shortfall-wakes",
+                                      "need-gating-phases", "need-spare-held", "need-short-cycles"};
+  for (const char* n : needs) k.covers_named |= o.num(n, 0) != 0;
   return true;
 }
 

@@ -108,6 +108,7 @@ struct FloorKnobs {
   double lowest = 0.2;           // share of rewrites to the lowest legal pair
   double refused = 0.15;         // share of rewrites that break the two-register gap
   long state_reads = 0;          // bank state read every N cycles, for the closing cycles of a gating
+  bool covers_named = false;     // a test names one of the floor covers
   bool active() const;
 };
 

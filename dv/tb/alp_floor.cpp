@@ -20,10 +20,10 @@ uint32_t lanes_of(uint32_t strb) {
 
 AlpFloors::AlpFloors(AlpEnv& env, const AlpCfg& cfg, const FloorKnobs& k, const Options& o, uint64_t seed)
     : env_(env), cfg_(cfg), k_(k), rng_(seed * 6151 + 29) {
-  static const char* const needs[] = {"need-floor-writes", "need-floor-refused", "need-floor-gating",
-                                      "need-floor-waking", "need-pair-switches", "need-shortfall-wakes",
-                                      "need-gating-phases", "need-spare-held", "need-short-cycles"};
-  for (const char* n : needs) need_[n] = static_cast<long>(o.num(n, 0));
+  for (const char* n : {"need-floor-writes", "need-floor-refused", "need-floor-gating", "need-floor-waking",
+                        "need-pair-switches", "need-shortfall-wakes", "need-gating-phases", "need-spare-held",
+                        "need-short-cycles"})
+    need_[n] = static_cast<long>(o.num(n, 0));
   for (int r = 0; r < 4; r++) value_[r] = floor_reset(cfg_, r);
   for (int c = 0; c < 2; c++) {
     ack_low_run_[c].assign(cfg_.num_banks, 0);
