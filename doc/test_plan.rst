@@ -1115,3 +1115,10 @@ The harness takes its covers from the ports and the model only:
      - ``--need-forced-alloc``, ``--need-wake``
 
 The covers are printed on the ``COVER floors`` line of each test.
+``--floor-trace-from N`` (with ``--floor-trace-to``) prints the ports, the
+floors of the harness's model and the model's free registers per bank in
+every cycle of a window, for tracing a failing case.
+
+In ``csr_traffic`` the floor writes keep the long-miss pair at GATE 4 or less
+in four writes of five, because higher long-miss floors hold back retention
+by its capacity test and the test reads the retained counters nonzero.

@@ -121,6 +121,9 @@ bool floor_options(const Options& o, FloorKnobs& k, std::string& err) {
                                       "need-floor-waking", "need-pair-switches", "need-shortfall-wakes",
                                       "need-gating-phases", "need-spare-held", "need-short-cycles"};
   for (const char* n : needs) k.covers_named |= o.num(n, 0) != 0;
+  k.trace_from = static_cast<long>(o.num("floor-trace-from", -1));
+  k.trace_to = static_cast<long>(o.num("floor-trace-to", k.trace_from + 100));
+  k.covers_named |= k.trace_from >= 0;
   return true;
 }
 

@@ -109,6 +109,8 @@ struct FloorKnobs {
   double refused = 0.15;         // share of rewrites that break the two-register gap
   long state_reads = 0;          // bank state read every N cycles, for the closing cycles of a gating
   bool covers_named = false;     // a test names one of the floor covers
+  long trace_from = -1;          // ports, waits and floors printed per cycle from this cycle
+  long trace_to = -1;
   bool active() const;
 };
 

@@ -171,8 +171,10 @@ void AlpCsr::queue_floor_masks() {
 void AlpCsr::queue_floor_burst() {
   const Kind floors[4] = {FLOOR_INT, FLOOR_FP, FLOOR_INT_LM, FLOOR_FP_LM};
   const Kind k = floors[rnd(0, 3)];
-  const int wake = chance(0.8) ? rnd(0, cfg_.rn_width + 2) : rnd(0, 31);
-  const int gate = chance(0.25) ? rnd(0, 31) : std::min(31, wake + 2 + rnd(0, 4));
+  // the long-miss pair stays low mostly, so that its stalls still see banks retained
+  const bool low = k >= FLOOR_INT_LM && chance(0.8);
+  const int wake = low ? rnd(0, 2) : chance(0.8) ? rnd(0, cfg_.rn_width + 2) : rnd(0, 31);
+  const int gate = low ? rnd(wake + 2, 4) : chance(0.25) ? rnd(0, 31) : std::min(31, wake + 2 + rnd(0, 4));
   uint32_t data = floor_value(gate, wake) | (static_cast<uint32_t>(rng_()) & ~kFloorMask);
   if (chance(0.1)) data = floor_reset(cfg_, k - FLOOR_INT);
   queue_write(any_addr(k), data, chance(0.7) ? 0xF : strobes());
@@ -218,7 +220,7 @@ void AlpCsr::sample(AlpEnv& e) {
     since_reset_ = 0;
     irq_next_ = false;
     setup_before_ = false;
-    for (int cls = 0; cls < 2; cls++) en_before_[cls] = ret_before_[cls] = 0;
+    for (int cls = 0; cls < 2; cls++) en_before_[cls] = ret_before_[cls] = iso_before_[cls] = iso_before2_[cls] = 0;
     std::fill(due_, due_ + kCounters, 0u);
     set_ckpt_next_ = false;
     w1c_before_ = set_before_ = false;
@@ -342,17 +344,24 @@ void AlpCsr::sample(AlpEnv& e) {
   const uint64_t mask = (1ULL << cfg_.num_banks) - 1;
   uint64_t en[2];
   uint64_t ret[2];
+  uint64_t iso[2];
+  uint64_t taken_back[2];
   for (int cls = 0; cls < 2; cls++) {
     en[cls] = e.power().en(cls) & mask;
     ret[cls] = e.power().ret(cls) & mask;
+    iso[cls] = e.power().iso(cls) & mask;
+    // iso rose in the cycle before and the enable stays high without ret: a gating taken back in its isolated
+    // cycle, whose wake begins in this cycle
+    taken_back[cls] = iso[cls] & iso_before_[cls] & ~iso_before2_[cls] & en[cls] & en_before_[cls] & ~ret[cls];
   }
   uint32_t now[kCounters] = {};
   now[14] = popcount(~en[0] & mask);
   now[15] = popcount(~en[1] & mask);
   now[16] = popcount(ret[0]);
   now[17] = popcount(ret[1]);
-  now[18] = popcount((en[0] & ~en_before_[0]) | (ret_before_[0] & ~ret[0])) +
-            popcount((en[1] & ~en_before_[1]) | (ret_before_[1] & ~ret[1]));
+  now[18] = popcount((en[0] & ~en_before_[0]) | (ret_before_[0] & ~ret[0]) | taken_back[0]) +
+            popcount((en[1] & ~en_before_[1]) | (ret_before_[1] & ~ret[1]) | taken_back[1]);
+  if (taken_back[0] | taken_back[1]) hit("wake_count_taken_back");
   bool due_any = false;
   for (int n = 0; n < kCounters; n++) due_any |= modeled(n) && due_[n] != 0;
   for (int n = 0; n < kCounters; n++) {
@@ -376,6 +385,8 @@ void AlpCsr::sample(AlpEnv& e) {
   for (int cls = 0; cls < 2; cls++) {
     en_before_[cls] = en[cls];
     ret_before_[cls] = ret[cls];
+    iso_before2_[cls] = iso_before_[cls];
+    iso_before_[cls] = iso[cls];
   }
 
   // irq is the registered AND of status and enable

@@ -97,6 +97,8 @@ class AlpCsr {
   long setup_since_ = 0;         // since_reset_ of that setup phase
   uint64_t en_before_[2] = {0, 0};
   uint64_t ret_before_[2] = {0, 0};
+  uint64_t iso_before_[2] = {0, 0};
+  uint64_t iso_before2_[2] = {0, 0};
   uint32_t due_[kCounters] = {};  // port counts of the cycle before, added at this cycle's edge
   long stray_at_ = -10;          // cycle of the last free-checkpoint request
   bool set_ckpt_next_ = false;   // CKPT is set at the edge of this cycle

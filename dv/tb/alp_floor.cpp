@@ -44,7 +44,8 @@ void AlpFloors::queue_write(int reg, uint32_t data, uint32_t strb, bool in_traff
   op.data = data;
   op.strb = strb;
   op.expect_error = !floor_legal(merged);
-  const long resets = env_.stats().resets;
+  // accesses queued before the run go out after its first reset
+  const long resets = std::max(1L, env_.stats().resets);
   op.done = [this, reg, merged, in_traffic, resets](uint32_t, bool err) {
     if (env_.stats().resets != resets) return;
     if (!err) {
@@ -64,7 +65,7 @@ void AlpFloors::queue_write(int reg, uint32_t data, uint32_t strb, bool in_traff
 void AlpFloors::queue_read(int reg) {
   AlpEnv::ApbOp op;
   op.addr = floor_addr(reg) | static_cast<uint32_t>(rnd(0, 3) == 0 ? rnd(1, 3) : 0);
-  const long resets = env_.stats().resets;
+  const long resets = std::max(1L, env_.stats().resets);
   op.done = [this, reg, resets](uint32_t data, bool) {
     if (env_.stats().resets != resets) return;
     if (data != value_[reg]) {
@@ -435,6 +436,23 @@ void AlpFloors::sample(AlpEnv& e) {
     }
   }
 
+  if (k_.trace_from >= 0 && e.cycle() >= k_.trace_from && e.cycle() <= k_.trace_to) {
+    std::printf("FLOORS %ld lm %d ready %d short %d %d floors %04x %04x %04x %04x", e.cycle(), lm ? 1 : 0,
+                static_cast<int>(get_field(t.rn_in_ready, 0, cfg_.num_threads)), now.short_group[0] ? 1 : 0,
+                now.short_group[1] ? 1 : 0, value_[0], value_[1], value_[2], value_[3]);
+    for (int c = 0; c < 2; c++) {
+      std::printf(" | %s en %02lx iso %02lx ret %02lx ack", c ? "fp" : "int", static_cast<unsigned long>(e.power().en(c)),
+                  static_cast<unsigned long>(e.power().iso(c)), static_cast<unsigned long>(e.power().ret(c)));
+      for (int b = 0; b < cfg_.num_banks; b++) std::printf("%d", e.power().ack(c, b) ? 1 : 0);
+      std::printf(" free");
+      for (int b = 0; b < cfg_.num_banks; b++) {
+        int n = 0;
+        for (int r = 0; r < cfg_.bank_regs[c]; r++) n += e.model_.reg(c, (b << cfg_.entry_w) | r).count == 0;
+        std::printf(" %d", n);
+      }
+    }
+    std::printf("\n");
+  }
   for (int c = 0; c < 2; c++) {
     en_before_[c] = e.power().en(c);
     ret_before_[c] = e.power().ret(c);
