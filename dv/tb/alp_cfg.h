@@ -7,6 +7,7 @@
 #include <type_traits>
 
 #include "alp_options.h"
+#include "alp_regmap.h"
 #include "verilated.h"
 
 // BUILD CONSTANTS
@@ -118,11 +119,6 @@ struct FloorKnobs {
 bool floor_options(const Options& o, FloorKnobs& k, std::string& err);
 // reset value of a floor register by the register map (normal pair: rename width plus two and rename width)
 uint32_t floor_reset(const AlpCfg& cfg, int reg);
-inline uint32_t floor_value(int gate, int wake) {
-  return (static_cast<uint32_t>(wake & 0x1F) << 8) | static_cast<uint32_t>(gate & 0x1F);
-}
-inline int floor_gate(uint32_t v) { return static_cast<int>(v & 0x1F); }
-inline int floor_wake(uint32_t v) { return static_cast<int>((v >> 8) & 0x1F); }
 inline bool floor_legal(uint32_t v) { return floor_gate(v) >= floor_wake(v) + 2; }
 
 #endif

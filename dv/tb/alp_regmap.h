@@ -34,10 +34,7 @@ const uint32_t kErrAll = 0x3FF;
 const uint32_t kErrCkpt = 0x040;
 const int kCounters = 19;
 const int kFirstPowerCounter = 14;
-const uint32_t kFloorGateMask = 0x001F;
-const uint32_t kFloorWakeShift = 8;
 const uint32_t kFloorMask = 0x1F1F;
-const uint32_t kFloorMinGap = 2;
 
 // CAPACITY FLOORS
 // Four registers from kFloorInt on, indexed by file (bit 0, FP) and pair (bit 1, long miss)
