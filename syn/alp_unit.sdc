@@ -34,7 +34,7 @@ set to_flop_split 2150
 
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
-    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
+    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
     alp_rename {rn_pick_tid rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
     alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle cs_err_set rc_int_err_fill rc_fp_err_fill ck_free_count pm_int_bank_state pm_fp_bank_state}
@@ -51,7 +51,7 @@ set from_flop {
 # register file selects for the operands and the FP fills end in the read
 # arbiter's R2 registers and the cache's fill registers.
 set to_flop {
-    alp_alloc {al_cand_tag al_wake_req al_group_cap}
+    alp_alloc {al_cand_tag al_short al_group_cap}
     alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
