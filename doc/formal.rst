@@ -544,8 +544,8 @@ What is not proved
   bank stays unwritable.
 * Retries that are not two cycles apart, or that meet a bus hint or a closed
   bank, have no bound.
-* The allocator's bank order, packing and wake request. Only the safety of
-  the counts, offers and frees is proved.
+* The allocator's bank order, packing, shortfall and capacity figures. Only
+  the safety of the counts, offers and frees is proved.
 * Rename has a formal proof of its count check only, and that proof assumes
   the release rules of the interface (Rename count proof). The register
   cache, the register arrays and the control unit have no formal proof.

@@ -55,13 +55,32 @@ increment. The result is clamped to 0 to 7.
 * A count above 7 is a protocol error of rename (its saturation check must
   prevent it). The count holds 7 and the bound checker fires.
 
-The owner thread and the written bit are stored from the pending update, at
-the end of X+1 like the count. In X+1 a pending allocation already overrides
-both, so every reader sees the new owner and a clear written bit from X+1 on,
-as if they had changed at the end of the cycle in which the event arrived. A result accepted in X+1
-sets the written bit over the pending allocation. A result accepted in X, which
-can only be for a free register, is cleared by the allocation. A result sets
-the bit at the end of the cycle in which it is accepted.
+The owner thread is stored from the pending update, at the end of X+1 like
+the count, and in X+1 a pending allocation already overrides it. The written
+bit takes the allocation straight from the event inputs: it is cleared at the
+end of X, so ``al_written`` is the flop itself and reads low from X+1 on. Each
+event tag is split into one-hot bank, high and low entry fields in X, and every
+register ANDs three of them, as the count update does a cycle later.
+
+A result sets the bit at the end of the cycle in which it is accepted, and the
+bit reads high from the next cycle. The cases that meet on one register are:
+
+* A result in X+1 or later sets the bit over the cleared value, so the new
+  incarnation reads written from the cycle after its result.
+* A result in X is for a register that is still free, which is an error of
+  the issue side (``al_err_wfree`` pulses). The allocation wins, and the bit
+  reads low from X+1.
+* A register whose stored count is zero drops its bit in every cycle without
+  a result. A freed register therefore reads low from two cycles after its
+  count reaches zero, which is before it can reach RN2 again, so a source
+  forwarded from the allocating group's eliminated move never sees the old
+  incarnation's bit.
+* A group killed in RN2, or one whose slots all share or map to zero, sends
+  no allocations, so the bits of its candidates stay as they were (low, as
+  the registers are free).
+
+These are the port values of the earlier design, in which the clear came
+from the pending allocations after the flops, cycle for cycle.
 
 Occupancy
 ---------
@@ -179,50 +198,71 @@ a flop, in the cycle the stage holds it. ``al_offer_bank`` marks the banks of
 the offer of the cycle before, also from a flop. A bank that the power
 manager gates on these can still give a candidate to the current offer, and
 if the group takes it, ``al_held_bank`` shows the bank in the next cycle, in
-time for the abandon check. ``al_wake_req`` is raised while a pick is valid
-and the offer is smaller than ``rn_pick_need``.
+time for the abandon check.
 
-Group capacity
---------------
+``al_short`` is the shortfall of a valid pick, ``rn_pick_need`` less the
+number of valid candidates when the need is larger, and zero otherwise or
+without a valid pick. It is combinational from the offer size and the need,
+and ends in a flop of the power manager, which brings back enough banks to
+cover it at two registers each.
 
-Both capacity figures sum over the banks with ``pm_bank_on`` or
+Group and spare capacity
+------------------------
+
+All capacity figures sum over the banks with ``pm_bank_on`` or
 ``pm_bank_waking``, with f the bank's free registers (zero count, no pending
 increment) less its held candidates (the output stage, and the RN2 stage
-unless its group is killed in this cycle):
+unless its group is killed in this cycle), and t the candidates of this bank
+among the first ``rn_pick_need`` of the current offer (none without a valid
+pick):
 
 =================  =========================================================
 Output             Per bank
 =================  =========================================================
-``al_group_cap``   ``min(f - t, 2)``, with t the candidates of this bank
-                   among the first ``rn_pick_need`` of the current offer
-                   (none without a valid pick)
-``al_gate_cap``    ``min(max(f - 2, 0), 2)``, what is left after one more
-                   full offer of two from every bank
+``al_group_cap``   ``min(f - t, 2)``
+``al_bank_spare``  ``min(max(f - t - 2, 0), 2)``, what is left after the
+                   current offer and one more full offer of two from every
+                   bank, two bits per bank
+``al_gate_cap``    The sum of ``al_bank_spare`` over the banks
 =================  =========================================================
 
 ``al_group_cap`` is the largest group the picker can cover in the next
-cycle if the RN1 group moves on. It does not wait for ``rn_pick_take``, so it
-is low by the group's candidates in a cycle in which the group stalls.
-``al_gate_cap`` does not depend on the offer. The value of either seen in
-cycle Y was computed from the state and the bank signals of cycle Y-1, and
-both read zero in the first cycle after reset.
+cycle if the RN1 group moves on. None of the figures waits for
+``rn_pick_take``, so they are low by the group's candidates in a cycle in
+which the group stalls. A bank that is neither on nor waking shows a spare of
+zero. The value of each figure seen in cycle Y was computed from the state and
+the bank signals of cycle Y-1, and all read zero in the first cycle after
+reset.
 
-``al_gate_cap`` leaves a flop. ``al_group_cap`` is registered in two parts:
-the capped sum before the take, and one bit for each reserve register that
-the take removes from a bank. A register taken from beyond the reserve leaves
-``min(f - t, 2)`` as it was, so only reserve registers lower the figure. The
-reserve bits are counted and subtracted after the flops, because the take
-comes late from the slot select and the count did not fit ahead of them. The
-power manager reads ``al_gate_cap`` and ``al_held_bank`` only.
+``al_bank_spare`` and ``al_gate_cap`` leave flops written in the same cycle,
+so the power manager always sees a total that equals the sum of the bank
+figures. ``al_group_cap`` is registered in two parts: the capped sum before
+the take, and one bit for each reserve register that the take removes from
+a bank. A register taken from beyond the reserve leaves ``min(f - t, 2)`` as
+it was, so only reserve registers lower the figure. The reserve bits are
+counted and subtracted after the flops, because the take comes late from the
+slot select and the count did not fit ahead of them. The power manager reads
+``al_gate_cap``, ``al_bank_spare`` and ``al_held_bank``, and not the group
+capacity.
 
 The output stage holds every candidate up to the need, including those of
 moves and zero idioms that the group eliminated, because the allocator learns
 which were used only from the group's allocation events. They count as held
 in Y+1 and Y+2 and as free from Y+3. The picker's free set still leaves out
-the whole output stage of Y+2 in Y+3, so the figures add its unused
+the whole output stage of Y+2 in Y+3, so the group capacity adds its unused
 candidates back per bank. Each bank's share of them (none, one or two) is
 the output stage's held count less the allocations in that bank, taken from
-the bank fields of the event tags in Y+2 and registered.
+the bank fields of the event tags in Y+2 and registered (``al_unused_one_q``
+and ``al_unused_two_q``).
+
+The spare figures do not use the free set of the picker. They count f as the
+bank size less the bank's live registers (``al_bank_live``, both threads) and
+its held candidates of both stages, from the held counts per bank. Unused
+candidates of the group whose events are pending are neither live nor held,
+so they are counted free with no add-back, and the two figures agree on f.
+The picker's kept counts are exact only up to four free registers, which is
+too few for a bank that gives two to the current offer. The take then only
+selects one of three precomputed values per bank.
 
 Ports
 -----
@@ -276,10 +316,10 @@ the pick, the release bus and the redirects are shared by both instances.
      - Registered free, one slot per release slot
    * - ``al_written``
      - out
-     - Written bit of every tag, with the pending allocations applied
-   * - ``al_wake_req``
+     - Written bit of every tag, from flops
+   * - ``al_short``
      - out
-     - The offer is smaller than the need of a valid pick
+     - Need less the offer of a valid pick when positive, else zero
    * - ``al_bank_live``, ``al_bank_awaiting``
      - out
      - Live registers per bank and thread, and live registers without a
@@ -288,9 +328,9 @@ the pick, the release bus and the redirects are shared by both instances.
      - out
      - Banks of the offer of the cycle before, and banks holding a candidate
        of either hold stage, from flops
-   * - ``al_group_cap``, ``al_gate_cap``
+   * - ``al_group_cap``, ``al_gate_cap``, ``al_bank_spare``
      - out
-     - Group capacity and spare capacity, as above
+     - Group capacity, spare capacity and spare capacity per bank, as above
    * - ``al_err_underflow``, ``al_err_wfree``
      - out
      - Error pulses, from flops
@@ -299,8 +339,8 @@ Reset
 -----
 
 Counts, pending valid bits, written bits, both hold stages, the registered
-free, the capacity and bank outputs, the bank order and the kept entries are
-reset. After reset every register is free with a count
+free, the capacity, spare and bank outputs, the bank order and the kept
+entries are reset. After reset every register is free with a count
 of zero, and a pick in the first cycle after reset gets a full offer from the
 powered banks. Owner bits and the tags of pending events and held candidates
 are data and are not reset.
@@ -320,9 +360,15 @@ and of both hold stages from the ports and asserts that:
 * the offer is thermometer coded, has no tag twice and at most two per bank,
 * no candidate has a nonzero count with the pending update, which is what
   the picker reads,
-* ``al_group_cap`` and ``al_gate_cap`` equal the figures computed from the
-  checker's own copy, registered like the outputs, and ``al_held_bank``
-  marks exactly the banks of both stages,
+* ``al_group_cap`` and ``al_bank_spare`` equal the figures computed from the
+  checker's own copy, registered like the outputs, ``al_gate_cap`` equals the
+  sum of ``al_bank_spare``, and ``al_held_bank`` marks exactly the banks of
+  both stages,
+* ``al_short`` is the need of a valid pick less the valid candidates, when
+  positive,
+* a tag allocated in one cycle reads not written in the next, and a tag with
+  a result accepted in one cycle and not allocated in it reads written in the
+  next,
 * the events of the cycle after a kill in RN2 allocate nothing,
 * every share names a register with a nonzero count or one allocated in the
   same cycle,
@@ -336,8 +382,9 @@ Testbench
 ``dv/unit/alloc/run.sh BUILD OUTDIR`` builds the unit for both classes with
 assertions on and runs every case on three seeds. The C++ harness holds a
 reference model of counts, pending update, frees, owner, written bits,
-occupancy, the pick rules, both hold stages, the registered free and both
-capacity figures, and checks every output in every cycle. Its allocation
+occupancy, the pick rules, both hold stages, the registered free, the
+shortfall and the capacity figures (the spare one per bank), and checks every
+output in every cycle. Its allocation
 events come from the group on the output register, two cycles after the
 take, and use all, some or none of the candidates of the output stage. The offer is checked for legality and for the exact bank sequence that
 the rules give, reserve order included. The data flops start from random values.
@@ -367,6 +414,17 @@ capacity      Fill and drain with frequent bank changes, both capacity
 kill          Fill and drain with full groups and held groups killed by a
               redirect of their thread, capacity checked in the kill cycle
               and killed candidates offered in the next one
+short         Fill and drain with needs of one to the width and frequent
+              bank changes: shortfalls of part of the need, of all of it,
+              and of two or more
+spare         Fill and drain with takes, stalls, kills and dropped output
+              groups: every bank spare value, waking banks, and spare
+              capacity lowered by the offer, raised by a kill in RN2 and
+              raised by candidates the pending group left unused
+written       Results aimed at registers allocated in the same cycle (an
+              error), one and two cycles before, reallocation of registers
+              written before their free, squash releases of written
+              registers, and held groups killed or dropped
 ============  ============================================================
 
 Each case also checks that its events happened often enough, and fails
@@ -375,25 +433,27 @@ otherwise.
 Timing
 ------
 
-The stored counts, the free, the gating capacity, both bank masks and the
-occupancy counts leave flops. The candidate tags (``al_cand_tag``), the group
-capacity and the wake request end in flops of rename and of the power
-manager. The offer valid bits (``al_cand_valid``) run into rename's stall
-check and the written bits (``al_written``) into rename's ready bits and the
-arbiter's no-value check, so both still break the border rule
-(``make pnr-borders``). The
-written bits add the pending allocations after their flops, and the group
-capacity leaves its register through a count of the reserve bits and one
-subtract. The paths that set the clock are the count update through the
-kept-entry search into the kept registers, and the pick from registered
-state and the bank signals through the slot numbers to the candidate outputs
-and the reserve bits of the capacity. We keep them inside the cycle as
-follows:
+The stored counts, the free, the written bits, both spare capacity outputs,
+both bank masks and the occupancy counts leave flops. The candidate tags
+(``al_cand_tag``), the group capacity and the shortfall (``al_short``) end
+in flops of rename and of the power manager. The offer valid bits
+(``al_cand_valid``) run into rename's stall check. They belong to the RN1
+offer and take handshake, with rename's pick valid, need and take, which the
+border rule names as its exception (``make pnr-borders``). The written bits
+no longer run logic after their flops, so rename's ready bits and the
+arbiter's no-value check are the only logic on that net. The group capacity
+leaves its register through a count of the reserve bits and one subtract.
+The paths that set the clock are the count update through the kept-entry
+search into the kept registers, and the pick from registered state and the
+bank signals through the slot numbers to the candidate outputs, the reserve
+bits of the group capacity and the spare total. We keep them inside the cycle
+as follows:
 
 * The pending event tags are also stored as three one-hot fields, so the
   per-register match of the count update is an AND of three flops. The owner
-  and written bits take the allocation from the same matches, so no event
-  tag is decoded against every register in the cycle it arrives.
+  bits take the allocation from the same matches. The written bits decode
+  the event tags into the same fields in the cycle they arrive, because the
+  events leave rename's output register and have most of the cycle.
 * The free test compares the pending increments of a released tag with the
   room left below its release total, both thermometer coded, and its result
   is registered before it leaves the unit.
@@ -409,7 +469,12 @@ follows:
   a flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
 * The unused candidates of the output stage come from flops, so they only
-  shift each bank's capped free count ahead of the capacity sums.
+  shift each bank's capped free count ahead of the group capacity sum.
+* The free registers of the spare figures come from flops (live counts and
+  held counts per bank). The take selects one of three values per bank, and
+  reaches the total as a thermometer count of the taken registers that lower
+  their bank's figure, subtracted in thermometer code from a base sum that is
+  ready early and then counted in binary.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
@@ -421,22 +486,31 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +70.1             +22.5             ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-Large      FP     +39.9             +0.1              ``pm_bank_on`` to
-                                                      ``al_cand_tag``
-Small      int    +154.7            +92.1             ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-Small      FP     +205.3            +129.8            ``pm_bank_on`` to
-                                                      ``al_cand_valid``
+Large      int    -109.5            +33.2             ``pm_bank_on`` to
+                                                      ``al_gate_cap_q``
+Large      FP     +21.2             +50.8             ``pm_bank_on`` to
+                                                      ``al_gate_cap_q``
+Small      int    +105.0            +37.7             ``rn_pick_need`` to
+                                                      ``al_gate_cap_q``
+Small      FP     +91.9             +34.2             ``rn_pick_need`` to
+                                                      ``al_gate_cap_q``
 =========  =====  ================  ================  =========================
+
+Every class meets the period on the estimate. The large integer class misses
+on ideal clocks (known issues), and both large classes lost ideal-clock slack
+when the spare total began to take out the current offer: they measured
++70.1 ps (integer) and +39.9 ps (FP) before.
 
 These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
 on the outputs that leave flops (``al_count``, ``al_free_valid``,
-``al_offer_bank``, ``al_gate_cap``, ``al_held_bank``, ``al_bank_live`` and
-``al_bank_awaiting``) and on rename's event inputs (``rn_alloc_*``,
-``rn_share_*``), which leave rename's output register. Other ports keep their
-rows or the default half period.
+``al_offer_bank``, ``al_gate_cap``, ``al_bank_spare``, ``al_written``,
+``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``) and on rename's
+event inputs (``rn_alloc_*``, ``rn_share_*``), which leave rename's output
+register, and 2,150 ps on the outputs that end in flops of the receiver
+(``al_cand_tag``, ``al_short`` and ``al_group_cap``). Other ports keep their
+rows or the default half period. A balanced tree of binary adders for the
+spare total missed the clock by about 27 ps (large FP class), where the
+thermometer form above meets.
 
 Counting the reserve bits of the group capacity ahead of its register
 missed the clock by 26.5 ps (large integer class, the same constraints),
