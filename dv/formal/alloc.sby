@@ -35,7 +35,6 @@ connect -set probe_rel_dec u_alloc.u_count.al_rel_dec_q
 connect -set probe_rel_first u_alloc.u_count.al_rel_first_q
 connect -set probe_held_valid u_alloc.al_held_valid_q
 connect -set probe_held_tag u_alloc.al_held_tag_q
-connect -set probe_out_held u_alloc.al_out_held_q
 setundef -undriven -anyseq
 setundef -anyseq
 

@@ -141,9 +141,10 @@ module alp_alloc (
   wire [COUNT_W-1:0] eff_word[0:TAG_SPACE-1];
 
   // ALLOCATIONS ON THE INPUTS, PREDECODED
-  // The written bits take rename's allocations in the cycle they arrive, so
-  // each event tag is split into one-hot fields here and every register
-  // ANDs three field bits, as the count update does a cycle later.
+  // The written bits and the picker's free set take rename's allocations in
+  // the cycle they arrive, so each event tag is split into one-hot fields
+  // here and every register ANDs three field bits, as the count update does
+  // a cycle later.
   localparam LO_W = (ENTRY_W > 3) ? 3 : ENTRY_W - 1;
   localparam HI_W = ENTRY_W - LO_W;
   localparam LO_NUM = 1 << LO_W;
@@ -179,6 +180,7 @@ module alp_alloc (
   end
 
   wire [TAG_SPACE*THREAD_W-1:0] al_owner;
+  wire [TAG_SPACE-1:0] alloc_new;  // allocated by the events on the inputs
   wire [TAG_SPACE-1:0] written;
   wire [TAG_SPACE-1:0] written_next;
   wire [TAG_SPACE-1:0] reg_valid;
@@ -238,11 +240,13 @@ module alp_alloc (
           end
 
           assign al_owner[TAG*THREAD_W+:THREAD_W] = pend_alloc[TAG] ? al_pend_tid_q : owner_q;
+          assign alloc_new[TAG] = alloc_hit;
           assign written[TAG] = written_q;
           assign written_next[TAG] = result_hit | written_q;
           assign reg_valid[TAG] = 1'b1;
         end else begin : g_hole
           assign al_owner[TAG*THREAD_W+:THREAD_W] = {THREAD_W{1'b0}};
+          assign alloc_new[TAG] = 1'b0;
           assign written[TAG] = 1'b0;
           assign written_next[TAG] = 1'b0;
           assign reg_valid[TAG] = 1'b0;
@@ -370,14 +374,17 @@ module alp_alloc (
     end
   end
 
-  // Output register stage, kept as one bit per register
-  reg [TAG_SPACE-1:0] al_out_held_q;
+  // Output register stage, counted per bank for the spare capacity
+  reg [NUM_BANKS-1:0] al_out_one_q;
+  reg [NUM_BANKS-1:0] al_out_two_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_out_held_q <= {TAG_SPACE{1'b0}};
+      al_out_one_q <= {NUM_BANKS{1'b0}};
+      al_out_two_q <= {NUM_BANKS{1'b0}};
     end else begin
-      al_out_held_q <= held & reg_valid & {TAG_SPACE{~held_kill}};
+      al_out_one_q <= al_held_one_q & {NUM_BANKS{~held_kill}};
+      al_out_two_q <= al_held_two_q & {NUM_BANKS{~held_kill}};
     end
   end
 
@@ -394,75 +401,21 @@ module alp_alloc (
 
   assign al_held_bank = al_held_bank_q;
 
-  // UNUSED CANDIDATES OF THE OUTPUT GROUP
-  // Candidates that the output group's events leave unused are free again in
-  // the next cycle by the hold rule, but the free set of that cycle still
-  // leaves out the whole group. The capacity figures add them back per bank.
-  // The offer keeps them out for one more cycle, which never offers a
-  // register twice.
-  reg [NUM_BANKS-1:0] al_out_one_q;
-  reg [NUM_BANKS-1:0] al_out_two_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_out_one_q <= {NUM_BANKS{1'b0}};
-      al_out_two_q <= {NUM_BANKS{1'b0}};
-    end else begin
-      al_out_one_q <= al_held_one_q & {NUM_BANKS{~held_kill}};
-      al_out_two_q <= al_held_two_q & {NUM_BANKS{~held_kill}};
-    end
-  end
-
-  // Allocations per bank, one or at least two
-  reg [NUM_BANKS-1:0] alloc_one;
-  reg [NUM_BANKS-1:0] alloc_two;
-  reg [RN_WIDTH-1:0] alloc_hit;
-  integer ab;
-  integer as;
-  integer at;
-
-  always @* begin
-    for (ab = 0; ab < NUM_BANKS; ab = ab + 1) begin
-      for (as = 0; as < RN_WIDTH; as = as + 1) begin
-        alloc_hit[as] = rn_alloc_valid[as] && (rn_alloc_tag[as*TAG_W+ENTRY_W+:BANK_W] == ab[BANK_W-1:0]);
-      end
-      alloc_one[ab] = |alloc_hit;
-      alloc_two[ab] = 1'b0;
-      for (as = 0; as < RN_WIDTH; as = as + 1) begin
-        for (at = as + 1; at < RN_WIDTH; at = at + 1) begin
-          alloc_two[ab] = alloc_two[ab] | (alloc_hit[as] & alloc_hit[at]);
-        end
-      end
-    end
-  end
-
-  reg [NUM_BANKS-1:0] al_unused_one_q;
-  reg [NUM_BANKS-1:0] al_unused_two_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_unused_one_q <= {NUM_BANKS{1'b0}};
-      al_unused_two_q <= {NUM_BANKS{1'b0}};
-    end else begin
-      al_unused_one_q <= (al_out_one_q & ~alloc_one) | (al_out_two_q & ~alloc_two);
-      al_unused_two_q <= al_out_two_q & ~alloc_one;
-    end
-  end
-
   // PICKER
-  // The next-cycle free set leaves out both stages, because the output
-  // stage's events only become pending at the end of this cycle. A held
-  // candidate that the group does not use therefore returns one cycle later
-  // than a freed register. A share names only a register with a nonzero
-  // count or one allocated by its own group, so a register free by the count
-  // and not held is free of pending shares too.
+  // The next-cycle free set leaves out the RN2 stage and the registers that
+  // the output stage's events allocate, because those events only become
+  // pending at the end of this cycle. Candidates that the output group left
+  // unused are free again from the next cycle, as its hold ends there. A
+  // share names only a register with a nonzero count or one allocated by its
+  // own group, so a register free by the count and not newly allocated is
+  // free of pending shares too.
   wire [TAG_SPACE-1:0] next_free;
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
   wire [CAP_W-1:0] cap_base;
   wire [2*NUM_BANKS-1:0] cap_reserve;
 
-  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~al_out_held_q;
+  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~alloc_new;
 
   alp_alloc_pick u_pick (
       .clk           (clk),
@@ -476,8 +429,6 @@ module alp_alloc (
       .al_held_one   (al_held_one_q),
       .al_held_two   (al_held_two_q),
       .al_held_kill  (held_kill),
-      .al_unused_one (al_unused_one_q),
-      .al_unused_two (al_unused_two_q),
       .pm_bank_on    (pm_bank_on),
       .pm_bank_waking(pm_bank_waking),
       .al_occ_owned  (al_occ_owned),
@@ -548,10 +499,7 @@ module alp_alloc (
   // SPARE CAPACITY
   // A bank's free registers are counted from flops: the bank size less its
   // live registers and the candidates of both hold stages, with a group
-  // killed in RN2 holding nothing. The candidates that the group with pending
-  // events left unused are neither live nor held, so they count as free here
-  // although the offer still leaves them out. The take of the current offer
-  // comes late from the slot select, so it only selects one of three figures
+  // killed in RN2 holding nothing. The take of the current offer comes late from the slot select, so it only selects one of three figures
   // per bank, and reaches the sum as a count of the taken registers that
   // lower their bank's figure, taken off a base sum that is ready early.
   localparam FREE_W = OCC_W + 1;

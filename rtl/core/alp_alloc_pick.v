@@ -11,8 +11,6 @@ module alp_alloc_pick (
     al_held_one,
     al_held_two,
     al_held_kill,
-    al_unused_one,
-    al_unused_two,
     pm_bank_on,
     pm_bank_waking,
     al_occ_owned,
@@ -57,8 +55,6 @@ module alp_alloc_pick (
   input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
   input [NUM_BANKS-1:0] al_held_two;  // two held
   input al_held_kill;  // held group killed in RN2
-  input [NUM_BANKS-1:0] al_unused_one;  // output group left one or more candidates unused
-  input [NUM_BANKS-1:0] al_unused_two;  // left two
 
   // BANK STATE
   input [NUM_BANKS-1:0] pm_bank_on;
@@ -493,24 +489,14 @@ module alp_alloc_pick (
   // holds nothing. The capped sum before the take is ready early, and the
   // late take only marks each reserve register it takes, because a register
   // taken from beyond the reserve leaves the capped figure as it was.
-  // Candidates that the output group of the cycle before left unused are no
-  // longer held and count as free here, though the free set leaves them out.
-  reg [KEEP-1:0] held_free;  // thermometer
-  reg [KEEP-1:0] cap_free;
+  reg [KEEP-1:0] cap_free;  // thermometer
   reg [2*NUM_BANKS-1:0] reserve_taken;  // first and second register of a bank
   reg [CAP_W-1:0] cap_base;
 
   always @* begin
     cap_base = {CAP_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      held_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
-      if (al_unused_two[b]) begin
-        cap_free = {held_free[KEEP-3:0], 2'b11};
-      end else if (al_unused_one[b]) begin
-        cap_free = {held_free[KEEP-2:0], 1'b1};
-      end else begin
-        cap_free = held_free;
-      end
+      cap_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
       reserve_taken[2*b] = bank_ok[b] & take_one[b] & ~cap_free[2];
       reserve_taken[2*b+1] = bank_ok[b] & take_two[b] & ~cap_free[3];
       if (bank_ok[b]) begin

@@ -306,8 +306,8 @@ module alp_alloc_sva (
   // Free here means a zero stored count, no pending increment, and held by
   // neither stage, with a group killed in RN2 holding nothing. Candidates of
   // the group whose events are pending are held no longer, so those it left
-  // unused count as free although the offer still leaves them out. Both
-  // figures also leave out the candidates the RN1 group takes of this offer.
+  // unused count as free, as they are on offer again. Both figures also
+  // leave out the candidates the RN1 group takes of this offer.
   // The spare figure of a bank is what is left after one more offer of two.
   logic [CAP_W-1:0] cap_now;
   logic [NUM_BANKS-1:0][1:0] spare_now;

@@ -370,13 +370,11 @@ module alp_alloc_formal (
   wire [RL_SLOTS-1:0] probe_rel_first;
   wire [RN_WIDTH-1:0] probe_held_valid;
   wire [RN_WIDTH*TAG_W-1:0] probe_held_tag;
-  wire [TAG_SPACE-1:0] probe_out_held;
 
   logic [EVENT_W-1:0] unit_inc;
   logic [EVENT_W-1:0] unit_dec;
   logic slot_wrong;
   logic held_wrong;
-  logic out_now;
   logic [COUNT_W-1:0] unit_count;
 
   always_comb begin
@@ -404,11 +402,6 @@ module alp_alloc_formal (
       if (probe_held_valid[k] != held_valid[k]) held_wrong = 1'b1;
       if (held_valid[k] && probe_held_tag[k*TAG_W+:TAG_W] != held_tag[k*TAG_W+:TAG_W]) held_wrong = 1'b1;
     end
-    out_now = 1'b0;
-    for (int k = 0; k < RN_WIDTH; k++) begin
-      if (out_valid[k] && out_tag[k*TAG_W+:TAG_W] == track_tag) out_now = 1'b1;
-    end
-    if (probe_out_held[track_tag] != out_now) held_wrong = 1'b1;
   end
 
   a_model_stored :

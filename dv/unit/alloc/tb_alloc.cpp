@@ -132,15 +132,15 @@ struct Model {
     return sum < 0 ? 0 : (sum > COUNT_MAX ? COUNT_MAX : sum);
   }
   bool live(int t) const { return is_reg(t) && (cnt[t] != 0 || pend_inc[t] > 0); }
-  // A taken offer is held in RN2 and on the output register, and the picker
-  // also leaves out the group whose events are pending, since it starts
-  // from the counts of the cycle before. A group killed in RN2 allocates
-  // nothing, and its candidates are offered again from the cycle after the
-  // kill.
+  // A taken offer is held in RN2 and on the output register. Candidates
+  // that the group on the output register left unused are offered again
+  // from the next cycle, while its events are pending. A group killed in RN2
+  // allocates nothing, and its candidates are offered again from the cycle
+  // after the kill.
   static bool has(const std::vector<int>& v, int t) { return std::find(v.begin(), v.end(), t) != v.end(); }
   bool killed_now(const Inputs& in) const { return !held.empty() && in.redir[held_tid]; }
   bool is_held(int t, bool now_killed) const {
-    return (!now_killed && has(held, t)) || has(out, t) || has(last, t);
+    return (!now_killed && has(held, t)) || has(out, t);
   }
   std::vector<bool> held_banks() const {
     std::vector<bool> banks(NB, false);
@@ -159,12 +159,9 @@ struct Model {
   }
 
   // The capacity figures count a register free when it is not live and not
-  // held. A candidate is held from its group's RN2 cycle until the group's
-  // events reach the allocator on the output register, so those of the group
-  // whose events are pending are no longer held, unlike for the offer.
-  bool counted_free(int t, bool now_killed) const {
-    return is_reg(t) && !live(t) && !((!now_killed && has(held, t)) || has(out, t));
-  }
+  // held, as the offer does. A candidate is held from its group's RN2 cycle
+  // until the group's events reach the allocator on the output register.
+  bool counted_free(int t, bool now_killed) const { return is_reg(t) && !live(t) && !is_held(t, now_killed); }
   int cap_bank_free(int b, bool now_killed, bool keep_last = false) const {
     int n = 0;
     for (int e = 0; e < BANK_REGS; e++) {
@@ -428,7 +425,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.p_kill = 0.0;
     k.p_share = 0.05;
     k.full_need = true;
-    k.cycles = 3000;
+    k.cycles = 4000;
   } else if (name == "capacity") {
     k.fill = true;
     k.p_bank = 0.1;
@@ -485,7 +482,7 @@ struct Stats {
   long underflows = 0, wfrees = 0, wakes = 0, waking_offers = 0, banks_off = 0;
   long resets = 0, picks_after_reset = 0, cap_short = 0, cap_waking = 0, cap_full = 0;
   long own_reserve = 0, full_at_reserve = 0, kills = 0, kill_cap = 0;
-  long out_unused = 0, killed_reoffered = 0, free_then_offer = 0, out_bank_only = 0;
+  long out_unused = 0, killed_reoffered = 0, free_then_offer = 0, out_bank_only = 0, unused_reoffered = 0;
   long cap_offer_cut = 0, gate_short = 0, gate_full = 0;
   long short_all = 0, short_part = 0, short_many = 0;
   long spare_seen[3] = {}, spare_waking = 0, gate_offer_cut = 0, gate_kill = 0, gate_unused = 0;
@@ -866,6 +863,7 @@ struct Bench {
       if (!in.on[bank_of(tag)]) stats.waking_offers++;
       if (Model::has(model.freed_q, tag)) stats.free_then_offer++;
       if (Model::has(model.killed, tag)) stats.killed_reoffered++;
+      if (Model::has(model.last, tag) && !model.live(tag)) stats.unused_reoffered++;
     }
     for (int b = 0; b < NB; b++)
       if (!in.on[b]) {
@@ -959,8 +957,9 @@ struct Bench {
     std::printf("  own reserve before an empty bank %ld full group at the reserve %ld\n", c.own_reserve,
                 c.full_at_reserve);
     std::printf("  held groups killed %ld capacity raised by a kill %ld\n", c.kills, c.kill_cap);
-    std::printf("  held candidates left unused %ld killed candidates offered next cycle %ld\n", c.out_unused,
-                c.killed_reoffered);
+    std::printf("  held candidates left unused %ld offered while the events are pending %ld, killed candidates "
+                "offered next cycle %ld\n",
+                c.out_unused, c.unused_reoffered, c.killed_reoffered);
     std::printf("  freed tags offered with the free %ld banks held by the output stage only %ld\n",
                 c.free_then_offer, c.out_bank_only);
     std::printf("  capacity lowered by the offer %ld gating capacity below the width %ld at the width or more %ld\n",
@@ -994,6 +993,7 @@ struct Bench {
     if (name == "held") {
       require("back-to-back takes", c.back_to_back, cyc / 4);
       require("held candidates left unused", c.out_unused, 50);
+      require("unused candidates offered while their events are pending", c.unused_reoffered, 20);
       require("banks held by the output stage only", c.out_bank_only, 20);
     }
     if (name == "fullrate") require("freed tags offered with the free", c.free_then_offer, 50);
