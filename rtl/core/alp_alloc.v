@@ -499,12 +499,12 @@ module alp_alloc (
   // SPARE CAPACITY
   // A bank's free registers are counted from flops: the bank size less its
   // live registers and the candidates of both hold stages, with a group
-  // killed in RN2 holding nothing. The take of the current offer comes late from the slot select, so it only selects one of three figures
-  // per bank, and reaches the sum as a count of the taken registers that
-  // lower their bank's figure, taken off a base sum that is ready early.
+  // killed in RN2 holding nothing. The take of the current offer comes late
+  // from the slot select, so it only selects one of three figures per bank,
+  // and the bank figures are summed in thermometer code and then counted in
+  // binary.
   localparam FREE_W = OCC_W + 1;
   localparam SPARE_MAX = 2 * NUM_BANKS;
-  localparam LOSS_BITS = 2 * NUM_BANKS;
 
   wire [NUM_BANKS-1:0] bank_usable = pm_bank_on | pm_bank_waking;
   reg [FREE_W-1:0] bank_used;
@@ -512,8 +512,7 @@ module alp_alloc (
   reg [3:0] above;  // bit j set for more than j + 2 free registers
   reg [1:0] spare_left;  // thermometer
   reg [2*NUM_BANKS-1:0] spare_next;
-  reg [NUM_BANKS*SPARE_MAX-1:0] base_leaves;
-  reg [LOSS_BITS*RN_WIDTH-1:0] loss_leaves;
+  reg [NUM_BANKS*SPARE_MAX-1:0] spare_leaves;
   integer sb;
   integer st;
   integer sj;
@@ -540,48 +539,24 @@ module alp_alloc (
         spare_left = above[1:0];
       end
       spare_next[2*sb+:2] = {spare_left[1], spare_left[0] & ~spare_left[1]};
-      base_leaves[sb*SPARE_MAX+:SPARE_MAX] = {{(SPARE_MAX - 2) {1'b0}}, above[1:0]};
-      loss_leaves[2*sb*RN_WIDTH+:RN_WIDTH] = {{(RN_WIDTH - 1) {1'b0}}, take_one[sb] & above[0] & ~above[2]};
-      loss_leaves[(2*sb+1)*RN_WIDTH+:RN_WIDTH] = {{(RN_WIDTH - 1) {1'b0}}, take_two[sb] & above[1] & ~above[3]};
+      spare_leaves[sb*SPARE_MAX+:SPARE_MAX] = {{(SPARE_MAX - 2) {1'b0}}, spare_left};
     end
   end
 
-  wire [SPARE_MAX-1:0] base_sum;  // thermometer
-  wire [RN_WIDTH-1:0] loss_sum;  // thermometer, at most the need
+  wire [SPARE_MAX-1:0] spare_code;  // thermometer
 
   alp_alloc_therm #(
       .WIDTH(SPARE_MAX),
       .TERMS(NUM_BANKS)
-  ) u_spare_base (
-      .al_terms(base_leaves),
-      .al_sum  (base_sum)
+  ) u_spare (
+      .al_terms(spare_leaves),
+      .al_sum  (spare_code)
   );
 
-  alp_alloc_therm #(
-      .WIDTH(RN_WIDTH),
-      .TERMS(LOSS_BITS)
-  ) u_spare_loss (
-      .al_terms(loss_leaves),
-      .al_sum  (loss_sum)
-  );
-
-  // Base less loss, still thermometer coded, then counted in binary
-  reg [SPARE_MAX+RN_WIDTH-1:0] base_at;
-  reg [RN_WIDTH+1:0] loss_at;
-  reg [SPARE_MAX-1:0] spare_code;
   reg [CAP_W-1:0] spare_total;
-  integer sk;
   integer sm;
 
   always @* begin
-    base_at = {{RN_WIDTH{1'b0}}, base_sum};
-    loss_at = {1'b0, loss_sum, 1'b1};
-    for (sj = 0; sj < SPARE_MAX; sj = sj + 1) begin
-      spare_code[sj] = 1'b0;
-      for (sk = 0; sk <= RN_WIDTH; sk = sk + 1) begin
-        spare_code[sj] = spare_code[sj] | (loss_at[sk] & ~loss_at[sk+1] & base_at[sj+sk]);
-      end
-    end
     for (sj = 0; sj < CAP_W; sj = sj + 1) begin
       spare_total[sj] = 1'b0;
       for (sm = (1 << sj) - 1; sm < SPARE_MAX; sm = sm + (2 << sj)) begin

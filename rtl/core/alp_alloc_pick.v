@@ -450,8 +450,6 @@ module alp_alloc_pick (
   always @* begin
     cand_tag  = {(RN_WIDTH * TAG_W) {1'b0}};
     pick_bank = {NUM_BANKS{1'b0}};
-    take_one  = {NUM_BANKS{1'b0}};
-    take_two  = {NUM_BANKS{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       extra_at = {extra_start[b], 1'b1};
       spare_at = {spare_start[b], 1'b1};
@@ -468,12 +466,38 @@ module alp_alloc_pick (
         end
         take_first = bank_live && (bank_num[b] != 2'd0) && take_first;
         take_second = bank_live && take_second;
-        take_one[b] = take_one[b] | (take_first & need_mask[k]);
-        take_two[b] = take_two[b] | (take_second & need_mask[k]);
         cand_tag[k*TAG_W+:TAG_W] = cand_tag[k*TAG_W+:TAG_W] |
                                    ({TAG_W{take_first}} & {b[BANK_W-1:0], bank_first[b]}) |
                                    ({TAG_W{take_second}} & {b[BANK_W-1:0], bank_second[b]});
       end
+    end
+  end
+
+  // TAKE PER BANK
+  // A bank's first and second registers are taken when their slots lie
+  // below the need. Each test compares the slot's start code with the need
+  // directly, so the take skips the per-slot decode of the select above.
+  reg [RN_WIDTH-1:0] need_above;  // bit j set for a need above j + 1
+  reg first_below;
+  reg extra_below;
+  reg spare_below;
+  reg extra_next_below;
+  reg spare_next_below;
+  reg take_live;
+
+  always @* begin
+    need_above = {1'b0, need_mask[RN_WIDTH-1:1]};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      extra_below = |(need_mask & ~extra_start[b]);
+      spare_below = |(need_mask & ~spare_start[b]);
+      extra_next_below = |(need_above & ~extra_start[b]);
+      spare_next_below = |(need_above & ~spare_start[b]);
+      first_below = (bank_extra[b] != 2'd0) ? extra_below : spare_below;
+      take_live = rn_pick_valid && bank_ok[b];
+      take_one[b] = take_live && (bank_num[b] != 2'd0) && first_below;
+      take_two[b] = take_live && (((bank_extra[b] == 2'd1) && spare_below) ||
+                                  ((bank_extra[b] == 2'd2) && extra_next_below) ||
+                                  ((bank_spare[b] == 2'd2) && spare_next_below));
     end
   end
 
