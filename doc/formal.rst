@@ -192,7 +192,13 @@ File                     Deliberate test bug                             First f
 ``alp_alloc_count.v``    Every release slot counted as the first one     ``a_release_slots``
                          for its tag (``j < s`` made ``j < 0``)
 ``alp_alloc_count.v``    Count read ignores pending decrements           ``a_count_read``
+``alp_alloc.v``          Registers allocated by the output stage's       ``a_offer_not_live``
+                         events left in the pick free set                (induction step)
 =======================  ==============================================  =====================
+
+The last row was run on the RTL that offers unused candidates of the output
+stage again while their group's events are pending, with the present
+allocator build.
 
 Removing the first-slot test altogether leaves the first-slot flop unused,
 so it is optimized away and the proof script stops on the missing probe,

@@ -140,8 +140,9 @@ eight candidates or when no bank has more to give.
 
 The search for free entries is pipelined. At the end of each cycle the picker
 keeps the first four entries of every bank whose count will be zero in the
-next cycle, leaving out the candidates RN2 holds at that time, and counts
-these entries up to six. The held registers of each bank are counted from the
+next cycle, leaving out the candidates RN2 holds at that time and the
+registers that the events on the inputs allocate, and counts these entries up
+to six. The held registers of each bank are counted from the
 offer at the same time. In the pick cycle a bank's offerable count is the kept
 count less its held registers, which is exact up to four because RN2 holds at
 most two per bank. The first two kept entries that RN2 does not hold are
@@ -173,12 +174,13 @@ Y+3    Events in the pending register      Ended, the counts cover the
                                            candidates are free
 =====  ==================================  ====================================
 
-The offer of every cycle leaves out the candidates of both stages. Because
-the kept entries of the picker are computed a cycle ahead, a candidate of the
-output stage in Y+2 is also left out of the offer in Y+3, so an unused
-candidate is offered again from Y+4. The capacity figures of Y+3 count it as
-free, as the hold has ended. A candidate past the need is not held and stays
-on offer in Y+1.
+The offer of every cycle leaves out the candidates of both stages. The kept
+entries of Y+3 are found in Y+2 from a free set that leaves out the registers
+allocated by the events of Y+2, decoded from the event tags in the cycle they
+arrive. A candidate that the group left unused (an eliminated move or a zero
+idiom) is therefore offered again from Y+3, the first cycle in which it is
+not held, and the capacity figures of Y+3 count it as free as well. A
+candidate past the need is not held and stays on offer in Y+1.
 
 A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
 the group in RN2, and rename never sends its events. The kill is known early
@@ -248,18 +250,13 @@ capacity.
 The output stage holds every candidate up to the need, including those of
 moves and zero idioms that the group eliminated, because the allocator learns
 which were used only from the group's allocation events. They count as held
-in Y+1 and Y+2 and as free from Y+3. The picker's free set still leaves out
-the whole output stage of Y+2 in Y+3, so the group capacity adds its unused
-candidates back per bank. Each bank's share of them (none, one or two) is
-the output stage's held count less the allocations in that bank, taken from
-the bank fields of the event tags in Y+2 and registered (``al_unused_one_q``
-and ``al_unused_two_q``).
+in Y+1 and Y+2 and as free from Y+3, in the offer and in both figures.
 
 The spare figures do not use the free set of the picker. They count f as the
 bank size less the bank's live registers (``al_bank_live``, both threads) and
 its held candidates of both stages, from the held counts per bank. Unused
 candidates of the group whose events are pending are neither live nor held,
-so they are counted free with no add-back, and the two figures agree on f.
+and the picker's kept entries hold them too, so the two figures agree on f.
 The picker's kept counts are exact only up to four free registers, which is
 too few for a bank that gives two to the current offer. The take then only
 selects one of three precomputed values per bank.
@@ -400,8 +397,9 @@ saturate      Shares drive one tag to 7 and hold it there
 underflow     Releases of free registers among legal traffic
 wfree         Results for free registers among legal traffic
 held          Back-to-back picks with take and a nearly full file, held
-              candidates left unused by the output register's group, and
-              banks held by the output stage alone
+              candidates left unused by the output register's group and
+              offered again while its events are pending, and banks held
+              by the output stage alone
 banks         Frequent changes of on, waking and off banks
 reset         Resets in mid-traffic and a pick right after each
 fill          Allocation without release until the file is full, then drain
@@ -451,9 +449,10 @@ as follows:
 
 * The pending event tags are also stored as three one-hot fields, so the
   per-register match of the count update is an AND of three flops. The owner
-  bits take the allocation from the same matches. The written bits decode
-  the event tags into the same fields in the cycle they arrive, because the
-  events leave rename's output register and have most of the cycle.
+  bits take the allocation from the same matches. The written bits and the
+  picker's free set decode the event tags into the same fields in the cycle
+  they arrive, because the events leave rename's output register and have
+  most of the cycle.
 * The free test compares the pending increments of a released tag with the
   room left below its release total, both thermometer coded, and its result
   is registered before it leaves the unit.
@@ -468,13 +467,13 @@ as follows:
 * A kill in RN2 is the redirect bit of the held group's thread, selected by
   a flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
-* The unused candidates of the output stage come from flops, so they only
-  shift each bank's capped free count ahead of the group capacity sum.
 * The free registers of the spare figures come from flops (live counts and
   held counts per bank). The take selects one of three values per bank, and
-  reaches the total as a thermometer count of the taken registers that lower
-  their bank's figure, subtracted in thermometer code from a base sum that is
-  ready early and then counted in binary.
+  the bank figures are summed in thermometer code and then counted in
+  binary.
+* The take of a bank compares the thermometer start of its first and second
+  slot with the need, one AND-OR each, instead of collecting the per-slot
+  decode of the slot select.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
 Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
@@ -486,20 +485,28 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    -109.5            +33.2             ``pm_bank_on`` to
+Large      int    +21.8             +42.3             ``pm_bank_on`` to
                                                       ``al_gate_cap_q``
-Large      FP     +21.2             +50.8             ``pm_bank_on`` to
+Large      FP     +11.7             +34.4             ``pm_bank_on`` to
                                                       ``al_gate_cap_q``
-Small      int    +105.0            +37.7             ``rn_pick_need`` to
-                                                      ``al_gate_cap_q``
-Small      FP     +91.9             +34.2             ``rn_pick_need`` to
-                                                      ``al_gate_cap_q``
+Small      int    +141.2            +67.4             ``wb_acc_tag`` to
+                                                      ``al_bank_awaiting_q``
+Small      FP     +193.8            +120.0            ``pm_bank_on`` to
+                                                      ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-Every class meets the period on the estimate. The large integer class misses
-on ideal clocks (known issues), and both large classes lost ideal-clock slack
-when the spare total began to take out the current offer: they measured
-+70.1 ps (integer) and +39.9 ps (FP) before.
+Every class meets the period on ideal clocks and on the estimate. Both large
+classes have less ideal-clock slack than before the spare total took out the
+current offer, when they measured +70.1 ps (integer) and +39.9 ps (FP). The
+spare total's worst bit is bit 0 of the binary count, whose AND-OR over the
+thermometer code sits after the take.
+
+With the earlier form of the spare total, a thermometer count of the taken
+registers that lower their bank's figure subtracted from a base sum, and
+unused candidates already offered again in Y+3, the large integer class
+measured -7.4 / +53.9 ps (ideal / estimate). The thermometer
+sum of the bank figures alone gave +0.6 / +28.8 ps, and the direct take
+alone -17.7 / +51.6 ps. Both together give the figures above.
 
 These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
 on the outputs that leave flops (``al_count``, ``al_free_valid``,
