@@ -374,24 +374,86 @@ module alp_pwrmgr_file (
   reg [NUM_BANKS-1:0] wake_go;
   reg [NUM_BANKS-1:0] exit_go;
   reg [NUM_BANKS-1:0] abandon;
-  reg [NUM_BANKS-1:0] wake_room;  // banks that restore headroom and capacity
-  reg [NUM_BANKS-1:0] wake_short;  // banks that cover the shortfall
-  reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of it
+  reg [NUM_BANKS-1:0] back_go;  // gating and gated banks brought back
+  reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of a shortfall
   reg [CAP_SUM_W-1:0] ret_need;  // gating floor plus the spare of this cycle's entries
   reg [RANK_W-1:0] gating_total;
   reg [RANK_W-1:0] gated_total;
-  reg [RANK_W-1:0] gating_rank;
-  reg [RANK_W-1:0] gated_rank;
   reg [RANK_W-1:0] roomy_total;
-  reg [RANK_W-1:0] roomy_rank;
-  reg [RANK_W-1:0] ret_rank;
-  reg [RANK_W-1:0] rank;
+  reg [RANK_W-1:0] back_need;  // gating and gated banks to bring back
+  reg [RANK_W-1:0] gated_need;  // the same, left for gated banks
+  reg [RANK_W-1:0] roomy_need;  // shortfall banks left for retained banks
+  reg [RANK_W-1:0] ret_need_banks;
   reg found_gate;
   reg found_exit;
   wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
-  wire [NUM_BANKS-1:0] bank_back = bank_gating | bank_gated;
   wire room_wake_en = !hold_q || short_serve;
-  reg [NUM_BANKS-1:0] bank_roomy;  // retained with two free registers or more
+
+  // room_ok only rises with k, so the banks needed ahead of demand are its
+  // false entries. A shortfall needs ceil(s/2) banks.
+  wire [RANK_W-1:0] room_need = room_wake_en ? count_ok(~room_ok) : {RANK_W{1'b0}};
+  wire [RANK_W-1:0] short_need = short_serve ? short_banks : {RANK_W{1'b0}};
+
+  // Retained banks that can give two registers, a cycle late. A retained bank
+  // takes no allocation, so its free count only grows in the meantime.
+  reg [NUM_BANKS-1:0] roomy_q;
+  reg [NUM_BANKS-1:0] roomy_next;
+  wire [NUM_BANKS-1:0] bank_roomy = roomy_q & bank_retained;
+
+  always @* begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      roomy_next[bank] = bank_total[bank*LIVE_W+:LIVE_W] <= ROOMY_LIVE;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      roomy_q <= {NUM_BANKS{1'b0}};
+    end else begin
+      roomy_q <= roomy_next;
+    end
+  end
+
+  // Banks below each bank, one mask per bank
+  wire [NUM_BANKS*NUM_BANKS-1:0] below;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < NUM_BANKS; gl = gl + 1) begin : g_below
+      assign below[gl*NUM_BANKS+:NUM_BANKS] = (1 << gl) - 1;
+    end
+  endgenerate
+
+  function [RANK_W-1:0] count_ok;
+    input [NUM_BANKS:0] ok;
+    integer i;
+    begin
+      count_ok = {RANK_W{1'b0}};
+      for (i = 0; i <= NUM_BANKS; i = i + 1) begin
+        count_ok = count_ok + {{(RANK_W - 1) {1'b0}}, ok[i]};
+      end
+    end
+  endfunction
+
+  // a less b, or zero
+  function [RANK_W-1:0] less_of;
+    input [RANK_W-1:0] a;
+    input [RANK_W-1:0] b;
+    begin
+      less_of = a > b ? a - b : {RANK_W{1'b0}};
+    end
+  endfunction
+
+  function [RANK_W-1:0] count_of;
+    input [NUM_BANKS-1:0] banks;
+    integer i;
+    begin
+      count_of = {RANK_W{1'b0}};
+      for (i = 0; i < NUM_BANKS; i = i + 1) begin
+        count_of = count_of + {{(RANK_W - 1) {1'b0}}, banks[i]};
+      end
+    end
+  endfunction
 
   always @* begin
     ret_cand = {NUM_BANKS{cs_ret_en && !short_wait && !hold_q}} & ret_ready & bank_owned & ~bank_taken &
@@ -414,27 +476,21 @@ module alp_pwrmgr_file (
 
     // Wake order: banks in their gating handshake, then gated banks, then
     // retained banks with two free registers or more, then the other retained
-    // banks, each in bank order. The bank of rank k wakes when k banks ahead
-    // of it would still leave a shortfall.
-    gating_total = {RANK_W{1'b0}};
-    gated_total = {RANK_W{1'b0}};
-    roomy_total = {RANK_W{1'b0}};
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      bank_roomy[bank] = bank_retained[bank] && bank_total[bank*LIVE_W+:LIVE_W] <= ROOMY_LIVE;
-      gating_total = gating_total + {{(RANK_W - 1) {1'b0}}, bank_gating[bank]};
-      gated_total = gated_total + {{(RANK_W - 1) {1'b0}}, bank_gated[bank]};
-      roomy_total = roomy_total + {{(RANK_W - 1) {1'b0}}, bank_roomy[bank]};
-    end
+    // banks, each in bank order. A bank comes back when fewer banks than
+    // needed are ahead of it. Each group compares the banks ahead within the
+    // group with what the earlier groups leave of the need, so that no sum of
+    // counts lies on the path to the comparison.
+    gating_total = count_of(bank_gating);
+    gated_total = count_of(bank_gated);
+    roomy_total = count_of(bank_roomy);
+    back_need = room_need > short_need ? room_need : short_need;
+    gated_need = less_of(back_need, gating_total);
+    roomy_need = less_of(short_need, gating_total + gated_total);
+    ret_need_banks = less_of(short_need, gating_total + gated_total + roomy_total);
 
     gate_go = {NUM_BANKS{1'b0}};
-    wake_room = {NUM_BANKS{1'b0}};
-    wake_short = {NUM_BANKS{1'b0}};
+    back_go = {NUM_BANKS{1'b0}};
     exit_pick = {NUM_BANKS{1'b0}};
-    gating_rank = {RANK_W{1'b0}};
-    gated_rank = gating_total;
-    roomy_rank = gating_total + gated_total;
-    ret_rank = gating_total + gated_total + roomy_total;
-    rank = {RANK_W{1'b0}};
     found_gate = 1'b0;
     found_exit = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -442,34 +498,27 @@ module alp_pwrmgr_file (
         gate_go[bank] = 1'b1;
         found_gate = 1'b1;
       end
-      rank = bank_gating[bank] ? gating_rank : gated_rank;
-      if (bank_back[bank]) begin
-        wake_room[bank]  = !room_ok[rank];
-        wake_short[bank] = rank < short_banks;
-      end
+
       if (bank_gating[bank]) begin
-        gating_rank = gating_rank + 1'b1;
+        back_go[bank] = count_of(bank_gating & below[bank*NUM_BANKS+:NUM_BANKS]) < back_need;
       end
       if (bank_gated[bank]) begin
-        gated_rank = gated_rank + 1'b1;
+        back_go[bank] = count_of(bank_gated & below[bank*NUM_BANKS+:NUM_BANKS]) < gated_need;
       end
-      rank = bank_roomy[bank] ? roomy_rank : ret_rank;
-      if (bank_retained[bank] && rank < short_banks) begin
+      if (bank_roomy[bank] && count_of(bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < roomy_need) begin
         exit_pick[bank] = 1'b1;
         found_exit = 1'b1;
       end
-      if (bank_roomy[bank]) begin
-        roomy_rank = roomy_rank + 1'b1;
-      end else if (bank_retained[bank]) begin
-        ret_rank = ret_rank + 1'b1;
+      if (bank_retained[bank] && !bank_roomy[bank] &&
+          count_of(bank_retained & ~bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < ret_need_banks) begin
+        exit_pick[bank] = 1'b1;
+        found_exit = 1'b1;
       end
     end
 
-    wake_go = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) |
-        (bank_back & ((wake_room & {NUM_BANKS{room_wake_en}}) | (wake_short & {NUM_BANKS{short_serve}})));
+    wake_go = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) | back_go;
 
-    exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req |
-                               (exit_pick & {NUM_BANKS{short_serve}}));
+    exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req | exit_pick);
 
     abandon = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en}} | bank_req;
   end
@@ -482,7 +531,8 @@ module alp_pwrmgr_file (
       hold_q <= 1'b0;
     end else begin
       short_q <= al_short;
-      short_served_q <= short_serve && ((wake_short & bank_back) != {NUM_BANKS{1'b0}} || found_exit);
+      short_served_q <= short_serve && (gating_total != {RANK_W{1'b0}} || gated_total != {RANK_W{1'b0}} ||
+                                        found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
       hold_q <= |(gate_go | ret_go | wake_go | exit_go);
     end

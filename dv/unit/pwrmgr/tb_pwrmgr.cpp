@@ -126,6 +126,7 @@ struct FileModel {
   bool served_q;
   int floor_gate_q;
   int floor_wake_q;
+  bool roomy_q[16];  // two free registers or more, a cycle late
   bool hold_q;
   int free_q;
   int headroom_q;  // GATE_HEADROOM of the cycle before
@@ -146,6 +147,7 @@ struct FileModel {
       ack1[b] = true;
       ack2[b] = true;
       read_req[b] = false;
+      roomy_q[b] = false;
     }
     short_q = 0;
     served_q = false;
@@ -280,9 +282,7 @@ struct FileModel {
       bool roomy[16];
       int n_roomy = 0;
       for (int b = 0; b < NB; b++) {
-        int total = 0;
-        for (int t = 0; t < NT; t++) total += in.live[b][t];
-        roomy[b] = st[b] == RETAINED && regs - total >= 2;
+        roomy[b] = st[b] == RETAINED && roomy_q[b];
         n_roomy += roomy[b];
       }
       int r_gating = 0, r_gated = n_gating, r_roomy = n_gating + n_gated, r_ret = n_gating + n_gated + n_roomy;
@@ -468,6 +468,11 @@ struct FileModel {
     }
     for (int w = 0; w < WBP[fp]; w++)
       if (in.wb1_valid[w]) queued_q[in.wb1_tag[w] >> EW] = true;
+    for (int b = 0; b < NB; b++) {
+      int total = 0;
+      for (int t = 0; t < NT; t++) total += in.live[b][t];
+      roomy_q[b] = regs - total >= 2;
+    }
     served_q = short_serve && short_taken > 0;
     short_q = in.short_n;
     headroom_q = p.headroom;
