@@ -1054,7 +1054,7 @@ Wakes
 
 Wakes bring banks back in a fixed order: banks in their gating handshake
 first, then gated banks, then retained banks, each group in bank order. The
-retained banks with at least two free registers come before the other
+retained banks with at least two free registers in Y-1 come before the other
 retained banks. A bank's rank is its place in this order. A wake of a bank in
 its gating handshake takes it back as above, and a retained bank brought back
 starts its exit.
