@@ -314,8 +314,9 @@ has just been allocated from is never gated.
 
 Wakes take banks in one order: banks in their gating handshake, gated banks,
 retained banks with two free registers or more, and the other retained banks,
-each in bank order. The rank of a bank is the number of banks ahead of it,
-from population counts of the state flops and a running count per group.
+each in bank order. The rank of a bank is the number of banks ahead of it.
+Each bank counts the banks below it in its own group, and compares that
+count with what the groups ahead leave of the need.
 
 Wakes ahead of demand restore both floors in one decision. ``room_ok[k]``
 tells whether the free sum plus k whole banks meets GATE_HEADROOM and the

@@ -383,7 +383,7 @@ module alp_pwrmgr_file (
   reg [RANK_W-1:0] back_need;  // gating and gated banks to bring back
   reg [RANK_W-1:0] gated_need;  // the same, left for gated banks
   reg [RANK_W-1:0] roomy_need;  // shortfall banks left for retained banks
-  reg [RANK_W-1:0] ret_need_banks;
+  reg [RANK_W-1:0] other_need;  // the rest, for the other retained banks
   reg found_gate;
   reg found_exit;
   wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
@@ -391,7 +391,7 @@ module alp_pwrmgr_file (
 
   // room_ok only rises with k, so the banks needed ahead of demand are its
   // false entries. A shortfall needs ceil(s/2) banks.
-  wire [RANK_W-1:0] room_need = room_wake_en ? count_ok(~room_ok) : {RANK_W{1'b0}};
+  wire [RANK_W-1:0] room_need = room_wake_en ? count_room(~room_ok) : {RANK_W{1'b0}};
   wire [RANK_W-1:0] short_need = short_serve ? short_banks : {RANK_W{1'b0}};
 
   // Retained banks that can give two registers, a cycle late. A retained bank
@@ -424,13 +424,13 @@ module alp_pwrmgr_file (
     end
   endgenerate
 
-  function [RANK_W-1:0] count_ok;
-    input [NUM_BANKS:0] ok;
+  function [RANK_W-1:0] count_room;
+    input [NUM_BANKS:0] unmet;
     integer i;
     begin
-      count_ok = {RANK_W{1'b0}};
+      count_room = {RANK_W{1'b0}};
       for (i = 0; i <= NUM_BANKS; i = i + 1) begin
-        count_ok = count_ok + {{(RANK_W - 1) {1'b0}}, ok[i]};
+        count_room = count_room + {{(RANK_W - 1) {1'b0}}, unmet[i]};
       end
     end
   endfunction
@@ -486,7 +486,7 @@ module alp_pwrmgr_file (
     back_need = room_need > short_need ? room_need : short_need;
     gated_need = less_of(back_need, gating_total);
     roomy_need = less_of(short_need, gating_total + gated_total);
-    ret_need_banks = less_of(short_need, gating_total + gated_total + roomy_total);
+    other_need = less_of(short_need, gating_total + gated_total + roomy_total);
 
     gate_go = {NUM_BANKS{1'b0}};
     back_go = {NUM_BANKS{1'b0}};
@@ -510,7 +510,7 @@ module alp_pwrmgr_file (
         found_exit = 1'b1;
       end
       if (bank_retained[bank] && !bank_roomy[bank] &&
-          count_of(bank_retained & ~bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < ret_need_banks) begin
+          count_of(bank_retained & ~bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < other_need) begin
         exit_pick[bank] = 1'b1;
         found_exit = 1'b1;
       end
