@@ -703,7 +703,8 @@ registered in the checkpoint unit first, so for a bad request in cycle C the
 enable set, ``irq`` is high from C+3.
 
 ``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
-retention only.
+retention, and while it is high for any thread the long-miss pair of
+capacity floors is in force (Bank power).
 
 Bank power
 ----------
@@ -1267,7 +1268,9 @@ APB4 port
    * - ``PSLVERR``
      - out
      - 1
-     - Error: unmapped address or write to a read-only register
+     - Error: unmapped address, write to a read-only register, or a write
+       of a capacity floor pair whose gating floor would be less than two
+       above its wake floor
    * - ``irq``
      - out
      - 1
