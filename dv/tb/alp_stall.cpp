@@ -642,6 +642,7 @@ bool AlpEnv::wake_blame() {
 
   // registers of the file, then the offer
   bool blamed = false;
+  bool held_by_offer = false;
   for (int c = 0; c < 2; c++) {
     if (!want[c]) continue;
     int total = 0;
@@ -665,6 +666,8 @@ bool AlpEnv::wake_blame() {
     if (total - ahead_dst[c] < want[c]) return false;
     const bool short_offer = capacity < want[c] || offered - ahead_dst[c] < want[c];
     if (short_offer && usable) blamed = true;
+    // a class short with every bank offered holds the group whatever the other class's banks do
+    if (short_offer && !usable) held_by_offer = true;
     if (k_.trace && short_offer) {
       std::printf("TRACE %ld %s offer short: need %d capacity %d offered free %d ahead %d file free %d, %s, in rename",
                   cycle_, c ? "FP" : "integer", want[c], capacity, offered, ahead_dst[c], total,
@@ -674,7 +677,7 @@ bool AlpEnv::wake_blame() {
       std::printf("\n");
     }
   }
-  return blamed;
+  return blamed && !held_by_offer;
 }
 
 // AIMED RESULT BURSTS
