@@ -855,14 +855,18 @@ bool AlpPower::may_be_closing(long base, int cls, int bank) const {
   return false;
 }
 
-// A gate, retention, wake or exit decision of the file in the base cycle, as far as the ports show it
+// A gate, retention, wake or exit decision of the file in the base cycle, as far as the ports show it. A
+// switch_en rise of a bank that was not surely gated may be the late rise of a bank taken back in an earlier
+// decision, once its acknowledge reads low, so it is not taken as a decision of the base cycle.
 bool AlpPower::decided_in(long base, int cls) const {
   const Ports* wake = at(base + 1);
   const Ports* wake_before = at(base);
   const Ports* entry = at(base + 4);
   const Ports* entry_before = at(base + 3);
   if (wake && wake_before) {
-    if (wake->en[cls] & ~wake_before->en[cls]) return true;
+    const uint64_t rise = wake->en[cls] & ~wake_before->en[cls];
+    for (int b = 0; b < cfg_->num_banks; b++)
+      if ((rise >> b & 1) && gated_sure(base, cls, b)) return true;
     if (~wake->ret[cls] & wake_before->ret[cls]) return true;
   }
   return entry && entry_before && (entry->iso[cls] & ~entry_before->iso[cls]);
