@@ -117,6 +117,7 @@ bool floor_options(const Options& o, FloorKnobs& k, std::string& err) {
   k.lowest = o.num("floor-lowest", k.lowest);
   k.refused = o.num("floor-refused", k.refused);
   k.state_reads = static_cast<long>(o.num("floor-state-reads", k.state_reads));
+  k.phase_aim = o.num("floor-phase-aim", 0) != 0;
   static const char* const needs[] = {"need-floor-writes", "need-floor-refused", "need-floor-gating",
                                       "need-floor-waking", "need-pair-switches", "need-shortfall-wakes",
                                       "need-gating-phases", "need-spare-held", "need-short-cycles"};

@@ -109,6 +109,7 @@ struct FloorKnobs {
   double lowest = 0.2;           // share of rewrites to the lowest legal pair
   double refused = 0.15;         // share of rewrites that break the two-register gap
   long state_reads = 0;          // bank state read every N cycles, for the closing cycles of a gating
+  bool phase_aim = false;        // decode held for 0 to 4 cycles from an integer bank's first isolated cycle
   bool covers_named = false;     // a test names one of the floor covers
   long trace_from = -1;          // ports, waits and floors printed per cycle from this cycle
   long trace_to = -1;

@@ -872,11 +872,38 @@ UopP AlpEnv::next_uop(int tid) {
   return u;
 }
 
+// Integer offer drain for shortfall wakes. While commits are held, groups of one micro-op take the integer registers
+// that the powered banks can offer down to an aimed size, two or none in turn from one hold to the next, and a full
+// group then meets that offer. The powered banks are then full but for that offer, so one decision must bring back
+// enough banks for the rest of the width.
+int AlpEnv::aimed_group_size(int width) {
+  const AlpPower& pw = power();
+  int offer = 0;
+  for (int b = 0; b < cfg_->num_banks; b++) {
+    if (!pw.offered(0, b)) continue;
+    int free_regs = 0;
+    for (int n = 0; n < cfg_->bank_regs[0]; n++) free_regs += model_.reg(0, (b << cfg_->entry_w) | n).count == 0;
+    offer += std::min(free_regs, 2);
+  }
+
+  // destinations of groups accepted and not yet shown
+  int pending = 0;
+  for (int t = 0; t < 2; t++)
+    for (auto& g : threads_[t].accepted)
+      for (auto& u : g.slots)
+        if (u && u->d.dst.valid && !u->d.dst.fp) pending++;
+
+  const long holds = k_.power.hold_period > 0 ? (cycle_ - traffic_start_) / k_.power.hold_period : 0;
+  const int target = holds % 2 ? 0 : 2;
+  return offer - pending > target ? 1 : width;
+}
+
 bool AlpEnv::form_group(int tid) {
   Thread& th = threads_[tid];
   const int W = cfg_->rn_width;
   th.pending.assign(W, nullptr);
-  const int want = std::min(k_.group_max, chance(k_.group_full) ? W : rnd(1, W));
+  int want = std::min(k_.group_max, chance(k_.group_full) ? W : rnd(1, W));
+  if (k_.short_aim && hold_now_) want = aimed_group_size(W);
   int got = 0;
   int branches = 0;
   for (int s = 0; s < W && got < want; s++) {
@@ -911,7 +938,7 @@ bool AlpEnv::form_group(int tid) {
 
 void AlpEnv::drive_decode() {
   presented_tid_ = -1;
-  if (!decode_on_ || hold_decode_ || aim_pause_ || chance(k_.decode_idle)) return;
+  if (!decode_on_ || hold_decode_ || aim_pause_ || cycle_ < phase_pause_until_ || chance(k_.decode_idle)) return;
   std::vector<int> order;
   for (int t = 0; t < k_.threads; t++)
     if (!decode_capped(t)) order.push_back(t);

@@ -75,6 +75,7 @@ struct EnvKnobs {
   bool lm_stall_toggle = false;
   bool wrong_moves = false;
   int group_max = 99;
+  bool short_aim = false;        // commit holds drain the integer offer with one-micro-op groups, then a full group
   long warmup = 50;
   bool trace = false;
   int reset_garbage = 255;       // ports driven at random while reset is asserted, a bit per port group
@@ -309,6 +310,7 @@ class AlpEnv {
   void drive_power();
   void squash_thread(int tid, uint64_t from_seq, bool inclusive);
   bool form_group(int tid);
+  int aimed_group_size(int width);
   UopP next_uop(int tid);
   bool committable(const UopP& u) const;
   void eval_low();
@@ -482,6 +484,7 @@ class AlpEnv {
   bool aim_pause_ = false;            // decode holds this cycle
   int aim_pause_run_ = 0;
   long aim_pause_rest_ = -1;          // decode not held again before this cycle
+  long phase_pause_until_ = -1;       // decode held before this cycle, for a short group late in a gating
   bool aim_at_iso_[2] = {false, false};  // an early estimate was seen: let results go only when iso rises
 
   // APB

@@ -298,6 +298,10 @@ void AlpFloors::bank_phases(int c, bool short_group) {
     if (isolated && !iso_was) {
       isolated_due_[c][b] = 1;
       short_due_[c][b] = short_group;
+      // With commits held, the offer drains again only once decode resumes, so the first short group moves
+      // through the later cycles of the handshake as the hold grows.
+      if (k_.phase_aim && c == 0 && traffic && env_.hold_now_ && !short_group)
+        env_.phase_pause_until_ = now + rnd(0, 4);
     }
     int phase = -1;
     if (!en && ack && falling) phase = OFF_ACK_HIGH;

@@ -167,6 +167,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.lm_stall_toggle = o.num("lm-stall", k.lm_stall_toggle) != 0;
   k.wrong_moves = o.num("wrong-moves", k.wrong_moves) != 0;
   k.group_max = static_cast<int>(o.num("group-max", k.group_max));
+  k.short_aim = o.num("short-aim", 0) != 0;
   k.warmup = static_cast<long>(o.num("warmup", k.warmup));
   k.trace = o.num("trace", 0) != 0;
   k.reset_garbage = static_cast<int>(o.num("reset-garbage", k.reset_garbage));
