@@ -838,7 +838,10 @@ covered the group. Covered cycles that this rule leaves out are printed
        and short latency to reach the cover points. The large build took this
        stimulus once a redirect's checkpoints were released a cycle later
        (DR-24a), after which its earlier stimulus no longer met a result for
-       a bank that is not on
+       a bank that is not on. The small build runs at the lowest floors
+       (``--floors 2,0``), because under the normal pair most wakes come
+       ahead of demand and take few allocations, and its seed then met no
+       result for a bank that is not on
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``
@@ -1185,13 +1188,24 @@ The harness takes its covers from the ports and the model only:
      - ``--need-short-cycles``, ``--need-gated``, ``--need-wake``
    * - ``dr20_shortfall``
      - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 4, full integer groups with
-       no idle decode, commits paused for 160 of every 400 cycles
+       no idle decode, commits paused for 160 of every 400 cycles. In each
+       pause, groups of one micro-op take the integer registers that the
+       powered banks can offer down to two, or to none in every other pause,
+       and a full group follows (``--short-aim``). No wake comes ahead of
+       demand at these floors, so the powered banks stay full and one
+       decision must cover the rest of the width. The large build runs one
+       thread, because two threads keep a register in every integer bank and
+       none is gated
      - ``--need-shortfall-wakes`` (a shortfall of the width less two, of the
        whole width, and one that brings back every gated and retained bank)
    * - ``dr21_gating_takeback``
      - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 2, the slowest switch in
        the interface's delay on both edges, commits paused for 60 of every
-       200 cycles, both bank state registers read every five cycles
+       200 cycles, both bank state registers read every five cycles, 30,000
+       cycles, because a short group meets a given handshake cycle only a
+       few times in 9,000. In a pause, decode also stops for 0 to 4 cycles
+       from an integer bank's first isolated cycle (``--floor-phase-aim``),
+       so the first short group falls in the later cycles of the handshake
      - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
        X+5, X+6, X+7 and X+8)
    * - ``dr23_spare_held``
