@@ -882,20 +882,37 @@ ports and the model:
   yet shown, of either thread. Output credit and the free checkpoints cover
   it as for the rename rate above.
 - The model's free registers of each class it writes, in all banks and less
-  the destinations of the groups ahead of it, cover its destinations that are
+  the new tags of the groups ahead of it, cover its destinations that are
   not zero idioms, so a wait for registers is never taken for a wake stall.
 - In a class it writes, the offer falls short. The offered banks are those
   with ``switch_en`` high and ``ret`` low whose ``iso`` is low or which are
-  waking or leaving retention. Their free registers capped at two per bank
-  are fewer than the group's destinations, or their free registers less the
-  destinations of the groups ahead are.
+  waking or leaving retention. Each offered bank gives its free registers
+  less the new tags that the groups ahead took from it, capped at two, and
+  the sum is fewer than the group's destinations.
 - In that class a bank that is not offered (gated, closing, or retained) has
-  free registers, so a wake or an exit would cover the group.
+  free registers left after the groups ahead, so a wake or an exit would
+  cover the group.
+- No class it writes falls short with every bank that has free registers
+  offered. Such a class holds the group whatever the power manager does,
+  because nothing can be woken for it.
 
-A register freed in the last three cycles is not counted, as above. A
-closing bank is offered as far as the ports show until its ``iso`` rises, so
-the first three cycles of an entry can hide a stall but never make one. Wait
-cycles that fail any other condition are printed as another rename wait.
+The banks of the groups ahead show on the output a cycle or two later, so
+the verdict of a cycle is given then, in cycle order, as for the rename
+figure. A group ahead that never shows (killed in rename or by a reset) may
+have held a candidate in an offered bank for each of its destinations, or
+none, because an eliminated move takes no tag. Such a cycle is a wake stall
+only if the rule above holds whatever that group held. A register freed in the last three cycles is not counted, as above.
+A closing bank is offered as far as the ports show until its ``iso`` rises,
+so the first three cycles of an entry can hide a stall but never make one.
+Wait cycles that fail any other condition are printed as another rename
+wait.
+
+The rule itself is checked on fixed bank states before a short run
+(``blame_cases``, both builds). An integer class short with every bank on
+beside an FP class short with a gated bank free, as in
+``corner_forced_gated_lowest``, is not a stall, whether the group ahead
+showed or was killed. The same FP shortfall with the integer class covered,
+or an integer class short with a gated bank free, is a stall.
 
 A run of more than four consecutive wake stall cycles fails the test. The
 limit holds in every top-level test whose acknowledges follow their enables

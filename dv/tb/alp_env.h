@@ -229,8 +229,13 @@ class AlpEnv {
     stray_resolve_done_ = false;
   }
   bool stopped() const { return stopped_; }
-  // counts the rename cycles still waiting for the banks of the groups ahead
-  void finish_measure() { resolve_rename(true); }
+  // verdicts of the wake stall blame on fixed bank states
+  bool blame_cases();
+  // counts the rename cycles and judges the wait cycles still waiting for the banks of the groups ahead
+  void finish_measure() {
+    resolve_rename(true);
+    resolve_waits(true);
+  }
   uint32_t expected_errors = 0;  // error status bits the injected errors must set
   // Protocol errors asked for but never driven
   std::string injections_missed() const;
@@ -350,7 +355,10 @@ class AlpEnv {
   bool group_covered(int tid, bool* need);
   void note_group_wait();
   void note_kill(int t);
-  bool wake_blame();
+  struct WaitRecord;
+  void note_blame(bool waiting, bool counted);
+  bool wake_blame(const WaitRecord& r) const;
+  void resolve_waits(bool all);
   void queue_power_counters();
   void note_shown_banks(int tid, long accept_cycle, const std::vector<UopP>& slots);
   void resolve_rename(bool all);
@@ -455,7 +463,22 @@ class AlpEnv {
     std::vector<std::pair<int, long>> ahead;  // thread and accept cycle of the groups in rename
   };
   std::deque<RenameRecord> rename_records_;
+  // wake stall blame: cycles waiting for the banks of the groups ahead
+  struct WaitRecord {
+    long cycle = 0;
+    bool waiting = false;                 // a covered group waits with its thread's ready low
+    bool counted = false;                 // outside the reset window
+    bool open = false;                    // only the offer can hold the group in the first rename stage
+    int want[2] = {0, 0};                 // its destinations per class
+    std::vector<int> free_regs[2];        // per bank, freed at least three cycles before
+    std::vector<char> free_tags[2];       // per tag, the registers counted in free_regs
+    std::vector<char> offered[2];         // per bank, at the ports
+    std::vector<std::pair<int, long>> ahead;  // thread and accept cycle of the groups ahead of it
+    std::vector<int> ahead_dst[2];        // destinations per group ahead, for a group that never shows
+  };
+  std::deque<WaitRecord> wait_records_;
   std::map<std::pair<int, long>, std::vector<int>> shown_banks_;  // new tags per class and bank of a shown group
+  std::map<std::pair<int, long>, std::vector<std::pair<int, int>>> shown_tags_;  // class and new tag of a shown group
   int group_want_[2][2] = {{0, 0}, {0, 0}};
   int power_ack_resets_done_ = 0;
   int bunch_bank_[2] = {0, 0};

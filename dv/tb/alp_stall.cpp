@@ -491,10 +491,14 @@ void AlpEnv::note_group_wait() {
 // takes no new tag (an eliminated move or a zero idiom) is not taken off any bank.
 void AlpEnv::note_shown_banks(int tid, long accept_cycle, const std::vector<UopP>& slots) {
   std::vector<int>& banks = shown_banks_[{tid, accept_cycle}];
+  std::vector<std::pair<int, int>>& tags = shown_tags_[{tid, accept_cycle}];
   banks.assign(2 * cfg_->num_banks, 0);
+  tags.clear();
   for (auto& p : slots)
-    if (p && p->d.dst.valid && !p->elim && cfg_->tag_in_range(p->d.dst.fp, p->dst_tag))
+    if (p && p->d.dst.valid && !p->elim && cfg_->tag_in_range(p->d.dst.fp, p->dst_tag)) {
       banks[p->d.dst.fp * cfg_->num_banks + cfg_->bank_of(p->dst_tag)]++;
+      tags.push_back({p->d.dst.fp, p->dst_tag});
+    }
 }
 
 void AlpEnv::resolve_rename(bool all) {
@@ -559,43 +563,55 @@ void AlpEnv::resolve_rename(bool all) {
   }
   // groups ahead of no record left are forgotten
   long oldest = rename_records_.empty() ? cycle_ : rename_records_.front().cycle;
+  if (!wait_records_.empty()) oldest = std::min(oldest, wait_records_.front().cycle);
   for (auto it = shown_banks_.begin(); it != shown_banks_.end();)
     it = it->second.empty() || it->first.second < oldest - 128 ? shown_banks_.erase(it) : std::next(it);
+  for (auto it = shown_tags_.begin(); it != shown_tags_.end();)
+    it = it->first.second < oldest - 128 ? shown_tags_.erase(it) : std::next(it);
 }
 
-// After the edge: a covered group whose thread's ready is low, and whether the wait is a wake stall
+// After the edge: a covered group whose thread's ready is low, and whether the wait is a wake stall. The verdict
+// needs the banks of the groups ahead, which show on the output a cycle or two later, so it is given then.
 void AlpEnv::note_wait() {
   bool waiting = false;
   for (int t = 0; t < k_.threads; t++)
     if (group_waits_[t] && group_cover_[t] && !rdy_[t]) waiting = true;
-  const bool blamed = wake_blame();
   // the first wakes after a reset are not counted
   const bool counted = since_reset_ - 1 >= k_.power.reset_window;
-  power_.on_wait(cycle_, waiting || blamed, blamed, counted);
+  note_blame(waiting, counted);
+  resolve_waits(false);
 }
 
 // WAKE STALL BLAME
 // A cycle is a wake stall when rename takes no group, a thread has a group at
 // the input and its ready low, and the group in the first rename stage waits
 // only because the offer falls short of its destinations in a class while a
-// bank of that class that is not offered has free registers. The group in the
-// first rename stage is the youngest one accepted and not yet shown. Nothing
-// else may hold it: no walk or recent redirect of the waiting thread, credit
-// and checkpoints enough, and the model's free registers in the whole file
-// enough. Free registers are the model's, per bank, freed at least three
-// cycles before, less the destinations of the groups ahead of it. The offered
-// banks are those on, waking or leaving retention at the ports.
-bool AlpEnv::wake_blame() {
+// bank of that class that is not offered has free registers, and no class is
+// short with every bank offered. The group in the first rename stage is the
+// youngest one accepted and not yet shown. Nothing else may hold it: no walk
+// or recent redirect of the waiting thread, credit and checkpoints enough, and
+// the model's free registers in the whole file enough. Free registers are the
+// model's, per bank, freed at least three cycles before, less the new tags of
+// the groups ahead of it in their banks. The offered banks are those on,
+// waking or leaving retention at the ports.
+void AlpEnv::note_blame(bool waiting, bool counted) {
+  WaitRecord r;
+  r.cycle = cycle_;
+  r.waiting = waiting;
+  r.counted = counted;
+  wait_records_.push_back(r);
+  WaitRecord& w = wait_records_.back();
+
   // rename takes no group in this cycle
   const int p = presented_tid_;
-  if (p >= 0 && rdy_[p] && !redirect_[p]) return false;
-  bool waiting = false;
+  if (p >= 0 && rdy_[p] && !redirect_[p]) return;
+  bool held = false;
   for (int t = 0; t < k_.threads; t++) {
     if (!group_waits_[t] || rdy_[t]) continue;
     if (threads_[t].walk_until >= cycle_ || cycle_ - last_redirect_[t] < 4 || redirect_[t]) continue;
-    waiting = true;
+    held = true;
   }
-  if (!waiting) return false;
+  if (!held) return;
 
   const Thread::Group* group = nullptr;
   int owner = -1;
@@ -609,75 +625,226 @@ bool AlpEnv::wake_blame() {
         owner = t;
       }
     }
-  if (!group) return false;
+  if (!group) return;
 
-  int want[2] = {0, 0};
   int branches = 0;
-  for (auto& p : group->slots) {
-    if (!p) continue;
-    if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) want[p->d.dst.fp]++;
-    branches += p->d.branch;
+  for (auto& u : group->slots) {
+    if (!u) continue;
+    if (u->d.dst.valid && !(u->d.zero && model_.zero_en)) w.want[u->d.dst.fp]++;
+    branches += u->d.branch;
   }
-  int ahead_dst[2] = {0, 0};
   int ahead_branches[2] = {0, 0};
   for (int t = 0; t < 2; t++)
     for (auto& g : threads_[t].accepted) {
       if (&g == group || g.accept_cycle >= cycle_) continue;
-      for (auto& p : g.slots) {
-        if (!p) continue;
-        ahead_branches[t] += p->d.branch;
-        if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) ahead_dst[p->d.dst.fp]++;
+      int dst[2] = {0, 0};
+      for (auto& u : g.slots) {
+        if (!u) continue;
+        ahead_branches[t] += u->d.branch;
+        if (u->d.dst.valid && !(u->d.zero && model_.zero_en)) dst[u->d.dst.fp]++;
       }
+      w.ahead.push_back({t, g.accept_cycle});
+      w.ahead_dst[0].push_back(dst[0]);
+      w.ahead_dst[1].push_back(dst[1]);
     }
 
   // credit and checkpoints
-  if (credit_granted_ - groups_since_reset_ - groups < 0) return false;
-  int held = model_.live_ckpts(0) + model_.live_ckpts(1) + ahead_branches[0] + ahead_branches[1];
+  if (credit_granted_ - groups_since_reset_ - groups < 0) return;
+  const int live = model_.live_ckpts(0) + model_.live_ckpts(1) + ahead_branches[0] + ahead_branches[1];
   int keep = 0;
   if (k_.threads == 2) {
     const int other = 1 - owner;
     keep = std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(other) - ahead_branches[other]);
   }
-  if (cfg_->num_ckpts - held - keep < branches) return false;
+  if (cfg_->num_ckpts - live - keep < branches) return;
 
-  // registers of the file, then the offer
+  // free registers and the offer per bank
+  for (int c = 0; c < 2; c++) {
+    w.free_regs[c].assign(cfg_->num_banks, 0);
+    w.free_tags[c].assign(cfg_->num_banks << cfg_->entry_w, 0);
+    w.offered[c].assign(cfg_->num_banks, 0);
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
+        const int tag = (b << cfg_->entry_w) | e;
+        const AlpModel::Reg& reg = model_.reg(c, tag);
+        const bool free_reg = reg.count == 0 && reg.freed <= cycle_ - 3;
+        w.free_regs[c][b] += free_reg;
+        w.free_tags[c][tag] = free_reg;
+      }
+      w.offered[c][b] = power_.offered(c, b);
+    }
+  }
+  w.open = true;
+}
+
+// A group ahead that never shows (killed in rename or by a reset) may have held
+// a candidate in an offered bank for each of its destinations, or none, since an
+// eliminated move takes no tag. Its banks are unknown, so the cycle is a wake
+// stall only if it is one whatever it held.
+bool AlpEnv::wake_blame(const WaitRecord& r) const {
   bool blamed = false;
   bool held_by_offer = false;
   for (int c = 0; c < 2; c++) {
-    if (!want[c]) continue;
+    if (!r.want[c]) continue;
+    std::vector<int> taken(cfg_->num_banks, 0);
+    int unknown = 0;
+    for (size_t i = 0; i < r.ahead.size(); i++) {
+      auto it = shown_tags_.find(r.ahead[i]);
+      if (it == shown_tags_.end()) {
+        unknown += r.ahead_dst[c][i];
+        continue;
+      }
+      // a tag freed after this cycle was picked later and takes nothing from the registers counted here
+      for (auto& t : it->second)
+        if (t.first == c && r.free_tags[c][t.second]) taken[cfg_->bank_of(t.second)]++;
+    }
     int total = 0;
     int capacity = 0;
     int offered = 0;
     bool usable = false;
     for (int b = 0; b < cfg_->num_banks; b++) {
-      int n = 0;
-      for (int e = 0; e < cfg_->bank_regs[c]; e++) {
-        const AlpModel::Reg& r = model_.reg(c, (b << cfg_->entry_w) | e);
-        n += r.count == 0 && r.freed <= cycle_ - 3;
-      }
+      const int n = std::max(r.free_regs[c][b] - taken[b], 0);
       total += n;
-      if (power_.offered(c, b)) {
+      if (r.offered[c][b]) {
         capacity += std::min(n, 2);
         offered += n;
       } else if (n > 0) {
         usable = true;
       }
     }
-    if (total - ahead_dst[c] < want[c]) return false;
-    const bool short_offer = capacity < want[c] || offered - ahead_dst[c] < want[c];
-    if (short_offer && usable) blamed = true;
+    if (total - unknown < r.want[c]) return false;
+    const bool surely_short = capacity < r.want[c];
+    const bool maybe_short = capacity - unknown < r.want[c] || offered - unknown < r.want[c];
+    if (surely_short && usable) blamed = true;
     // a class short with every bank offered holds the group whatever the other class's banks do
-    if (short_offer && !usable) held_by_offer = true;
-    if (k_.trace && short_offer) {
-      std::printf("TRACE %ld %s offer short: need %d capacity %d offered free %d ahead %d file free %d, %s, in rename",
-                  cycle_, c ? "FP" : "integer", want[c], capacity, offered, ahead_dst[c], total,
-                  usable ? "a bank not offered has free registers" : "every bank with free registers offered");
-      for (int t = 0; t < 2; t++)
-        for (auto& g : threads_[t].accepted) std::printf(" %d@%ld", t, g.accept_cycle);
-      std::printf("\n");
+    if (maybe_short && !usable) held_by_offer = true;
+    if (k_.trace) {
+      std::printf("TRACE %ld %s offer %s: need %d capacity %d offered free %d, %s, groups ahead %zu, free less ahead per bank",
+                  r.cycle, c ? "FP" : "integer", surely_short ? "short" : maybe_short ? "maybe short" : "covers",
+                  r.want[c], capacity, offered,
+                  usable ? "a bank not offered has free registers" : "every bank with free registers offered",
+                  r.ahead.size());
+      for (int b = 0; b < cfg_->num_banks; b++)
+        std::printf(" %d-%d%s", r.free_regs[c][b], taken[b], r.offered[c][b] ? "" : "o");
+      std::printf(", ahead not shown %d\n", unknown);
     }
   }
   return blamed && !held_by_offer;
+}
+
+// Verdicts in cycle order, each once the groups ahead of its group have shown or left rename
+void AlpEnv::resolve_waits(bool all) {
+  while (!wait_records_.empty()) {
+    const WaitRecord& r = wait_records_.front();
+    if (r.open && !all && cycle_ < r.cycle + 64) {
+      bool pending = false;
+      for (auto& a : r.ahead) {
+        if (shown_tags_.count(a)) continue;
+        for (auto& g : threads_[a.first].accepted) pending |= g.accept_cycle == a.second;
+      }
+      if (pending) break;
+    }
+    const bool blamed = r.open && wake_blame(r);
+    power_.on_wait(r.cycle, r.waiting || blamed, blamed, r.counted);
+    wait_records_.pop_front();
+  }
+}
+
+// BLAME CASES
+// Fixed bank states with the verdict the rule gives, checked before the run. Unless a case says otherwise, the group
+// ahead of the one in the first rename stage has shown with one integer tag in bank 2.
+bool AlpEnv::blame_cases() {
+  const int nb = cfg_->num_banks;
+  const std::pair<int, long> ahead = {0, -10};
+  auto blank = [&]() {
+    WaitRecord r;
+    r.open = true;
+    for (int c = 0; c < 2; c++) {
+      r.free_regs[c].assign(nb, 0);
+      r.free_tags[c].assign(nb << cfg_->entry_w, 1);
+      r.offered[c].assign(nb, 1);
+    }
+    r.ahead.push_back(ahead);
+    r.ahead_dst[0].push_back(1);
+    r.ahead_dst[1].push_back(0);
+    return r;
+  };
+  shown_tags_[ahead] = {{0, 2 << cfg_->entry_w}};
+
+  struct Case {
+    const char* name;
+    WaitRecord r;
+    bool blamed;
+  };
+  std::vector<Case> cases;
+
+  // integer 0, 23, 1, 0 free, every bank on, the one of bank 2 taken ahead: short with nothing to wake
+  WaitRecord held = blank();
+  held.want[0] = 3;
+  held.want[1] = 1;
+  held.free_regs[0][1] = 23;
+  held.free_regs[0][2] = 1;
+  held.free_regs[1][3] = 1;
+  held.offered[1][3] = 0;
+  cases.push_back({"integer short with every bank offered", held, false});
+
+  // the same without the FP need: a wait for the two-per-bank rule alone
+  WaitRecord plain = held;
+  plain.want[1] = 0;
+  cases.push_back({"integer short, no FP need", plain, false});
+
+  // integer covered, FP short by one with a gated bank full of free registers
+  WaitRecord stall = held;
+  stall.free_regs[0][0] = 4;
+  stall.free_regs[1][0] = 2;
+  stall.free_regs[1][3] = 32;
+  stall.want[1] = 3;
+  cases.push_back({"FP short with a gated bank free", stall, true});
+
+  // the same with bank 3 waking, so offered
+  WaitRecord woken = stall;
+  woken.offered[1][3] = 1;
+  cases.push_back({"FP short bank woken", woken, false});
+
+  // integer short only because the tag ahead is taken off bank 2, with integer bank 3 gated and free
+  WaitRecord integer = held;
+  integer.want[1] = 0;
+  integer.free_regs[0][3] = 8;
+  integer.offered[0][3] = 0;
+  cases.push_back({"integer short with a gated bank free", integer, true});
+
+  // as the first case with the group ahead killed before it showed: its four integer destinations may have taken
+  // bank 2's register or none
+  WaitRecord killed = held;
+  killed.ahead[0] = {0, -11};
+  killed.ahead_dst[0][0] = 4;
+  cases.push_back({"integer maybe short with every bank offered", killed, false});
+
+  // the FP stall with that killed group ahead, integer covered in any case
+  WaitRecord killed_stall = stall;
+  killed_stall.ahead[0] = {0, -11};
+  killed_stall.ahead_dst[0][0] = 4;
+  killed_stall.free_regs[0][3] = 4;
+  cases.push_back({"FP short with a gated bank free, group ahead killed", killed_stall, true});
+
+  // the file cannot cover the group: a wait for registers
+  WaitRecord empty = blank();
+  empty.want[1] = 2;
+  empty.free_regs[1][0] = 1;
+  empty.offered[1][1] = 0;
+  cases.push_back({"FP file short", empty, false});
+
+  bool ok = true;
+  for (auto& c : cases) {
+    const bool blamed = wake_blame(c.r);
+    std::printf("INFO blame case %s: %s\n", c.name, blamed ? "wake stall" : "no wake stall");
+    if (blamed != c.blamed) {
+      fail(std::string("blame case ") + c.name + (c.blamed ? " not blamed" : " blamed"));
+      ok = false;
+    }
+  }
+  shown_tags_.erase(ahead);
+  return ok;
 }
 
 // AIMED RESULT BURSTS

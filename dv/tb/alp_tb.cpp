@@ -306,6 +306,7 @@ int main(int argc, char** argv) {
     }
   }
   if (floors) floors->hook();
+  if (ok && o.num("blame-cases", 0) != 0) ok = env.blame_cases();
   if (ok) ok = env.run(cycles);
   env.finish_measure();
   if (ok || !env.stopped()) ok = regs.finish(o) && ok;
