@@ -45,25 +45,15 @@ mutants:
 	dv/run_tests.sh $(OUT)/mutants mutants
 
 # BORDERS
-# A structural read of each build, with the units kept as modules and the
-# logic below them flattened, for the check of every net between units
-# against the border rule and the split and hold times of syn/alp_unit.sdc.
-# The picker's nested loops need more than the reader's default unroll limit.
-YOSYS ?= yosys
-BORDER_NETLISTS := $(foreach build,$(BUILDS),$(OUT)/borders/$(build).json)
-BORDER_READ := read_slang --top alp_top --keep-hierarchy --unroll-limit=1000000 -f
+# Every net between units against the border rule and the split and hold
+# times of syn/alp_unit.sdc, from the timing report of every unit port of
+# each build (tools/flow.mk).
+BORDER_REPORTS := $(foreach build,$(BUILDS),$(OUT)/borders/$(build)/ports.rpt)
 
 .PHONY: pnr-borders
 
-$(OUT)/borders/%.json: $(wildcard rtl/core/*.v rtl/*/alp_cfg.vh rtl/alp_*.f) syn/pnr_borders.ys
-	@mkdir -p $(@D)
-	@rm -f $@ $@.part
-	@$(YOSYS) -q -l $(@D)/$*.log -p '$(BORDER_READ) rtl/alp_$*.f; script syn/pnr_borders.ys; write_json $@.part' \
-	    > /dev/null 2>&1 || { tail -20 $(@D)/$*.log; echo "FAIL borders: read of the $* build"; exit 1; }
-	@mv $@.part $@
-
-pnr-borders: $(BORDER_NETLISTS)
-	@syn/pnr_borders.py syn/alp_unit.sdc $(foreach build,$(BUILDS),$(build)=$(OUT)/borders/$(build).json) \
+pnr-borders: $(BORDER_REPORTS)
+	@syn/pnr_borders.py syn/alp_unit.sdc $(foreach build,$(BUILDS),$(build)=$(OUT)/borders/$(build)/ports.rpt) \
 	    > $(OUT)/borders/borders.txt; status=$$?; grep -E '^(ERROR|PASS|FAIL)' $(OUT)/borders/borders.txt; \
 	    exit $$status
 

@@ -24,9 +24,10 @@ set_clock_latency 0 [get_clocks clk]
 # t = 700 ps (clock tree, clock to output, the wire and port buffers) and a
 # net that ends in flops gets t = 2150 ps (port buffers, an enable or reset
 # select and the setup time). A net that does both keeps the default of
-# half the period. syn/pnr_borders.py reads the design, checks each port
-# below against what drives and loads its net, and checks that both sides
-# of every net take the same t (make pnr-borders).
+# half the period. The border check (make pnr-borders) judges each net from
+# the worst path through every unit input in a synthesis of the top level
+# with the units kept, and checks that both sides of every net take the
+# same t.
 set period 2500
 set default_split 1250
 set from_flop_split 700
@@ -34,15 +35,15 @@ set to_flop_split 2150
 
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
-    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
-    alp_rename {rn_pick_tid rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
+    alp_alloc {rn_pick_tid al_count al_written al_free_valid al_free_tag al_offer_bank al_gate_cap al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
+    alp_rename {rn_pick_tid al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
     alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle cs_err_set rc_int_err_fill rc_fp_err_fill ck_free_count pm_int_bank_state pm_fp_bank_state}
     alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle}
     alp_regfile {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel pm_bank_on}
     alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing al_bank_awaiting}
     alp_rcache {cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
-    alp_rdarb {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
+    alp_rdarb {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_written al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
 }
 
 # Ports of nets that end in flops of every receiving unit, per unit. The
@@ -51,26 +52,42 @@ set from_flop {
 # register file selects for the operands and the FP fills end in the read
 # arbiter's R2 registers and the cache's fill registers.
 set to_flop {
-    alp_alloc {al_cand_tag al_wake_req al_group_cap}
+    alp_alloc {al_cand_tag al_group_cap}
     alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
-    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_wake_req al_fp_wake_req al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en wb_int_bank_req wb_fp_bank_req}
+    alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en wb_int_bank_req wb_fp_bank_req}
     alp_regfile {wb_wr_en wb_wr_entry wb_wr_data pm_bank_clk_en rf_opnd_data rf_fill_data}
     alp_wbuf {wb_wr_en wb_wr_entry wb_wr_data wb_bank_req}
     alp_rcache {ra_fill_data}
     alp_rdarb {rf_opnd_data ra_ev_req ra_ev_array ra_ev_bypass ra_ev_cache ra_ev_queue ra_ev_replay}
 }
 
-# The R0 operand chain runs through the read arbiter, the register cache and
-# the write queue in one cycle by design: the operand tag from the issue side
-# is looked up in the cache and the queue, and their hits steer the grant.
-# It is the one chain that may break the border rule, and its ports take the
-# first split rows below.
+# BORDER EXCEPTIONS
+# Two chains run logic in more than one unit by design, and only their nets
+# may break the border rule. Each of their ports takes a split row below.
+#
+# The R0 operand chain: the operand tag from the issue side is looked up in
+# the register cache and the write queue, and their hits steer the read
+# arbiter's grant in the same cycle.
 set operand_chain {
     alp_rdarb {ra_rc_tag ra_wq_tag rc_hit rc_data wb_wq_hit wb_wq_data}
     alp_rcache {ra_rc_tag rc_hit rc_data}
     alp_wbuf {ra_wq_tag wb_wq_hit wb_wq_data}
+}
+
+# The RN1 offer and take handshake: the allocators offer candidates for the
+# group in RN1, rename decides its stall from the offer valid bits, and the
+# take and the checkpoint reserve end in the allocators' hold flops and the
+# checkpoint unit's live flops in the same cycle. Full-rate rename needs the
+# whole loop in one cycle, because a registered take would offer a
+# candidate twice or withhold every offer for a cycle. The shortfall, the
+# group's need less the offer, ends in the power manager's wake decision.
+set offer_take {
+    alp_alloc {rn_pick_valid rn_pick_need rn_pick_take al_cand_valid al_short}
+    alp_rename {rn_pick_valid rn_pick_int_need rn_pick_fp_need rn_pick_take al_int_cand_valid al_fp_cand_valid rn_ck_reserve}
+    alp_ckpt {rn_ck_reserve}
+    alp_pwrmgr {al_int_short al_fp_short}
 }
 
 # unit, port, t in ps, reason
@@ -88,22 +105,21 @@ set border_split {
     alp_wbuf wb_wq_data 2000 {queue lookup from the operand tag, ends in the read arbiter's R1 data flops after a four-way select}
     alp_rdarb wb_wq_data 2000 {ends in the R1 data flops after a four-way select}
 
-    # The nets below break the border rule: they run logic in both units. Their
-    # rows give each side the time that its logic took in unit synthesis and
-    # layout, until a flop is put on the net. The border check fails on every
-    # one of them.
-    alp_rename rn_pick_valid 800 {breaks the rule: RN1 valid after rename's flops through a few gates, then the allocator's offer valid}
-    alp_alloc rn_pick_valid 800 {breaks the rule: RN1 valid of rename through a few gates, gates the offer valid}
-    alp_alloc al_cand_valid 1350 {breaks the rule: offer valid from the bank states through the picker's bank order, then rename's stall}
-    alp_rename al_int_cand_valid 1350 {breaks the rule: offer valid of the allocator, then the RN1 stall to the pick take and reservation}
-    alp_rename al_fp_cand_valid 1350 {breaks the rule: offer valid of the allocator, then the RN1 stall to the pick take and reservation}
-    alp_rename rn_pick_int_need 1350 {breaks the rule: RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's wake request}
-    alp_rename rn_pick_fp_need 1350 {breaks the rule: RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's wake request}
-    alp_alloc rn_pick_need 1350 {breaks the rule: RN1 candidate need of rename, compared with the offer size, ends in the wake request}
-    alp_rename rn_pick_take 1750 {breaks the rule: RN1 stall from the allocator's offer valid bits, ends in the allocator's hold flops through a select}
-    alp_alloc rn_pick_take 1750 {breaks the rule: RN1 stall of rename, ends in the hold flops through a select}
-    alp_rename rn_ck_reserve 1800 {breaks the rule: RN1 stall from the offer valid bits, ends in the checkpoint live and age flops after the reservation decode}
-    alp_ckpt rn_ck_reserve 1800 {breaks the rule: RN1 stall of rename, ends in the live and age flops after the reservation decode}
+    alp_rename rn_pick_valid 800 {RN1 valid after rename's flops through a few gates, then the allocator's offer valid}
+    alp_alloc rn_pick_valid 800 {RN1 valid of rename through a few gates, gates the offer valid}
+    alp_alloc al_cand_valid 1350 {offer valid from the bank states through the picker's bank order, then rename's stall}
+    alp_rename al_int_cand_valid 1350 {offer valid of the allocator, then the RN1 stall to the pick take and reservation}
+    alp_rename al_fp_cand_valid 1350 {offer valid of the allocator, then the RN1 stall to the pick take and reservation}
+    alp_rename rn_pick_int_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall}
+    alp_rename rn_pick_fp_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall}
+    alp_alloc rn_pick_need 1350 {RN1 candidate need of rename, less the offer size, ends in the shortfall}
+    alp_rename rn_pick_take 1750 {RN1 stall from the allocator's offer valid bits, ends in the allocator's hold flops through a select}
+    alp_alloc rn_pick_take 1750 {RN1 stall of rename, ends in the hold flops through a select}
+    alp_rename rn_ck_reserve 1800 {RN1 stall from the offer valid bits, ends in the checkpoint live and age flops after the reservation decode}
+    alp_ckpt rn_ck_reserve 1800 {RN1 stall of rename, ends in the live and age flops after the reservation decode}
+    alp_alloc al_short 2150 {candidate need of rename less the offer size, ends in the power manager's flops}
+    alp_pwrmgr al_int_short 2150 {shortfall of the allocator, ends in the wake decision flops}
+    alp_pwrmgr al_fp_short 2150 {shortfall of the allocator, ends in the wake decision flops}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic

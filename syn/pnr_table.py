@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prints one row per layout run from the flow's reports and fails on a failing or unreadable run."""
+"""Prints one row per layout run and one line per equivalence proof, and fails on a failing or unreadable run."""
 import json
 import pathlib
 import re
@@ -50,16 +50,32 @@ def read_corners(path):
 
 
 def read_equivalence(path):
-    if not path.is_file():
+    """One result per proof folder below eq/: name, result, wall time and peak memory."""
+    if not path.is_dir():
         raise ReportError(f"{path}: missing")
-    match = re.fullmatch(r"exit (\d+)", path.read_text().strip())
-    if not match:
-        raise ReportError(f"{path}: unparsed")
-    return "PASS" if match[1] == "0" else f"exit{match[1]}"
+    proofs = []
+    for proof in sorted(item for item in path.iterdir() if item.is_dir()):
+        result = proof / "result.txt"
+        if not result.is_file():
+            proofs.append((proof.name, "not run", "-", "-"))
+            continue
+        match = re.fullmatch(r"exit (\d+)", result.read_text().strip())
+        measure = re.fullmatch(r"wall_s (\d+)\npeak_rss_gb ([0-9.]+)",
+                               (proof / "measure.txt").read_text().strip()
+                               if (proof / "measure.txt").is_file() else "")
+        if not match or not measure:
+            raise ReportError(f"{proof}: unparsed result or measure")
+        proofs.append((proof.name, "PASS" if match[1] == "0" else f"exit{match[1]}",
+                       measure[1], measure[2]))
+    if not proofs:
+        raise ReportError(f"{path}: no proof")
+    return proofs
 
 
 def read_run(run_dir):
-    equivalence = read_equivalence(run_dir / "eq" / "result.txt")
+    proofs = read_equivalence(run_dir / "eq")
+    passed_proofs = sum(result == "PASS" for _, result, _, _ in proofs)
+    equivalence = "PASS" if passed_proofs == len(proofs) else f"{passed_proofs}/{len(proofs)}"
     run_dir = run_dir / "flow"
     logs = list((run_dir / "logs" / "asap7").glob("*/base"))
     reports = list((run_dir / "reports" / "asap7").glob("*/base"))
@@ -86,6 +102,7 @@ def read_run(run_dir):
         "drc": int(route["detailedroute__route__drc_errors"]),
         "unrouted": corners["unrouted"],
         "equiv": equivalence,
+        "proofs": proofs,
     }
     passed = (min(row["setup_WC"], row["hold_WC"], row["setup_BC"], row["hold_BC"]) >= 0
               and row["drc"] == 0 and row["unrouted"] == 0 and equivalence == "PASS")
@@ -128,6 +145,7 @@ def main():
         lines.append("borders NOREPORT")
         status = 1
     widths = [20] + [10] * (len(COLUMNS) - 1)
+    proof_lines = []
     lines.append(" ".join(f"{column:>{width}}" for column, width in zip(COLUMNS, widths)))
     for run in runs:
         run_dir = pathlib.Path(run)
@@ -144,6 +162,9 @@ def main():
             value = row.get(column, "-")
             cells.append(f"{value:>{width}.1f}" if isinstance(value, float) else f"{value:>{width}}")
         lines.append(" ".join(cells))
+        proof_lines += [f"proof {run_dir.name} {name} {result} {wall} s {peak} GB"
+                        for name, result, wall, peak in row.get("proofs", [])]
+    lines += proof_lines
     table = "\n".join(lines) + "\n"
     pathlib.Path(table_path).write_text(table)
     print(table, end="")

@@ -7,6 +7,9 @@ export DESIGN_NAME = $(PNR_DESIGN)
 export DESIGN_NICKNAME = $(PNR_NICKNAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
+
+# The units stay modules of the netlist, so that each can be proved alone
+export OPENROAD_HIERARCHICAL = 1
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
 # CORNERS
