@@ -17,8 +17,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # SYNTHESIS AND TIMING
 # A unit run is named by its module, with -int or -fp for the two instances of
-# a class unit. A run passes when the worst setup slack is not negative, both
-# with ideal clocks and by the estimate of the layout.
+# a class unit. A run passes when the worst setup slack by the estimate of the
+# layout is not negative. The slack with ideal clocks is printed beside it,
+# and the table lists each negative one with its path.
 SYNTH_THREADS ?= 8
 SYNTH_RUNS := alp_rename alp_ckpt alp_csr alp_pwrmgr \
     $(foreach unit,alp_alloc alp_regfile alp_wbuf alp_rcache alp_rdarb,$(unit)-int $(unit)-fp)
@@ -67,6 +68,20 @@ $(OUT)/synth/top/%/summary.txt: $(SYNTH_INPUTS) \
 synth: $(foreach build,$(BUILDS),$(OUT)/synth/top/alp_top.$(build)/summary.txt)
 	@tools/synth_table.sh $(OUT)/synth/top.txt $^
 
+# BORDER REPORTS
+# Each build's top level is synthesized with the units kept, and
+# syn/pnr_borders.tcl writes the worst path through every unit input that
+# another unit drives. The border check of the Makefile reads the report.
+$(OUT)/borders/%/ports.rpt: $(SYNTH_INPUTS) syn/alp_top.sdc tools/synth.tcl syn/pnr_borders.tcl
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP='$(PNR_UNIT_MODULES)' $(GATESYN) tools/synth.tcl alp_top \
+	    rtl/alp_$*.f $(@D) syn/alp_top.sdc > $(@D)/synth.log 2>&1 \
+	    || { tail -20 $(@D)/synth.log; echo "FAIL borders: synthesis of the $* build"; exit 1; }
+	@LIB_FILES='$(PNR_LIBS)' BORDER_NETLIST=$(@D)/alp_top.v BORDER_SDC=syn/alp_top.sdc \
+	    BORDER_REPORT=$@.part $(LAYPNR) -exit syn/pnr_borders.tcl > $(@D)/report.log 2>&1 \
+	    || { tail -20 $(@D)/report.log; echo "FAIL borders: timing report of the $* build"; exit 1; }
+	@mv $@.part $@
+
 # PLACE AND ROUTE
 # gatesyn, then laypnr under the stock OpenROAD-flow-scripts, then eqcheck of
 # the routed netlist against the RTL. A run is named <top>-<build>, with -int
@@ -82,18 +97,24 @@ PNR_UNITS := alp_csr alp_pwrmgr alp_rdarb-fp alp_wbuf-fp alp_wbuf-int alp_rdarb-
 PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
 PNR_RUN ?= alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
 PNR_JOBS ?= 1
+
+# A top-level run keeps the units as modules with their own ports through
+# synthesis and layout, so that each unit of the routed netlist is proved
+# against its RTL alone, and the top level with the units as black boxes.
+# A register file run keeps its bank arrays in the same way.
+PNR_UNIT_MODULES := alp_rename alp_ckpt alp_alloc alp_regfile alp_wbuf alp_rcache alp_rdarb \
+    alp_pwrmgr alp_csr
+PNR_KEEP_alp_regfile := alp_ram_2r2w
 PNR_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,\
     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 
-comma := ,
-empty :=
-space := $(empty) $(empty)
 pnr_top = $(firstword $(subst -, ,$(1)))
 pnr_build = $(lastword $(subst -, ,$(1)))
 pnr_kind = $(if $(filter alp_top,$(call pnr_top,$(1))),top,unit)
 pnr_params = $(if $(findstring -int-,$(1)),IS_FP=0,$(if $(findstring -fp-,$(1)),IS_FP=1,))
+pnr_keep = $(if $(filter top,$(call pnr_kind,$(1))),$(PNR_UNIT_MODULES),$(PNR_KEEP_$(call pnr_top,$(1))))
 pnr_dir = $(abspath $(OUT))/pnr/$(1)
 pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
@@ -123,7 +144,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 $(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%:
 	@rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/synth
 	@echo "SYNTH $*"
-	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(call pnr_dir,$*)/synth/stages \
+	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(call pnr_dir,$*)/synth/stages SYNTH_KEEP='$(call pnr_keep,$*)' \
 	    $(GATESYN) tools/synth.tcl $(call pnr_top,$*) rtl/alp_$(call pnr_build,$*).f \
 	    $(call pnr_dir,$*)/synth syn/alp_$(call pnr_kind,$*).sdc $(call pnr_params,$*) \
 	    > $(call pnr_dir,$*)/synth/synth.log 2>&1 \
@@ -136,58 +157,41 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
 	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
 	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) PNR_DESIGN=$(call pnr_top,$*) \
+	    PNR_KEEP_MODULES=$(if $(call pnr_keep,$*),1,0) PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
 	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
 	    > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
-	    OPENROAD_EXE=$(LAYPNR) PNR_DESIGN=$(call pnr_top,$*) \
+	    OPENROAD_EXE=$(LAYPNR) PNR_DESIGN=$(call pnr_top,$*) PNR_KEEP_MODULES=$(if $(call pnr_keep,$*),1,0) \
+	    PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
 	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
 	    run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) > corners.log 2>&1 \
 	    || { tail -30 corners.log; exit 1; }
 
 # EQUIVALENCE OF THE ROUTED NETLIST
-# eqcheck refuses inputs in its working folder and paths through links, so
-# the inputs are copied one folder below it. The wall budget is eqcheck's
-# own default of two hours. The small top level took 9 minutes on 4 threads,
-# and on 2 threads of a loaded machine it ran out of a 30-minute budget
-# with no answer.
+# tools/eq_proofs.py proves the run's top with its kept modules as black
+# boxes, and each kept module of the netlist against its RTL, one eqcheck job
+# each in eq/<module>. Every job has the wall budget EQ_BUDGET_S, and only
+# exit 0 passes. The stage files of the run's synthesis are the hints.
 EQ_BUDGET_S ?= 7200
 # EQ_RESET names the reset for the claim from reset, e.g. EQ_RESET='rst_n: 0',
 # held for EQ_RESET_CYCLES ticks as in the gate-level tests; without it every
 # power-up of the routed netlist must act as one of the RTL.
 EQ_RESET ?=
 EQ_RESET_CYCLES ?= 8
+# EQ_ONLY runs the named proofs alone, e.g. EQ_ONLY=alp_top.
+EQ_ONLY ?=
 .PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
 $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
-	@rm -rf $(call pnr_dir,$*)/eq && mkdir -p $(call pnr_dir,$*)/eq/in
+	@rm -rf $(call pnr_dir,$*)/eq
 	@echo "EQUIVALENCE $*"
-	@cp $(call pnr_dir,$*)/flow/results/asap7/$(subst -,_,$*)/base/6_final.v $(call pnr_dir,$*)/eq/in/net.v
-	@cp -r $(call pnr_dir,$*)/synth/stages $(call pnr_dir,$*)/eq/in/st
-	@$(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(PNR_LIBS)) -D ALP_CLKGATE_CELL \
-	    $(addprefix -G ,$(call pnr_params,$*)) -o $(call pnr_dir,$*)/eq/in/ref.v \
-	    --findings $(call pnr_dir,$*)/eq/findings.txt -f rtl/alp_$(call pnr_build,$*).f \
-	    > $(call pnr_dir,$*)/eq/ref.log 2>&1 || { tail -20 $(call pnr_dir,$*)/eq/ref.log; exit 1; }
-	@printf '%s\n' \
-	    "input_paths:" \
-	    "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	    "  - ['in/net.v', 'in/ref.v.boxes']" \
-	    "verilog_design1_top: '$(call pnr_top,$*)'" \
-	    "verilog_design2_top: '$(call pnr_top,$*)'" \
-	    "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_LIBS),'$(lib)'))]" \
-	    "mode: replace" \
-	    "golden_x: free" \
-	    "coarse_cells: true" \
-	    "clock: ['clk']" \
-	    "hints: ['in/st']" \
-	    "budget_wall_s: $(EQ_BUDGET_S)" \
-	    $(if $(EQ_RESET),"reset: {$(EQ_RESET)}" "reset_cycles: $(EQ_RESET_CYCLES)") \
-	    "threads: $(NUM_CORES)" \
-	    "report_json: report.json" \
-	    > $(call pnr_dir,$*)/eq/job.yaml
-	@cd $(call pnr_dir,$*)/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-	    status=$$?; tail -3 eqcheck.log; echo "exit $$status" > result.txt; \
-	    if [ $$status -eq 0 ]; then echo "PASS equivalence $*"; \
-	    else echo "FAIL equivalence $* (exit $$status)"; exit 1; fi
+	@tools/eq_proofs.py --dir $(call pnr_dir,$*)/eq --top $(call pnr_top,$*) \
+	    --filelist rtl/alp_$(call pnr_build,$*).f \
+	    --netlist $(call pnr_dir,$*)/flow/results/asap7/$(subst -,_,$*)/base/6_final.v \
+	    --libs $(PNR_LIBS) $(if $(call pnr_params,$*),--params $(call pnr_params,$*)) \
+	    $(if $(call pnr_keep,$*),--keep $(call pnr_keep,$*)) --stages $(call pnr_dir,$*)/synth/stages \
+	    --budget $(EQ_BUDGET_S) --threads $(NUM_CORES) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+	    $(if $(EQ_RESET),--reset '$(EQ_RESET)' --reset-cycles $(EQ_RESET_CYCLES))
 
 # GATE-LEVEL SIMULATION
 # The small build's synthesized netlist from the layout run, with the

@@ -1,6 +1,7 @@
 # Synthesis and timing of one design unit or the top level for ASAP7 at the slow corner
 # Words: top file-list output-folder sdc [parameter=value ...]
 # SYNTH_THREADS in the environment sets the thread count (the netlist does not depend on it).
+# SYNTH_KEEP names modules that keep their ports, each built where it stands.
 lassign $argv top file_list out_dir sdc_file
 set parameters [lrange $argv 4 end]
 file mkdir $out_dir
@@ -45,6 +46,9 @@ foreach parameter $parameters {
 }
 set_reset_inputs rst_n
 read_rtl {*}$read_words {*}$sources
+if {[info exists ::env(SYNTH_KEEP)] && [string trim $::env(SYNTH_KEEP)] ne ""} {
+    set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
 link_design $top
 read_sdc $sdc_file
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
