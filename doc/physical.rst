@@ -21,19 +21,29 @@ instances of a class unit (``alp_alloc-int-large``). Each run has three
 steps, which can also be called alone as ``pnr-synth-<run>``,
 ``pnr-layout-<run>`` and ``pnr-eq-<run>``:
 
-- Synthesis against the run's constraints at the slow corner.
+- Synthesis against the run's constraints at the slow corner. A top-level
+  run keeps every unit as a module with its own ports, and a register file
+  run keeps its bank arrays (``alp_ram_2r2w``) in the same way. Each kept
+  module is built where it stands, with the times of the whole design, and
+  no logic crosses its ports.
 - Floorplan, placement, clock tree, routing and finishing with the stock
-  flow scripts, timed at the slow (WC) and fast (BC) corners.
-- An equivalence proof of the routed netlist against the RTL, which claims
-  that every power-up of the netlist acts as one of the RTL. With
-  ``EQ_RESET='rst_n: 0'`` it claims instead that the netlist acts as the
+  flow scripts, timed at the slow (WC) and fast (BC) corners. A netlist with
+  kept modules is laid out with its hierarchy, and buffers, clock trees and
+  new logic stay on one side of every kept port, so the routed netlist has
+  the same modules and ports.
+- Equivalence proofs of the routed netlist against the RTL, one per kept
+  module and one for the rest (Equivalence). Each claims that every
+  power-up of the netlist acts as one of the RTL. With
+  ``EQ_RESET='rst_n: 0'`` each claims instead that the netlist acts as the
   RTL after a reset held for ``EQ_RESET_CYCLES`` cycles (8 by default).
 
 A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
 has local changes), the border check result of each build, and one row per
-run. A run passes with no negative setup or hold slack at either corner, no
-router DRC violation, no unrouted net and a passing equivalence proof. The
+run, followed by one line per equivalence proof with its result, wall time
+and peak memory. A run passes with no negative setup or hold slack at either
+corner, no router DRC violation, no unrouted net and every one of its
+equivalence proofs passing. The
 script fails when the border report, a run's report, or a figure in one of
 them is missing or cannot be read, so a run that stopped early shows as
 ``NOREPORT``, and ``make pnr`` fails when any row fails. Each run's folder
@@ -50,7 +60,7 @@ File                     Contents
 ``syn/pnr_unit.mk``      Layout settings of a unit
 ``syn/alp_top.sdc``      Top-level constraints
 ``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
-``syn/pnr_borders.ys``   Structural read of a build for the border check
+``syn/pnr_borders.tcl``  Timing report of every unit port of a top level with the units kept
 ``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
 ``syn/pnr_corners.tcl``  Slack and clock skew per corner, unrouted nets of the final layout
 =======================  ===================================================================
@@ -76,11 +86,29 @@ Unit borders
 ~~~~~~~~~~~~
 
 Every net between two units leaves a flop of its driver or ends in flops of
-its receivers, so that no path runs logic in two units. The one exception is
-the R0 operand chain, in which the operand tag from the issue side passes
-straight through the read arbiter to the register cache and the write queue,
-and their hit bits and data come back into the arbiter's grant and R1 data
-flops in the same cycle.
+its receivers, so that no path runs logic in two units. There are two named
+exceptions, whose ports are listed in ``syn/alp_unit.sdc`` (``operand_chain``
+and ``offer_take``):
+
+- The R0 operand chain, in which the operand tag from the issue side passes
+  straight through the read arbiter to the register cache and the write
+  queue, and their hit bits and data come back into the arbiter's grant and
+  R1 data flops in the same cycle.
+- The RN1 offer and take handshake. The allocators' candidate valid bits
+  (``al_int_cand_valid``, ``al_fp_cand_valid``) steer rename's stall in
+  RN1, and rename's pick valid, need and take (``rn_pick_valid``,
+  ``rn_pick_int_need``, ``rn_pick_fp_need``, ``rn_pick_take``) and the
+  checkpoint reserve (``rn_ck_reserve``) end in the allocators' hold flops
+  and the checkpoint unit's live flops in the same cycle. The allocators'
+  shortfall (``al_int_short``, ``al_fp_short``), the group's need less the
+  offer, ends in a flop of the power manager. Full-rate rename needs the
+  whole loop in one cycle, because a registered take would offer a
+  candidate twice or withhold every offer for a cycle.
+
+The allocators' written bits (``al_int_written``, ``al_fp_written``) leave
+the written flops, into which the allocation's clear goes straight from
+rename's events, and they are listed with the nets that leave a flop. They
+are no exception.
 
 A net between two units shares one period between its driver and its
 receivers. It has a split time t: the driving unit gets an output delay of
@@ -100,9 +128,10 @@ Operand chain                       by row
 The driver and receiver columns give the time left on each side after the
 100 ps of setup uncertainty. A flop-driven net needs only the clock to
 output delay and port buffers in its driver, and a flop-ending net only port
-buffers, an enable or reset select and the setup time in its receiver. ``syn/alp_unit.sdc``
-lists the ports of each class by unit (``from_flop`` and ``to_flop``). Only
-the operand chain has rows of its own, each with its reason:
+buffers, an enable or reset select and the setup time in its receiver.
+``syn/alp_unit.sdc`` lists the ports of each class by unit (``from_flop``
+and ``to_flop``). Only the ports of the two exceptions have rows of their
+own, each with its reason. The operand chain:
 
 ==============================================  =======  =================================================
 Ports                                           t (ps)   Reason
@@ -115,11 +144,24 @@ Ports                                           t (ps)   Reason
                                                          four-way select
 ==============================================  =======  =================================================
 
-A net that still breaks the rule keeps a split row too, whose reason names
-the logic on both sides, so that each unit is timed with the share that its
-logic took in unit synthesis and layout. The border check fails on each such
-net, so a row of this kind marks RTL work that is left and is not a waiver.
-A row on a net that keeps the rule in every build is an error of the check.
+The offer and take handshake:
+
+================================================  =======  ====================================================
+Ports                                             t (ps)   Reason
+================================================  =======  ====================================================
+``rn_pick_valid`` (rename to allocators)          800      RN1 valid after rename's flops through a few gates,
+                                                           then the offer valid
+``al_cand_valid`` (allocator to rename)           1,350    offer valid from the bank states through the
+                                                           picker's bank order, then rename's stall
+``rn_pick_int_need``, ``rn_pick_fp_need``         1,350    RN1 candidate need after rename's flops, then the
+                                                           allocator's shortfall
+``rn_pick_take`` (rename to allocators)           1,750    RN1 stall from the offer valid bits, into the hold
+                                                           flops through a select
+``rn_ck_reserve`` (rename to checkpoint unit)     1,800    RN1 stall, into the live and age flops after the
+                                                           reservation decode
+``al_short`` (allocator to power manager)         2,150    need less the offer size, into the power manager's
+                                                           flops
+================================================  =======  ====================================================
 
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
@@ -145,33 +187,55 @@ relation to the clock and pass a two-flop synchronizer.
 Border check
 ~~~~~~~~~~~~
 
-``make pnr-borders`` (run first by ``make pnr``) reads each build with the
-units kept as modules and the logic below them flattened
-(``syn/pnr_borders.ys``, written to ``$(OUT)/borders/<build>.json``), and
-``syn/pnr_borders.py`` checks every net between units of ``alp_top``:
+``make pnr-borders`` (run first by ``make pnr``) judges the nets from the
+synthesizer's netlist and the timing tool's own reports. Each build's top
+level is synthesized with the units kept as modules against
+``syn/alp_top.sdc`` (``$(OUT)/borders/<build>/``), and the timing tool
+links that netlist with its hierarchy and writes ``ports.rpt`` with
+``syn/pnr_borders.tcl``: a line for every unit pin with the kind of its
+top-level net, and for every unit input that another unit drives, the cell
+that drives it and the worst path through the pin. ``syn/pnr_borders.py``
+then reads the report:
 
-- A driver bit leaves a flop when it is a flop output or a constant. A load
-  ends in a flop when it is a flop's data, enable or reset input, a write
-  port of an array, or the enable of a bank clock gate. Anything else is
-  logic, and so is glue logic of the top level between two units.
-- A net keeps the rule when every driver bit leaves a flop or every load of
-  every receiver ends in one. A net that breaks it fails the check unless
-  all its ports are on the operand chain.
-- A port listed under ``from_flop`` or ``to_flop`` must be of that class in
-  every instance and build, a net of either class must be listed, a split
-  row off the operand chain must be on a net that breaks the rule in some
-  build, and both sides of every net must take the same split and hold
-  times.
-- A listed port that no instance has, a port on a top-level net that keeps a
-  border budget, an unknown cell kind, and a missing or unreadable netlist
-  or constraint table fail the check.
+- The driver leaves a flop when the path starts at a flop of the driving
+  unit and passes only buffers and inverters of that unit up to the pin.
+- The receiver takes the net into its flops when the path ends at a flop or
+  clock gate of the receiving unit, after at most one gate other than
+  buffers and inverters (an enable or reset select), without leaving the
+  unit.
+- A net breaks the rule when, for some receiver, neither holds. It fails
+  the check unless its driver and receiver ports are both listed as ports
+  of an exception. An input with no timed path through it (a constant or an
+  unread bit) keeps the rule.
+- A port listed under ``from_flop`` or ``to_flop`` must be of that class,
+  a net that is of one class only must be listed, and both sides of every
+  net must take the same split and hold times.
+- A unit port on a net with a top-level port, or driven by top-level logic
+  such as the accepted writeback valid bits, must carry a top-level name or
+  be listed in ``top_level_aliases``.
+- A port listed in a table that no unit of either build has, a missing
+  report and a line of a report that is not parsed fail the check.
 
-Each build's nets are written to ``$(OUT)/borders/borders.txt`` with their
-class, split and hold times and receivers. A net that breaks the rule, and
-every net of the operand chain, is followed by where its logic starts in the
-driver (the driver's inputs in its fan-in, or its own flops) and what each
-receiver does with it (flops after logic, or outputs that it reaches
-without a flop, which is the next unit of the chain).
+The check prints one line per failing net and one per exception net (driver
+port and receiver port), the path of each net that breaks the rule, and a
+``PASS`` or ``FAIL`` line per build. It judges each receiver on the worst
+path through the pin, so a second path from the same pin with more gates
+and less delay is not seen. Before layout, synthesis places few buffers,
+which keeps the gate count of each path close to the logic of the RTL.
+
+Equivalence
+-----------
+
+A routed netlist is proved against the RTL by ``tools/eq_proofs.py``, one
+proof for every kept module and one for the rest. The run's top is proved
+with its kept modules as black boxes, so the proof covers the logic and
+wiring between them. Each kept module of the netlist is proved against its
+RTL module with the parameters of its instance (``IS_FP`` for the class
+units, the bank size for the bank arrays). A unit run without kept modules
+has one proof. Each proof is in ``eq/<module>`` of the run folder with its
+job, log, ``result.txt`` and ``measure.txt`` (wall time and peak memory),
+and has the wall budget ``EQ_BUDGET_S`` (7,200 s). Only exit 0 passes, and
+a proof with no answer fails its run.
 
 Gate-level simulation
 ---------------------

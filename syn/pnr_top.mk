@@ -8,8 +8,17 @@ export DESIGN_NICKNAME = $(PNR_NICKNAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 
-# The units stay modules of the netlist, so that each can be proved alone
-export OPENROAD_HIERARCHICAL = 1
+# A netlist with kept modules (PNR_HIER=1) is laid out with its hierarchy.
+# Its global placement is not timing-driven, because the buffer repair inside
+# that step took the buffers between tie cells and kept outputs and left those
+# outputs without a driver, and the later repair steps time the paths.
+export OPENROAD_HIERARCHICAL = $(if $(filter 1,$(PNR_HIER)),1,0)
+# Ports get no buffers either, because port buffering left kept inputs that
+# their module does not read on undriven nets.
+ifeq ($(PNR_HIER),1)
+export GPL_TIMING_DRIVEN = 0
+export DONT_BUFFER_PORTS = 1
+endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
 # CORNERS

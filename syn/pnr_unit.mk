@@ -3,7 +3,6 @@
 include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))pnr_top.mk
 
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_unit.sdc
-export OPENROAD_HIERARCHICAL = $(if $(filter 1,$(PNR_HIER)),1,0)
 
 # Unit ports are many for the core area, so pins take every track of the
 # edge, to avoid a die grown only for its pin count.
