@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Equivalence of a routed netlist with its RTL, one eqcheck proof per kept module and one for the rest.
 
-The run's top is proved with every kept module as a black box, and each
-kept module of the netlist (each variant that synthesis wrote) is proved
-against its RTL module with the parameters of its instances. Every proof
-folder gets result.txt (exit N) and measure.txt (wall time and peak memory).
+The run's top is proved with every kept module below it as a black box, and
+each kept module of the netlist (each variant that synthesis wrote) is
+proved in the same way against its RTL module with the parameters of its
+instance. Every proof folder gets result.txt (exit N) and measure.txt (wall
+time and peak memory).
 """
 import argparse
 import os
@@ -13,7 +14,7 @@ import subprocess
 import sys
 import time
 
-INSTANCE = re.compile(r"^\s+(\S+)\s+(\S+)\s*\($")
+INSTANCE = re.compile(r"^\s+(\S+)\s+(\S+)\s*\((\s*$|\.)")
 
 
 def module_text(lines, name):
@@ -136,38 +137,34 @@ def main():
         args.stages = os.path.realpath(args.stages)
     root = os.path.realpath(args.dir)
     netlist = open(args.netlist).read().splitlines()
-    top_lines = module_text(netlist, args.top) if args.keep else netlist
 
-    # The run's top, with the kept modules as boxes
-    top_dir = os.path.join(root, args.top)
-    os.makedirs(os.path.join(top_dir, "in"))
-    reference(args, top_dir, args.top, args.params, args.keep)
-    boxes = box_parameters(os.path.join(top_dir, "in", "ref.v.boxes"))
-    reference_boxes = instances(open(os.path.join(top_dir, "in", "ref.v")).read().splitlines(), args.keep)
-    netlist_boxes = instances(top_lines, args.keep)
-    if set(reference_boxes) != set(netlist_boxes):
-        raise SystemExit(f"eq_proofs: kept instances differ, reference {sorted(reference_boxes)}, "
-                         f"netlist {sorted(netlist_boxes)}")
-    with open(os.path.join(top_dir, "in", "net.v"), "w") as handle:
-        for line in top_lines:
-            match = INSTANCE.match(line)
-            if match and match[2] in netlist_boxes:
-                line = line.replace(match[1], reference_boxes[match[2]], 1)
-            handle.write(line + "\n")
-    proofs = [(args.top, top_dir, args.top, args.top)]
-
-    # Each variant of a kept module against its RTL
-    variants = {}
-    for instance, variant in netlist_boxes.items():
-        variants.setdefault(variant, reference_boxes[instance])
-    for variant, box in sorted(variants.items()):
-        base, parameters = boxes[box]
-        proof_dir = os.path.join(root, re.sub(r"[^\w.-]", "_", variant))
+    # One proof per module: the run's top, then each kept module that it or
+    # another kept module holds, with the kept modules below it as boxes
+    proofs, pending, planned = [], [(args.top, args.top, args.params)], set()
+    while pending:
+        name, rtl_module, parameters = pending.pop(0)
+        proof_dir = os.path.join(root, re.sub(r"[^\w.-]", "_", name))
         os.makedirs(os.path.join(proof_dir, "in"))
-        reference(args, proof_dir, base, parameters, [])
+        reference(args, proof_dir, rtl_module, parameters, [box for box in args.keep if box != rtl_module])
+        lines = module_text(netlist, name)
+        netlist_boxes = instances(lines, args.keep)
+        reference_boxes = instances(open(os.path.join(proof_dir, "in", "ref.v")).read().splitlines(),
+                                    args.keep)
+        if set(reference_boxes) != set(netlist_boxes):
+            raise SystemExit(f"eq_proofs: kept instances of {name} differ, reference "
+                             f"{sorted(reference_boxes)}, netlist {sorted(netlist_boxes)}")
+        boxes = box_parameters(os.path.join(proof_dir, "in", "ref.v.boxes"))
         with open(os.path.join(proof_dir, "in", "net.v"), "w") as handle:
-            handle.write("\n".join(module_text(netlist, variant)) + "\n")
-        proofs.append((variant, proof_dir, base, variant))
+            for line in lines:
+                match = INSTANCE.match(line)
+                if match and match[2] in netlist_boxes:
+                    line = line.replace(match[1], reference_boxes[match[2]], 1)
+                handle.write(line + "\n")
+        proofs.append((name, proof_dir, rtl_module, name))
+        for instance, variant in sorted(netlist_boxes.items()):
+            if variant not in planned:
+                planned.add(variant)
+                pending.append((variant, *boxes[reference_boxes[instance]]))
 
     failed = 0
     for name, proof_dir, design1_top, design2_top in proofs:

@@ -101,7 +101,8 @@ PNR_JOBS ?= 1
 # A top-level run keeps the units as modules with their own ports through
 # synthesis and layout, so that each unit of the routed netlist is proved
 # against its RTL alone, and the top level with the units as black boxes.
-# A register file run keeps its bank arrays in the same way.
+# The register files keep their bank arrays in the same way, in a top-level
+# run and in their own.
 PNR_UNIT_MODULES := alp_rename alp_ckpt alp_alloc alp_regfile alp_wbuf alp_rcache alp_rdarb \
     alp_pwrmgr alp_csr
 PNR_KEEP_alp_regfile := alp_ram_2r2w
@@ -114,7 +115,7 @@ pnr_top = $(firstword $(subst -, ,$(1)))
 pnr_build = $(lastword $(subst -, ,$(1)))
 pnr_kind = $(if $(filter alp_top,$(call pnr_top,$(1))),top,unit)
 pnr_params = $(if $(findstring -int-,$(1)),IS_FP=0,$(if $(findstring -fp-,$(1)),IS_FP=1,))
-pnr_keep = $(if $(filter top,$(call pnr_kind,$(1))),$(PNR_UNIT_MODULES),$(PNR_KEEP_$(call pnr_top,$(1))))
+pnr_keep = $(if $(filter top,$(call pnr_kind,$(1))),$(PNR_UNIT_MODULES) $(PNR_KEEP_alp_regfile),$(PNR_KEEP_$(call pnr_top,$(1))))
 pnr_dir = $(abspath $(OUT))/pnr/$(1)
 pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
 
@@ -157,13 +158,14 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
 	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
 	    OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) PNR_DESIGN=$(call pnr_top,$*) \
-	    PNR_KEEP_MODULES=$(if $(call pnr_keep,$*),1,0) PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
+	    PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
+	    $(if $(call pnr_keep,$*),$(foreach step,SYNTH FLOORPLAN,\
+	    PRE_$(step)_TCL=$(abspath tools/pnr_keep_modules.tcl))) \
 	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
 	    > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
 	@cd $(call pnr_dir,$*)/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/pnr_$(call pnr_kind,$*).mk) WORK_HOME=$(call pnr_dir,$*)/flow \
-	    OPENROAD_EXE=$(LAYPNR) PNR_DESIGN=$(call pnr_top,$*) PNR_KEEP_MODULES=$(if $(call pnr_keep,$*),1,0) \
-	    PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
+	    OPENROAD_EXE=$(LAYPNR) PNR_DESIGN=$(call pnr_top,$*) PNR_HIER=$(if $(call pnr_keep,$*),1,0) \
 	    PNR_NICKNAME=$(subst -,_,$*) PNR_NETLIST=$(call pnr_dir,$*)/synth/$(call pnr_top,$*).v \
 	    run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) > corners.log 2>&1 \
 	    || { tail -30 corners.log; exit 1; }
