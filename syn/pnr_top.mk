@@ -13,11 +13,8 @@ export VERILOG_FILES = $(PNR_NETLIST)
 # that step took the buffers between tie cells and kept outputs and left those
 # outputs without a driver, and the later repair steps time the paths.
 export OPENROAD_HIERARCHICAL = $(if $(filter 1,$(PNR_HIER)),1,0)
-# Ports get no buffers either, because port buffering left kept inputs that
-# their module does not read on undriven nets.
 ifeq ($(PNR_HIER),1)
 export GPL_TIMING_DRIVEN = 0
-export DONT_BUFFER_PORTS = 1
 endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
