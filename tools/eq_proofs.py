@@ -33,7 +33,7 @@ def instances(lines, keep):
     found = {}
     for line in lines:
         match = INSTANCE.match(line)
-        if match and re.sub(r"(__|\$).*", "", match[1]) in keep:
+        if match and any(re.match(rf"{module}($|[_$])", match[1].lstrip("\\")) for module in keep):
             found[match[2]] = match[1]
     return found
 
@@ -77,6 +77,14 @@ def reference(args, proof_dir, top, parameters, boxes):
             raise SystemExit(f"eq_proofs: reference of {top} failed, see {proof_dir}/ref.log")
 
 
+def golden_x(proof_dir):
+    """dont_care where the reference findings name values that the RTL leaves open, else free."""
+    findings = open(os.path.join(proof_dir, "findings.txt")).read().splitlines()
+    open_values = [line for line in findings
+                   if line.split(" ", 1)[0] in ("x", "undriven", "full_case", "parallel_case")]
+    return "dont_care" if open_values else "free"
+
+
 def prove(args, proof_dir, design1_top, design2_top):
     """Writes the job and runs eqcheck; returns the exit code."""
     libs = ", ".join(f"'{lib}'" for lib in args.libs)
@@ -88,7 +96,7 @@ def prove(args, proof_dir, design1_top, design2_top):
         f"verilog_design2_top: '{design2_top}'",
         f"liberty_files: [{libs}]",
         "mode: replace",
-        "golden_x: free",
+        f"golden_x: {golden_x(proof_dir)}",
         "coarse_cells: true",
         "clock: ['clk']",
         f"budget_wall_s: {args.budget}",
@@ -143,7 +151,8 @@ def main():
     proofs, pending, planned = [], [(args.top, args.top, args.params)], set()
     while pending:
         name, rtl_module, parameters = pending.pop(0)
-        proof_dir = os.path.join(root, re.sub(r"[^\w.-]", "_", name))
+        plain = re.sub(r"[^\w]", "_", name.lstrip("\\"))
+        proof_dir = os.path.join(root, plain)
         os.makedirs(os.path.join(proof_dir, "in"))
         reference(args, proof_dir, rtl_module, parameters, [box for box in args.keep if box != rtl_module])
         lines = module_text(netlist, name)
@@ -154,13 +163,15 @@ def main():
             raise SystemExit(f"eq_proofs: kept instances of {name} differ, reference "
                              f"{sorted(reference_boxes)}, netlist {sorted(netlist_boxes)}")
         boxes = box_parameters(os.path.join(proof_dir, "in", "ref.v.boxes"))
+        # An escaped module name of the netlist is written plain
+        lines[0] = lines[0].replace(name, plain, 1)
         with open(os.path.join(proof_dir, "in", "net.v"), "w") as handle:
             for line in lines:
                 match = INSTANCE.match(line)
                 if match and match[2] in netlist_boxes:
                     line = line.replace(match[1], reference_boxes[match[2]], 1)
                 handle.write(line + "\n")
-        proofs.append((name, proof_dir, rtl_module, name))
+        proofs.append((plain, proof_dir, rtl_module, plain))
         for instance, variant in sorted(netlist_boxes.items()):
             if variant not in planned:
                 planned.add(variant)
