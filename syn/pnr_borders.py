@@ -112,6 +112,8 @@ def judge_path(lines, driver_cell, driver_unit, receiver_unit):
               if not BUFFER.match(kind) and not (index == 0 and REGISTER.match(kind))]
     from_flop = first == 0 and "flip-flop" in start_kind and not before
     after, last = [], at + 1
+    while last < len(cells) and "/" not in cells[last][0] and BUFFER.match(cells[last][1]):
+        last += 1
     while last < len(cells) and cells[last][0].startswith(receiver_unit + "/"):
         after.append(cells[last][1])
         last += 1

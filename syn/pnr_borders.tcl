@@ -52,9 +52,31 @@ foreach unit [get_cells u_*] {
                 }
             }
         }
+        # A buffer or inverter that synthesis put at the top level between two
+        # units is passed back to the unit that drives it
+        set hops 0
+        while {$kind eq "cell" && $hops < 8} {
+            set inputs [get_pins -of_objects $owner -filter "direction == input"]
+            if {[llength $inputs] != 1} {
+                break
+            }
+            set upper [get_nets -quiet -of_objects [lindex $inputs 0]]
+            if {[llength [get_ports -quiet -of_objects $upper]] != 0} {
+                set kind port
+                break
+            }
+            foreach other [get_pins -quiet -of_objects $upper] {
+                if {[get_property $other direction] eq "output"} {
+                    set driver [get_full_name $other]
+                    set owner [get_cells -of_objects $other]
+                    set kind [expr {[get_property $owner is_hierarchical] ? "unit" : "cell"}]
+                }
+            }
+            incr hops
+        }
         puts $report "PORT $instance $module $name $direction $kind $driver"
         if {$direction eq "input" && $kind eq "unit"} {
-            set cell [lindex [get_fanin -to $pin -flat -only_cells -levels 1] 0]
+            set cell [lindex [get_fanin -to [get_pins $driver] -flat -only_cells -levels 1] 0]
             puts $report "DRIVER_CELL [expr {$cell eq "" ? "-" : [get_full_name $cell]}]"
             sta::redirect_string_begin
             report_checks -through $pin -format full -digits 1
