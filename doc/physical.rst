@@ -277,8 +277,123 @@ outputs, ``PREADY`` and ``PSLVERR`` are known. Most of the time of
 ``make gatesim-test`` is the testbench build (27 s), and the test itself
 runs in about 2 s.
 
-Results
--------
+Border check on this version
+----------------------------
+
+``make pnr-borders SYNTH_THREADS=1`` on commit e77d91b (the report files
+of the small build written with 3 threads before the last change of the
+script, and both reports then written again by the final script) fails on
+both builds, as it must before the RTL changes of the allocators and the
+power manager arrive:
+
+- ``al_written`` of both allocators breaks the rule towards rename and the
+  read arbiter (its pending allocations are added after the written flops),
+  and it is listed as leaving a flop, so each build has four failing lines.
+- ``al_wake_req`` of both allocators ends in the power manager's flops but
+  has no split, because its rows were replaced by those of the shortfall.
+- The three ports of the shortfall (``al_short``, ``al_int_short``,
+  ``al_fp_short``) are listed but no unit has them yet.
+
+Every other net keeps the rule or is a port of the two exceptions. 19 nets
+of each build are exception nets, the operand chain's and the handshake's
+(``rn_pick_valid`` breaks the rule on the large build only). The synthesis
+of the large top level with the units kept took 3 minutes 39 seconds on one
+thread in 2.2 GB (687,822 cells), and its report 43 s. The small build took
+under a minute and 12 s.
+
+Layouts with kept modules
+-------------------------
+
+The runs below were taken one at a time on this version's RTL (unchanged
+since a0a60d3) while the flow for kept modules was built, with
+``make pnr-<run> NUM_CORES=3 SYNTH_THREADS=3`` on the tree of commit
+4570763. They are not a ``make pnr`` call. Slacks and skews are in ps, the
+layout time is the wall time from the floorplan to the final report, and
+memory is the peak of the layout steps.
+
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+Run                        Cells    Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC        DRC  Unrouted  Layout    Memory
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+alp_top-small              296,030  +187.5    +40.0    +1,122.3  +7.2     190.1 / 165.6  107.7 / 92.9   0    0         9 min     4.2 GB
+alp_regfile-int-large      103,936  +72.7     +64.9    +202.3    +22.6    29.2 / -27.4   22.3 / -17.3   0    0         4 min     1.8 GB
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+
+Both meet setup and hold at both corners with every net routed and no
+router DRC violation. The small top level was synthesized with its units
+and its bank arrays kept (+69.3 ps with ideal clocks, +27.4 ps by the
+estimate, against +95.6 / +2.2 ps of the flat synthesis of f5eaf85), and
+its layout took about 9 minutes in 4.2 GB.
+
+The proofs of the small top level (``make pnr-eq-alp_top-small
+EQ_BUDGET_S=600 NUM_CORES=3``, a shorter budget than the default to fit
+the int bank arrays' proofs in the time left) gave:
+
+- 23 of 26 proofs pass: the rename unit (155 s, 1.89 GB, the longest),
+  the checkpoint unit (54 s), both register caches, read arbiters, write
+  buffers and register files (each with its banks as boxes, 2 s), the power
+  manager, the control block, and the eight bank arrays (5 to 11 s, 0.42 to
+  0.65 GB each, the four integer banks of 40 entries with
+  ``golden_x: dont_care``). No proof used more than 1.9 GB.
+- Both allocators' proofs are refused (exit 3): their ``al_group_cap[1:0]``
+  outputs have no driver in the routed netlist.
+- The top level's proof with the units as boxes is refused (exit 3): an
+  input pin of a unit that the unit does not read sits on an undriven net.
+
+The large integer register file was laid out with its eight bank arrays
+kept, in about 4 minutes. Its own proof with the banks as black boxes
+passes in 3 to 5 s and 0.55 GB, which the whole file's proof of 37fc9a8 did
+not do in 3,481 s and about 25 GB. The proofs of its bank arrays (36
+entries, ``golden_x: dont_care``) gave no answer: eqcheck found no relation
+between the registers, for the first bank after 200 s without a ladder and
+after 540 s with the ladder of a synthesis of the bank alone, and for the
+second bank within a budget of 300 s (262 s), each at about 0.8 GB. The
+other six banks were not run. The 40-entry banks of the small build's
+integer file, with the same open values, prove in about 10 s, so the open
+values alone do not explain it. The unit synthesis of the large file meets
+the estimate by 2.4 ps only, and it may have built the bank registers in a
+form that eqcheck cannot pair (a register that holds its complement, for
+example), which was not looked into.
+
+Three kinds of failure are left, and each is listed in the known issues:
+
+- The bank arrays of the large integer file give no answer (above). A
+  bank array of 36 or 40 entries reads past its last entry when a read
+  address is 36 (40) or more, and the RTL gives x there, so these proofs
+  need ``golden_x: dont_care``. A defined value for reads past the last
+  entry in ``alp_ram_2r2w`` would remove the open values, and synthesis
+  with registers of the same polarity would remove the other suspect.
+- An output of a kept module that no other module reads can lose its
+  driver in layout, after the hook and the placement setting above. On the
+  last layout the allocators' ``al_group_cap[1:0]`` had no driver: the
+  power manager reads only the upper two bits on the small build, and the
+  full adder that drove the lower bits lost that output. eqcheck refuses an
+  undriven output (``candidate-undriven-net``). On the layout before the
+  bank arrays were kept both allocators passed.
+- An input of a kept module that the module does not read (such as the
+  bank bits of the writeback tags, the only bits of ``wb_fp_tag`` that the
+  power manager reads) is left on an undriven net of the top level, so the
+  proof of the top level with the units as boxes is refused as well. The
+  unit's own proof shows that it does not depend on such a bit, but the
+  top-level job still compares the box pin. 22 nets of the top level were
+  connected to one pin only on the layout before the bank arrays were
+  kept.
+
+The runs that led to the present flow, all on the small top level, found
+what the hook and the placement setting handle: without
+``keep_module_ports`` every module proof was refused for new ports, and
+with it 9 of 15 proofs were refused for outputs that the floorplan's dead
+logic removal and the buffer repair of timing-driven placement left
+undriven. The run just before the bank arrays were kept passed 13 of its
+15 proofs. Its integer register file proof, of the whole file, grew to
+15.4 GB in 377 s and was stopped by hand, which is why the bank arrays are
+kept.
+
+Results of the call on 37fc9a8
+------------------------------
+
+The call below used the earlier flow: the border check read the design
+with its own netlist reader, and each run had one equivalence proof of the
+whole routed netlist.
 
 The figures below come from one call of
 ``make pnr PNR_JOBS=3 NUM_CORES=2 SYNTH_THREADS=2`` on commit 37fc9a8, the
@@ -524,8 +639,13 @@ checked over 3,495 cycles.
 Not run
 -------
 
-- A passing equivalence proof of the large integer register file's layout
-  (Results).
+- A ``make pnr`` call with the present flow. The layouts with kept modules
+  above are single runs, and the other 13 large units were not laid out
+  again with it.
+- The proofs of the seven other bank arrays of the large integer register
+  file, and a passing proof of any 36- or 40-entry bank array (Layouts with
+  kept modules).
+- ``make gatesim`` on the netlist of the small top level with kept modules.
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
