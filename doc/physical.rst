@@ -277,6 +277,25 @@ outputs, ``PREADY`` and ``PSLVERR`` are known. Most of the time of
 ``make gatesim-test`` is the testbench build (27 s), and the test itself
 runs in about 2 s.
 
+Synthesis on this version
+-------------------------
+
+``make synth`` and ``make synth-units`` pass a run when its slack by the
+synthesizer's estimate of the layout is not negative. The slack with ideal
+clocks is printed beside it, and the table lists every negative one again
+with its path. ``make synth SYNTH_THREADS=3`` on commit 39f5a7f passes both
+builds:
+
+=====  =======  =============  =================  =====================================================
+Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
+=====  =======  =============  =================  =====================================================
+large  651,398  +15.8          -63.5              rename's second stage, ``rn2_root_ext`` to the
+                                                  registered increments of the group ahead
+small  241,559  +2.2           +95.6              ``redir_kind`` to the allocator's kept candidate index
+=====  =======  =============  =================  =====================================================
+
+``make synth-units`` was not run on this version.
+
 Border check on this version
 ----------------------------
 
