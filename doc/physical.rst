@@ -366,21 +366,23 @@ entries, ``golden_x: dont_care``) gave no answer: eqcheck found no relation
 between the registers, for the first bank after 200 s without a ladder and
 after 540 s with the ladder of a synthesis of the bank alone, and for the
 second bank within a budget of 300 s (262 s), each at about 0.8 GB. The
-other six banks were not run. The 40-entry banks of the small build's
-integer file, with the same open values, prove in about 10 s, so the open
-values alone do not explain it. The unit synthesis of the large file meets
-the estimate by 2.4 ps only, and it may have built the bank registers in a
-form that eqcheck cannot pair (a register that holds its complement, for
-example), which was not looked into.
+other six banks were not run. The same bank module of the run's
+synthesized netlist, before layout, proves against the same reference in
+about 6 s (exit 0), and so does a synthesis of the bank alone. The 40-entry
+banks of the small build's integer file, with the same open values, prove
+after layout in about 10 s. So the layout of the large file's banks left
+them in a form that eqcheck could not relate to the RTL in these budgets.
+What the layout changed there was not looked into.
 
 Three kinds of failure are left, and each is listed in the known issues:
 
-- The bank arrays of the large integer file give no answer (above). A
-  bank array of 36 or 40 entries reads past its last entry when a read
-  address is 36 (40) or more, and the RTL gives x there, so these proofs
-  need ``golden_x: dont_care``. A defined value for reads past the last
-  entry in ``alp_ram_2r2w`` would remove the open values, and synthesis
-  with registers of the same polarity would remove the other suspect.
+- The routed bank arrays of the large integer file give no answer
+  (above), while their synthesized form proves. A bank array of 36 or 40
+  entries reads past its last entry when a read address is 36 (40) or
+  more, and the RTL gives x there, so these proofs need
+  ``golden_x: dont_care``. A defined value for reads past the last entry in
+  ``alp_ram_2r2w`` would remove the open values and may make the routed
+  banks easier to prove.
 - An output of a kept module that no other module reads can lose its
   driver in layout, after the hook and the placement setting above. On the
   last layout the allocators' ``al_group_cap[1:0]`` had no driver: the
