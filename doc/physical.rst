@@ -374,7 +374,7 @@ after layout in about 10 s. So the layout of the large file's banks left
 them in a form that eqcheck could not relate to the RTL in these budgets.
 What the layout changed there was not looked into.
 
-Three kinds of failure are left, and each is listed in the known issues:
+Three kinds of failure are left:
 
 - The routed bank arrays of the large integer file give no answer
   (above), while their synthesized form proves. A bank array of 36 or 40
