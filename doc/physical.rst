@@ -347,7 +347,7 @@ The proofs of the small top level (``make pnr-eq-alp_top-small
 EQ_BUDGET_S=600 NUM_CORES=3``, a shorter budget than the default to fit
 the int bank arrays' proofs in the time left) gave:
 
-- 23 of 26 proofs pass: the rename unit (155 s, 1.89 GB, the longest),
+- 20 of 23 proofs pass: the rename unit (155 s, 1.89 GB, the longest),
   the checkpoint unit (54 s), both register caches, read arbiters, write
   buffers and register files (each with its banks as boxes, 2 s), the power
   manager, the control block, and the eight bank arrays (5 to 11 s, 0.42 to
