@@ -194,8 +194,10 @@ level is synthesized with the units kept as modules against
 links that netlist with its hierarchy and writes ``ports.rpt`` with
 ``syn/pnr_borders.tcl``: a line for every unit pin with the kind of its
 top-level net, and for every unit input that another unit drives, the cell
-that drives it and the worst path through the pin. ``syn/pnr_borders.py``
-then reads the report:
+that drives it and the worst path through the pin. A buffer or inverter
+that synthesis put at the top level between two units is followed back to
+the driving unit and counts for neither side. ``syn/pnr_borders.py`` then
+reads the report:
 
 - The driver leaves a flop when the path starts at a flop of the driving
   unit and passes only buffers and inverters of that unit up to the pin.
@@ -235,7 +237,11 @@ units, the bank size for the bank arrays). A unit run without kept modules
 has one proof. Each proof is in ``eq/<module>`` of the run folder with its
 job, log, ``result.txt`` and ``measure.txt`` (wall time and peak memory),
 and has the wall budget ``EQ_BUDGET_S`` (7,200 s). Only exit 0 passes, and
-a proof with no answer fails its run.
+a proof with no answer fails its run. Where the RTL of a module leaves a
+value open (an x, such as a read past the last entry of a 36- or 40-entry
+bank array), the proof lets the netlist take any value there
+(``golden_x: dont_care``), and its pass line says so. Elsewhere the netlist
+must agree whatever value an x takes.
 
 Gate-level simulation
 ---------------------
