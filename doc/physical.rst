@@ -21,19 +21,29 @@ instances of a class unit (``alp_alloc-int-large``). Each run has three
 steps, which can also be called alone as ``pnr-synth-<run>``,
 ``pnr-layout-<run>`` and ``pnr-eq-<run>``:
 
-- Synthesis against the run's constraints at the slow corner.
+- Synthesis against the run's constraints at the slow corner. A top-level
+  run keeps every unit as a module with its own ports, and a register file
+  run keeps its bank arrays (``alp_ram_2r2w``) in the same way. Each kept
+  module is built where it stands, with the times of the whole design, and
+  no logic crosses its ports.
 - Floorplan, placement, clock tree, routing and finishing with the stock
-  flow scripts, timed at the slow (WC) and fast (BC) corners.
-- An equivalence proof of the routed netlist against the RTL, which claims
-  that every power-up of the netlist acts as one of the RTL. With
-  ``EQ_RESET='rst_n: 0'`` it claims instead that the netlist acts as the
+  flow scripts, timed at the slow (WC) and fast (BC) corners. A netlist with
+  kept modules is laid out with its hierarchy, and buffers, clock trees and
+  new logic stay on one side of every kept port, so the routed netlist has
+  the same modules and ports.
+- Equivalence proofs of the routed netlist against the RTL, one per kept
+  module and one for the rest (Equivalence). Each claims that every
+  power-up of the netlist acts as one of the RTL. With
+  ``EQ_RESET='rst_n: 0'`` each claims instead that the netlist acts as the
   RTL after a reset held for ``EQ_RESET_CYCLES`` cycles (8 by default).
 
 A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
 has local changes), the border check result of each build, and one row per
-run. A run passes with no negative setup or hold slack at either corner, no
-router DRC violation, no unrouted net and a passing equivalence proof. The
+run, followed by one line per equivalence proof with its result, wall time
+and peak memory. A run passes with no negative setup or hold slack at either
+corner, no router DRC violation, no unrouted net and every one of its
+equivalence proofs passing. The
 script fails when the border report, a run's report, or a figure in one of
 them is missing or cannot be read, so a run that stopped early shows as
 ``NOREPORT``, and ``make pnr`` fails when any row fails. Each run's folder
@@ -50,7 +60,7 @@ File                     Contents
 ``syn/pnr_unit.mk``      Layout settings of a unit
 ``syn/alp_top.sdc``      Top-level constraints
 ``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
-``syn/pnr_borders.ys``   Structural read of a build for the border check
+``syn/pnr_borders.tcl``  Timing report of every unit port of a top level with the units kept
 ``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
 ``syn/pnr_corners.tcl``  Slack and clock skew per corner, unrouted nets of the final layout
 =======================  ===================================================================
@@ -76,11 +86,29 @@ Unit borders
 ~~~~~~~~~~~~
 
 Every net between two units leaves a flop of its driver or ends in flops of
-its receivers, so that no path runs logic in two units. The one exception is
-the R0 operand chain, in which the operand tag from the issue side passes
-straight through the read arbiter to the register cache and the write queue,
-and their hit bits and data come back into the arbiter's grant and R1 data
-flops in the same cycle.
+its receivers, so that no path runs logic in two units. There are two named
+exceptions, whose ports are listed in ``syn/alp_unit.sdc`` (``operand_chain``
+and ``offer_take``):
+
+- The R0 operand chain, in which the operand tag from the issue side passes
+  straight through the read arbiter to the register cache and the write
+  queue, and their hit bits and data come back into the arbiter's grant and
+  R1 data flops in the same cycle.
+- The RN1 offer and take handshake. The allocators' candidate valid bits
+  (``al_int_cand_valid``, ``al_fp_cand_valid``) steer rename's stall in
+  RN1, and rename's pick valid, need and take (``rn_pick_valid``,
+  ``rn_pick_int_need``, ``rn_pick_fp_need``, ``rn_pick_take``) and the
+  checkpoint reserve (``rn_ck_reserve``) end in the allocators' hold flops
+  and the checkpoint unit's live flops in the same cycle. The allocators'
+  shortfall (``al_int_short``, ``al_fp_short``), the group's need less the
+  offer, ends in a flop of the power manager. Full-rate rename needs the
+  whole loop in one cycle, because a registered take would offer a
+  candidate twice or withhold every offer for a cycle.
+
+The allocators' written bits (``al_int_written``, ``al_fp_written``) leave
+the written flops, into which the allocation's clear goes straight from
+rename's events, and they are listed with the nets that leave a flop. They
+are no exception.
 
 A net between two units shares one period between its driver and its
 receivers. It has a split time t: the driving unit gets an output delay of
@@ -100,9 +128,10 @@ Operand chain                       by row
 The driver and receiver columns give the time left on each side after the
 100 ps of setup uncertainty. A flop-driven net needs only the clock to
 output delay and port buffers in its driver, and a flop-ending net only port
-buffers, an enable or reset select and the setup time in its receiver. ``syn/alp_unit.sdc``
-lists the ports of each class by unit (``from_flop`` and ``to_flop``). Only
-the operand chain has rows of its own, each with its reason:
+buffers, an enable or reset select and the setup time in its receiver.
+``syn/alp_unit.sdc`` lists the ports of each class by unit (``from_flop``
+and ``to_flop``). Only the ports of the two exceptions have rows of their
+own, each with its reason. The operand chain:
 
 ==============================================  =======  =================================================
 Ports                                           t (ps)   Reason
@@ -115,11 +144,24 @@ Ports                                           t (ps)   Reason
                                                          four-way select
 ==============================================  =======  =================================================
 
-A net that still breaks the rule keeps a split row too, whose reason names
-the logic on both sides, so that each unit is timed with the share that its
-logic took in unit synthesis and layout. The border check fails on each such
-net, so a row of this kind marks RTL work that is left and is not a waiver.
-A row on a net that keeps the rule in every build is an error of the check.
+The offer and take handshake:
+
+================================================  =======  ====================================================
+Ports                                             t (ps)   Reason
+================================================  =======  ====================================================
+``rn_pick_valid`` (rename to allocators)          800      RN1 valid after rename's flops through a few gates,
+                                                           then the offer valid
+``al_cand_valid`` (allocator to rename)           1,350    offer valid from the bank states through the
+                                                           picker's bank order, then rename's stall
+``rn_pick_int_need``, ``rn_pick_fp_need``         1,350    RN1 candidate need after rename's flops, then the
+                                                           allocator's shortfall
+``rn_pick_take`` (rename to allocators)           1,750    RN1 stall from the offer valid bits, into the hold
+                                                           flops through a select
+``rn_ck_reserve`` (rename to checkpoint unit)     1,800    RN1 stall, into the live and age flops after the
+                                                           reservation decode
+``al_short`` (allocator to power manager)         2,150    need less the offer size, into the power manager's
+                                                           flops
+================================================  =======  ====================================================
 
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
@@ -145,33 +187,61 @@ relation to the clock and pass a two-flop synchronizer.
 Border check
 ~~~~~~~~~~~~
 
-``make pnr-borders`` (run first by ``make pnr``) reads each build with the
-units kept as modules and the logic below them flattened
-(``syn/pnr_borders.ys``, written to ``$(OUT)/borders/<build>.json``), and
-``syn/pnr_borders.py`` checks every net between units of ``alp_top``:
+``make pnr-borders`` (run first by ``make pnr``) judges the nets from the
+synthesizer's netlist and the timing tool's own reports. Each build's top
+level is synthesized with the units kept as modules against
+``syn/alp_top.sdc`` (``$(OUT)/borders/<build>/``), and the timing tool
+links that netlist with its hierarchy and writes ``ports.rpt`` with
+``syn/pnr_borders.tcl``: a line for every unit pin with the kind of its
+top-level net, and for every unit input that another unit drives, the cell
+that drives it and the worst path through the pin. A buffer or inverter
+that synthesis put at the top level between two units is followed back to
+the driving unit and counts for neither side. ``syn/pnr_borders.py`` then
+reads the report:
 
-- A driver bit leaves a flop when it is a flop output or a constant. A load
-  ends in a flop when it is a flop's data, enable or reset input, a write
-  port of an array, or the enable of a bank clock gate. Anything else is
-  logic, and so is glue logic of the top level between two units.
-- A net keeps the rule when every driver bit leaves a flop or every load of
-  every receiver ends in one. A net that breaks it fails the check unless
-  all its ports are on the operand chain.
-- A port listed under ``from_flop`` or ``to_flop`` must be of that class in
-  every instance and build, a net of either class must be listed, a split
-  row off the operand chain must be on a net that breaks the rule in some
-  build, and both sides of every net must take the same split and hold
-  times.
-- A listed port that no instance has, a port on a top-level net that keeps a
-  border budget, an unknown cell kind, and a missing or unreadable netlist
-  or constraint table fail the check.
+- The driver leaves a flop when the path starts at a flop of the driving
+  unit and passes only buffers and inverters of that unit up to the pin.
+- The receiver takes the net into its flops when the path ends at a flop or
+  clock gate of the receiving unit, after at most one gate other than
+  buffers and inverters (an enable or reset select), without leaving the
+  unit.
+- A net breaks the rule when, for some receiver, neither holds. It fails
+  the check unless its driver and receiver ports are both listed as ports
+  of an exception. An input with no timed path through it (a constant or an
+  unread bit) keeps the rule.
+- A port listed under ``from_flop`` or ``to_flop`` must be of that class,
+  a net that is of one class only must be listed, and both sides of every
+  net must take the same split and hold times.
+- A unit port on a net with a top-level port, or driven by top-level logic
+  such as the accepted writeback valid bits, must carry a top-level name or
+  be listed in ``top_level_aliases``.
+- A port listed in a table that no unit of either build has, a missing
+  report and a line of a report that is not parsed fail the check.
 
-Each build's nets are written to ``$(OUT)/borders/borders.txt`` with their
-class, split and hold times and receivers. A net that breaks the rule, and
-every net of the operand chain, is followed by where its logic starts in the
-driver (the driver's inputs in its fan-in, or its own flops) and what each
-receiver does with it (flops after logic, or outputs that it reaches
-without a flop, which is the next unit of the chain).
+The check prints one line per failing net and one per exception net (driver
+port and receiver port), the path of each net that breaks the rule, and a
+``PASS`` or ``FAIL`` line per build. It judges each receiver on the worst
+path through the pin, so a second path from the same pin with more gates
+and less delay is not seen. Before layout, synthesis places few buffers,
+which keeps the gate count of each path close to the logic of the RTL.
+
+Equivalence
+-----------
+
+A routed netlist is proved against the RTL by ``tools/eq_proofs.py``, one
+proof for every kept module and one for the rest. The run's top is proved
+with its kept modules as black boxes, so the proof covers the logic and
+wiring between them. Each kept module of the netlist is proved against its
+RTL module with the parameters of its instance (``IS_FP`` for the class
+units, the bank size for the bank arrays). A unit run without kept modules
+has one proof. Each proof is in ``eq/<module>`` of the run folder with its
+job, log, ``result.txt`` and ``measure.txt`` (wall time and peak memory),
+and has the wall budget ``EQ_BUDGET_S`` (7,200 s). Only exit 0 passes, and
+a proof with no answer fails its run. Where the RTL of a module leaves a
+value open (an x, such as a read past the last entry of a 36- or 40-entry
+bank array), the proof lets the netlist take any value there
+(``golden_x: dont_care``), and its pass line says so. Elsewhere the netlist
+must agree whatever value an x takes.
 
 Gate-level simulation
 ---------------------
@@ -213,8 +283,144 @@ outputs, ``PREADY`` and ``PSLVERR`` are known. Most of the time of
 ``make gatesim-test`` is the testbench build (27 s), and the test itself
 runs in about 2 s.
 
-Results
--------
+Synthesis on this version
+-------------------------
+
+``make synth`` and ``make synth-units`` pass a run when its slack by the
+synthesizer's estimate of the layout is not negative. The slack with ideal
+clocks is printed beside it, and the table lists every negative one again
+with its path. ``make synth SYNTH_THREADS=3`` on commit 39f5a7f passes both
+builds:
+
+=====  =======  =============  =================  =====================================================
+Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
+=====  =======  =============  =================  =====================================================
+large  651,398  +15.8          -63.5              rename's second stage, ``rn2_root_ext`` to the
+                                                  registered increments of the group ahead
+small  241,559  +2.2           +95.6              ``redir_kind`` to the allocator's kept candidate index
+=====  =======  =============  =================  =====================================================
+
+``make synth-units`` was not run on this version.
+
+Border check on this version
+----------------------------
+
+``make pnr-borders SYNTH_THREADS=1`` on commit e77d91b (the report files
+of the small build written with 3 threads before the last change of the
+script, and both reports then written again by the final script) fails on
+both builds, as it must before the RTL changes of the allocators and the
+power manager arrive:
+
+- ``al_written`` of both allocators breaks the rule towards rename and the
+  read arbiter (its pending allocations are added after the written flops),
+  and it is listed as leaving a flop, so each build has four failing lines.
+- ``al_wake_req`` of both allocators ends in the power manager's flops but
+  has no split, because its rows were replaced by those of the shortfall.
+- The three ports of the shortfall (``al_short``, ``al_int_short``,
+  ``al_fp_short``) are listed but no unit has them yet.
+
+Every other net keeps the rule or is a port of the two exceptions. 19 nets
+of each build are exception nets, the operand chain's and the handshake's
+(``rn_pick_valid`` breaks the rule on the large build only). The synthesis
+of the large top level with the units kept took 3 minutes 39 seconds on one
+thread in 2.2 GB (687,822 cells), and its report 43 s. The small build took
+under a minute and 12 s.
+
+Layouts with kept modules
+-------------------------
+
+The runs below were taken one at a time on this version's RTL (unchanged
+since a0a60d3) while the flow for kept modules was built, with
+``make pnr-<run> NUM_CORES=3 SYNTH_THREADS=3`` on the tree of commit
+4570763. They are not a ``make pnr`` call. Slacks and skews are in ps, the
+layout time is the wall time from the floorplan to the final report, and
+memory is the peak of the layout steps.
+
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+Run                        Cells    Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC        DRC  Unrouted  Layout    Memory
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+alp_top-small              296,030  +187.5    +40.0    +1,122.3  +7.2     190.1 / 165.6  107.7 / 92.9   0    0         9 min     4.2 GB
+alp_regfile-int-large      103,936  +72.7     +64.9    +202.3    +22.6    29.2 / -27.4   22.3 / -17.3   0    0         4 min     1.8 GB
+=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+
+Both meet setup and hold at both corners with every net routed and no
+router DRC violation. The small top level was synthesized with its units
+and its bank arrays kept (+69.3 ps with ideal clocks, +27.4 ps by the
+estimate, against +95.6 / +2.2 ps of the flat synthesis of f5eaf85), and
+its layout took about 9 minutes in 4.2 GB.
+
+The proofs of the small top level (``make pnr-eq-alp_top-small
+EQ_BUDGET_S=600 NUM_CORES=3``, a shorter budget than the default to fit
+the int bank arrays' proofs in the time left) gave:
+
+- 20 of 23 proofs pass: the rename unit (155 s, 1.89 GB, the longest),
+  the checkpoint unit (54 s), both register caches, read arbiters, write
+  buffers and register files (each with its banks as boxes, 2 s), the power
+  manager, the control block, and the eight bank arrays (5 to 11 s, 0.42 to
+  0.65 GB each, the four integer banks of 40 entries with
+  ``golden_x: dont_care``). No proof used more than 1.9 GB.
+- Both allocators' proofs are refused (exit 3): their ``al_group_cap[1:0]``
+  outputs have no driver in the routed netlist.
+- The top level's proof with the units as boxes is refused (exit 3): an
+  input pin of a unit that the unit does not read sits on an undriven net.
+
+The large integer register file was laid out with its eight bank arrays
+kept, in about 4 minutes. Its own proof with the banks as black boxes
+passes in 3 to 5 s and 0.55 GB, which the whole file's proof of 37fc9a8 did
+not do in 3,481 s and about 25 GB. The proofs of its bank arrays (36
+entries, ``golden_x: dont_care``) gave no answer: eqcheck found no relation
+between the registers, for the first bank after 200 s without a ladder and
+after 540 s with the ladder of a synthesis of the bank alone, and for the
+second bank within a budget of 300 s (262 s), each at about 0.8 GB. The
+other six banks were not run. The same bank module of the run's
+synthesized netlist, before layout, proves against the same reference in
+about 6 s (exit 0), and so does a synthesis of the bank alone. The 40-entry
+banks of the small build's integer file, with the same open values, prove
+after layout in about 10 s. So the layout of the large file's banks left
+them in a form that eqcheck could not relate to the RTL in these budgets.
+What the layout changed there was not looked into.
+
+Three kinds of failure are left:
+
+- The routed bank arrays of the large integer file give no answer
+  (above), while their synthesized form proves. A bank array of 36 or 40
+  entries reads past its last entry when a read address is 36 (40) or
+  more, and the RTL gives x there, so these proofs need
+  ``golden_x: dont_care``. A defined value for reads past the last entry in
+  ``alp_ram_2r2w`` would remove the open values and may make the routed
+  banks easier to prove.
+- An output of a kept module that no other module reads can lose its
+  driver in layout, after the hook and the placement setting above. On the
+  last layout the allocators' ``al_group_cap[1:0]`` had no driver: the
+  power manager reads only the upper two bits on the small build, and the
+  full adder that drove the lower bits lost that output. eqcheck refuses an
+  undriven output (``candidate-undriven-net``). On the layout before the
+  bank arrays were kept both allocators passed.
+- An input of a kept module that the module does not read (such as the
+  bank bits of the writeback tags, the only bits of ``wb_fp_tag`` that the
+  power manager reads) is left on an undriven net of the top level, so the
+  proof of the top level with the units as boxes is refused as well. The
+  unit's own proof shows that it does not depend on such a bit, but the
+  top-level job still compares the box pin. 22 nets of the top level were
+  connected to one pin only on the layout before the bank arrays were
+  kept.
+
+The runs that led to the present flow, all on the small top level, found
+what the hook and the placement setting handle: without
+``keep_module_ports`` every module proof was refused for new ports, and
+with it 9 of 15 proofs were refused for outputs that the floorplan's dead
+logic removal and the buffer repair of timing-driven placement left
+undriven. The run just before the bank arrays were kept passed 13 of its
+15 proofs. Its integer register file proof, of the whole file, grew to
+15.4 GB in 377 s and was stopped by hand, which is why the bank arrays are
+kept.
+
+Results of the call on 37fc9a8
+------------------------------
+
+The call below used the earlier flow: the border check read the design
+with its own netlist reader, and each run had one equivalence proof of the
+whole routed netlist.
 
 The figures below come from one call of
 ``make pnr PNR_JOBS=3 NUM_CORES=2 SYNTH_THREADS=2`` on commit 37fc9a8, the
@@ -460,8 +666,13 @@ checked over 3,495 cycles.
 Not run
 -------
 
-- A passing equivalence proof of the large integer register file's layout
-  (Results).
+- A ``make pnr`` call with the present flow. The layouts with kept modules
+  above are single runs, and the other 13 large units were not laid out
+  again with it.
+- The proofs of the seven other bank arrays of the large integer register
+  file, and a passing proof of any 36- or 40-entry bank array (Layouts with
+  kept modules).
+- ``make gatesim`` on the netlist of the small top level with kept modules.
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.

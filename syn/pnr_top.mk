@@ -7,6 +7,15 @@ export DESIGN_NAME = $(PNR_DESIGN)
 export DESIGN_NICKNAME = $(PNR_NICKNAME)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
+
+# A netlist with kept modules (PNR_HIER=1) is laid out with its hierarchy.
+# Its global placement is not timing-driven, because the buffer repair inside
+# that step took the buffers between tie cells and kept outputs and left those
+# outputs without a driver, and the later repair steps time the paths.
+export OPENROAD_HIERARCHICAL = $(if $(filter 1,$(PNR_HIER)),1,0)
+ifeq ($(PNR_HIER),1)
+export GPL_TIMING_DRIVEN = 0
+endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
 # CORNERS

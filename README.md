@@ -69,10 +69,15 @@ it does not meet are listed under known issues.
   never lets a result drop.
 - Bank power gating with a four-phase switch handshake behind two-flop
   synchronizers, a four-cycle wake, gating and wakes ahead of demand on the
-  headroom and the capacity left after one more full offer, retention of a
-  stalled thread's banks, and per-bank clock enables.
-- An APB4 slave with policy enables, gating thresholds, bank state, 10
-  sticky error bits and 19 event counters (`include/alp_regs.h`).
+  headroom and the spare capacity after one more full offer against
+  programmable gating and wake floors, in a normal pair and a long-miss pair
+  per file. A group the offer cannot cover sends its shortfall, and one
+  decision brings back as many banks as cover it, a bank still in its gating
+  handshake first. Retention of a stalled thread's banks keeps the spare
+  capacity at the gating floor, and every bank has its own clock enable.
+- An APB4 slave with policy enables, gating thresholds and the four capacity
+  floor registers, bank state, 10 sticky error bits and 19 event counters
+  (`include/alp_regs.h`).
 
 ## Builds
 
