@@ -407,20 +407,16 @@ and the small build gives +213.6 / +163.8 ps with 3,213 cells.
      - +163.5
      - ``wb_int_bank_req`` to its input flop (``queue_req_q``)
    * - Floor pairs, shortfall wakes, take-back, retention capacity test
-     - -7.2
-     - +8.2
-     - ``al_fp_bank_spare`` to a bank's offer flop
+     - -23.1
+     - +16.4
+     - ``headroom_q`` through the wake need to a switch enable flop
 
-The last row has 8,366 cells, and the small build gives -24.3 / +6.5 ps with
-3,930 cells, both from ``al_int_bank_spare``. The unit constraints do not yet
-name the new ports, so ``al_F_bank_spare``, ``cs_F_floor``,
-``cs_F_floor_lm`` and ``rn_F_alloc_*``, which leave flops, take the default
-split of half the period, and ``al_F_short``, which ends in ``short_q``, is
-still listed as ``al_F_wake_req``. With these ports named as the allocator's
-other flop outputs are, a run on a local copy of the constraints gave
--23.1 / +16.4 ps on the large build (from ``headroom_q`` through the wake
-need to a switch enable flop) and -24.4 / +10.4 ps on the small build (from
-``cs_ret_idle``).
+The last row has 8,328 cells, and the small build gives -24.4 / +10.4 ps
+with 3,958 cells, from ``cs_ret_idle`` to a bank's wake event flop. These runs
+name the new ports in the unit constraints: ``al_F_bank_spare``,
+``cs_F_floor``, ``cs_F_floor_lm`` and ``rn_F_alloc_*`` leave flops, and
+``al_F_short`` ends in ``short_q``. The unit meets the period on the
+estimate of the layout and misses it by about 24 ps on ideal clocks.
 
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
