@@ -1375,9 +1375,18 @@ Where requests meet
    * - Result for a bank that is retained, gated, waking or exiting
      - The result waits in the queue. A retained or gated bank starts its exit
        or wake
-   * - A group waits for registers while a bank of its file is closing for
-       gating
-     - Gating is abandoned and the bank is on again in the next cycle
+   * - A group short of registers while a bank of its file is in its gating
+       handshake
+     - The shortfall takes the bank back first, in the next cycle, and it is
+       offered from the cycle after (Taking back a gating bank). A closing
+       bank is on again, and a bank whose ``switch_en`` fell raises it only
+       once its acknowledge reads low
+   * - A floor write or a pair switch while a bank is gating or waking
+     - The gating or wake carries on. The new floors apply from the decisions
+       of the following cycle
+   * - A bank meets the retention rules but its share of the spare capacity
+       would take it under the gating floor in force
+     - The bank stays on, and gating of the file waits in that cycle
    * - An exit cause while a bank is closing for retention
      - The entry is completed, and the exit starts in the first retained cycle
    * - Gating or retention disabled while banks are gated or retained
