@@ -314,17 +314,21 @@ has just been allocated from is never gated.
 
 Wakes take banks in one order: banks in their gating handshake, gated banks,
 retained banks with two free registers or more, and the other retained banks,
-each in bank order. The rank of a bank is the number of banks ahead of it.
-Each bank counts the banks below it in its own group, and compares that
-count with what the groups ahead leave of the need.
+each in bank order. The rank of a bank is the number of banks ahead of it,
+that is the banks of the earlier groups and the banks below it in its own
+group. Each bank forms that mask from the state flops and turns it into a
+thermometer (bit k-1 set for k banks or more) by a tree of pairwise merges.
+The need is a thermometer too, so the bank comes back when some k is needed
+and not reached, with no adder between the bank states and the decision.
 
 Wakes ahead of demand restore both floors in one decision. ``room_ok[k]``
 tells whether the free sum plus k whole banks meets GATE_HEADROOM and the
 spare capacity plus 2k meets the wake floor in force. These are constant
-multiples, one comparator pair per k. A gating or gated bank of rank r comes
-back when ``room_ok[r]`` is false, which brings back exactly the smallest
-sufficient number of banks, or all of them. Retained banks are not counted
-here.
+multiples, one comparator pair per k. ``room_ok`` only rises with k, so its
+false entries are already the thermometer of the banks needed. A gating or
+gated bank of rank r comes back when ``room_ok[r]`` is false, which brings
+back exactly the smallest sufficient number of banks, or all of them.
+Retained banks are not counted here.
 
 A shortfall s brings back the banks of rank below ``ceil(s/2)``
 (``short_banks``), retained banks included, in the cycle after ``al_short``,
@@ -410,9 +414,15 @@ and the small build gives +213.6 / +163.8 ps with 3,213 cells.
      - -7.2
      - +8.2
      - ``al_fp_bank_spare`` to a bank's offer flop
+   * - Wake order by thermometers of the banks ahead
+     - +0.6
+     - +26.5
+     - ``al_int_bank_spare`` to a bank's switch enable flop
 
-The last row has 8,366 cells, and the small build gives -24.3 / +6.5 ps with
-3,930 cells, both from ``al_int_bank_spare``. The unit constraints do not yet
+The last row has 8,583 cells, and the small build gives +5.8 / +10.2 ps with
+3,802 cells, from ``al_fp_bank_spare``. The row before it had 8,366 cells,
+and the small build then gave -24.3 / +6.5 ps with 3,930 cells, both from
+``al_int_bank_spare``. The unit constraints do not yet
 name the new ports, so ``al_F_bank_spare``, ``cs_F_floor``,
 ``cs_F_floor_lm`` and ``rn_F_alloc_*``, which leave flops, take the default
 split of half the period, and ``al_F_short``, which ends in ``short_q``, is
@@ -424,10 +434,11 @@ need to a switch enable flop) and -24.4 / +10.4 ps on the small build (from
 
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
-rank adders, next state). Each bank now compares the banks ahead of it within
-its group with what the earlier groups leave of the need (``gated_need``,
-``roomy_need``), so the counts are computed in parallel and no sum of counts
-lies before the comparison. The two-free-register test of retained banks is
+rank adders, next state). Each bank then compared the banks ahead of it
+within its group with what the earlier groups left of the need, which still
+put a group count, a subtraction and a second count before the comparison.
+The thermometers above replaced both, and the need of the wakes ahead of
+demand is no longer counted from ``room_ok``. The two-free-register test of retained banks is
 taken from a flop (``roomy_q``), because it starts at the adders of the live
 counts.
 

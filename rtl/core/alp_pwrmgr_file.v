@@ -61,7 +61,7 @@ module alp_pwrmgr_file (
   localparam [LIVE_W-1:0] BANK_SIZE = BANK_REGS;
   localparam [LIVE_W-1:0] ROOMY_LIVE = BANK_REGS - 2;  // most live registers that leave two free
   localparam CAP_SUM_W = FLOOR_W + 2;  // a floor plus two per bank
-  localparam RANK_W = BANK_W + 1;  // banks ahead of a bank in the wake order
+  localparam RANK_W = BANK_W + 1;  // banks to bring back for a shortfall
   localparam ALLOC_W = RN_CNT_W;  // allocations on rename's output register
 
   input clk;
@@ -377,28 +377,34 @@ module alp_pwrmgr_file (
   reg [NUM_BANKS-1:0] back_go;  // gating and gated banks brought back
   reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of a shortfall
   reg [CAP_SUM_W-1:0] ret_need;  // gating floor plus the spare of this cycle's entries
-  reg [RANK_W-1:0] gating_total;
-  reg [RANK_W-1:0] gated_total;
-  reg [RANK_W-1:0] roomy_total;
-  reg [RANK_W-1:0] back_need;  // gating and gated banks to bring back
-  reg [RANK_W-1:0] gated_need;  // the same, left for gated banks
-  reg [RANK_W-1:0] roomy_need;  // shortfall banks left for retained banks
-  reg [RANK_W-1:0] other_need;  // the rest, for the other retained banks
   reg found_gate;
   reg found_exit;
   wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
   wire room_wake_en = !hold_q || short_serve;
 
-  // room_ok only rises with k, so the banks needed ahead of demand are its
-  // false entries. A shortfall needs ceil(s/2) banks.
-  wire [RANK_W-1:0] room_need = room_wake_en ? count_room(~room_ok) : {RANK_W{1'b0}};
-  wire [RANK_W-1:0] short_need = short_serve ? short_banks : {RANK_W{1'b0}};
+  // NEEDS AS THERMOMETERS
+  // Bit k-1 of a need is set when k banks or more are needed. room_ok only
+  // rises with k, so its false entries already form the thermometer of the
+  // banks needed ahead of demand. A shortfall needs ceil(s/2) banks.
+  wire [NUM_BANKS-1:0] room_need;
+  wire [NUM_BANKS-1:0] short_need;
+  wire [NUM_BANKS-1:0] back_need = room_need | short_need;  // gating and gated banks to bring back
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < NUM_BANKS; gn = gn + 1) begin : g_need
+      localparam [RANK_W-1:0] LEVEL = gn + 1;
+      assign room_need[gn]  = room_wake_en && !room_ok[gn];
+      assign short_need[gn] = short_serve && short_banks >= LEVEL;
+    end
+  endgenerate
 
   // Retained banks that can give two registers, a cycle late. A retained bank
   // takes no allocation, so its free count only grows in the meantime.
-  reg [NUM_BANKS-1:0] roomy_q;
-  reg [NUM_BANKS-1:0] roomy_next;
+  reg  [NUM_BANKS-1:0] roomy_q;
+  reg  [NUM_BANKS-1:0] roomy_next;
   wire [NUM_BANKS-1:0] bank_roomy = roomy_q & bank_retained;
+  wire [NUM_BANKS-1:0] bank_other = bank_retained & ~roomy_q;
 
   always @* begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -414,46 +420,78 @@ module alp_pwrmgr_file (
     end
   end
 
-  // Banks below each bank, one mask per bank
-  wire [NUM_BANKS*NUM_BANKS-1:0] below;
+  // Banks of each kind and of the kinds before it in the wake order
+  wire [NUM_BANKS-1:0] upto_gating = bank_gating;
+  wire [NUM_BANKS-1:0] upto_gated = upto_gating | bank_gated;
+  wire [NUM_BANKS-1:0] upto_roomy = upto_gated | bank_roomy;
+  wire [NUM_BANKS-1:0] upto_other = upto_roomy | bank_other;
 
-  genvar gl;
-  generate
-    for (gl = 0; gl < NUM_BANKS; gl = gl + 1) begin : g_below
-      assign below[gl*NUM_BANKS+:NUM_BANKS] = (1 << gl) - 1;
-    end
-  endgenerate
-
-  function [RANK_W-1:0] count_room;
-    input [NUM_BANKS:0] unmet;
+  // Thermometer of the set bits: bit k-1 is set when k bits or more are set.
+  // Built as a tree of pairwise merges, so no adder lies between the bank
+  // states and the wake decisions.
+  function [NUM_BANKS-1:0] at_least;
+    input [NUM_BANKS-1:0] bits;
+    reg [NUM_BANKS*NUM_BANKS-1:0] part;  // one thermometer per run of bits
+    reg [NUM_BANKS-1:0] merged;
+    integer run;
+    integer span;
+    integer k;
     integer i;
     begin
-      count_room = {RANK_W{1'b0}};
-      for (i = 0; i <= NUM_BANKS; i = i + 1) begin
-        count_room = count_room + {{(RANK_W - 1) {1'b0}}, unmet[i]};
+      part = {(NUM_BANKS * NUM_BANKS) {1'b0}};
+      for (run = 0; run < NUM_BANKS; run = run + 1) begin
+        part[run*NUM_BANKS] = bits[run];
       end
+
+      for (span = 1; span < NUM_BANKS; span = span * 2) begin
+        for (run = 0; run + span < NUM_BANKS; run = run + 2 * span) begin
+          for (k = 0; k < NUM_BANKS; k = k + 1) begin
+            merged[k] = part[run*NUM_BANKS+k] | part[(run+span)*NUM_BANKS+k];
+            for (i = 0; i < k; i = i + 1) begin
+              merged[k] = merged[k] | (part[run*NUM_BANKS+i] & part[(run+span)*NUM_BANKS+k-i-1]);
+            end
+          end
+          part[run*NUM_BANKS+:NUM_BANKS] = merged;
+        end
+      end
+
+      at_least = part[NUM_BANKS-1:0];
     end
   endfunction
 
-  // a less b, or zero
-  function [RANK_W-1:0] less_of;
-    input [RANK_W-1:0] a;
-    input [RANK_W-1:0] b;
-    begin
-      less_of = a > b ? a - b : {RANK_W{1'b0}};
-    end
-  endfunction
+  // WAKE ORDER
+  // Banks in their gating handshake, then gated banks, then retained banks
+  // with two free registers or more, then the other retained banks, each in
+  // bank order. A bank comes back when fewer banks than needed are ahead of
+  // it, the need being the shortfall alone for retained banks.
+  reg [NUM_BANKS-1:0] kind_upto;  // banks of the bank's kind or before it
+  reg [NUM_BANKS-1:0] kind_before;  // banks of the kinds before it
+  reg [NUM_BANKS-1:0] ahead;
+  reg [NUM_BANKS-1:0] bank_need;
+  reg [NUM_BANKS-1:0] order_pick;
+  integer peer;
 
-  function [RANK_W-1:0] count_of;
-    input [NUM_BANKS-1:0] banks;
-    integer i;
-    begin
-      count_of = {RANK_W{1'b0}};
-      for (i = 0; i < NUM_BANKS; i = i + 1) begin
-        count_of = count_of + {{(RANK_W - 1) {1'b0}}, banks[i]};
+  always @* begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      kind_upto = ({NUM_BANKS{bank_gating[bank]}} & upto_gating) | ({NUM_BANKS{bank_gated[bank]}} & upto_gated) |
+          ({NUM_BANKS{bank_roomy[bank]}} & upto_roomy) | ({NUM_BANKS{bank_other[bank]}} & upto_other);
+      kind_before = ({NUM_BANKS{bank_gated[bank]}} & upto_gating) | ({NUM_BANKS{bank_roomy[bank]}} & upto_gated) |
+          ({NUM_BANKS{bank_other[bank]}} & upto_roomy);
+      for (peer = 0; peer < NUM_BANKS; peer = peer + 1) begin
+        if (peer < bank) begin
+          ahead[peer] = kind_upto[peer];
+        end else if (peer > bank) begin
+          ahead[peer] = kind_before[peer];
+        end else begin
+          ahead[peer] = 1'b0;
+        end
       end
+
+      bank_need = ({NUM_BANKS{bank_gating[bank] || bank_gated[bank]}} & back_need) |
+          ({NUM_BANKS{bank_retained[bank]}} & short_need);
+      order_pick[bank] = |(bank_need & ~at_least(ahead));
     end
-  endfunction
+  end
 
   always @* begin
     ret_cand = {NUM_BANKS{cs_ret_en && !short_wait && !hold_q}} & ret_ready & bank_owned & ~bank_taken &
@@ -474,23 +512,7 @@ module alp_pwrmgr_file (
       end
     end
 
-    // Wake order: banks in their gating handshake, then gated banks, then
-    // retained banks with two free registers or more, then the other retained
-    // banks, each in bank order. A bank comes back when fewer banks than
-    // needed are ahead of it. Each group compares the banks ahead within the
-    // group with what the earlier groups leave of the need, so that no sum of
-    // counts lies on the path to the comparison.
-    gating_total = count_of(bank_gating);
-    gated_total = count_of(bank_gated);
-    roomy_total = count_of(bank_roomy);
-    back_need = room_need > short_need ? room_need : short_need;
-    gated_need = less_of(back_need, gating_total);
-    roomy_need = less_of(short_need, gating_total + gated_total);
-    other_need = less_of(short_need, gating_total + gated_total + roomy_total);
-
     gate_go = {NUM_BANKS{1'b0}};
-    back_go = {NUM_BANKS{1'b0}};
-    exit_pick = {NUM_BANKS{1'b0}};
     found_gate = 1'b0;
     found_exit = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -498,29 +520,19 @@ module alp_pwrmgr_file (
         gate_go[bank] = 1'b1;
         found_gate = 1'b1;
       end
-
-      if (bank_gating[bank]) begin
-        back_go[bank] = count_of(bank_gating & below[bank*NUM_BANKS+:NUM_BANKS]) < back_need;
-      end
-      if (bank_gated[bank]) begin
-        back_go[bank] = count_of(bank_gated & below[bank*NUM_BANKS+:NUM_BANKS]) < gated_need;
-      end
-      if (bank_roomy[bank] && count_of(bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < roomy_need) begin
-        exit_pick[bank] = 1'b1;
-        found_exit = 1'b1;
-      end
-      if (bank_retained[bank] && !bank_roomy[bank] &&
-          count_of(bank_retained & ~bank_roomy & below[bank*NUM_BANKS+:NUM_BANKS]) < other_need) begin
-        exit_pick[bank] = 1'b1;
+      if (bank_retained[bank] && order_pick[bank]) begin
         found_exit = 1'b1;
       end
     end
 
-    wake_go = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) | back_go;
+    back_go   = (bank_gating | bank_gated) & order_pick;
+    exit_pick = bank_retained & order_pick;
 
-    exit_go = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req | exit_pick);
+    wake_go   = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) | back_go;
 
-    abandon = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en}} | bank_req;
+    exit_go   = bank_retained & ({NUM_BANKS{!cs_ret_en}} | ~bank_owned | bank_req | exit_pick);
+
+    abandon   = ~bank_empty | al_held_bank | {NUM_BANKS{!cs_gate_en}} | bank_req;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -531,8 +543,7 @@ module alp_pwrmgr_file (
       hold_q <= 1'b0;
     end else begin
       short_q <= al_short;
-      short_served_q <= short_serve && (gating_total != {RANK_W{1'b0}} || gated_total != {RANK_W{1'b0}} ||
-                                        found_exit);
+      short_served_q <= short_serve && (|bank_gating || |bank_gated || found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
       hold_q <= |(gate_go | ret_go | wake_go | exit_go);
     end
