@@ -419,18 +419,17 @@ and the small build gives +213.6 / +163.8 ps with 3,213 cells.
      - +26.5
      - ``al_int_bank_spare`` to a bank's switch enable flop
 
-The last row has 8,583 cells, and the small build gives +5.8 / +10.2 ps with
-3,802 cells, from ``al_fp_bank_spare``. The row before it had 8,366 cells,
-and the small build then gave -24.3 / +6.5 ps with 3,930 cells, both from
-``al_int_bank_spare``. The unit constraints do not yet
-name the new ports, so ``al_F_bank_spare``, ``cs_F_floor``,
-``cs_F_floor_lm`` and ``rn_F_alloc_*``, which leave flops, take the default
-split of half the period, and ``al_F_short``, which ends in ``short_q``, is
-still listed as ``al_F_wake_req``. With these ports named as the allocator's
-other flop outputs are, a run on a local copy of the constraints gave
--23.1 / +16.4 ps on the large build (from ``headroom_q`` through the wake
-need to a switch enable flop) and -24.4 / +10.4 ps on the small build (from
-``cs_ret_idle``).
+The last two rows were run before the unit constraints named the new ports,
+so ``al_F_bank_spare``, ``cs_F_floor``, ``cs_F_floor_lm`` and
+``rn_F_alloc_*`` took the default split of half the period. The last row
+has 8,583 cells, and the small build then gave +5.8 / +10.2 ps with 3,802
+cells. With the constraints that name these ports as flop outputs and
+``al_F_short`` as an exception of the offer and take handshake (``make
+synth-unit UNIT=alp_pwrmgr``), the thermometer wake order gives -35.1 / +5.5
+ps on the large build with 8,549 cells, from ``ra_int_rd_en`` through the
+retention decision to a bank's closing flop, and -5.1 / +2.8 ps on the small
+build with 3,752 cells, from ``cs_ret_idle`` to a bank's on flop. The unit
+meets the period on the estimate and misses it on ideal clocks.
 
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
