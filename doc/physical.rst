@@ -326,6 +326,11 @@ of the large top level with the units kept took 3 minutes 39 seconds on one
 thread in 2.2 GB (687,822 cells), and its report 43 s. The small build took
 under a minute and 12 s.
 
+``make pnr-borders SYNTH_THREADS=2`` on commit 9e9b0e7, which holds the
+allocators' written bits from flops and the shortfall ports, passes on both
+builds with no failing net. The operand chain and the offer and take
+handshake are the only nets that run logic on both sides.
+
 Layouts with kept modules
 -------------------------
 
@@ -504,9 +509,9 @@ RTL after a reset, not from every power-up. It was stopped for time after
 4,440 s of its 7,200 s budget with no answer, beside a ``.ci/run``, at up to
 18 GB.
 
-No tree is a release yet. The border check fails on both builds, and the
-small top level and the large integer register file have no passing
-equivalence proof of their layouts.
+No tree is a release yet. No ``make pnr`` call has been made on a tree
+whose border check passes, and the small top level and the large integer
+register file have no passing equivalence proof of their layouts.
 
 The skew columns give setup and hold skew (setup / hold) at each corner,
 from ``syn/pnr_corners.tcl`` on the final layout with its extracted
