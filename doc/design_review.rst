@@ -480,7 +480,7 @@ waits for.
        and the power manager brings back in one decision as many banks as
        cover it at two registers each: banks in their gating handshake
        first, then gated banks, then retained banks.
-     - Top level ``dr20_shortfall`` (short by six, by eight and by the whole
+     - Top level ``dr29_shortfall`` (short by six, by eight and by the whole
        powered capacity at the lowest floors) and ``floors_lowest`` on both
        builds with the wake-stall limit, the power manager's bound assertion
        that a shortfall wake covers the shortfall in one decision, power
@@ -497,7 +497,7 @@ waits for.
        bank is offered from the decision and its switch enable rises only
        once its acknowledge reads low. The spare capacity takes out the
        candidates of the current offer as well.
-     - Top level ``dr21_gating_takeback`` on both builds (a short group in
+     - Top level ``dr30_gating_takeback`` on both builds (a short group in
        each cycle of a gating handshake, slowest switch model, every operand
        checked), the handshake-order assertions and the take-back assertion
        of the power manager's checker, allocator and power manager unit cases
@@ -523,6 +523,6 @@ waits for.
      - Medium
      - A bank enters retention only while the spare capacity without it stays
        at or above the gating floor in force.
-     - Top level ``dr23_spare_held`` on both builds with the wake-stall
+     - Top level ``dr32_spare_held`` on both builds with the wake-stall
        limit, the power manager's bound assertion that no bank enters
        retention against the capacity test, power manager unit cases

@@ -1169,7 +1169,7 @@ The harness takes its covers from the ports and the model only:
   then X+5 with the enable low and the acknowledge high, then X+6 to X+8 with
   the acknowledge low but not yet through the synchronizer, with the switch
   that follows its enable after one cycle (``--ack-transport 1``). The
-  closing cycles X+1 to X+3 show only in BANK_STATE, so the DR-21 test reads
+  closing cycles X+1 to X+3 show only in BANK_STATE, so the DR-30 test reads
   both state registers every five cycles and counts a bank at code 1 with
   ``iso`` low in the setup cycle.
 - At the lowest floors with GATE_HEADROOM at zero no wake is ahead of demand,
@@ -1203,7 +1203,7 @@ The harness takes its covers from the ports and the model only:
        mispredicts and exceptions, stall input switching, commits paused for
        120 of every 400 cycles
      - ``--need-short-cycles``, ``--need-gated``, ``--need-wake``
-   * - ``dr20_shortfall``
+   * - ``dr29_shortfall``
      - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 4, full integer groups with
        no idle decode, commits paused for 160 of every 400 cycles. In each
        pause, groups of one micro-op take the integer registers that the
@@ -1215,7 +1215,7 @@ The harness takes its covers from the ports and the model only:
        none is gated
      - ``--need-shortfall-wakes`` (a shortfall of the width less two, of the
        whole width, and one that brings back every gated and retained bank)
-   * - ``dr21_gating_takeback``
+   * - ``dr30_gating_takeback``
      - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 2, the slowest switch in
        the interface's delay on both edges, commits paused for 60 of every
        200 cycles, both bank state registers read every five cycles, 30,000
@@ -1225,7 +1225,7 @@ The harness takes its covers from the ports and the model only:
        so the first short group falls in the later cycles of the handshake
      - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
        X+5, X+6, X+7 and X+8)
-   * - ``dr23_spare_held``
+   * - ``dr32_spare_held``
      - Large: thread 1 stalls four times for 1,500 cycles holding at most 24
        micro-ops, while thread 0 renames full groups. Small: the one thread
        stalls holding up to 120 micro-ops. RET_IDLE 16, reset floors

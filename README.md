@@ -190,12 +190,12 @@ which was proved equal to the earlier form (see `doc/units/pwrmgr.rst`).
 | The same, two threads | 0.17% | | under 2% | `make test` (`measure_read_2t`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.8% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.56 micro-ops per cycle, 6.84 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 3 cycles (78 tests, `dr21_gating_takeback_large`) | 3 cycles (77 tests, `dr21_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 3 cycles (78 tests, `dr30_gating_takeback_large`) | 3 cycles (77 tests, `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
-The longest wake stall leaves out `dr23_spare_held_large` and
+The longest wake stall leaves out `dr32_spare_held_large` and
 `corner_forced_gated_lowest_small`, which fail on 43 and 52 cycles that the
 testbench's blame rule gives to the wrong group (known issues), and
-`dr20_shortfall_large`, which fails on 8 cycles of the same kind.
+`dr29_shortfall_large`, which fails on 8 cycles of the same kind.
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the free
@@ -327,10 +327,10 @@ retry-bound assertion still fires when the retry priority is broken.
   about 6 s before layout. Details are in `doc/physical.rst`.
 - Three new top-level tests fail on the testbench's wake-stall blame, not on
   a fault of the design that a trace has shown. `corner_forced_gated_lowest_small`
-  (52 cycles from 2157) and `dr23_spare_held_large` (43 cycles from 1036)
+  (52 cycles from 2157) and `dr32_spare_held_large` (43 cycles from 1036)
   judge the youngest group in rename as the one in the first rename stage,
   while an older group waits there for registers of the other class. In
-  `dr20_shortfall_large` (8 cycles from 2484) a trace of the power manager
+  `dr29_shortfall_large` (8 cycles from 2484) a trace of the power manager
   shows the allocator's shortfall at zero until 2490 and answered in that
   cycle. The same test reaches shortfall decisions of three banks but never
   of four. The blame should find the first-stage group from the cycles in
