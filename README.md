@@ -157,20 +157,18 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of commit b8b04b3 on a clean clone, on an
-8-core machine that was also running an equivalence proof of the layout
-(`build/ci/times.txt`). The run takes about 37 minutes, over the half hour
-that CI aims at.
+Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
+8-core machine (`build/ci/times.txt`). The run took about 25 minutes.
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 226 s |
-| `make elab` | 2 passed | 11 s |
-| `make test` | 719 passed, 3 known failures | 957 s |
-| `make coverage` | 125 passed | 22 s |
-| `make formal` | 14 passed | 260 s |
-| `make mutants` | 37 passed | 741 s |
-| Whole run, with the package installs | 901 passed, 0 failed | |
+| `make lint` | 4 passed | 153 s |
+| `make elab` | 2 passed | 5 s |
+| `make test` | 805 passed, 3 known failures | 641 s |
+| `make coverage` | 143 passed | 15 s |
+| `make formal` | 14 passed | 174 s |
+| `make mutants` | 37 passed | 468 s |
+| Whole run, with the package installs | 1005 passed, 0 failed | |
 
 ## Measured results
 
@@ -291,14 +289,14 @@ netlist pass (`make gatesim`). Details are in `doc/physical.rst`.
 ### Verification
 
 The results of `make formal`, `make mutants` and `make coverage` come from
-the same `.ci/run` of commit b8b04b3. The mutant proofs named below were
+the same `.ci/run` of commit 473bbcc. The mutant proofs named below were
 run apart from it, with `dv/mutants/eqy/run.sh`.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and proved on 37fc9a8 | `make formal` |
-| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. The proofs of M05, M12, M16 and M26 were run again on this version's rename. M22 and M23 were proved again on this version's checkpoint unit (M22 on 37fc9a8 in about 1,400 s) | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 100.0% of line points and 99.7% of branch points (large 100.0% / 99.5%, small 99.2% / 96.9%). Every cover point of the test plan was hit | `make coverage` |
+| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and were not run on this version | `make formal` |
+| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. M36 was proved again on the control block with the floor registers | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.0%). Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
@@ -365,4 +363,3 @@ retry-bound assertion still fires when the retry priority is broken.
 - The picker's per-bank free-entry search keeps its own add of the thermometer
   counts, while the count array and the picker's offer share
   `alp_alloc_therm.v`.
-- CI took about 37 minutes on its last measured run, over its half-hour aim.
