@@ -447,9 +447,12 @@ The hints mean:
   for the operand (``op_F_data_valid`` low) and makes no lookup.
 
 An operand with tag ``ZERO_TAG`` is delivered as zero whatever its hint other
-than execution. A request without a hint for a register whose result has not
-been accepted sets the no-value error bit of the file. The data delivered for
-it is undefined, and the slot is neither replayed on that account nor stalled.
+than execution. A request without a hint in R0 sets the no-value error bit of
+the file when no result for the register has been accepted on the writeback
+bus since its group appeared on the rename output, up to and including R0-1.
+The check starts in the cycle after that output cycle. The data delivered for
+such a request is undefined, and the slot is neither replayed on that account
+nor stalled.
 
 A slot is replayed when an operand finds no read port in its bank, when an
 operand names a bank that is not powered, or when a bus hint does not match.
@@ -713,7 +716,7 @@ Each bank of each file has a power switch outside the block. The block drives
 its enable, an isolation enable and a retention enable, and takes back an
 asynchronous acknowledge. The power manager (``alp_pwrmgr``) gates empty
 banks, holds the banks of a stalled thread in retention, wakes banks ahead of
-demand and on request, and drives the clock enable of every bank array.
+demand and on a group's shortfall, and drives the clock enable of every bank array.
 
 .. list-table::
    :header-rows: 1
@@ -1161,11 +1164,10 @@ Events on one bank
        bank is on again, an isolated one wakes with ``switch_en`` kept high,
        and one whose ``switch_en`` is low raises it only after its
        acknowledge reads low
-   * - Floor write or pair switch while a bank is gating
-     - The gating carries on. It is abandoned or taken back only by the rules
-       above, which use the new floors from the cycle after
-   * - Floor write or pair switch while a bank is waking or exiting
-     - The wake or exit carries on. The new floors steer the next decisions
+   * - Floor write or pair switch while a bank is gating, waking or exiting
+     - The gating, wake or exit carries on. A gating bank is abandoned or
+       taken back only by the rules above. Decisions use the new floors from
+       the cycle given under Headroom and group capacity
    * - Retention due for a bank whose share would take the spare capacity
        under the gating floor
      - No entry. The bank stays on and is tested again in every cycle, and
@@ -1307,6 +1309,17 @@ Where requests meet
    * - Mispredict of thread t and a move elimination of t in the second rename
        stage
      - The group is killed with every count increment it would have made
+   * - Eliminated moves onto one tag in back-to-back groups of one thread
+     - Each group checks the count after the eliminations of every earlier
+       group, so the count never passes 7
+   * - Redirect of thread t in cycle C while t's group in the second rename
+       stage holds candidates
+     - The group is killed and sends no allocation events. Its candidates
+       are no longer held in C, count as free in the capacity figures of C,
+       and can be offered again from C+1
+   * - Redirect of thread t while a group of t waits for checkpoints
+     - The waiting group is killed with t's groups in the rename stages, and
+       the other thread is not held back
    * - Mispredict of thread t in cycle C and rename activity of the other
        thread
      - The other thread proceeds. Checkpoints freed by the mispredict are
@@ -1386,7 +1399,8 @@ Where requests meet
        once its acknowledge reads low
    * - A floor write or a pair switch while a bank is gating or waking
      - The gating or wake carries on. The new floors apply from the decisions
-       of the following cycle
+       of the second cycle after the write's access phase or the change of
+       ``lm_stall`` (Headroom and group capacity)
    * - A bank meets the retention rules but its share of the spare capacity
        would take it under the gating floor in force
      - The bank stays on, and gating of the file waits in that cycle
