@@ -20,13 +20,15 @@ Access rules
   zero and ignore writes.
 - An unmapped address, or a write to a read-only register whatever its
   strobes, completes with ``PSLVERR`` high and has no effect. A read of an
-  unmapped address returns zero. The offsets from 0x040 to 0x0FC are
-  unmapped.
+  unmapped address returns zero. Every offset that the table below does not
+  list is unmapped, among them 0x040 to 0x0FC and 0x14C to 0xFFC.
 - A write to a capacity floor register that would leave its GATE field below
   its WAKE field plus two also completes with ``PSLVERR`` high and has no
   effect (Capacity floors below).
 - Control outputs (enables and thresholds) change at the edge of the write and
-  are seen by the units from the next cycle.
+  are seen by the units from the next cycle. The power manager registers
+  GATE_HEADROOM and the floor pair in force once more, so its decisions use
+  them from the second cycle after the access phase.
 
 Registers
 ---------
@@ -57,6 +59,7 @@ Registers
      - RW
      - 0x3F
      - 0 MOVE_EN, 1 ZERO_EN, 2 RC_INT_EN, 3 RC_FP_EN, 4 GATE_EN, 5 RET_EN
+       (side effects below)
    * - 0x00C
      - GATE_HEADROOM
      - RW
@@ -130,6 +133,19 @@ Registers
      - 0
      - 31:0 count of event n, n from 0 to 18
 
+Clearing a CTRL enable has these effects:
+
+- MOVE_EN and ZERO_EN act from the first group that enters the second rename
+  stage after the write. Moves are then renamed as copies, and zero idioms as
+  ordinary micro-ops.
+- While RC_INT_EN (RC_FP_EN) is low, no result is inserted into that cache,
+  no use-based entry hits, and every use-based entry is invalidated. The FP
+  fill entries keep working.
+- Clearing GATE_EN wakes every gated bank and abandons a gating that is still
+  closing. A bank past its closing cycles completes its gating and then
+  wakes. Clearing RET_EN brings every retained bank out, a bank still closing
+  for retention once it is retained.
+
 Bank states read as 0 on, 1 gating, 2 gated, 3 waking, 4 retained and
 5 exiting retention. Bits above the last bank read as zero. Every bank reads
 as gated in reset and until its power-up wake starts, hence the reset values
@@ -145,7 +161,8 @@ The normal pair is in force while no thread's long-miss stall is high, and the
 long-miss pair while any thread's is. A bank may be gated only if the spare
 capacity left without it stays at or above GATE, and a bank enters retention
 only under the same test. When the spare capacity falls below WAKE, the
-manager wakes as many gated banks as bring it back to WAKE.
+manager brings back as many gating or gated banks as restore it to WAKE, and
+the free registers to GATE_HEADROOM, in one decision.
 
 .. list-table::
    :header-rows: 1
@@ -192,9 +209,10 @@ nothing and is accepted. Software that writes the two lanes in separate
 accesses must order them so that each access leaves a legal pair, or it can
 write both lanes in one access.
 
-The outputs of the registers come from flops. A write, or a switch between the
-pairs, takes effect at the next decision of the power manager, and no bank
-changes state for the switch alone.
+The outputs of the registers come from flops. A write steers the power
+manager's decisions from the cycle given under Access rules, and a switch
+between the pairs from the second cycle after the stall input changes. No
+bank changes state for the write or the switch alone.
 
 Error status
 ------------
@@ -314,7 +332,9 @@ Collisions
    * - Read of a counter, status or bank state while it changes
      - The value of the setup phase is returned
    * - Write of CTRL or a threshold while a unit uses it
-     - The unit sees the new value from the next cycle
+     - The unit sees the new value from the next cycle, and the power
+       manager's decisions see GATE_HEADROOM and the floors a cycle later
+       (Access rules)
    * - Floor write that leaves GATE below WAKE + 2
      - ``PSLVERR``, and every floor keeps its value
    * - Write of ERR_ENABLE while a status bit is set
