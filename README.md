@@ -282,8 +282,9 @@ offer and take nets of known issues) and on two equivalence proofs with no
 answer: the large integer register file's, stopped by hand when the machine
 ran out of memory, and the small top level's, which found no relation
 between the registers. A second proof of the small top level's netlist from
-a named reset, run alone after the call, was stopped for time after 4,440 s
-with no answer. The gate-level runs of the call's small
+a named reset, run alone after the call
+(`make pnr-eq-alp_top-small EQ_RESET='rst_n: 0'`), was stopped for time
+after 4,440 s with no answer. The gate-level runs of the call's small
 netlist pass (`make gatesim`). Details are in `doc/physical.rst`.
 
 ### Verification
@@ -314,13 +315,15 @@ retry-bound assertion still fires when the retry priority is broken.
   the small top level's, with no register relation after 4,400 s). The
   border check now passes on both builds. The flow now keeps the units
   through synthesis and layout of the small top level and proves each kept
-  module apart. A trial layout on the RTL of a0a60d3 met +187.5 / +40.0 ps
-  (WC) and proved 20 of its 23 module proofs: the two allocators' proofs were
+  module apart. A trial layout on the RTL of a0a60d3
+  (`make pnr-alp_top-small`, then `make pnr-eq-alp_top-small`) met
+  +187.5 / +40.0 ps (WC) and proved 20 of its 23 module proofs: the two allocators' proofs were
   refused because their `al_group_cap[1:0]` outputs, which the power manager
   does not read, lost their driver in layout, and the proof of the top with
   the units as black boxes because an unread input bit sits on an undriven
-  top-level net. The large integer register file proves in 3 to 5 s with its
-  banks as black boxes, but its routed banks gave no answer (bank 0 after
+  top-level net. The large integer register file
+  (`make pnr-alp_regfile-int-large`) proves in 3 to 5 s with its banks as
+  black boxes, but its routed banks gave no answer (bank 0 after
   200 s and 540 s, bank 1 after 262 s), while the same bank module proves in
   about 6 s before layout. Details are in `doc/physical.rst`.
 - Three new top-level tests fail on the testbench's wake-stall blame, not on
