@@ -6,6 +6,17 @@ each kept module of the netlist (each variant that synthesis wrote) is
 proved in the same way against its RTL module with the parameters of its
 instance. Every proof folder gets result.txt (exit N) and measure.txt (wall
 time and peak memory).
+
+Ports that the layout leaves open are cut from the proofs where that is
+sound, and cut.txt of the proof folder lists each bit with its reason:
+- an input bit of a kept module that its netlist module never names is cut
+  from the boxes of the parent's proof, as the module's own proof shows that
+  none of its outputs depend on it;
+- an output bit of a kept module that its netlist module never drives is cut
+  from the module's proof when the parent's netlist reads it nowhere but at
+  cut input bits, because the parent's proof then shows that no compared
+  point of either design depends on it.
+Every cut holds only together with the passing of all the run's proofs.
 """
 import argparse
 import os
@@ -85,13 +96,14 @@ def golden_x(proof_dir):
     return "dont_care" if open_values else "free"
 
 
-def prove(args, proof_dir, design1_top, design2_top):
+def prove(args, proof_dir, design1_top, design2_top, cut=False):
     """Writes the job and runs eqcheck; returns the exit code."""
     libs = ", ".join(f"'{lib}'" for lib in args.libs)
+    wrappers = (", 'in/cut_ref.v'", ", 'in/cut_net.v'") if cut else ("", "")
     job = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"  - ['in/ref.v', 'in/ref.v.boxes'{wrappers[0]}]",
+        f"  - ['in/net.v', 'in/ref.v.boxes'{wrappers[1]}]",
         f"verilog_design1_top: '{design1_top}'",
         f"verilog_design2_top: '{design2_top}'",
         f"liberty_files: [{libs}]",
@@ -122,6 +134,181 @@ def prove(args, proof_dir, design1_top, design2_top):
     with open(os.path.join(proof_dir, "result.txt"), "w") as handle:
         handle.write(f"exit {status}\n")
     return status
+
+
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\S+?)\s*;")
+
+
+def port_table(lines):
+    """Port name to (direction, msb, lsb), in order, from a module's declarations."""
+    table = {}
+    for line in lines:
+        match = DECLARATION.match(line)
+        if match:
+            msb = int(match[2]) if match[2] else 0
+            lsb = int(match[3]) if match[3] else 0
+            table[match[4]] = (match[1], msb, lsb)
+    return table
+
+
+def bit_range(msb, lsb):
+    return list(range(min(msb, lsb), max(msb, lsb) + 1))
+
+
+def body_text(lines):
+    """A module's text past its header, without its declarations."""
+    header_end = next(index for index, line in enumerate(lines) if line.rstrip().endswith(");"))
+    return "\n".join(line for line in lines[header_end + 1:]
+                     if not re.match(r"\s*(input|output|inout|wire|reg)\b", line))
+
+
+def named_bits(body, name, msb, lsb):
+    """Bits of a vector that a module body names, by index, part select or whole."""
+    bits = set()
+    pattern = rf"(?<![\w$\\.]){re.escape(name)}(?![\w$])(\s*\[(\d+)(?::(\d+))?\])?"
+    for match in re.finditer(pattern, body):
+        if match[1] is None:
+            return set(bit_range(msb, lsb))
+        high = int(match[2])
+        low = int(match[3]) if match[3] is not None else high
+        bits.update(bit_range(high, low))
+    return bits
+
+
+def open_ports(lines):
+    """Input bits that a netlist module never reads and output bits that it never drives."""
+    body = body_text(lines)
+    unread, undriven = set(), set()
+    for name, (direction, msb, lsb) in port_table(lines).items():
+        missing = set(bit_range(msb, lsb)) - named_bits(body, name, msb, lsb)
+        target = unread if direction == "input" else undriven if direction == "output" else None
+        if target is not None:
+            target.update((name, bit) for bit in missing)
+    return unread, undriven
+
+
+def instance_blocks(lines):
+    """Instance name to (module, text of its connections) for every instance of a module body."""
+    blocks, current = {}, None
+    for line in lines:
+        if current is None:
+            match = INSTANCE.match(line)
+            if match:
+                current = [match[1], match[2], line]
+        else:
+            current[2] += "\n" + line
+        if current is not None and line.rstrip().endswith(");"):
+            blocks[current[1]] = (current[0], current[2])
+            current = None
+    return blocks
+
+
+def connection_bits(block, declarations):
+    """Pin name to the list of its nets, most significant bit first, from an instance's text."""
+    pins = {}
+    for pin, expression in re.findall(r"\.(\w+)\s*\(\s*(\{[^}]*\}|[^()]*?)\s*\)", block):
+        parts = expression.strip("{} \n").split(",") if expression.strip() else []
+        nets = []
+        for part in (part.strip() for part in parts):
+            match = re.fullmatch(r"(\\?\S+?)\s*\[(\d+):(\d+)\]", part)
+            if match:
+                nets += [f"{match[1]}[{bit}]" for bit in reversed(bit_range(int(match[2]), int(match[3])))]
+            elif part in declarations:
+                msb, lsb = declarations[part]
+                nets += [f"{part}[{bit}]" for bit in reversed(bit_range(msb, lsb))]
+            else:
+                nets.append(part)
+        pins[pin] = nets
+    return pins
+
+
+def net_declarations(lines):
+    """Vector nets of a module body with their ranges."""
+    found = {}
+    for line in lines:
+        match = re.match(r"\s*(?:wire|input|output|inout)\s+\[(\d+):(\d+)\]\s*(\S+?)\s*;", line)
+        if match:
+            found[match[3]] = (int(match[1]), int(match[2]))
+    return found
+
+
+def pin_net(pins, table, pin, bit):
+    """The net on one bit of an instance's pin, or None if the pin is open."""
+    nets = pins.get(pin, [])
+    _, msb, lsb = table[pin]
+    width = abs(msb - lsb) + 1
+    if len(nets) != width:
+        return None if not nets else "?"
+    return nets[max(msb, lsb) - bit] if msb >= lsb else nets[bit - min(msb, lsb)]
+
+
+def net_uses(body, net):
+    """Places where a module body names a net, as one bit or whole."""
+    match = re.fullmatch(r"(\\?\S+?)\[(\d+)\]", net)
+    if match:
+        pattern = rf"(?<![\w$\\.]){re.escape(match[1])}(\s*\[(\d+)(?::(\d+))?\]|(?![\w$]))"
+        count = 0
+        for use in re.finditer(pattern, body):
+            if use[2] is None:
+                count += 1
+            elif min(int(use[2]), int(use[3] or use[2])) <= int(match[2]) <= max(int(use[2]), int(use[3] or use[2])):
+                count += 1
+        return count
+    return len(re.findall(rf"(?<![\w$\\.]){re.escape(net)}(?![\w$\[])", body))
+
+
+def cut_boxes(boxes_path, cuts):
+    """Rewrites the boxes file so that each box with cut input bits is a wrapper around a box without them."""
+    text = open(boxes_path).read()
+    for box, bits in sorted(cuts.items()):
+        match = re.search(rf"\(\* blackbox \*\)\s*\nmodule {re.escape(box)}\s*\((.*?)\);\n(.*?)endmodule\n",
+                          text, re.S)
+        if not match:
+            raise SystemExit(f"eq_proofs: box {box} not found in {boxes_path}")
+        declarations = match[2].splitlines()
+        table = port_table(declarations)
+        inner_ports, inner_declarations, connections = [], [], []
+        for name, (direction, msb, lsb) in table.items():
+            kept = [bit for bit in reversed(bit_range(msb, lsb)) if (name, bit) not in bits]
+            if not kept:
+                continue
+            inner_ports.append(name)
+            width = f"[{len(kept) - 1}:0] " if len(kept) > 1 or msb != lsb else ""
+            inner_declarations.append(f"  {direction} {width}{name};")
+            if len(kept) == abs(msb - lsb) + 1:
+                connections.append(f"    .{name}({name})")
+            else:
+                connections.append(f"    .{name}({{{', '.join(f'{name}[{bit}]' for bit in kept)}}})")
+        wrapper = (f"module {box}({match[1]});\n{match[2]}"
+                   f"  {box}__cut u_cut (\n" + ",\n".join(connections) + "\n  );\nendmodule\n"
+                   f"(* blackbox *)\nmodule {box}__cut({', '.join(inner_ports)});\n"
+                   + "\n".join(inner_declarations) + "\nendmodule\n")
+        text = text[:match.start()] + wrapper + text[match.end():]
+    open(boxes_path, "w").write(text)
+
+
+def cut_outputs(path, module, top, table, bits):
+    """Writes a wrapper of a module without the cut output bits, named top."""
+    ports, declarations, connections, assigns = [], [], [], []
+    for name, (direction, msb, lsb) in table.items():
+        full = f"[{msb}:{lsb}] " if msb != lsb else ""
+        kept = [bit for bit in reversed(bit_range(msb, lsb)) if (name, bit) not in bits]
+        if direction != "output" or len(kept) == abs(msb - lsb) + 1:
+            ports.append(name)
+            declarations.append(f"  {direction} {full}{name};")
+            connections.append(f"    .{name}({name})")
+            continue
+        connections.append(f"    .{name}({name}__full)")
+        declarations.append(f"  wire {full}{name}__full;")
+        if kept:
+            ports.append(name)
+            width = f"[{len(kept) - 1}:0] " if len(kept) > 1 else ""
+            declarations.append(f"  output {width}{name};")
+            assigns.append(f"  assign {name} = {{{', '.join(f'{name}__full[{bit}]' for bit in kept)}}};")
+    with open(path, "w") as handle:
+        handle.write(f"module {top}({', '.join(ports)});\n" + "\n".join(declarations) + "\n"
+                     f"  {module} u_cut (\n" + ",\n".join(connections) + "\n  );\n"
+                     + "".join(line + "\n" for line in assigns) + "endmodule\n")
 
 
 def main():
@@ -171,20 +358,83 @@ def main():
                 if match and match[2] in netlist_boxes:
                     line = line.replace(match[1], reference_boxes[match[2]], 1)
                 handle.write(line + "\n")
-        proofs.append((plain, proof_dir, rtl_module, plain))
+        proofs.append({"name": plain, "variant": name, "dir": proof_dir, "rtl": rtl_module,
+                       "lines": lines, "netlist_boxes": netlist_boxes,
+                       "reference_boxes": reference_boxes, "cut": [], "wrapped": False})
         for instance, variant in sorted(netlist_boxes.items()):
             if variant not in planned:
                 planned.add(variant)
                 pending.append((variant, *boxes[reference_boxes[instance]]))
 
-    failed = 0
-    for name, proof_dir, design1_top, design2_top in proofs:
-        if args.only and name not in args.only:
+    # Open ports of the kept modules
+    by_variant = {proof["variant"]: proof for proof in proofs}
+    for proof in proofs:
+        proof["unread"], proof["undriven"] = open_ports(proof["lines"])
+        proof["table"] = port_table(proof["lines"])
+
+    # Input bits that no instance of a box reads are cut from the parent's boxes
+    for parent in proofs:
+        cuts = {}
+        for instance, box in parent["reference_boxes"].items():
+            unread = by_variant[parent["netlist_boxes"][instance]]["unread"]
+            cuts[box] = cuts[box] & unread if box in cuts else set(unread)
+        cuts = {box: bits for box, bits in cuts.items() if bits}
+        parent["box_cuts"] = cuts
+        if cuts:
+            cut_boxes(os.path.join(parent["dir"], "in", "ref.v.boxes"), cuts)
+            parent["cut"] += [f"input {box}.{pin}[{bit}] is read by no netlist module of the box"
+                              for box, bits in sorted(cuts.items()) for pin, bit in sorted(bits)]
+
+    # Output bits left undriven are cut from a module's proof where its parent
+    # reads them nowhere but at cut input bits
+    for child in proofs:
+        if not child["undriven"]:
             continue
-        status = prove(args, proof_dir, design1_top, design2_top)
-        measure = open(os.path.join(proof_dir, "measure.txt")).read().split()
+        cuttable = set(child["undriven"])
+        for parent in proofs:
+            blocks = instance_blocks(parent["lines"])
+            declarations = net_declarations(parent["lines"])
+            body = body_text(parent["lines"])
+            for instance, variant in parent["netlist_boxes"].items():
+                if variant != child["variant"]:
+                    continue
+                pins = connection_bits(blocks[instance][1], declarations)
+                for pin, bit in sorted(cuttable):
+                    net = pin_net(pins, child["table"], pin, bit)
+                    if net is None:
+                        continue
+                    allowed = 1
+                    for other, other_variant in parent["netlist_boxes"].items():
+                        box = parent["reference_boxes"][other]
+                        other_pins = connection_bits(blocks[other][1], declarations)
+                        other_table = by_variant[other_variant]["table"]
+                        allowed += sum(pin_net(other_pins, other_table, cut_pin, cut_bit) == net
+                                       for cut_pin, cut_bit in parent["box_cuts"].get(box, ()))
+                    if net == "?" or net_uses(body, net) != allowed:
+                        cuttable.discard((pin, bit))
+        if cuttable:
+            child["wrapped"] = True
+            cut_outputs(os.path.join(child["dir"], "in", "cut_ref.v"), child["rtl"],
+                        f"{child['rtl']}__cut", child["table"], cuttable)
+            cut_outputs(os.path.join(child["dir"], "in", "cut_net.v"), child["name"],
+                        f"{child['name']}__cut", child["table"], cuttable)
+            child["cut"] += [f"output {pin}[{bit}] is driven by no cell and read only at cut inputs of the parent"
+                             for pin, bit in sorted(cuttable)]
+    for proof in proofs:
+        with open(os.path.join(proof["dir"], "cut.txt"), "w") as handle:
+            handle.write("".join(line + "\n" for line in proof["cut"]))
+
+    failed = 0
+    for proof in proofs:
+        if args.only and proof["name"] not in args.only:
+            continue
+        tops = ((f"{proof['rtl']}__cut", f"{proof['name']}__cut") if proof["wrapped"]
+                else (proof["rtl"], proof["name"]))
+        status = prove(args, proof["dir"], *tops, cut=proof["wrapped"])
+        measure = open(os.path.join(proof["dir"], "measure.txt")).read().split()
         verdict = "PASS" if status == 0 else f"FAIL (exit {status})"
-        print(f"{verdict} equivalence {name}: {measure[1]} s, {measure[3]} GB", flush=True)
+        cut = f", {len(proof['cut'])} port bits cut (cut.txt)" if proof["cut"] else ""
+        print(f"{verdict} equivalence {proof['name']}: {measure[1]} s, {measure[3]} GB{cut}", flush=True)
         failed += status != 0
     sys.exit(1 if failed else 0)
 
