@@ -17,7 +17,7 @@ block holds the policy enables, the error status and the counters.
                      |  |
                      v  |
                   ALLOC int / ALLOC fp (counts, picker) <------------- release bus
-                     | frees         | group capacity, wake request
+                     | frees         | group capacity, shortfall
                      |               v          ^ offered, waking banks
                      |             PWRMGR --------------> switch, isolation, retention
                      |               |  ^  <------------- switch acknowledge

@@ -243,6 +243,30 @@ bank array), the proof lets the netlist take any value there
 (``golden_x: dont_care``), and its pass line says so. Elsewhere the netlist
 must agree whatever value an x takes.
 
+The layout leaves some unit ports open where the logic behind them was
+removed. A kept module whose netlist never reads an input bit (the integer
+register cache's fill inputs, the low tag bits that the power manager does
+not decode) can have that bit's net left without a driver in the parent, and
+an output bit that no logic needs (the low bits of ``al_group_cap``, which
+the power manager drops) can lose its driver inside the module. The proofs
+would then compare a net with no source. We cut such bits, and only where
+the other proofs make the cut sound:
+
+- An input bit that no netlist instance of a box reads is taken off the box
+  in the parent's proof, on both sides. The module's own proof keeps the bit
+  as a free input, so it shows that the RTL module's outputs do not depend
+  on it either.
+- An output bit that the module's netlist never drives is taken off the
+  module's proof only where the parent's netlist reads its net nowhere but
+  at cut input bits. The parent's proof then shows that no compared point of
+  either design depends on the bit.
+
+Each proof folder lists its cut bits with their reason in ``cut.txt``, and
+the table of ``make pnr`` gives their number per proof. A cut holds only
+together with the passing of every proof of the run. A fault that removes
+the reading of an input cannot hide behind a cut, because the module's own
+proof then fails on the RTL's dependence on it.
+
 Gate-level simulation
 ---------------------
 

@@ -368,7 +368,7 @@ allocator's live counts, which are population counts of registered state:
 - free-sum flop, ``room_ok`` comparators, rank select, next state, output
   flops.
 
-The wake request, the stall input, the free sum, the spare capacity, the held
+The shortfall, the stall input, the free sum, the spare capacity, the held
 banks and the headroom are flops, so the picker path of the allocator does not
 continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the

@@ -21,7 +21,7 @@ it does not meet are listed under known issues.
                   |  |
                   v  |
                ALLOC int / ALLOC fp (counts, picker) <------------- release bus
-                  | frees         | group capacity, wake request
+                  | frees         | group capacity, shortfall
                   |               v          ^ offered, waking banks
                   |             PWRMGR --------------> switch, isolation, retention
                   |               |  ^  <------------- switch acknowledge
