@@ -19,6 +19,7 @@ sound, and cut.txt of the proof folder lists each bit with its reason:
 Every cut holds only together with the passing of all the run's proofs.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -323,6 +324,7 @@ def main():
     parser.add_argument("--stages")
     parser.add_argument("--budget", type=int, default=7200)
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=1, help="proofs run at once")
     parser.add_argument("--reset")
     parser.add_argument("--reset-cycles", type=int, default=8)
     parser.add_argument("--only", nargs="*", help="proofs to run, by name; the others are set up only")
@@ -424,10 +426,7 @@ def main():
         with open(os.path.join(proof["dir"], "cut.txt"), "w") as handle:
             handle.write("".join(line + "\n" for line in proof["cut"]))
 
-    failed = 0
-    for proof in proofs:
-        if args.only and proof["name"] not in args.only:
-            continue
+    def run(proof):
         tops = ((f"{proof['rtl']}__cut", f"{proof['name']}__cut") if proof["wrapped"]
                 else (proof["rtl"], proof["name"]))
         status = prove(args, proof["dir"], *tops, cut=proof["wrapped"])
@@ -435,7 +434,11 @@ def main():
         verdict = "PASS" if status == 0 else f"FAIL (exit {status})"
         cut = f", {len(proof['cut'])} port bits cut (cut.txt)" if proof["cut"] else ""
         print(f"{verdict} equivalence {proof['name']}: {measure[1]} s, {measure[3]} GB{cut}", flush=True)
-        failed += status != 0
+        return status
+
+    chosen = [proof for proof in proofs if not args.only or proof["name"] in args.only]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        failed = sum(status != 0 for status in pool.map(run, chosen))
     sys.exit(1 if failed else 0)
 
 

@@ -181,8 +181,10 @@ EQ_BUDGET_S ?= 7200
 # power-up of the routed netlist must act as one of the RTL.
 EQ_RESET ?=
 EQ_RESET_CYCLES ?= 8
-# EQ_ONLY runs the named proofs alone, e.g. EQ_ONLY=alp_top.
+# EQ_ONLY runs the named proofs alone, e.g. EQ_ONLY=alp_top. EQ_JOBS runs that
+# many proofs of a run at once, each with NUM_CORES threads.
 EQ_ONLY ?=
+EQ_JOBS ?= 1
 .PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
 $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	@rm -rf $(call pnr_dir,$*)/eq
@@ -192,7 +194,7 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	    --netlist $(call pnr_dir,$*)/flow/results/asap7/$(subst -,_,$*)/base/6_final.v \
 	    --libs $(PNR_LIBS) $(if $(call pnr_params,$*),--params $(call pnr_params,$*)) \
 	    $(if $(call pnr_keep,$*),--keep $(call pnr_keep,$*)) --stages $(call pnr_dir,$*)/synth/stages \
-	    --budget $(EQ_BUDGET_S) --threads $(NUM_CORES) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+	    --budget $(EQ_BUDGET_S) --threads $(NUM_CORES) --jobs $(EQ_JOBS) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
 	    $(if $(EQ_RESET),--reset '$(EQ_RESET)' --reset-cycles $(EQ_RESET_CYCLES))
 
 # GATE-LEVEL SIMULATION
