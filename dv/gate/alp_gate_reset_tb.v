@@ -7,6 +7,9 @@ module alp_gate_reset_tb;
 
   `include "alp_cfg.vh"
 
+  localparam REG_WORDS = 16;  // 0x000 to 0x03C
+  localparam [APB_ADDR_W-1:0] COUNTER_BASE = 'h100;
+
   localparam INT_OPNDS = INT_RD_SLOTS * INT_RD_OPS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
 
@@ -15,7 +18,12 @@ module alp_gate_reset_tb;
   integer cycle;
   integer errors;
   integer checks;
+  integer reads;
+  integer word;
   reg skip_reset;
+  reg apb_sel;
+  reg apb_enable;
+  reg [APB_ADDR_W-1:0] apb_addr;
 
   // OUTPUTS
   wire [NUM_THREADS-1:0] rn_in_ready;
@@ -35,6 +43,7 @@ module alp_gate_reset_tb;
   wire [NUM_BANKS-1:0] pw_fp_switch_en;
   wire [NUM_BANKS-1:0] pw_fp_iso;
   wire [NUM_BANKS-1:0] pw_fp_ret;
+  wire [31:0] PRDATA;
   wire PREADY;
   wire PSLVERR;
   wire irq;
@@ -90,10 +99,10 @@ module alp_gate_reset_tb;
       .lm_stall({NUM_THREADS{1'b0}}),
       .pw_int_switch_ack(pw_int_switch_en),
       .pw_fp_switch_ack(pw_fp_switch_en),
-      .PSEL(1'b0),
-      .PENABLE(1'b0),
+      .PSEL(apb_sel),
+      .PENABLE(apb_enable),
       .PWRITE(1'b0),
-      .PADDR({APB_ADDR_W{1'b0}}),
+      .PADDR(apb_addr),
       .PWDATA({32{1'b0}}),
       .PSTRB({4{1'b0}}),
       .PPROT({3{1'b0}}),
@@ -114,6 +123,7 @@ module alp_gate_reset_tb;
       .pw_fp_switch_en(pw_fp_switch_en),
       .pw_fp_iso(pw_fp_iso),
       .pw_fp_ret(pw_fp_ret),
+      .PRDATA(PRDATA),
       .PREADY(PREADY),
       .PSLVERR(PSLVERR),
       .irq(irq)
@@ -136,11 +146,40 @@ module alp_gate_reset_tb;
     end
   endtask
 
+  // One read, setup phase then access phase. A register that keeps an
+  // unknown value from before reset shows only here when it steers no
+  // output within the check cycles (a floor, an enable or a threshold).
+  task read_register;
+    input [APB_ADDR_W-1:0] address;
+    begin
+      apb_addr = address;
+      apb_sel = 1'b1;
+      apb_enable = 1'b0;
+      @(negedge clk);
+      apb_enable = 1'b1;
+      #0.1;
+      reads  = reads + 1;
+      checks = checks + 1;
+      if ((^PRDATA === 1'bx) || (^{PREADY, PSLVERR} === 1'bx)) begin
+        $display("ERROR read of 0x%03h: PRDATA 0x%08h, PREADY %b, PSLVERR %b", address, PRDATA,
+                 PREADY, PSLVERR);
+        errors = errors + 1;
+      end
+      @(negedge clk);
+      apb_sel = 1'b0;
+      apb_enable = 1'b0;
+    end
+  endtask
+
   // +no_reset keeps reset released from the start, so the same checks must
   // fail on a netlist whose state is still unknown.
   initial begin
     errors = 0;
     checks = 0;
+    reads = 0;
+    apb_sel = 1'b0;
+    apb_enable = 1'b0;
+    apb_addr = {APB_ADDR_W{1'b0}};
     skip_reset = $test$plusargs("no_reset");
     rst_n = skip_reset;
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) @(negedge clk);
@@ -168,9 +207,15 @@ module alp_gate_reset_tb;
       check_known("PSLVERR", ^PSLVERR !== 1'bx);
       check_known("irq", ^irq !== 1'bx);
     end
+
+    // REGISTER READS
+    for (word = 0; word < REG_WORDS; word = word + 1) read_register(word * 4);
+    for (word = 0; word < NUM_EVENTS; word = word + 1) read_register(COUNTER_BASE + word * 4);
+
     if (errors == 0) begin
-      $display("PASS gate_reset_small: %0d output checks known over %0d cycles", checks,
-               CHECK_CYCLES);
+      $display(
+          "PASS gate_reset_small: %0d output checks known over %0d cycles and %0d register reads",
+          checks, CHECK_CYCLES, reads);
     end else begin
       $error("FAIL gate_reset_small: %0d of %0d output checks unknown%0s", errors, checks,
              skip_reset ? " without reset" : "");
