@@ -202,14 +202,17 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 # gatesim-reset starts the netlist from X in poppy's four-state simulation
 # and checks that every control output is known after reset, then runs the
 # same bench with +no_reset, which must report unknown outputs.
+# gatesim-faults plants each fault of GATE_FAULTS in its own copy of
+# the netlist and runs its check, which must fail for the fault's reason.
 GATE_NETLIST ?= $(call pnr_dir,alp_top-small)/synth/alp_top.v
 GATE_TEST ?= rand_init_small
+GATE_FAULTS ?= dv/gate/faults.tsv
 CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS := $(wildcard $(CELL_MODELS)/asap7sc7p5t_*_RVT_TT_*.v) $(CELL_MODELS)/empty.v
 
-.PHONY: gatesim gatesim-test gatesim-reset
+.PHONY: gatesim gatesim-test gatesim-reset gatesim-faults
 
-gatesim: gatesim-reset gatesim-test
+gatesim: gatesim-reset gatesim-test gatesim-faults
 
 gatesim-test:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim-test: no netlist $(GATE_NETLIST), run make pnr-synth-alp_top-small"; exit 1; }
@@ -229,3 +232,24 @@ gatesim-reset:
 	    if [ $$status -ne 0 ] && grep -q 'FAIL gate_reset_small: [0-9]* of [0-9]* output checks unknown without reset' \
 	    $(OUT)/gate/reset/no_reset.log; then echo "PASS gatesim-reset without reset reports unknown outputs"; \
 	    else echo "FAIL gatesim-reset: the bench finds no unknown output without reset"; exit 1; fi
+
+gatesim-faults:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim-faults: no netlist $(GATE_NETLIST), run make pnr-synth-alp_top-small"; exit 1; }
+	@ids=$$(awk -F'\t' '!/^#/ && NF {print $$1}' $(GATE_FAULTS)); missed=0; \
+	    [ -n "$$ids" ] || { echo "FAIL gatesim-faults: no fault in $(GATE_FAULTS)"; exit 1; }; \
+	    for id in $$ids; do \
+	    check=$$(awk -F'\t' -v id=$$id '$$1 == id {print $$2}' $(GATE_FAULTS)); \
+	    dir=$(OUT)/gate/faults/$$id; rm -rf $$dir; mkdir -p $$dir; \
+	    if ! dv/gate/plant_fault.py $(GATE_FAULTS) $$id $(GATE_NETLIST) $(CELL_MODELS) $$dir/alp_top.v; then \
+	    missed=$$((missed + 1)); continue; fi; \
+	    if [ "$$check" = reset ]; then \
+	    $(POPPY) sim -nospecify --top alp_gate_reset_tb +incdir+rtl/small \
+	    $(addprefix -v ,$(GATE_CELLS)) $$dir/alp_top.v dv/gate/alp_gate_reset_tb.v > $$dir/sim.log 2>&1; status=$$?; \
+	    first=$$(grep -m1 -o 'FAIL gate_reset_small: [0-9]* of [0-9]* output checks unknown$$' $$dir/sim.log); \
+	    elif [ "$$check" = test ]; then \
+	    CELL_MODELS=$(CELL_MODELS) dv/gate/run_test.sh $$dir/alp_top.v poppy $$dir $(GATE_TEST) > $$dir/run.log 2>&1; status=$$?; \
+	    first=$$(grep -m1 '^ERROR' $$dir/$(GATE_TEST).log | grep 'operand [0-9]* of seq .* data [0-9a-f]*, model [0-9a-f]*$$'); \
+	    else status=0; first=; echo "FAIL gatesim-faults $$id: no check named $$check"; fi; \
+	    if [ $$status -ne 0 ] && [ -n "$$first" ]; then echo "PASS gatesim-faults $$id caught: $$first"; \
+	    else echo "FAIL gatesim-faults $$id not caught by its check (exit $$status, $$dir)"; missed=$$((missed + 1)); fi; \
+	    done; [ $$missed -eq 0 ]
