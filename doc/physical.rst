@@ -257,31 +257,78 @@ models:
   output is known (``rn_in_ready``, the rename valid outputs, the replay and
   operand-valid outputs, the writeback ready outputs, the power switch,
   isolation and retention outputs, ``PREADY``, ``PSLVERR`` and ``irq``).
+  It then reads every register from 0x000 to 0x03C and the 19 event
+  counters, and checks that ``PRDATA``, ``PREADY`` and ``PSLVERR`` are known
+  in each access phase. Each read counts as one more output check. The same
+  bench then runs with ``+no_reset`` and must report unknown outputs.
+- ``make gatesim-faults`` shows that both checks can fail. Each row of
+  ``dv/gate/faults.tsv`` is a deliberate test bug, which
+  ``dv/gate/plant_fault.py`` applies to its own copy of the netlist, and
+  the row's check must fail on that copy for the row's reason: unknown
+  outputs after reset, or an operand whose data differ from the reference
+  model's. The netlist itself is never changed.
 
-``make gatesim`` runs both.
+``make gatesim`` runs all three. The register reads were added because a
+register that keeps an unknown value through reset, such as a capacity
+floor or a policy enable, steers no output within the 32 cycles. With the
+reset of a bit of ``FLOOR_INT`` or of ``CTRL``'s gating enable tied off on a
+copy of the netlist, the output checks alone passed.
 
-The figures below come from one call of ``make gatesim`` on the netlist
-of commit 37fc9a8, the small top level as synthesized by the layout call
-on that commit (``pnr/alp_top-small/synth/alp_top.v`` in its output
-folder, the default of ``GATE_NETLIST``), with 241,559 cells and 37,695
-registers. Both targets pass. The call took 34 s of wall time, with the
-testbench build at two threads and the layout call running beside it.
+The test that ``make gatesim-test`` runs (``GATE_TEST``) is the list's
+``rand_init_small`` (seed 15, 3,000 cycles of traffic, one thread, an
+output credit of 15), run with the list's options for random initial
+values (``+verilator+rand+reset+2``). The harness checks
+every operand it is delivered against the reference model, and no option
+turns that check off. The test is built without the bound checkers, which
+name RTL signals.
 
-=====================================  ==================  =============================================  ==============
-Run                                    Result              Figures                                        Wall time
-=====================================  ==================  =============================================  ==============
-``make gatesim-reset``                 pass                640 of 640 output checks known after reset     4 s, both runs
-``make gatesim-reset``, ``+no_reset``  fails, as required  448 of 640 output checks unknown
-``make gatesim-test``                  pass                ``rand_init_small``: 8,325 operands checked    30 s
-                                                           over 3,523 cycles, no error
-=====================================  ==================  =============================================  ==============
+The figures below come from one call of ``make gatesim`` on the netlist of
+commit a0fcd27, the small top level with its units kept, as synthesized by
+``SYNTH_THREADS=2 make pnr-synth-alp_top-small`` (72 s) alone, without a
+layout. It has 256,533 cells and 38,532 registers. Every target passes.
+The call took 84 s of wall time, with the testbench builds at two threads
+beside other jobs on the machine (a load of about 13).
 
-Without reset, ``irq``, ``rn_in_ready``, the rename valid outputs, the
-writeback ready outputs and the power switch, isolation and retention
-outputs are unknown in each of the 32 cycles. The replay and operand-valid
-outputs, ``PREADY`` and ``PSLVERR`` are known. Most of the time of
-``make gatesim-test`` is the testbench build (27 s), and the test itself
-runs in about 2 s.
+=====================================  ==================  =============================================
+Run                                    Result              Figures
+=====================================  ==================  =============================================
+``make gatesim-reset``                 pass                675 of 675 output checks known after reset
+                                                           (640 over 32 cycles, 35 register reads)
+``make gatesim-reset``, ``+no_reset``  fails, as required  481 of 675 output checks unknown
+``make gatesim-test``                  pass                ``rand_init_small``: 8,209 operands checked
+                                                           over 3,514 cycles, no error
+``make gatesim-faults``                pass                G1, G2 and G3 caught (below)
+=====================================  ==================  =============================================
+
+On the netlist of the layout call on commit 37fc9a8 (241,559 cells and
+37,695 registers), before the register reads and the planted faults, both
+targets passed with 640 of 640 output checks known after reset, 448 unknown
+without reset, and 8,325 operands checked over 3,523 cycles.
+
+Run alone, ``make gatesim-reset`` took 6 s for both runs, ``make gatesim-test``
+33 s, most of it the testbench build, and ``make gatesim-faults`` 28 s for
+G1 and G2. The 3,514 cycles are the reset, the 3,000 cycles of traffic and
+the drain.
+
+==  ======  ==============================================  ==================================================
+Id  Check   Fault on the copy                               Result
+==  ======  ==============================================  ==================================================
+G1  reset   power manager, integer bank 2, state bit 3      96 of 675 checks unknown: ``pw_int_switch_en`` and
+            (``state_q[3]``) with its set pin tied          ``pw_int_iso`` in 31 cycles, ``pw_int_ret`` in 30,
+            inactive                                        reads of ``BANK_STATE_INT`` and three counters
+G2  test    integer read arbiter, the cell that drives      first error in cycle 29, integer operand 0 with
+            ``op_data[5]`` turned into its dual (OAI22x1    bit 5 wrong
+            into AOI22x1)
+G3  reset   control block, bit 1 of ``FLOOR_INT``           4 of 675 checks unknown, all reads: ``FLOOR_INT``
+            (``cs_floor_q[1]``) with its set pin tied       and the counters of gated and retained integer
+            inactive                                        bank-cycles and of wakes
+==  ======  ==============================================  ==================================================
+
+The checks judge the outputs and the register reads, not each flop. A flop
+whose reset is lost but whose next value in reset comes from reset state is
+known when reset ends, so neither run sees it. With the reset pin of
+integer bank 2's switch enable tied inactive on a copy, ``make
+gatesim-reset`` passed (``dv/known_failures.txt``).
 
 Synthesis on this version
 -------------------------
@@ -677,7 +724,9 @@ Not run
 - The proofs of the seven other bank arrays of the large integer register
   file, and a passing proof of any 36- or 40-entry bank array (Layouts with
   kept modules).
-- ``make gatesim`` on the netlist of the small top level with kept modules.
+- ``make gatesim`` on the netlist of a ``make pnr`` call with the present
+  flow. It was run on the netlist of the synthesis step alone (Gate-level
+  simulation).
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
