@@ -447,11 +447,29 @@ The hints mean:
   for the operand (``op_F_data_valid`` low) and makes no lookup.
 
 An operand with tag ``ZERO_TAG`` is delivered as zero whatever its hint other
-than execution. A request without a hint in R0 sets the no-value error bit of
-the file when no result for the register has been accepted on the writeback
-bus since its group appeared on the rename output, up to and including R0-1.
-The check starts in the cycle after that output cycle. The data delivered for
-such a request is undefined, and the slot is neither replayed on that account
+than execution. A request without a hint sets the no-value error bit of the
+file when no result for its register has been accepted on the writeback bus
+in the window below. For a register allocated by the group shown on the
+rename output in cycle O, the check runs from a request in O on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request in R0
+     - Results that give the register a value
+     - No-value bit
+   * - O (the output cycle itself)
+     - None
+     - Always set
+   * - O+1 or later
+     - A result accepted in O+1 to R0-1
+     - Set when there is none
+
+Because a result may not be presented before O+3, an unhinted request in O to
+O+3 for a new register always sets the bit. A result accepted in O breaks that
+rule (``WFREE_INT`` or ``WFREE_FP``) and counts only for a request in O+1,
+which finds it in the writeback stage. The data delivered for a request that
+sets the bit is undefined, and the slot is neither replayed on that account
 nor stalled.
 
 A slot is replayed when an operand finds no read port in its bank, when an
@@ -1095,6 +1113,39 @@ as long as the banks that can be brought back cover its shortfall. A retained
 bank with fewer than two free registers covers less, and the group's next
 shortfall is then served in Y+2.
 
+A bank closing for retention is not in the wake order until it is retained,
+because a retention entry is only abandoned for a held candidate. For an entry
+decided in X, a shortfall that only this bank can cover is served in X+5, the
+first cycle with ``ret`` high, and the bank is offered from X+6. The entry is decided
+only while no group waits for registers and the bank gives no candidate to
+the group of X, so the first group that can miss the bank is the one in the
+first rename stage in X+1. For a group first short in cycle T:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Banks that can cover the shortfall
+     - T
+     - Offered from
+     - Stall cycles
+   * - Gating, gated or retained
+     - Any
+     - T+2
+     - 2
+   * - Only a bank whose retention entry was decided in X
+     - X+1
+     - X+6
+     - 5
+   * - Only a bank whose retention entry was decided in X
+     - X+2 to X+4
+     - X+6
+     - X+6-T (2 to 4)
+
+Retention entries happen only while a thread is in a long-miss stall, which is
+the condition of the specification's limit of four cycles of rename stall on a
+waking bank. A group first short in X+1 is therefore not excluded by that
+limit, and its five cycles are one past it.
+
 Retention
 ~~~~~~~~~
 
@@ -1315,8 +1366,11 @@ Where requests meet
    * - Redirect of thread t in cycle C while t's group in the second rename
        stage holds candidates
      - The group is killed and sends no allocation events. Its candidates
-       are no longer held in C, count as free in the capacity figures of C,
-       and can be offered again from C+1
+       count as free in the capacity figures of C, which the power manager
+       uses from C+1, and can be offered again from C+1, so they can be on
+       the rename output from C+3. They still count as held in the gating
+       and retention tests of C, which take the held banks from a flop, and
+       no longer from C+1
    * - Redirect of thread t while a group of t waits for checkpoints
      - The waiting group is killed with t's groups in the rename stages, and
        the other thread is not held back
