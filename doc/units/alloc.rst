@@ -196,11 +196,13 @@ after the registered free, so the register cache and the write queue drop
 the old tag before the new one can be used.
 
 ``al_held_bank`` marks the banks holding a candidate of either stage, from
-a flop, in the cycle the stage holds it. ``al_offer_bank`` marks the banks of
-the offer of the cycle before, also from a flop. A bank that the power
-manager gates on these can still give a candidate to the current offer, and
-if the group takes it, ``al_held_bank`` shows the bank in the next cycle, in
-time for the abandon check.
+a flop, in the cycle the stage holds it. In the cycle of a kill in RN2 it
+still marks the banks of the killed group, because the flop was loaded from
+the take of the cycle before, and from the next cycle it does not.
+``al_offer_bank`` marks the banks of the offer of the cycle before, also
+from a flop. A bank that the power manager gates on these can still give a
+candidate to the current offer, and if the group takes it, ``al_held_bank``
+shows the bank in the next cycle, in time for the abandon check.
 
 ``al_short`` is the shortfall of a valid pick, ``rn_pick_need`` less the
 number of valid candidates when the need is larger, and zero otherwise or

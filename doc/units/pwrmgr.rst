@@ -337,6 +337,14 @@ measured before those banks were offered, so ``short_served_q`` keeps it from
 bringing back more. In a cycle that serves a shortfall the wakes ahead of
 demand are not held off by ``hold_q`` either, as before this change.
 
+A bank closing for retention (``S_RET_CLOSE1`` to ``S_RET_ISO``) is in none
+of the kinds of the wake order, and only a held candidate abandons its entry.
+While no bank of the file is gating, gated or retained, a shortfall is not
+marked served (``short_served_q`` stays low), so it is served again in every
+cycle and brings the bank out in its first ``S_RETAINED`` cycle. A group first short
+in the cycle after the entry decision therefore waits five cycles, one past
+the limit of the specification (interface specification, Wakes).
+
 A retained bank with fewer than two free registers is ranked after the
 others because it cannot give its two. Taken in plain bank order, a full
 retained bank could be brought out for a group short by two, and the group
