@@ -21,7 +21,9 @@ Access rules
 - An unmapped address, or a write to a read-only register whatever its
   strobes, completes with ``PSLVERR`` high and has no effect. A read of an
   unmapped address returns zero. Every offset that the table below does not
-  list is unmapped, among them 0x040 to 0x0FC and 0x14C to 0xFFC.
+  list is unmapped, among them 0x040 to 0x0FC and 0x14C to 0xFFC. The 12
+  address bits are decoded in full, so no offset aliases a register or a
+  counter.
 - A write to a capacity floor register that would leave its GATE field below
   its WAKE field plus two also completes with ``PSLVERR`` high and has no
   effect (Capacity floors below).

@@ -23,6 +23,14 @@ after it. A transfer whose setup phase falls in the first cycle after reset
 completes in the second cycle with no wait state. ``PRDATA`` and ``PSLVERR``
 are held at zero outside an access phase.
 
+The decode takes the whole word address (``PADDR[11:2]``). A counter is
+selected when the word less 0x040, in the same ten bits, equals its index,
+so only words 0x040 to 0x052 (offsets 0x100 to 0x148) name counters, and a
+word below 0x040 wraps to an index far above 18. Every other word outside
+the table of ``doc/registers.rst`` falls to the default of the decode, which
+clears the mapped flag, so the access gets ``PSLVERR``, reads zero and
+selects no write.
+
 Writes to reserved bits are dropped. No writable field reaches above bit 15,
 so byte lanes 2 and 3 only matter for read-only registers, where any write is
 an error.
