@@ -1039,8 +1039,11 @@ A bank is gated in cycle X when all of these hold:
 - The bank is on, holds no live register of any thread in X, and has held
   none in each of the GATE_DELAY cycles before X. Only cycles in the on state
   count, so the delay starts again after every wake.
-- The bank is not among the banks of the candidates offered to the first
-  rename stage in X, and holds no held candidate in X.
+- The bank was not among the banks of the candidates offered to the first
+  rename stage in X-1 (the allocator registers the offer's banks), and holds
+  no held candidate in X. A bank first offered in X can therefore be decided
+  in X. It returns to on from X+2 if the group takes one of its candidates
+  (see taking back below), and otherwise its gating runs on.
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage or waits in the queue (as seen below).
 - Without the bank, the free registers stay at or above GATE_HEADROOM and the
