@@ -387,9 +387,15 @@ checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.
 
-We ran every case of run.sh on both builds, the random case on seeds 1 to 4,
-and all passed. Rename throughput with registers and credit available was
-measured as follows:
+``make test`` runs this script for both builds. We ran it alone on commit
+b68e0f7 (``dv/unit/rename/run.sh large OUT`` and ``dv/unit/rename/run.sh
+small OUT``, two compile threads, 29 s and 18 s with the build), and every
+run passed: 21 of 21 on the large build and 19 of 19 on the small build,
+the random case on seeds 1 to 4 included. The figures below come from the
+same two runs.
+
+Rename throughput with registers and credit available, from the cases
+``throughput_one_thread`` and ``throughput_two_threads``:
 
 ============== =================== ==================
 Build          One thread          Two threads
@@ -398,9 +404,12 @@ Large          8.000 per cycle     8.000 per cycle
 Small          4.000 per cycle     not applicable
 ============== =================== ==================
 
-With one thread holding its checkpoints through a long miss, the other
-thread renamed 6.99 micro-ops per cycle in the large build, and during a
-walk the other thread was taken in every cycle in which it held a group.
+With one thread holding its checkpoints through a long miss
+(``long_miss_ckpt_hold``), the other thread renamed 6.965 micro-ops per
+cycle in the large build, where the first version of these notes, on the
+rename of commit b4f3048, gave 6.99. During a walk (``walk_other_thread``,
+83 walk cycles on the large build) the other thread was taken in every
+cycle in which it held a group.
 
 Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-units`` on
 commit f5eaf85) gives these worst setup slacks:
@@ -417,7 +426,7 @@ The large unit misses the period on ideal clocks. Its worst path runs from
 the allocators' offer valid bits (``al_int_cand_valid``) through the first
 stage's stall check into the holding flops, a net of the offer and take
 handshake that still runs logic on both sides of the allocator border and
-keeps its split row in syn/alp_unit.sdc. An earlier run of the same unit,
-before the functions were made automatic and before the unit constraints of
-f5eaf85, gave +40.8 / +3.1 ps (large) and +113.0 / +10.5 ps (small), with
+keeps its split row in syn/alp_unit.sdc. An earlier run of the same unit
+(``make synth-unit`` on the rename of commit 73f0f1f), before the functions
+were made automatic and before the unit constraints of f5eaf85, gave +40.8 / +3.1 ps (large) and +113.0 / +10.5 ps (small), with
 the candidate need to ``rn_pick_fp_need`` as the worst large path.
