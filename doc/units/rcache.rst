@@ -555,12 +555,13 @@ bits into the victim list has +62.8 ps there. The small builds are worst on
 the estimate from ``al_free_tag`` (integer) and ``ra_rc_tag`` (FP) to
 ``rc_hit``. We saw these figures move by a few tens of picoseconds between
 netlists of the same function written in another form, so small margins
-here are not firm.
+here are not firm. The runs behind that remark are not recorded.
 
 All four instances were synthesized again with the same command on commit
 ead0e05, after the lookup, the fill entries and the insert decision moved
 into modules of their own. Each gave the cell count and slacks of the table,
-and each netlist differs from that of the single module in names only.
+and each netlist differs from that of the single module in names only. The
+unit's RTL has changed since only in a comment (e639e08).
 
 Verification
 ------------
@@ -636,8 +637,12 @@ serves the kept fills of a slot as a retry now and then.
      - FP only. Random traffic with first attempts in held slots, 5,000
        cycles
 
-The model also predicts ``rc_err_fill`` in every cycle. All 26 cases (10
-integer and 16 FP) pass in both builds with no assertion failure, on
-``dv/unit/rcache/run.sh large`` and ``dv/unit/rcache/run.sh small``. The
-team simulator (see tools/) has not run this testbench, and no coverage was
-measured for it here.
+The model also predicts ``rc_err_fill`` in every cycle. ``make test`` runs
+the script for both builds, with line and branch coverage that ``make
+coverage`` takes. All 26 cases (10 integer and 16 FP) passed with no
+assertion failure on ``dv/unit/rcache/run.sh small OUT`` on commit b68e0f7
+(50 s with the build, on two cores). The large build's figure, all 26 cases
+passing on ``dv/unit/rcache/run.sh large``, comes from the tree of commit
+41b60e7, before the early insert compare and the split into modules, and it
+was not run again, because its build alone takes minutes. The team
+simulator (see tools/) has not run this testbench.
