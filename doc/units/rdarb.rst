@@ -365,7 +365,10 @@ grant, and the grant only picks which of those results a fill lane takes.
 We synthesized the arbiter alone for ASAP7 at the slow corner with the unit
 constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make synth-unit
 UNIT=alp_rdarb BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=2`` and the same with
-``IS_FP=1`` and ``BUILD=small``, each with its own ``OUT``.
+``IS_FP=1`` and ``BUILD=small``, each with its own ``OUT``. The figures
+were first taken on the tree of commit 00698b7. The README's table of
+``make synth-units`` on commit f5eaf85, whose arbiter RTL is the present
+one, gives the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -477,5 +480,7 @@ their priority. ``dv/sva/selftest.sh`` applies the deliberate test bugs of
 ``dv/sva/faults.tsv`` to copies of the tree (here retried slots ranked below
 first attempts) and passes a row only if ``a_retry_bounded`` fails in the
 ``bounded_retry`` case of that copy. It runs in ``make formal``. Both rows,
-integer and FP, pass. We also ran ``redirect_retry`` against the checker as
-it was before it saw redirects, and that checker fails it.
+integer and FP, passed in the ``make formal`` of the CI run of commit
+473bbcc, whose arbiter RTL is the present one. We also ran
+``redirect_retry`` against the checker as it was before it saw redirects,
+and that checker fails it.
