@@ -122,7 +122,10 @@ registers, so both border nets keep the rule and the file has the time
 between the two split times of ``syn/alp_unit.sdc``.
 
 Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
-(``make synth-unit UNIT=alp_regfile BUILD=<build> PARAMS=IS_FP=<0|1>``):
+(``make synth-unit UNIT=alp_regfile BUILD=<build> PARAMS=IS_FP=<0|1>``,
+first on the tree of commit 00698b7, whose register file RTL is the present
+one). The README's table of ``make synth-units`` on commit f5eaf85 gives the
+same figures.
 
 .. list-table::
    :header-rows: 1
@@ -153,9 +156,12 @@ The worst path of every run is the bank clock enable from
 and fill select has at least 113 ps on the layout estimate in every run.
 Before the select moved here, the bank read to ``rf_rd_data`` was the worst
 path, at +46.9 / +3.3 ps (large integer) and +62.7 / +0.8 ps (small
-integer), ideal / estimate. The cells added are the twelve (large integer)
-operand selects over the bank ports, which left the arbiter. The unit
-layouts have not been run again since the write register was added.
+integer), ideal / estimate, from ``make synth-unit`` on the register file
+before commit 00698b7. The commit and constraints of those runs are not
+recorded. The cells added are the twelve (large integer) operand selects
+over the bank ports, which left the arbiter. The layouts of the large
+units come from the ``make pnr`` call on commit 37fc9a8, whose register file
+RTL is the present one, and are given in ``doc/physical.rst``.
 
 Checks
 ------
