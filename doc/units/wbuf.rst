@@ -175,7 +175,9 @@ The worst path of every run is the queue lookup of the R0 operand chain,
 from ``ra_wq_tag`` to ``wb_wq_hit``. The ready flop and the queue valid bits
 have more than 80 ps of slack on ideal clocks in every run.
 
-The unit layouts have not been run again since these changes.
+The layouts of the large units come from the ``make pnr`` call on commit
+37fc9a8, whose writeback buffer RTL is the present one, and are given in
+``doc/physical.rst``.
 
 Ports
 -----
