@@ -78,9 +78,12 @@ entries, so the allocator proofs also build at the four-bank formal build
 (``alloc_int_banks4``, ``alloc_fp_banks4``). They run only when named,
 because they would add minutes to the formal run of CI. Both proved by
 k-induction at depth 4 on commit 37fc9a8, in 115 s and 119 s
-(``dv/formal/run.sh OUT alloc_int_banks4 alloc_fp_banks4``, two proofs at a
-time beside a layout call), after 389 s and 386 s on the allocator before its
-written-bit change at a zero count. They are not part of ``make formal``.
+(``dv/formal/run.sh OUT alloc_int_banks4 alloc_fp_banks4``, run outside the
+make targets, two proofs at a time beside a layout call), after 389 s and
+386 s by the same command on the allocator before its written-bit change at
+a zero count (commit 6373897). They are not part of ``make formal``. The
+allocator RTL has changed since 37fc9a8 (commits 16b46d4, 23bf84c and
+d5456bc), and the four-bank proofs have not been run on it.
 
 Results
 -------
@@ -89,9 +92,18 @@ The table gives a run of ``make formal JOBS=2`` on the rtl of commit
 ed5e487, one proof at a time on a machine shared with other jobs (load
 average from 20 to 26 on 8 cores). The proofs took 237 s in all and the
 self-test 119 s after them. An earlier run with two proofs at a time took
-85 s, and one under heavy load 247 s, with 211 s for ckpt_large. Times are
-wall-clock times of each proof and vary with the load, which is why the
-limits leave a wide margin.
+85 s (``make formal JOBS=2`` on the tree of commit 2282e68), and one under
+heavy load 247 s, with 211 s for ckpt_large (``make formal JOBS=2`` on the
+tree of commit 841fbc6). Times are wall-clock times of each proof and vary
+with the load, which is why the limits leave a wide margin.
+
+The RTL of every unit proved in that run has changed since ed5e487 (the
+writeback buffer in b63cc88, the arbiter in 00698b7 and 2ec0f7e, the
+checkpoint unit in bef850b, fee2701 and 2ec0f7e, and the allocator in six
+commits up to d5456bc), so the times and results of the table are those of
+the older tree. The ``make formal`` of the CI run of commit 473bbcc passed
+all twelve proofs, every one unbounded or reached (README, Measured
+results), and the time of each proof in that run is not recorded.
 
 =================  ========================================  =========  ====================  ==========  ======
 Proof              Property                                  Build      Engine                Result      Time
@@ -117,13 +129,18 @@ count_small_cover  The contract leaves checks of the         Rename     cover, d
 =================  ========================================  =========  ====================  ==========  ======
 
 The two count rows are not from that run. They come from a run of
-``dv/formal/run.sh`` with one proof at a time on the tree that added the
-proof, beside other jobs (load average from 7 to 13 on 8 cores), in which
-all twelve proofs passed in 378 s.
+``dv/formal/run.sh``, run outside the make targets with one proof at a time,
+on the tree that added the proof (commit 308881f, whose rename RTL is the
+present one), beside other jobs (load average from 7 to 13 on 8 cores), in
+which all twelve proofs passed in 378 s.
 
 The retry bounds are tight for the small integer arbiter (the proof fails
 with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
-below the interface figure of 3.
+below the interface figure of 3. We checked both on a copy of commit 88bb454
+with the wrapper's ``ATTEMPT_BOUND`` lowered by one, by
+``FORMAL_JOBS=1 dv/formal/run.sh OUT rdarb_int rdarb_fp`` run outside the
+make targets: ``rdarb_int`` failed ``a_retry_bounded`` and ``rdarb_fp``
+proved the bound of 2 in 2 s.
 
 Properties
 ----------
@@ -267,7 +284,8 @@ for this pairing. Verilator lint and slang of both builds
 capacity output of the allocator was merged, Verilator lint stopped only on
 its unconnected pin at the top level. The checks did not fire in the
 small-build unit tests of their units (``dv/unit/wbuf/run.sh small``, 32
-cases, and ``dv/unit/alloc/run.sh small``, 72 cases, all passing). The
+cases, and ``dv/unit/alloc/run.sh small``, 72 cases, all passing). These
+runs and the lint were made on the tree of commit 841fbc6, and the
 allocator unit tests ran before the predecoded count update was merged.
 
 Assumptions
@@ -357,7 +375,9 @@ on what the other side did in earlier cycles, which is what makes the
 circular argument sound. That was argued by hand and not checked by a tool.
 
 The proof is by k-induction at depth 4 with bitwuzla, in 176 s and 194 s in
-two runs of the run script and 225 s in an earlier run. Two strengthening invariants of the
+two runs of the run script and 225 s in an earlier run, each by
+``dv/formal/run.sh`` run outside the make targets on the tree of commit
+308881f. Two strengthening invariants of the
 wrapper make it inductive: a group held in RN1 or in the skid register keeps
 the fields that the input decode gives it (``a_rn1_group``,
 ``a_skid_group``: a move has a destination and a valid source 0 of the same
@@ -373,13 +393,16 @@ the contract leaves the check reachable: a check of the tracked register
 (``c_checked``) and one with at least two references (``c_checked_shared``)
 are reached from reset in cycle 5. ``count_small_bmc``, run only when
 named, checks the assertion from reset with ``abc bmc3`` to depth 9, so
-that a fault shows up with a trace from reset. It passed in 256 s, a bounded
-result that covers the checks of cycles 5 to 8.
+that a fault shows up with a trace from reset. It passed in 256 s
+(``dv/formal/run.sh OUT count_small_bmc``, run outside the make targets on
+the tree of commit 308881f), a bounded result that covers the checks of
+cycles 5 to 8.
 
 To see that the proof can fail, we applied two deliberate test bugs, one at
-a time, to copies of the RTL and ran ``count_small`` and
-``count_small_bmc`` on each with ``dv/formal/run.sh``. They are not part of
-the run and not mutants of the mutation table. The run script counts the
+a time, to copies of the RTL of commit 308881f and ran ``count_small`` and
+``count_small_bmc`` on each with ``dv/formal/run.sh``, run outside the make
+targets. They are not part of the run and not mutants of the mutation
+table. The run script counts the
 failed induction step as a failure, and the bounded task gives the trace
 from reset.
 
@@ -401,7 +424,8 @@ Other engines were tried on the same wrapper before the proof closed.
 depth 4 was undecided with yices after 500 s and with boolector after
 390 s, when they were stopped. The bounded check from reset slows down
 quickly past cycle 6. ``abc bmc3`` took 61 s for cycle 7, and yices had not
-finished cycle 6 after 90 s.
+finished cycle 6 after 90 s. These tries were run by hand, outside the make
+targets, and their commands and commits are not recorded.
 
 Mutant equivalence proofs
 -------------------------
@@ -439,13 +463,22 @@ M05    Large                        Eqy partitions, submodules black  ``smtbmc``
 M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     212 s
 =====  ===========================  ================================  ==========================  =========  ========
 
+The times of the table come from ``dv/mutants/eqy/run.sh``, run outside the
+make targets, since ``make mutants`` takes the settled rows from
+``settled.tsv`` and runs no proof. M05, M12, M16 and M26 were run on commit
+563e5bf, whose rename RTL (that of 70417c5) is the present one. M22 was run
+on commit 7b3f1dd and M23 on commit f4f4c03, both before the checkpoint unit
+registered its redirects, resolutions, error and outputs (bef850b, fee2701).
+On the present checkpoint RTL, M22 was proved again on 37fc9a8 in about
+1,400 s (below) and M23 on 450b42b, whose time is not recorded.
+
 The variants were found unequal by the same scripts: V22 (the second
 checkpoint of a group stores the map of the first slot) by the SAT call, V23
 (a new checkpoint marked older than free ones and those of other threads) by
-``abc pdr`` with a counterexample in 258 s, V26 (the bus match of M03) by
-the output check of M26 in one bounded step, and V26L (a source that never
-forwards from the group ahead) by the base case of the M26 relation. V12 (the
-fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
+``abc pdr`` with a counterexample in 258 s on f4f4c03, V26 (the bus match of
+M03) by the output check of M26 in one bounded step, and V26L (a source that
+never forwards from the group ahead) by the base case of the M26 relation.
+V12 (the fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
 ``u_rn2.rn2_src_ready``, and V12S (a root outside the group without a select
 bit) failed the M12 start check. On the tree before rename was split into
 its two stage modules, the rename unit testbench failed all 18 of its cases
@@ -465,8 +498,8 @@ reset takes its reset value from one simulated reset cycle of the miter
 (``sim -w``). The script stops if a register is left without a start value.
 The tag width plays no part in the age logic, since tags only pass through
 the commit maps and the checkpoint store, so the M23 proof runs with 2-bit
-tags to keep the maps small. The M22 SAT call has about 1.05 million
-variables and 3.0 million clauses.
+tags to keep the maps small. The M22 SAT call on 7b3f1dd has about 1.05
+million variables and 3.0 million clauses.
 
 The rename proofs read the two stage modules (``alp_rename_rn1.v`` and
 ``alp_rename_rn2.v``) with the other rename files. M05 keeps them as black
@@ -499,38 +532,42 @@ the start count of a forwarded head and the increments of the group ahead on
 it, and these three are kept as well. The forward flag has a reset, so the
 scripts find its register through the reset mux in front of its name.
 ``eqy/M26_lemmas.sby`` proves by induction of depth 2 that the kept
-registers of the two copies keep that
-relation (``eqy/M26_lemmas.sv``): the producer and root selects are equal,
-the source forward selects are equal or differ exactly as M26 makes them,
-the three head registers of a slot are equal unless its first source has a
-producer in its own group, and an outside root never takes its base count
-from a slot whose head registers differ. The kept
-registers start free and equal in both copies, and every other register is
-cut. ``eqy/M26.sby`` then checks that every output and every cut register's
-next value are equal in any state with the relation. Its first state is
-free apart from the relation and the check holds within one cycle, so one
-bounded step covers every such state. ``abc bmc3`` proved that step
-unsatisfiable in 73 s, and the relation took 278 s of induction under a load
-average near 21 (71 s and 269 s in an earlier run, and 53 s for the relation
-in a first run of the same files at a lower load). The times before the RN2 base count change were 65 s and 15 s, before the
-chained count 40 s and 7 s, and before the split 174 s and 8 s. ``smtbmc``
-with yices had not finished the same step after 15 minutes and was stopped.
-The gate mapping ahead of the output check leaves a few undefined bits,
-which are made free inputs as in the M12 start check.
-Earlier attempts kept the same registers with no relation stated and were
-left undecided: ``abc pdr`` did not get past its first frame in about three
-minutes, ABC's ``dprove`` gave up after 97 s, and ``pdr`` after signal
-correspondence was undecided at its 600 s limit.
+registers of the two copies keep that relation (``eqy/M26_lemmas.sv``): the
+producer and root selects are equal, the source forward selects are equal or
+differ exactly as M26 makes them, the three head registers of a slot are
+equal unless its first source has a producer in its own group, and an
+outside root never takes its base count from a slot whose head registers
+differ. The kept registers start free and equal in both copies, and every
+other register is cut. ``eqy/M26.sby`` then checks that every output and
+every cut register's next value are equal in any state with the relation.
+Its first state is free apart from the relation and the check holds within
+one cycle, so one bounded step covers every such state. ``abc bmc3`` proved
+that step unsatisfiable in 73 s, and the relation took 278 s of induction
+under a load average near 21 (71 s and 269 s in an earlier run, and 53 s for
+the relation in a first run of the same files at a lower load). The earlier
+run was on 71f90b4, and the commit of the first run is not recorded. The
+times before the RN2 base count change were 65 s and 15 s, before the
+chained count 40 s and 7 s, and before the split 174 s and 8 s. The commits
+of those runs are not recorded here. ``smtbmc`` with yices had not finished
+the same step after 15 minutes and was stopped. The gate mapping ahead of
+the output check leaves a few undefined bits, which are made free inputs as
+in the M12 start check. Earlier attempts kept the same registers with no
+relation stated and were left undecided: ``abc pdr`` did not get past its
+first frame in about three minutes, ABC's ``dprove`` gave up after 97 s, and
+``pdr`` after signal correspondence was undecided at its 600 s limit. The
+commits of these attempts, and of the ``smtbmc`` try above, are not
+recorded.
 
 The rename proofs (M05, M12, M16 and M26) and their variants were run again
 on the rename with chained move roots (rtl of commit ed5e487), two proofs at
 a time with one eqy job each unless stated, beside other jobs (load average
-from 4 to 43 on 8 cores). M16 took 531 s with one eqy job and 394 s with
-two. A run of it with one job under a load average near 25 was stopped at
-its 600 s limit with 339 of its 359 partitions proved, so its time depends
-mostly on the load. M22 and M23 were measured with two to four proofs at a
-time (load average from 16 to 33). After the checkpoint unit registered its
-error, releases and outputs, M22 was proved again on commit 37fc9a8 in about
+from 4 to 43 on 8 cores). M16 took 531 s with one eqy job on ed5e487 and
+394 s with two on 8f17e9f. A run of it with one job under a load average
+near 25, on 3a5b91b, was stopped at its 600 s limit with 339 of its 359
+partitions proved, so its time depends mostly on the load. M22 and M23 were
+measured with two to four proofs at a time (load average from 16 to 33), on
+7b3f1dd and f4f4c03. After the checkpoint unit registered its error,
+releases and outputs, M22 was proved again on commit 37fc9a8 in about
 1,400 s beside a layout call (load average near 15), and its variant V22 was
 found unequal by the same script.
 
