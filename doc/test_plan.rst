@@ -1220,7 +1220,8 @@ The harness takes its covers from the ports and the model only:
        the interface's delay on both edges, commits paused for 60 of every
        200 cycles, both bank state registers read every five cycles, 30,000
        cycles, because a short group meets a given handshake cycle only a
-       few times in 9,000. In a pause, decode also stops for 0 to 4 cycles
+       few times in 9,000 (the runs behind this figure are not recorded).
+       In a pause, decode also stops for 0 to 4 cycles
        from an integer bank's first isolated cycle (``--floor-phase-aim``),
        so the first short group falls in the later cycles of the handshake
      - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
