@@ -85,6 +85,26 @@ def golden_x(proof_dir):
     return "dont_care" if open_values else "free"
 
 
+def stage_hints(stages, module):
+    """The stage folder if its ladder is of the proof's RTL module, else None.
+
+    The stage files are of the run's top. eqcheck leaves their ladder out of
+    a kept module's job, and what it still took from them kept the relation
+    search of the large integer bank array from an answer, where the job
+    without hints passes in seconds. Hints are never believed, so a job
+    without them claims the same.
+    """
+    if not stages:
+        return None
+    tops = set()
+    with open(os.path.join(stages, "ladder.txt")) as ladder:
+        for line in ladder:
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "stage" and len(fields) > 3:
+                tops.add(fields[3])
+    return stages if tops == {module} else None
+
+
 def prove(args, proof_dir, design1_top, design2_top):
     """Writes the job and runs eqcheck; returns the exit code."""
     libs = ", ".join(f"'{lib}'" for lib in args.libs)
@@ -103,9 +123,10 @@ def prove(args, proof_dir, design1_top, design2_top):
         f"threads: {args.threads}",
         "report_json: report.json",
     ]
-    if args.stages:
+    stages = stage_hints(args.stages, design1_top)
+    if stages:
         job.insert(-3, "hints: ['in/st']")
-        subprocess.run(["cp", "-r", args.stages, os.path.join(proof_dir, "in", "st")], check=True)
+        subprocess.run(["cp", "-r", stages, os.path.join(proof_dir, "in", "st")], check=True)
     if args.reset:
         job += [f"reset: {{{args.reset}}}", f"reset_cycles: {args.reset_cycles}"]
     with open(os.path.join(proof_dir, "job.yaml"), "w") as handle:
