@@ -881,9 +881,10 @@ ports and the model:
   with its ``rn_in_ready`` low. The thread is not in a walk and had no
   redirect in the four cycles before. A cycle in which the other thread's
   group is accepted is not a stall.
-- The group in the first rename stage is the youngest group accepted and not
-  yet shown, of either thread. Output credit and the free checkpoints cover
-  it as for the rename rate above.
+- The group in the first rename stage is found from the cycles in which the
+  groups in rename were accepted and shown (see below). Output credit left
+  after the groups ahead of it covers it, and so do the free checkpoints less
+  the branches of the groups ahead and the reserve of the other thread.
 - The model's free registers of each class it writes, in all banks and less
   the new tags of the groups ahead of it, cover its destinations that are
   not zero idioms, so a wait for registers is never taken for a wake stall.
@@ -899,12 +900,30 @@ ports and the model:
   offered. Such a class holds the group whatever the power manager does,
   because nothing can be woken for it.
 
-The banks of the groups ahead show on the output a cycle or two later, so
-the verdict of a cycle is given then, in cycle order, as for the rename
-figure. A group ahead that never shows (killed in rename or by a reset) may
-have held a candidate in an offered bank for each of its destinations, or
-none, because an eliminated move takes no tag. Such a cycle is a wake stall
-only if the rule above holds whatever that group held. A register freed in the last three cycles is not counted, as above.
+Groups pass the first rename stage one at a time, in the order they were
+accepted, and the second stage never stalls, so a group shown in C left the
+first stage in C-2. In a cycle X the groups shown in X+1 are in the second
+stage and are the groups ahead. The oldest group accepted before X that is
+not shown by X+1 is in the first stage, and the groups accepted after it wait
+behind it and take nothing from the offer. The verdict of a cycle is
+therefore given once every group in rename in it has shown or been killed
+(or 64 cycles later, when a group still in rename counts as shown after
+that), in cycle order, as for the rename figure. Where the ports leave it
+open, every group that may have been in the first stage is judged, and the
+cycle is a wake stall only if it is one for each of them:
+
+- A group killed in X at least two cycles after it was accepted may have
+  been in the second stage, with the next group in the first, or in the
+  first stage itself, when no group shows in X+1. A group lost to a reset
+  is taken as killed in X.
+- A group accepted later that shows before the first-stage group leaves
+  overtook it while it was parked for checkpoints, so it may have held the
+  first stage too.
+
+A group ahead that never shows may have held a candidate in an offered bank
+for each of its destinations, or none, because an eliminated move takes no
+tag. Such a cycle is a wake stall only if the rule above holds whatever that
+group held. A register freed in the last three cycles is not counted, as above.
 A closing bank is offered as far as the ports show until its ``iso`` rises,
 so the first three cycles of an entry can hide a stall but never make one.
 Wait cycles that fail any other condition are printed as another rename
@@ -912,10 +931,27 @@ wait.
 
 The rule itself is checked on fixed bank states before a short run
 (``blame_cases``, both builds). An integer class short with every bank on
-beside an FP class short with a gated bank free, as in
-``corner_forced_gated_lowest``, is not a stall, whether the group ahead
-showed or was killed. The same FP shortfall with the integer class covered,
-or an integer class short with a gated bank free, is a stall.
+beside an FP class short with a gated bank free is not a stall. The same FP
+shortfall with the integer class covered, or an integer class short with a
+gated bank free, is a stall. An FP shortfall of a younger group behind an
+older one in the first stage, as in ``corner_forced_gated_lowest``, is not a
+stall when the older group waits for registers or is covered by the offer,
+and is one when the older group is short with a gated bank free. A group
+killed in the cycle that may have held the first stage must be a stall too
+before the cycle counts, and a group killed later behind the first-stage
+group does not change the verdict. A group without an output credit left is
+not a stall.
+
+After the fixed cases, ``blame_cases`` runs 3,000 cycles at the lowest
+floors with GATE_HEADROOM at zero, commit holds and a full group after the
+integer offer is drained (``--short-aim``), so that groups wait on shortfall
+wakes. That the rule still catches a real wake stall is shown on deliberate
+test bugs, each applied to a copy of the tree and never to the design
+(``dv/tests/top/faults.tsv``, run by ``dv/run_top_faults.sh``). The fault
+ties the power manager's integer shortfall input to zero, so a short group
+waits until releases cover it, and ``blame_cases`` of each build must then
+fail on a wake stall of more than four cycles. The script builds its own
+top-level model per row and is not part of ``make test``.
 
 A run of more than four consecutive wake stall cycles fails the test. The
 limit holds in every top-level test whose acknowledges follow their enables

@@ -610,6 +610,12 @@ void AlpEnv::squash_thread(int tid, uint64_t from_seq, bool inclusive) {
   }
   th.rob.swap(keep);
   // killed inside the block
+  if (killed_now_cycle_ != cycle_) killed_now_.clear();
+  killed_now_cycle_ = cycle_;
+  for (auto& g : th.accepted) {
+    killed_at_[{tid, g.accept_cycle}] = cycle_;
+    if (g.accept_cycle < cycle_) killed_now_.push_back(wait_group(tid, g));
+  }
   th.accepted.clear();
   th.has_pending = false;
   th.pending.clear();

@@ -466,19 +466,31 @@ class AlpEnv {
   };
   std::deque<RenameRecord> rename_records_;
   // wake stall blame: cycles waiting for the banks of the groups ahead
+  struct WaitGroup {
+    int tid = 0;
+    long accept = 0;
+    int want[2] = {0, 0};                 // destinations per class that are not zero idioms
+    int branches = 0;
+  };
   struct WaitRecord {
     long cycle = 0;
     bool waiting = false;                 // a covered group waits with its thread's ready low
     bool counted = false;                 // outside the reset window
-    bool open = false;                    // only the offer can hold the group in the first rename stage
-    int want[2] = {0, 0};                 // its destinations per class
+    bool open = false;                    // a thread waits with nothing of its own holding it
+    std::vector<WaitGroup> groups;        // groups accepted before the cycle and still in rename, oldest first
+    int credit = 0;                       // output credit left after the groups shown so far
+    int live_ckpts[2] = {0, 0};           // per thread, in the model
     std::vector<int> free_regs[2];        // per bank, freed at least three cycles before
     std::vector<char> free_tags[2];       // per tag, the registers counted in free_regs
     std::vector<char> offered[2];         // per bank, at the ports
-    std::vector<std::pair<int, long>> ahead;  // thread and accept cycle of the groups ahead of it
-    std::vector<int> ahead_dst[2];        // destinations per group ahead, for a group that never shows
   };
+  bool offer_blame(const WaitRecord& r, const WaitGroup& group, const std::vector<const WaitGroup*>& ahead) const;
   std::deque<WaitRecord> wait_records_;
+  std::map<std::pair<int, long>, long> shown_cycle_;  // cycle in which a group showed on the output
+  std::map<std::pair<int, long>, long> killed_at_;    // cycle in which a redirect or reset killed a group
+  std::vector<WaitGroup> killed_now_;                 // groups killed in this cycle, still in rename in it
+  long killed_now_cycle_ = -1;
+  WaitGroup wait_group(int tid, const Thread::Group& g) const;
   std::map<std::pair<int, long>, std::vector<int>> shown_banks_;  // new tags per class and bank of a shown group
   std::map<std::pair<int, long>, std::vector<std::pair<int, int>>> shown_tags_;  // class and new tag of a shown group
   int group_want_[2][2] = {{0, 0}, {0, 0}};

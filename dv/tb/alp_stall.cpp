@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <limits>
 
 #include "alp_env.h"
 #include "alp_regmap.h"
@@ -492,6 +493,7 @@ void AlpEnv::note_group_wait() {
 void AlpEnv::note_shown_banks(int tid, long accept_cycle, const std::vector<UopP>& slots) {
   std::vector<int>& banks = shown_banks_[{tid, accept_cycle}];
   std::vector<std::pair<int, int>>& tags = shown_tags_[{tid, accept_cycle}];
+  shown_cycle_[{tid, accept_cycle}] = cycle_;
   banks.assign(2 * cfg_->num_banks, 0);
   tags.clear();
   for (auto& p : slots)
@@ -568,6 +570,10 @@ void AlpEnv::resolve_rename(bool all) {
     it = it->second.empty() || it->first.second < oldest - 128 ? shown_banks_.erase(it) : std::next(it);
   for (auto it = shown_tags_.begin(); it != shown_tags_.end();)
     it = it->first.second < oldest - 128 ? shown_tags_.erase(it) : std::next(it);
+  for (auto it = shown_cycle_.begin(); it != shown_cycle_.end();)
+    it = it->second < oldest - 128 ? shown_cycle_.erase(it) : std::next(it);
+  for (auto it = killed_at_.begin(); it != killed_at_.end();)
+    it = it->second < oldest - 128 ? killed_at_.erase(it) : std::next(it);
 }
 
 // After the edge: a covered group whose thread's ready is low, and whether the wait is a wake stall. The verdict
@@ -587,13 +593,26 @@ void AlpEnv::note_wait() {
 // the input and its ready low, and the group in the first rename stage waits
 // only because the offer falls short of its destinations in a class while a
 // bank of that class that is not offered has free registers, and no class is
-// short with every bank offered. The group in the first rename stage is the
-// youngest one accepted and not yet shown. Nothing else may hold it: no walk
-// or recent redirect of the waiting thread, credit and checkpoints enough, and
-// the model's free registers in the whole file enough. Free registers are the
+// short with every bank offered. Nothing else may hold that group: no walk or
+// recent redirect of the waiting thread, credit and checkpoints enough, and the
+// model's free registers in the whole file enough. Free registers are the
 // model's, per bank, freed at least three cycles before, less the new tags of
-// the groups ahead of it in their banks. The offered banks are those on,
-// waking or leaving retention at the ports.
+// the groups ahead of it (in the second stage). The offered banks are those on,
+// waking or leaving retention at the ports. Which group was in the first stage
+// shows only once the groups in rename have shown or been killed, so every
+// group in rename is recorded and the verdict is given then.
+AlpEnv::WaitGroup AlpEnv::wait_group(int tid, const Thread::Group& g) const {
+  WaitGroup w;
+  w.tid = tid;
+  w.accept = g.accept_cycle;
+  for (auto& u : g.slots) {
+    if (!u) continue;
+    if (u->d.dst.valid && !(u->d.zero && model_.zero_en)) w.want[u->d.dst.fp]++;
+    w.branches += u->d.branch;
+  }
+  return w;
+}
+
 void AlpEnv::note_blame(bool waiting, bool counted) {
   WaitRecord r;
   r.cycle = cycle_;
@@ -613,50 +632,18 @@ void AlpEnv::note_blame(bool waiting, bool counted) {
   }
   if (!held) return;
 
-  const Thread::Group* group = nullptr;
-  int owner = -1;
-  int groups = 0;
+  // every group in rename in this cycle, those killed in it included, oldest first
   for (int t = 0; t < 2; t++)
-    for (auto& g : threads_[t].accepted) {
-      if (g.accept_cycle >= cycle_) continue;
-      groups++;
-      if (!group || g.accept_cycle > group->accept_cycle) {
-        group = &g;
-        owner = t;
-      }
-    }
-  if (!group) return;
+    for (auto& g : threads_[t].accepted)
+      if (g.accept_cycle < cycle_) w.groups.push_back(wait_group(t, g));
+  if (killed_now_cycle_ == cycle_) w.groups.insert(w.groups.end(), killed_now_.begin(), killed_now_.end());
+  if (w.groups.empty()) return;
+  std::sort(w.groups.begin(), w.groups.end(),
+            [](const WaitGroup& a, const WaitGroup& b) { return a.accept < b.accept; });
 
-  int branches = 0;
-  for (auto& u : group->slots) {
-    if (!u) continue;
-    if (u->d.dst.valid && !(u->d.zero && model_.zero_en)) w.want[u->d.dst.fp]++;
-    branches += u->d.branch;
-  }
-  int ahead_branches[2] = {0, 0};
-  for (int t = 0; t < 2; t++)
-    for (auto& g : threads_[t].accepted) {
-      if (&g == group || g.accept_cycle >= cycle_) continue;
-      int dst[2] = {0, 0};
-      for (auto& u : g.slots) {
-        if (!u) continue;
-        ahead_branches[t] += u->d.branch;
-        if (u->d.dst.valid && !(u->d.zero && model_.zero_en)) dst[u->d.dst.fp]++;
-      }
-      w.ahead.push_back({t, g.accept_cycle});
-      w.ahead_dst[0].push_back(dst[0]);
-      w.ahead_dst[1].push_back(dst[1]);
-    }
-
-  // credit and checkpoints
-  if (credit_granted_ - groups_since_reset_ - groups < 0) return;
-  const int live = model_.live_ckpts(0) + model_.live_ckpts(1) + ahead_branches[0] + ahead_branches[1];
-  int keep = 0;
-  if (k_.threads == 2) {
-    const int other = 1 - owner;
-    keep = std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(other) - ahead_branches[other]);
-  }
-  if (cfg_->num_ckpts - live - keep < branches) return;
+  // a credit granted in this cycle can be taken from the next
+  w.credit = credit_granted_ - (credit_now_ ? 1 : 0) - groups_since_reset_;
+  for (int t = 0; t < 2; t++) w.live_ckpts[t] = model_.live_ckpts(t);
 
   // free registers and the offer per bank
   for (int c = 0; c < 2; c++) {
@@ -677,21 +664,109 @@ void AlpEnv::note_blame(bool waiting, bool counted) {
   w.open = true;
 }
 
+// Groups pass the first rename stage one at a time, in the order they were
+// accepted, and the second stage never stalls. A group shown in C left the
+// first stage in C-2, so in cycle X the groups shown in X+1 are in the second
+// stage, and the first group in acceptance order that is not shown by X+1 is
+// in the first stage. A group killed in X two or more cycles after it was
+// accepted may have been in the second stage instead, with the next group in
+// the first, so both are judged. A later group that shows before the first one
+// left (parked for checkpoints) may have held the first stage too. The cycle
+// is a wake stall only if it is one for every group that may have been in the
+// first stage.
+bool AlpEnv::wake_blame(const WaitRecord& r) const {
+  const long x = r.cycle;
+  const long never = std::numeric_limits<long>::max();
+  struct Seen {
+    const WaitGroup* group;
+    long shown;   // cycle on the output, or never
+    long killed;  // kill cycle, X when unknown (lost to a reset), or -1
+  };
+  std::vector<Seen> seen;
+  for (auto& g : r.groups) {
+    Seen s{&g, never, -1};
+    const std::pair<int, long> key{g.tid, g.accept};
+    auto shown = shown_cycle_.find(key);
+    auto killed = killed_at_.find(key);
+    if (shown != shown_cycle_.end()) {
+      s.shown = shown->second;
+    } else if (killed != killed_at_.end()) {
+      s.killed = killed->second;
+    } else {
+      bool live = false;
+      for (auto& a : threads_[g.tid].accepted) live |= a.accept_cycle == g.accept;
+      if (!live) s.killed = x;
+    }
+    seen.push_back(s);
+  }
+
+  bool second_known = false;
+  for (auto& s : seen) second_known |= s.shown == x + 1;
+  std::vector<const WaitGroup*> ahead;
+  std::vector<const WaitGroup*> maybe_ahead;
+  std::vector<const WaitGroup*> first;
+  long first_left = never;
+  for (auto& s : seen) {
+    if (s.shown <= x + 1) {
+      ahead.push_back(s.group);
+      continue;
+    }
+    if (first_left != never || (!first.empty() && maybe_ahead.empty())) {
+      // behind the first group, unless it overtook it
+      if (s.shown != never && s.shown < first_left) first.push_back(s.group);
+      continue;
+    }
+    first.push_back(s.group);
+    if (first.size() == 1 && s.killed == x && !second_known && s.group->accept <= x - 2) {
+      maybe_ahead.push_back(s.group);
+      continue;
+    }
+    first_left = s.killed >= 0 ? s.killed + 2 : s.shown;
+  }
+  if (first.empty()) return false;
+
+  for (auto* g : first) {
+    std::vector<const WaitGroup*> before = ahead;
+    for (auto* m : maybe_ahead)
+      if (m != g) before.push_back(m);
+    if (k_.trace)
+      std::printf("TRACE %ld blame judges the group of thread %d accepted in %ld, %zu ahead, %zu may have held the "
+                  "first stage\n",
+                  x, g->tid, g->accept, before.size(), first.size());
+    if (!offer_blame(r, *g, before)) return false;
+  }
+  return true;
+}
+
 // A group ahead that never shows (killed in rename or by a reset) may have held
 // a candidate in an offered bank for each of its destinations, or none, since an
 // eliminated move takes no tag. Its banks are unknown, so the cycle is a wake
-// stall only if it is one whatever it held.
-bool AlpEnv::wake_blame(const WaitRecord& r) const {
+// stall only if it is one whatever it held. It holds a credit and its branches'
+// checkpoints in any case.
+bool AlpEnv::offer_blame(const WaitRecord& r, const WaitGroup& group,
+                         const std::vector<const WaitGroup*>& ahead) const {
+  // credit and checkpoints
+  if (r.credit - static_cast<int>(ahead.size()) < 1) return false;
+  int ahead_branches[2] = {0, 0};
+  for (auto* a : ahead) ahead_branches[a->tid] += a->branches;
+  const int live = r.live_ckpts[0] + r.live_ckpts[1] + ahead_branches[0] + ahead_branches[1];
+  int keep = 0;
+  if (k_.threads == 2) {
+    const int other = 1 - group.tid;
+    keep = std::max(0, cfg_->ckpt_reserve - r.live_ckpts[other] - ahead_branches[other]);
+  }
+  if (cfg_->num_ckpts - live - keep < group.branches) return false;
+
   bool blamed = false;
   bool held_by_offer = false;
   for (int c = 0; c < 2; c++) {
-    if (!r.want[c]) continue;
+    if (!group.want[c]) continue;
     std::vector<int> taken(cfg_->num_banks, 0);
     int unknown = 0;
-    for (size_t i = 0; i < r.ahead.size(); i++) {
-      auto it = shown_tags_.find(r.ahead[i]);
+    for (auto* a : ahead) {
+      auto it = shown_tags_.find({a->tid, a->accept});
       if (it == shown_tags_.end()) {
-        unknown += r.ahead_dst[c][i];
+        unknown += a->want[c];
         continue;
       }
       // a tag freed after this cycle was picked later and takes nothing from the registers counted here
@@ -712,18 +787,18 @@ bool AlpEnv::wake_blame(const WaitRecord& r) const {
         usable = true;
       }
     }
-    if (total - unknown < r.want[c]) return false;
-    const bool surely_short = capacity < r.want[c];
-    const bool maybe_short = capacity - unknown < r.want[c] || offered - unknown < r.want[c];
+    if (total - unknown < group.want[c]) return false;
+    const bool surely_short = capacity < group.want[c];
+    const bool maybe_short = capacity - unknown < group.want[c] || offered - unknown < group.want[c];
     if (surely_short && usable) blamed = true;
     // a class short with every bank offered holds the group whatever the other class's banks do
     if (maybe_short && !usable) held_by_offer = true;
     if (k_.trace) {
       std::printf("TRACE %ld %s offer %s: need %d capacity %d offered free %d, %s, groups ahead %zu, free less ahead per bank",
                   r.cycle, c ? "FP" : "integer", surely_short ? "short" : maybe_short ? "maybe short" : "covers",
-                  r.want[c], capacity, offered,
+                  group.want[c], capacity, offered,
                   usable ? "a bank not offered has free registers" : "every bank with free registers offered",
-                  r.ahead.size());
+                  ahead.size());
       for (int b = 0; b < cfg_->num_banks; b++)
         std::printf(" %d-%d%s", r.free_regs[c][b], taken[b], r.offered[c][b] ? "" : "o");
       std::printf(", ahead not shown %d\n", unknown);
@@ -732,44 +807,71 @@ bool AlpEnv::wake_blame(const WaitRecord& r) const {
   return blamed && !held_by_offer;
 }
 
-// Verdicts in cycle order, each once the groups ahead of its group have shown or left rename
+// Verdicts in cycle order, each once the groups in rename in its cycle have shown or left rename
 void AlpEnv::resolve_waits(bool all) {
   while (!wait_records_.empty()) {
     const WaitRecord& r = wait_records_.front();
     if (r.open && !all && cycle_ < r.cycle + 64) {
       bool pending = false;
-      for (auto& a : r.ahead) {
-        if (shown_tags_.count(a)) continue;
-        for (auto& g : threads_[a.first].accepted) pending |= g.accept_cycle == a.second;
+      for (auto& g : r.groups) {
+        if (shown_cycle_.count({g.tid, g.accept})) continue;
+        for (auto& a : threads_[g.tid].accepted) pending |= a.accept_cycle == g.accept;
       }
       if (pending) break;
     }
     const bool blamed = r.open && wake_blame(r);
+    if (blamed && k_.trace) std::printf("TRACE %ld wake stall\n", r.cycle);
     power_.on_wait(r.cycle, r.waiting || blamed, blamed, r.counted);
     wait_records_.pop_front();
   }
 }
 
 // BLAME CASES
-// Fixed bank states with the verdict the rule gives, checked before the run. Unless a case says otherwise, the group
-// ahead of the one in the first rename stage has shown with one integer tag in bank 2.
+// Fixed bank states with the verdict the rule gives, checked before the run. Unless a case says otherwise, the
+// group in the first rename stage in cycle X was accepted in X-1 and shows in X+2, and the group ahead of it was
+// accepted in X-2 and shows in X+1 with one integer tag in bank 2.
 bool AlpEnv::blame_cases() {
   const int nb = cfg_->num_banks;
-  const std::pair<int, long> ahead = {0, -10};
+  const long x = -1000;
+  const std::pair<int, long> ahead = {0, x - 2};
+  const std::pair<int, long> first = {0, x - 1};
+  auto group = [](int tid, long accept, int want_int, int want_fp) {
+    WaitGroup g;
+    g.tid = tid;
+    g.accept = accept;
+    g.want[0] = want_int;
+    g.want[1] = want_fp;
+    return g;
+  };
   auto blank = [&]() {
     WaitRecord r;
+    r.cycle = x;
     r.open = true;
+    r.credit = 4;
     for (int c = 0; c < 2; c++) {
       r.free_regs[c].assign(nb, 0);
       r.free_tags[c].assign(nb << cfg_->entry_w, 1);
       r.offered[c].assign(nb, 1);
     }
-    r.ahead.push_back(ahead);
-    r.ahead_dst[0].push_back(1);
-    r.ahead_dst[1].push_back(0);
+    r.groups.push_back(group(ahead.first, ahead.second, 1, 0));
+    r.groups.push_back(group(first.first, first.second, 0, 0));
     return r;
   };
+  auto set_want = [](WaitRecord& r, size_t i, int want_int, int want_fp) {
+    r.groups[i].want[0] = want_int;
+    r.groups[i].want[1] = want_fp;
+  };
+  // the groups of the cases and what the ports showed of them
+  const std::pair<int, long> older = {0, x - 4};
+  const std::pair<int, long> younger = {0, x - 1};
+  const std::pair<int, long> killed = {1, x - 3};
+  const std::pair<int, long> killed_later = {1, x - 1};
+  shown_cycle_[ahead] = x + 1;
   shown_tags_[ahead] = {{0, 2 << cfg_->entry_w}};
+  shown_cycle_[first] = x + 2;
+  shown_cycle_[older] = x + 50;
+  killed_at_[killed] = x;
+  killed_at_[killed_later] = x + 5;
 
   struct Case {
     const char* name;
@@ -780,8 +882,7 @@ bool AlpEnv::blame_cases() {
 
   // integer 0, 23, 1, 0 free, every bank on, the one of bank 2 taken ahead: short with nothing to wake
   WaitRecord held = blank();
-  held.want[0] = 3;
-  held.want[1] = 1;
+  set_want(held, 1, 3, 1);
   held.free_regs[0][1] = 23;
   held.free_regs[0][2] = 1;
   held.free_regs[1][3] = 1;
@@ -790,7 +891,7 @@ bool AlpEnv::blame_cases() {
 
   // the same without the FP need: a wait for the two-per-bank rule alone
   WaitRecord plain = held;
-  plain.want[1] = 0;
+  set_want(plain, 1, 3, 0);
   cases.push_back({"integer short, no FP need", plain, false});
 
   // integer covered, FP short by one with a gated bank full of free registers
@@ -798,7 +899,7 @@ bool AlpEnv::blame_cases() {
   stall.free_regs[0][0] = 4;
   stall.free_regs[1][0] = 2;
   stall.free_regs[1][3] = 32;
-  stall.want[1] = 3;
+  set_want(stall, 1, 3, 3);
   cases.push_back({"FP short with a gated bank free", stall, true});
 
   // the same with bank 3 waking, so offered
@@ -808,31 +909,68 @@ bool AlpEnv::blame_cases() {
 
   // integer short only because the tag ahead is taken off bank 2, with integer bank 3 gated and free
   WaitRecord integer = held;
-  integer.want[1] = 0;
+  set_want(integer, 1, 3, 0);
   integer.free_regs[0][3] = 8;
   integer.offered[0][3] = 0;
   cases.push_back({"integer short with a gated bank free", integer, true});
 
-  // as the first case with the group ahead killed before it showed: its four integer destinations may have taken
-  // bank 2's register or none
-  WaitRecord killed = held;
-  killed.ahead[0] = {0, -11};
-  killed.ahead_dst[0][0] = 4;
-  cases.push_back({"integer maybe short with every bank offered", killed, false});
+  // The FP stall group is the younger one: an older group accepted in X-4, shown in X+50, holds the first stage
+  // with four integer destinations and one integer register free in the file, so the younger group waits behind
+  // it and the cycle is a wait for registers.
+  WaitRecord behind = stall;
+  behind.groups[1].accept = younger.second;
+  behind.groups.insert(behind.groups.begin(), group(older.first, older.second, 4, 0));
+  behind.free_regs[0].assign(nb, 0);
+  behind.free_regs[0][0] = 1;
+  shown_cycle_[younger] = x + 51;
+  cases.push_back({"FP short behind an older group waiting for registers", behind, false});
 
-  // the FP stall with that killed group ahead, integer covered in any case
+  // the same older group with its integer destinations covered by the offer: no wake stall either, because the
+  // group in the first stage does not wait for the offer
+  WaitRecord behind_covered = behind;
+  behind_covered.free_regs[0][0] = 2;
+  behind_covered.free_regs[0][1] = 2;
+  cases.push_back({"FP short behind an older group the offer covers", behind_covered, false});
+
+  // the older group in the first stage with an integer shortfall and a gated integer bank free: a wake stall of
+  // that group, whatever the younger one needs
+  WaitRecord older_short = behind;
+  older_short.free_regs[0][0] = 1;
+  older_short.free_regs[0][3] = 36;
+  older_short.offered[0][3] = 0;
+  cases.push_back({"older group in the first stage short with a gated bank free", older_short, true});
+
+  // A group of the other thread accepted in X-3 and killed in X may have been in the second stage or in the first,
+  // in place of the ahead group. Judged as the one in the first stage, its one integer destination is covered, so
+  // the FP stall of the next group is not a wake stall.
   WaitRecord killed_stall = stall;
-  killed_stall.ahead[0] = {0, -11};
-  killed_stall.ahead_dst[0][0] = 4;
-  killed_stall.free_regs[0][3] = 4;
-  cases.push_back({"FP short with a gated bank free, group ahead killed", killed_stall, true});
+  killed_stall.groups[0] = group(killed.first, killed.second, 1, 0);
+  cases.push_back({"FP short after a group killed in the cycle", killed_stall, false});
+
+  // the same killed group with four integer destinations, as held candidates of unknown banks ahead of the FP group
+  // or as the group in the first stage: integer may be short with every bank offered in either case
+  WaitRecord killed_held = killed_stall;
+  killed_held.groups[0].want[0] = 4;
+  cases.push_back({"integer maybe short after a group killed in the cycle", killed_held, false});
+
+  // a group of the other thread accepted after the one in the first stage and killed later is behind it
+  WaitRecord killed_behind = stall;
+  killed_behind.groups.push_back(group(killed_later.first, killed_later.second, 4, 0));
+  killed_behind.groups[1].accept = x - 3;
+  shown_cycle_[{0, x - 3}] = x + 2;
+  cases.push_back({"FP short with a group killed later behind it", killed_behind, true});
 
   // the file cannot cover the group: a wait for registers
   WaitRecord empty = blank();
-  empty.want[1] = 2;
+  set_want(empty, 1, 0, 2);
   empty.free_regs[1][0] = 1;
   empty.offered[1][1] = 0;
   cases.push_back({"FP file short", empty, false});
+
+  // the FP stall without a credit for the group in the first stage
+  WaitRecord no_credit = stall;
+  no_credit.credit = 1;
+  cases.push_back({"FP short without output credit", no_credit, false});
 
   bool ok = true;
   for (auto& c : cases) {
@@ -843,7 +981,10 @@ bool AlpEnv::blame_cases() {
       ok = false;
     }
   }
+  for (auto& key : {ahead, first, older, younger, std::pair<int, long>{0, x - 3}}) shown_cycle_.erase(key);
   shown_tags_.erase(ahead);
+  killed_at_.erase(killed);
+  killed_at_.erase(killed_later);
   return ok;
 }
 
