@@ -190,10 +190,14 @@ which was proved equal to the earlier form (see `doc/units/pwrmgr.rst`).
 | Rename of the running thread over that stall | 1.56 micro-ops per cycle, 6.84 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
 | Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 3 cycles (78 tests, `dr30_gating_takeback_large`) | 3 cycles (77 tests, `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
-The longest wake stall leaves out `dr32_spare_held_large` and
-`corner_forced_gated_lowest_small`, which fail on 43 and 52 cycles that the
-testbench's blame rule gives to the wrong group (known issues), and
-`dr29_shortfall_large`, which fails on 8 cycles of the same kind.
+The longest wake stall above was measured with the earlier blame rule, which
+judged the youngest group in rename and left out `dr32_spare_held_large`,
+`corner_forced_gated_lowest_small` and `dr29_shortfall_large`. With the
+present rule, which judges the group in the first rename stage, 13 tests of
+each build were run again (`dv/run_top.sh`, the wake, floor, long-miss,
+blame and random tests of `make test`): the longest wake stall is 2 cycles
+on both builds, and none of the three tests fails on a wake stall. The other
+top-level tests were not run again with it.
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the free
@@ -202,7 +206,8 @@ powered banks of each bank's free, unheld registers capped at two) cover the
 group's need. A cycle counts as a wake stall only when the group in the
 first rename stage waits because the offer of a class cannot cover it while
 a bank of that class that is not offered has free registers, and no class
-is short with every bank offered, outside the 18 cycles after each reset in
+is short with every bank offered (the group in that stage is found from the
+cycles in which the groups were accepted and shown), outside the 18 cycles after each reset in
 which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
@@ -323,16 +328,10 @@ retry-bound assertion still fires when the retry priority is broken.
   banks as black boxes, but its routed banks gave no answer (bank 0 after
   200 s and 540 s, bank 1 after 262 s), while the same bank module proves in
   about 6 s before layout. Details are in `doc/physical.rst`.
-- Three new top-level tests fail on the testbench's wake-stall blame, not on
-  a fault of the design that a trace has shown. `corner_forced_gated_lowest_small`
-  (52 cycles from 2157) and `dr32_spare_held_large` (43 cycles from 1036)
-  judge the youngest group in rename as the one in the first rename stage,
-  while an older group waits there for registers of the other class. In
-  `dr29_shortfall_large` (8 cycles from 2484) a trace of the power manager
-  shows the allocator's shortfall at zero until 2490 and answered in that
-  cycle. The same test reaches shortfall decisions of three banks but never
-  of four. The blame should find the first-stage group from the cycles in
-  which groups show.
+- `dr29_shortfall_large` fails on a cover point. With one thread and the
+  integer offer drained before a full group, shortfall decisions bring back
+  up to three banks but never four, so the shortfall of the whole rename
+  width is not reached. Its wake-stall check passes.
 - Timing on ideal clocks is not closed for the large build, although every
   unit and both top levels meet the period by the synthesizer's estimate:
   the large top level at -178.6 ps (second rename stage), the large rename
