@@ -1483,6 +1483,7 @@ bool AlpEnv::step() {
   drive_power();
   uint64_t lm = stall_on_ ? 1ULL << k_.power.lm_thread : 0;
   if (k_.lm_stall_toggle) lm |= (cycle_ / 97) & 3;
+  lm &= lm_stall_mask;
   put_field(top_->lm_stall, 0, cfg_->num_threads, lm);
   note_group_wait();
 

@@ -187,6 +187,7 @@ struct EnvStats {
 
 class AlpEnv {
   friend class AlpFloors;  // floor test covers read the harness's view of the waiting group
+  friend class AlpRetClose;  // retention entry aim drives decode and the stall input
 
  public:
   AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed);
@@ -198,6 +199,7 @@ class AlpEnv {
   AlpModel& model() { return model_; }
   AlpPower& power() { return power_; }
   uint32_t ctrl_value = 0x3F;    // CTRL as the test wrote it before traffic
+  uint64_t lm_stall_mask = ~0ULL;  // long-miss stall bits let through to the port
 
   // APB master
   struct ApbOp {

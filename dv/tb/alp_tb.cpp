@@ -15,6 +15,7 @@
 #include "alp_apb.h"
 #include "alp_csr.h"
 #include "alp_regmap.h"
+#include "alp_retclose.h"
 #include "alp_stream.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -307,12 +308,18 @@ int main(int argc, char** argv) {
     }
   }
   if (floors) floors->hook();
+  std::unique_ptr<AlpRetClose> ret_close;
+  if (AlpRetClose::wanted(o)) {
+    ret_close.reset(new AlpRetClose(env, cfg, o, seed));
+    ret_close->hook();
+  }
   if (ok && o.num("blame-cases", 0) != 0) ok = env.blame_cases();
   if (ok) ok = env.run(cycles);
   env.finish_measure();
   if (ok || !env.stopped()) ok = regs.finish(o) && ok;
   if (csr) ok = csr->report() && ok;
   if (floors) ok = floors->report() && ok;
+  if (ret_close) ok = ret_close->report() && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
 
   // FIGURES

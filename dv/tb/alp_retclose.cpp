@@ -1,0 +1,428 @@
+#include "alp_retclose.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "alp_regmap.h"
+
+AlpRetClose::AlpRetClose(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed)
+    : env_(env), cfg_(cfg), rng_(seed * 4099 + 17) {
+  aim_on_ = o.num("ret-close-aim", 0) != 0;
+  limit_ = env_.power().knobs().wake_stall_limit;
+  trace_ = o.num("ret-close-trace", 0) != 0;
+  window_ = static_cast<int>(o.num("ret-close-window", window_));
+}
+
+bool AlpRetClose::wanted(const Options& o) {
+  return o.num("ret-close-aim", 0) != 0 || o.num("ret-close-check", 0) != 0;
+}
+
+void AlpRetClose::hook() {
+  auto before_cycle = env_.on_cycle;
+  env_.on_cycle = [this, before_cycle](AlpEnv& e) {
+    if (before_cycle) before_cycle(e);
+    if (aim_on_) aim(e);
+  };
+  auto before_sample = env_.on_sample;
+  env_.on_sample = [this, before_sample](AlpEnv& e) {
+    if (before_sample) before_sample(e);
+    sample(e);
+  };
+}
+
+// MONITOR
+const AlpRetClose::Cycle* AlpRetClose::history(long cycle) const {
+  if (hist_.empty() || cycle < hist_.front().cycle || cycle > hist_.back().cycle) return nullptr;
+  const Cycle& c = hist_[static_cast<size_t>(cycle - hist_.front().cycle)];
+  return c.cycle == cycle ? &c : nullptr;
+}
+
+bool AlpRetClose::closing(int cls, int bank, long cycle, const Entry** which) const {
+  for (const Entry& n : entries_)
+    if (n.cls == cls && n.bank == bank && cycle > n.decided && cycle <= n.decided + 4) {
+      if (which) *which = &n;
+      return true;
+    }
+  return false;
+}
+
+// A retention entry decided in X raises iso in X+4 and ret in X+5 with the switch enable high
+void AlpRetClose::track_entries(AlpEnv& e) {
+  const AlpPower& pw = e.power();
+  const long now = e.cycle_;
+  for (int c = 0; c < 2; c++) {
+    const uint64_t iso = pw.iso(c);
+    const uint64_t ret = pw.ret(c);
+    const uint64_t en = pw.en(c);
+    for (int b = 0; b < cfg_.num_banks; b++) {
+      if (!(ret >> b & 1) || !(en >> b & 1) || (ret_before_[c] >> b & 1)) continue;
+      Entry n;
+      n.cls = c;
+      n.bank = b;
+      n.decided = now - 5;
+      if (!(iso_before_[c] >> b & 1) || (iso_before2_[c] >> b & 1)) hit("entry_other_timing");
+      entries_.push_back(n);
+      hit(c ? "entries_fp" : "entries_int");
+      if (trace_) std::printf("RETCLOSE %ld entry of %s bank %d decided in %ld\n", now, c ? "FP" : "integer", b,
+                              n.decided);
+    }
+    iso_before2_[c] = iso_before_[c];
+    iso_before_[c] = iso;
+    ret_before_[c] = ret;
+  }
+  while (!entries_.empty() && entries_.front().decided < now - 600) entries_.erase(entries_.begin());
+}
+
+void AlpRetClose::track_groups(AlpEnv& e) {
+  const long now = e.cycle_;
+  for (Group& g : groups_) {
+    if (g.shown >= 0 || g.killed) continue;
+    bool present = false;
+    for (auto& a : e.threads_[g.tid].accepted) present |= a.accept_cycle == g.accept;
+    if (present) continue;
+    for (auto& p : g.slots)
+      if (p && p->d.dst.valid && p->dst_tag < 0) g.killed = true;
+    if (g.killed) {
+      g.shown = now;
+      continue;
+    }
+    g.shown = now;
+    for (auto& p : g.slots)
+      if (p && p->d.dst.valid && !p->elim && cfg_.tag_in_range(p->d.dst.fp, p->dst_tag))
+        g.tags.push_back({p->d.dst.fp, p->dst_tag});
+  }
+  for (int t = 0; t < 2; t++)
+    for (auto& a : e.threads_[t].accepted) {
+      if (a.accept_cycle != now) continue;
+      Group g;
+      g.tid = t;
+      g.accept = now;
+      g.slots = a.slots;
+      for (auto& p : a.slots)
+        if (p && p->d.dst.valid && !(p->d.zero && e.model_.zero_en)) g.want[p->d.dst.fp]++;
+      groups_.push_back(g);
+    }
+}
+
+// The wait of a group in the first rename stage, judged as the wake stall rule of the test plan does, except that the
+// banks of a retention entry are not offered from the cycle after the decision. Only runs that hold such a cycle are
+// judged here; the others are left to the wake stall check of every test.
+void AlpRetClose::judge(const Group& g) {
+  if (g.killed || (!g.want[0] && !g.want[1])) return;
+  long run = 0;
+  long run_start = -1;
+  bool run_closing = false;
+  const Entry* run_entry = nullptr;
+  long best = 0;
+  long best_start = -1;
+  const Entry* best_entry = nullptr;
+  long first_short_after_entry = -1;
+  bool closing_short = false;
+  auto close_run = [&]() {
+    if (run_closing && run > best) {
+      best = run;
+      best_start = run_start;
+      best_entry = run_entry;
+    }
+    run = 0;
+    run_start = -1;
+    run_closing = false;
+    run_entry = nullptr;
+  };
+  for (long tau = g.accept + 1; tau <= g.shown - 3; tau++) {
+    const Cycle* h = history(tau);
+    bool blamed = false;
+    bool held = false;
+    bool via_closing = false;
+    const Entry* entry = nullptr;
+    bool known = h && h->cover;
+    if (known) {
+      for (int c = 0; c < 2 && known; c++) {
+        if (!g.want[c]) continue;
+        std::vector<int> taken(cfg_.num_banks, 0);
+        for (const Group& a : groups_) {
+          if (a.accept >= g.accept || a.accept >= tau) continue;
+          if (a.shown >= 0 && a.shown <= tau) continue;
+          if (a.killed) {
+            known = false;
+            break;
+          }
+          for (auto& t : a.tags)
+            if (t.first == c && h->free_tags[c][t.second]) taken[cfg_.bank_of(t.second)]++;
+        }
+        if (!known) break;
+        int total = 0;
+        int capacity = 0;
+        bool usable = false;
+        const Entry* which = nullptr;
+        for (int b = 0; b < cfg_.num_banks; b++) {
+          int n = -taken[b];
+          for (int r = 0; r < cfg_.bank_regs[c]; r++) n += h->free_tags[c][(b << cfg_.entry_w) | r];
+          n = std::max(n, 0);
+          total += n;
+          const Entry* w = nullptr;
+          const bool in_entry = closing(c, b, tau, &w);
+          if (h->offered[c][b] && !in_entry) {
+            capacity += std::min(n, 2);
+          } else if (n > 0) {
+            usable = true;
+            // a bank that the ports still show as offered is held back only by its entry
+            if (in_entry && (!which || h->offered[c][b])) which = w;
+          }
+        }
+        if (total < g.want[c]) {
+          known = false;
+          break;
+        }
+        const bool short_now = capacity < g.want[c];
+        if (short_now && usable) {
+          blamed = true;
+          if (which) {
+            via_closing = true;
+            entry = which;
+          }
+        }
+        if (short_now && !usable) held = true;
+      }
+    }
+    if (!known || !blamed || held) {
+      close_run();
+      continue;
+    }
+    if (run == 0) run_start = tau;
+    run++;
+    if (via_closing) {
+      closing_short = true;
+      if (!run_entry) run_entry = entry;
+      run_closing = true;
+      if (first_short_after_entry < 0 && run_start == tau) first_short_after_entry = tau - entry->decided;
+    }
+  }
+  close_run();
+  if (!closing_short) return;
+
+  const char* name = best_entry && best_entry->cls ? "FP" : "integer";
+  hit("short_on_closing_bank");
+  if (best_entry && best_start == best_entry->decided + 1) hit("short_on_closing_bank_first_in_x1");
+  if (first_short_after_entry > 0) hit("short_first_at_x" + std::to_string(first_short_after_entry));
+  longest_ = std::max(longest_, best);
+  std::printf("RETCLOSE group of thread %d accepted in %ld shown in %ld: short of %s registers from %ld with bank %d "
+              "closing for retention (decided in %ld), wait of %ld cycles\n",
+              g.tid, g.accept, g.shown, name, best_start, best_entry ? best_entry->bank : -1,
+              best_entry ? best_entry->decided : -1L, best);
+  if (limit_ > 0 && best > limit_) {
+    env_.fail("wake stall of " + std::to_string(best) + " cycles from cycle " + std::to_string(best_start) + " on " +
+              name + " bank " + std::to_string(best_entry ? best_entry->bank : -1) +
+              " closing for retention (decided in " + std::to_string(best_entry ? best_entry->decided : -1L) + ")");
+  }
+}
+
+void AlpRetClose::sample(AlpEnv& e) {
+  if (e.stats().resets != resets_seen_) {
+    resets_seen_ = e.stats().resets;
+    hist_.clear();
+    groups_.clear();
+    entries_.clear();
+    for (int c = 0; c < 2; c++) iso_before_[c] = iso_before2_[c] = ret_before_[c] = 0;
+    state_ = AIM_IDLE;
+    env_.lm_stall_mask = aim_on_ ? ~lm_bit() : ~0ULL;
+  }
+  Cycle now;
+  now.cycle = e.cycle_;
+  int groups = 0;
+  for (int t = 0; t < 2; t++)
+    for (auto& a : e.threads_[t].accepted) groups += a.accept_cycle < e.cycle_;
+  now.cover = e.credit_granted_ - e.groups_since_reset_ - groups >= 0;
+  for (int c = 0; c < 2; c++) {
+    now.free_tags[c].assign(static_cast<size_t>(cfg_.num_banks) << cfg_.entry_w, 0);
+    now.offered[c].assign(cfg_.num_banks, 0);
+    for (int b = 0; b < cfg_.num_banks; b++) {
+      for (int r = 0; r < cfg_.bank_regs[c]; r++) {
+        const int tag = (b << cfg_.entry_w) | r;
+        const AlpModel::Reg& reg = e.model_.reg(c, tag);
+        now.free_tags[c][tag] = reg.count == 0 && reg.freed <= e.cycle_ - 3;
+      }
+      now.offered[c][b] = e.power().offered(c, b);
+    }
+  }
+  hist_.push_back(std::move(now));
+  while (hist_.size() > 400) hist_.pop_front();
+
+  track_entries(e);
+  track_groups(e);
+
+  // a group is judged once it and every group ahead of it have left rename, and every entry whose closing cycles
+  // fall in its wait shows at the ports
+  for (Group& g : groups_) {
+    if (g.judged) continue;
+    if (g.shown < 0 || e.cycle_ < g.shown + 2) break;
+    judge(g);
+    g.judged = true;
+  }
+  while (!groups_.empty() && groups_.front().judged && groups_.front().shown < e.cycle_ - 300) groups_.pop_front();
+}
+
+// AIM
+uint64_t AlpRetClose::lm_bit() const {
+  const int t = env_.k_.power.lm_thread;
+  return t >= 0 ? 1ULL << t : 0;
+}
+
+bool AlpRetClose::rename_empty(const AlpEnv& e) const {
+  for (int t = 0; t < 2; t++)
+    if (!e.threads_[t].accepted.empty()) return false;
+  return true;
+}
+
+int AlpRetClose::bank_free(const AlpEnv& e, int cls, int bank) const {
+  int n = 0;
+  for (int r = 0; r < cfg_.bank_regs[cls]; r++) {
+    const AlpModel::Reg& reg = e.model_.reg(cls, (bank << cfg_.entry_w) | r);
+    n += reg.count == 0 && reg.freed <= e.cycle_ - 3;
+  }
+  return n;
+}
+
+// While the renaming thread's commits are held its integer offer only shrinks. Groups go in one at a time with rename
+// empty in between, so the harness knows each bank's free registers as the allocator does. The stall input stays low
+// until the banks that would enter retention hold free registers and the other banks cannot cover a full group; it
+// is then raised with rename empty and decode held, and a full group follows in the cycle of the decision.
+void AlpRetClose::aim(AlpEnv& e) {
+  const int lm = e.k_.power.lm_thread;
+  if (lm < 0) return;
+  const int run_tid = e.k_.threads == 2 ? 1 - lm : lm;
+  const long now = e.cycle_;
+  const bool drain =
+      e.measuring_ && e.traffic_ && e.stall_on_ && (e.hold_now_ || run_tid == lm) && e.since_reset_ > 100;
+  const int width = cfg_.rn_width;
+  auto pause = [&]() { e.phase_pause_until_ = now + 1; };
+  e.lm_stall_mask = state_ == AIM_FIRED ? ~0ULL : ~lm_bit();
+
+  // outside the drains the renaming thread is kept to a small window, so that each drain starts with free banks
+  if (!drain && e.inflight(run_tid) >= window_) pause();
+
+  switch (state_) {
+    case AIM_IDLE:
+      if (drain) {
+        state_ = AIM_STEP;
+        pause();
+      }
+      return;
+    case AIM_DONE:
+      if (!drain) state_ = AIM_IDLE;
+      return;
+    case AIM_FIRED: {
+      const long rel = now - fire_at_;
+      if (rel == 8) {
+        bool at = false;
+        bool other = false;
+        for (const Entry& n : entries_) {
+          if (n.cls != 0 || n.decided < fire_at_ - 2) continue;
+          if (n.decided == fire_at_ + 1) at = true;
+          else other = true;
+        }
+        hit(at ? "aim_entry_in_fire_cycle_plus_one" : other ? "aim_entry_other_cycle" : "aim_no_entry");
+      }
+      if (rel != fire_delay_ && rel < 40) pause();
+      if (rel >= 40) {
+        state_ = AIM_DONE;
+        e.lm_stall_mask = ~lm_bit();
+      }
+      return;
+    }
+    case AIM_STEP:
+      break;
+  }
+
+  if (!drain) {
+    state_ = AIM_IDLE;
+    return;
+  }
+  pause();
+  if (!rename_empty(e)) {
+    accepted_seen_ = now;
+    return;
+  }
+  if (now - accepted_seen_ < 3) return;
+
+  // the integer file as the allocator sees it with rename empty
+  const AlpPower& pw = e.power();
+  const int nb = cfg_.num_banks;
+  const uint64_t on = pw.en(0) & ~pw.iso(0) & ~pw.ret(0);
+  std::vector<int> free_regs(nb, 0);
+  std::vector<int> owners(nb, 0);
+  int total = 0;
+  for (int b = 0; b < nb; b++) {
+    free_regs[b] = bank_free(e, 0, b);
+    total += free_regs[b];
+    for (int r = 0; r < cfg_.bank_regs[0]; r++) {
+      const AlpModel::Reg& reg = e.model_.reg(0, (b << cfg_.entry_w) | r);
+      if (reg.count > 0) owners[b] |= 1 << reg.owner;
+    }
+  }
+  const long idle = e.k_.power.ret_idle >= 0 ? e.k_.power.ret_idle : 256;
+  const int floor = std::max(floor_gate(pw.floor_register(0)), floor_gate(pw.floor_register(2)));
+  int spare = 0;
+  for (int b = 0; b < nb; b++)
+    if (on >> b & 1) spare += std::min(std::max(free_regs[b] - 2, 0), 2);
+
+  // banks that would enter retention, in bank order, each keeping the floor with the others
+  uint64_t enter = 0;
+  bool enter_free = false;
+  for (int b = 0; b < nb; b++) {
+    if (!(on >> b & 1) || owners[b] != 1 << lm) continue;
+    if (now - pw.last_access(0, b) <= idle + 6) continue;
+    const int share = std::min(std::max(free_regs[b] - 2, 0), 2);
+    if (spare - share < floor) continue;
+    spare -= share;
+    enter |= 1ULL << b;
+    enter_free |= free_regs[b] > 0;
+  }
+  int cap_after = 0;
+  int cap_safe = 0;
+  for (int b = 0; b < nb; b++) {
+    if (!(on >> b & 1)) continue;
+    if (!(enter >> b & 1)) cap_after += std::min(free_regs[b], 2);
+    // the running thread's group must not take a register of a bank that the stalled thread owns alone
+    if (run_tid == lm || owners[b] != 1 << lm) cap_safe += std::min(free_regs[b], 2);
+  }
+  if (enter_free && cap_after < width && total >= width) {
+    fire_at_ = now;
+    fire_delay_ = rng_() % 4 == 0 ? 2 : 1;
+    state_ = AIM_FIRED;
+    e.lm_stall_mask = ~0ULL;
+    hit("aim_fires");
+    if (trace_)
+      std::printf("RETCLOSE %ld fire: banks %02lx expected to enter, capacity after %d, group in %ld\n", now,
+                  static_cast<unsigned long>(enter), cap_after, now + fire_delay_);
+    return;
+  }
+  if (cap_safe >= width) {
+    // one group in, then rename empties again
+    e.phase_pause_until_ = -1;
+    return;
+  }
+  hit("aim_overshoot");
+  state_ = AIM_DONE;
+}
+
+// COVERS
+bool AlpRetClose::report() {
+  std::printf("COVER ret_closing");
+  for (const auto& kv : cover_) std::printf(" %s %ld", kv.first.c_str(), kv.second);
+  std::printf(" longest_wait %ld\n", longest_);
+  bool ok = true;
+  auto count = [&](const std::string& key) { return cover_.count(key) ? cover_.at(key) : 0L; };
+  // An aimed run that never reaches its case must not pass. The aim asks for the cover itself, not a --need-
+  // option, because the coverage target wants each such option hit by a passing test and this case fails today.
+  if (!aim_on_) return ok;
+  if (count("short_on_closing_bank") == 0) {
+    env_.fail("cover point not hit: group short of registers while a bank of the class closes for retention");
+    ok = false;
+  }
+  if (count("short_on_closing_bank_first_in_x1") == 0) {
+    env_.fail("cover point not hit: group first short in the cycle after a retention decision");
+    ok = false;
+  }
+  return ok;
+}

@@ -1,0 +1,93 @@
+#ifndef ALP_RETCLOSE_H
+#define ALP_RETCLOSE_H
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "alp_cfg.h"
+#include "alp_env.h"
+#include "alp_options.h"
+
+// Groups short of registers while a bank of the class closes for retention. The monitor finds each retention entry
+// at the ports (iso rising with ret rising a cycle later, decided four cycles before the iso rise) and judges the
+// wait of every group in the first rename stage with the banks of an entry not offered from the cycle after its
+// decision, which the ports show only once iso rises. The aim drains the renaming thread's offer one group at a
+// time while its commits are held, then raises the long-miss stall input and presents a full group so that the
+// group is first short in the cycle after the retention decision.
+class AlpRetClose {
+ public:
+  AlpRetClose(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed);
+  static bool wanted(const Options& o);
+  void hook();
+  // covers and the longest judged wait, false when a need is not met
+  bool report();
+
+ private:
+  enum AimState { AIM_IDLE, AIM_STEP, AIM_FIRED, AIM_DONE };
+  struct Cycle {
+    long cycle = -1;
+    bool cover = false;                // credit covers the groups in rename
+    std::vector<char> free_tags[2];    // per tag, free in the model and freed at least three cycles before
+    std::vector<char> offered[2];      // per bank, at the ports
+  };
+  struct Group {
+    int tid = 0;
+    long accept = 0;
+    long shown = -1;
+    bool killed = false;
+    bool judged = false;
+    int want[2] = {0, 0};
+    std::vector<UopP> slots;
+    std::vector<std::pair<int, int>> tags;  // class and new tag, once shown
+  };
+  struct Entry {
+    int cls = 0;
+    int bank = 0;
+    long decided = 0;
+  };
+
+  void sample(AlpEnv& e);
+  void cycle(AlpEnv& e);
+  void track_groups(AlpEnv& e);
+  void track_entries(AlpEnv& e);
+  void judge(const Group& g);
+  bool closing(int cls, int bank, long cycle, const Entry** which) const;
+  const Cycle* history(long cycle) const;
+  void aim(AlpEnv& e);
+  bool rename_empty(const AlpEnv& e) const;
+  uint64_t lm_bit() const;
+  int bank_free(const AlpEnv& e, int cls, int bank) const;
+  void hit(const std::string& name, long n = 1) { cover_[name] += n; }
+
+  AlpEnv& env_;
+  const AlpCfg& cfg_;
+  std::mt19937_64 rng_;
+  bool aim_on_ = false;
+  int limit_ = 4;
+  bool trace_ = false;
+  int window_ = 48;                   // micro-ops in flight of the renaming thread outside the drains
+
+  // monitor
+  std::deque<Cycle> hist_;
+  std::deque<Group> groups_;          // accepted, not yet judged
+  std::vector<Entry> entries_;
+  uint64_t iso_before_[2] = {0, 0};
+  uint64_t iso_before2_[2] = {0, 0};
+  uint64_t ret_before_[2] = {0, 0};
+  long resets_seen_ = 0;
+  long longest_ = 0;
+
+  // aim
+  AimState state_ = AIM_IDLE;
+  long fire_at_ = -1;
+  int fire_delay_ = 1;
+  long accepted_seen_ = 0;
+
+  std::map<std::string, long> cover_;
+};
+
+#endif
