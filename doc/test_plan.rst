@@ -928,6 +928,46 @@ first banks rises and rename can take a group (``--reset-window``, 18 by
 default, from the reset section of the interface specification). Stall cycles
 inside the window are printed apart.
 
+Shortfall on a bank closing for retention
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule above takes a bank closing for retention as offered until its
+``iso`` rises, so it sees at most the cycles X+4 and X+5 of an entry decided
+in X. The interface gives a group first short in X+1, with only that bank
+able to cover it, a wait of five cycles. ``ret_close_shortfall`` (both
+builds) judges that case with a second rule of its own
+(``dv/tb/alp_retclose.cpp``):
+
+- An entry is found at the ports from ``ret`` rising with the enable high,
+  one cycle after ``iso`` rose, and was decided five cycles before ``ret``
+  rose. Its bank counts as not offered from X+1 to X+4.
+- The group in the first rename stage is found from the cycles in which each
+  group was accepted and shown. A group accepted in A and shown in S waits in
+  that stage from A+1 to S-3.
+- A wait cycle is judged as in the rule above, with credit covering the
+  groups in rename, the new tags of the groups ahead taken out of the free
+  registers, and the closing bank not offered. A run of judged cycles that
+  holds a cycle of a closing bank with free registers is a hit of the cover
+  point, and a run longer than four cycles fails the test.
+
+The stimulus holds the renaming thread's commits (large: commits of both
+threads held for 250 of every 500 cycles while thread 1 is stalled, small:
+the thread's own stall), with GATE_EN off, so that every other integer bank
+is on, the lowest floors, RET_IDLE 2 and full integer groups. The stalled
+thread issues nothing, so its banks are idle. The harness keeps the stall
+input low and drains the integer file one group at a time with rename empty
+in between (``--ret-close-aim``). When the banks that would enter retention
+hold free registers and the other banks can no longer cover a full group,
+it raises the stall input with rename empty and lets one full group in one
+cycle later (two cycles later in one attempt of four), so that the group is
+first short in X+1. Decode stays held during the wait, so the rule of every
+test does not judge these cycles. An aimed run fails unless it has a hit and
+a group first short in X+1. This requirement comes with ``--ret-close-aim``
+and not with a ``--need-`` option, because the coverage target asks every
+such option to be hit by a passing test, and the case fails on the present
+design (known issues). For the same reason the covers are not in the cover
+point list of ``make coverage``. They are on the ``COVER ret_closing`` line.
+
 Timing change cases
 -------------------
 
