@@ -237,10 +237,10 @@ units, the bank size for the bank arrays). A unit run without kept modules
 has one proof. Each proof is in ``eq/<module>`` of the run folder with its
 job, log, ``result.txt`` and ``measure.txt`` (wall time and peak memory),
 and has the wall budget ``EQ_BUDGET_S`` (7,200 s). Only exit 0 passes, and
-a proof with no answer fails its run. Where the RTL of a module leaves a
+a proof with no answer fails its run. ``EQ_JOBS`` proofs of a run go at once. The stage files of the run's synthesis guide only the proof of the run's top, which they describe; the proofs of kept modules run without them, because with them the routed bank arrays found no register relation. Where the RTL of a module leaves a
 value open (an x, such as a read past the last entry of a 36- or 40-entry
 bank array), the proof lets the netlist take any value there
-(``golden_x: dont_care``), and its pass line says so. Elsewhere the netlist
+(the RTL's x is taken as a don't-care), and its pass line says so. Elsewhere the netlist
 must agree whatever value an x takes.
 
 The layout leaves some unit ports open where the logic behind them was
@@ -360,136 +360,97 @@ Synthesis on this version
 ``make synth`` and ``make synth-units`` pass a run when its slack by the
 synthesizer's estimate of the layout is not negative. The slack with ideal
 clocks is printed beside it, and the table lists every negative one again
-with its path. ``make synth SYNTH_THREADS=3`` on commit 39f5a7f passes both
-builds:
+with its path. ``make synth SYNTH_THREADS=4`` and ``make -j2 synth-units
+SYNTH_THREADS=2``, both on the RTL of commit 8f01b8b, pass every run:
 
 =====  =======  =============  =================  =====================================================
 Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
 =====  =======  =============  =================  =====================================================
-large  651,398  +15.8          -63.5              rename's second stage, ``rn2_root_ext`` to the
+large  662,767  +7.2           -178.6             rename's second stage, ``rn2_root_ext`` to the
                                                   registered increments of the group ahead
-small  241,559  +2.2           +95.6              ``redir_kind`` to the allocator's kept candidate index
+small  243,495  +17.3          +114.5             ``wb_int_tag`` to the allocator's awaiting flops
 =====  =======  =============  =================  =====================================================
 
-``make synth-units`` was not run on this version.
+Every unit of both builds meets the period by the estimate, the lowest
+being the large write buffer (+1.1 ps) and the large FP read arbiter
+(+1.4 ps). Two unit runs are negative with ideal clocks: the power manager,
+-35.1 ps large (``ra_int_rd_en`` to a bank's closing flop) and -5.1 ps small
+(``cs_ret_idle`` to a bank's on flop). The large rename unit now gives
++22.6 / +3.9 ps. The unit table is in README.md.
 
 Border check on this version
 ----------------------------
 
-``make pnr-borders SYNTH_THREADS=1`` on commit e77d91b (the report files
-of the small build written with 3 threads before the last change of the
-script, and both reports then written again by the final script) fails on
-both builds, as it must before the RTL changes of the allocators and the
-power manager arrive:
-
-- ``al_written`` of both allocators breaks the rule towards rename and the
-  read arbiter (its pending allocations are added after the written flops),
-  and it is listed as leaving a flop, so each build has four failing lines.
-- ``al_wake_req`` of both allocators ends in the power manager's flops but
-  has no split, because its rows were replaced by those of the shortfall.
-- The three ports of the shortfall (``al_short``, ``al_int_short``,
-  ``al_fp_short``) are listed but no unit has them yet.
-
-Every other net keeps the rule or is a port of the two exceptions. 19 nets
-of each build are exception nets, the operand chain's and the handshake's
-(``rn_pick_valid`` breaks the rule on the large build only). The synthesis
-of the large top level with the units kept took 3 minutes 39 seconds on one
-thread in 2.2 GB (687,822 cells), and its report 43 s. The small build took
-under a minute and 12 s.
-
-``make pnr-borders SYNTH_THREADS=2`` on commit 9e9b0e7, which holds the
-allocators' written bits from flops and the shortfall ports, passes on both
+The border check of the ``make pnr`` call on commit 8f01b8b passes on both
 builds with no failing net. The operand chain and the offer and take
-handshake are the only nets that run logic on both sides.
+handshake of the first rename stage are the only nets between units that
+run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
 
-Layouts with kept modules
--------------------------
+Results of the call on 8f01b8b
+------------------------------
 
-The runs below were taken one at a time on this version's RTL (unchanged
-since a0a60d3) while the flow for kept modules was built, with
-``make pnr-<run> NUM_CORES=3 SYNTH_THREADS=3`` on the tree of commit
-4570763. They are not a ``make pnr`` call. Slacks and skews are in ps, the
-layout time is the wall time from the floorplan to the final report, and
-memory is the peak of the layout steps.
+``make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`` on commit
+8f01b8b passes in full. It took 33 minutes of wall time: the border check of
+both builds, then the small top level whole with its units and bank arrays
+kept, and the 14 large units one by one, three at a time. Slacks and skews
+(setup / hold) are in ps at the slow (WC) and fast (BC) corners, from the
+call's table (``syn/pnr_table.py``):
 
-=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
-Run                        Cells    Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC        DRC  Unrouted  Layout    Memory
-=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
-alp_top-small              296,030  +187.5    +40.0    +1,122.3  +7.2     190.1 / 165.6  107.7 / 92.9   0    0         9 min     4.2 GB
-alp_regfile-int-large      103,936  +72.7     +64.9    +202.3    +22.6    29.2 / -27.4   22.3 / -17.3   0    0         4 min     1.8 GB
-=========================  =======  ========  =======  ========  =======  =============  =============  ===  ========  ========  =======
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
+alp_top-small          302,069  39,409.7    55.3   +270.3    +41.6    +1,109.3  +9.3     192.0 / 174.4  103.1 / 92.5  0    0         pass         pass
+alp_rcache-int-large   131,994  14,892.1    58.4   +40.7     +44.3    +294.6    +12.9    29.0 / -38.3   22.8 / -27.3  0    0         pass         pass
+alp_regfile-int-large  103,936  14,910.4    57.5   +72.7     +64.9    +202.3    +22.6    29.2 / -27.4   22.3 / -17.3  0    0         pass         pass
+alp_regfile-fp-large   93,318   13,372.8    58.2   +97.5     +55.2    +206.2    +21.3    21.3 / -32.2   5.2 / -22.6   0    0         pass         pass
+alp_rename-large       153,234  16,976.8    62.5   +29.5     +57.2    +182.3    +15.0    25.1 / -24.8   19.6 / -19.6  0    0         pass         pass
+alp_alloc-int-large    71,987   8,258.2     56.1   +67.4     +47.5    +286.0    +8.3     18.8 / -17.8   15.1 / -14.2  0    0         pass         pass
+alp_rcache-fp-large    65,109   7,133.1     57.0   +66.5     +55.3    +191.7    +14.4    21.4 / -22.2   16.0 / -16.9  0    0         pass         pass
+alp_alloc-fp-large     63,414   7,233.3     55.6   +43.5     +55.3    +262.2    +14.9    23.6 / -23.1   18.2 / -16.0  0    0         pass         pass
+alp_ckpt-large         77,677   10,444.8    59.4   +117.3    +59.0    +215.8    +18.5    19.1 / -20.3   13.0 / -12.6  0    0         pass         pass
+alp_rdarb-int-large    40,535   4,551.1     77.7   +59.2     +47.2    +142.0    +12.5    15.7 / -16.6   11.8 / -12.0  0    0         pass         pass
+alp_wbuf-int-large     27,382   3,288.9     62.6   +64.0     +43.6    +269.8    +16.0    21.3 / -21.3   15.3 / -15.6  0    0         pass         pass
+alp_wbuf-fp-large      18,191   2,169.8     60.8   +103.0    +37.1    +287.9    +15.0    13.5 / -14.8   9.1 / -8.4    0    0         pass         pass
+alp_rdarb-fp-large     15,595   1,809.2     70.8   +15.8     +33.5    +112.9    +9.3     16.4 / -16.9   10.6 / -10.9  0    0         pass         pass
+alp_pwrmgr-large       10,722   1,272.0     56.8   +188.5    +38.2    +230.6    +8.3     13.1 / -13.3   8.6 / -8.6    0    0         pass         pass
+alp_csr-large          5,244    687.5       57.2   +191.0    +25.5    +228.6    +14.3    14.1 / -14.4   9.3 / -10.1   0    0         pass         pass
+=====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 
-Both meet setup and hold at both corners with every net routed and no
-router DRC violation. The small top level was synthesized with its units
-and its bank arrays kept (+69.3 ps with ideal clocks, +27.4 ps by the
-estimate, against +95.6 / +2.2 ps of the flat synthesis of f5eaf85), and
-its layout took about 9 minutes in 4.2 GB.
+Every layout meets setup and hold at both corners, with every net routed
+and no router DRC violation. All 53 equivalence proofs pass within their
+budget of 900 s, the longest being the small top level's rename unit (242 s,
+1.3 GB) and the largest in memory the large rename unit (120 s, 3.8 GB). The
+bank arrays prove in 3 to 12 s each. 16 proofs let the netlist take any
+value where the RTL leaves an x: the integer bank arrays of both builds
+(reads past the last of 36 or 40 entries), the rename units and the FP read
+arbiters (an index past an array's last entry). The small top level's proof
+with its units as boxes cut 338 input bits that no unit's netlist reads,
+and the register files' proofs cut 1 to 3 bank array inputs (a read address
+bit past a 32-entry bank's index and ``pwr_ack``, which the arrays read only
+in simulation). No output bit was cut in this call.
 
-The proofs of the small top level (``make pnr-eq-alp_top-small
-EQ_BUDGET_S=600 NUM_CORES=3``, a shorter budget than the default to fit
-the int bank arrays' proofs in the time left) gave:
+``make gatesim`` on the call's small netlist (256,533 cells and 38,532
+registers after synthesis) passes: the reset run from X with 675 of 675
+checks known (640 output checks over 32 cycles and 35 register reads), the
+run without reset with 481 of 675 unknown, ``rand_init_small`` with 8,209
+operands checked against the reference model, and the three planted faults
+of ``dv/gate/faults.tsv`` each caught. It took 93 s.
 
-- 20 of 23 proofs pass: the rename unit (155 s, 1.89 GB, the longest),
-  the checkpoint unit (54 s), both register caches, read arbiters, write
-  buffers and register files (each with its banks as boxes, 2 s), the power
-  manager, the control block, and the eight bank arrays (5 to 11 s, 0.42 to
-  0.65 GB each, the four integer banks of 40 entries with
-  ``golden_x: dont_care``). No proof used more than 1.9 GB.
-- Both allocators' proofs are refused (exit 3): their ``al_group_cap[1:0]``
-  outputs have no driver in the routed netlist.
-- The top level's proof with the units as boxes is refused (exit 3): an
-  input pin of a unit that the unit does not read sits on an undriven net.
+How the flow got there
+~~~~~~~~~~~~~~~~~~~~~~
 
-The large integer register file was laid out with its eight bank arrays
-kept, in about 4 minutes. Its own proof with the banks as black boxes
-passes in 3 to 5 s and 0.55 GB, which the whole file's proof of 37fc9a8 did
-not do in 3,481 s and about 25 GB. The proofs of its bank arrays (36
-entries, ``golden_x: dont_care``) gave no answer: eqcheck found no relation
-between the registers, for the first bank after 200 s without a ladder and
-after 540 s with the ladder of a synthesis of the bank alone, and for the
-second bank within a budget of 300 s (262 s), each at about 0.8 GB. The
-other six banks were not run. The same bank module of the run's
-synthesized netlist, before layout, proves against the same reference in
-about 6 s (exit 0), and so does a synthesis of the bank alone. The 40-entry
-banks of the small build's integer file, with the same open values, prove
-after layout in about 10 s. So the layout of the large file's banks left
-them in a form that eqcheck could not relate to the RTL in these budgets.
-What the layout changed there was not looked into.
-
-Three kinds of failure are left:
-
-- The routed bank arrays of the large integer file give no answer
-  (above), while their synthesized form proves. A bank array of 36 or 40
-  entries reads past its last entry when a read address is 36 (40) or
-  more, and the RTL gives x there, so these proofs need
-  ``golden_x: dont_care``. A defined value for reads past the last entry in
-  ``alp_ram_2r2w`` would remove the open values and may make the routed
-  banks easier to prove.
-- An output of a kept module that no other module reads can lose its
-  driver in layout, after the hook and the placement setting above. On the
-  last layout the allocators' ``al_group_cap[1:0]`` had no driver: the
-  power manager reads only the upper two bits on the small build, and the
-  full adder that drove the lower bits lost that output. eqcheck refuses an
-  undriven output (``candidate-undriven-net``). On the layout before the
-  bank arrays were kept both allocators passed.
-- An input of a kept module that the module does not read (such as the
-  bank bits of the writeback tags, the only bits of ``wb_fp_tag`` that the
-  power manager reads) is left on an undriven net of the top level, so the
-  proof of the top level with the units as boxes is refused as well. The
-  unit's own proof shows that it does not depend on such a bit, but the
-  top-level job still compares the box pin. 22 nets of the top level were
-  connected to one pin only on the layout before the bank arrays were
-  kept.
-
-The runs that led to the present flow, all on the small top level, found
-what the hook and the placement setting handle: without
-``keep_module_ports`` every module proof was refused for new ports, and
-with it 9 of 15 proofs were refused for outputs that the floorplan's dead
-logic removal and the buffer repair of timing-driven placement left
-undriven. The run just before the bank arrays were kept passed 13 of its
-15 proofs. Its integer register file proof, of the whole file, grew to
-15.4 GB in 377 s and was stopped by hand, which is why the bank arrays are
-kept.
+A trial layout of the small top level on the RTL of a0a60d3 met timing but
+passed only 20 of its 23 proofs. Both allocators' proofs were refused for
+the undriven ``al_group_cap[1:0]`` outputs, and the top level's for an
+unread unit input on an undriven net, which the cut of unread inputs and
+undriven outputs (Equivalence) now handles. The large integer register
+file's bank arrays gave no answer after 200 to 540 s. The stage files of
+the run's synthesis, given to every proof as hints, are of the run's top,
+and with them the search for a register relation of a bank found none,
+while the same job without hints passes in about 9 s. The hints now go only
+to the proof of the module that they describe. A defined value for reads
+past a bank's last entry was also tried. It was not kept, because it cost
+about 52 ps of the register file's estimated slack.
 
 Results of the call on 37fc9a8
 ------------------------------
@@ -742,15 +703,6 @@ checked over 3,495 cycles.
 Not run
 -------
 
-- A ``make pnr`` call with the present flow. The layouts with kept modules
-  above are single runs, and the other 13 large units were not laid out
-  again with it.
-- The proofs of the seven other bank arrays of the large integer register
-  file, and a passing proof of any 36- or 40-entry bank array (Layouts with
-  kept modules).
-- ``make gatesim`` on the netlist of a ``make pnr`` call with the present
-  flow. It was run on the netlist of the synthesis step alone (Gate-level
-  simulation).
 - The large top level, which is only synthesized (``make synth``).
 - The design rule check of the GDS with a sign-off deck, which the platform
   does not have beyond the router's own check.
