@@ -8,10 +8,11 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.3. The register map has no version field, and the ID register
-reads the constant 0x414C5001 (`doc/registers.rst`). This version is not a
-release, because `make pnr` does not pass (`doc/physical.rst`). The targets
-it does not meet are listed under known issues.
+Version 1.4, a release. The register map has no version field, and the ID
+register reads the constant 0x414C5001 (`doc/registers.rst`). `make pnr`
+passes in full on commit 8f01b8b, whose RTL, constraints and flow this
+version holds unchanged. Later commits change only tests and documents. The
+targets it does not meet are listed under known issues.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -212,85 +213,70 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps. The estimate is the synthesizer's own figure after an estimate of wires,
-clock tree and port buffers, and a run passes on it. The ideal-clock figure
-is its timing before layout buffering, printed beside it. The split times
-of `syn/alp_unit.sdc` follow the border rule of `doc/physical.rst`. Rows of
-units whose RTL is unchanged since come from `make synth-units` on commit
-f5eaf85 (the register cache's split gives the same netlist up to names).
-The allocator rows come from `make synth-unit` on the allocator's final
-RTL, and the power manager and control block rows on commit 4c4a51d.
+ps, from `make -j2 synth-units SYNTH_THREADS=2` on the RTL of 8f01b8b. The
+estimate is the synthesizer's own figure after an estimate of wires, clock
+tree and port buffers, and a run passes on it. The ideal-clock figure is its
+timing before layout buffering, printed beside it. The split times of
+`syn/alp_unit.sdc` follow the border rule of `doc/physical.rst`.
 
 | Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
 |---|---|---|
-| alp_rename | -47.9 / +8.3 (107,519) | +84.5 / +0.4 (33,475) |
+| alp_rename | +22.6 / +3.9 (107,329) | +123.4 / +6.0 (33,740) |
 | alp_ckpt | +47.8 / +25.1 (57,596) | +142.5 / +116.7 (21,943) |
-| alp_alloc int | +21.8 / +42.3 | +141.2 / +67.4 |
-| alp_alloc fp | +11.7 / +34.4 | +193.8 / +120.0 |
+| alp_alloc int | +21.8 / +42.3 (60,070) | +141.2 / +67.4 (19,466) |
+| alp_alloc fp | +11.7 / +34.4 (53,335) | +193.8 / +120.0 (16,019) |
 | alp_regfile int | +188.4 / +97.6 (86,108) | +188.6 / +96.7 (45,522) |
 | alp_regfile fp | +188.5 / +98.2 (76,385) | +188.6 / +97.5 (35,842) |
 | alp_wbuf int | +80.8 / +1.1 (18,879) | +72.8 / +4.8 (9,308) |
 | alp_wbuf fp | +86.3 / +8.3 (13,354) | +62.4 / +0.9 (6,998) |
 | alp_rcache int | +31.4 / +29.5 (105,027) | +69.7 / +3.3 (27,263) |
 | alp_rcache fp | +62.6 / +37.6 (53,542) | +66.8 / +2.3 (14,598) |
-| alp_rdarb int | +59.5 / +18.9 (20,365) | +39.9 / +0.9 (6,783) |
-| alp_rdarb fp | +17.6 / +2.0 (8,828) | +52.3 / +19.1 (3,382) |
+| alp_rdarb int | +64.5 / +24.1 (20,439) | +34.9 / +13.2 (6,793) |
+| alp_rdarb fp | +29.8 / +1.4 (8,854) | +54.6 / +23.4 (3,396) |
 | alp_pwrmgr | -35.1 / +5.5 (8,549) | -5.1 / +2.8 (3,752) |
-| alp_csr | +213.5 / +163.5 (3,990) | +213.5 / +163.5 (3,976) |
+| alp_csr | +213.5 / +163.5 (4,021) | +213.5 / +163.5 (3,976) |
 
-Every unit meets the period by the estimate. On ideal clocks the large
-rename unit misses from the allocators' offer valid bits through the first
-rename stage's stall (a net of the offer and take handshake), and the power
-manager from the read enables and the retention idle time through the
-retention decision. The top level (`make synth`, `syn/alp_top.sdc`) gives
--178.6 / +7.2 ps on the large build (commit bff410c, the power manager's
-final wake order), with its worst path inside the second rename stage from
-a root's extension to the registered increments of the group ahead, and
-+66.5 / +16.8 ps on the small build (commit cd6f957, before the power
-manager's last change). Both builds meet the period by the estimate.
+Every unit meets the period by the estimate. On ideal clocks the power
+manager misses from the read enables and the retention idle time through
+the retention decision. The top level (`make synth SYNTH_THREADS=4`,
+`syn/alp_top.sdc`, same RTL) gives -178.6 / +7.2 ps on the large build
+(662,767 cells), with its worst path inside the second rename stage from a
+root's extension to the registered increments of the group ahead, and
++114.5 / +17.3 ps on the small build (243,495 cells). Both builds meet the
+period by the estimate.
 
-`make pnr-borders` on commit 9e9b0e7 passes on both builds: the operand
-chain and the offer and take handshake of the first rename stage are the
-only nets between units that run logic on both sides, each with its rows in
-`syn/alp_unit.sdc`. The check reads the timing tool's report of every unit
-port of a synthesis of the top level with the units kept
-(`doc/physical.rst`).
+Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`, one
+call on commit 8f01b8b, 33 minutes) passes in full. It runs the border
+check of both builds (pass, no failing net), places and routes the small
+top level whole with its units and bank arrays kept, and the 14 large units
+one by one, three at a time, then proves each routed netlist equal to its
+RTL unit by unit. Slacks and skews (setup / hold) are in ps at the slow (WC)
+and fast (BC) corners, from the call's table (`syn/pnr_table.py`):
 
-Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 SYNTH_THREADS=2`, one call on
-commit 37fc9a8, the RTL before this version's bank power change) places and routes the small top level
-whole and the 14 large units unit by unit, three at a time. Slacks and skews are in ps at the
-slow (WC) and fast (BC) corners, from the call's table
-(`syn/pnr_table.py`):
-
-| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC (setup / hold) | Skew BC | DRC | Unrouted | Equivalence | Result |
+| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | 291,809 | +275.7 | +42.4 | +1,154.9 | +8.8 | 227.2 / 209.0 | 126.6 / 116.0 | 0 | 0 | no answer | fail |
-| alp_rcache-int-large | 136,568 | +16.1 | +88.7 | +287.1 | +31.8 | 25.8 / -30.4 | 21.7 / -23.4 | 0 | 0 | pass | pass |
-| alp_regfile-int-large | 108,592 | +99.4 | +46.5 | +210.6 | +21.2 | 25.5 / -26.7 | 11.1 / -21.3 | 0 | 0 | no answer | fail |
-| alp_regfile-fp-large | 96,658 | +121.7 | +40.8 | +218.0 | +20.0 | 20.8 / -26.8 | 12.6 / -18.3 | 0 | 0 | pass | pass |
-| alp_rename-large | 149,847 | +45.0 | +55.3 | +186.9 | +15.9 | 19.5 / -19.9 | 19.1 / -19.4 | 0 | 0 | pass | pass |
-| alp_alloc-int-large | 69,384 | +42.0 | +41.1 | +289.4 | +4.8 | 21.5 / -21.3 | 15.8 / -14.4 | 0 | 0 | pass | pass |
-| alp_rcache-fp-large | 65,119 | +76.6 | +53.2 | +193.7 | +13.8 | 17.8 / -17.7 | 12.8 / -12.6 | 0 | 0 | pass | pass |
-| alp_alloc-fp-large | 61,039 | +48.1 | +41.4 | +294.9 | +6.1 | 16.8 / -15.9 | 12.2 / -11.2 | 0 | 0 | pass | pass |
+| alp_top-small | 302,069 | +270.3 | +41.6 | +1,109.3 | +9.3 | 192.0 / 174.4 | 103.1 / 92.5 | 0 | 0 | pass | pass |
+| alp_rcache-int-large | 131,994 | +40.7 | +44.3 | +294.6 | +12.9 | 29.0 / -38.3 | 22.8 / -27.3 | 0 | 0 | pass | pass |
+| alp_regfile-int-large | 103,936 | +72.7 | +64.9 | +202.3 | +22.6 | 29.2 / -27.4 | 22.3 / -17.3 | 0 | 0 | pass | pass |
+| alp_regfile-fp-large | 93,318 | +97.5 | +55.2 | +206.2 | +21.3 | 21.3 / -32.2 | 5.2 / -22.6 | 0 | 0 | pass | pass |
+| alp_rename-large | 153,234 | +29.5 | +57.2 | +182.3 | +15.0 | 25.1 / -24.8 | 19.6 / -19.6 | 0 | 0 | pass | pass |
+| alp_alloc-int-large | 71,987 | +67.4 | +47.5 | +286.0 | +8.3 | 18.8 / -17.8 | 15.1 / -14.2 | 0 | 0 | pass | pass |
+| alp_rcache-fp-large | 65,109 | +66.5 | +55.3 | +191.7 | +14.4 | 21.4 / -22.2 | 16.0 / -16.9 | 0 | 0 | pass | pass |
+| alp_alloc-fp-large | 63,414 | +43.5 | +55.3 | +262.2 | +14.9 | 23.6 / -23.1 | 18.2 / -16.0 | 0 | 0 | pass | pass |
 | alp_ckpt-large | 77,677 | +117.3 | +59.0 | +215.8 | +18.5 | 19.1 / -20.3 | 13.0 / -12.6 | 0 | 0 | pass | pass |
-| alp_rdarb-int-large | 37,583 | +76.3 | +20.4 | +142.7 | +9.9 | 18.4 / -18.9 | 12.0 / -12.4 | 0 | 0 | pass | pass |
+| alp_rdarb-int-large | 40,535 | +59.2 | +47.2 | +142.0 | +12.5 | 15.7 / -16.6 | 11.8 / -12.0 | 0 | 0 | pass | pass |
 | alp_wbuf-int-large | 27,382 | +64.0 | +43.6 | +269.8 | +16.0 | 21.3 / -21.3 | 15.3 / -15.6 | 0 | 0 | pass | pass |
 | alp_wbuf-fp-large | 18,191 | +103.0 | +37.1 | +287.9 | +15.0 | 13.5 / -14.8 | 9.1 / -8.4 | 0 | 0 | pass | pass |
-| alp_rdarb-fp-large | 16,886 | +46.5 | +29.5 | +128.5 | +11.0 | 14.3 / -14.3 | 9.5 / -9.7 | 0 | 0 | pass | pass |
-| alp_pwrmgr-large | 8,536 | +183.7 | +42.1 | +227.3 | +9.4 | 15.1 / -14.2 | 9.5 / -8.6 | 0 | 0 | pass | pass |
-| alp_csr-large | 4,974 | +191.7 | +33.5 | +228.8 | +18.3 | 12.1 / -12.3 | 8.0 / -8.8 | 0 | 0 | pass | pass |
+| alp_rdarb-fp-large | 15,595 | +15.8 | +33.5 | +112.9 | +9.3 | 16.4 / -16.9 | 10.6 / -10.9 | 0 | 0 | pass | pass |
+| alp_pwrmgr-large | 10,722 | +188.5 | +38.2 | +230.6 | +8.3 | 13.1 / -13.3 | 8.6 / -8.6 | 0 | 0 | pass | pass |
+| alp_csr-large | 5,244 | +191.0 | +25.5 | +228.6 | +14.3 | 14.1 / -14.4 | 9.3 / -10.1 | 0 | 0 | pass | pass |
 
 Every layout meets setup and hold at both corners, with every net routed
-and no router DRC violation. Thirteen large units have a passing
-equivalence proof. The call fails on the border check of both builds (the
-offer and take nets of known issues) and on two equivalence proofs with no
-answer: the large integer register file's, stopped by hand when the machine
-ran out of memory, and the small top level's, which found no relation
-between the registers. A second proof of the small top level's netlist from
-a named reset, run alone after the call
-(`make pnr-eq-alp_top-small EQ_RESET='rst_n: 0'`), was stopped for time
-after 4,440 s with no answer. The gate-level runs of the call's small
-netlist pass (`make gatesim`). Details are in `doc/physical.rst`.
+and no router DRC violation, and all 53 equivalence proofs pass (the longest
+242 s, the largest 3.8 GB). `make gatesim` on the call's small netlist
+passes: every control output and register read known after reset from X,
+`rand_init_small` with 8,209 operands checked, and its three planted faults
+caught. Details are in `doc/physical.rst`.
 
 ### Verification
 
@@ -311,35 +297,22 @@ retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- `make pnr` has not been called on this version, so it is not a release.
-  The last call, on 37fc9a8 (the RTL before the bank power change), laid out
-  the small top level and all 14 large units, each meeting setup and hold at
-  both corners with every net routed and no DRC violation, and failed on the
-  border check and on two equivalence proofs with no answer (the large
-  integer register file's, stopped when memory ran out after 3,481 s, and
-  the small top level's, with no register relation after 4,400 s). The
-  border check now passes on both builds. The flow now keeps the units
-  through synthesis and layout of the small top level and proves each kept
-  module apart. A trial layout on the RTL of a0a60d3
-  (`make pnr-alp_top-small`, then `make pnr-eq-alp_top-small`) met
-  +187.5 / +40.0 ps (WC) and proved 20 of its 23 module proofs: the two allocators' proofs were
-  refused because their `al_group_cap[1:0]` outputs, which the power manager
-  does not read, lost their driver in layout, and the proof of the top with
-  the units as black boxes because an unread input bit sits on an undriven
-  top-level net. The large integer register file
-  (`make pnr-alp_regfile-int-large`) proves in 3 to 5 s with its banks as
-  black boxes, but its routed banks gave no answer (bank 0 after
-  200 s and 540 s, bank 1 after 262 s), while the same bank module proves in
-  about 6 s before layout. Details are in `doc/physical.rst`.
+- A shortfall that only a bank closing for retention can cover waits until
+  the bank is retained, because a closing bank is in none of the kinds of
+  the wake order and only a held candidate abandons its entry. The group in
+  the first rename stage in the cycle after the retention decision then
+  stalls five cycles, one over the limit of four. `ret_close_shortfall_large`
+  and `ret_close_shortfall_small` reach the case and fail on it (`make test`,
+  listed in `dv/known_failures.txt`).
 - `dr29_shortfall_large` fails on a cover point. With one thread and the
   integer offer drained before a full group, shortfall decisions bring back
   up to three banks but never four, so the shortfall of the whole rename
   width is not reached. Its wake-stall check passes.
-- Timing on ideal clocks is not closed for the large build, although every
-  unit and both top levels meet the period by the synthesizer's estimate:
-  the large top level at -178.6 ps (second rename stage), the large rename
-  unit at -47.9 ps (offer and take handshake) and the power manager at -35.1
-  ps large and -5.1 ps small (read enables through the retention decision).
+- Timing on ideal clocks is not closed, although every unit and both top
+  levels meet the period by the synthesizer's estimate: the large top level
+  at -178.6 ps (second rename stage, `make synth`) and the power manager at
+  -35.1 ps large and -5.1 ps small (read enables and retention idle time
+  through the retention decision, `make synth-units`).
 - A probe of `measure_rename_small` on seeds 100 to 199, outside the test
   list, finds 14 counted cycles with ready low on 13 seeds. A traced one is
   lost to rename's candidate need, an upper bound by design (DR-9), in the
