@@ -1213,6 +1213,24 @@ The harness takes its covers from the ports and the model only:
   right after a group was short, are the banks of one shortfall decision. Three
   banks (one on the small build) cover a shortfall of the rename width less
   two, four banks (two) the whole width.
+- A four-bank decision on the large build needs a shortfall of seven or
+  eight. A group with at least seven integer destinations that are not zero
+  idioms must meet an offer of at most one register while at least four
+  integer banks are gating, gated or retained. The offered banks then have
+  at most one free register between them that is not held, so four offered
+  banks hold at least 143 live or held registers (4 x 36 less one). They
+  must have been filled by groups that the offer covered, because a short
+  group brings banks back first. With full groups between the pauses
+  of ``dr29_shortfall_large``, each group takes registers from four banks
+  or more, at most two from each, and the thread's registers spread over
+  five banks or more. On seed
+  143, 21 of the 22 pauses after the first began with at most three banks
+  gated, and in the other one a full group renamed as the pause began was
+  short by a few registers and brought back two banks. No decision brought
+  back four. With groups of two micro-ops between the pauses, 20 of the 22
+  pauses begin with four or five banks gated, and five decisions bring back
+  four banks. The bank states at each pause come from the
+  ``--floor-trace-from`` lines of the test's own options and seed.
 - A stalled thread holds the file's spare capacity when the integer banks on
   that it owns alone carry spare capacity, and the other banks on carry less
   than the gating floor of the long-miss pair without them and reach it with
@@ -1240,15 +1258,17 @@ The harness takes its covers from the ports and the model only:
        120 of every 400 cycles
      - ``--need-short-cycles``, ``--need-gated``, ``--need-wake``
    * - ``dr29_shortfall``
-     - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 4, full integer groups with
-       no idle decode, commits paused for 160 of every 400 cycles. In each
+     - Lowest floors, GATE_HEADROOM 0, GATE_DELAY 4, integer groups with no
+       idle decode, commits paused for 160 of every 400 cycles. In each
        pause, groups of one micro-op take the integer registers that the
        powered banks can offer down to two, or to none in every other pause,
        and a full group follows (``--short-aim``). No wake comes ahead of
        demand at these floors, so the powered banks stay full and one
-       decision must cover the rest of the width. The large build runs one
-       thread, because two threads keep a register in every integer bank and
-       none is gated
+       decision must cover the rest of the width. Between the pauses the
+       groups are full on the small build and of two micro-ops on the large
+       build (``--group-max 2``), so that four banks or more are gated when
+       most pauses begin. The large build runs one thread, because two threads
+       keep a register in every integer bank and none is gated
      - ``--need-shortfall-wakes`` (a shortfall of the width less two, of the
        whole width, and one that brings back every gated and retained bank)
    * - ``dr30_gating_takeback``

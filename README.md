@@ -331,10 +331,6 @@ retry-bound assertion still fires when the retry priority is broken.
   black boxes, but its routed banks gave no answer (bank 0 after
   200 s and 540 s, bank 1 after 262 s), while the same bank module proves in
   about 6 s before layout. Details are in `doc/physical.rst`.
-- `dr29_shortfall_large` fails on a cover point. With one thread and the
-  integer offer drained before a full group, shortfall decisions bring back
-  up to three banks but never four, so the shortfall of the whole rename
-  width is not reached. Its wake-stall check passes.
 - Timing on ideal clocks is not closed for the large build, although every
   unit and both top levels meet the period by the synthesizer's estimate:
   the large top level at -178.6 ps (second rename stage), the large rename
