@@ -693,7 +693,9 @@ Y = C-1, base cycle C-2):
   floor in force (all banks with ``switch_en`` low in C-1 if no k does). With
   a decision in C-2 and no waiting group none may start. With a waiting group
   as many may start as cover, at two registers each, the largest shortfall it
-  can have (its need less the low group capacity), and at least one. That
+  can have (its need less the low group capacity), and at least one. A group
+  killed in C-2 was still in the first rename stage then, so its need counts
+  as well. That
   they are the lowest-numbered gated banks is not checked, because a bank
   still closing its switch cannot be told from a gated one at the ports.
 - Shortfall wake. When the youngest group accepted before C-2 is the only one

@@ -626,12 +626,20 @@ void AlpEnv::squash_thread(int tid, uint64_t from_seq, bool inclusive) {
 void AlpEnv::note_kill(int t) {
   int groups = 0;
   int rn2_dst[2] = {0, 0};
+  int need[2] = {0, 0};
   const Thread& th = threads_[t];
-  for (auto& g : th.accepted) groups += g.accept_cycle < cycle_;
+  for (auto& g : th.accepted) {
+    if (g.accept_cycle >= cycle_) continue;
+    groups++;
+    int group_need[2] = {0, 0};
+    for (auto& p : g.slots)
+      if (p && p->d.dst.valid && !(p->d.zero && model_.zero_en)) group_need[p->d.dst.fp]++;
+    for (int c = 0; c < 2; c++) need[c] = std::max(need[c], group_need[c]);
+  }
   if (!th.accepted.empty() && th.accepted.front().accept_cycle <= cycle_ - 2)
     for (auto& p : th.accepted.front().slots)
       if (p && p->d.dst.valid) rn2_dst[p->d.dst.fp]++;
-  power_.note_kill(cycle_, groups, rn2_dst);
+  power_.note_kill(cycle_, groups, rn2_dst, need);
 }
 
 void AlpEnv::drive_redirects_and_commits() {

@@ -612,10 +612,13 @@ void AlpPower::note_new_tag(long cycle, int cls, int tag) { held_at(cycle).new_t
 
 void AlpPower::note_no_tag(long cycle, int cls) { held_at(cycle).no_tag[cls]++; }
 
-void AlpPower::note_kill(long cycle, int groups, const int* rn2_dst) {
+void AlpPower::note_kill(long cycle, int groups, const int* rn2_dst, const int* need) {
   Held& h = held_at(cycle);
   h.killed_groups += groups;
-  for (int c = 0; c < 2; c++) h.killed_rn2[c] += rn2_dst[c];
+  for (int c = 0; c < 2; c++) {
+    h.killed_rn2[c] += rn2_dst[c];
+    h.killed_need[c] = std::max(h.killed_need[c], need[c]);
+  }
 }
 
 // CAPACITY FLOORS
@@ -894,7 +897,8 @@ bool AlpPower::group_waited(long base) const {
 // Banks of one file whose wake starts in C, decided in C-1 on the figures of C-2, gating banks taken back left
 // out: at most the k gated banks that bring the free registers to GATE_HEADROOM and the spare capacity to the wake
 // floor in force, counted low, and for a waiting group at least one and at most the banks that cover the largest
-// shortfall it can have at two registers each.
+// shortfall it can have at two registers each. A group killed in the base cycle was still in the first rename stage
+// then, so its need counts too.
 void AlpPower::check_wake_count(long cycle, int cls, int started) {
   const long base = cycle - 2;
   const Figures f = figures(base, cls, true);
@@ -908,7 +912,8 @@ void AlpPower::check_wake_count(long cycle, int cls, int started) {
   int allowed = decided_in(base, cls) ? 0 : k;
   if (group_waited(base)) {
     const FreeView* view = view_at(base);
-    const int need = view ? view->need_max[cls] : cfg_->rn_width;
+    const Held* killed = held_find(base);
+    const int need = std::max(view ? view->need_max[cls] : cfg_->rn_width, killed ? killed->killed_need[cls] : 0);
     const int cover = (std::max(need - std::max(f.capacity, 0), 0) + 1) / 2;
     allowed = std::max(k, std::max(cover, 1));
   }

@@ -191,7 +191,7 @@ class AlpPower {
   void note_no_tag(long cycle, int cls);
   // Redirect: groups accepted before the cycle that it kills, and the destinations of the oldest, which may be in
   // the second rename stage
-  void note_kill(long cycle, int groups, const int* rn2_dst);
+  void note_kill(long cycle, int groups, const int* rn2_dst, const int* need);
 
   // State of the ports of the current cycle
   uint64_t en(int cls) const { return cur_.en[cls]; }
@@ -316,6 +316,7 @@ class AlpPower {
     int no_tag[2] = {0, 0};
     int killed_groups = 0;
     int killed_rn2[2] = {0, 0};
+    int killed_need[2] = {0, 0};  // largest candidate need of a killed group
   };
   std::deque<Held> held_;
   Held& held_at(long cycle);
