@@ -695,9 +695,9 @@ Y = C-1, base cycle C-2):
   as many may start as cover, at two registers each, the largest shortfall it
   can have (its need less the low group capacity), and at least one. A group
   killed in C-2 was still in the first rename stage then, so its need counts
-  as well. That
-  they are the lowest-numbered gated banks is not checked, because a bank
-  still closing its switch cannot be told from a gated one at the ports.
+  as well. That they are the lowest-numbered gated banks is not checked,
+  because a bank still closing its switch cannot be told from a gated one at
+  the ports.
 - Shortfall wake. When the youngest group accepted before C-2 is the only one
   in the first rename stage in C-2 (not shown in C), credit, checkpoints, a
   walk or a redirect cannot hold it, and its register need in a class exceeds
@@ -1215,24 +1215,25 @@ The harness takes its covers from the ports and the model only:
   right after a group was short, are the banks of one shortfall decision. Three
   banks (one on the small build) cover a shortfall of the rename width less
   two, four banks (two) the whole width.
-- A four-bank decision on the large build needs a shortfall of seven or
-  eight. A group with at least seven integer destinations that are not zero
-  idioms must meet an offer of at most one register while at least four
-  integer banks are gating, gated or retained. The offered banks then have
-  at most one free register between them that is not held, so four offered
-  banks hold at least 143 live or held registers (4 x 36 less one). They
-  must have been filled by groups that the offer covered, because a short
-  group brings banks back first. With full groups between the pauses
-  of ``dr29_shortfall_large``, each group takes registers from four banks
-  or more, at most two from each, and the thread's registers spread over
-  five banks or more. On seed
-  143, 21 of the 22 pauses after the first began with at most three banks
-  gated, and in the other one a full group renamed as the pause began was
-  short by a few registers and brought back two banks. No decision brought
-  back four. With groups of two micro-ops between the pauses, 20 of the 22
-  pauses begin with four or five banks gated, and five decisions bring back
-  four banks. The bank states at each pause come from the
-  ``--floor-trace-from`` lines of the test's own options and seed.
+- A four-bank decision on the large build needs a shortfall of seven or eight.
+  A group with at least seven integer destinations that are not zero idioms
+  must meet an offer of at most one register while at least four integer banks
+  are gating, gated or retained. The offered banks then have at most one free
+  register between them that is not held, so four offered banks hold at least
+  143 live or held registers (4 x 36 less one). They must have been filled by
+  groups that the offer covered, because a short group brings banks back
+  first. With full groups between the pauses of ``dr29_shortfall_large``, each
+  group takes registers from four banks or more, at most two from each, and
+  the thread's registers spread over five banks or more. On seed 143, 21 of
+  the 22 pauses after the first began with at most three banks gated, and in
+  the other one a full group renamed as the pause began was short by a few
+  registers and brought back two banks. No decision brought back four. With
+  groups of two micro-ops between the pauses, 20 of the 22 pauses begin with
+  four or five banks gated, and five decisions bring back four banks. The bank
+  states at each pause come from the ``--floor-trace-from`` lines of the
+  test's own options and seed. On the small build full groups between the
+  pauses reached the two-bank decision on seed 143 only, of seeds 1 to 10 and
+  143, and groups of one micro-op reach it on every seed from 1 to 40.
 - A stalled thread holds the file's spare capacity when the integer banks on
   that it owns alone carry spare capacity, and the other banks on carry less
   than the gating floor of the long-miss pair without them and reach it with
@@ -1267,10 +1268,11 @@ The harness takes its covers from the ports and the model only:
        and a full group follows (``--short-aim``). No wake comes ahead of
        demand at these floors, so the powered banks stay full and one
        decision must cover the rest of the width. Between the pauses the
-       groups are full on the small build and of two micro-ops on the large
-       build (``--group-max 2``), so that four banks or more are gated when
-       most pauses begin. The large build runs one thread, because two threads
-       keep a register in every integer bank and none is gated
+       groups take a quarter of the rename width (``--group-max``), so that
+       the thread's registers fit in few banks and the others are gated when
+       a pause begins. Every wake is checked (``--check-wakes``). The large
+       build runs one thread, because two threads keep a register in every
+       integer bank and none is gated
      - ``--need-shortfall-wakes`` (a shortfall of the width less two, of the
        whole width, and one that brings back every gated and retained bank)
    * - ``dr30_gating_takeback``
