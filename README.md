@@ -304,10 +304,6 @@ retry-bound assertion still fires when the retry priority is broken.
   stalls five cycles, one over the limit of four. `ret_close_shortfall_large`
   and `ret_close_shortfall_small` reach the case and fail on it (`make test`,
   listed in `dv/known_failures.txt`).
-- `dr29_shortfall_large` fails on a cover point. With one thread and the
-  integer offer drained before a full group, shortfall decisions bring back
-  up to three banks but never four, so the shortfall of the whole rename
-  width is not reached. Its wake-stall check passes.
 - Timing on ideal clocks is not closed, although every unit and both top
   levels meet the period by the synthesizer's estimate: the large top level
   at -178.6 ps (second rename stage, `make synth`) and the power manager at
