@@ -8,6 +8,7 @@ module alp_pwrmgr_bank (
     pm_exit_go,
     pm_abandon,
     pm_ret_abandon,
+    pm_ret_back,
     pm_ack_sync,
     pm_empty,
     pm_access,
@@ -28,7 +29,8 @@ module alp_pwrmgr_bank (
     pm_ret_ready,
     pm_gating,
     pm_gated,
-    pm_retained
+    pm_retained,
+    pm_ret_closing
 );
 
   // Build constants are shared by every unit, so most go unused here
@@ -72,6 +74,7 @@ module alp_pwrmgr_bank (
   input pm_exit_go;
   input pm_abandon;
   input pm_ret_abandon;  // a held candidate reached the closing bank
+  input pm_ret_back;  // a shortfall takes back the bank before it is retained
 
   // BANK STATUS
   input pm_ack_sync;
@@ -101,6 +104,7 @@ module alp_pwrmgr_bank (
   output pm_gating;
   output pm_gated;
   output pm_retained;
+  output pm_ret_closing;
 
   reg [STATE_W-1:0] state_q;
   reg [STATE_W-1:0] state_next;
@@ -151,10 +155,10 @@ module alp_pwrmgr_bank (
           state_next = S_ON;
         end
       end
-      S_RET_CLOSE1: state_next = pm_ret_abandon ? S_ON : S_RET_CLOSE2;
-      S_RET_CLOSE2: state_next = pm_ret_abandon ? S_ON : S_RET_CLOSE3;
-      S_RET_CLOSE3: state_next = pm_ret_abandon ? S_ON : S_RET_ISO;
-      S_RET_ISO: state_next = S_RETAINED;
+      S_RET_CLOSE1: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE2;
+      S_RET_CLOSE2: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE3;
+      S_RET_CLOSE3: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_ISO;
+      S_RET_ISO: state_next = pm_ret_back ? S_ON : S_RETAINED;
       S_RETAINED: begin
         if (pm_exit_go) begin
           state_next = S_EXITING;
@@ -178,6 +182,8 @@ module alp_pwrmgr_bank (
   // fall before the enable rises again. A bank taken back in S_GATE_ISO
   // keeps its enable and only waits out the wake, while one taken back after
   // the enable fell waits in S_WAKE_BACK for the acknowledge to read low.
+  // A bank taken back before it is retained goes straight to on, even from
+  // S_RET_ISO, because its switch never went off.
   wire next_on = state_next == S_ON;
   wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
   wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
@@ -288,5 +294,7 @@ module alp_pwrmgr_bank (
       state_q == S_GATE_ISO || state_q == S_GATE_OFF;
   assign pm_gated = state_q == S_GATED;
   assign pm_retained = state_q == S_RETAINED;
+  assign pm_ret_closing = state_q == S_RET_CLOSE1 || state_q == S_RET_CLOSE2 || state_q == S_RET_CLOSE3 ||
+      state_q == S_RET_ISO;
 
 endmodule

@@ -364,6 +364,7 @@ module alp_pwrmgr_file (
   wire [NUM_BANKS-1:0] bank_gating;
   wire [NUM_BANKS-1:0] bank_gated;
   wire [NUM_BANKS-1:0] bank_retained;
+  wire [NUM_BANKS-1:0] bank_ret_closing;  // retention decided, ret not yet high
   wire [NUM_BANKS-1:0] bank_begin;
 
   // DECISIONS
@@ -376,6 +377,7 @@ module alp_pwrmgr_file (
   reg [NUM_BANKS-1:0] abandon;
   reg [NUM_BANKS-1:0] back_go;  // gating and gated banks brought back
   reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of a shortfall
+  reg [NUM_BANKS-1:0] ret_back;  // banks closing for retention taken back
   reg [CAP_SUM_W-1:0] ret_need;  // gating floor plus the spare of this cycle's entries
   reg found_gate;
   reg found_exit;
@@ -399,12 +401,14 @@ module alp_pwrmgr_file (
     end
   endgenerate
 
-  // Retained banks that can give two registers, a cycle late. A retained bank
-  // takes no allocation, so its free count only grows in the meantime.
+  // Retained banks that can give two registers, a cycle late. A retained or
+  // closing bank takes no allocation, so its free count only grows in the
+  // meantime. A bank closing for retention ranks as a retained one.
   reg  [NUM_BANKS-1:0] roomy_q;
   reg  [NUM_BANKS-1:0] roomy_next;
-  wire [NUM_BANKS-1:0] bank_roomy = roomy_q & bank_retained;
-  wire [NUM_BANKS-1:0] bank_other = bank_retained & ~roomy_q;
+  wire [NUM_BANKS-1:0] bank_ret_kind = bank_retained | bank_ret_closing;
+  wire [NUM_BANKS-1:0] bank_roomy = roomy_q & bank_ret_kind;
+  wire [NUM_BANKS-1:0] bank_other = bank_ret_kind & ~roomy_q;
 
   always @* begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -460,10 +464,11 @@ module alp_pwrmgr_file (
   endfunction
 
   // WAKE ORDER
-  // Banks in their gating handshake, then gated banks, then retained banks
-  // with two free registers or more, then the other retained banks, each in
-  // bank order. A bank comes back when fewer banks than needed are ahead of
-  // it, the need being the shortfall alone for retained banks.
+  // Banks in their gating handshake, then gated banks, then retained or
+  // closing banks with two free registers or more, then the other retained
+  // or closing banks, each in bank order. A bank comes back when fewer banks
+  // than needed are ahead of it, the need being the shortfall alone for
+  // retained and closing banks.
   reg [NUM_BANKS-1:0] kind_upto;  // banks of the bank's kind or before it
   reg [NUM_BANKS-1:0] kind_before;  // banks of the kinds before it
   reg [NUM_BANKS-1:0] ahead;
@@ -488,7 +493,7 @@ module alp_pwrmgr_file (
       end
 
       bank_need = ({NUM_BANKS{bank_gating[bank] || bank_gated[bank]}} & back_need) |
-          ({NUM_BANKS{bank_retained[bank]}} & short_need);
+          ({NUM_BANKS{bank_ret_kind[bank]}} & short_need);
       order_pick[bank] = |(bank_need & ~at_least(ahead));
     end
   end
@@ -520,13 +525,14 @@ module alp_pwrmgr_file (
         gate_go[bank] = 1'b1;
         found_gate = 1'b1;
       end
-      if (bank_retained[bank] && order_pick[bank]) begin
+      if (bank_ret_kind[bank] && order_pick[bank]) begin
         found_exit = 1'b1;
       end
     end
 
     back_go   = (bank_gating | bank_gated) & order_pick;
     exit_pick = bank_retained & order_pick;
+    ret_back  = bank_ret_closing & order_pick;
 
     wake_go   = (bank_gated & ({NUM_BANKS{!cs_gate_en}} | bank_req)) | back_go;
 
@@ -545,7 +551,7 @@ module alp_pwrmgr_file (
       short_q <= al_short;
       short_served_q <= short_serve && (|bank_gating || |bank_gated || found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
-      hold_q <= |(gate_go | ret_go | wake_go | exit_go);
+      hold_q <= |(gate_go | ret_go | wake_go | exit_go | ret_back);
     end
   end
 
@@ -562,6 +568,7 @@ module alp_pwrmgr_file (
           .pm_exit_go     (exit_go[gb]),
           .pm_abandon     (abandon[gb]),
           .pm_ret_abandon (al_held_bank[gb]),
+          .pm_ret_back    (ret_back[gb]),
           .pm_ack_sync    (ack_sync[gb]),
           .pm_empty       (bank_empty[gb]),
           .pm_access      (bank_access[gb]),
@@ -582,7 +589,8 @@ module alp_pwrmgr_file (
           .pm_ret_ready   (ret_ready[gb]),
           .pm_gating      (bank_gating[gb]),
           .pm_gated       (bank_gated[gb]),
-          .pm_retained    (bank_retained[gb])
+          .pm_retained    (bank_retained[gb]),
+          .pm_ret_closing (bank_ret_closing[gb])
       );
     end
   endgenerate
