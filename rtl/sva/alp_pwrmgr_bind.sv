@@ -32,6 +32,8 @@ bind alp_pwrmgr_file alp_pwrmgr_sva u_pwrmgr_sva (
     .bank_gating    (bank_gating),
     .bank_gated     (bank_gated),
     .bank_retained  (bank_retained),
+    .bank_ret_closing(bank_ret_closing),
+    .ret_back       (ret_back),
     .gate_go        (gate_go),
     .ret_go         (ret_go),
     .wb_wr_en       (wb_wr_en),

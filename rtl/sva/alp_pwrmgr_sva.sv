@@ -32,6 +32,8 @@ module alp_pwrmgr_sva (
     bank_gating,
     bank_gated,
     bank_retained,
+    bank_ret_closing,
+    ret_back,
     gate_go,
     ret_go,
     wb_wr_en,
@@ -77,6 +79,8 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] bank_gating;
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
+  input [NUM_BANKS-1:0] bank_ret_closing;
+  input [NUM_BANKS-1:0] ret_back;
   input [NUM_BANKS-1:0] gate_go;
   input [NUM_BANKS-1:0] ret_go;
   input [NUM_BANKS*WR_PORTS-1:0] wb_wr_en;
@@ -120,10 +124,11 @@ module alp_pwrmgr_sva (
   // SHORTFALL WAKES
   // One decision brings back banks to cover the shortfall at two registers
   // each, settling cycle or not: banks in their gating handshake, gated banks
-  // whose acknowledge reads low, and retained banks, as far as there are any.
-  // Each is offered or waking in the next cycle.
+  // whose acknowledge reads low, and retained banks or banks closing for
+  // retention, as far as there are any. Each is offered or waking in the
+  // next cycle.
   logic [NUM_BANKS-1:0] back_cand;
-  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | bank_retained;
+  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | bank_retained | bank_ret_closing;
 
   a_shortfall_covered :
   assert property (@(posedge clk) disable iff (!rst_n) short_serve |=>
@@ -339,7 +344,31 @@ module alp_pwrmgr_sva (
       a_ret_after_entry :
       assert property (@(posedge clk) disable iff (!rst_n) $rose(
           pw_iso[bank]
-      ) && pm_bank_state[bank*3+:3] == BANK_RETAINED |=> pw_ret[bank]);
+      ) && pm_bank_state[bank*3+:3] == BANK_RETAINED && !ret_back[bank] |=> pw_ret[bank]);
+
+      // A shortfall takes back a bank closing for retention in one cycle
+      a_ret_back_on :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ret_back[bank] |=> pm_bank_state[bank*3+:3] == BANK_ON && pm_bank_offer[bank] && pm_bank_on[bank] &&
+          !pw_iso[bank] && !pw_ret[bank]);
+
+      a_ret_back_closing :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ret_back[bank] |-> bank_ret_closing[bank] && pm_bank_state[bank*3+:3] == BANK_RETAINED && !pw_ret[bank]);
+
+      // An abandoned entry never raises ret, and ret rises only from the
+      // isolated last step of an entry
+      a_abandon_no_ret :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pm_bank_state[bank*3+:3] == BANK_RETAINED && !pw_ret[bank] ##1 pm_bank_state[bank*3+:3] == BANK_ON |->
+          !pw_ret[bank] && !pw_iso[bank] && pm_bank_offer[bank]);
+
+      a_ret_rise_from_iso :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          pw_ret[bank]
+      ) |-> $past(
+          pw_iso[bank] && pm_bank_state[bank*3+:3] == BANK_RETAINED
+      ));
 
       a_gated_on_ack :
       assert property (@(posedge clk) disable iff (!rst_n)
