@@ -37,6 +37,10 @@ enum State {
 enum Code { C_ON = 0, C_GATING = 1, C_GATED = 2, C_WAKING = 3, C_RETAINED = 4, C_EXITING = 5 };
 
 static bool gating_state(State s) { return s == GCLOSE1 || s == GCLOSE2 || s == GCLOSE3 || s == GISO || s == GOFF; }
+// retention decided, ret not yet high
+static bool ret_closing_state(State s) { return s == RCLOSE1 || s == RCLOSE2 || s == RCLOSE3 || s == RISO; }
+// ranked as retained by a shortfall wake
+static bool ret_kind(State s) { return s == RETAINED || ret_closing_state(s); }
 
 static int code_of(State s) {
   switch (s) {
@@ -98,6 +102,7 @@ struct Causes {
   long wake_cap = 0, wake_multi = 0, wake_wait_hold = 0, wake_stale = 0;
   long exit_policy = 0, exit_owner = 0, exit_req = 0, exit_wait = 0;
   long back_close = 0, back_iso = 0, back_off_high = 0, back_off_low = 0, back_room = 0;
+  long back_ret[4] = {};  // retention entries taken back in RCLOSE1, RCLOSE2, RCLOSE3, RISO
   long short_multi = 0, short_exit_mixed = 0, ret_refused = 0, ret_multi = 0, gate_lm = 0, wake_lm = 0;
   long free_live_out = 0;
   long gated_cycles = 0, ret_cycles = 0;
@@ -275,14 +280,15 @@ struct FileModel {
     if (gate_bank >= 0 && long_miss) causes.gate_lm++;
 
     // wake order: banks in their gating handshake, gated banks, retained banks
-    // with retained banks that can give two registers ahead of the others
+    // with retained banks that can give two registers ahead of the others.
+    // A bank closing for retention ranks as a retained bank.
     int rank[16];
     int room_n = 0;  // banks needed by the ahead-of-demand rule
     {
       bool roomy[16];
       int n_roomy = 0;
       for (int b = 0; b < NB; b++) {
-        roomy[b] = st[b] == RETAINED && roomy_q[b];
+        roomy[b] = ret_kind(st[b]) && roomy_q[b];
         n_roomy += roomy[b];
       }
       int r_gating = 0, r_gated = n_gating, r_roomy = n_gating + n_gated, r_ret = n_gating + n_gated + n_roomy;
@@ -290,7 +296,7 @@ struct FileModel {
         rank[b] = -1;
         if (gating_state(st[b])) rank[b] = r_gating++;
         if (st[b] == GATED) rank[b] = r_gated++;
-        if (st[b] == RETAINED) rank[b] = roomy[b] ? r_roomy++ : r_ret++;
+        if (ret_kind(st[b])) rank[b] = roomy[b] ? r_roomy++ : r_ret++;
       }
       for (int k = 0; k < n_gating + n_gated && !room_ok(k); k++) room_n = k + 1;
     }
@@ -300,7 +306,7 @@ struct FileModel {
     for (int b = 0; b < NB; b++) {
       take[b] = false;
       if (rank[b] < 0) continue;
-      if (st[b] == RETAINED) {
+      if (ret_kind(st[b])) {
         take[b] = rank[b] < short_banks;
         ret_taken += take[b];
       } else {
@@ -404,14 +410,27 @@ struct FileModel {
         case RCLOSE1:
         case RCLOSE2:
         case RCLOSE3:
-          // the offer of the decision cycle can still reach the bank
-          if (in.held_bank[b]) {
+          // the offer of the decision cycle can still reach the bank, and a
+          // shortfall wake takes the bank back as a retained one
+          if (in.held_bank[b] || take[b]) {
             next[b] = ON;
+            if (take[b]) {
+              causes.back_ret[st[b] - RCLOSE1]++;
+              any = true;
+            }
           } else {
             next[b] = st[b] == RCLOSE1 ? RCLOSE2 : st[b] == RCLOSE2 ? RCLOSE3 : RISO;
           }
           break;
-        case RISO: next[b] = RETAINED; break;
+        case RISO:
+          if (take[b]) {
+            next[b] = ON;
+            causes.back_ret[3]++;
+            any = true;
+          } else {
+            next[b] = RETAINED;
+          }
+          break;
         case RETAINED: {
           if (!p.ret_en || !owned[b] || req[b] || take[b]) {
             next[b] = EXITING;
@@ -513,6 +532,7 @@ struct Knobs {
   bool hold_groups = false;   // a group short of registers stays in RN1 until it is covered
   double p_floors = 0.0;      // new legal floor pairs
   double p_slow_close = 0.0;  // a shortfall aimed at a bank in its gating handshake
+  double p_ret_aim = 0.0;     // a short full group aimed at a bank closing for retention, or due for it
   Policy policy;
 };
 
@@ -549,7 +569,7 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.headroom = 0;
     k.policy.gate_delay = 0;
     k.p_short = 0.06;
-    k.cycles = 60000;
+    k.cycles = 80000;
   } else if (name == "retain") {
     k.p_stall_flip = 0.01;
     k.p_late = 0.03;
@@ -641,6 +661,26 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.floor_wake = 0;
     k.policy.floor_lm_gate = 2;
     k.policy.floor_lm_wake = 0;
+  } else if (name == "retclose") {
+    // short full groups while banks close for retention, with gating off so
+    // that the closing and retained banks alone can cover the shortfall
+    k.cycles = 30000;
+    k.hold_groups = true;
+    k.p_pick = 0.1;
+    k.p_burst = 0.02;
+    k.burst_max = 3;
+    k.p_release = 0.6;
+    k.target_live = 15;
+    k.p_stall_flip = 0.01;
+    k.p_late = 0.01;
+    k.p_ret_aim = 0.8;
+    k.policy.gate_delay = 2;
+    k.policy.ret_idle = 4;
+    k.policy.headroom = 0;
+    k.policy.floor_gate = 2;
+    k.policy.floor_wake = 0;
+    k.policy.floor_lm_gate = 2;
+    k.policy.floor_lm_wake = 0;
   } else if (name == "retcap") {
     // a stalled thread holds much of the spare capacity, so the gating floor
     // in force turns retention entries away
@@ -697,6 +737,9 @@ struct FileEnv {
   long last_access[16];
   bool prev_iso[16];
   bool prev_ret[16];
+  int prev_state[16];
+  long entry_start[16];  // first cycle of a retention entry still closing, or -1
+  int aim_at[16];        // closing step in which a short group is aimed at the bank, or -1
   int burst_left;
   int cap_q;
   int gate_cap_q;
@@ -725,6 +768,9 @@ struct FileEnv {
       prev_sw[b] = false;
       prev_iso[b] = true;
       prev_ret[b] = false;
+      prev_state[b] = C_GATED;
+      entry_start[b] = -1;
+      aim_at[b] = -1;
     }
     cap_q = 0;
     gate_cap_q = 0;
@@ -756,6 +802,7 @@ struct Stats {
   long results_to_closing = 0, results_to_retained = 0, reads_replayed = 0;
   long allocs_waking = 0, zero_results = 0;
   long stale_acks = 0, clk_en = 0, ack_pulses = 0, back_off_cycles = 0;
+  long entry_abandons[4] = {};  // by the entry cycle (X+1 to X+4) that saw the bank last closing
 };
 
 // HARNESS
@@ -902,6 +949,27 @@ struct Bench {
           fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " usable while taken back and off");
         stats.back_off_cycles++;
       }
+      // Retention entry at the ports: code 4 with ret low from X+1 to X+4,
+      // ret from X+5. An entry that returns to on never raises ret, and the
+      // bank is on and offered from its first cycle back.
+      const bool entry_closing = o.state[b] == C_RETAINED && !o.ret[b];
+      if (entry_closing && e.prev_state[b] != C_RETAINED) e.entry_start[b] = cycle;
+      if (entry_closing && e.entry_start[b] >= 0 && cycle - e.entry_start[b] > 3)
+        fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " closing for retention for " +
+             std::to_string(cycle - e.entry_start[b] + 1) + " cycles");
+      if (!entry_closing && e.entry_start[b] >= 0) {
+        if (o.state[b] == C_ON) {
+          stats.entry_abandons[std::min(3L, cycle - 1 - e.entry_start[b])]++;
+          if (!o.offer[b] || !o.on[b] || o.iso[b] || o.ret[b] || !o.sw[b])
+            fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) +
+                 " abandoned its retention entry but is not on and offered");
+        } else if (o.state[b] != C_RETAINED || !o.ret[b]) {
+          fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " left its retention entry to state " +
+               std::to_string(o.state[b]));
+        }
+        e.entry_start[b] = -1;
+      }
+      e.prev_state[b] = o.state[b];
       e.prev_sw[b] = o.sw[b];
       e.prev_iso[b] = o.iso[b];
       e.prev_ret[b] = o.ret[b];
@@ -987,6 +1055,31 @@ struct Bench {
       else
         e.burst_left = 1;
     }
+    // The shortfall of this cycle is served in the next, so it is aimed at
+    // the closing step before the one to be hit: each entry picks one step in
+    // its first closing cycle. A bank decided for retention in this cycle is
+    // hit in RCLOSE1, so banks due for retention are aimed at now and then.
+    // The shortfall asks for the banks ranked up to the aimed one.
+    int aim_short = 0;
+    for (int b = 0; b < NB && knobs.p_ret_aim > 0; b++) {
+      const State st = model[c].st[b];
+      if (st == RCLOSE1) e.aim_at[b] = chance(knobs.p_ret_aim) ? int(RCLOSE1) + below(3) : -1;
+      const bool due = st == ON && model[c].idle_run[b] + 1 >= pol.ret_idle && chance(knobs.p_ret_aim * 0.1);
+      if (!due && (!ret_closing_state(st) || int(st) != e.aim_at[b])) continue;
+      int ahead = 0;
+      for (int r = 0; r < NB; r++) {
+        const State q = model[c].st[r];
+        const bool roomy_r = ret_kind(q) && model[c].roomy_q[r];
+        const bool roomy_b = !due && model[c].roomy_q[b];
+        if (gating_state(q) || q == GATED || (roomy_r && !roomy_b) ||
+            (r < b && ret_kind(q) && roomy_r == roomy_b))
+          ahead++;
+      }
+      aim_short = std::max(aim_short, 2 * ahead + 1 + below(2));
+    }
+    if (aim_short > RW) aim_short = 0;
+    const bool aim = aim_short > 0;
+    if (aim) e.burst_left = std::max(e.burst_left, 1);
     const bool burst = e.burst_left > 0;
     if (burst) e.burst_left--;
     if (knobs.p_burst > 0 && chance(knobs.p_burst)) e.burst_left = 1 + below(knobs.burst_max);
@@ -1042,7 +1135,10 @@ struct Bench {
         offered[b] = n;
         in.offer_bank[b] = true;
       }
-      if (need > 1 && !held_group && chance(knobs.p_short)) cands = std::min(cands, below(need));
+      if (aim && !held_group)
+        cands = std::min(cands, need - aim_short);
+      else if (need > 1 && !held_group && chance(knobs.p_short))
+        cands = std::min(cands, below(need));
       if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + 60) {
         std::printf("T %ld c%d t%d need %d cands %d spare_q %d free:", cycle, c, t, need, cands, e.gate_cap_q);
         for (int b = 0; b < NB; b++)
@@ -1060,7 +1156,7 @@ struct Bench {
             int back = 0;
             for (int b = 0; b < NB; b++) {
               const State st = model[c].st[b];
-              if (gating_state(st) || st == GATED || st == RETAINED)
+              if (gating_state(st) || st == GATED || ret_kind(st))
                 back += std::min(2, std::max(0, regs - e.total(b) - e.pending(b)));
             }
             e.wait_since = back >= in.short_n ? cycle : -1;
@@ -1606,6 +1702,22 @@ struct Bench {
       require("banks taken back with the switch off and the acknowledge high", s.back_off_high, 5);
       require("banks taken back with the switch off and the acknowledge low", s.back_off_low, 3);
       require("held groups", waits_checked, 100);
+    }
+    if (name == "retclose") {
+      const char* step[4] = {"RCLOSE1", "RCLOSE2", "RCLOSE3", "RISO"};
+      for (int c = 0; c < 2; c++) {
+        std::printf("  %s retention entries taken back by a shortfall:", c ? "fp" : "int");
+        for (int k = 0; k < 4; k++) std::printf(" %s %ld", step[k], model[c].causes.back_ret[k]);
+        std::printf("\n");
+        for (int k = 0; k < 4; k++) {
+          const std::string what = std::string(c ? "fp" : "int") + " entries taken back in " + step[k];
+          require(what.c_str(), model[c].causes.back_ret[k], 2);
+        }
+      }
+      std::printf("  abandoned entries at the ports, last closing in X+1..X+4: %ld %ld %ld %ld\n",
+                  stats.entry_abandons[0], stats.entry_abandons[1], stats.entry_abandons[2], stats.entry_abandons[3]);
+      for (int k = 0; k < 4; k++) require("abandoned entries at each closing cycle", stats.entry_abandons[k], 2);
+      require("held groups", waits_checked, 5);
     }
     if (name == "retcap") {
       require("retention entries", s.ret, 20);
