@@ -19,7 +19,9 @@ moved into the register file (DR-27), and the integer cache's insert compare
 moved a cycle ahead of WB1 (DR-28). Number 26 is not used. A fourth change
 made the capacity floors programmable in two pairs, added shortfall wakes,
 the take-back of a gating bank and a capacity test for retention, and was
-reviewed the same way (DR-29 to DR-32). The table keeps
+reviewed the same way (DR-29 to DR-32). A shortfall on a bank closing for
+retention was found later against the stall limit of the requirements
+(DR-33). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -526,3 +528,21 @@ waits for.
      - Top level ``dr32_spare_held`` on both builds with the wake-stall
        limit, the power manager's bound assertion that no bank enters
        retention against the capacity test, power manager unit cases
+   * - DR-33
+     - One thread in a long-miss stall, retention of its idle integer bank
+       decided in X, no other bank gating, gated or retained. The other
+       thread's group in the first rename stage in X+1 was short by two
+       registers that only the closing bank could give. A closing bank was
+       in no kind of the wake order, so the shortfall was served only in
+       X+5, the first retained cycle, and the group waited five cycles.
+     - Medium
+     - For a shortfall wake a bank closing for retention ranks as a
+       retained bank. A wake that brings it back abandons the entry, so the
+       bank is on and offered from the cycle after the decision and ``ret``
+       never rises. Wakes ahead of demand still take only gating and gated
+       banks.
+     - Top level ``ret_close_shortfall_large`` and
+       ``ret_close_shortfall_small``, power manager unit case ``retclose``
+       (a shortfall served in each closing step of an entry, both files,
+       both builds), the take-back and abandon assertions of the power
+       manager's checker

@@ -914,10 +914,12 @@ Gating started in X is abandoned when, in X+1, X+2 or X+3, the bank holds a live
 register or a held candidate, gating is disabled, a wake takes the bank back
 (see Wakes), or a read or queued result names the bank. The bank is then on
 again from the next cycle, with ``iso`` never raised. A retention entry started
-in X is abandoned in the same way only when the bank holds a held candidate in
-X+1, X+2 or X+3, because the offer of X is known to the power manager only a
-cycle later. Otherwise it is completed, and a cause for its exit that arrives
-meanwhile is served once it is retained.
+in X is abandoned when the bank holds a held candidate in X+1, X+2 or X+3,
+because the offer of X is known to the power manager only a cycle later, or
+when a shortfall wake brings it back in X+1 to X+4 (see Wakes). The bank is
+then on from the next cycle and ``ret`` never rises. Otherwise the entry is
+completed, and any other cause for its exit that arrives meanwhile is served
+once it is retained.
 
 Exit sequences
 ~~~~~~~~~~~~~~
@@ -1078,11 +1080,12 @@ Wakes
 ~~~~~
 
 Wakes bring banks back in a fixed order: banks in their gating handshake
-first, then gated banks, then retained banks, each group in bank order. The
-retained banks with at least two free registers in Y-1 come before the other
-retained banks. A bank's rank is its place in this order. A wake of a bank in
-its gating handshake takes it back as above, and a retained bank brought back
-starts its exit.
+first, then gated banks, then retained banks, each group in bank order. Banks
+closing for retention rank as retained banks (see below). The retained banks
+with at least two free registers in Y-1 come before the other retained banks.
+A bank's rank is its place in this order. A wake of a bank in its gating
+handshake takes it back as above, a retained bank brought back starts its
+exit, and a bank closing for retention brought back abandons its entry.
 
 A gated bank starts waking in cycle Y when any of these holds:
 
@@ -1116,38 +1119,35 @@ as long as the banks that can be brought back cover its shortfall. A retained
 bank with fewer than two free registers covers less, and the group's next
 shortfall is then served in Y+2.
 
-A bank closing for retention is not in the wake order until it is retained,
-because a retention entry is only abandoned for a held candidate. For an entry
-decided in X, a shortfall that only this bank can cover is served in X+5, the
-first cycle with ``ret`` high, and the bank is offered from X+6. The entry is decided
-only while no group waits for registers and the bank gives no candidate to
-the group of X, so the first group that can miss the bank is the one in the
-first rename stage in X+1. For a group first short in cycle T:
+A bank closing for retention (decided in X, in X+1 to X+4, before ``ret``
+rises) ranks as a retained bank for a shortfall wake. It keeps its place in
+bank order among the retained banks, and counts among those with two free
+registers or more by its free registers in Y-1. A shortfall wake that brings
+it back in Y abandons the entry:
+
+- The bank is on and offered from Y+1, as every bank brought back by a
+  shortfall.
+- ``ret`` never rises. ``iso`` never rises either when Y is X+1 to X+3, and
+  falls in X+5 when Y is X+4. ``switch_en`` stays high throughout, so the
+  bank keeps its contents.
+- Reads are granted again from Y+1 if the acknowledge reads high. Reads
+  replayed during the entry are retried as for any closed bank, and results
+  that reached the queue meanwhile are written once the bank is on.
+
+Wakes ahead of demand still take only gating and gated banks. The entry is
+decided only while no group waits for registers and the bank gives no
+candidate to the group of X, so the first group that can miss the bank is the
+one in the first rename stage in X+1. For a group first short in cycle T:
 
 .. list-table::
    :header-rows: 1
 
    * - Banks that can cover the shortfall
-     - T
      - Offered from
      - Stall cycles
-   * - Gating, gated or retained
-     - Any
+   * - Gating, gated, retained or closing for retention
      - T+2
      - 2
-   * - Only a bank whose retention entry was decided in X
-     - X+1
-     - X+6
-     - 5
-   * - Only a bank whose retention entry was decided in X
-     - X+2 to X+4
-     - X+6
-     - X+6-T (2 to 4)
-
-Retention entries happen only while a thread is in a long-miss stall, which is
-the condition of the specification's limit of four cycles of rename stall on a
-waking bank. A group first short in X+1 is therefore not excluded by that
-limit, and its five cycles are one past it.
 
 Retention
 ~~~~~~~~~
@@ -1212,7 +1212,8 @@ Events on one bank
    * - Waiting group in a cycle after another decision
      - The wake is decided at once
    * - Waiting group and no gating or gated bank
-     - Retained banks exit, those with two free registers first
+     - Retained banks exit and banks closing for retention return to on,
+       those with two free registers first
    * - Shortfall wake and a bank in its gating handshake
      - The bank is taken back first and offered from the next cycle. A closing
        bank is on again, an isolated one wakes with ``switch_en`` kept high,
@@ -1253,7 +1254,7 @@ Every bank keeps these rules in every cycle, reset included.
   no result is written into it then.
 - A wake or exit, once decided, completes. Its cause is never dropped: a
   cause seen while the bank is entering gating or retention is served when the
-  entry ends.
+  entry ends, apart from a shortfall wake, which takes the bank back at once.
 
 Counters
 ~~~~~~~~
@@ -1266,7 +1267,8 @@ Counters
    * - Gated integer (FP) bank-cycles
      - The integer (FP) banks with ``switch_en`` low
    * - Retained integer (FP) bank-cycles
-     - The integer (FP) banks with ``ret`` high
+     - The integer (FP) banks with ``ret`` high. An abandoned retention entry
+       adds nothing
    * - Bank wakes
      - The banks of both files whose wake or exit begins in the cycle, which
        is the cycle ``switch_en`` rises or ``ret`` falls for it, or the first
@@ -1462,7 +1464,8 @@ Where requests meet
        would take it under the gating floor in force
      - The bank stays on, and gating of the file waits in that cycle
    * - An exit cause while a bank is closing for retention
-     - The entry is completed, and the exit starts in the first retained cycle
+     - A shortfall wake abandons the entry, and the bank is on from the next
+       cycle. Any other cause is served in the first retained cycle
    * - Gating or retention disabled while banks are gated or retained
      - Every such bank wakes or exits. Banks closing for gating return to on
    * - APB write and a hardware update of one register

@@ -160,8 +160,9 @@ switch.
      - Synchronized acknowledge high and four waking cycles done
    * - ``S_RET_CLOSE1``, ``S_RET_CLOSE2``, ``S_RET_CLOSE3``, ``S_RET_ISO``
      - 4
-     - next state, then ``S_RETAINED``
-     - Always
+     - next state, then ``S_RETAINED``, or ``S_ON``
+     - Always, or ``S_ON`` when a held candidate (closing states only) or a
+       shortfall wake (``ret_back``) abandons the entry
    * - ``S_RETAINED``
      - 4
      - ``S_EXITING``
@@ -314,7 +315,8 @@ has just been allocated from is never gated.
 
 Wakes take banks in one order: banks in their gating handshake, gated banks,
 retained banks with two free registers or more, and the other retained banks,
-each in bank order. The rank of a bank is the number of banks ahead of it,
+each in bank order. A bank closing for retention (``S_RET_CLOSE1`` to
+``S_RET_ISO``, ``pm_ret_closing``) belongs to the retained kinds. The rank of a bank is the number of banks ahead of it,
 that is the banks of the earlier groups and the banks below it in its own
 group. Each bank forms that mask from the state flops and turns it into a
 thermometer (bit k-1 set for k banks or more) by a tree of pairwise merges.
@@ -337,13 +339,16 @@ measured before those banks were offered, so ``short_served_q`` keeps it from
 bringing back more. In a cycle that serves a shortfall the wakes ahead of
 demand are not held off by ``hold_q`` either, as before this change.
 
-A bank closing for retention (``S_RET_CLOSE1`` to ``S_RET_ISO``) is in none
-of the kinds of the wake order, and only a held candidate abandons its entry.
-While no bank of the file is gating, gated or retained, a shortfall is not
-marked served (``short_served_q`` stays low), so it is served again in every
-cycle and brings the bank out in its first ``S_RETAINED`` cycle. A group first short
-in the cycle after the entry decision therefore waits five cycles, one past
-the limit of the specification (interface specification, Wakes).
+A shortfall that picks a bank closing for retention raises ``ret_back``,
+which sends the bank to ``S_ON`` in the next cycle from any closing step,
+``S_RET_ISO`` included. The switch enable never fell, so the bank needs no
+wake. It is offered, read and written as any on bank from the next cycle, and
+``pw_ret`` never rises. A group first short in the cycle after the entry
+decision therefore waits two cycles, as for any other bank. The pick counts
+as a served shortfall (``found_exit``) and as a decision for ``hold_q``. A
+held candidate still abandons the entry only in the closing states, as
+before. An abandoned entry adds no retained bank-cycle to ``pm_ev_ret_F`` and
+no wake to ``pm_ev_wake``.
 
 A retained bank with fewer than two free registers is ranked after the
 others because it cannot give its two. Taken in plain bank order, a full
@@ -439,6 +444,11 @@ retention decision to a bank's closing flop, and -5.1 / +2.8 ps on the small
 build with 3,752 cells, from ``cs_ret_idle`` to a bank's on flop. The unit
 meets the period on the estimate and misses it on ideal clocks.
 
+With banks closing for retention in the wake order, ``make synth-unit
+UNIT=alp_pwrmgr`` gives -35.5 / +14.3 ps on the large build with 8,770 cells
+and +62.2 / +60.8 ps on the small build with 3,874 cells, both from
+``cs_ret_idle`` through the retention decision to a bank's output flops.
+
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
 rank adders, next state). Each bank then compared the banks ahead of it
@@ -483,13 +493,18 @@ for every bank:
   at the gating floor in force, and never share a cycle with a gate decision,
 - a bank closing for gating that holds a held candidate is on again in the
   next cycle,
+- a bank closing for retention that a shortfall takes back (``ret_back``) is
+  on and offered in the next cycle with ``pw_iso`` and ``pw_ret`` low, and an
+  entry that returns to on never raises ``pw_ret``, which rises only from the
+  isolated last step of an entry,
 - the spare capacity never exceeds the group capacity,
 - each step of a sequence follows in the cycle stated,
 - a gated bank wakes in the next cycle when gating is disabled or a request
   names it, and a retained bank exits in the next cycle when retention is
   disabled, its owner is no longer stalled or a request names it,
 - a served shortfall s leaves, in the next cycle, at least ``ceil(s/2)`` of
-  the gating, gated (acknowledge low) and retained banks offered or waking,
+  the gating, gated (acknowledge low), retained and closing-for-retention
+  banks offered or waking,
   or all of them, also in a settling cycle,
 - outside a settling cycle a capacity or headroom shortfall brings back at
   least as many gating and gated banks as restore both floors, and no gated
@@ -580,6 +595,12 @@ switched off while the harness holds a live or pending register in it.
    * - retcap
      - Long-miss stalls under a high long-miss gating floor, so that the
        capacity test turns retention entries away
+   * - retclose
+     - Long-miss stalls with short idle time and full groups cut short,
+       aimed from the entry decision on so that the shortfall is served in
+       each step of a retention entry (the three closing cycles and the
+       isolated cycle before ``ret`` rises) and is large enough to reach the
+       bank in the wake order
    * - idle
      - Both enables cleared and both thresholds at 65,535, then 66,000
        cycles without traffic, with thread 0 stalled and only empty banks and
@@ -590,8 +611,12 @@ switched off while the harness holds a live or pending register in it.
 Every case checks that its events happened often enough, and fails otherwise:
 among them capacity wakes, cycles that wake several banks, shortfall wakes in
 a settling cycle, banks taken back in each step of the gating handshake,
-retention entries refused by the capacity, stale acknowledges at reset, and
-slow wakes.
+retention entries refused by the capacity, retention entries taken back in
+each closing step in each file, stale acknowledges at reset, and slow wakes.
+In every case the harness also follows each retention entry at the ports
+(code 4 with ``pw_ret`` low, at most four cycles). An entry that returns to
+code 0 must be on and offered with ``pw_iso`` and ``pw_ret`` low in that
+cycle, and any other end of an entry must be ``pw_ret`` high.
 
 The harness plays the allocator's shortfall, its per-bank spare capacity
 (free registers less the candidates of the current offer, less two, capped
@@ -599,7 +624,8 @@ to 0..2) and the allocations on rename's output register (the cycle before
 its registers show in the live counts). In the cases that hold groups, a
 group short of registers stays in RN1 until its offer covers it. The harness
 then checks at the ports that it waited no more than four cycles, whenever the
-banks in their gating handshake, gated or retained at the start of the wait
+banks in their gating handshake, gated, retained or closing for retention at
+the start of the wait
 could give at least its shortfall at two registers each, and outside the
 power-up after a reset. A taken-back bank whose switch is still off must be
 neither read, written nor offered as on.
