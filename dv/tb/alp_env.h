@@ -361,6 +361,7 @@ class AlpEnv {
   void note_kill(int t);
   struct WaitRecord;
   void note_blame(bool waiting, bool counted);
+  void note_closing();
   bool wake_blame(const WaitRecord& r) const;
   void resolve_waits(bool all);
   void queue_power_counters();

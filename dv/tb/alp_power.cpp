@@ -343,8 +343,14 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
             }
           }
           if (trans_[c][b] == NONE && !pret) {
-            // a bank taken back with switch_en still high wakes from four cycles before iso falls
-            s_.takebacks++;
+            // A bank taken back with switch_en still high wakes from four cycles before iso falls. An entry of a bank
+            // with live registers was a retention entry, abandoned with no retained cycle.
+            const long decided = iso_rise_[c][b] - 4;
+            const FreeView* v = view_at(decided - 1);
+            if (v && static_cast<int>(v->free_regs[c].size()) > b && v->free_regs[c][b] < cfg_->bank_regs[c])
+              check_abandon(c, b, decided);
+            else
+              s_.takebacks++;
             if (counting_) count_[4]++;
           }
           if (trans_[c][b] == WAKE) {
@@ -739,6 +745,53 @@ bool AlpPower::iso_rose_in(int cls, int bank, long from, long to) const {
   return false;
 }
 
+bool AlpPower::ret_rose_in(int cls, int bank, long from, long to) const {
+  for (long x = from; x <= to; x++) {
+    const Ports* r = at(x);
+    const Ports* before = at(x - 1);
+    if (r && before && ((r->ret[cls] & ~before->ret[cls]) >> bank & 1)) return true;
+  }
+  return false;
+}
+
+// A retention entry decided in Y-3 to Y-1 and abandoned by Y never raises iso. The ports show only that the bank
+// was on, so it may have been closing in Y when retention was enabled, a thread's stall input was high in the cycle
+// before such a decision, the bank held live registers, and no thread that was not stalled owns it now.
+bool AlpPower::may_be_closing_ret(long decision, int cls, int bank) const {
+  if (!ret_en_ || bank >= 8) return false;
+  const Ports* y = at(decision);
+  if (!y || !(y->en[cls] >> bank & 1) || (y->iso[cls] >> bank & 1) || (y->ret[cls] >> bank & 1)) return false;
+  if (iso_rose_in(cls, bank, decision + 1, decision + 3)) return false;
+  uint64_t stalled = 0;
+  for (long x = decision - 4; x <= decision - 2; x++) {
+    const Ports* q = at(x);
+    if (!q) return true;
+    stalled |= q->lm;
+  }
+  if (!stalled) return false;
+  const FreeView* v = view_at(decision - 1);
+  if (v && static_cast<int>(v->free_regs[cls].size()) > bank && v->free_regs[cls][bank] == cfg_->bank_regs[cls])
+    return false;
+  int owners = 0;
+  live(cls, bank, &owners);
+  return (static_cast<uint64_t>(owners) & ~stalled) == 0;
+}
+
+// A retention entry decided in X that never reached ret was abandoned. The rules allow that for a shortfall wake,
+// when a group waited in the first rename stage in a base cycle of a decision in X+1 to X+4, and for a held
+// candidate of the bank, whose tag shows on the output from X+2 on.
+void AlpPower::check_abandon(int cls, int bank, long decided) {
+  s_.ret_abandons++;
+  for (long base = decided; base <= decided + 3; base++)
+    if (group_waited(base)) return;
+  for (long x = decided + 1; x <= decided + 6; x++) {
+    const Held* h = held_find(x);
+    if (h && static_cast<int>(h->new_tags[cls].size()) > bank && h->new_tags[cls][bank] > 0) return;
+  }
+  fail("bank " + std::to_string(bank) + (cls ? " FP" : " integer") + " abandoned its retention entry of cycle " +
+       std::to_string(decided) + " with no group waiting in the first rename stage and no new tag in it");
+}
+
 int AlpPower::offered_at(long cycle, int cls, int bank) const {
   const Ports* q = at(cycle);
   if (!q) return -1;
@@ -1056,6 +1109,7 @@ int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, 
   if (!y || !c || !back) return -1;
   int count = 0;
   for (int o = 0; o < nb; o++) {
+    bool abandoned = false;
     if (((c->en[cls] & ~y->en[cls]) | (y->ret[cls] & ~c->ret[cls])) >> o & 1) brought[o] = 1;
     const bool moving = (y->waking[cls] | y->exiting[cls]) >> o & 1;
     if (y->ret[cls] >> o & 1) {
@@ -1064,15 +1118,30 @@ int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, 
       group[o] = 0;
     } else if (gated_sure(decision, cls, o)) {
       group[o] = 2;
+    } else if (ret_rose_in(cls, o, decision + 1, decision + 4)) {
+      // closing for retention, and retained later: ranked with the retained banks
+      group[o] = 3;
     } else {
-      bool closing = iso_rose_in(cls, o, decision + 1, decision + 3);
-      for (long x = decision + 2; x <= decision + 5 && closing; x++)
-        if (at(x) && (at(x)->ret[cls] >> o & 1)) closing = false;
+      const bool closing = iso_rose_in(cls, o, decision + 1, decision + 3);
       const bool isolated = y->iso[cls] >> o & 1;
       const bool handshake = isolated && ((y->en[cls] >> o & 1) || (back->ack[cls] >> o & 1));
       group[o] = closing || handshake ? 1 : isolated ? -1 : 0;
+      // An entry that raised iso with switch_en high and never reached ret was a gating of an empty bank or a
+      // retention entry of a bank with live registers abandoned in its last closing cycle
+      if (closing || (isolated && (y->en[cls] >> o & 1))) {
+        long decided = -1;
+        for (long x = decision - 1; x >= decision - 12 && decided < 0; x--)
+          if (iso_rose_in(cls, o, x + 4, x + 4)) decided = x;
+        const FreeView* v = decided >= 0 ? view_at(decided - 1) : nullptr;
+        if (!v || static_cast<int>(v->free_regs[cls].size()) <= o)
+          group[o] = -1;
+        else if (v->free_regs[cls][o] < cfg_->bank_regs[cls])
+          group[o] = decided >= decision - 4 ? 3 : -1;
+        // taken back by this decision only once iso is high, since an entry taken back earlier never raises it
+        abandoned = group[o] == 3 && isolated;
+      }
     }
-    if (group[o] == 1 || group[o] == -1)
+    if (group[o] == 1 || group[o] == -1 || abandoned)
       for (long x = decision + 1; x <= std::min(cycle_, decision + 9) && !brought[o]; x++) {
         const Ports* r = at(x);
         const Ports* before = at(x - 1);
@@ -1089,8 +1158,9 @@ int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, 
 // cover it at two registers each, as far as gating, gated and retained banks are left, in rank order: banks in their
 // gating handshake, then gated banks, each in bank order, then retained banks with two free registers, then the
 // other retained banks. A shortfall served in C-2 is not served again, so a decision that may have brought a bank
-// back in C-2 is not judged. A closing bank taken back before its iso rises does not show at the ports, so every
-// bank whose gating the rules allowed in the three cycles before the decision lowers the banks wanted by one.
+// back in C-2 is not judged. A bank closing for retention ranks as retained. A closing bank taken back before its iso
+// rises does not show at the ports, so every bank whose gating or retention entry the rules may have allowed in the
+// three cycles before the decision lowers the banks wanted by one, and is left out of the order.
 void AlpPower::check_shortfall(long cycle, int cls) {
   const long base = cycle - 2;
   const long decision = cycle - 1;
@@ -1118,7 +1188,7 @@ void AlpPower::check_shortfall(long cycle, int cls) {
     left += group[o] != 0;
     const Ports* q = at(decision);
     const bool on = q && (q->en[cls] >> o & 1) && !(q->iso[cls] >> o & 1) && !(q->ret[cls] >> o & 1);
-    unseen += group[o] == 0 && on && may_be_closing(decision, cls, o);
+    unseen += group[o] == 0 && on && (may_be_closing(decision, cls, o) || may_be_closing_ret(decision, cls, o));
   }
   const int wanted = std::min((shortfall + 1) / 2, left) - unseen;
   s_.short_banks_max = std::max(s_.short_banks_max, static_cast<long>(count));
@@ -1219,9 +1289,9 @@ void AlpPower::report(const std::string& build) const {
               s_.ret_cycles[1], s_.bank_cycles[1]);
   std::printf("POWER occupancy mean %.1f max %d of %d integer registers\n", occ, s_.occupancy_max, int_regs);
   std::printf("POWER wakes %ld (%ld fast, longest fast %d, longest slow %d) exits %ld (longest %d) gate entries %ld "
-              "retention entries %ld\n",
+              "retention entries %ld (abandoned after iso %ld)\n",
               s_.wakes, s_.wakes_fast, s_.wake_max_fast, s_.wake_max_slow, s_.exits, s_.exit_max, s_.gate_entries,
-              s_.ret_entries);
+              s_.ret_entries, s_.ret_abandons);
   std::printf("POWER wake stall longest %d cycles (%ld in all, %ld in reset windows), other rename wait longest %d, "
               "limit %s\n",
               s_.wake_stall_max, s_.wake_stall_cycles, s_.wake_stall_window, s_.other_stall_max,

@@ -83,6 +83,7 @@ struct PowerStats {
   int exit_max = 0;
   long gate_entries = 0;
   long ret_entries = 0;
+  long ret_abandons = 0;          // retention entries that raised iso and never reached ret
   int wake_stall_max = 0;        // longest wake stall, outside the reset windows
   long wake_stall_cycles = 0;
   long wake_stall_window = 0;    // wake stall cycles inside the reset windows, not checked
@@ -361,6 +362,9 @@ class AlpPower {
   uint64_t takeback_now_[2] = {0, 0};       // banks of each file whose switch_en rises this cycle out of a gating handshake   // decisions after a sure shortfall, judged once take-backs show
   const FreeView* view_at(long cycle) const;
   bool may_be_closing(long base, int cls, int bank) const;
+  bool may_be_closing_ret(long decision, int cls, int bank) const;
+  bool ret_rose_in(int cls, int bank, long from, long to) const;
+  void check_abandon(int cls, int bank, long decided);
   bool decided_in(long base, int cls) const;
   bool group_waited(long base) const;
   long headroom() const { return k_.gate_headroom >= 0 ? k_.gate_headroom : 16; }

@@ -46,7 +46,25 @@ bool AlpRetClose::closing(int cls, int bank, long cycle, const Entry** which) co
   return false;
 }
 
-// A retention entry decided in X raises iso in X+4 and ret in X+5 with the switch enable high
+bool AlpRetClose::add_entry(int cls, int bank, long decided, const char* how) {
+  for (Entry& n : entries_)
+    if (n.cls == cls && n.bank == bank && n.decided == decided) return false;
+  Entry n;
+  n.cls = cls;
+  n.bank = bank;
+  n.decided = decided;
+  entries_.push_back(n);
+  hit(cls ? "entries_fp" : "entries_int");
+  hit(std::string("entry_from_") + how);
+  if (trace_)
+    std::printf("RETCLOSE %ld entry of %s bank %d decided in %ld (%s)\n", env_.cycle_, cls ? "FP" : "integer", bank,
+                decided, how);
+  return true;
+}
+
+// A retention entry decided in X raises iso in X+4 and ret in X+5 with the switch enable high. An entry that a
+// shortfall wake abandons in X+4 lowers iso again with no ret, and one abandoned earlier never raises it. A gating
+// bank taken back with its switch enable high looks the same, but it was empty when its gating was decided.
 void AlpRetClose::track_entries(AlpEnv& e) {
   const AlpPower& pw = e.power();
   const long now = e.cycle_;
@@ -54,23 +72,60 @@ void AlpRetClose::track_entries(AlpEnv& e) {
     const uint64_t iso = pw.iso(c);
     const uint64_t ret = pw.ret(c);
     const uint64_t en = pw.en(c);
+    iso_rise_[c].resize(cfg_.num_banks, -1);
     for (int b = 0; b < cfg_.num_banks; b++) {
-      if (!(ret >> b & 1) || !(en >> b & 1) || (ret_before_[c] >> b & 1)) continue;
-      Entry n;
-      n.cls = c;
-      n.bank = b;
-      n.decided = now - 5;
-      if (!(iso_before_[c] >> b & 1) || (iso_before2_[c] >> b & 1)) hit("entry_other_timing");
-      entries_.push_back(n);
-      hit(c ? "entries_fp" : "entries_int");
-      if (trace_) std::printf("RETCLOSE %ld entry of %s bank %d decided in %ld\n", now, c ? "FP" : "integer", b,
-                              n.decided);
+      if ((iso >> b & 1) && !(iso_before_[c] >> b & 1) && (en >> b & 1)) iso_rise_[c][b] = now;
+      if (!(en >> b & 1)) iso_rise_[c][b] = -1;
+      if ((ret >> b & 1) && (en >> b & 1) && !(ret_before_[c] >> b & 1)) {
+        const long decided = now - 5;
+        if (!(iso_before_[c] >> b & 1) || (iso_before2_[c] >> b & 1)) hit("entry_other_timing");
+        add_entry(c, b, decided, "ret");
+        for (Entry& n : entries_)
+          if (n.cls == c && n.bank == b && n.decided == decided) n.retained = true;
+        iso_rise_[c][b] = -1;
+      }
+      if (!(iso >> b & 1) && (iso_before_[c] >> b & 1) && (en >> b & 1) && iso_rise_[c][b] >= 0) {
+        const long decided = iso_rise_[c][b] - 4;
+        const Cycle* h = history(decided - 1);
+        int free_regs = 0;
+        if (h)
+          for (int r = 0; r < cfg_.bank_regs[c]; r++) free_regs += h->free_tags[c][(b << cfg_.entry_w) | r];
+        if (h && free_regs < cfg_.bank_regs[c]) {
+          add_entry(c, b, decided, "iso_without_ret");
+          hit("abandoned_after_iso");
+        }
+        iso_rise_[c][b] = -1;
+      }
     }
     iso_before2_[c] = iso_before_[c];
     iso_before_[c] = iso;
     ret_before_[c] = ret;
   }
+  for (const Entry& n : entries_)
+    if (n.decided == now - 6 && !n.retained) hit("entry_not_retained");
   while (!entries_.empty() && entries_.front().decided < now - 600) entries_.erase(entries_.begin());
+}
+
+// A bank state read whose setup phase falls in a closing cycle X+1 to X+3 reads retained (code 4) while the ports
+// still show the bank on. The decision was in the three cycles before the setup phase, and not before the cycle
+// after the aim raised the stall input, which the manager registers.
+void AlpRetClose::read_state(AlpEnv& e) {
+  AlpEnv::ApbOp r;
+  r.addr = kBankStateInt;
+  r.done = [this](uint32_t data, bool) {
+    const long setup = env_.cycle_ - 1;
+    env_.power().check_state(setup, 0, data);
+    hit("state_reads");
+    for (int b = 0; b < cfg_.num_banks; b++) {
+      if ((data >> (3 * b) & 7) != 4 || env_.power().offered_at(setup, 0, b) != 1) continue;
+      long first = setup - 3;
+      if (lm_rise_ >= 0) first = std::max(first, lm_rise_ + 1);
+      const long last = setup - 1;
+      hit(first == last ? "closing_read" : "closing_read_inexact");
+      add_entry(0, b, last, "state_read");
+    }
+  };
+  e.apb(r);
 }
 
 void AlpRetClose::track_groups(AlpEnv& e) {
@@ -112,10 +167,15 @@ void AlpRetClose::judge(const Group& g) {
   long run = 0;
   long run_start = -1;
   bool run_closing = false;
+  bool run_one = true;
   const Entry* run_entry = nullptr;
   long best = 0;
   long best_start = -1;
+  bool best_one = true;
   const Entry* best_entry = nullptr;
+  long worst_one = 0;
+  long worst_one_start = -1;
+  const Entry* worst_one_entry = nullptr;
   long first_short_after_entry = -1;
   bool closing_short = false;
   auto close_run = [&]() {
@@ -123,10 +183,17 @@ void AlpRetClose::judge(const Group& g) {
       best = run;
       best_start = run_start;
       best_entry = run_entry;
+      best_one = run_one;
+    }
+    if (run_closing && run_one && run > worst_one) {
+      worst_one = run;
+      worst_one_start = run_start;
+      worst_one_entry = run_entry;
     }
     run = 0;
     run_start = -1;
     run_closing = false;
+    run_one = true;
     run_entry = nullptr;
   };
   for (long tau = g.accept + 1; tau <= g.shown - 3; tau++) {
@@ -134,6 +201,7 @@ void AlpRetClose::judge(const Group& g) {
     bool blamed = false;
     bool held = false;
     bool via_closing = false;
+    bool one_decision = true;
     const Entry* entry = nullptr;
     bool known = h && h->cover;
     if (known) {
@@ -153,6 +221,7 @@ void AlpRetClose::judge(const Group& g) {
         if (!known) break;
         int total = 0;
         int capacity = 0;
+        int two_or_more = 0;
         bool usable = false;
         const Entry* which = nullptr;
         for (int b = 0; b < cfg_.num_banks; b++) {
@@ -166,6 +235,7 @@ void AlpRetClose::judge(const Group& g) {
             capacity += std::min(n, 2);
           } else if (n > 0) {
             usable = true;
+            two_or_more += n >= 2;
             // a bank that the ports still show as offered is held back only by its entry
             if (in_entry && (!which || h->offered[c][b])) which = w;
           }
@@ -177,6 +247,9 @@ void AlpRetClose::judge(const Group& g) {
         const bool short_now = capacity < g.want[c];
         if (short_now && usable) {
           blamed = true;
+          // Banks not offered rank gating, gated, then retained or closing with two free registers first, so one
+          // decision covers the shortfall when enough of them hold two
+          if (two_or_more < (g.want[c] - capacity + 1) / 2) one_decision = false;
           if (which) {
             via_closing = true;
             entry = which;
@@ -189,7 +262,10 @@ void AlpRetClose::judge(const Group& g) {
       close_run();
       continue;
     }
-    if (run == 0) run_start = tau;
+    if (run == 0) {
+      run_start = tau;
+      run_one = one_decision;
+    }
     run++;
     if (via_closing) {
       closing_short = true;
@@ -207,13 +283,22 @@ void AlpRetClose::judge(const Group& g) {
   if (first_short_after_entry > 0) hit("short_first_at_x" + std::to_string(first_short_after_entry));
   longest_ = std::max(longest_, best);
   std::printf("RETCLOSE group of thread %d accepted in %ld shown in %ld: short of %s registers from %ld with bank %d "
-              "closing for retention (decided in %ld), wait of %ld cycles\n",
+              "closing for retention (decided in %ld%s), wait of %ld cycles%s\n",
               g.tid, g.accept, g.shown, name, best_start, best_entry ? best_entry->bank : -1,
-              best_entry ? best_entry->decided : -1L, best);
+              best_entry ? best_entry->decided : -1L, best_entry && !best_entry->retained ? ", not retained" : "",
+              best, best_one ? "" : " (shortfall beyond one decision)");
+  if (best_entry && !best_entry->retained) hit("short_on_closing_bank_taken_back");
   if (limit_ > 0 && best > limit_) {
     env_.fail("wake stall of " + std::to_string(best) + " cycles from cycle " + std::to_string(best_start) + " on " +
               name + " bank " + std::to_string(best_entry ? best_entry->bank : -1) +
               " closing for retention (decided in " + std::to_string(best_entry ? best_entry->decided : -1L) + ")");
+  } else if (worst_one > bound_) {
+    // a shortfall wake takes the closing bank back and offers it from the cycle after the decision
+    env_.fail("wait of " + std::to_string(worst_one) + " cycles from cycle " + std::to_string(worst_one_start) +
+              " on " + name + " bank " + std::to_string(worst_one_entry ? worst_one_entry->bank : -1) +
+              " closing for retention (decided in " +
+              std::to_string(worst_one_entry ? worst_one_entry->decided : -1L) + "), where one shortfall decision " +
+              "covers it within " + std::to_string(bound_) + " stall cycles");
   }
 }
 
@@ -223,7 +308,11 @@ void AlpRetClose::sample(AlpEnv& e) {
     hist_.clear();
     groups_.clear();
     entries_.clear();
-    for (int c = 0; c < 2; c++) iso_before_[c] = iso_before2_[c] = ret_before_[c] = 0;
+    for (int c = 0; c < 2; c++) {
+      iso_before_[c] = iso_before2_[c] = ret_before_[c] = 0;
+      iso_rise_[c].assign(cfg_.num_banks, -1);
+    }
+    lm_rise_ = -1;
     state_ = AIM_IDLE;
     env_.lm_stall_mask = aim_on_ ? ~lm_bit() : ~0ULL;
   }
@@ -313,6 +402,13 @@ void AlpRetClose::aim(AlpEnv& e) {
       return;
     case AIM_FIRED: {
       const long rel = now - fire_at_;
+      // a state read with its setup phase in X+1
+      if (rel == 2) {
+        if (e.apb_idle())
+          read_state(e);
+        else
+          hit("state_read_busy");
+      }
       if (rel == 8) {
         bool at = false;
         bool other = false;
@@ -388,6 +484,7 @@ void AlpRetClose::aim(AlpEnv& e) {
   }
   if (enter_free && cap_after < width && total >= width) {
     fire_at_ = now;
+    lm_rise_ = now;
     fire_delay_ = rng_() % 4 == 0 ? 2 : 1;
     state_ = AIM_FIRED;
     e.lm_stall_mask = ~0ULL;

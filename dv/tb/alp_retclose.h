@@ -13,11 +13,12 @@
 #include "alp_options.h"
 
 // Groups short of registers while a bank of the class closes for retention. The monitor finds each retention entry
-// at the ports (iso rising with ret rising a cycle later, decided four cycles before the iso rise) and judges the
-// wait of every group in the first rename stage with the banks of an entry not offered from the cycle after its
-// decision, which the ports show only once iso rises. The aim drains the renaming thread's offer one group at a
-// time while its commits are held, then raises the long-miss stall input and presents a full group so that the
-// group is first short in the cycle after the retention decision.
+// at the ports (iso rising with ret rising a cycle later, decided four cycles before the iso rise), from an entry
+// that raised iso and fell back to on without ret, and from a bank state read in the closing cycles, since an entry
+// that a shortfall wake abandons before iso rises does not show otherwise. It judges the wait of every group in the
+// first rename stage with the banks of an entry not offered from the cycle after its decision. The aim drains the
+// renaming thread's offer one group at a time while its commits are held, then raises the long-miss stall input
+// and presents a full group so that the group is first short in the cycle after the retention decision.
 class AlpRetClose {
  public:
   AlpRetClose(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed);
@@ -48,12 +49,15 @@ class AlpRetClose {
     int cls = 0;
     int bank = 0;
     long decided = 0;
+    bool retained = false;             // ret rose in X+5
   };
 
   void sample(AlpEnv& e);
   void cycle(AlpEnv& e);
   void track_groups(AlpEnv& e);
   void track_entries(AlpEnv& e);
+  bool add_entry(int cls, int bank, long decided, const char* how);
+  void read_state(AlpEnv& e);
   void judge(const Group& g);
   bool closing(int cls, int bank, long cycle, const Entry** which) const;
   const Cycle* history(long cycle) const;
@@ -68,6 +72,7 @@ class AlpRetClose {
   std::mt19937_64 rng_;
   bool aim_on_ = false;
   int limit_ = 4;
+  int bound_ = 2;                     // stall cycles for a shortfall that one decision covers
   bool trace_ = false;
   int window_ = 48;                   // micro-ops in flight of the renaming thread outside the drains
 
@@ -78,6 +83,7 @@ class AlpRetClose {
   uint64_t iso_before_[2] = {0, 0};
   uint64_t iso_before2_[2] = {0, 0};
   uint64_t ret_before_[2] = {0, 0};
+  std::vector<long> iso_rise_[2];     // per bank, last iso rise with switch_en high
   long resets_seen_ = 0;
   long longest_ = 0;
 
@@ -85,6 +91,7 @@ class AlpRetClose {
   AimState state_ = AIM_IDLE;
   long fire_at_ = -1;
   int fire_delay_ = 1;
+  long lm_rise_ = -1;                 // cycle the aim raised the stall input
   long accepted_seen_ = 0;
 
   std::map<std::string, long> cover_;

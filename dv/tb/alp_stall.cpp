@@ -585,6 +585,7 @@ void AlpEnv::note_wait() {
   // the first wakes after a reset are not counted
   const bool counted = since_reset_ - 1 >= k_.power.reset_window;
   note_blame(waiting, counted);
+  note_closing();
   resolve_waits(false);
 }
 
@@ -662,6 +663,20 @@ void AlpEnv::note_blame(bool waiting, bool counted) {
     }
   }
   w.open = true;
+}
+
+// A bank whose iso rises now was decided for an entry four cycles before, and was closed to the offer from the cycle
+// after, so the open records of the three cycles before count it as not offered. A wake can take back a bank that is
+// closing for gating or retention, so a group short on it is a wake stall.
+void AlpEnv::note_closing() {
+  for (int c = 0; c < 2; c++)
+    for (int b = 0; b < cfg_->num_banks; b++) {
+      if (!power_.iso_rose_in(c, b, cycle_, cycle_)) continue;
+      for (auto& r : wait_records_) {
+        if (r.cycle < cycle_ - 3 || r.cycle >= cycle_ || !r.open) continue;
+        if (static_cast<int>(r.offered[c].size()) > b) r.offered[c][b] = 0;
+      }
+    }
 }
 
 // Groups pass the first rename stage one at a time, in the order they were
@@ -812,6 +827,8 @@ void AlpEnv::resolve_waits(bool all) {
   while (!wait_records_.empty()) {
     const WaitRecord& r = wait_records_.front();
     if (r.open && !all && cycle_ < r.cycle + 64) {
+      // entries whose iso rises up to three cycles later show first
+      if (cycle_ < r.cycle + 3) break;
       bool pending = false;
       for (auto& g : r.groups) {
         if (shown_cycle_.count({g.tid, g.accept})) continue;
