@@ -711,8 +711,21 @@ Y = C-1, base cycle C-2):
   more banks than the shortfall needs, it must not wake a gated bank while a
   bank in its gating handshake is left (``iso`` raised by a gating entry in
   C to C+2, or isolated with ``switch_en`` high or the acknowledge still
-  high in C-3), nor bring a retained bank out while a gating or gated bank is
-  left. These checks are made in C+10, so that take-backs show.
+  high in C-3), nor bring a retained or closing bank back while a gating or
+  gated bank is left, nor one with fewer than two free registers in C-2
+  while one with two or more is left. These checks are made in C+10, so that
+  take-backs show.
+- A bank closing for retention in C-1 ranks with the retained banks. It shows
+  as such when its ``ret`` rises in C to C+3. An entry that raised ``iso``
+  with ``switch_en`` high and lowered it again without ``ret`` was a gating
+  when the bank was empty in the cycle before its decision, and a retention
+  entry abandoned in its last closing cycle otherwise. A retention entry
+  abandoned before ``iso`` rises does not show at the ports. A bank that is on
+  in C-1 may be such an entry when retention is enabled, a ``lm_stall`` bit
+  was high in C-5 to C-3, the bank held live registers in C-2 and no thread
+  that was not stalled owns it when the check is made. Each such bank lowers
+  the banks wanted by one, as a closing gating does, and is left out of the
+  order.
 - Both checks are made in C+2, so that an entry decided in C-2 shows. A wake
   followed by a reset within those two cycles is not judged, and these are
   counted apart. Wakes within 12 cycles of a read or a result for the bank
@@ -724,6 +737,16 @@ spare capacity of X-1 less two must reach the gating floor in force. A bank
 whose ``ret`` rises in R was decided for retention in X = R-5, and the spare
 capacity of X-1 over the other banks must reach the gating floor in force.
 Both use the high figures.
+
+A retention entry that raises ``iso`` and lowers it again without ``ret``
+was abandoned. The rules allow that only for a shortfall wake, so a group
+must have waited in the first rename stage in one of the cycles X to X+3,
+or for a held candidate, so a new tag in the bank must show in X+1 to X+6.
+Otherwise the test fails. Every test makes this check, and counts such
+entries apart (``POWER ... abandoned after iso``). An abandoned entry has no
+cycle with ``ret`` high, so it adds no retained bank-cycle to the figures or
+to the counter comparison. It is counted as a bank wake, as a gating bank
+taken back with ``switch_en`` high is.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
@@ -892,7 +915,8 @@ ports and the model:
   not zero idioms, so a wait for registers is never taken for a wake stall.
 - In a class it writes, the offer falls short. The offered banks are those
   with ``switch_en`` high and ``ret`` low whose ``iso`` is low or which are
-  waking or leaving retention. Each offered bank gives its free registers
+  waking or leaving retention, less the banks whose ``iso`` rises in the
+  three cycles after, which were closing for gating or retention. Each offered bank gives its free registers
   less the new tags that the groups ahead took from it, capped at two, and
   the sum is fewer than the group's destinations.
 - In that class a bank that is not offered (gated, closing, or retained) has
@@ -926,10 +950,12 @@ A group ahead that never shows may have held a candidate in an offered bank
 for each of its destinations, or none, because an eliminated move takes no
 tag. Such a cycle is a wake stall only if the rule above holds whatever that
 group held. A register freed in the last three cycles is not counted, as above.
-A closing bank is offered as far as the ports show until its ``iso`` rises,
-so the first three cycles of an entry can hide a stall but never make one.
-Wait cycles that fail any other condition are printed as another rename
-wait.
+A wake can take back a bank that is closing for gating or retention, so a
+closing bank counts as not offered from the cycle after its decision, and a
+verdict waits three cycles for the entries that were closing in its cycle to
+raise ``iso``. An entry abandoned before its ``iso`` rises does not show, and
+its closing cycles can hide a stall but never make one. Wait cycles that fail
+any other condition are printed as another rename wait.
 
 The rule itself is checked on fixed bank states before a short run
 (``blame_cases``, both builds). An integer class short with every bank on
@@ -969,16 +995,21 @@ inside the window are printed apart.
 Shortfall on a bank closing for retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rule above takes a bank closing for retention as offered until its
-``iso`` rises, so it sees at most the cycles X+4 and X+5 of an entry decided
-in X. The interface gives a group first short in X+1, with only that bank
-able to cover it, a wait of five cycles. ``ret_close_shortfall`` (both
-builds) judges that case with a second rule of its own
+A shortfall wake takes back a bank closing for retention, as a retained
+bank, and offers it from the cycle after the decision. A group first short
+in X+1 after a retention decision in X, with only that bank able to cover
+it, therefore waits two cycles. ``ret_close_shortfall`` (both builds) aims
+at that case and judges it with a rule of its own
 (``dv/tb/alp_retclose.cpp``):
 
-- An entry is found at the ports from ``ret`` rising with the enable high,
-  one cycle after ``iso`` rose, and was decided five cycles before ``ret``
-  rose. Its bank counts as not offered from X+1 to X+4.
+- An entry decided in X is found at the ports in three ways: ``ret`` rising
+  with the enable high in X+5, ``iso`` rising in X+4 and falling again with
+  no ``ret`` on a bank that held live registers in X-1, and a BANK_STATE_INT
+  read whose setup phase falls in X+1 to X+3 and gives the retained code for
+  a bank that the ports still show on. The read is issued by the aim with its
+  setup phase in X+1, and X is the latest cycle that the read and the stall
+  input allow (the cycle after the stall input rose, for the aim). Its bank
+  counts as not offered from X+1 to X+4.
 - The group in the first rename stage is found from the cycles in which each
   group was accepted and shown. A group accepted in A and shown in S waits in
   that stage from A+1 to S-3.
@@ -986,7 +1017,10 @@ builds) judges that case with a second rule of its own
   groups in rename, the new tags of the groups ahead taken out of the free
   registers, and the closing bank not offered. A run of judged cycles that
   holds a cycle of a closing bank with free registers is a hit of the cover
-  point, and a run longer than four cycles fails the test.
+  point. A run longer than four cycles fails the test. A run longer than two
+  cycles fails it too when one shortfall decision covers the group, which is
+  the case when at least half the shortfall (rounded up) of not offered banks
+  have two free registers each, because those rank first.
 
 The stimulus holds the renaming thread's commits (large: commits of both
 threads held for 250 of every 500 cycles while thread 1 is stalled, small:
@@ -1002,9 +1036,11 @@ first short in X+1. Decode stays held during the wait, so the rule of every
 test does not judge these cycles. An aimed run fails unless it has a hit and
 a group first short in X+1. This requirement comes with ``--ret-close-aim``
 and not with a ``--need-`` option, because the coverage target asks every
-such option to be hit by a passing test, and the case fails on the present
-design (known issues). For the same reason the covers are not in the cover
-point list of ``make coverage``. They are on the ``COVER ret_closing`` line.
+such option to be hit by a passing test, and the case failed on the design
+before the take-back. For the same reason the covers are not in the cover
+point list of ``make coverage``. They are on the ``COVER ret_closing`` line,
+with the entries found each way and the hits whose bank was not retained
+(``short_on_closing_bank_taken_back``).
 
 Timing change cases
 -------------------
