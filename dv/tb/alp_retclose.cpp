@@ -387,8 +387,9 @@ void AlpRetClose::aim(AlpEnv& e) {
   auto pause = [&]() { e.phase_pause_until_ = now + 1; };
   e.lm_stall_mask = state_ == AIM_FIRED ? ~0ULL : ~lm_bit();
 
-  // outside the drains the renaming thread is kept to a small window, so that each drain starts with free banks
-  if (!drain && e.inflight(run_tid) >= window_) pause();
+  // Outside the drains the renaming thread is kept to a small window, so that each drain starts with free banks.
+  // The window ends with the measured traffic, because the leak check after it renames with commits off.
+  if (!drain && e.measuring_ && e.inflight(run_tid) >= window_) pause();
 
   switch (state_) {
     case AIM_IDLE:
