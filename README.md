@@ -297,13 +297,6 @@ retry-bound assertion still fires when the retry priority is broken.
 
 ## Known issues
 
-- A shortfall that only a bank closing for retention can cover waits until
-  the bank is retained, because a closing bank is in none of the kinds of
-  the wake order and only a held candidate abandons its entry. The group in
-  the first rename stage in the cycle after the retention decision then
-  stalls five cycles, one over the limit of four. `ret_close_shortfall_large`
-  and `ret_close_shortfall_small` reach the case and fail on it (`make test`,
-  listed in `dv/known_failures.txt`).
 - Timing on ideal clocks is not closed, although every unit and both top
   levels meet the period by the synthesizer's estimate: the large top level
   at -178.6 ps (second rename stage, `make synth`) and the power manager at
@@ -320,8 +313,9 @@ retry-bound assertion still fires when the retry priority is broken.
   up to four cycles before the group appears on the output, so a move can be
   renamed as a copy although its count would allow the elimination.
 - The power checks of the testbench cannot see the current offer, a gating
-  bank taken back while closing, or the exact cycle in which a bank taken
-  back with its switch off was decided, so in those cases they check bounds
+  bank taken back while closing, a retention entry abandoned before its
+  `iso` rises, or the exact cycle in which a bank taken back with its switch
+  off was decided, so in those cases they check bounds
   (`dv/known_failures.txt`, `doc/test_plan.rst`).
 - M26 is proved only at the small build with 2-bit tags.
 - The release of a register whose result waits in the delayed-write queue is
