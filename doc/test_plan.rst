@@ -916,9 +916,10 @@ ports and the model:
 - In a class it writes, the offer falls short. The offered banks are those
   with ``switch_en`` high and ``ret`` low whose ``iso`` is low or which are
   waking or leaving retention, less the banks whose ``iso`` rises in the
-  three cycles after, which were closing for gating or retention. Each offered bank gives its free registers
-  less the new tags that the groups ahead took from it, capped at two, and
-  the sum is fewer than the group's destinations.
+  three cycles after, which were closing for gating or retention. Each
+  offered bank gives its free registers less the new tags that the groups
+  ahead took from it, capped at two, and the sum is fewer than the group's
+  destinations.
 - In that class a bank that is not offered (gated, closing, or retained) has
   free registers left after the groups ahead, so a wake or an exit would
   cover the group.
@@ -1018,9 +1019,9 @@ at that case and judges it with a rule of its own
   registers, and the closing bank not offered. A run of judged cycles that
   holds a cycle of a closing bank with free registers is a hit of the cover
   point. A run longer than four cycles fails the test. A run longer than two
-  cycles fails it too when one shortfall decision covers the group, which is
-  the case when at least half the shortfall (rounded up) of not offered banks
-  have two free registers each, because those rank first.
+  cycles fails it too when one shortfall decision covers the group. That is
+  the case when the banks not offered that have two or more free registers
+  number at least half the shortfall, rounded up, because they rank first.
 
 The stimulus holds the renaming thread's commits (large: commits of both
 threads held for 250 of every 500 cycles while thread 1 is stalled, small:
