@@ -1272,7 +1272,8 @@ Counters
    * - Bank wakes
      - The banks of both files whose wake or exit begins in the cycle, which
        is the cycle ``switch_en`` rises or ``ret`` falls for it, or the first
-       waking cycle of a bank taken back with ``switch_en`` still high
+       waking cycle of a gating bank taken back with ``switch_en`` still
+       high. A retention entry abandoned by a shortfall wake is not a wake
 
 Banks count as gated while ``switch_en`` is low after reset, until their
 power-up wake starts.

@@ -344,14 +344,15 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
           }
           if (trans_[c][b] == NONE && !pret) {
             // A bank taken back with switch_en still high wakes from four cycles before iso falls. An entry of a bank
-            // with live registers was a retention entry, abandoned with no retained cycle.
+            // with live registers was a retention entry, abandoned with no retained cycle and no wake.
             const long decided = iso_rise_[c][b] - 4;
             const FreeView* v = view_at(decided - 1);
-            if (v && static_cast<int>(v->free_regs[c].size()) > b && v->free_regs[c][b] < cfg_->bank_regs[c])
+            if (v && static_cast<int>(v->free_regs[c].size()) > b && v->free_regs[c][b] < cfg_->bank_regs[c]) {
               check_abandon(c, b, decided);
-            else
+            } else {
               s_.takebacks++;
-            if (counting_) count_[4]++;
+              if (counting_) count_[4]++;
+            }
           }
           if (trans_[c][b] == WAKE) {
             const int w = static_cast<int>(cycle - trans_start_[c][b]);
