@@ -302,6 +302,15 @@ retry-bound assertion still fires when the retry priority is broken.
   at -178.6 ps (second rename stage, `make synth`) and the power manager at
   -35.1 ps large and -5.1 ps small (read enables and retention idle time
   through the retention decision, `make synth-units`).
+- The wake order ranks retained banks, and banks closing for retention,
+  with fewer than two free registers in plain bank order, so a bank with
+  none can come before one with one. A shortfall that only such banks can
+  cover is then served one bank at a time, two cycles each, and the group
+  in the first rename stage can wait past four cycles. The power manager's
+  unit case `pwrmgr_small_retclose_s1` (`make test`) reaches it with three
+  closing banks of 1, 0 and 1 free registers and a wait of 6 cycles. Ranking
+  banks by their free registers would bound it. No top-level test reaches
+  it.
 - A probe of `measure_rename_small` on seeds 100 to 199, outside the test
   list, finds 14 counted cycles with ready low on 13 seeds. A traced one is
   lost to rename's candidate need, an upper bound by design (DR-9), in the
