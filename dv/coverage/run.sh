@@ -122,12 +122,31 @@ failed=0
 for build in $BUILDS; do
   : > "$OUT/merge/dat-$build.txt"
 done
+# A unit script whose failing cases are all known failures is counted without
+# them, where each such case wrote its counts under its own name.
+known_cases() {
+  local log=$3.log name names
+  [ -f "$log" ] || log=$(readlink -f "$3").log
+  [ -f "$log" ] || return 1
+  names=$(sed -n 's/^FAIL \([A-Za-z0-9_]*\)$/\1/p' "$log")
+  [ -n "$names" ] || return 1
+  for name in $names; do
+    grep -v '^#' dv/known_failures.txt | awk '{print $1}' | grep -qx "unit-$1-$2/$name" || return 1
+    find -L "$3/dat" -name "*.${name}_*.dat" | grep -q . || return 1
+  done
+  echo "$names"
+}
 while read -r unit build; do
   dir=$OUT/unit/$unit-$build
   dats=$(find -L "$dir/dat" -name '*.dat' 2> /dev/null | wc -l)
   if [ "$(cat "$dir/exit" 2> /dev/null)" = 0 ] && [ "$dats" -gt 0 ]; then
     echo "PASS coverage/unit-$unit-$build ($dats count files)"
     find -L "$dir/dat" -name '*.dat' >> "$OUT/merge/dat-$build.txt"
+  elif [ "$dats" -gt 0 ] && known=$(known_cases "$unit" "$build" "$dir"); then
+    skip=$(for name in $known; do printf -- '-e .%s_ ' "$name"; done)
+    # shellcheck disable=SC2086
+    find -L "$dir/dat" -name '*.dat' | grep -v -F $skip >> "$OUT/merge/dat-$build.txt"
+    echo "PASS coverage/unit-$unit-$build ($dats count files, without the known failures" $known")"
   else
     echo "FAIL coverage/unit-$unit-$build (not counted, $dats count files; see $dir.log or the make test log)"
     failed=$((failed + 1))

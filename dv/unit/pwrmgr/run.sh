@@ -40,7 +40,9 @@ fi
 for CASE in $CASES; do
   for SEED in $SEEDS; do
     NAME=pwrmgr_${BUILD}_${CASE}_s$SEED
-    if timeout 600 "$MDIR/tb_pwrmgr" --case "$CASE" --seed "$SEED" > "$OUT/$NAME.log" 2>&1; then
+    # Counts under the case's own name, so a known failure can be left out of them
+    if ALP_COV_PREFIX=${ALP_COV_PREFIX:-unit}.$NAME timeout 600 "$MDIR/tb_pwrmgr" --case "$CASE" --seed "$SEED" \
+        > "$OUT/$NAME.log" 2>&1; then
       echo "PASS $NAME"
     else
       echo "FAIL $NAME"
