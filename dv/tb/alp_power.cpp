@@ -343,11 +343,11 @@ void AlpPower::sample(long cycle, bool in_reset, uint64_t lm_stall) {
             }
           }
           if (trans_[c][b] == NONE && !pret) {
-            // A bank taken back with switch_en still high wakes from four cycles before iso falls. An entry of a bank
-            // with live registers was a retention entry, abandoned with no retained cycle and no wake.
+            // A retention entry taken back at its isolation step raises iso for that one cycle only, with no
+            // retained cycle and no wake. A gating bank taken back with switch_en still high wakes from four cycles
+            // before iso falls, so its iso stays high longer.
             const long decided = iso_rise_[c][b] - 4;
-            const FreeView* v = view_at(decided - 1);
-            if (v && static_cast<int>(v->free_regs[c].size()) > b && v->free_regs[c][b] < cfg_->bank_regs[c]) {
+            if (cycle - iso_rise_[c][b] == 1) {
               check_abandon(c, b, decided);
             } else {
               s_.takebacks++;
