@@ -738,15 +738,19 @@ whose ``ret`` rises in R was decided for retention in X = R-5, and the spare
 capacity of X-1 over the other banks must reach the gating floor in force.
 Both use the high figures.
 
-A retention entry that raises ``iso`` and lowers it again without ``ret``
-was abandoned. The rules allow that only for a shortfall wake, so a group
+A retention entry that raises ``iso`` for one cycle and lowers it again
+without ``ret`` or a change of ``switch_en`` was abandoned at its isolation
+step. A gating bank taken back with ``switch_en`` high keeps ``iso`` high
+through its wake, so it never shows a one-cycle pulse, and the test tells
+the two apart by the pulse length alone, whatever registers the bank holds.
+The rules allow that only for a shortfall wake, so a group
 must have waited in the first rename stage in one of the cycles X to X+3,
 or for a held candidate, so a new tag in the bank must show in X+1 to X+6.
 Otherwise the test fails. Every test makes this check, and counts such
 entries apart (``POWER ... abandoned after iso``). An abandoned entry has no
 cycle with ``ret`` high, so it adds no retained bank-cycle to the figures or
-to the counter comparison. It is counted as a bank wake, as a gating bank
-taken back with ``switch_en`` high is.
+to the counter comparison, and it is not a bank wake (interface, Counters),
+while a gating bank taken back with ``switch_en`` high is.
 
 Every operand is still checked against the model, so a value lost in a gated,
 retained or waking bank, or a result dropped by the queue, fails the test.
