@@ -361,45 +361,51 @@ Synthesis on this version
 synthesizer's estimate of the layout is not negative. The slack with ideal
 clocks is printed beside it, and the table lists every negative one again
 with its path. ``make synth SYNTH_THREADS=4`` and ``make -j2 synth-units
-SYNTH_THREADS=2``, both on the RTL of commit 8f01b8b, pass every run:
+SYNTH_THREADS=2``, both on the RTL of commit e176f3c, pass every run:
 
 =====  =======  =============  =================  =====================================================
 Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
 =====  =======  =============  =================  =====================================================
-large  662,767  +7.2           -178.6             rename's second stage, ``rn2_root_ext`` to the
-                                                  registered increments of the group ahead
-small  243,495  +17.3          +114.5             ``wb_int_tag`` to the allocator's awaiting flops
+large  661,394  +6.2           -100.7             ``wb_int_tag`` through the power manager's gating
+                                                  decision to a bank's ``pm_iso`` flop
+small  242,380  +6.6           +93.3              the FP allocator's count flops to the integer
+                                                  allocator's awaiting flops
 =====  =======  =============  =================  =====================================================
 
 Every unit of both builds meets the period by the estimate, the lowest
 being the large write buffer (+1.1 ps) and the large FP read arbiter
-(+1.4 ps). Two unit runs are negative with ideal clocks: the power manager,
--35.1 ps large (``ra_int_rd_en`` to a bank's closing flop) and -5.1 ps small
-(``cs_ret_idle`` to a bank's on flop). The large rename unit now gives
-+22.6 / +3.9 ps. The unit table is in README.md.
+(+1.4 ps). One unit run is negative with ideal clocks: the large power
+manager, -35.5 ps (``cs_ret_idle`` through the retention decision to a
+bank's write gate flop). The small power manager gives +62.2 / +60.8 ps
+and the large rename unit +22.6 / +3.9 ps. On the RTL of 8f01b8b, before a
+shortfall wake could take back a bank closing for retention, the large top
+level gave -178.6 / +7.2 ps with its worst path inside the second rename
+stage, and the power manager -35.1 / +5.5 ps large and -5.1 / +2.8 ps small.
+The unit table is in README.md.
 
 Border check on this version
 ----------------------------
 
-The border check of the ``make pnr`` call on commit 8f01b8b passes on both
-builds with no failing net. The operand chain and the offer and take
+The border check of the ``make pnr`` calls on commits 8f01b8b and e176f3c
+passes on both builds with no failing net. The operand chain and the offer and take
 handshake of the first rename stage are the only nets between units that
 run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
 
-Results of the call on 8f01b8b
+Results of the call on e176f3c
 ------------------------------
 
 ``make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`` on commit
-8f01b8b passes in full. It took 33 minutes of wall time: the border check of
-both builds, then the small top level whole with its units and bank arrays
-kept, and the 14 large units one by one, three at a time. Slacks and skews
-(setup / hold) are in ps at the slow (WC) and fast (BC) corners, from the
-call's table (``syn/pnr_table.py``):
+e176f3c passes in full. It took 37 minutes of wall time, beside a run of the
+CI checks: the border check of both builds (no failing net), then the small
+top level whole with its units and bank arrays kept, and the 14 large units
+one by one, three at a time. Slacks and skews (setup / hold) are in ps at
+the slow (WC) and fast (BC) corners, from the call's table
+(``syn/pnr_table.py``):
 
 =====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Skew WC        Skew BC       DRC  Unrouted  Equivalence  Result
 =====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
-alp_top-small          302,069  39,409.7    55.3   +270.3    +41.6    +1,109.3  +9.3     192.0 / 174.4  103.1 / 92.5  0    0         pass         pass
+alp_top-small          300,739  39,526.6    55.6   +245.0    +30.6    +1,142.8  +1.1     186.7 / 169.8  104.5 / 93.9  0    0         pass         pass
 alp_rcache-int-large   131,994  14,892.1    58.4   +40.7     +44.3    +294.6    +12.9    29.0 / -38.3   22.8 / -27.3  0    0         pass         pass
 alp_regfile-int-large  103,936  14,910.4    57.5   +72.7     +64.9    +202.3    +22.6    29.2 / -27.4   22.3 / -17.3  0    0         pass         pass
 alp_regfile-fp-large   93,318   13,372.8    58.2   +97.5     +55.2    +206.2    +21.3    21.3 / -32.2   5.2 / -22.6   0    0         pass         pass
@@ -412,29 +418,40 @@ alp_rdarb-int-large    40,535   4,551.1     77.7   +59.2     +47.2    +142.0    
 alp_wbuf-int-large     27,382   3,288.9     62.6   +64.0     +43.6    +269.8    +16.0    21.3 / -21.3   15.3 / -15.6  0    0         pass         pass
 alp_wbuf-fp-large      18,191   2,169.8     60.8   +103.0    +37.1    +287.9    +15.0    13.5 / -14.8   9.1 / -8.4    0    0         pass         pass
 alp_rdarb-fp-large     15,595   1,809.2     70.8   +15.8     +33.5    +112.9    +9.3     16.4 / -16.9   10.6 / -10.9  0    0         pass         pass
-alp_pwrmgr-large       10,722   1,272.0     56.8   +188.5    +38.2    +230.6    +8.3     13.1 / -13.3   8.6 / -8.6    0    0         pass         pass
+alp_pwrmgr-large       10,966   1,288.4     56.9   +189.6    +37.7    +231.2    +9.4     13.1 / -13.4   9.5 / -9.4    0    0         pass         pass
 alp_csr-large          5,244    687.5       57.2   +191.0    +25.5    +228.6    +14.3    14.1 / -14.4   9.3 / -10.1   0    0         pass         pass
 =====================  =======  ==========  =====  ========  =======  ========  =======  =============  ============  ===  ========  ===========  ======
 
 Every layout meets setup and hold at both corners, with every net routed
 and no router DRC violation. All 53 equivalence proofs pass within their
-budget of 900 s, the longest being the small top level's rename unit (242 s,
-1.3 GB) and the largest in memory the large rename unit (120 s, 3.8 GB). The
+budget of 900 s, the longest being the small top level's rename unit (155 s,
+1.3 GB) and the largest in memory the large rename unit (93 s, 3.8 GB). The
 bank arrays prove in 3 to 12 s each. 16 proofs let the netlist take any
 value where the RTL leaves an x: the integer bank arrays of both builds
 (reads past the last of 36 or 40 entries), the rename units and the FP read
-arbiters (an index past an array's last entry). The small top level's proof
-with its units as boxes cut 338 input bits that no unit's netlist reads,
-and the register files' proofs cut 1 to 3 bank array inputs (a read address
-bit past a 32-entry bank's index and ``pwr_ack``, which the arrays read only
-in simulation). No output bit was cut in this call.
+arbiters (an index past an array's last entry). Cut port bits:
 
-``make gatesim`` on the call's small netlist (256,533 cells and 38,532
+- The small top level's proof with its units as boxes cut 338 input bits
+  that no unit's netlist reads.
+- The register files' proofs cut 1 to 3 bank array inputs (a read address
+  bit past a 32-entry bank's index, and ``pwr_ack``, which the arrays read
+  only in simulation).
+- Both allocators of the small top level lost the drivers of
+  ``al_group_cap[1:0]`` in layout, which the power manager does not read,
+  so their proofs cut those two output bits.
+
+``make gatesim`` on the call's small netlist (255,697 cells and 38,533
 registers after synthesis) passes: the reset run from X with 675 of 675
 checks known (640 output checks over 32 cycles and 35 register reads), the
 run without reset with 481 of 675 unknown, ``rand_init_small`` with 8,209
-operands checked against the reference model, and the three planted faults
-of ``dv/gate/faults.tsv`` each caught. It took 93 s.
+operands checked against the reference model over 3,514 cycles, and the
+three planted faults of ``dv/gate/faults.tsv`` each caught. It took 163 s
+beside the layout call.
+
+The call before it, on 8f01b8b (the power manager before a shortfall wake
+could take back a bank closing for retention), also passed in full in 33
+minutes, with the same figures for every large unit but the power manager
+(+188.5 / +38.2 ps WC) and +270.3 / +41.6 ps WC for the small top level.
 
 How the flow got there
 ~~~~~~~~~~~~~~~~~~~~~~

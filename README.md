@@ -10,7 +10,7 @@ SystemVerilog only in the bound checkers under `rtl/sva/`.
 
 Version 1.4, a release. The register map has no version field, and the ID
 register reads the constant 0x414C5001 (`doc/registers.rst`). `make pnr`
-passes in full on commit 8f01b8b, whose RTL, constraints and flow this
+passes in full on commit e176f3c, whose RTL, constraints and flow this
 version holds unchanged. Later commits change only tests and documents. The
 targets it does not meet are listed under known issues.
 
@@ -213,7 +213,7 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, from `make -j2 synth-units SYNTH_THREADS=2` on the RTL of 8f01b8b. The
+ps, from `make -j2 synth-units SYNTH_THREADS=2` on the RTL of e176f3c. The
 estimate is the synthesizer's own figure after an estimate of wires, clock
 tree and port buffers, and a run passes on it. The ideal-clock figure is its
 timing before layout buffering, printed beside it. The split times of
@@ -233,20 +233,20 @@ timing before layout buffering, printed beside it. The split times of
 | alp_rcache fp | +62.6 / +37.6 (53,542) | +66.8 / +2.3 (14,598) |
 | alp_rdarb int | +64.5 / +24.1 (20,439) | +34.9 / +13.2 (6,793) |
 | alp_rdarb fp | +29.8 / +1.4 (8,854) | +54.6 / +23.4 (3,396) |
-| alp_pwrmgr | -35.1 / +5.5 (8,549) | -5.1 / +2.8 (3,752) |
+| alp_pwrmgr | -35.5 / +14.3 (8,770) | +62.2 / +60.8 (3,874) |
 | alp_csr | +213.5 / +163.5 (4,021) | +213.5 / +163.5 (3,976) |
 
-Every unit meets the period by the estimate. On ideal clocks the power
-manager misses from the read enables and the retention idle time through
-the retention decision. The top level (`make synth SYNTH_THREADS=4`,
-`syn/alp_top.sdc`, same RTL) gives -178.6 / +7.2 ps on the large build
-(662,767 cells), with its worst path inside the second rename stage from a
-root's extension to the registered increments of the group ahead, and
-+114.5 / +17.3 ps on the small build (243,495 cells). Both builds meet the
+Every unit meets the period by the estimate. On ideal clocks the large
+power manager misses from the retention idle time through the retention
+decision to a bank's write gate. The top level (`make synth SYNTH_THREADS=4`,
+`syn/alp_top.sdc`, same RTL) gives -100.7 / +6.2 ps on the large build
+(661,394 cells), with its worst path from the writeback bus tags through
+the power manager's gating decision to a bank's isolation flop, and
++93.3 / +6.6 ps on the small build (242,380 cells). Both builds meet the
 period by the estimate.
 
 Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`, one
-call on commit 8f01b8b, 33 minutes) passes in full. It runs the border
+call on commit e176f3c, 37 minutes) passes in full. It runs the border
 check of both builds (pass, no failing net), places and routes the small
 top level whole with its units and bank arrays kept, and the 14 large units
 one by one, three at a time, then proves each routed netlist equal to its
@@ -255,7 +255,7 @@ and fast (BC) corners, from the call's table (`syn/pnr_table.py`):
 
 | Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | 302,069 | +270.3 | +41.6 | +1,109.3 | +9.3 | 192.0 / 174.4 | 103.1 / 92.5 | 0 | 0 | pass | pass |
+| alp_top-small | 300,739 | +245.0 | +30.6 | +1,142.8 | +1.1 | 186.7 / 169.8 | 104.5 / 93.9 | 0 | 0 | pass | pass |
 | alp_rcache-int-large | 131,994 | +40.7 | +44.3 | +294.6 | +12.9 | 29.0 / -38.3 | 22.8 / -27.3 | 0 | 0 | pass | pass |
 | alp_regfile-int-large | 103,936 | +72.7 | +64.9 | +202.3 | +22.6 | 29.2 / -27.4 | 22.3 / -17.3 | 0 | 0 | pass | pass |
 | alp_regfile-fp-large | 93,318 | +97.5 | +55.2 | +206.2 | +21.3 | 21.3 / -32.2 | 5.2 / -22.6 | 0 | 0 | pass | pass |
@@ -268,12 +268,12 @@ and fast (BC) corners, from the call's table (`syn/pnr_table.py`):
 | alp_wbuf-int-large | 27,382 | +64.0 | +43.6 | +269.8 | +16.0 | 21.3 / -21.3 | 15.3 / -15.6 | 0 | 0 | pass | pass |
 | alp_wbuf-fp-large | 18,191 | +103.0 | +37.1 | +287.9 | +15.0 | 13.5 / -14.8 | 9.1 / -8.4 | 0 | 0 | pass | pass |
 | alp_rdarb-fp-large | 15,595 | +15.8 | +33.5 | +112.9 | +9.3 | 16.4 / -16.9 | 10.6 / -10.9 | 0 | 0 | pass | pass |
-| alp_pwrmgr-large | 10,722 | +188.5 | +38.2 | +230.6 | +8.3 | 13.1 / -13.3 | 8.6 / -8.6 | 0 | 0 | pass | pass |
+| alp_pwrmgr-large | 10,966 | +189.6 | +37.7 | +231.2 | +9.4 | 13.1 / -13.4 | 9.5 / -9.4 | 0 | 0 | pass | pass |
 | alp_csr-large | 5,244 | +191.0 | +25.5 | +228.6 | +14.3 | 14.1 / -14.4 | 9.3 / -10.1 | 0 | 0 | pass | pass |
 
 Every layout meets setup and hold at both corners, with every net routed
 and no router DRC violation, and all 53 equivalence proofs pass (the longest
-242 s, the largest 3.8 GB). `make gatesim` on the call's small netlist
+155 s, the largest 3.8 GB). `make gatesim` on the call's small netlist
 passes: every control output and register read known after reset from X,
 `rand_init_small` with 8,209 operands checked, and its three planted faults
 caught. Details are in `doc/physical.rst`.
@@ -299,9 +299,10 @@ retry-bound assertion still fires when the retry priority is broken.
 
 - Timing on ideal clocks is not closed, although every unit and both top
   levels meet the period by the synthesizer's estimate: the large top level
-  at -178.6 ps (second rename stage, `make synth`) and the power manager at
-  -35.1 ps large and -5.1 ps small (read enables and retention idle time
-  through the retention decision, `make synth-units`).
+  at -100.7 ps (writeback tags through the power manager's gating decision
+  to a bank's isolation flop, `make synth`) and the large power manager at
+  -35.5 ps (retention idle time through the retention decision, `make
+  synth-units`).
 - The wake order ranks retained banks, and banks closing for retention,
   with fewer than two free registers in plain bank order, so a bank with
   none can come before one with one. A shortfall that only such banks can
