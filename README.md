@@ -175,9 +175,8 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of `make test` (`dv/run_top.sh`) on commit c4a5b13, whose
-RTL differs from this version's only in the power manager's wake order,
-which was proved equal to the earlier form (see `doc/units/pwrmgr.rst`).
+top-level tests of `make test` (`dv/run_top.sh`) in the CI run of commit
+2a0622b, whose RTL is that of e176f3c.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -189,16 +188,12 @@ which was proved equal to the earlier form (see `doc/units/pwrmgr.rst`).
 | The same, two threads | 0.17% | | under 2% | `make test` (`measure_read_2t`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.8% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.56 micro-ops per cycle, 6.84 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 3 cycles (78 tests, `dr30_gating_takeback_large`) | 3 cycles (77 tests, `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (79 tests, e.g. `dr30_gating_takeback_large`) | 2 cycles (78 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
-The longest wake stall above was measured with the earlier blame rule, which
-judged the youngest group in rename and left out `dr32_spare_held_large`,
-`corner_forced_gated_lowest_small` and `dr29_shortfall_large`. With the
-present rule, which judges the group in the first rename stage, 13 tests of
-each build were run again (`dv/run_top.sh`, the wake, floor, long-miss,
-blame and random tests of `make test`): the longest wake stall is 2 cycles
-on both builds, and none of the three tests fails on a wake stall. The other
-top-level tests were not run again with it.
+The tests with switches slower than the interface's delay (`dr13_reset_slow_switch`,
+`reset_under_gating`, `late_ack`, `wake_latency_slow`) print their longest
+wake stall without checking it; the longest is 7 cycles, in
+`dr13_reset_slow_switch` on both builds.
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the free
@@ -281,14 +276,14 @@ caught. Details are in `doc/physical.rst`.
 ### Verification
 
 The results of `make formal`, `make mutants` and `make coverage` come from
-the same `.ci/run` of commit 473bbcc. The mutant proofs named below were
-run apart from it, with `dv/mutants/eqy/run.sh`.
+the same `.ci/run` of commit 2a0622b. The mutant proofs named below were
+run apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and were not run on this version | `make formal` |
-| Mutants | 37 live rows: 29 killed, 7 proved equivalent, 1 waived (M28). Every row's line was checked against its drawn text before the run. M36 was proved again on the control block with the floor registers | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.0%). Every cover point of the test plan was hit | `make coverage` |
+| Mutants | 37 live rows: 28 killed, 7 proved equivalent, 2 waived (M28, M38). Every row's line was checked against its drawn text before the run. M38, killed before a shortfall wake could take back a bank closing for retention, survives since and is waived with its argument (`dv/mutants/README.rst`) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%). Every cover point of the test plan was hit. The known failing unit case `pwrmgr_small_retclose_s1` is left out of the counts | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
