@@ -45,8 +45,8 @@ for id in "$@"; do
     # One script per row, and one more per build or class (ID_NAME.eqy). A
     # row may instead have a miter proof of its own, a yosys script (ID.ys)
     # or a SymbiYosys file (ID.sby). A row also runs the SymbiYosys checks of
-    # its proof's start (ID_NAME.sby), and a variant of such a check names it
-    # as its script.
+    # its proof's start or of its other class (ID_NAME.sby), and a variant of
+    # such a check names it as its script.
     scripts=$(ls "$here/$script_id".eqy "$here/${script_id}"_*.eqy "$here/$script_id".ys "$here/$script_id".sby 2>/dev/null)
     if [ $expect = pass ]; then
         scripts=$(ls $scripts "$here/${script_id}"_*.sby 2>/dev/null)
