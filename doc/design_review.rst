@@ -21,7 +21,8 @@ made the capacity floors programmable in two pairs, added shortfall wakes,
 the take-back of a gating bank and a capacity test for retention, and was
 reviewed the same way (DR-29 to DR-32). A shortfall on a bank closing for
 retention was found later against the stall limit of the requirements
-(DR-33). The table keeps
+(DR-33), and so was a chain of shortfall wakes through retained banks with
+few free registers (DR-34). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -546,3 +547,22 @@ waits for.
        (a shortfall served in each closing step of an entry, both files,
        both builds), the take-back and abandon assertions of the power
        manager's checker
+   * - DR-34
+     - Small build, integer banks 0 to 2 closing for retention with 1, 0
+       and 1 free registers, bank 3 on and giving its two. A group short by
+       two brought back bank 0 alone (one register), its next shortfall of
+       one bank 1 (none), and the next bank 2, so it waited six cycles. The
+       retained banks with fewer than two free registers were ranked in
+       plain bank order, and each pick that covered less cost two cycles.
+       Retained banks alone can form the same chain.
+     - Medium
+     - The retained and closing banks with fewer than two free registers
+       share one rank, after every other bank, so a shortfall that reaches
+       them brings all of them back in one decision. Once it does, every
+       gating, gated and retained bank of the file is on or waking, and a
+       group still short waits for released registers, not for a wake. The
+       rank mask of such a bank leaves out its own kind, so the decision
+       path gets no longer.
+     - Power manager unit cases ``retclose`` (``pwrmgr_small_retclose_s1``)
+       and ``retchain`` (retained banks alone), top-level shortfall order
+       check of the power checks, wake stall limit of every top-level test

@@ -1082,8 +1082,10 @@ Wakes
 Wakes bring banks back in a fixed order: banks in their gating handshake
 first, then gated banks, then retained banks, each group in bank order. Banks
 closing for retention rank as retained banks (see below). The retained banks
-with at least two free registers in Y-1 come before the other retained banks.
-A bank's rank is its place in this order. A wake of a bank in its gating
+with at least two free registers in Y-1 come before the other retained banks,
+and those others share one rank, the next after the rest, so they come back
+together. A bank's rank is its place in this order, and equals the number of
+banks ranked ahead of it. A wake of a bank in its gating
 handshake takes it back as above, a retained bank brought back starts its
 exit, and a bank closing for retention brought back abandons its entry.
 
@@ -1115,14 +1117,18 @@ served again in Y+1.
 
 A bank brought back is offered from Y+1, so a group that waits for registers
 is renamed no later than Y+1 and sees at most two stall cycles from the wake,
-as long as the banks that can be brought back cover its shortfall. A retained
-bank with fewer than two free registers covers less, and the group's next
-shortfall is then served in Y+2.
+as long as the banks that can be brought back cover its shortfall. Every bank
+of rank below ``ceil(s/2)`` covers two registers, except the retained banks
+with fewer than two free registers, and those all come back in one cycle. When
+a shortfall reaches them, every gating, gated and retained bank of the file is
+brought back in Y, so a group still short in Y+1 waits for released registers,
+not for a wake.
 
 A bank closing for retention (decided in X, in X+1 to X+4, before ``ret``
 rises) ranks as a retained bank for a shortfall wake. It keeps its place in
 bank order among the retained banks, and counts among those with two free
-registers or more by its free registers in Y-1. A shortfall wake that brings
+registers or more by its free registers in Y-1, so one with fewer shares
+the rank of the other retained banks. A shortfall wake that brings
 it back in Y abandons the entry:
 
 - The bank is on and offered from Y+1, as every bank brought back by a
@@ -1213,7 +1219,9 @@ Events on one bank
      - The wake is decided at once
    * - Waiting group and no gating or gated bank
      - Retained banks exit and banks closing for retention return to on,
-       those with two free registers first
+       those with two free registers first, one for every two registers of
+       the shortfall. Once those are used up, every retained or closing bank
+       with fewer than two free registers comes back in the same cycle
    * - Shortfall wake and a bank in its gating handshake
      - The bank is taken back first and offered from the next cycle. A closing
        bank is on again, an isolated one wakes with ``switch_en`` kept high,
