@@ -428,7 +428,6 @@ module alp_pwrmgr_file (
   wire [NUM_BANKS-1:0] upto_gating = bank_gating;
   wire [NUM_BANKS-1:0] upto_gated = upto_gating | bank_gated;
   wire [NUM_BANKS-1:0] upto_roomy = upto_gated | bank_roomy;
-  wire [NUM_BANKS-1:0] upto_other = upto_roomy | bank_other;
 
   // Thermometer of the set bits: bit k-1 is set when k bits or more are set.
   // Built as a tree of pairwise merges, so no adder lies between the bank
@@ -465,10 +464,11 @@ module alp_pwrmgr_file (
 
   // WAKE ORDER
   // Banks in their gating handshake, then gated banks, then retained or
-  // closing banks with two free registers or more, then the other retained
-  // or closing banks, each in bank order. A bank comes back when fewer banks
-  // than needed are ahead of it, the need being the shortfall alone for
-  // retained and closing banks.
+  // closing banks with two free registers or more, each in bank order. The
+  // other retained or closing banks share the last rank, so a shortfall that
+  // reaches them takes them all rather than one bank of one register or none
+  // per decision. A bank comes back when fewer banks than needed are ahead of
+  // it, the need being the shortfall alone for retained and closing banks.
   reg [NUM_BANKS-1:0] kind_upto;  // banks of the bank's kind or before it
   reg [NUM_BANKS-1:0] kind_before;  // banks of the kinds before it
   reg [NUM_BANKS-1:0] ahead;
@@ -479,7 +479,7 @@ module alp_pwrmgr_file (
   always @* begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       kind_upto = ({NUM_BANKS{bank_gating[bank]}} & upto_gating) | ({NUM_BANKS{bank_gated[bank]}} & upto_gated) |
-          ({NUM_BANKS{bank_roomy[bank]}} & upto_roomy) | ({NUM_BANKS{bank_other[bank]}} & upto_other);
+          ({NUM_BANKS{bank_roomy[bank]}} & upto_roomy) | ({NUM_BANKS{bank_other[bank]}} & upto_roomy);
       kind_before = ({NUM_BANKS{bank_gated[bank]}} & upto_gating) | ({NUM_BANKS{bank_roomy[bank]}} & upto_gated) |
           ({NUM_BANKS{bank_other[bank]}} & upto_roomy);
       for (peer = 0; peer < NUM_BANKS; peer = peer + 1) begin
