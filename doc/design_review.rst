@@ -22,7 +22,8 @@ the take-back of a gating bank and a capacity test for retention, and was
 reviewed the same way (DR-29 to DR-32). A shortfall on a bank closing for
 retention was found later against the stall limit of the requirements
 (DR-33), and so was a chain of shortfall wakes through retained banks with
-few free registers (DR-34). The table keeps
+few free registers (DR-34). The fix of DR-34 was reviewed the same way, which
+found DR-35. The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -556,13 +557,32 @@ waits for.
        plain bank order, and each pick that covered less cost two cycles.
        Retained banks alone can form the same chain.
      - Medium
-     - The retained and closing banks with fewer than two free registers
-       share one rank, after every other bank, so a shortfall that reaches
-       them brings all of them back in one decision. Once it does, every
-       gating, gated and retained bank of the file is on or waking, and a
-       group still short waits for released registers, not for a wake. The
-       rank mask of such a bank leaves out its own kind, so the decision
-       path gets no longer.
+     - The retained and closing banks with one free register share one
+       rank, after every other bank, so a shortfall that reaches them brings
+       all of them back in one decision. A full retained or closing bank
+       takes no rank and is never brought back by a shortfall, because it
+       gives nothing and would lose its retained cycles. Once the shared rank
+       is reached, every gating and gated bank and every retained bank with a
+       free register is on or waking, and a group still short waits for
+       released registers, not for a wake. The rank mask of such a bank
+       leaves out its own kind, so the decision path gets no longer.
      - Power manager unit cases ``retclose`` (``pwrmgr_small_retclose_s1``)
        and ``retchain`` (retained banks alone), top-level shortfall order
        check of the power checks, wake stall limit of every top-level test
+   * - DR-35
+     - Large build, banks 0 to 2 on with 10, 10 and 36 free registers, bank 2
+       empty past GATE_DELAY and not offered in X-1, banks 3 and 4 gated,
+       retained banks 5 to 7. Gating of bank 2 is decided in X, while a group
+       of eight in the first rename stage is offered two registers in each of
+       banks 0 to 2 and is short by two. The wake of X+1 takes bank 2 back,
+       which restores only what the shortfall counted on, and bank 2 is out
+       of the offer in X+1, so the shortfall of X+2 (two, with bank 2
+       offered again) wakes bank 3 in X+3. The group waits four cycles where
+       the Wakes section gave two.
+     - Low
+     - No design change, because four cycles is within the limit of the
+       requirements. The Wakes section gives the four-cycle bound for a bank
+       whose gating was decided in the cycle that measured the shortfall. The
+       bound was worked for this case, not proved for every variant
+     - Wake stall limit of every top-level test (four cycles), power manager
+       unit case ``takeback``

@@ -1084,8 +1084,9 @@ first, then gated banks, then retained banks, each group in bank order. Banks
 closing for retention rank as retained banks (see below). The retained banks
 with at least two free registers in Y-1 come before the other retained banks,
 and those others share one rank, the next after the rest, so they come back
-together. A bank's rank is its place in this order, and equals the number of
-banks ranked ahead of it. A wake of a bank in its gating
+together. A retained bank with no free register in Y-1 has nothing to give and
+takes no rank, so a shortfall never brings it back. A bank's rank is its place
+in this order, and equals the number of banks ranked ahead of it. A wake of a bank in its gating
 handshake takes it back as above, a retained bank brought back starts its
 exit, and a bank closing for retention brought back abandons its entry.
 
@@ -1119,16 +1120,23 @@ A bank brought back is offered from Y+1, so a group that waits for registers
 is renamed no later than Y+1 and sees at most two stall cycles from the wake,
 as long as the banks that can be brought back cover its shortfall. Every bank
 of rank below ``ceil(s/2)`` covers two registers, except the retained banks
-with fewer than two free registers, and those all come back in one cycle. When
-a shortfall reaches them, every gating, gated and retained bank of the file is
-brought back in Y, so a group still short in Y+1 waits for released registers,
-not for a wake.
+with one free register, and those all come back in one cycle. When a
+shortfall reaches them, every gating and gated bank and every retained bank
+with a free register is brought back in Y, so a group still short in Y+1
+waits for released registers, not for a wake.
+
+A bank whose gating was decided in the cycle that measured the shortfall, while
+it was offered to the group, is the one exception. The shortfall counted on
+its candidates, so taking it back restores only those, and the group's next
+shortfall is measured after it is offered again and served two cycles later.
+Such a group waits at most four cycles.
 
 A bank closing for retention (decided in X, in X+1 to X+4, before ``ret``
 rises) ranks as a retained bank for a shortfall wake. It keeps its place in
 bank order among the retained banks, and counts among those with two free
-registers or more by its free registers in Y-1, so one with fewer shares
-the rank of the other retained banks. A shortfall wake that brings
+registers or more by its free registers in Y-1, so one with a single free
+register shares the rank of the other retained banks, and a full one takes no
+rank. A shortfall wake that brings
 it back in Y abandons the entry:
 
 - The bank is on and offered from Y+1, as every bank brought back by a
@@ -1220,8 +1228,9 @@ Events on one bank
    * - Waiting group and no gating or gated bank
      - Retained banks exit and banks closing for retention return to on,
        those with two free registers first, one for every two registers of
-       the shortfall. Once those are used up, every retained or closing bank
-       with fewer than two free registers comes back in the same cycle
+       the shortfall. When ``ceil(s/2)`` exceeds the gating, gated and such
+       retained banks, every retained or closing bank with one free register
+       comes back in the same cycle, and a full one stays
    * - Shortfall wake and a bank in its gating handshake
      - The bank is taken back first and offered from the next cycle. A closing
        bank is on again, an isolated one wakes with ``switch_en`` kept high,

@@ -401,26 +401,32 @@ module alp_pwrmgr_file (
     end
   endgenerate
 
-  // Retained banks that can give two registers, a cycle late. A retained or
-  // closing bank takes no allocation, so its free count only grows in the
-  // meantime. A bank closing for retention ranks as a retained one.
+  // Retained banks that can give two registers, or one, a cycle late. A
+  // retained or closing bank takes no allocation, so its free count only
+  // grows in the meantime. A bank closing for retention ranks as a retained
+  // one. A full one has nothing to give and is left out of the wake order.
   reg  [NUM_BANKS-1:0] roomy_q;
   reg  [NUM_BANKS-1:0] roomy_next;
+  reg  [NUM_BANKS-1:0] some_free_q;
+  reg  [NUM_BANKS-1:0] some_free_next;
   wire [NUM_BANKS-1:0] bank_ret_kind = bank_retained | bank_ret_closing;
   wire [NUM_BANKS-1:0] bank_roomy = roomy_q & bank_ret_kind;
-  wire [NUM_BANKS-1:0] bank_other = bank_ret_kind & ~roomy_q;
+  wire [NUM_BANKS-1:0] bank_other = bank_ret_kind & ~roomy_q & some_free_q;
 
   always @* begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       roomy_next[bank] = bank_total[bank*LIVE_W+:LIVE_W] <= ROOMY_LIVE;
+      some_free_next[bank] = bank_total[bank*LIVE_W+:LIVE_W] < BANK_SIZE;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       roomy_q <= {NUM_BANKS{1'b0}};
+      some_free_q <= {NUM_BANKS{1'b0}};
     end else begin
       roomy_q <= roomy_next;
+      some_free_q <= some_free_next;
     end
   end
 
@@ -468,7 +474,8 @@ module alp_pwrmgr_file (
   // other retained or closing banks share the last rank, so a shortfall that
   // reaches them takes them all rather than one bank of one register or none
   // per decision. A bank comes back when fewer banks than needed are ahead of
-  // it, the need being the shortfall alone for retained and closing banks.
+  // it, the need being the shortfall alone for retained and closing banks
+  // that have a free register.
   reg [NUM_BANKS-1:0] kind_upto;  // banks of the bank's kind or before it
   reg [NUM_BANKS-1:0] kind_before;  // banks of the kinds before it
   reg [NUM_BANKS-1:0] ahead;
@@ -493,7 +500,7 @@ module alp_pwrmgr_file (
       end
 
       bank_need = ({NUM_BANKS{bank_gating[bank] || bank_gated[bank]}} & back_need) |
-          ({NUM_BANKS{bank_ret_kind[bank]}} & short_need);
+          ({NUM_BANKS{bank_roomy[bank] || bank_other[bank]}} & short_need);
       order_pick[bank] = |(bank_need & ~at_least(ahead));
     end
   end
