@@ -584,5 +584,5 @@ waits for.
        requirements. The Wakes section gives the four-cycle bound for a bank
        whose gating was decided in the cycle that measured the shortfall. The
        bound was worked for this case, not proved for every variant
-     - Wake stall limit of every top-level test (four cycles), power manager
-       unit case ``takeback``
+     - Wake stall limit of every top-level test and unit case (four
+       cycles). No test is known to reach this case
