@@ -346,8 +346,8 @@ module alp_alloc (
   // the next cycle from flops
   wire [NUM_BANKS-1:0] take_one;
   wire [NUM_BANKS-1:0] take_two;
-  reg [NUM_BANKS-1:0] al_held_one_q;
-  reg [NUM_BANKS-1:0] al_held_two_q;
+  reg  [NUM_BANKS-1:0] al_held_one_q;
+  reg  [NUM_BANKS-1:0] al_held_two_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +415,7 @@ module alp_alloc (
   wire [CAP_W-1:0] cap_base;
   wire [2*NUM_BANKS-1:0] cap_reserve;
 
-  assign next_free = reg_valid & eff_zero & ~(held & {TAG_SPACE{~held_kill}}) & ~alloc_new;
+  assign next_free = reg_valid & eff_zero & ~(held &{TAG_SPACE{~held_kill}}) & ~alloc_new;
 
   alp_alloc_pick u_pick (
       .clk           (clk),
@@ -444,7 +444,7 @@ module alp_alloc (
   );
 
   assign al_cand_valid = cand_valid;
-  assign al_cand_tag = cand_tag;
+  assign al_cand_tag   = cand_tag;
 
   // Banks of the offer, registered for the power manager. A bank it gates
   // on this figure may still be taken by the current offer, and the held
@@ -575,15 +575,15 @@ module alp_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_bank_spare_q <= {(2 * NUM_BANKS) {1'b0}};
-      al_gate_cap_q <= {CAP_W{1'b0}};
+      al_gate_cap_q   <= {CAP_W{1'b0}};
     end else begin
       al_bank_spare_q <= spare_next;
-      al_gate_cap_q <= spare_total;
+      al_gate_cap_q   <= spare_total;
     end
   end
 
   assign al_bank_spare = al_bank_spare_q;
-  assign al_gate_cap = al_gate_cap_q;
+  assign al_gate_cap   = al_gate_cap_q;
 
   // SHORTFALL
   // An offer short of the need has fewer candidates than the slots, so the

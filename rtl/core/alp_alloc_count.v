@@ -312,8 +312,8 @@ module alp_alloc_count (
   always @* begin
     for (s = 0; s < RL_SLOTS; s = s + 1) begin
       slot_count = al_rel_count_q[s*COUNT_W+:COUNT_W];
-      slot_dec = al_rel_dec_q[s*SUM_W+:SUM_W];
-      slot_room = {(RL_SLOTS + 1) {1'b0}};
+      slot_dec   = al_rel_dec_q[s*SUM_W+:SUM_W];
+      slot_room  = {(RL_SLOTS + 1) {1'b0}};
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
         slot_room[j] = (slot_count != {COUNT_W{1'b0}}) &&
                        ({{(SUM_W - COUNT_W) {1'b0}}, slot_count} + j[SUM_W-1:0] <= slot_dec);
@@ -322,7 +322,7 @@ module alp_alloc_count (
       for (j = 0; j < RL_SLOTS; j = j + 1) begin
         slot_fits = slot_fits & (~share_num[s*RL_SLOTS+j] | slot_room[j+1]);
       end
-      free_valid[s] = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
+      free_valid[s]   = al_pend_dec_valid_q[s] && al_rel_first_q[s] && slot_fits;
 
       // Underflow goes to an error flop, so a plain sum over every event serves
       slot_match_bits = 16'd0;
@@ -331,7 +331,7 @@ module alp_alloc_count (
                              (al_pend_inc_tag_q[j*TAG_W+:TAG_W] == al_pend_dec_tag_q[s*TAG_W+:TAG_W]);
       end
       slot_total = {{(SUM_W - COUNT_W) {1'b0}}, slot_count} +
-                   {{(SUM_W - 5) {1'b0}}, ones16(slot_match_bits)};
+          {{(SUM_W - 5) {1'b0}}, ones16(slot_match_bits)};
       slot_under[s] = al_pend_dec_valid_q[s] && (slot_total < slot_dec);
     end
   end

@@ -199,9 +199,9 @@ module alp_alloc_pick (
   end
 
   // FIRST TWO FREE PER BANK
-  reg [ENTRY_W-1:0] bank_first[0:NUM_BANKS-1];
+  reg [ENTRY_W-1:0] bank_first [0:NUM_BANKS-1];
   reg [ENTRY_W-1:0] bank_second[0:NUM_BANKS-1];
-  reg [NUM_W-1:0] found;
+  reg [  NUM_W-1:0] found;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -457,7 +457,7 @@ module alp_alloc_pick (
       bank_live = rn_pick_valid && bank_ok[b];
       pick_bank[b] = bank_live && (bank_num[b] != 2'd0) && !first_at[RN_WIDTH];
       for (k = 0; k < RN_WIDTH; k = k + 1) begin
-        take_first = first_at[k] && !first_at[k+1];
+        take_first  = first_at[k] && !first_at[k+1];
         take_second = (spare_at[k] && !spare_at[k+1] && (bank_extra[b] == 2'd1));
         if (k > 0) begin
           take_second = take_second ||

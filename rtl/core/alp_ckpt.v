@@ -241,7 +241,7 @@ module alp_ckpt (
       // exception or flush
       if (redir_act[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT)) begin
         walk_start[t] = ck_started_q;
-        release_next = release_next | owner_match;
+        release_next  = release_next | owner_match;
       end
     end
   end
@@ -266,8 +266,7 @@ module alp_ckpt (
     for (c = 0; c < NUM_CKPTS; c = c + 1) begin
       for (d = 0; d < NUM_CKPTS; d = d + 1) begin
         if (res_mask[d]) begin
-          older_next[c*NUM_CKPTS+d] = owned[c] &&
-              (ck_owner_q[c*THREAD_W+:THREAD_W] == rn_ck_tid);
+          older_next[c*NUM_CKPTS+d] = owned[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == rn_ck_tid);
         end else if (res_mask[c]) begin
           older_next[c*NUM_CKPTS+d] = 1'b0;
         end

@@ -747,7 +747,7 @@ module alp_rename (
     end
   end
 
-  assign rn_ck_write = rn2_ck_write_q;
+  assign rn_ck_write      = rn2_ck_write_q;
 
   assign rn_ck_write_tid  = rn2_tid_q;
   assign rn_alloc_tid     = rn_out_tid;

@@ -212,8 +212,8 @@ module alp_rename_rn1 (
 
   always @* begin
     rn1_head_stored = {W * COUNT_W{1'b0}};
-    rn1_head_kept = {W * KEPT_W{1'b0}};
-    rn1_head_same = {W * W{1'b0}};
+    rn1_head_kept   = {W * KEPT_W{1'b0}};
+    rn1_head_same   = {W * W{1'b0}};
     for (k = 0; k < W; k = k + 1) begin
       map_tag = rn1_map_tag[(k*NUM_SRCS)*TAG_W+:TAG_W];
       head_fp = rn1_src_fp[k*NUM_SRCS];
@@ -221,8 +221,7 @@ module alp_rename_rn1 (
                                                       al_int_count[map_tag*COUNT_W+:COUNT_W];
       kept_hit = 16'd0;
       for (m = 0; m < KEPT; m = m + 1) begin
-        kept_hit[m] = (head_fp ? kept_fp[m] : kept_int[m]) &
-                      (kept_tag[m*TAG_W+:TAG_W] == map_tag);
+        kept_hit[m] = (head_fp ? kept_fp[m] : kept_int[m]) & (kept_tag[m*TAG_W+:TAG_W] == map_tag);
       end
       rn1_head_kept[k*KEPT_W+:KEPT_W] = count_ones(kept_hit);
 

@@ -287,7 +287,7 @@ module alp_rename_rn2 (
     ahead_inc_next = {W * COUNT_W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
       same_inc = {COUNT_W{1'b0}};
-      fwd_inc = {COUNT_W{1'b0}};
+      fwd_inc  = {COUNT_W{1'b0}};
       for (m = 0; m < W; m = m + 1) begin
         if (rn1_head_same[i*W+m]) same_inc = rn2_root_inc[m*COUNT_W+:COUNT_W];
       end
@@ -571,6 +571,6 @@ module alp_rename_rn2 (
 
   assign kept_tag = {before_tag_q, rn_out_dst_tag};
   assign kept_int = {before_int_q, rn_int_alloc_valid | rn_int_share_valid};
-  assign kept_fp = {before_fp_q, rn_fp_alloc_valid | rn_fp_share_valid};
+  assign kept_fp  = {before_fp_q, rn_fp_alloc_valid | rn_fp_share_valid};
 
 endmodule

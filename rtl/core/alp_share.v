@@ -142,19 +142,19 @@ module alp_share (
   // allocation and the eliminations onto it, which is its whole count. Only
   // the first COUNT_MAX - 1 moves onto a new register succeed, so its count
   // is one plus all its moves, capped.
-  reg [AFTER_W-1:0] total;
-  reg [AFTER_W-1:0] onto;
-  reg [AFTER_W-1:0] shared;
+  reg [  AFTER_W-1:0] total;
+  reg [  AFTER_W-1:0] onto;
+  reg [  AFTER_W-1:0] shared;
   reg [W*COUNT_W-1:0] root_after;
   reg [W*COUNT_W-1:0] new_after;
 
   always @* begin
     sh_root_inc = {W * COUNT_W{1'b0}};
-    root_after = {W * COUNT_W{1'b0}};
-    new_after = {W * COUNT_W{1'b0}};
+    root_after  = {W * COUNT_W{1'b0}};
+    new_after   = {W * COUNT_W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
-      total = {{(AFTER_W - 1) {1'b0}}, 1'b1};
-      onto = {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      total  = {{(AFTER_W - 1) {1'b0}}, 1'b1};
+      onto   = {{(AFTER_W - 1) {1'b0}}, 1'b1};
       shared = {AFTER_W{1'b0}};
       for (m = 0; m < W; m = m + 1) begin
         total = total + {{(AFTER_W - 1) {1'b0}}, same_any[i*W+m]};
@@ -166,7 +166,7 @@ module alp_share (
         sh_root_inc[i*COUNT_W+:COUNT_W] = (shared > AFTER_LIMIT) ? COUNT_MAX : shared[COUNT_W-1:0];
       end
       root_after[i*COUNT_W+:COUNT_W] = (total > AFTER_LIMIT) ? COUNT_MAX : total[COUNT_W-1:0];
-      new_after[i*COUNT_W+:COUNT_W] = (onto > AFTER_LIMIT) ? COUNT_MAX : onto[COUNT_W-1:0];
+      new_after[i*COUNT_W+:COUNT_W]  = (onto > AFTER_LIMIT) ? COUNT_MAX : onto[COUNT_W-1:0];
     end
   end
 
