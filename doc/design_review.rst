@@ -23,7 +23,9 @@ reviewed the same way (DR-29 to DR-32). A shortfall on a bank closing for
 retention was found later against the stall limit of the requirements
 (DR-33), and so was a chain of shortfall wakes through retained banks with
 few free registers (DR-34). The fix of DR-34 was reviewed the same way, which
-found DR-35. The table keeps
+found DR-35. A check of the unit borders against the architecture's timing
+rule found the allocators' shortfall crossing into the power manager before
+its flop (DR-36). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -586,3 +588,16 @@ waits for.
        bound was worked for this case, not proved for every variant
      - Wake stall limit of every top-level test and unit case (four
        cycles). No test is known to reach this case
+   * - DR-36
+     - The allocator's shortfall, rename's need less the offer, left the
+       allocator from logic and ended in the power manager's shortfall flop,
+       so the path ran logic in two units. The border check passed only
+       because the net was listed with the RN1 offer and take handshake,
+       whose named nets do not include it.
+     - Low
+     - The flop moves to the allocator, so ``al_short`` leaves a flop and is
+       the shortfall of the pick of the cycle before. The power manager
+       reads it where it read its own flop, so every decision keeps its
+       cycle. The shortfall is no longer a border exception
+     - ``make pnr-borders`` on both builds, allocator and power manager unit
+       cases, the shortfall and wake checks of the top-level tests
