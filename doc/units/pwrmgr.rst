@@ -601,6 +601,14 @@ switched off while the harness holds a live or pending register in it.
        each step of a retention entry (the three closing cycles and the
        isolated cycle before ``ret`` rises) and is large enough to reach the
        bank in the wake order
+   * - retchain
+     - Episodes built to a plan in each file: two or more banks filled by
+       thread 0 to 0 or 1 free registers, one powered bank, and the rest
+       empty or left with two free. Thread 0 stalls, the filled banks are
+       retained and the empty ones gate. One group of the running thread is
+       then short by more than the banks ranked ahead of the retained banks
+       with fewer than two free registers give, and by no more than the
+       banks that can be brought back give
    * - idle
      - Both enables cleared and both thresholds at 65,535, then 66,000
        cycles without traffic, with thread 0 stalled and only empty banks and
@@ -629,3 +637,11 @@ the start of the wait
 could give at least its shortfall at two registers each, and outside the
 power-up after a reset. A taken-back bank whose switch is still off must be
 neither read, written nor offered as on.
+
+When a shortfall reaches the shared rank of the retained and closing banks
+with fewer than two free registers, every one of them must show the result
+of that one decision in the next cycle: a retained bank exiting (code 5) and
+a closing bank on (code 0). ``retclose`` and ``retchain`` count the
+shortfall wakes that take two or more of these banks, and the chains of
+retained banks alone in which bank order would have taken fewer of them and
+left the group short. ``retchain`` fails if either file reaches no chain.

@@ -10,7 +10,7 @@ BUILD=$1
 OUT=$2
 ROOT=$(cd "$(dirname "$0")/../../.." && pwd)
 CFG=$ROOT/rtl/$BUILD/alp_cfg.vh
-CASES=${PWRMGR_CASES:-"random gate wake retain abandon policy errors reset idle floors shortfall takeback retcap retclose"}
+CASES=${PWRMGR_CASES:-"random gate wake retain abandon policy errors reset idle floors shortfall takeback retcap retclose retchain"}
 SEEDS=${PWRMGR_SEEDS:-"1 2 3"}
 
 if [ ! -f "$CFG" ]; then

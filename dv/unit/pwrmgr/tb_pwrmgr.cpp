@@ -105,6 +105,8 @@ struct Causes {
   long back_ret[4] = {};  // retention entries taken back in RCLOSE1, RCLOSE2, RCLOSE3, RISO
   long short_multi = 0, short_exit_mixed = 0, ret_refused = 0, ret_multi = 0, gate_lm = 0, wake_lm = 0;
   long free_live_out = 0;
+  long shared_multi = 0;  // shortfall wakes taking two or more banks of the shared rank
+  long ret_chain = 0;     // the same with retained banks alone, where bank order would have left the group short
   long gated_cycles = 0, ret_cycles = 0;
 };
 
@@ -135,6 +137,7 @@ struct FileModel {
   bool hold_q;
   int free_q;
   int headroom_q;  // GATE_HEADROOM of the cycle before
+  int shared_code[16];  // state code due in the next cycle for a bank of the shared rank brought back, or -1
   Causes causes;
 
   void reset() {
@@ -153,6 +156,7 @@ struct FileModel {
       ack2[b] = true;
       read_req[b] = false;
       roomy_q[b] = false;
+      shared_code[b] = -1;
     }
     short_q = 0;
     served_q = false;
@@ -279,24 +283,27 @@ struct FileModel {
     }
     if (gate_bank >= 0 && long_miss) causes.gate_lm++;
 
-    // wake order: banks in their gating handshake, gated banks, retained banks
-    // with retained banks that can give two registers ahead of the others.
-    // A bank closing for retention ranks as a retained bank.
+    // wake order: banks in their gating handshake, gated banks, then retained
+    // banks that can give two registers, each in bank order. The other
+    // retained banks share the next rank, so they come back together. A bank
+    // closing for retention ranks as a retained bank.
     int rank[16];
     int room_n = 0;  // banks needed by the ahead-of-demand rule
+    bool roomy[16];
+    int n_roomy = 0, n_other = 0;
+    for (int b = 0; b < NB; b++) {
+      roomy[b] = ret_kind(st[b]) && roomy_q[b];
+      n_roomy += roomy[b];
+      n_other += ret_kind(st[b]) && !roomy[b];
+    }
+    const int r_shared = n_gating + n_gated + n_roomy;
     {
-      bool roomy[16];
-      int n_roomy = 0;
-      for (int b = 0; b < NB; b++) {
-        roomy[b] = ret_kind(st[b]) && roomy_q[b];
-        n_roomy += roomy[b];
-      }
-      int r_gating = 0, r_gated = n_gating, r_roomy = n_gating + n_gated, r_ret = n_gating + n_gated + n_roomy;
+      int r_gating = 0, r_gated = n_gating, r_roomy = n_gating + n_gated;
       for (int b = 0; b < NB; b++) {
         rank[b] = -1;
         if (gating_state(st[b])) rank[b] = r_gating++;
         if (st[b] == GATED) rank[b] = r_gated++;
-        if (ret_kind(st[b])) rank[b] = roomy[b] ? r_roomy++ : r_ret++;
+        if (ret_kind(st[b])) rank[b] = roomy[b] ? r_roomy++ : r_shared;
       }
       for (int k = 0; k < n_gating + n_gated && !room_ok(k); k++) room_n = k + 1;
     }
@@ -319,6 +326,30 @@ struct FileModel {
       short_taken += take[b] && rank[b] < short_banks;
     }
     if (short_taken > 1) causes.short_multi++;
+
+    // shortfall reaching the shared rank
+    int shared_taken = 0;
+    bool ret_closing_any = false;
+    for (int b = 0; b < NB; b++) {
+      const bool shared = take[b] && ret_kind(st[b]) && !roomy[b];
+      shared_code[b] = !shared ? -1 : st[b] == RETAINED ? C_EXITING : C_ON;
+      shared_taken += shared;
+      ret_closing_any |= ret_closing_state(st[b]);
+    }
+    if (shared_taken > 1) {
+      causes.shared_multi++;
+      // Bank order among these banks would have taken only the first few, and
+      // a shortfall they left open would have been served two cycles later
+      int old_n = short_banks - r_shared, old_cover = 2 * r_shared;
+      for (int b = 0; b < NB && old_n > 0; b++) {
+        if (!ret_kind(st[b]) || roomy[b]) continue;
+        int total = 0;
+        for (int t = 0; t < NT; t++) total += in.live[b][t];
+        old_cover += std::min(2, std::max(0, regs - total));
+        old_n--;
+      }
+      if (!ret_closing_any && short_banks - r_shared < n_other && old_cover < short_q) causes.ret_chain++;
+    }
     if (short_taken > 0 && hold_q) causes.wake_wait_hold++;
     if (ret_taken > 0 && back_taken > 0) causes.short_exit_mixed++;
 
@@ -533,6 +564,7 @@ struct Knobs {
   double p_floors = 0.0;      // new legal floor pairs
   double p_slow_close = 0.0;  // a shortfall aimed at a bank in its gating handshake
   double p_ret_aim = 0.0;     // a short full group aimed at a bank closing for retention, or due for it
+  bool chain = false;         // episodes of retained banks with few free registers and one short group
   Policy policy;
 };
 
@@ -681,6 +713,22 @@ static bool pick_case(const std::string& name, Knobs& k) {
     k.policy.floor_wake = 0;
     k.policy.floor_lm_gate = 2;
     k.policy.floor_lm_wake = 0;
+  } else if (name == "retchain") {
+    // retained banks with fewer than two free registers, a powered bank that
+    // gives two candidates, and a group short by more than it gives
+    k.chain = true;
+    k.hold_groups = true;
+    k.p_pick = 0;
+    k.p_release = 0;
+    k.p_late = 0;
+    k.p_stall_flip = 0;
+    k.policy.gate_delay = 2;
+    k.policy.ret_idle = 4;
+    k.policy.headroom = 0;
+    k.policy.floor_gate = 2;
+    k.policy.floor_wake = 0;
+    k.policy.floor_lm_gate = 2;
+    k.policy.floor_lm_wake = 0;
   } else if (name == "retcap") {
     // a stalled thread holds much of the spare capacity, so the gating floor
     // in force turns retention entries away
@@ -745,6 +793,9 @@ struct FileEnv {
   int gate_cap_q;
   int spare_q[16];
   int wait_need;   // a group held in RN1 for registers, 0 if none
+  int force_need;  // a group of this need to be shown next, 0 if none
+  int force_thread;
+  int target[16][2];  // registers each bank holds for each thread in a chain episode
   int wait_thread;
   long wait_since;
 
@@ -752,6 +803,7 @@ struct FileEnv {
     for (int b = 0; b < NB; b++) {
       for (int t = 0; t < 2; t++) {
         live[b][t] = 0;
+        target[b][t] = 0;
         rd_next[b][t] = false;
       }
       awaiting[b] = 0;
@@ -777,6 +829,8 @@ struct FileEnv {
     for (int b = 0; b < NB; b++) spare_q[b] = 0;
     wait_need = 0;
     wait_thread = 0;
+    force_need = 0;
+    force_thread = 0;
     wait_since = -1;
     allocs.clear();
     for (int w = 0; w < MAX_WBP; w++) wb1_valid[w] = false;
@@ -792,6 +846,12 @@ struct FileEnv {
     int n = 0;
     for (const Alloc& a : allocs)
       if (a.bank == b) n += a.n;
+    return n;
+  }
+  int pending(int b, int t) const {
+    int n = 0;
+    for (const Alloc& a : allocs)
+      if (a.bank == b && a.thread == t) n += a.n;
     return n;
   }
 };
@@ -822,7 +882,7 @@ struct Bench {
   long gates_at_open = 0, rets_at_open = 0;
   long last_reset = 0;
   long trace_from = getenv("PWRMGR_TRACE") ? atol(getenv("PWRMGR_TRACE")) : -1;
-  long waits_checked = 0, wait_max = 0;
+  long waits_checked = 0, wait_max = 0, waits_over = 0;
 
   // A group held for registers is covered within four cycles of its first
   // short offer, apart from the power-up after a reset.
@@ -830,6 +890,7 @@ struct Bench {
     if (cycle - wait < last_reset + 40) return;
     waits_checked++;
     wait_max = std::max(wait_max, wait);
+    waits_over += wait > 4;
     if (wait > 4)
       fail(std::string(c ? "fp" : "int") + " group waited " + std::to_string(wait) + " cycles for its banks");
   }
@@ -1030,6 +1091,15 @@ struct Bench {
       e.live[b][t]--;
       if (e.awaiting[b] > e.total(b)) e.awaiting[b] = e.total(b);
     }
+    if (knobs.chain && phase == P_FILL) {
+      for (int b = 0; b < NB; b++) {
+        for (int t = 0; t < NT; t++) {
+          const int n = std::min(3, e.live[b][t] - e.target[b][t]);
+          if (n > 0) e.live[b][t] -= n;
+        }
+        if (e.awaiting[b] > e.total(b)) e.awaiting[b] = e.total(b);
+      }
+    }
     for (int b = 0; b < NB; b++) {
       for (int t = 0; t < NT; t++) in.live[b][t] = e.live[b][t];
       in.awaiting[b] = e.awaiting[b];
@@ -1071,9 +1141,7 @@ struct Bench {
         const State q = model[c].st[r];
         const bool roomy_r = ret_kind(q) && model[c].roomy_q[r];
         const bool roomy_b = !due && model[c].roomy_q[b];
-        if (gating_state(q) || q == GATED || (roomy_r && !roomy_b) ||
-            (r < b && ret_kind(q) && roomy_r == roomy_b))
-          ahead++;
+        if (gating_state(q) || q == GATED || (roomy_r && (!roomy_b || r < b))) ahead++;
       }
       aim_short = std::max(aim_short, 2 * ahead + 1 + below(2));
     }
@@ -1084,8 +1152,10 @@ struct Bench {
     if (burst) e.burst_left--;
     if (knobs.p_burst > 0 && chance(knobs.p_burst)) e.burst_left = 1 + below(knobs.burst_max);
     int offered[16] = {};
+    if (knobs.chain && phase == P_FILL) chain_fill(c, o, in, offered);
     const bool held_group = e.wait_need > 0 && knobs.hold_groups;
-    if (chance(knobs.p_pick) || burst || first_after_reset || held_group) {
+    const bool forced = e.force_need > 0;
+    if (chance(knobs.p_pick) || burst || first_after_reset || held_group || forced) {
       int t = below(NT);
       if (stall[t] && NT > 1) t = 1 - t;
       int need = burst ? RW : 1 + below(RW);
@@ -1095,6 +1165,11 @@ struct Bench {
       if (held_group) {
         t = e.wait_thread;
         need = e.wait_need;
+      }
+      if (forced) {
+        t = e.force_thread;
+        need = e.force_need;
+        e.force_need = 0;
       }
       std::vector<int> order;
       if (need > 0 && chance(knobs.p_empty_last)) {
@@ -1457,6 +1532,212 @@ struct Bench {
     }
   }
 
+  // RETAINED CHAIN EPISODES
+  // Every bank is brought on with gating off, and each file is filled to a
+  // plan: two or more short banks hold thread 0 with 0 or 1 free registers,
+  // one powered bank is empty or holds the running thread with 4 to 6 free,
+  // and the rest are empty or hold thread 0 with 2 free, so that only the
+  // powered and empty banks add to the spare capacity. Thread 0 then stalls with
+  // gating on, so the short and roomy banks are retained while the powered
+  // bank stays on for the gating floor, and the empty banks gate. Last, one
+  // group of the running thread comes short by more than the banks ranked
+  // ahead of the short ones give, where the retained banks can cover it.
+  enum Phase { P_OPEN, P_FILL, P_SETTLE, P_STRIKE, P_CLOSE };
+  enum Kind { K_EMPTY, K_SHORT, K_ROOMY, K_POWERED };
+  Phase phase = P_OPEN;
+  long phase_since = 0;
+  int kind[2][16] = {};
+  long episodes = 0, strikes = 0, strikes_aimed = 0, settle_timeouts = 0;
+  long shared_checked = 0, shared_missed = 0;
+  long settled_since = 0;
+
+  void set_phase(Phase p) {
+    phase = p;
+    phase_since = cycle;
+  }
+
+  void chain_plan(int c) {
+    FileEnv& e = env[c];
+    const int regs = BANK_REGS[c];
+    const int powered = below(NB);
+    int n_short = chance(0.7) ? NB - 1 - below(std::min(3, NB - 2)) : 2 + below(NB - 2);
+    std::vector<int> rest;
+    for (int b = 0; b < NB; b++)
+      if (b != powered) rest.push_back(b);
+    std::shuffle(rest.begin(), rest.end(), rng);
+    for (int b = 0; b < NB; b++)
+      for (int t = 0; t < NT; t++) e.target[b][t] = 0;
+    // Retention candidates are taken in bank order, each one's share off
+    // before the next, so a powered bank of the stalled thread is refused and
+    // keeps the banks above it out. In the small build, where the running
+    // thread is the stalled one, it holds registers only as the last bank.
+    kind[c][powered] = K_POWERED;
+    if ((NT > 1 || powered == NB - 1) && chance(0.7)) e.target[powered][NT - 1] = regs - 4 - below(3);
+    for (int b : rest) {
+      if (n_short > 0) {
+        kind[c][b] = K_SHORT;
+        e.target[b][0] = regs - below(2);
+        n_short--;
+      } else if (chance(0.5)) {
+        kind[c][b] = K_ROOMY;
+        e.target[b][0] = regs - 2;
+      } else {
+        kind[c][b] = K_EMPTY;
+      }
+    }
+  }
+
+  // One group a cycle of a thread that still has registers to place, at most
+  // two per bank, taken whole
+  void chain_fill(int c, const FileOut& o, FileIn& in, int* offered) {
+    FileEnv& e = env[c];
+    const int regs = BANK_REGS[c];
+    int t = -1;
+    for (int k = 0; k < NT && t < 0; k++) {
+      const int u = int((cycle + k) % NT);
+      for (int b = 0; b < NB; b++)
+        if (o.offer[b] && e.target[b][u] > e.live[b][u] + e.pending(b, u)) t = u;
+    }
+    if (t < 0) return;
+    int cands = 0;
+    for (int b = 0; b < NB && cands < RW; b++) {
+      if (!o.offer[b]) continue;
+      const int want = e.target[b][t] - e.live[b][t] - e.pending(b, t);
+      const int n = std::min(std::min(2, want), std::min(regs - e.total(b) - e.pending(b), RW - cands));
+      if (n <= 0) continue;
+      in.offer_bank[b] = true;
+      offered[b] = n;
+      e.held[b] = true;
+      e.allocs.push_back({b, t, n, cycle + 3});
+      cands += n;
+    }
+  }
+
+  bool filled(int c) const {
+    const FileEnv& e = env[c];
+    if (!e.allocs.empty()) return false;
+    for (int b = 0; b < NB; b++)
+      for (int t = 0; t < NT; t++)
+        if (e.live[b][t] != e.target[b][t]) return false;
+    return true;
+  }
+
+  // The powered bank and the empty ones may gate in either order, as long as
+  // one stays on for the gating floor
+  bool settled(int c) const {
+    int on = 0;
+    for (int b = 0; b < NB; b++) {
+      const State st = model[c].st[b];
+      const bool held = kind[c][b] == K_SHORT || kind[c][b] == K_ROOMY;
+      if (held && st != RETAINED) return false;
+      if (!held && st != ON && st != GATED) return false;
+      on += st == ON;
+    }
+    return on > 0;
+  }
+
+  // The group's shortfall must pass twice the banks ranked ahead of the short
+  // ones to reach them, and stay within what the banks brought back give
+  void chain_strike(int c, const FileOut& o) {
+    FileEnv& e = env[c];
+    const int regs = BANK_REGS[c];
+    int ahead = 0, short_free = 0, givers = 0;
+    for (int b = 0; b < NB; b++) {
+      const State st = model[c].st[b];
+      const int free_regs = std::max(0, regs - e.total(b) - e.pending(b));
+      if (o.offer[b]) givers += std::min(2, free_regs);
+      if (gating_state(st) || st == GATED || (ret_kind(st) && model[c].roomy_q[b])) ahead++;
+      if (ret_kind(st) && !model[c].roomy_q[b]) short_free += std::min(2, free_regs);
+    }
+    givers = std::min(givers, RW);
+    const int top = std::min(RW - givers, 2 * ahead + short_free);
+    const int low = 2 * ahead + 1;
+    int s;
+    if (low <= top) {
+      s = low + below(top - low + 1);
+      strikes_aimed++;
+    } else if (top > 0) {
+      s = 1 + below(top);
+    } else {
+      return;
+    }
+    e.force_need = givers + s;
+    e.force_thread = NT - 1;
+    strikes++;
+  }
+
+  void chain_episode(const FileOut* o) {
+    if (!knobs.chain || cycle < 20) return;
+    const long age = cycle - phase_since;
+    switch (phase) {
+      case P_OPEN: {
+        stall[0] = false;
+        pol.gate_en = false;
+        bool on = true;
+        for (int c = 0; c < 2; c++)
+          for (int b = 0; b < NB; b++) on = on && o[c].state[b] == C_ON && env[c].wait_need == 0;
+        if (on) {
+          for (int c = 0; c < 2; c++) chain_plan(c);
+          episodes++;
+          set_phase(P_FILL);
+        } else if (age > 200) {
+          fail("banks not all on 200 cycles after gating was disabled");
+          set_phase(P_OPEN);
+        }
+        break;
+      }
+      case P_FILL:
+        if (filled(0) && filled(1)) {
+          stall[0] = true;
+          pol.gate_en = true;
+          set_phase(P_SETTLE);
+        } else if (age > 400) {
+          fail("chain fill not done in 400 cycles");
+          set_phase(P_CLOSE);
+        }
+        break;
+      case P_SETTLE:
+        if (!settled(0) || !settled(1)) settled_since = cycle;
+        if (cycle - settled_since >= 8) {
+          for (int c = 0; c < 2; c++) chain_strike(c, o[c]);
+          set_phase(P_STRIKE);
+        } else if (age > 400) {
+          settle_timeouts++;
+          set_phase(P_CLOSE);
+        }
+        break;
+      case P_STRIKE: {
+        const bool done = env[0].wait_need == 0 && env[1].wait_need == 0 && env[0].force_need == 0 &&
+                          env[1].force_need == 0;
+        if (done && age > 2) {
+          set_phase(P_CLOSE);
+        } else if (age > 60) {
+          fail("short group not covered in 60 cycles");
+          set_phase(P_CLOSE);
+        }
+        break;
+      }
+      case P_CLOSE:
+        stall[0] = false;
+        if (age > 4) set_phase(P_OPEN);
+        break;
+    }
+  }
+
+  // Every bank of the shared rank that a shortfall brings back leaves in the
+  // same decision: a retained one is exiting and a closing one is on.
+  void shared_check(int c, const FileOut& o) {
+    for (int b = 0; b < NB; b++) {
+      const int want = model[c].shared_code[b];
+      if (want < 0) continue;
+      shared_checked++;
+      shared_missed += o.state[b] != want;
+      if (o.state[b] != want)
+        fail(std::string(c ? "fp" : "int") + " bank " + std::to_string(b) + " of the shared rank in state " +
+             std::to_string(o.state[b]) + " after a shortfall wake, expected " + std::to_string(want));
+    }
+  }
+
   // LONG IDLE WINDOW
   // The case starts with both policies off and their thresholds at 65,535, so
   // every bank is on. Traffic then stops, thread 0 stalls, and the registers
@@ -1520,6 +1801,7 @@ struct Bench {
       for (int c = 0; c < 2; c++) {
         o[c] = read_out(c);
         compare(c, o[c], model[c].out());
+        shared_check(c, o[c]);
         port_checks(c, o[c]);
       }
       const int wakes = model[0].begins() + model[1].begins();
@@ -1528,6 +1810,7 @@ struct Bench {
 
       // inputs of this cycle
       idle_window();
+      chain_episode(o);
       change_policy();
       for (int t = 0; t < NT; t++)
         if (chance(knobs.p_stall_flip)) stall[t] = !stall[t];
@@ -1612,6 +1895,8 @@ struct Bench {
       s.gate_lm += m.gate_lm;
       s.wake_lm += m.wake_lm;
       s.free_live_out += m.free_live_out;
+      s.shared_multi += m.shared_multi;
+      s.ret_chain += m.ret_chain;
     }
     std::printf("  taken back: closing %ld isolated %ld switched off with the acknowledge high %ld low %ld, "
                 "ahead of demand %ld; shortfall wakes of several banks %ld, with retention exits %ld\n",
@@ -1718,6 +2003,20 @@ struct Bench {
                   stats.entry_abandons[0], stats.entry_abandons[1], stats.entry_abandons[2], stats.entry_abandons[3]);
       for (int k = 0; k < 4; k++) require("abandoned entries at each closing cycle", stats.entry_abandons[k], 2);
       require("held groups", waits_checked, 5);
+    }
+    if (name == "retclose" || name == "retchain") {
+      std::printf("  shortfall wakes of several banks of the shared rank %ld, banks checked %ld, not brought back %ld; "
+                  "groups over the wait limit %ld\n",
+                  s.shared_multi, shared_checked, shared_missed, waits_over);
+      std::printf("  retained chains reached: int %ld fp %ld\n", model[0].causes.ret_chain, model[1].causes.ret_chain);
+    }
+    if (name == "retchain") {
+      std::printf("  episodes %ld, short groups %ld (aimed at the shared rank %ld), settle time-outs %ld\n", episodes,
+                  strikes, strikes_aimed, settle_timeouts);
+      require("int retained chains reached", model[0].causes.ret_chain, 1);
+      require("fp retained chains reached", model[1].causes.ret_chain, 1);
+      require("short groups aimed at the shared rank", strikes_aimed, 50);
+      require("held groups", waits_checked, 50);
     }
     if (name == "retcap") {
       require("retention entries", s.ret, 20);
