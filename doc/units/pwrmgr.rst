@@ -607,8 +607,9 @@ switched off while the harness holds a live or pending register in it.
        empty or left with two free. Thread 0 stalls, the filled banks are
        retained and the empty ones gate. One group of the running thread is
        then short by more than the banks ranked ahead of the retained banks
-       with fewer than two free registers give, and by no more than the
-       banks that can be brought back give
+       with one free register give, and by no more than the banks that can
+       be brought back give, so the shortfall reaches the shared rank while
+       full retained banks are present
    * - idle
      - Both enables cleared and both thresholds at 65,535, then 66,000
        cycles without traffic, with thread 0 stalled and only empty banks and
@@ -639,9 +640,13 @@ power-up after a reset. A taken-back bank whose switch is still off must be
 neither read, written nor offered as on.
 
 When a shortfall reaches the shared rank of the retained and closing banks
-with fewer than two free registers, every one of them must show the result
-of that one decision in the next cycle: a retained bank exiting (code 5) and
-a closing bank on (code 0). ``retclose`` and ``retchain`` count the
-shortfall wakes that take two or more of these banks, and the chains of
-retained banks alone in which bank order would have taken fewer of them and
-left the group short. ``retchain`` fails if either file reaches no chain.
+with one free register, every one of them must show the result of that one
+decision in the next cycle: a retained bank exiting (code 5) and a closing
+bank on (code 0). A full retained or closing bank must stay at code 4
+through such a decision, unless it leaves for a reason of its own (a cleared
+RET_EN, a lost owner, a request or a held candidate). ``retclose`` and
+``retchain`` count the shortfall wakes that take two or more of the one-free
+banks, the chains of retained banks alone in which bank order would have
+taken fewer of them and left the group short, and the shortfall wakes past
+the shared rank with a full bank present. ``retchain`` fails if either file
+reaches no chain or no such wake with a full bank.

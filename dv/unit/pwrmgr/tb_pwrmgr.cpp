@@ -107,6 +107,7 @@ struct Causes {
   long free_live_out = 0;
   long shared_multi = 0;  // shortfall wakes taking two or more banks of the shared rank
   long ret_chain = 0;     // the same with retained banks alone, where bank order would have left the group short
+  long full_short = 0;    // shortfall wakes reaching the shared rank with a full retained or closing bank
   long gated_cycles = 0, ret_cycles = 0;
 };
 
@@ -134,10 +135,12 @@ struct FileModel {
   int floor_gate_q;
   int floor_wake_q;
   bool roomy_q[16];  // two free registers or more, a cycle late
+  bool full_q[16];   // no free register, a cycle late
   bool hold_q;
   int free_q;
   int headroom_q;  // GATE_HEADROOM of the cycle before
   int shared_code[16];  // state code due in the next cycle for a bank of the shared rank brought back, or -1
+  int full_code[16];    // the same for a full bank that a shortfall reaching the shared rank must leave, or -1
   Causes causes;
 
   void reset() {
@@ -156,7 +159,9 @@ struct FileModel {
       ack2[b] = true;
       read_req[b] = false;
       roomy_q[b] = false;
+      full_q[b] = false;
       shared_code[b] = -1;
+      full_code[b] = -1;
     }
     short_q = 0;
     served_q = false;
@@ -284,17 +289,21 @@ struct FileModel {
     if (gate_bank >= 0 && long_miss) causes.gate_lm++;
 
     // wake order: banks in their gating handshake, gated banks, then retained
-    // banks that can give two registers, each in bank order. The other
-    // retained banks share the next rank, so they come back together. A bank
-    // closing for retention ranks as a retained bank.
+    // banks that can give two registers, each in bank order. Retained banks
+    // with one free register share the next rank, so they come back together.
+    // A full retained bank takes no rank, so no shortfall brings it back. A
+    // bank closing for retention ranks as a retained bank.
     int rank[16];
     int room_n = 0;  // banks needed by the ahead-of-demand rule
-    bool roomy[16];
-    int n_roomy = 0, n_other = 0;
+    bool roomy[16], single[16], full[16];
+    int n_roomy = 0, n_single = 0, n_full = 0;
     for (int b = 0; b < NB; b++) {
       roomy[b] = ret_kind(st[b]) && roomy_q[b];
+      full[b] = ret_kind(st[b]) && full_q[b];
+      single[b] = ret_kind(st[b]) && !roomy[b] && !full[b];
       n_roomy += roomy[b];
-      n_other += ret_kind(st[b]) && !roomy[b];
+      n_single += single[b];
+      n_full += full[b];
     }
     const int r_shared = n_gating + n_gated + n_roomy;
     {
@@ -303,7 +312,8 @@ struct FileModel {
         rank[b] = -1;
         if (gating_state(st[b])) rank[b] = r_gating++;
         if (st[b] == GATED) rank[b] = r_gated++;
-        if (ret_kind(st[b])) rank[b] = roomy[b] ? r_roomy++ : r_shared;
+        if (roomy[b]) rank[b] = r_roomy++;
+        if (single[b]) rank[b] = r_shared;
       }
       for (int k = 0; k < n_gating + n_gated && !room_ok(k); k++) room_n = k + 1;
     }
@@ -331,24 +341,38 @@ struct FileModel {
     int shared_taken = 0;
     bool ret_closing_any = false;
     for (int b = 0; b < NB; b++) {
-      const bool shared = take[b] && ret_kind(st[b]) && !roomy[b];
+      const bool shared = take[b] && single[b];
       shared_code[b] = !shared ? -1 : st[b] == RETAINED ? C_EXITING : C_ON;
       shared_taken += shared;
       ret_closing_any |= ret_closing_state(st[b]);
     }
+
+    // A full bank stays retained, or goes on closing, through a shortfall
+    // that reaches the shared rank, unless it leaves for a reason of its own
+    const bool past_shared = short_banks > r_shared;
+    for (int b = 0; b < NB; b++) {
+      full_code[b] = -1;
+      if (!full[b] || !past_shared) continue;
+      bool stays = !in.held_bank[b] || st[b] == RISO;
+      if (st[b] == RETAINED) stays = p.ret_en && owned[b] && !req[b];
+      if (stays) full_code[b] = C_RETAINED;
+    }
+    if (past_shared && n_full > 0) causes.full_short++;
+
     if (shared_taken > 1) {
       causes.shared_multi++;
-      // Bank order among these banks would have taken only the first few, and
-      // a shortfall they left open would have been served two cycles later
+      // Bank order among the retained banks with fewer than two free
+      // registers would have taken only the first few, and a shortfall they
+      // left open would have been served two cycles later
       int old_n = short_banks - r_shared, old_cover = 2 * r_shared;
       for (int b = 0; b < NB && old_n > 0; b++) {
-        if (!ret_kind(st[b]) || roomy[b]) continue;
+        if (!single[b] && !full[b]) continue;
         int total = 0;
         for (int t = 0; t < NT; t++) total += in.live[b][t];
         old_cover += std::min(2, std::max(0, regs - total));
         old_n--;
       }
-      if (!ret_closing_any && short_banks - r_shared < n_other && old_cover < short_q) causes.ret_chain++;
+      if (!ret_closing_any && short_banks - r_shared < n_single + n_full && old_cover < short_q) causes.ret_chain++;
     }
     if (short_taken > 0 && hold_q) causes.wake_wait_hold++;
     if (ret_taken > 0 && back_taken > 0) causes.short_exit_mixed++;
@@ -522,6 +546,7 @@ struct FileModel {
       int total = 0;
       for (int t = 0; t < NT; t++) total += in.live[b][t];
       roomy_q[b] = regs - total >= 2;
+      full_q[b] = regs - total <= 0;
     }
     served_q = short_serve && short_taken > 0;
     short_q = in.short_n;
@@ -1549,6 +1574,7 @@ struct Bench {
   int kind[2][16] = {};
   long episodes = 0, strikes = 0, strikes_aimed = 0, settle_timeouts = 0;
   long shared_checked = 0, shared_missed = 0;
+  long full_checked = 0, full_missed = 0;
   long settled_since = 0;
 
   void set_phase(Phase p) {
@@ -1738,6 +1764,19 @@ struct Bench {
     }
   }
 
+  // A full retained or closing bank is never brought back by a shortfall
+  void full_check(int c, const FileOut& o) {
+    for (int b = 0; b < NB; b++) {
+      const int want = model[c].full_code[b];
+      if (want < 0) continue;
+      full_checked++;
+      full_missed += o.state[b] != want;
+      if (o.state[b] != want)
+        fail(std::string(c ? "fp" : "int") + " full retained or closing bank " + std::to_string(b) + " in state " +
+             std::to_string(o.state[b]) + " after a shortfall wake, expected " + std::to_string(want));
+    }
+  }
+
   // LONG IDLE WINDOW
   // The case starts with both policies off and their thresholds at 65,535, so
   // every bank is on. Traffic then stops, thread 0 stalls, and the registers
@@ -1802,6 +1841,7 @@ struct Bench {
         o[c] = read_out(c);
         compare(c, o[c], model[c].out());
         shared_check(c, o[c]);
+        full_check(c, o[c]);
         port_checks(c, o[c]);
       }
       const int wakes = model[0].begins() + model[1].begins();
@@ -1897,6 +1937,7 @@ struct Bench {
       s.free_live_out += m.free_live_out;
       s.shared_multi += m.shared_multi;
       s.ret_chain += m.ret_chain;
+      s.full_short += m.full_short;
     }
     std::printf("  taken back: closing %ld isolated %ld switched off with the acknowledge high %ld low %ld, "
                 "ahead of demand %ld; shortfall wakes of several banks %ld, with retention exits %ld\n",
@@ -2009,6 +2050,9 @@ struct Bench {
                   "groups over the wait limit %ld\n",
                   s.shared_multi, shared_checked, shared_missed, waits_over);
       std::printf("  retained chains reached: int %ld fp %ld\n", model[0].causes.ret_chain, model[1].causes.ret_chain);
+      std::printf("  shortfall wakes past the shared rank with a full bank: int %ld fp %ld, full banks checked %ld, "
+                  "brought back %ld\n",
+                  model[0].causes.full_short, model[1].causes.full_short, full_checked, full_missed);
     }
     if (name == "retchain") {
       std::printf("  episodes %ld, short groups %ld (aimed at the shared rank %ld), settle time-outs %ld\n", episodes,
@@ -2016,6 +2060,9 @@ struct Bench {
       require("int retained chains reached", model[0].causes.ret_chain, 1);
       require("fp retained chains reached", model[1].causes.ret_chain, 1);
       require("short groups aimed at the shared rank", strikes_aimed, 50);
+      require("int shortfall wakes past the shared rank with a full bank", model[0].causes.full_short, 1);
+      require("fp shortfall wakes past the shared rank with a full bank", model[1].causes.full_short, 1);
+      require("full banks checked through a shortfall wake", full_checked, 1);
       require("held groups", waits_checked, 50);
     }
     if (name == "retcap") {
