@@ -33,6 +33,7 @@ module alp_pwrmgr_sva (
     bank_gated,
     bank_retained,
     bank_ret_closing,
+    some_free_q,
     ret_back,
     gate_go,
     ret_go,
@@ -80,6 +81,7 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
   input [NUM_BANKS-1:0] bank_ret_closing;
+  input [NUM_BANKS-1:0] some_free_q;
   input [NUM_BANKS-1:0] ret_back;
   input [NUM_BANKS-1:0] gate_go;
   input [NUM_BANKS-1:0] ret_go;
@@ -125,10 +127,10 @@ module alp_pwrmgr_sva (
   // One decision brings back banks to cover the shortfall at two registers
   // each, settling cycle or not: banks in their gating handshake, gated banks
   // whose acknowledge reads low, and retained banks or banks closing for
-  // retention, as far as there are any. Each is offered or waking in the
-  // next cycle.
+  // retention that have a free register, as far as there are any. Each is
+  // offered or waking in the next cycle.
   logic [NUM_BANKS-1:0] back_cand;
-  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | bank_retained | bank_ret_closing;
+  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | ((bank_retained | bank_ret_closing) & some_free_q);
 
   a_shortfall_covered :
   assert property (@(posedge clk) disable iff (!rst_n) short_serve |=>
