@@ -314,12 +314,15 @@ its group's allocation events have reached the allocator, and
 has just been allocated from is never gated.
 
 Wakes take banks in one order: banks in their gating handshake, gated banks,
-retained banks with two free registers or more, and the other retained banks,
-each in bank order. A bank closing for retention (``S_RET_CLOSE1`` to
-``S_RET_ISO``, ``pm_ret_closing``) belongs to the retained kinds. The rank of a bank is the number of banks ahead of it,
-that is the banks of the earlier groups and the banks below it in its own
-group. Each bank forms that mask from the state flops and turns it into a
-thermometer (bit k-1 set for k banks or more) by a tree of pairwise merges.
+retained banks with two free registers or more, and last the other retained
+banks. The first three groups are each taken in bank order, and the banks of
+the last group share one rank. A bank closing for retention (``S_RET_CLOSE1``
+to ``S_RET_ISO``, ``pm_ret_closing``) belongs to the retained kinds. The rank
+of a bank is the number of banks ahead of it, that is the banks of the earlier
+groups and, outside the last group, the banks below it in its own group. Each
+bank forms that mask (``kind_upto`` below it, ``kind_before`` above it) from
+the state flops and turns it into a thermometer (bit k-1 set for k banks or
+more) by a tree of pairwise merges.
 The need is a thermometer too, so the bank comes back when some k is needed
 and not reached, with no adder between the bank states and the decision.
 
@@ -351,9 +354,20 @@ before. An abandoned entry adds no retained bank-cycle to ``pm_ev_ret_F`` and
 no wake to ``pm_ev_wake``.
 
 A retained bank with fewer than two free registers is ranked after the
-others because it cannot give its two. Taken in plain bank order, a full
-retained bank could be brought out for a group short by two, and the group
-would wait two more cycles for the next decision.
+others because it cannot give its two. These banks share one rank, so a
+shortfall that reaches them brings all of them back in one decision (DR-34
+of the design review). We first ranked them in bank order as well, and they
+came back one per decision. With integer banks 0 to 2 of the small build
+closing for retention with 1, 0 and 1 free registers, a group short by two
+got bank 0, then bank 1, then bank 2. Each decision that covered less than
+its share cost two more cycles, and the group waited six.
+
+A shortfall that reaches the last rank brings back every gating, gated,
+retained and closing bank of the file in one decision, so a group that is
+still short waits for released registers and not for another wake. The
+mask of a bank in the last rank leaves out its own kind (``kind_upto`` is
+``upto_roomy`` for it, as ``kind_before`` is), which adds no logic to the
+decision.
 
 The empty and idle counters are 16 bits per bank and saturate. They count only
 cycles in the on state, so a bank that was just woken is not gated again before
@@ -506,6 +520,9 @@ for every bank:
   the gating, gated (acknowledge low), retained and closing-for-retention
   banks offered or waking,
   or all of them, also in a settling cycle,
+- a served shortfall that needs more banks than the gating, gated and
+  retained or closing banks with two free registers (``roomy_q``) leaves
+  every other retained or closing bank offered or waking in the next cycle,
 - outside a settling cycle a capacity or headroom shortfall brings back at
   least as many gating and gated banks as restore both floors, and no gated
   bank wakes, and no gating bank is taken back, without a shortfall, a

@@ -33,6 +33,7 @@ bind alp_pwrmgr_file alp_pwrmgr_sva u_pwrmgr_sva (
     .bank_gated     (bank_gated),
     .bank_retained  (bank_retained),
     .bank_ret_closing(bank_ret_closing),
+    .roomy_q        (roomy_q),
     .ret_back       (ret_back),
     .gate_go        (gate_go),
     .ret_go         (ret_go),

@@ -33,6 +33,7 @@ module alp_pwrmgr_sva (
     bank_gated,
     bank_retained,
     bank_ret_closing,
+    roomy_q,
     ret_back,
     gate_go,
     ret_go,
@@ -80,6 +81,7 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
   input [NUM_BANKS-1:0] bank_ret_closing;
+  input [NUM_BANKS-1:0] roomy_q;
   input [NUM_BANKS-1:0] ret_back;
   input [NUM_BANKS-1:0] gate_go;
   input [NUM_BANKS-1:0] ret_go;
@@ -135,6 +137,19 @@ module alp_pwrmgr_sva (
       $countones($past(back_cand) & (pm_bank_offer | pm_bank_waking)) >=
       (int'($past(short_banks)) < $countones($past(back_cand)) ? int'($past(short_banks)) :
                                                                 $countones($past(back_cand))));
+
+  // Retained and closing banks with fewer than two free registers share the
+  // last rank, so a shortfall that passes the banks ranked ahead of them
+  // brings every one of them back at once.
+  logic [NUM_BANKS-1:0] ret_kind;
+  logic [NUM_BANKS-1:0] ranked_ahead;  // gating, gated and two-free retained or closing banks
+  assign ret_kind = bank_retained | bank_ret_closing;
+  assign ranked_ahead = bank_gating | bank_gated | (ret_kind & roomy_q);
+
+  a_shortfall_last_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_serve && int'(short_banks) > $countones(ranked_ahead) |=>
+      ($past(ret_kind & ~roomy_q) & ~(pm_bank_offer | pm_bank_waking)) == '0);
 
   // SHORTFALL WAKES
   // Outside the settling cycle a shortfall wakes every gated bank it needs
