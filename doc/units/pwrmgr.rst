@@ -463,6 +463,16 @@ UNIT=alp_pwrmgr`` gives -35.5 / +14.3 ps on the large build with 8,770 cells
 and +62.2 / +60.8 ps on the small build with 3,874 cells, both from
 ``cs_ret_idle`` through the retention decision to a bank's output flops.
 
+With the retained banks of fewer than two free registers in one rank,
+``make synth-unit UNIT=alp_pwrmgr`` gives -115.3 / +1.9 ps on the large build
+with 8,685 cells and +11.5 / +65.7 ps on the small build with 3,853 cells.
+Every worst path still starts at ``cs_ret_idle`` and runs through the
+retention decision, to a bank's closing flop on the large build with ideal
+clocks and to a bank's switch enable flop otherwise. The retention decision
+did not change, so the 80 ps lost on ideal clocks on the large build come
+from a different netlist of the same logic. The unit meets the period on the
+estimate, with 1.9 ps to spare on the large build.
+
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
 rank adders, next state). Each bank then compared the banks ahead of it
