@@ -565,4 +565,5 @@ waits for.
        path gets no longer.
      - Power manager unit cases ``retclose`` (``pwrmgr_small_retclose_s1``)
        and ``retchain`` (retained banks alone), top-level shortfall order
-       check of the power checks, wake stall limit of every top-level test
+       check of the power checks, wake stall limit of every top-level test,
+       the last-rank assertion of the power manager's checker
