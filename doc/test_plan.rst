@@ -787,7 +787,20 @@ covered the group. Covered cycles that this rule leaves out are printed
   counted cycles with the ready of every covered thread low are printed with
   it. It is measured with GATE_EN and RET_EN cleared over APB
   (``measure_rename``) and with the reset policy (``measure_rename_gating``).
-  A missed rename target is printed and does not fail the test.
+  The test fails when the target is missed or no cycle was counted.
+- Operand share and replays. Over the test's window, the operands served by
+  bypass, the register cache or the write queue are read from the block's
+  counters over APB as a share of every operand read, against at least 60%,
+  and the bank-conflict replays per issued micro-op against under 2%. The
+  test fails when either is missed or the counters cannot be read. The mix
+  is printed with them: integer issues per cycle and the share of operands
+  whose producer was accepted three cycles or less before R0. The
+  requirements' mix has every integer issue slot filled each cycle (6 large,
+  3 small) and at least half of the operands that near, and
+  ``measure_read_2t_large`` and ``measure_read_1t_small`` fail when their
+  traffic falls short of it (``--need-read-mix``). One thread of the large
+  build does not fill six slots (about four issues per cycle), so
+  ``measure_read_1t_large`` is printed beside them as a further figure.
 - Long-miss figure. The share of integer bank-cycles with ``switch_en`` low or
   ``ret`` high over the first stall of the test, with the mean and largest
   integer occupancy of the model over the same cycles. It is only taken as a

@@ -534,10 +534,12 @@ int main(int argc, char** argv) {
             static_cast<double>(s.rename_counted_ready_low));
     measure(("rename_uops_per_traffic_cycle_" + phase).c_str(), build, all);
     measure(("rename_short_by_two_per_bank_" + phase).c_str(), build, static_cast<double>(s.rename_two_per_bank));
-    if (counted == 0)
+    if (counted == 0) {
       std::printf("TARGET FAIL %s %s not measured: no counted cycle\n", fig.c_str(), build.c_str());
-    else
-      target(fig.c_str(), build, rate, cfg.rn_width, true);
+      ok = false;
+    } else {
+      ok = target(fig.c_str(), build, rate, cfg.rn_width, true) && ok;
+    }
   }
   if (knobs.power.check_counters && !ps.counters_read) {
     env.fail("power counters were not read over APB at the end of the test");
@@ -562,17 +564,26 @@ int main(int argc, char** argv) {
     // bus and writeback-stage deliveries seen from the issue side, a floor on the block's share
     const double floor_share = s.operands ? static_cast<double>(s.operands_bus + s.operands_wb1) / s.operands : 0;
     std::printf("MEASURE bus_and_wb_stage_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), floor_share);
-    const bool replay_ok = target(("replays_per_uop_" + mix_name).c_str(), build, replay, 0.02, false);
+    ok = target(("replays_per_uop_" + mix_name).c_str(), build, replay, 0.02, false) && ok;
     double share = -1;
-    const bool share_ok = regs.read_share(share);
-    if (share_ok) {
+    if (regs.read_share(share)) {
       std::printf("MEASURE bypass_cache_queue_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), share);
-      target(("bypass_cache_queue_share_" + mix_name).c_str(), build, share, 0.60, true);
+      ok = target(("bypass_cache_queue_share_" + mix_name).c_str(), build, share, 0.60, true) && ok;
     } else {
       std::printf("TARGET FAIL bypass_cache_queue_share_%s %s not measured: %s\n", mix_name.c_str(), build.c_str(),
                   regs.why().c_str());
+      ok = false;
     }
-    (void)replay_ok;
+    // The requirements' mix fills every integer issue slot each cycle and has at least half of the operands
+    // produced within three cycles. A test that claims it fails when its traffic falls short.
+    const bool mix_ok = issue >= cfg.rd_slots[0] && near >= 0.5;
+    std::printf("MEASURE read_mix_as_required_%s %s %d\n", mix_name.c_str(), build.c_str(), mix_ok ? 1 : 0);
+    if (o.num("need-read-mix", 0) != 0 && !mix_ok) {
+      std::printf("TARGET FAIL read mix %s %s: %.4f issues per cycle (at least %d), %.4f of operands within three "
+                  "cycles (at least 0.5)\n",
+                  mix_name.c_str(), build.c_str(), issue, cfg.rd_slots[0], near);
+      ok = false;
+    }
   }
 
 #if VM_COVERAGE
