@@ -13,7 +13,7 @@ counters.
 This document is the contract at the ports of ``alp_top``. It gives every port
 of both builds, the timing of every transfer, and the outcome wherever two
 requests meet on one register, tag, bank port, checkpoint or queue entry. The
-register map of the APB4 port is in ``doc/registers.rst``.
+register map of the APB4 port is in the Register map.
 
 Builds
 ------
@@ -1335,8 +1335,8 @@ APB4 port
      - 1
      - Level interrupt, an enabled error status bit is set
 
-An access with ``PSLVERR`` has no effect. The register map is in
-``doc/registers.rst``.
+An access with ``PSLVERR`` has no effect. The register map is in the
+Register map.
 
 Where requests meet
 -------------------
@@ -1470,7 +1470,7 @@ Where requests meet
    * - Gating or retention disabled while banks are gated or retained
      - Every such bank wakes or exits. Banks closing for gating return to on
    * - APB write and a hardware update of one register
-     - As ``doc/registers.rst`` gives for each register
+     - As the Register map gives for each register
 
 Errors
 ------

@@ -164,8 +164,8 @@ known issues give the figures.
 How the plan was changed
 ------------------------
 
-The review of the plan led to changes that are recorded with their cases in
-``doc/design_review.rst``. Two of them change the structure given in the
+The review of the plan led to changes that are recorded with their cases in the
+Design review. Two of them change the structure given in the
 plan:
 
 - A stall in RN1 no longer holds both threads. A group that waits for a

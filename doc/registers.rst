@@ -158,7 +158,7 @@ Capacity floors
 
 The power manager gates and wakes the banks of a file against two floors on
 its spare capacity, the registers that would be left after one more full
-offer (``doc/interface.rst``, Bank power). Each file has two pairs of floors.
+offer (Interface specification, section Bank power). Each file has two pairs of floors.
 The normal pair is in force while no thread's long-miss stall is high, and the
 long-miss pair while any thread's is. A bank may be gated only if the spare
 capacity left without it stays at or above GATE, and a bank enters retention

@@ -77,10 +77,11 @@ case $set_name in
       add "top-verilator-$build $top_threads env BUILD_JOBS=$top_threads TOP_JOBS=$top_threads" \
         "STREAMS_DIR=$streams COVERAGE=${TEST_COVERAGE:-1} dv/run_top.sh $build verilator $out/top-verilator-$build"
     done
-    if [ -f dv/tests/top/poppy.list ]; then
-      add "top-poppy-small $(fit 2) env BUILD_JOBS=$(fit 2) TOP_JOBS=$(fit 2) STREAMS_DIR=$streams" \
-        "dv/run_top.sh small poppy $out/top-poppy-small dv/tests/top/poppy.list"
-    fi
+    # The team simulator is the one whose make include in tools/ builds the
+    # harness. Without it the job runs and fails on the missing simulator.
+    team_sim=$(grep -l '^harness:' tools/*.mk 2> /dev/null | head -1 | xargs -r basename -s .mk)
+    add "top-teamsim-small $(fit 2) env BUILD_JOBS=$(fit 2) TOP_JOBS=$(fit 2) STREAMS_DIR=$streams" \
+      "dv/run_top.sh small ${team_sim:-none} $out/top-teamsim-small dv/tests/top/team_sim.list"
     # Unit scripts run with coverage through dv/coverage/unit.sh, which
     # leaves the counts and a digest for make coverage to take. They are
     # listed by the size of their models, largest first.

@@ -5,7 +5,7 @@ The control unit (``alp_csr``, prefix ``cs_``) is the APB4 slave of the block.
 It holds the policy enables, the gating and retention thresholds, the four
 capacity floor pairs of the power manager, the sticky error status with its
 interrupt, and one 32-bit counter per event. The
-register map and every collision rule are in ``doc/registers.rst``, and the C
+register map and every collision rule are in the Register map, and the C
 header is ``include/alp_regs.h``.
 
 Transfers
@@ -27,7 +27,7 @@ The decode takes the whole word address (``PADDR[11:2]``). A counter is
 selected when the word less 0x040, in the same ten bits, equals its index,
 so only words 0x040 to 0x052 (offsets 0x100 to 0x148) name counters, and a
 word below 0x040 wraps to an index far above 18. Every other word outside
-the table of ``doc/registers.rst`` falls to the default of the decode, which
+the table of the Register map falls to the default of the decode, which
 clears the mapped flag, so the access gets ``PSLVERR``, reads zero and
 selects no write.
 

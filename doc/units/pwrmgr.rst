@@ -18,7 +18,7 @@ files:
   empty and idle counters of one bank.
 
 The cycle sequences, the decision rules and the counters seen at the ports are
-specified in the bank power section of ``doc/interface.rst``. This note covers
+specified in the Interface specification, section Bank power. This note covers
 how they are built.
 
 Ports

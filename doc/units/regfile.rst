@@ -161,7 +161,7 @@ before commit 00698b7. The commit and constraints of those runs are not
 recorded. The cells added are the twelve (large integer) operand selects
 over the bank ports, which left the arbiter. The layouts of the large
 units come from the ``make pnr`` call on commit 37fc9a8, whose register file
-RTL is the present one, and are given in ``doc/physical.rst``.
+RTL is the present one, and are given in the Physical design notes.
 
 Checks
 ------

@@ -177,7 +177,7 @@ have more than 80 ps of slack on ideal clocks in every run.
 
 The layouts of the large units come from the ``make pnr`` call on commit
 37fc9a8, whose writeback buffer RTL is the present one, and are given in
-``doc/physical.rst``.
+the Physical design notes.
 
 Ports
 -----

@@ -25,7 +25,7 @@ if [ -z "$spike" ]; then
     spike=$(python3 -c 'import os, riscv; print(os.path.join(os.path.dirname(riscv.__file__), "data", "bin", "spike"))' 2>/dev/null)
 fi
 if [ -z "$spike" ] || [ ! -x "$spike" ]; then
-    echo "FAIL: spike binary not found (PyPI package spike, riscv/data/bin/spike)" >&2
+    echo "FAIL: spike binary not found (Python package spike, riscv/data/bin/spike)" >&2
     exit 1
 fi
 
