@@ -10,8 +10,11 @@
 # runs include power-up at zero followed by a reset at any time. abc pdr
 # finds the relation itself (both copies in the same state but the flag, and
 # a flag that differs only while no bank is of a wake kind).
-# It runs on the small build, because the large one was not decided in the
-# time given to it.
+# The miter compares every output bit both ways. It is built without
+# -ignore_gold_x, because setundef would turn the undefined constant of each
+# ignore term into zero, and the assertion would then check only the output
+# bits that are one in the design. M38_large.sby and M38_large_fp.sby prove
+# the large build by induction over the relation.
 [options]
 mode prove
 
@@ -32,7 +35,7 @@ design -copy-from gate -as gate gate
 memory_map
 async2sync
 dffunmap
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 setundef -zero -init
 select -assert-none t:$dff %co:+[Q] w:* %i a:init %d

@@ -20,7 +20,7 @@ design -copy-from gate -as gate gate
 memory_map
 async2sync
 dffunmap
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 setundef -zero -init
 select -assert-none t:$dff %co:+[Q] w:* %i a:init %d

@@ -136,7 +136,8 @@ for id in "$@"; do
                 ;;
             sby)
                 cp "$script" "$dir/$name.sby"
-                cp "$here/$script_id"*.sv "$dir/" 2>/dev/null
+                # every Verilog file of the row, since its scripts may share one
+                cp "$here/${script_id%%_*}"*.sv "$dir/" 2>/dev/null
                 (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" sby -f "$name.sby" -d "work_$name") > "$dir/$name.log" 2>&1
                 code=$?
                 if [ $code -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$dir/$name.log"; then
