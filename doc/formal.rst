@@ -448,9 +448,9 @@ script must find the variant unequal, or fail an assertion.
 =====  ===========================  ================================  ==========================  =========  ========
 Row    Build                        Registers                         Method                      Result     Time
 =====  ===========================  ================================  ==========================  =========  ========
-M22    Small                        All cut, with and without reset   SAT on the combinational    proved     1433 s
+M22    Small                        All cut, with and without reset   SAT on the combinational    one-sided  1433 s
                                                                       miter (yosys ``sat``)
-M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     1559 s
+M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      one-sided  1559 s
                                     from their reset values
 M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     351 s
                                     and equal at the start, the rest  induction of depth 2,
@@ -461,6 +461,10 @@ M12    Small                        Eqy partitions, root selects at   ``abc pdr`
 M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     52 s
                                     boxes, without reset cut          partition
 M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     212 s
+M38    Large, integer and FP files  All at zero, all but the served   ``smtbmc`` induction of     proved     95 s, 83 s
+                                    flag compared, a relation of the  depth 6
+                                    two flags asserted
+M38    Small, integer and FP files  All at zero                       ``abc pdr``, unbounded      proved     413 s, 132 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The times of the table come from ``dv/mutants/eqy/run.sh``, run outside the
@@ -471,6 +475,14 @@ on commit 7b3f1dd and M23 on commit f4f4c03, both before the checkpoint unit
 registered its redirects, resolutions, error and outputs (bef850b, fee2701).
 On the present checkpoint RTL, M22 was proved again on 37fc9a8 in about
 1,400 s (below) and M23 on 450b42b, whose time is not recorded.
+M38 was run on commit e61a953, whose power manager RTL is the present one.
+
+The miters of M22 and M23 are built with ``-ignore_gold_x`` ahead of
+``sat`` or of ``setundef -zero``, which read the undefined constant of each
+ignore term as zero. Their assertions therefore check only the output bits
+that are one in the design, so the two rows are listed in
+``dv/known_failures.txt`` until they are run with a miter that compares both
+ways. The M38 miters leave the option out.
 
 The variants were found unequal by the same scripts: V22 (the second
 checkpoint of a group stores the map of the first slot) by the SAT call, V23
@@ -478,6 +490,9 @@ checkpoint of a group stores the map of the first slot) by the SAT call, V23
 ``abc pdr`` with a counterexample in 258 s on f4f4c03, V26 (the bus match of
 M03) by the output check of M26 in one bounded step, and V26L (a source that
 never forwards from the group ahead) by the base case of the M26 relation.
+V38, V38F, V38L and V38LF (the served flag set whenever a bank is of a wake
+kind) were found unequal by the four M38 scripts, the small ones by ``abc
+pdr`` at steps 7 and 5 and the large ones by the base case at step 4.
 V12 (the fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
 ``u_rn2.rn2_src_ready``, and V12S (a root outside the group without a select
 bit) failed the M12 start check. On the tree before rename was split into
