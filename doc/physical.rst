@@ -41,14 +41,13 @@ A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
 has local changes), the border check result of each build, and one row per
 run, followed by one line per equivalence proof with its result, wall time
-and peak memory. A run passes with no negative setup or hold slack at either
-corner, no router DRC violation, no unrouted net and every one of its
-equivalence proofs passing. The
-script fails when the border report, a run's report, or a figure in one of
-them is missing or cannot be read, so a run that stopped early shows as
-``NOREPORT``, and ``make pnr`` fails when any row fails. Each run's folder
-is removed when its synthesis starts, so no row can come from an earlier
-call. Which tool runs each step is listed in ``tools/README.rst``.
+and peak memory. A run passes with no negative setup, hold, recovery or
+removal slack at either corner, no router DRC violation, no unrouted net and
+every one of its equivalence proofs passing. The script fails when the
+border report, a run's report, or a figure in one of them is missing or
+cannot be read, so a run that stopped early shows as ``NOREPORT``, and
+``make pnr`` fails when any row fails. Each run's folder is removed when its
+synthesis starts, so no row can come from an earlier call. Which tool runs each step is listed in ``tools/README.rst``.
 
 Configuration
 -------------
@@ -62,7 +61,9 @@ File                     Contents
 ``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
 ``syn/pnr_borders.tcl``  Timing report of every unit port of a top level with the units kept
 ``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
-``syn/pnr_corners.tcl``  Slack and clock skew per corner, unrouted nets of the final layout
+``syn/pnr_reset.tcl``    Layout step before clock tree synthesis that times the reset
+``syn/pnr_corners.tcl``  Slack, clock skew, and the reset's recovery and removal slack per
+                         corner, and unrouted nets of the final layout
 =======================  ===================================================================
 
 Both layouts start at 50% core utilization with a placement density of 0.6,
@@ -180,9 +181,24 @@ write register on the ungated clock, so the late clock of the bank-gated
 array flops is met inside the unit and not at the writeback buffer's
 border.
 
-The timing exceptions are the asynchronous reset, which is timed once its
-tree is built, and the power switch acknowledges, which have no timing
-relation to the clock and pass a two-flop synchronizer.
+The timing exceptions are the reset and the power switch acknowledges.
+The acknowledges have no timing relation to the clock and pass a two-flop
+synchronizer. The reset is asserted asynchronously and released on the
+core clock, so its release must meet recovery and removal at every flop.
+Its false path holds only for synthesis and placement:
+
+- Synthesis (``make synth``, ``make synth-units`` and the synthesis step of
+  ``make pnr``) does not time the reset at all.
+- The layout keeps the false path through placement, where the reset's
+  buffer tree is built and the clocks are still ideal. ``syn/pnr_reset.tcl``
+  takes it back before clock tree synthesis, so the repairs after clock tree synthesis and
+  after global routing meet recovery and removal on the built clock tree.
+- ``syn/pnr_corners.tcl`` writes the worst recovery and removal slack of the
+  paths from ``rst_n`` at each corner. A corner with no such path writes
+  nothing, and the run then fails in the table.
+
+The reset takes the input delays of the other ports, at the top level and
+in a unit.
 
 Border check
 ~~~~~~~~~~~~

@@ -19,8 +19,9 @@ set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set switch_acks [get_ports {pw_int_switch_ack* pw_fp_switch_ack*}]
 
 # Input delays
-# The reset's delays only complete the constraints, because its paths are
-# timed as false below.
+# The SoC releases the reset from a flop on the core clock, so its release
+# has the budget of a data input. The layout times recovery and removal
+# against these delays.
 set_input_delay -max 500 -clock clk [get_ports rst_n]
 set_input_delay -min 50 -clock clk [get_ports rst_n]
 
@@ -42,8 +43,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # Timing exceptions
-# The asynchronous reset is timed once the reset tree is built, because it
-# is unbuffered before placement.
+# The reset is cut for synthesis and placement, because its net has no
+# buffer tree before placement. The layout takes the cut back before clock
+# tree synthesis (syn/pnr_reset.tcl), and repairs and reports the reset's
+# recovery and removal at every flop against the built clock tree.
 set_false_path -from [get_ports rst_n]
 
 # A power switch acknowledge comes from the switch chain with no timing

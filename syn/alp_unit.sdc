@@ -250,9 +250,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs
 set_load 2.0 [all_outputs]
 
 # Reset
-# The reset's delays only complete the constraints, because its paths are
-# timed as false below. The asynchronous reset is timed after the reset
-# tree is built, because it is unbuffered before placement.
+# The reset is released on the core clock and takes the default split. It
+# is cut for synthesis and placement, because its net has no buffer tree
+# before placement. The layout takes the cut back before clock tree
+# synthesis (syn/pnr_reset.tcl), and repairs and reports the reset's
+# recovery and removal at every flop against the built clock tree.
 set_input_delay -max 1250 -clock clk [get_ports rst_n]
 set_input_delay -min 50 -clock clk [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

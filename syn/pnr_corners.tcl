@@ -1,4 +1,5 @@
-# Worst slack and clock skew per corner and unrouted nets of a finished layout
+# Worst slack and clock skew per corner, unrouted nets and the reset's
+# recovery and removal of a finished layout
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -40,4 +41,31 @@ foreach net [[ord::get_db_block] getNets] {
     }
 }
 puts $report "unrouted_nets $unrouted"
+
+# Recovery and removal of the reset
+# The layout takes the reset's false path back before clock tree synthesis.
+# It is taken back here as well, so that a layout made without that step is
+# still timed. Only paths that end in a recovery or removal check count, and
+# a corner with none of them writes nothing, so the table fails.
+unset_path_exceptions -from [get_ports rst_n]
+foreach corner {WC BC} {
+    foreach {check delay} {recovery max removal min} {
+        set worst {}
+        foreach path_end [find_timing_paths -from [get_ports rst_n] -path_delay $delay \
+                              -corner $corner -group_path_count 10 -endpoint_path_count 1] {
+            if {[$path_end check_role] ne $check} {
+                continue
+            }
+            set slack [get_property $path_end slack]
+            if {$worst eq {} || $slack < $worst} {
+                set worst $slack
+            }
+        }
+        if {$worst ne {}} {
+            puts $report "${check}_ws $corner [format %.1f $worst]"
+        } else {
+            puts "no $check path from rst_n at $corner"
+        }
+    }
+}
 close $report

@@ -7,7 +7,7 @@ import sys
 
 COLUMNS = ["run", "cells", "area_um2", "util_%", "setup_WC", "hold_WC",
            "setup_BC", "hold_BC", "skewS_WC", "skewH_WC", "skewS_BC", "skewH_BC",
-           "drc", "unrouted", "equiv", "result"]
+           "recov_WC", "remov_WC", "recov_BC", "remov_BC", "drc", "unrouted", "equiv", "result"]
 
 
 class ReportError(Exception):
@@ -32,7 +32,7 @@ def read_corners(path):
         raise ReportError(f"{path}: missing")
     values = {}
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(setup_ws|hold_ws|skew_setup|skew_hold) (WC|BC) (-?[0-9.]+)", line)
+        match = re.fullmatch(r"(setup_ws|hold_ws|skew_setup|skew_hold|recovery_ws|removal_ws) (WC|BC) (-?[0-9.]+)", line)
         if match:
             values[f"{match[1]} {match[2]}"] = float(match[3])
             continue
@@ -42,7 +42,8 @@ def read_corners(path):
             continue
         raise ReportError(f"{path}: unparsed line '{line}'")
     wanted = ["setup_ws WC", "hold_ws WC", "setup_ws BC", "hold_ws BC", "skew_setup WC",
-              "skew_hold WC", "skew_setup BC", "skew_hold BC", "unrouted"]
+              "skew_hold WC", "skew_setup BC", "skew_hold BC", "recovery_ws WC", "removal_ws WC",
+              "recovery_ws BC", "removal_ws BC", "unrouted"]
     missing = [key for key in wanted if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
@@ -102,12 +103,17 @@ def read_run(run_dir):
         "skewH_WC": corners["skew_hold WC"],
         "skewS_BC": corners["skew_setup BC"],
         "skewH_BC": corners["skew_hold BC"],
+        "recov_WC": corners["recovery_ws WC"],
+        "remov_WC": corners["removal_ws WC"],
+        "recov_BC": corners["recovery_ws BC"],
+        "remov_BC": corners["removal_ws BC"],
         "drc": int(route["detailedroute__route__drc_errors"]),
         "unrouted": corners["unrouted"],
         "equiv": equivalence,
         "proofs": proofs,
     }
-    passed = (min(row["setup_WC"], row["hold_WC"], row["setup_BC"], row["hold_BC"]) >= 0
+    slacks = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "recov_WC", "remov_WC", "recov_BC", "remov_BC"]
+    passed = (min(row[column] for column in slacks) >= 0
               and row["drc"] == 0 and row["unrouted"] == 0 and equivalence == "PASS")
     row["result"] = "PASS" if passed else "FAIL"
     return row

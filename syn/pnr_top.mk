@@ -18,6 +18,12 @@ export GPL_TIMING_DRIVEN = 0
 endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
+# The reset is timed from clock tree synthesis on, so that the repairs after
+# it and after global routing meet recovery and removal at every flop.
+# Through placement the reset's buffer tree is being built and the clocks are
+# ideal, so the false path of the constraint file stays until then.
+export PRE_CTS_TCL = $(LAYOUT_CONFIG_DIR)pnr_reset.tcl
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
