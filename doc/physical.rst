@@ -407,6 +407,45 @@ passes on both builds with no failing net. The operand chain and the offer and t
 handshake of the first rename stage are the only nets between units that
 run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
 
+Reset recovery and removal
+--------------------------
+
+The reset has been timed in the layout since commit 8340d32. The call
+``make pnr PNR_RUN="alp_csr-small alp_pwrmgr-small alp_rdarb-int-small"
+NUM_CORES=2 SYNTH_THREADS=2 EQ_BUDGET_S=900`` on commit 4e00b00 passes on all
+three runs, with the border check passing on both builds. The same three
+runs were then laid out again with the false path kept through the whole
+layout (``make pnr-<run> PRE_CTS_TCL=``, with ``OUT`` in a separate folder),
+which is how every layout before 8340d32 was made, and read with the same
+corner script. Slacks are in ps (false path kept / reset timed):
+
+===================  ==================  ===============  ===================  ===============
+Run                  Recovery WC         Removal WC       Recovery BC          Removal BC
+===================  ==================  ===============  ===================  ===============
+alp_csr-small        +828.7 / +674.6     -12.9 / +73.3    +1,012.2 / +935.1    -2.9 / +37.9
+alp_pwrmgr-small     +909.3 / +828.0     +21.1 / +84.5    +1,040.9 / +999.6    +14.5 / +47.6
+alp_rdarb-int-small  +1,079.9 / +894.1   -75.2 / +89.9    +1,126.0 / +1,037.3  -36.0 / +42.7
+===================  ==================  ===============  ===================  ===============
+
+Recovery keeps at least 674 ps at WC, so removal is the tight check. The
+release can reach a flop 50 ps after the edge plus the delay of the reset
+buffers, while the flop's clock comes through the clock tree, and the check
+adds the 20 ps of hold uncertainty and the flop's removal time (49 and
+57 ps at WC on the two worst paths). In the read arbiter with the false
+path kept, one input buffer (45 ps at WC) drove the worst flop, whose clock
+arrived after about 104 ps, so removal missed by 75.2 ps. The hold repair
+had put 244 to 2,906 buffers into the data paths of these runs, whose
+inputs have the same 50 ps minimum delay, but with the false path kept it
+never saw the reset. With the reset timed, it put buffers into the reset
+tree as well (three at the head of the control block's), the hold buffers
+of the runs went up by 1 to 34, and setup and hold slack stayed within 1 ps
+of the runs with the false path kept.
+
+The small top level and the large units have not been laid out since this
+change. The call on e176f3c below kept the false path through the whole
+layout and did not report recovery or removal, so its rows do not show
+that the reset meets them.
+
 Results of the call on e176f3c
 ------------------------------
 

@@ -273,6 +273,15 @@ passes: every control output and register read known after reset from X,
 `rand_init_small` with 8,209 operands checked, and its three planted faults
 caught. Details are in `doc/physical.rst`.
 
+That call kept the reset's false path through the whole layout and did not
+time its recovery and removal. The layout now times them from clock tree
+synthesis on, and a run fails on a negative or missing figure. So far only
+three small units have been laid out that way
+(`make pnr PNR_RUN="alp_csr-small alp_pwrmgr-small alp_rdarb-int-small"` on
+commit 4e00b00, all passing, with at least +674.6 ps recovery and +37.9 ps
+removal). With the false path kept, two of them missed removal by up to
+75.2 ps (`doc/physical.rst`, Reset recovery and removal).
+
 ### Verification
 
 The results of `make formal`, `make mutants` and `make coverage` come from
