@@ -41,14 +41,13 @@ A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
 has local changes), the border check result of each build, and one row per
 run, followed by one line per equivalence proof with its result, wall time
-and peak memory. A run passes with no negative setup or hold slack at either
-corner, no router DRC violation, no unrouted net and every one of its
-equivalence proofs passing. The
-script fails when the border report, a run's report, or a figure in one of
-them is missing or cannot be read, so a run that stopped early shows as
-``NOREPORT``, and ``make pnr`` fails when any row fails. Each run's folder
-is removed when its synthesis starts, so no row can come from an earlier
-call. Which tool runs each step is listed in ``tools/README.rst``.
+and peak memory. A run passes with no negative setup, hold, recovery or
+removal slack at either corner, no router DRC violation, no unrouted net and
+every one of its equivalence proofs passing. The script fails when the
+border report, a run's report, or a figure in one of them is missing or
+cannot be read, so a run that stopped early shows as ``NOREPORT``, and
+``make pnr`` fails when any row fails. Each run's folder is removed when its
+synthesis starts, so no row can come from an earlier call. Which tool runs each step is listed in ``tools/README.rst``.
 
 Configuration
 -------------
@@ -62,7 +61,9 @@ File                     Contents
 ``syn/alp_unit.sdc``     Unit constraints, port classes and split rows of the borders
 ``syn/pnr_borders.tcl``  Timing report of every unit port of a top level with the units kept
 ``syn/pnr_borders.py``   Border rule, split and hold times of every net between units
-``syn/pnr_corners.tcl``  Slack and clock skew per corner, unrouted nets of the final layout
+``syn/pnr_reset.tcl``    Layout step before clock tree synthesis that times the reset
+``syn/pnr_corners.tcl``  Slack, clock skew, and the reset's recovery and removal slack per
+                         corner, and unrouted nets of the final layout
 =======================  ===================================================================
 
 Both layouts start at 50% core utilization with a placement density of 0.6,
@@ -180,9 +181,24 @@ write register on the ungated clock, so the late clock of the bank-gated
 array flops is met inside the unit and not at the writeback buffer's
 border.
 
-The timing exceptions are the asynchronous reset, which is timed once its
-tree is built, and the power switch acknowledges, which have no timing
-relation to the clock and pass a two-flop synchronizer.
+The timing exceptions are the reset and the power switch acknowledges.
+The acknowledges have no timing relation to the clock and pass a two-flop
+synchronizer. The reset is asserted asynchronously and released on the
+core clock, so its release must meet recovery and removal at every flop.
+Its false path holds only for synthesis and placement:
+
+- Synthesis (``make synth``, ``make synth-units`` and the synthesis step of
+  ``make pnr``) does not time the reset at all.
+- The layout keeps the false path through placement, where the reset's
+  buffer tree is built and the clocks are still ideal. ``syn/pnr_reset.tcl``
+  takes it back before clock tree synthesis, so the repairs after clock tree synthesis and
+  after global routing meet recovery and removal on the built clock tree.
+- ``syn/pnr_corners.tcl`` writes the worst recovery and removal slack of the
+  paths from ``rst_n`` at each corner. A corner with no such path writes
+  nothing, and the run then fails in the table.
+
+The reset takes the input delays of the other ports, at the top level and
+in a unit.
 
 Border check
 ~~~~~~~~~~~~
@@ -390,6 +406,45 @@ The border check of the ``make pnr`` calls on commits 8f01b8b and e176f3c
 passes on both builds with no failing net. The operand chain and the offer and take
 handshake of the first rename stage are the only nets between units that
 run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
+
+Reset recovery and removal
+--------------------------
+
+The reset has been timed in the layout since commit 8340d32. The call
+``make pnr PNR_RUN="alp_csr-small alp_pwrmgr-small alp_rdarb-int-small"
+NUM_CORES=2 SYNTH_THREADS=2 EQ_BUDGET_S=900`` on commit 4e00b00 passes on all
+three runs, with the border check passing on both builds. The same three
+runs were then laid out again with the false path kept through the whole
+layout (``make pnr-<run> PRE_CTS_TCL=``, with ``OUT`` in a separate folder),
+which is how every layout before 8340d32 was made, and read with the same
+corner script. Slacks are in ps (false path kept / reset timed):
+
+===================  ==================  ===============  ===================  ===============
+Run                  Recovery WC         Removal WC       Recovery BC          Removal BC
+===================  ==================  ===============  ===================  ===============
+alp_csr-small        +828.7 / +674.6     -12.9 / +73.3    +1,012.2 / +935.1    -2.9 / +37.9
+alp_pwrmgr-small     +909.3 / +828.0     +21.1 / +84.5    +1,040.9 / +999.6    +14.5 / +47.6
+alp_rdarb-int-small  +1,079.9 / +894.1   -75.2 / +89.9    +1,126.0 / +1,037.3  -36.0 / +42.7
+===================  ==================  ===============  ===================  ===============
+
+Recovery keeps at least 674 ps at WC, so removal is the tight check. The
+release can reach a flop 50 ps after the edge plus the delay of the reset
+buffers, while the flop's clock comes through the clock tree, and the check
+adds the 20 ps of hold uncertainty and the flop's removal time (49 and
+57 ps at WC on the two worst paths). In the read arbiter with the false
+path kept, one input buffer (45 ps at WC) drove the worst flop, whose clock
+arrived after about 104 ps, so removal missed by 75.2 ps. The hold repair
+had put 244 to 2,906 buffers into the data paths of these runs, whose
+inputs have the same 50 ps minimum delay, but with the false path kept it
+never saw the reset. With the reset timed, it put buffers into the reset
+tree as well (three at the head of the control block's), the hold buffers
+of the runs went up by 1 to 34, and setup and hold slack stayed within 1 ps
+of the runs with the false path kept.
+
+The small top level and the large units have not been laid out since this
+change. The call on e176f3c below kept the false path through the whole
+layout and did not report recovery or removal, so its rows do not show
+that the reset meets them.
 
 Results of the call on e176f3c
 ------------------------------
