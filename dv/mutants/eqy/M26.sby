@@ -21,6 +21,10 @@
 # one cycle, so a bounded check of that cycle covers every such state. The
 # relation is proved by induction of depth 2, whose base case covers a load
 # of the kept registers.
+# The miter compares every output bit both ways. It is built without
+# -ignore_gold_x, because a later step that reads the undefined constant of
+# an ignore term as zero would leave a check of only the output bits that
+# are one in the design.
 # The gate mapping before the check leaves a few undefined bits, which the
 # AIGER writer rejects, so they are made free inputs. That only adds runs.
 [options]
@@ -58,7 +62,7 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 select -assert-none gold/t:alp_rename_map gold/t:alp_rename_ckmap gate/t:alp_rename_map gate/t:alp_rename_ckmap
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 opt_clean
 select -assert-count 14 miter/t:$dff

@@ -37,7 +37,7 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 select -assert-none gold/t:alp_rename_map gold/t:alp_rename_ckmap gate/t:alp_rename_map gate/t:alp_rename_ckmap
-miter -equiv -flatten -ignore_gold_x gold gate miter
+miter -equiv -flatten gold gate miter
 hierarchy -top miter
 opt_clean
 select -assert-count 14 miter/t:$dff
