@@ -566,7 +566,24 @@ chained count 40 s and 7 s, and before the split 174 s and 8 s. The commits
 of those runs are not recorded here. ``smtbmc`` with yices had not finished
 the same step after 15 minutes and was stopped. The gate mapping ahead of
 the output check leaves a few undefined bits, which are made free inputs as
-in the M12 start check. Earlier attempts kept the same registers with no
+in the M12 start check.
+
+The M26 miters are built without ``-ignore_gold_x``, so every output bit is
+compared both ways. On commit 66e7e74 (the RTL of f43da1a) ``abc bmc3``
+proved the output step in 9 s and the relation took 29 s. The scripts
+before that had the option, and their ignore terms did not narrow the
+check. Their ``setundef -undriven -anyseq`` runs ahead of the gate mapping
+and turns the undefined constant of each ignore term into a free input
+(3,635 of them in the output check), so the solver could clear every mask.
+A small miter of ``y = a`` against ``y = a | b``, and of a cut register
+``q <= a`` against ``q <= a | b``, taken through the same commands and
+``abc bmc3``, failed with ``a = 0`` and ``b = 1`` through the old steps and
+the new ones, and passed only with ``setundef -zero`` right after the
+miter. The old scripts proved the row again on f43da1a in 13 s and 23 s,
+and the old output check found V26 unequal at a bit that is 0 in the
+design and 1 in the variant. These runs were made with
+``dv/mutants/eqy/run.sh``, and the small miters by hand, outside the make
+targets. Earlier attempts kept the same registers with no
 relation stated and were left undecided: ``abc pdr`` did not get past its
 first frame in about three minutes, ABC's ``dprove`` gave up after 97 s, and
 ``pdr`` after signal correspondence was undecided at its 600 s limit. The
