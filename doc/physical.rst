@@ -99,16 +99,16 @@ and ``offer_take``):
   RN1, and rename's pick valid, need and take (``rn_pick_valid``,
   ``rn_pick_int_need``, ``rn_pick_fp_need``, ``rn_pick_take``) and the
   checkpoint reserve (``rn_ck_reserve``) end in the allocators' hold flops
-  and the checkpoint unit's live flops in the same cycle. The allocators'
-  shortfall (``al_int_short``, ``al_fp_short``), the group's need less the
-  offer, ends in a flop of the power manager. Full-rate rename needs the
-  whole loop in one cycle, because a registered take would offer a
-  candidate twice or withhold every offer for a cycle.
+  and the checkpoint unit's live flops in the same cycle. Full-rate rename
+  needs the whole loop in one cycle, because a registered take would offer
+  a candidate twice or withhold every offer for a cycle.
 
 The allocators' written bits (``al_int_written``, ``al_fp_written``) leave
 the written flops, into which the allocation's clear goes straight from
 rename's events, and they are listed with the nets that leave a flop. They
-are no exception.
+are no exception. The shortfall (``al_int_short``, ``al_fp_short``) is
+registered in the allocator as well, and the power manager reads it
+straight from the port.
 
 A net between two units shares one period between its driver and its
 receivers. It has a split time t: the driving unit gets an output delay of
@@ -154,13 +154,11 @@ Ports                                             t (ps)   Reason
 ``al_cand_valid`` (allocator to rename)           1,350    offer valid from the bank states through the
                                                            picker's bank order, then rename's stall
 ``rn_pick_int_need``, ``rn_pick_fp_need``         1,350    RN1 candidate need after rename's flops, then the
-                                                           allocator's shortfall
+                                                           allocator's shortfall flops
 ``rn_pick_take`` (rename to allocators)           1,750    RN1 stall from the offer valid bits, into the hold
                                                            flops through a select
 ``rn_ck_reserve`` (rename to checkpoint unit)     1,800    RN1 stall, into the live and age flops after the
                                                            reservation decode
-``al_short`` (allocator to power manager)         2,150    need less the offer size, into the power manager's
-                                                           flops
 ================================================  =======  ====================================================
 
 A unit port wired to a top-level port keeps the top-level budget, because

@@ -35,11 +35,11 @@ set to_flop_split 2150
 
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
-    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
+    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_short al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
     alp_rename {rn_pick_tid al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
     alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm cs_ret_en cs_ret_idle cs_err_set rc_int_err_fill rc_fp_err_fill ck_free_count pm_int_bank_state pm_fp_bank_state}
-    alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle al_int_bank_spare al_fp_bank_spare cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag}
+    alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_short al_fp_short al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle al_int_bank_spare al_fp_bank_spare cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag}
     alp_regfile {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel pm_bank_on}
     alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing al_bank_awaiting}
     alp_rcache {cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
@@ -81,13 +81,11 @@ set operand_chain {
 # take and the checkpoint reserve end in the allocators' hold flops and the
 # checkpoint unit's live flops in the same cycle. Full-rate rename needs the
 # whole loop in one cycle, because a registered take would offer a
-# candidate twice or withhold every offer for a cycle. The shortfall, the
-# group's need less the offer, ends in the power manager's wake decision.
+# candidate twice or withhold every offer for a cycle.
 set offer_take {
-    alp_alloc {rn_pick_valid rn_pick_need rn_pick_take al_cand_valid al_short}
+    alp_alloc {rn_pick_valid rn_pick_need rn_pick_take al_cand_valid}
     alp_rename {rn_pick_valid rn_pick_int_need rn_pick_fp_need rn_pick_take al_int_cand_valid al_fp_cand_valid rn_ck_reserve}
     alp_ckpt {rn_ck_reserve}
-    alp_pwrmgr {al_int_short al_fp_short}
 }
 
 # unit, port, t in ps, reason
@@ -110,16 +108,13 @@ set border_split {
     alp_alloc al_cand_valid 1350 {offer valid from the bank states through the picker's bank order, then rename's stall}
     alp_rename al_int_cand_valid 1350 {offer valid of the allocator, then the RN1 stall to the pick take and reservation}
     alp_rename al_fp_cand_valid 1350 {offer valid of the allocator, then the RN1 stall to the pick take and reservation}
-    alp_rename rn_pick_int_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall}
-    alp_rename rn_pick_fp_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall}
-    alp_alloc rn_pick_need 1350 {RN1 candidate need of rename, less the offer size, ends in the shortfall}
+    alp_rename rn_pick_int_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall flops}
+    alp_rename rn_pick_fp_need 1350 {RN1 candidate need after rename's flops and the zero idiom enable, then the allocator's shortfall flops}
+    alp_alloc rn_pick_need 1350 {RN1 candidate need of rename, less the offer size, ends in the shortfall flops}
     alp_rename rn_pick_take 1750 {RN1 stall from the allocator's offer valid bits, ends in the allocator's hold flops through a select}
     alp_alloc rn_pick_take 1750 {RN1 stall of rename, ends in the hold flops through a select}
     alp_rename rn_ck_reserve 1800 {RN1 stall from the offer valid bits, ends in the checkpoint live and age flops after the reservation decode}
     alp_ckpt rn_ck_reserve 1800 {RN1 stall of rename, ends in the live and age flops after the reservation decode}
-    alp_alloc al_short 2150 {candidate need of rename less the offer size, ends in the power manager's flops}
-    alp_pwrmgr al_int_short 2150 {shortfall of the allocator, ends in the wake decision flops}
-    alp_pwrmgr al_fp_short 2150 {shortfall of the allocator, ends in the wake decision flops}
 }
 
 # Unit ports wired to a top-level port under another name, or to glue logic

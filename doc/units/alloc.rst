@@ -204,11 +204,11 @@ from a flop. A bank that the power manager gates on these can still give a
 candidate to the current offer, and if the group takes it, ``al_held_bank``
 shows the bank in the next cycle, in time for the abandon check.
 
-``al_short`` is the shortfall of a valid pick, ``rn_pick_need`` less the
-number of valid candidates when the need is larger, and zero otherwise or
-without a valid pick. It is combinational from the offer size and the need,
-and ends in a flop of the power manager, which brings back enough banks to
-cover it at two registers each.
+``al_short`` is the shortfall of the pick of the cycle before: for a valid
+pick, ``rn_pick_need`` less the number of valid candidates when the need is
+larger, and zero otherwise or without a valid pick. It comes from a flop
+that reset clears. The power manager brings back enough banks to cover it
+at two registers each.
 
 Group and spare capacity
 ------------------------
@@ -318,7 +318,8 @@ the pick, the release bus and the redirects are shared by both instances.
      - Written bit of every tag, from flops
    * - ``al_short``
      - out
-     - Need less the offer of a valid pick when positive, else zero
+     - Need less the offer of a valid pick when positive, else zero, from a
+       flop a cycle after the pick
    * - ``al_bank_live``, ``al_bank_awaiting``
      - out
      - Live registers per bank and thread, and live registers without a
@@ -363,8 +364,8 @@ and of both hold stages from the ports and asserts that:
   checker's own copy, registered like the outputs, ``al_gate_cap`` equals the
   sum of ``al_bank_spare``, and ``al_held_bank`` marks exactly the banks of
   both stages,
-* ``al_short`` is the need of a valid pick less the valid candidates, when
-  positive,
+* ``al_short`` is the need of the valid pick of the cycle before less its
+  valid candidates, when positive, and zero after reset,
 * a tag allocated in one cycle reads not written in the next, and a tag with
   a result accepted in one cycle and not allocated in it reads written in the
   next,
@@ -433,10 +434,10 @@ otherwise.
 Timing
 ------
 
-The stored counts, the free, the written bits, both spare capacity outputs,
-both bank masks and the occupancy counts leave flops. The candidate tags
-(``al_cand_tag``), the group capacity and the shortfall (``al_short``) end
-in flops of rename and of the power manager. The offer valid bits
+The stored counts, the free, the written bits, the shortfall, both spare
+capacity outputs, both bank masks and the occupancy counts leave flops. The
+candidate tags (``al_cand_tag``) and the group capacity end in flops of
+rename. The offer valid bits
 (``al_cand_valid``) run into rename's stall check. They belong to the RN1
 offer and take handshake, with rename's pick valid, need and take, which the
 border rule names as its exception (``make pnr-borders``). The written bits

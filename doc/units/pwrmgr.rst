@@ -64,8 +64,8 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
        register, from a flop of the allocator
    * - ``al_F_short``
      - in
-     - Shortfall of the group in RN1, its need less the offered candidates,
-       from the offer and take handshake, registered here
+     - Shortfall of the group that was in RN1 in the cycle before, its need
+       less the offered candidates, from a flop of the allocator
    * - ``al_F_gate_cap``
      - in
      - Spare capacity, what is left of the group capacity after the current
@@ -248,7 +248,8 @@ specification. Its inputs are taken as they are in the cycle, except these,
 which are registered:
 
 - ``lm_stall``, in the top of the unit,
-- ``al_short``, which comes late from the picker (``short_q``),
+- ``al_short``, registered in the allocator, so it is the shortfall of the
+  pick of the cycle before,
 - the sum of free registers over the banks that are offered or waking, less
   the allocations on rename's output register,
 - the spare capacity, its share per bank and the banks holding a held
@@ -333,8 +334,8 @@ back exactly the smallest sufficient number of banks, or all of them.
 Retained banks are not counted here.
 
 A shortfall s brings back the banks of rank below ``ceil(s/2)``
-(``short_banks``), retained banks included, in the cycle after ``al_short``,
-whether or not ``hold_q`` is set. The shortfall of the following cycle was
+(``short_banks``), retained banks included, in the cycle it shows on
+``al_short``, one cycle after the pick, whether or not ``hold_q`` is set. The shortfall of the following cycle was
 measured before those banks were offered, so ``short_served_q`` keeps it from
 bringing back more. In a cycle that serves a shortfall the wakes ahead of
 demand are not held off by ``hold_q`` either, as before this change.
@@ -382,7 +383,8 @@ allocator's live counts, which are population counts of registered state:
   flops.
 
 The shortfall, the stall input, the free sum, the spare capacity, the held
-banks and the headroom are flops, so the picker path of the allocator does not
+banks and the headroom are flops, the shortfall and the allocator's figures
+on the allocator's side of the border, so the picker path of the allocator does not
 continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
 port, and GATE_DELAY now starts the worst path. The decisions use the writeback

@@ -92,7 +92,7 @@ module alp_alloc (
   output [RL_SLOTS-1:0] al_free_valid;
   output [RL_SLOTS*TAG_W-1:0] al_free_tag;
   output [TAG_SPACE-1:0] al_written;
-  output [RN_CNT_W-1:0] al_short;  // need less the offer of a valid pick
+  output [RN_CNT_W-1:0] al_short;  // need less the offer of a valid pick, a cycle late
   output [NUM_BANKS*NUM_THREADS*OCC_W-1:0] al_bank_live;
   output [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   output [NUM_BANKS-1:0] al_offer_bank;
@@ -591,7 +591,17 @@ module alp_alloc (
   wire need_short = (pick_total < {{(START_W - RN_CNT_W) {1'b0}}, rn_pick_need});
   wire [RN_CNT_W-1:0] short_num = rn_pick_need - pick_total[RN_CNT_W-1:0];
 
-  assign al_short = (rn_pick_valid && need_short) ? short_num : {RN_CNT_W{1'b0}};
+  reg [RN_CNT_W-1:0] al_short_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_short_q <= {RN_CNT_W{1'b0}};
+    end else begin
+      al_short_q <= (rn_pick_valid && need_short) ? short_num : {RN_CNT_W{1'b0}};
+    end
+  end
+
+  assign al_short = al_short_q;
 
   // ERRORS
   reg wfree;

@@ -72,7 +72,7 @@ module alp_pwrmgr_file (
   input [NUM_BANKS*OCC_W-1:0] al_bank_awaiting;
   input [NUM_BANKS-1:0] al_offer_bank;
   input [NUM_BANKS-1:0] al_held_bank;  // holds a candidate of a renamed group
-  input [RN_CNT_W-1:0] al_short;  // need of the waiting group less its offer
+  input [RN_CNT_W-1:0] al_short;  // registered need of the waiting group less its offer
   // The group capacity is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   input [CAP_W-1:0] al_group_cap;
@@ -344,19 +344,18 @@ module alp_pwrmgr_file (
   // SHORTFALL AND READ REQUESTS
   // A replayed read of a bank that is not on is kept until the bank is on,
   // because the issue side may not retry it before the bank's entry ends.
-  reg [RN_CNT_W-1:0] short_q;
   reg short_served_q;  // a shortfall was answered in the cycle before
   reg [NUM_BANKS-1:0] read_req_q;
   reg hold_q;  // a decision was taken in the cycle before
   wire [NUM_BANKS-1:0] bank_req = read_req_q | ra_bank_req | bank_queued;
-  wire short_wait = short_q != {RN_CNT_W{1'b0}};
+  wire short_wait = al_short != {RN_CNT_W{1'b0}};
 
   // The shortfall of the cycle after a wake was measured before the woken
   // banks were offered, so it is not served twice. Each bank brought back
   // covers two registers.
   wire short_serve = short_wait && !short_served_q;
-  wire [RANK_W-1:0] short_banks = {{(RANK_W - RN_CNT_W + 1) {1'b0}}, short_q[RN_CNT_W-1:1]} +
-      {{(RANK_W - 1) {1'b0}}, short_q[0]};
+  wire [RANK_W-1:0] short_banks = {{(RANK_W - RN_CNT_W + 1) {1'b0}}, al_short[RN_CNT_W-1:1]} +
+      {{(RANK_W - 1) {1'b0}}, al_short[0]};
 
   // BANK STATUS
   wire [NUM_BANKS-1:0] gate_ready;
@@ -550,12 +549,10 @@ module alp_pwrmgr_file (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      short_q <= {RN_CNT_W{1'b0}};
       short_served_q <= 1'b0;
       read_req_q <= {NUM_BANKS{1'b0}};
       hold_q <= 1'b0;
     end else begin
-      short_q <= al_short;
       short_served_q <= short_serve && (|bank_gating || |bank_gated || found_exit);
       read_req_q <= (read_req_q | ra_bank_req) & ~pm_bank_offer;
       hold_q <= |(gate_go | ret_go | wake_go | exit_go | ret_back);

@@ -383,6 +383,7 @@ module alp_alloc_sva (
 
   // SHORTFALL
   logic [RN_CNT_W-1:0] short_now;
+  logic [RN_CNT_W-1:0] short_q;
 
   always_comb begin
     int offered;
@@ -391,8 +392,17 @@ module alp_alloc_sva (
     short_now = (rn_pick_valid && (int'(rn_pick_need) > offered)) ? RN_CNT_W'(int'(rn_pick_need) - offered) : '0;
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_q <= '0;
+    end else begin
+      short_q <= short_now;
+    end
+  end
+
+  // Registered in the allocator, a cycle after its pick
   a_short :
-  assert property (@(posedge clk) disable iff (!rst_n) al_short == short_now);
+  assert property (@(posedge clk) disable iff (!rst_n) al_short == short_q);
 
   // WRITTEN BITS
   // The bit falls from the cycle after the group is on rename's output

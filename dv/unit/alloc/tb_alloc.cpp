@@ -82,6 +82,7 @@ struct Model {
   std::vector<int> killed;     // candidates of a group killed in the cycle before
   std::vector<int> freed_q;    // counts that reached zero in the cycle before
   int occ_live[NB][NT];  // registered a cycle before
+  int short_q = 0;       // shortfall of the pick, registered a cycle before
   int cap_q = 0;         // group capacity, registered a cycle before
   int gate_q = 0;        // capacity after one more full offer, registered
   int spare_q[NB] = {};  // the same per bank
@@ -112,6 +113,7 @@ struct Model {
     out_from_kill = false;
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = 0;
+    short_q = 0;
     cap_q = 0;
     gate_q = 0;
     for (int b = 0; b < NB; b++) spare_q[b] = 0;
@@ -275,6 +277,7 @@ struct Model {
 
   // End of cycle
   void clock(const Inputs& in, const std::vector<int>& cands) {
+    int short_now = in.pick_valid ? std::max(in.need - (int)offer_banks(in).size(), 0) : 0;
     bool kill = killed_now(in);
     int cap = capacity(in, kill, cands);
     std::vector<int> spares = spare(in, kill, cands);
@@ -345,6 +348,7 @@ struct Model {
     }
     for (int b = 0; b < NB; b++)
       for (int h = 0; h < NT; h++) occ_live[b][h] = live_now[b][h];
+    short_q = short_now;
     cap_q = cap;
     gate_q = gate;
     for (int b = 0; b < NB; b++) spare_q[b] = spares[b];
@@ -778,9 +782,9 @@ struct Bench {
       bool exp = model.offer_bank_q[b];
       if (bit_get(dut->al_offer_bank, b) != exp) fail("offer bank", b, bit_get(dut->al_offer_bank, b), exp);
     }
-    int short_exp = in.pick_valid ? std::max(in.need - (int)seq.size(), 0) : 0;
+    // Shortfall of the pick in the cycle before
     int short_got = (int)dut->al_short;
-    if (short_got != short_exp) fail("shortfall", short_got, short_exp, in.need);
+    if (short_got != model.short_q) fail("shortfall", short_got, model.short_q);
 
     int cap = (int)dut->al_group_cap;
     if (cap != model.cap_q) fail("group capacity", cap, model.cap_q);
@@ -873,6 +877,7 @@ struct Bench {
     for (int t = 0; t < TS; t++)
       if (is_reg(t) && model.cnt[t] == COUNT_MAX) stats.counts_at_max++;
     stats.frees += freed.size();
+    int short_exp = in.pick_valid ? std::max(in.need - (int)seq.size(), 0) : 0;
     stats.wakes += short_exp > 0;
     if (short_exp > 0 && short_exp >= in.need) stats.short_all++;
     if (short_exp > 0 && short_exp < in.need) stats.short_part++;
