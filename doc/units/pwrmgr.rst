@@ -632,7 +632,8 @@ cycle, and any other end of an entry must be ``pw_ret`` high.
 The harness plays the allocator's shortfall, its per-bank spare capacity
 (free registers less the candidates of the current offer, less two, capped
 to 0..2) and the allocations on rename's output register (the cycle before
-its registers show in the live counts). In the cases that hold groups, a
+its registers show in the live counts). It drives the shortfall a cycle
+after the offer it measures, as the allocator's flop does. In the cases that hold groups, a
 group short of registers stays in RN1 until its offer covers it. The harness
 then checks at the ports that it waited no more than four cycles, whenever the
 banks in their gating handshake, gated, retained or closing for retention at

@@ -902,6 +902,7 @@ struct Bench {
   Policy pol;
   bool stall[2] = {false, false};
   bool stall_q[2] = {false, false};
+  int short_q[2] = {0, 0};  // shortfall of the cycle before, registered as in the allocator
   Stats stats;
   Knobs busy_knobs;
   long gates_at_open = 0, rets_at_open = 0;
@@ -1526,6 +1527,7 @@ struct Bench {
       }
     }
     stall_q[0] = stall_q[1] = false;
+    short_q[0] = short_q[1] = 0;
     last_reset = cycle;
     dut->rst_n = 1;
   }
@@ -1861,7 +1863,14 @@ struct Bench {
       }
       if (first_after_reset) stats.after_reset_access++;
       first_after_reset = false;
-      apply(in);
+
+      // The allocator registers its shortfall, so the port shows the one of the cycle before
+      FileIn drive[2] = {in[0], in[1]};
+      for (int c = 0; c < 2; c++) {
+        drive[c].short_n = short_q[c];
+        short_q[c] = in[c].short_n;
+      }
+      apply(drive);
       dut->eval();
 
       // clock enables: the register file writes a bank from its write register a cycle after the write
