@@ -488,8 +488,8 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +21.8             +42.3             ``pm_bank_on`` to
-                                                      ``al_gate_cap_q``
+Large      int    +2.7              +30.8             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
 Large      FP     +11.7             +34.4             ``pm_bank_on`` to
                                                       ``al_gate_cap_q``
 Small      int    +141.2            +67.4             ``wb_acc_tag`` to
@@ -498,9 +498,14 @@ Small      FP     +193.8            +120.0            ``pm_bank_on`` to
                                                       ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-Every class meets the period on ideal clocks and on the estimate. Both large
-classes have less ideal-clock slack than before the spare total took out the
-current offer, when they measured +70.1 ps (integer) and +39.9 ps (FP). The
+Every class meets the period on ideal clocks and on the estimate. The large
+integer row was run after the shortfall moved into a flop of the unit, the
+other rows before it. Before that move the large integer class measured
++21.8 / +42.3 ps, from ``pm_bank_on`` to ``al_gate_cap_q``. The class
+lost about 19 ps of ideal-clock slack on a path that does not pass through
+the shortfall, and we have not traced the cause. Both large classes have less ideal-clock slack than before
+the spare total took out the current offer, when they measured +70.1 ps
+(integer) and +39.9 ps (FP). The
 spare total's worst bit is bit 0 of the binary count, whose AND-OR over the
 thermometer code sits after the take.
 
@@ -514,10 +519,11 @@ alone -17.7 / +51.6 ps. Both together give the figures above.
 These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
 on the outputs that leave flops (``al_count``, ``al_free_valid``,
 ``al_offer_bank``, ``al_gate_cap``, ``al_bank_spare``, ``al_written``,
-``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``) and on rename's
-event inputs (``rn_alloc_*``, ``rn_share_*``), which leave rename's output
-register, and 2,150 ps on the outputs that end in flops of the receiver
-(``al_cand_tag``, ``al_short`` and ``al_group_cap``). Other ports keep their
+``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``, and
+``al_short`` in the large integer run) and on rename's event inputs
+(``rn_alloc_*``, ``rn_share_*``), which leave rename's output register, and
+2,150 ps on the outputs that end in flops of the receiver (``al_cand_tag``
+and ``al_group_cap``, and ``al_short`` in the older runs). Other ports keep their
 rows or the default half period. A balanced tree of binary adders for the
 spare total missed the clock by about 27 ps (large FP class), where the
 thermometer form above meets.

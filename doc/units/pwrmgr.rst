@@ -451,6 +451,16 @@ UNIT=alp_pwrmgr`` gives -35.5 / +14.3 ps on the large build with 8,770 cells
 and +62.2 / +60.8 ps on the small build with 3,874 cells, both from
 ``cs_ret_idle`` through the retention decision to a bank's output flops.
 
+With the shortfall registered in the allocator (``al_F_short`` at 700 ps on
+the port in place of a flop here), ``make synth-unit UNIT=alp_pwrmgr
+BUILD=large`` gives -15.4 / +4.2 ps with 8,759 cells. The ideal-clock path
+runs from ``wb_fp_wb1_tag`` through the decision to a bank's
+``pm_bank_wr_ok`` flop, and the estimate's path from ``al_int_short`` to a
+bank's ``pm_bank_closing`` flop. The unit just before that change gave
+-92.6 / +9.4 ps with 8,700 cells with the same command, from
+``al_int_bank_live`` to a bank's ``pm_bank_on`` flop. The unit meets the
+period on the estimate and misses it on ideal clocks.
+
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
 rank adders, next state). Each bank then compared the banks ahead of it
