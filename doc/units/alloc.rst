@@ -204,11 +204,11 @@ from a flop. A bank that the power manager gates on these can still give a
 candidate to the current offer, and if the group takes it, ``al_held_bank``
 shows the bank in the next cycle, in time for the abandon check.
 
-``al_short`` is the shortfall of a valid pick, ``rn_pick_need`` less the
-number of valid candidates when the need is larger, and zero otherwise or
-without a valid pick. It is combinational from the offer size and the need,
-and ends in a flop of the power manager, which brings back enough banks to
-cover it at two registers each.
+``al_short`` is the shortfall of the pick of the cycle before: for a valid
+pick, ``rn_pick_need`` less the number of valid candidates when the need is
+larger, and zero otherwise or without a valid pick. It comes from a flop
+that reset clears. The power manager brings back enough banks to cover it
+at two registers each.
 
 Group and spare capacity
 ------------------------
@@ -318,7 +318,8 @@ the pick, the release bus and the redirects are shared by both instances.
      - Written bit of every tag, from flops
    * - ``al_short``
      - out
-     - Need less the offer of a valid pick when positive, else zero
+     - Need less the offer of a valid pick when positive, else zero, from a
+       flop a cycle after the pick
    * - ``al_bank_live``, ``al_bank_awaiting``
      - out
      - Live registers per bank and thread, and live registers without a
@@ -363,8 +364,8 @@ and of both hold stages from the ports and asserts that:
   checker's own copy, registered like the outputs, ``al_gate_cap`` equals the
   sum of ``al_bank_spare``, and ``al_held_bank`` marks exactly the banks of
   both stages,
-* ``al_short`` is the need of a valid pick less the valid candidates, when
-  positive,
+* ``al_short`` is the need of the valid pick of the cycle before less its
+  valid candidates, when positive, and zero after reset,
 * a tag allocated in one cycle reads not written in the next, and a tag with
   a result accepted in one cycle and not allocated in it reads written in the
   next,
@@ -433,10 +434,10 @@ otherwise.
 Timing
 ------
 
-The stored counts, the free, the written bits, both spare capacity outputs,
-both bank masks and the occupancy counts leave flops. The candidate tags
-(``al_cand_tag``), the group capacity and the shortfall (``al_short``) end
-in flops of rename and of the power manager. The offer valid bits
+The stored counts, the free, the written bits, the shortfall, both spare
+capacity outputs, both bank masks and the occupancy counts leave flops. The
+candidate tags (``al_cand_tag``) and the group capacity end in flops of
+rename. The offer valid bits
 (``al_cand_valid``) run into rename's stall check. They belong to the RN1
 offer and take handshake, with rename's pick valid, need and take, which the
 border rule names as its exception (``make pnr-borders``). The written bits
@@ -487,8 +488,8 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +21.8             +42.3             ``pm_bank_on`` to
-                                                      ``al_gate_cap_q``
+Large      int    +2.7              +30.8             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
 Large      FP     +11.7             +34.4             ``pm_bank_on`` to
                                                       ``al_gate_cap_q``
 Small      int    +141.2            +67.4             ``wb_acc_tag`` to
@@ -497,9 +498,14 @@ Small      FP     +193.8            +120.0            ``pm_bank_on`` to
                                                       ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-Every class meets the period on ideal clocks and on the estimate. Both large
-classes have less ideal-clock slack than before the spare total took out the
-current offer, when they measured +70.1 ps (integer) and +39.9 ps (FP). The
+Every class meets the period on ideal clocks and on the estimate. The large
+integer row was run after the shortfall moved into a flop of the unit, the
+other rows before it. Before that move the large integer class measured
++21.8 / +42.3 ps, from ``pm_bank_on`` to ``al_gate_cap_q``. The class
+lost about 19 ps of ideal-clock slack on a path that does not pass through
+the shortfall, and we have not traced the cause. Both large classes have less ideal-clock slack than before
+the spare total took out the current offer, when they measured +70.1 ps
+(integer) and +39.9 ps (FP). The
 spare total's worst bit is bit 0 of the binary count, whose AND-OR over the
 thermometer code sits after the take.
 
@@ -513,10 +519,11 @@ alone -17.7 / +51.6 ps. Both together give the figures above.
 These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
 on the outputs that leave flops (``al_count``, ``al_free_valid``,
 ``al_offer_bank``, ``al_gate_cap``, ``al_bank_spare``, ``al_written``,
-``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``) and on rename's
-event inputs (``rn_alloc_*``, ``rn_share_*``), which leave rename's output
-register, and 2,150 ps on the outputs that end in flops of the receiver
-(``al_cand_tag``, ``al_short`` and ``al_group_cap``). Other ports keep their
+``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``, and
+``al_short`` in the large integer run) and on rename's event inputs
+(``rn_alloc_*``, ``rn_share_*``), which leave rename's output register, and
+2,150 ps on the outputs that end in flops of the receiver (``al_cand_tag``
+and ``al_group_cap``, and ``al_short`` in the older runs). Other ports keep their
 rows or the default half period. A balanced tree of binary adders for the
 spare total missed the clock by about 27 ps (large FP class), where the
 thermometer form above meets.

@@ -64,8 +64,8 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
        register, from a flop of the allocator
    * - ``al_F_short``
      - in
-     - Shortfall of the group in RN1, its need less the offered candidates,
-       from the offer and take handshake, registered here
+     - Shortfall of the group that was in RN1 in the cycle before, its need
+       less the offered candidates, from a flop of the allocator
    * - ``al_F_gate_cap``
      - in
      - Spare capacity, what is left of the group capacity after the current
@@ -248,7 +248,8 @@ specification. Its inputs are taken as they are in the cycle, except these,
 which are registered:
 
 - ``lm_stall``, in the top of the unit,
-- ``al_short``, which comes late from the picker (``short_q``),
+- ``al_short``, registered in the allocator, so it is the shortfall of the
+  pick of the cycle before,
 - the sum of free registers over the banks that are offered or waking, less
   the allocations on rename's output register,
 - the spare capacity, its share per bank and the banks holding a held
@@ -338,8 +339,8 @@ back exactly the smallest sufficient number of banks, or all of them.
 Retained banks are not counted here.
 
 A shortfall s brings back the banks of rank below ``ceil(s/2)``
-(``short_banks``), retained banks included, in the cycle after ``al_short``,
-whether or not ``hold_q`` is set. The shortfall of the following cycle was
+(``short_banks``), retained banks included, in the cycle it shows on
+``al_short``, one cycle after the pick, whether or not ``hold_q`` is set. The shortfall of the following cycle was
 measured before those banks were offered, so ``short_served_q`` keeps it from
 bringing back more. In a cycle that serves a shortfall the wakes ahead of
 demand are not held off by ``hold_q`` either, as before this change.
@@ -400,7 +401,8 @@ allocator's live counts, which are population counts of registered state:
   flops.
 
 The shortfall, the stall input, the free sum, the spare capacity, the held
-banks and the headroom are flops, so the picker path of the allocator does not
+banks and the headroom are flops, the shortfall and the allocator's figures
+on the allocator's side of the border, so the picker path of the allocator does not
 continue
 into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
 port, and GATE_DELAY now starts the worst path. The decisions use the writeback
@@ -467,15 +469,15 @@ UNIT=alp_pwrmgr`` gives -35.5 / +14.3 ps on the large build with 8,770 cells
 and +62.2 / +60.8 ps on the small build with 3,874 cells, both from
 ``cs_ret_idle`` through the retention decision to a bank's output flops.
 
-With the retained banks of fewer than two free registers in one rank,
-``make synth-unit UNIT=alp_pwrmgr`` gives -115.3 / +1.9 ps on the large build
-with 8,685 cells and +11.5 / +65.7 ps on the small build with 3,853 cells.
-Every worst path still starts at ``cs_ret_idle`` and runs through the
-retention decision, to a bank's closing flop on the large build with ideal
-clocks and to a bank's switch enable flop otherwise. The retention decision
-did not change, so the 80 ps lost on ideal clocks on the large build come
-from a different netlist of the same logic. The unit meets the period on the
-estimate, with 1.9 ps to spare on the large build.
+With the shortfall registered in the allocator (``al_F_short`` at 700 ps on
+the port in place of a flop here), ``make synth-unit UNIT=alp_pwrmgr
+BUILD=large`` gives -15.4 / +4.2 ps with 8,759 cells. The ideal-clock path
+runs from ``wb_fp_wb1_tag`` through the decision to a bank's
+``pm_bank_wr_ok`` flop, and the estimate's path from ``al_int_short`` to a
+bank's ``pm_bank_closing`` flop. The unit just before that change gave
+-92.6 / +9.4 ps with 8,700 cells with the same command, from
+``al_int_bank_live`` to a bank's ``pm_bank_on`` flop. The unit meets the
+period on the estimate and misses it on ideal clocks.
 
 The wake order first summed the ranks of each group with a running count
 over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
@@ -661,7 +663,8 @@ cycle, and any other end of an entry must be ``pw_ret`` high.
 The harness plays the allocator's shortfall, its per-bank spare capacity
 (free registers less the candidates of the current offer, less two, capped
 to 0..2) and the allocations on rename's output register (the cycle before
-its registers show in the live counts). In the cases that hold groups, a
+its registers show in the live counts). It drives the shortfall a cycle
+after the offer it measures, as the allocator's flop does. In the cases that hold groups, a
 group short of registers stays in RN1 until its offer covers it. The harness
 then checks at the ports that it waited no more than four cycles, whenever the
 banks in their gating handshake, gated, retained or closing for retention at
