@@ -1158,10 +1158,11 @@ int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, 
 // capacity the figures of v allow, is short by at least that much. The decision of C-1 must bring back banks that
 // cover it at two registers each, as far as gating, gated and retained banks are left, in rank order: banks in their
 // gating handshake, then gated banks, each in bank order, then retained banks with two free registers, then the
-// other retained banks. A shortfall served in C-2 is not served again, so a decision that may have brought a bank
-// back in C-2 is not judged. A bank closing for retention ranks as retained. A closing bank taken back before its iso
-// rises does not show at the ports, so every bank whose gating or retention entry the rules may have allowed in the
-// three cycles before the decision lowers the banks wanted by one, and is left out of the order.
+// other retained banks, which share one rank and come back together. A shortfall served in C-2 is not served
+// again, so a decision that may have brought a bank back in C-2 is not judged. A bank closing for retention ranks as
+// retained. A closing bank taken back before its iso rises does not show at the ports, so every bank whose gating or
+// retention entry the rules may have allowed in the three cycles before the decision lowers the banks wanted by one,
+// and is left out of the order.
 void AlpPower::check_shortfall(long cycle, int cls) {
   const long base = cycle - 2;
   const long decision = cycle - 1;
@@ -1201,6 +1202,34 @@ void AlpPower::check_shortfall(long cycle, int cls) {
                   cls ? "FP" : "integer", base, shortfall, need, f.capacity, decision, count, wanted);
     fail(buf);
     return;
+  }
+
+  // The retained and closing banks with fewer than two free registers share one rank, so a decision that brings
+  // one of them back brings back all. A bank read or written in the twelve cycles before may have left retention
+  // for a replay instead, so it does not count as brought by the shortfall.
+  int chain = 0;
+  int chain_brought = 0;
+  int chain_replay = 0;
+  std::string chain_list;
+  for (int o = 0; o < nb; o++) {
+    if (group[o] != 3 || view->free_regs[cls][o] >= 2) continue;
+    const bool replay = last_read_[cls][o] >= decision - 12 || last_result_[cls][o] >= decision - 12;
+    chain++;
+    chain_brought += brought[o] && !replay;
+    chain_replay += brought[o] && replay;
+    chain_list += " " + std::to_string(o) + (brought[o] ? "*" : "");
+  }
+  if (chain_brought > 0) {
+    s_.chain_checks++;
+    if (chain > 1) s_.chain_checks_multi++;
+    if (chain_brought + chain_replay < chain) {
+      std::snprintf(buf, sizeof buf,
+                    "%s shortfall decision of cycle %ld brought back part of the retained and closing banks with "
+                    "fewer than two free registers in cycle %ld (banks:%s; * brought back)",
+                    cls ? "FP" : "integer", decision, base, chain_list.c_str());
+      fail(buf);
+      return;
+    }
   }
 
   // rank order, when every bank's group is sure
@@ -1309,10 +1338,12 @@ void AlpPower::report(const std::string& build) const {
               s_.wake_checks, s_.wake_checks_reset, s_.wake_checks_waiting, s_.wake_checks_freed, s_.wake_checks_unseen,
               s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
               s_.resets_ack_low);
-  std::printf("COVER ret_checks %ld short_checks %ld short_banks_max %ld order_checks %ld takebacks %ld "
-              "takebacks_after_off %ld lm_decisions %ld floor_writes %ld floor_refused %ld floor_pair_switches %ld\n",
-              s_.ret_checks, s_.short_checks, s_.short_banks_max, s_.order_checks, s_.takebacks, s_.takebacks_after_off,
-              s_.lm_decisions, s_.floor_writes, s_.floor_refused, s_.floor_pair_switches);
+  std::printf("COVER ret_checks %ld short_checks %ld short_banks_max %ld order_checks %ld chain_checks %ld "
+              "chain_checks_multi %ld takebacks %ld takebacks_after_off %ld lm_decisions %ld floor_writes %ld "
+              "floor_refused %ld floor_pair_switches %ld\n",
+              s_.ret_checks, s_.short_checks, s_.short_banks_max, s_.order_checks, s_.chain_checks,
+              s_.chain_checks_multi, s_.takebacks, s_.takebacks_after_off, s_.lm_decisions, s_.floor_writes,
+              s_.floor_refused, s_.floor_pair_switches);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

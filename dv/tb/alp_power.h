@@ -112,6 +112,8 @@ struct PowerStats {
   long short_checks = 0;         // decisions after a group surely short of registers, checked for cover
   long short_banks_max = 0;      // most banks brought back by one such decision
   long order_checks = 0;         // such decisions checked for the order gating, gated, retained
+  long chain_checks = 0;         // ... that brought back a retained or closing bank with fewer than two free registers
+  long chain_checks_multi = 0;   // ... of two or more such banks, checked to bring back all
   long takebacks = 0;            // banks brought back during their gating handshake
   long takebacks_after_off = 0;  // ... after switch_en had fallen
   long live_while_off = 0;       // bank-cycles of a bank taken back with switch_en low and live registers

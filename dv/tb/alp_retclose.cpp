@@ -7,14 +7,15 @@
 
 AlpRetClose::AlpRetClose(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed)
     : env_(env), cfg_(cfg), rng_(seed * 4099 + 17) {
-  aim_on_ = o.num("ret-close-aim", 0) != 0;
+  chain_aim_ = o.num("ret-chain-aim", 0) != 0;
+  aim_on_ = o.num("ret-close-aim", 0) != 0 || chain_aim_;
   limit_ = env_.power().knobs().wake_stall_limit;
   trace_ = o.num("ret-close-trace", 0) != 0;
   window_ = static_cast<int>(o.num("ret-close-window", window_));
 }
 
 bool AlpRetClose::wanted(const Options& o) {
-  return o.num("ret-close-aim", 0) != 0 || o.num("ret-close-check", 0) != 0;
+  return o.num("ret-close-aim", 0) != 0 || o.num("ret-chain-aim", 0) != 0 || o.num("ret-close-check", 0) != 0;
 }
 
 void AlpRetClose::hook() {
@@ -168,6 +169,7 @@ void AlpRetClose::judge(const Group& g) {
   long run_start = -1;
   bool run_closing = false;
   bool run_one = true;
+  bool run_chain = false;
   const Entry* run_entry = nullptr;
   long best = 0;
   long best_start = -1;
@@ -178,6 +180,11 @@ void AlpRetClose::judge(const Group& g) {
   const Entry* worst_one_entry = nullptr;
   long first_short_after_entry = -1;
   bool closing_short = false;
+  long chain_wait = 0;
+  long chain_wait_one = 0;
+  long chain_start = -1;
+  int chain_banks_max = 0;
+  int chain_cls = 0;
   auto close_run = [&]() {
     if (run_closing && run > best) {
       best = run;
@@ -190,10 +197,16 @@ void AlpRetClose::judge(const Group& g) {
       worst_one_start = run_start;
       worst_one_entry = run_entry;
     }
+    if (run_chain && run > chain_wait) {
+      chain_wait = run;
+      chain_start = run_start;
+    }
+    if (run_chain && run_one) chain_wait_one = std::max(chain_wait_one, run);
     run = 0;
     run_start = -1;
     run_closing = false;
     run_one = true;
+    run_chain = false;
     run_entry = nullptr;
   };
   for (long tau = g.accept + 1; tau <= g.shown - 3; tau++) {
@@ -202,6 +215,7 @@ void AlpRetClose::judge(const Group& g) {
     bool held = false;
     bool via_closing = false;
     bool one_decision = true;
+    int chain = 0;
     const Entry* entry = nullptr;
     bool known = h && h->cover;
     if (known) {
@@ -222,6 +236,8 @@ void AlpRetClose::judge(const Group& g) {
         int total = 0;
         int capacity = 0;
         int two_or_more = 0;
+        int reach = 0;
+        int few = 0;
         bool usable = false;
         const Entry* which = nullptr;
         for (int b = 0; b < cfg_.num_banks; b++) {
@@ -233,9 +249,13 @@ void AlpRetClose::judge(const Group& g) {
           const bool in_entry = closing(c, b, tau, &w);
           if (h->offered[c][b] && !in_entry) {
             capacity += std::min(n, 2);
-          } else if (n > 0) {
+            continue;
+          }
+          few += n < 2;
+          if (n > 0) {
             usable = true;
             two_or_more += n >= 2;
+            reach += std::min(n, 2);
             // a bank that the ports still show as offered is held back only by its entry
             if (in_entry && (!which || h->offered[c][b])) which = w;
           }
@@ -247,9 +267,14 @@ void AlpRetClose::judge(const Group& g) {
         const bool short_now = capacity < g.want[c];
         if (short_now && usable) {
           blamed = true;
-          // Banks not offered rank gating, gated, then retained or closing with two free registers first, so one
-          // decision covers the shortfall when enough of them hold two
-          if (two_or_more < (g.want[c] - capacity + 1) / 2) one_decision = false;
+          // Banks not offered rank gating, gated, then retained or closing with two free registers, and the other
+          // retained or closing banks come back together after those, so one decision brings back every bank that
+          // the shortfall reaches
+          if (capacity + reach < g.want[c]) one_decision = false;
+          if (two_or_more < (g.want[c] - capacity + 1) / 2 && few >= 2 && few > chain) {
+            chain = few;
+            chain_cls = c;
+          }
           if (which) {
             via_closing = true;
             entry = which;
@@ -267,6 +292,10 @@ void AlpRetClose::judge(const Group& g) {
       run_one = one_decision;
     }
     run++;
+    if (chain) {
+      run_chain = true;
+      chain_banks_max = std::max(chain_banks_max, chain);
+    }
     if (via_closing) {
       closing_short = true;
       if (!run_entry) run_entry = entry;
@@ -275,6 +304,26 @@ void AlpRetClose::judge(const Group& g) {
     }
   }
   close_run();
+
+  // A shortfall that reaches the retained and closing banks with fewer than two free registers brings them all back
+  // in one decision, whether they are closing or retained
+  if (chain_banks_max > 0) {
+    const char* kind = chain_cls ? "FP" : "integer";
+    hit("short_on_chain");
+    hit("short_on_chain_banks_" + std::to_string(chain_banks_max));
+    hit(closing_short ? "short_on_chain_closing" : "short_on_chain_retained");
+    chain_longest_ = std::max(chain_longest_, chain_wait);
+    std::printf("RETCLOSE group of thread %d accepted in %ld: shortfall reached %d %s banks with fewer than two free "
+                "registers, retained or closing, wait of %ld cycles from %ld\n",
+                g.tid, g.accept, chain_banks_max, kind, chain_wait, chain_start);
+    if (limit_ > 0 && chain_wait > limit_)
+      env_.fail("wake stall of " + std::to_string(chain_wait) + " cycles from cycle " + std::to_string(chain_start) +
+                " on " + kind + " retained or closing banks with fewer than two free registers");
+    else if (chain_wait_one > bound_)
+      env_.fail("wait of " + std::to_string(chain_wait_one) + " cycles from cycle " + std::to_string(chain_start) +
+                " on " + kind + " retained or closing banks with fewer than two free registers, where one shortfall " +
+                "decision covers it within " + std::to_string(bound_) + " stall cycles");
+  }
   if (!closing_short) return;
 
   const char* name = best_entry && best_entry->cls ? "FP" : "integer";
@@ -386,6 +435,10 @@ void AlpRetClose::aim(AlpEnv& e) {
   const int width = cfg_.rn_width;
   auto pause = [&]() { e.phase_pause_until_ = now + 1; };
   e.lm_stall_mask = state_ == AIM_FIRED ? ~0ULL : ~lm_bit();
+  if (state_ != AIM_FIRED && group_cut_) {
+    e.k_.group_max = group_max_;
+    group_cut_ = false;
+  }
 
   // Outside the drains the renaming thread is kept to a small window, so that each drain starts with free banks.
   // The window ends with the measured traffic, because the leak check after it renames with commits off.
@@ -463,15 +516,16 @@ void AlpRetClose::aim(AlpEnv& e) {
   for (int b = 0; b < nb; b++)
     if (on >> b & 1) spare += std::min(std::max(free_regs[b] - 2, 0), 2);
 
-  // banks that would enter retention, in bank order, each keeping the floor with the others
+  // banks that would enter retention, in bank order, each keeping the floor with the others. The share of a bank
+  // that the floor refuses is taken off too, as for every bank that meets the other rules.
   uint64_t enter = 0;
   bool enter_free = false;
   for (int b = 0; b < nb; b++) {
     if (!(on >> b & 1) || owners[b] != 1 << lm) continue;
     if (now - pw.last_access(0, b) <= idle + 6) continue;
     const int share = std::min(std::max(free_regs[b] - 2, 0), 2);
-    if (spare - share < floor) continue;
     spare -= share;
+    if (spare < floor) continue;
     enter |= 1ULL << b;
     enter_free |= free_regs[b] > 0;
   }
@@ -483,21 +537,64 @@ void AlpRetClose::aim(AlpEnv& e) {
     // the running thread's group must not take a register of a bank that the stalled thread owns alone
     if (run_tid == lm || owners[b] != 1 << lm) cap_safe += std::min(free_regs[b], 2);
   }
-  if (enter_free && cap_after < width && total >= width) {
+  // For a chain, two or more banks enter and each holds fewer than two free registers. The group that follows is cut
+  // to what the banks left on and the entering banks hold together, so the one decision that brings them all back
+  // covers it.
+  bool chain_fits = true;
+  int chain_group = width;
+  if (chain_aim_) {
+    int entering = 0;
+    int enter_regs = 0;
+    for (int b = 0; b < nb; b++) {
+      if (!(enter >> b & 1)) continue;
+      entering++;
+      enter_regs += free_regs[b];
+      chain_fits = chain_fits && free_regs[b] < 2;
+    }
+    chain_fits = chain_fits && entering >= 2;
+    chain_group = std::min(width, cap_after + enter_regs);
+  }
+  if (trace_) {
+    std::string regs;
+    for (int b = 0; b < nb; b++)
+      regs += " " + std::to_string(free_regs[b]) + ((enter >> b & 1) ? "e" : (on >> b & 1) ? "" : "x");
+    std::printf("RETCLOSE %ld step: free registers%s, capacity after %d\n", now, regs.c_str(), cap_after);
+  }
+  if (enter_free && chain_fits && cap_after < width && total >= width) {
+    if (chain_aim_) {
+      if (!group_cut_) group_max_ = e.k_.group_max;
+      e.k_.group_max = chain_group;
+      group_cut_ = true;
+    }
     fire_at_ = now;
     lm_rise_ = now;
     fire_delay_ = rng_() % 4 == 0 ? 2 : 1;
+    // A chain aim lets every other group in only once the banks are retained, so that the shortfall wake shows at
+    // the ports as ret falling on every bank it brings back
+    if (chain_aim_ && chain_fires_++ % 2 == 1) fire_delay_ = 8;
     state_ = AIM_FIRED;
     e.lm_stall_mask = ~0ULL;
     hit("aim_fires");
-    if (trace_)
-      std::printf("RETCLOSE %ld fire: banks %02lx expected to enter, capacity after %d, group in %ld\n", now,
-                  static_cast<unsigned long>(enter), cap_after, now + fire_delay_);
+    if (trace_) {
+      std::string regs;
+      for (int b = 0; b < nb; b++)
+        regs += " " + std::to_string(free_regs[b]) + "/" + std::to_string(now - pw.last_access(0, b));
+      std::printf("RETCLOSE %ld fire: banks %02lx expected to enter, capacity after %d, group in %ld, free "
+                  "registers%s\n",
+                  now, static_cast<unsigned long>(enter), cap_after, now + fire_delay_, regs.c_str());
+    }
     return;
   }
   if (cap_safe >= width) {
-    // one group in, then rename empties again
+    // One group in, then rename empties again. For a chain, groups of two fill one bank at a time, so the last
+    // bank stays empty and out of the retention rules, and one group in three takes a single register so that a bank
+    // can end with one free.
     e.phase_pause_until_ = -1;
+    if (chain_aim_) {
+      if (!group_cut_) group_max_ = e.k_.group_max;
+      e.k_.group_max = rng_() % 3 == 0 ? 1 : 2;
+      group_cut_ = true;
+    }
     return;
   }
   hit("aim_overshoot");
@@ -508,7 +605,7 @@ void AlpRetClose::aim(AlpEnv& e) {
 bool AlpRetClose::report() {
   std::printf("COVER ret_closing");
   for (const auto& kv : cover_) std::printf(" %s %ld", kv.first.c_str(), kv.second);
-  std::printf(" longest_wait %ld\n", longest_);
+  std::printf(" longest_wait %ld longest_chain_wait %ld\n", longest_, chain_longest_);
   bool ok = true;
   auto count = [&](const std::string& key) { return cover_.count(key) ? cover_.at(key) : 0L; };
   // An aimed run that never reaches its case must not pass. The aim asks for the cover itself, not a --need-
@@ -520,6 +617,14 @@ bool AlpRetClose::report() {
   }
   if (count("short_on_closing_bank_first_in_x1") == 0) {
     env_.fail("cover point not hit: group first short in the cycle after a retention decision");
+    ok = false;
+  }
+  if (chain_aim_ && count("short_on_chain_closing") == 0) {
+    env_.fail("cover point not hit: shortfall reaching two or more closing banks with fewer than two free registers");
+    ok = false;
+  }
+  if (chain_aim_ && count("short_on_chain_retained") == 0) {
+    env_.fail("cover point not hit: shortfall reaching two or more retained banks with fewer than two free registers");
     ok = false;
   }
   return ok;

@@ -18,7 +18,8 @@
 // that a shortfall wake abandons before iso rises does not show otherwise. It judges the wait of every group in the
 // first rename stage with the banks of an entry not offered from the cycle after its decision. The aim drains the
 // renaming thread's offer one group at a time while its commits are held, then raises the long-miss stall input
-// and presents a full group so that the group is first short in the cycle after the retention decision.
+// and presents a full group so that the group is first short in the cycle after the retention decision. A chain aim
+// drains with groups of two and fires only where every bank that enters holds fewer than two free registers.
 class AlpRetClose {
  public:
   AlpRetClose(AlpEnv& env, const AlpCfg& cfg, const Options& o, uint64_t seed);
@@ -71,6 +72,7 @@ class AlpRetClose {
   const AlpCfg& cfg_;
   std::mt19937_64 rng_;
   bool aim_on_ = false;
+  bool chain_aim_ = false;            // fire only where every bank that enters holds fewer than two free registers
   int limit_ = 4;
   int bound_ = 2;                     // stall cycles for a shortfall that one decision covers
   bool trace_ = false;
@@ -86,12 +88,16 @@ class AlpRetClose {
   std::vector<long> iso_rise_[2];     // per bank, last iso rise with switch_en high
   long resets_seen_ = 0;
   long longest_ = 0;
+  long chain_longest_ = 0;
 
   // aim
   AimState state_ = AIM_IDLE;
   long fire_at_ = -1;
   int fire_delay_ = 1;
   long lm_rise_ = -1;                 // cycle the aim raised the stall input
+  int group_max_ = 99;                // group size limit of the test while a chain aim cuts the groups
+  bool group_cut_ = false;
+  long chain_fires_ = 0;              // every other chain is aimed at retained banks, the rest at closing ones
   long accepted_seen_ = 0;
 
   std::map<std::string, long> cover_;
