@@ -564,5 +564,6 @@ waits for.
        rank mask of such a bank leaves out its own kind, so the decision
        path gets no longer.
      - Power manager unit cases ``retclose`` (``pwrmgr_small_retclose_s1``)
-       and ``retchain`` (retained banks alone), top-level shortfall order
-       check of the power checks, wake stall limit of every top-level test
+       and ``retchain`` (retained banks alone), top-level ``ret_chain``
+       on both builds (closing and retained banks), shortfall order check
+       of the power checks, wake stall limit of every top-level test

@@ -713,7 +713,12 @@ Y = C-1, base cycle C-2):
   C to C+2, or isolated with ``switch_en`` high or the acknowledge still
   high in C-3), nor bring a retained or closing bank back while a gating or
   gated bank is left, nor one with fewer than two free registers in C-2
-  while one with two or more is left. These checks are made in C+10, so that
+  while one with two or more is left. The retained and closing banks with
+  fewer than two free registers in C-2 share one rank, so when the decision
+  brings back one of them, it must bring back every other that is surely
+  retained or closing. A bank with a read or a result in the 12 cycles before
+  the decision may have left retention for a replay, and is not taken as
+  brought back by the shortfall. These checks are made in C+10, so that
   take-backs show.
 - A bank closing for retention in C-1 ranks with the retained banks. It shows
   as such when its ``ret`` rises in C to C+3. An entry that raised ``iso``
@@ -1024,8 +1029,9 @@ at that case and judges it with a rule of its own
   holds a cycle of a closing bank with free registers is a hit of the cover
   point. A run longer than four cycles fails the test. A run longer than two
   cycles fails it too when one shortfall decision covers the group. That is
-  the case when the banks not offered that have two or more free registers
-  number at least half the shortfall, rounded up, because they rank first.
+  the case when the free registers of the banks not offered, counted at most
+  two a bank, cover the shortfall, because the banks with two or more rank
+  first and the others come back together after them.
 
 The stimulus holds the renaming thread's commits (large: commits of both
 threads held for 250 of every 500 cycles while thread 1 is stalled, small:
@@ -1046,6 +1052,34 @@ before the take-back. For the same reason the covers are not in the cover
 point list of ``make coverage``. They are on the ``COVER ret_closing`` line,
 with the entries found each way and the hits whose bank was not retained
 (``short_on_closing_bank_taken_back``).
+
+Shortfall reaching banks with few free registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The retained and closing banks with fewer than two free registers share one
+wake rank, so a shortfall that reaches them brings them all back in one
+decision (DR-34). ``ret_chain`` (both builds, one thread) aims at that case
+with ``--ret-chain-aim``, which runs the aim above with three changes:
+
+- The drain renames groups of two integer destinations, and one group in
+  three of one, so the banks fill one at a time. The banks that would fill
+  last stay empty, and a bank with no owner is left out of the retention
+  rules.
+- The aim fires only when two or more banks would enter retention and each
+  holds fewer than two free registers. The full group that follows is cut to
+  what the banks left on and the entering banks hold together (three
+  registers for banks with 0, 0 and 1 free beside an empty bank in the small
+  build), so one decision covers it.
+- Every other firing lets the group in eight cycles after the stall input
+  rises, when the banks are retained, so that the wake shows at the ports as
+  ``ret`` falling on every bank brought back.
+
+The closing cases are judged by the rule above. The retained cases are
+judged by the shortfall check of the power checks (``--check-wakes``) and the
+wake stall rule of every test. The test fails unless the aimed rule sees a
+shortfall that reaches two or more such banks (``short_on_chain`` on the
+``COVER ret_closing`` line) and the power checks see a decision that brings
+back two or more of them (``chain_checks_multi``, ``--need-chain-wakes``).
 
 Timing change cases
 -------------------
