@@ -33,6 +33,8 @@ module alp_pwrmgr_sva (
     bank_gated,
     bank_retained,
     bank_ret_closing,
+    some_free_q,
+    roomy_q,
     ret_back,
     gate_go,
     ret_go,
@@ -80,6 +82,8 @@ module alp_pwrmgr_sva (
   input [NUM_BANKS-1:0] bank_gated;
   input [NUM_BANKS-1:0] bank_retained;
   input [NUM_BANKS-1:0] bank_ret_closing;
+  input [NUM_BANKS-1:0] some_free_q;
+  input [NUM_BANKS-1:0] roomy_q;
   input [NUM_BANKS-1:0] ret_back;
   input [NUM_BANKS-1:0] gate_go;
   input [NUM_BANKS-1:0] ret_go;
@@ -125,16 +129,29 @@ module alp_pwrmgr_sva (
   // One decision brings back banks to cover the shortfall at two registers
   // each, settling cycle or not: banks in their gating handshake, gated banks
   // whose acknowledge reads low, and retained banks or banks closing for
-  // retention, as far as there are any. Each is offered or waking in the
-  // next cycle.
+  // retention that have a free register, as far as there are any. Each is
+  // offered or waking in the next cycle.
   logic [NUM_BANKS-1:0] back_cand;
-  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | bank_retained | bank_ret_closing;
+  assign back_cand = bank_gating | (bank_gated & ~ack_sync) | ((bank_retained | bank_ret_closing) & some_free_q);
 
   a_shortfall_covered :
   assert property (@(posedge clk) disable iff (!rst_n) short_serve |=>
       $countones($past(back_cand) & (pm_bank_offer | pm_bank_waking)) >=
       (int'($past(short_banks)) < $countones($past(back_cand)) ? int'($past(short_banks)) :
                                                                 $countones($past(back_cand))));
+
+  // Retained and closing banks with one free register share the last rank,
+  // so a shortfall that passes the banks ranked ahead of them brings every
+  // one of them back at once. A full one takes no rank.
+  logic [NUM_BANKS-1:0] ret_kind;
+  logic [NUM_BANKS-1:0] ranked_ahead;  // gating, gated and two-free retained or closing banks
+  assign ret_kind = bank_retained | bank_ret_closing;
+  assign ranked_ahead = bank_gating | bank_gated | (ret_kind & roomy_q);
+
+  a_shortfall_last_rank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_serve && int'(short_banks) > $countones(ranked_ahead) |=>
+      ($past(ret_kind & ~roomy_q & some_free_q) & ~(pm_bank_offer | pm_bank_waking)) == '0);
 
   // SHORTFALL WAKES
   // Outside the settling cycle a shortfall wakes every gated bank it needs
