@@ -778,6 +778,23 @@ bool AlpPower::may_be_closing_ret(long decision, int cls, int bank) const {
   return (static_cast<uint64_t>(owners) & ~stalled) == 0;
 }
 
+// A retained or closing bank may leave in Y for a cause of its own: a read or a result for it in the twelve cycles
+// before (left to the replay checks), its stalled owner gone (stall input low or registers released from Y-3 on), or
+// the retention policy off or written within the settle time.
+bool AlpPower::own_exit(long decision, int cls, int bank) const {
+  if (last_read_[cls][bank] >= decision - 12 || last_result_[cls][bank] >= decision - 12) return true;
+  if (!ret_en_ || decision - policy_cycle_ < k_.settle + 8) return true;
+  if (owner_low_[cls][bank] >= 0) return true;
+  int owners = 0;
+  live(cls, bank, &owners);
+  if (popcount(static_cast<uint64_t>(owners)) != 1) return true;
+  for (long x = decision - 3; x <= decision + 1; x++) {
+    const Ports* q = at(x);
+    if (!q || !(q->lm & static_cast<uint64_t>(owners))) return true;
+  }
+  return false;
+}
+
 // A retention entry decided in X that never reached ret was abandoned. The rules allow that for a shortfall wake,
 // when a group waited in the first rename stage in a base cycle of a decision in X+1 to X+4, and for a held
 // candidate of the bank, whose tag shows on the output from X+2 on.
@@ -1158,11 +1175,12 @@ int AlpPower::brought_banks(long decision, int cls, std::vector<char>& brought, 
 // capacity the figures of v allow, is short by at least that much. The decision of C-1 must bring back banks that
 // cover it at two registers each, as far as gating, gated and retained banks are left, in rank order: banks in their
 // gating handshake, then gated banks, each in bank order, then retained banks with two free registers, then the
-// other retained banks, which share one rank and come back together. A shortfall served in C-2 is not served
-// again, so a decision that may have brought a bank back in C-2 is not judged. A bank closing for retention ranks as
-// retained. A closing bank taken back before its iso rises does not show at the ports, so every bank whose gating or
-// retention entry the rules may have allowed in the three cycles before the decision lowers the banks wanted by one,
-// and is left out of the order.
+// retained banks with one, which share one rank and come back together. A retained bank with no free register in C-2
+// takes no rank and must stay. A shortfall served in C-2 is not served again, so a decision that may have brought a
+// bank back in C-2 is not judged. A bank closing for retention ranks as retained. A closing bank taken back before
+// its iso rises does not show at the ports, so every bank with a free register whose gating or retention entry the
+// rules may have allowed in the three cycles before the decision lowers the banks wanted by one, and is left out of
+// the order.
 void AlpPower::check_shortfall(long cycle, int cls) {
   const long base = cycle - 2;
   const long decision = cycle - 1;
@@ -1187,10 +1205,13 @@ void AlpPower::check_shortfall(long cycle, int cls) {
   int left = 0;
   int unseen = 0;
   for (int o = 0; o < nb; o++) {
-    left += group[o] != 0;
+    // a bank with no free register can be neither gating nor gated, and takes no rank when retained
+    const bool ranked = view->free_regs[cls][o] > 0;
+    left += group[o] != 0 && ranked;
     const Ports* q = at(decision);
     const bool on = q && (q->en[cls] >> o & 1) && !(q->iso[cls] >> o & 1) && !(q->ret[cls] >> o & 1);
-    unseen += group[o] == 0 && on && (may_be_closing(decision, cls, o) || may_be_closing_ret(decision, cls, o));
+    unseen += group[o] == 0 && on && ranked &&
+              (may_be_closing(decision, cls, o) || may_be_closing_ret(decision, cls, o));
   }
   const int wanted = std::min((shortfall + 1) / 2, left) - unseen;
   s_.short_banks_max = std::max(s_.short_banks_max, static_cast<long>(count));
@@ -1204,16 +1225,16 @@ void AlpPower::check_shortfall(long cycle, int cls) {
     return;
   }
 
-  // The retained and closing banks with fewer than two free registers share one rank, so a decision that brings
-  // one of them back brings back all. A bank read or written in the twelve cycles before may have left retention
-  // for a replay instead, so it does not count as brought by the shortfall.
+  // The retained and closing banks with one free register share one rank, so a decision that brings one of them
+  // back brings back all. A bank read or written in the twelve cycles before may have left retention for a replay
+  // instead, so it does not count as brought by the shortfall.
   int chain = 0;
   int chain_brought = 0;
   int chain_replay = 0;
   std::string chain_list;
   for (int o = 0; o < nb; o++) {
-    if (group[o] != 3 || view->free_regs[cls][o] >= 2) continue;
-    const bool replay = last_read_[cls][o] >= decision - 12 || last_result_[cls][o] >= decision - 12;
+    if (group[o] != 3 || view->free_regs[cls][o] != 1) continue;
+    const bool replay = own_exit(decision, cls, o);
     chain++;
     chain_brought += brought[o] && !replay;
     chain_replay += brought[o] && replay;
@@ -1225,12 +1246,46 @@ void AlpPower::check_shortfall(long cycle, int cls) {
     if (chain_brought + chain_replay < chain) {
       std::snprintf(buf, sizeof buf,
                     "%s shortfall decision of cycle %ld brought back part of the retained and closing banks with "
-                    "fewer than two free registers in cycle %ld (banks:%s; * brought back)",
+                    "one free register in cycle %ld (banks:%s; * brought back)",
                     cls ? "FP" : "integer", decision, base, chain_list.c_str());
       fail(buf);
       return;
     }
   }
+
+  // A full retained or closing bank gives nothing, so no shortfall brings it back. It may still leave for a cause of
+  // its own: a read or a result for it in the twelve cycles before, its stalled owner gone, or the policy.
+  int full = 0;
+  int full_own = 0;
+  for (int o = 0; o < nb; o++) {
+    if (group[o] != 3 || view->free_regs[cls][o] != 0) continue;
+    if (own_exit(decision, cls, o)) {
+      full_own++;
+      continue;
+    }
+    full++;
+    if (brought[o]) {
+      std::string list;
+      for (int q = 0; q < nb; q++)
+        if (group[q] == 3) list += " " + std::to_string(q) + "/" + std::to_string(view->free_regs[cls][q]) +
+                                   (brought[q] ? "*" : "");
+      std::snprintf(buf, sizeof buf,
+                    "%s shortfall decision of cycle %ld brought back bank %d, retained or closing with no free "
+                    "register in cycle %ld (retained or closing banks/free registers:%s; * brought back)",
+                    cls ? "FP" : "integer", decision, o, base, list.c_str());
+      fail(buf);
+      return;
+    }
+  }
+  if (full > 0) {
+    s_.full_checks++;
+    // every bank that can be ranked came back, so the decision reached the last rank
+    bool all = true;
+    for (int o = 0; o < nb; o++)
+      if (group[o] > 0 && view->free_regs[cls][o] > 0 && !brought[o]) all = false;
+    s_.full_checks_reached += all && count > 0;
+  }
+  s_.full_own_exits += full_own;
 
   // rank order, when every bank's group is sure
   std::vector<int> order;
@@ -1239,7 +1294,8 @@ void AlpPower::check_shortfall(long cycle, int cls) {
       if (group[o] == g) order.push_back(o);
   for (int pass = 0; pass < 2; pass++)
     for (int o = 0; o < nb; o++)
-      if (group[o] == 3 && (view->free_regs[cls][o] >= 2) == (pass == 0)) order.push_back(o);
+      if (group[o] == 3 && view->free_regs[cls][o] > 0 && (view->free_regs[cls][o] >= 2) == (pass == 0))
+        order.push_back(o);
   for (int o = 0; o < nb; o++)
     if (group[o] < 0) return;
   s_.order_checks++;
@@ -1339,11 +1395,11 @@ void AlpPower::report(const std::string& build) const {
               s_.gate_checks, s_.wake_bursts, s_.wake_burst_max, s_.enable_rises_after_reset, s_.resets_ack_high,
               s_.resets_ack_low);
   std::printf("COVER ret_checks %ld short_checks %ld short_banks_max %ld order_checks %ld chain_checks %ld "
-              "chain_checks_multi %ld takebacks %ld takebacks_after_off %ld lm_decisions %ld floor_writes %ld "
-              "floor_refused %ld floor_pair_switches %ld\n",
+              "chain_checks_multi %ld full_checks %ld full_checks_reached %ld full_own_exits %ld takebacks %ld "
+              "takebacks_after_off %ld lm_decisions %ld floor_writes %ld floor_refused %ld floor_pair_switches %ld\n",
               s_.ret_checks, s_.short_checks, s_.short_banks_max, s_.order_checks, s_.chain_checks,
-              s_.chain_checks_multi, s_.takebacks, s_.takebacks_after_off, s_.lm_decisions, s_.floor_writes,
-              s_.floor_refused, s_.floor_pair_switches);
+              s_.chain_checks_multi, s_.full_checks, s_.full_checks_reached, s_.full_own_exits, s_.takebacks,
+              s_.takebacks_after_off, s_.lm_decisions, s_.floor_writes, s_.floor_refused, s_.floor_pair_switches);
   if (s_.counters_read)
     std::printf("COUNTERS gated %u %u retained %u %u wakes %u, ports %ld %ld %ld %ld %ld\n", s_.counters[0],
                 s_.counters[1], s_.counters[2], s_.counters[3], s_.counters[4], s_.port_counts[0], s_.port_counts[1],

@@ -114,6 +114,9 @@ struct PowerStats {
   long order_checks = 0;         // such decisions checked for the order gating, gated, retained
   long chain_checks = 0;         // ... that brought back a retained or closing bank with fewer than two free registers
   long chain_checks_multi = 0;   // ... of two or more such banks, checked to bring back all
+  long full_checks = 0;          // such decisions with a full retained or closing bank, checked to leave it
+  long full_checks_reached = 0;  // ... that brought back every bank with a rank
+  long full_own_exits = 0;       // full banks of such decisions left unjudged for a cause of their own
   long takebacks = 0;            // banks brought back during their gating handshake
   long takebacks_after_off = 0;  // ... after switch_en had fallen
   long live_while_off = 0;       // bank-cycles of a bank taken back with switch_en low and live registers
@@ -365,6 +368,7 @@ class AlpPower {
   const FreeView* view_at(long cycle) const;
   bool may_be_closing(long base, int cls, int bank) const;
   bool may_be_closing_ret(long decision, int cls, int bank) const;
+  bool own_exit(long decision, int cls, int bank) const;
   bool ret_rose_in(int cls, int bank, long from, long to) const;
   void check_abandon(int cls, int bank, long decided);
   bool decided_in(long base, int cls) const;

@@ -185,6 +185,7 @@ void AlpRetClose::judge(const Group& g) {
   long chain_start = -1;
   int chain_banks_max = 0;
   int chain_cls = 0;
+  bool chain_full = false;
   auto close_run = [&]() {
     if (run_closing && run > best) {
       best = run;
@@ -216,6 +217,7 @@ void AlpRetClose::judge(const Group& g) {
     bool via_closing = false;
     bool one_decision = true;
     int chain = 0;
+    bool full_now = false;
     const Entry* entry = nullptr;
     bool known = h && h->cover;
     if (known) {
@@ -237,7 +239,8 @@ void AlpRetClose::judge(const Group& g) {
         int capacity = 0;
         int two_or_more = 0;
         int reach = 0;
-        int few = 0;
+        int one = 0;
+        int full = 0;
         bool usable = false;
         const Entry* which = nullptr;
         for (int b = 0; b < cfg_.num_banks; b++) {
@@ -251,7 +254,8 @@ void AlpRetClose::judge(const Group& g) {
             capacity += std::min(n, 2);
             continue;
           }
-          few += n < 2;
+          one += n == 1;
+          full += n == 0;
           if (n > 0) {
             usable = true;
             two_or_more += n >= 2;
@@ -267,13 +271,14 @@ void AlpRetClose::judge(const Group& g) {
         const bool short_now = capacity < g.want[c];
         if (short_now && usable) {
           blamed = true;
-          // Banks not offered rank gating, gated, then retained or closing with two free registers, and the other
-          // retained or closing banks come back together after those, so one decision brings back every bank that
-          // the shortfall reaches
+          // Banks not offered rank gating, gated, then retained or closing with two free registers, and those with
+          // one come back together after them, so one decision brings back every bank that the shortfall reaches.
+          // A full bank takes no rank and adds nothing.
           if (capacity + reach < g.want[c]) one_decision = false;
-          if (two_or_more < (g.want[c] - capacity + 1) / 2 && few >= 2 && few > chain) {
-            chain = few;
+          if (two_or_more < (g.want[c] - capacity + 1) / 2 && one >= 1 && one > chain) {
+            chain = one;
             chain_cls = c;
+            full_now = full > 0;
           }
           if (which) {
             via_closing = true;
@@ -295,6 +300,7 @@ void AlpRetClose::judge(const Group& g) {
     if (chain) {
       run_chain = true;
       chain_banks_max = std::max(chain_banks_max, chain);
+      chain_full = chain_full || full_now;
     }
     if (via_closing) {
       closing_short = true;
@@ -305,24 +311,26 @@ void AlpRetClose::judge(const Group& g) {
   }
   close_run();
 
-  // A shortfall that reaches the retained and closing banks with fewer than two free registers brings them all back
-  // in one decision, whether they are closing or retained
+  // A shortfall that reaches the retained and closing banks with one free register brings them all back in one
+  // decision, whether they are closing or retained
   if (chain_banks_max > 0) {
     const char* kind = chain_cls ? "FP" : "integer";
     hit("short_on_chain");
     hit("short_on_chain_banks_" + std::to_string(chain_banks_max));
     hit(closing_short ? "short_on_chain_closing" : "short_on_chain_retained");
+    if (chain_full) hit("short_on_chain_with_full");
     chain_longest_ = std::max(chain_longest_, chain_wait);
-    std::printf("RETCLOSE group of thread %d accepted in %ld: shortfall reached %d %s banks with fewer than two free "
-                "registers, retained or closing, wait of %ld cycles from %ld\n",
-                g.tid, g.accept, chain_banks_max, kind, chain_wait, chain_start);
+    std::printf("RETCLOSE group of thread %d accepted in %ld: shortfall reached %d %s banks with one free register, "
+                "retained or closing%s, wait of %ld cycles from %ld\n",
+                g.tid, g.accept, chain_banks_max, kind, chain_full ? ", with a full one" : "", chain_wait,
+                chain_start);
     if (limit_ > 0 && chain_wait > limit_)
       env_.fail("wake stall of " + std::to_string(chain_wait) + " cycles from cycle " + std::to_string(chain_start) +
-                " on " + kind + " retained or closing banks with fewer than two free registers");
+                " on " + kind + " retained or closing banks with one free register");
     else if (chain_wait_one > bound_)
       env_.fail("wait of " + std::to_string(chain_wait_one) + " cycles from cycle " + std::to_string(chain_start) +
-                " on " + kind + " retained or closing banks with fewer than two free registers, where one shortfall " +
-                "decision covers it within " + std::to_string(bound_) + " stall cycles");
+                " on " + kind + " retained or closing banks with one free register, where one shortfall decision " +
+                "covers it within " + std::to_string(bound_) + " stall cycles");
   }
   if (!closing_short) return;
 
@@ -538,8 +546,8 @@ void AlpRetClose::aim(AlpEnv& e) {
     if (run_tid == lm || owners[b] != 1 << lm) cap_safe += std::min(free_regs[b], 2);
   }
   // For a chain, two or more banks enter and each holds fewer than two free registers. The group that follows is cut
-  // to what the banks left on and the entering banks hold together, so the one decision that brings them all back
-  // covers it.
+  // to what the banks left on and the entering banks hold together, so the one decision that brings back those with
+  // one covers it.
   bool chain_fits = true;
   int chain_group = width;
   if (chain_aim_) {
@@ -620,11 +628,16 @@ bool AlpRetClose::report() {
     ok = false;
   }
   if (chain_aim_ && count("short_on_chain_closing") == 0) {
-    env_.fail("cover point not hit: shortfall reaching two or more closing banks with fewer than two free registers");
+    env_.fail("cover point not hit: shortfall reaching a closing bank with one free register");
     ok = false;
   }
   if (chain_aim_ && count("short_on_chain_retained") == 0) {
-    env_.fail("cover point not hit: shortfall reaching two or more retained banks with fewer than two free registers");
+    env_.fail("cover point not hit: shortfall reaching a retained bank with one free register");
+    ok = false;
+  }
+  if (chain_aim_ && count("short_on_chain_with_full") == 0) {
+    env_.fail("cover point not hit: shortfall reaching banks with one free register beside a full retained or "
+              "closing bank");
     ok = false;
   }
   return ok;

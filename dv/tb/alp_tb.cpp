@@ -549,8 +549,10 @@ int main(int argc, char** argv) {
   need_cover("need-ack-high-reset", ps.resets_ack_high, "reset while a switch is turning off");
   need_cover("need-enable-after-reset", ps.enable_rises_after_reset, "switch enable rising after a reset");
   need_cover("need-wake-checks", ps.wake_checks, "wake of a gated bank checked against the shortfall");
-  need_cover("need-chain-wakes", ps.chain_checks_multi,
-             "shortfall decision bringing back two or more retained or closing banks with under two free registers");
+  need_cover("need-chain-wakes", ps.chain_checks,
+             "shortfall decision bringing back the retained or closing banks with one free register");
+  need_cover("need-full-stays", ps.full_checks_reached,
+             "shortfall decision reaching the last wake rank with a full retained or closing bank left in retention");
   if (o.num("check-wakes", 0) != 0) {
     measure("wake_burst_banks_max", build, ps.wake_burst_max);
     measure("wake_bursts", build, static_cast<double>(ps.wake_bursts));
