@@ -570,9 +570,10 @@ waits for.
        leaves out its own kind, so the decision path gets no longer.
      - Power manager unit cases ``retclose`` (``pwrmgr_small_retclose_s1``)
        and ``retchain`` (retained banks alone), top-level ``ret_chain``
-       on both builds (closing and retained banks), shortfall order check
-       of the power checks, wake stall limit of every top-level test, the
-       last-rank assertion of the power manager's checker
+       on both builds (closing and retained banks, one bank in the shared
+       rank beside full banks that must stay), shortfall order and full-bank
+       checks of the power checks, wake stall limit of every top-level test,
+       the last-rank assertion of the power manager's checker
    * - DR-35
      - Large build, banks 0 to 2 on with 10, 10 and 36 free registers, bank 2
        empty past GATE_DELAY and not offered in X-1, banks 3 and 4 gated,

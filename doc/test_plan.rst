@@ -707,19 +707,27 @@ Y = C-1, base cycle C-2):
   decision of C-1 must bring back banks that cover that shortfall at two
   registers each, or every bank not offered that has free registers: a
   ``switch_en`` rise or ``ret`` fall in C, or a gating bank whose
-  ``switch_en`` rises or ``iso`` falls in C to C+8. When it brings back no
-  more banks than the shortfall needs, it must not wake a gated bank while a
-  bank in its gating handshake is left (``iso`` raised by a gating entry in
-  C to C+2, or isolated with ``switch_en`` high or the acknowledge still
-  high in C-3), nor bring a retained or closing bank back while a gating or
-  gated bank is left, nor one with fewer than two free registers in C-2
-  while one with two or more is left. The retained and closing banks with
-  fewer than two free registers in C-2 share one rank, so when the decision
-  brings back one of them, it must bring back every other that is surely
-  retained or closing. A bank with a read or a result in the 12 cycles before
-  the decision may have left retention for a replay, and is not taken as
-  brought back by the shortfall. These checks are made in C+10, so that
-  take-backs show.
+  ``switch_en`` rises or ``iso`` falls in C to C+8. A bank with no free
+  register in C-2 is not counted among those. When the decision brings back
+  no more banks than the shortfall needs, it must not wake a gated bank
+  while a bank in its gating handshake is left (``iso`` raised by a gating
+  entry in C to C+2, or isolated with ``switch_en`` high or the acknowledge
+  still high in C-3), nor bring a retained or closing bank back while a
+  gating or gated bank is left, nor one with one free register in C-2 while
+  one with two or more is left. The retained and closing banks with exactly
+  one free register in C-2 share one rank, so when the decision brings back
+  one of them, it must bring back every other that is surely retained or
+  closing. A surely retained or closing bank with no free register in C-2
+  takes no rank, and the decision must not bring it back at all. A bank
+  may leave retention for a cause of its own, and is then not taken as
+  brought back by the shortfall: a read or a result for it in the 12 cycles
+  before the decision (a replay), its stalled owner gone (the owner's
+  ``lm_stall`` bit low in C-4 to C, or its live registers no longer owned by
+  one thread when the check is made), or retention disabled or its policy
+  written less than 24 cycles before the decision. These checks are made in
+  C+10, so that take-backs show. Each decision with a full bank checked
+  counts in ``full_checks``, and those that also brought back every bank
+  with a rank in ``full_checks_reached``, on the ``COVER ret_checks`` line.
 - A bank closing for retention in C-1 ranks with the retained banks. It shows
   as such when its ``ret`` rises in C to C+3. An entry that raised ``iso``
   with ``switch_en`` high and lowered it again without ``ret`` was a gating
@@ -1044,7 +1052,8 @@ at that case and judges it with a rule of its own
   cycles fails it too when one shortfall decision covers the group. That is
   the case when the free registers of the banks not offered, counted at most
   two a bank, cover the shortfall, because the banks with two or more rank
-  first and the others come back together after them.
+  first and those with one come back together after them. A full bank adds
+  nothing to that sum, since it takes no rank.
 
 The stimulus holds the renaming thread's commits (large: commits of both
 threads held for 250 of every 500 cycles while thread 1 is stalled, small:
@@ -1069,10 +1078,11 @@ with the entries found each way and the hits whose bank was not retained
 Shortfall reaching banks with few free registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The retained and closing banks with fewer than two free registers share one
-wake rank, so a shortfall that reaches them brings them all back in one
-decision (DR-34). ``ret_chain`` (both builds, one thread) aims at that case
-with ``--ret-chain-aim``, which runs the aim above with three changes:
+The retained and closing banks with one free register share the last wake
+rank, so a shortfall that reaches them brings them all back in one decision,
+and a full retained or closing bank takes no rank and stays (DR-34).
+``ret_chain`` (both builds, one thread) aims at that case with
+``--ret-chain-aim``, which runs the aim above with these changes:
 
 - The drain renames groups of two integer destinations, and one group in
   three of one, so the banks fill one at a time. The banks that would fill
@@ -1087,12 +1097,26 @@ with ``--ret-chain-aim``, which runs the aim above with three changes:
   rises, when the banks are retained, so that the wake shows at the ports as
   ``ret`` falling on every bank brought back.
 
+Because the allocator fills the most occupied bank first, at most one bank
+of the drained thread is partly filled while its commits are held. The
+entering banks therefore hold one bank with one free register at most, and
+the others are full. The shared rank is reached with a single bank in it,
+beside one or more full banks, which must stay in retention.
+
 The closing cases are judged by the rule above. The retained cases are
 judged by the shortfall check of the power checks (``--check-wakes``) and the
 wake stall rule of every test. The test fails unless the aimed rule sees a
-shortfall that reaches two or more such banks (``short_on_chain`` on the
-``COVER ret_closing`` line) and the power checks see a decision that brings
-back two or more of them (``chain_checks_multi``, ``--need-chain-wakes``).
+shortfall that reaches a bank with one free register, both closing and
+retained, and such a shortfall beside a full bank (``short_on_chain``,
+``short_on_chain_closing``, ``short_on_chain_retained`` and
+``short_on_chain_with_full`` on the ``COVER ret_closing`` line), and the
+power checks see a decision that brings back the last rank
+(``chain_checks``, ``--need-chain-wakes``) and one that reaches the last
+rank and leaves a full bank in retention (``full_checks_reached``,
+``--need-full-stays``). Two or more banks with one free register in the
+shared rank (``chain_checks_multi``) are not reached at the top level. The
+power manager unit case ``retchain`` is built to reach them, and fails when
+it does not.
 
 Timing change cases
 -------------------
