@@ -7,6 +7,10 @@
 # reset input is free. The miter is then combinational and one SAT call over
 # all inputs decides it. The line is outside every reset branch, so the reset
 # values of the two copies are the same.
+# The miter compares every output bit both ways. It is built without
+# -ignore_gold_x, because sat reads the undefined constant of each ignore
+# term as zero, and the proof would then check only the output bits that
+# are one in the design.
 # The proof runs on the small build.
 read_slang -I gold/small --top alp_ckpt gold/core/alp_ckpt.v
 prep -flatten -top alp_ckpt
@@ -33,7 +37,7 @@ design -stash gate
 # combinational miter
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-miter -equiv -flatten -ignore_gold_x gold gate miter
+miter -equiv -flatten gold gate miter
 hierarchy -top miter
 opt_clean
 select -assert-none miter/t:$dff miter/t:$adff miter/t:$aldff miter/t:$dffe

@@ -9,6 +9,10 @@
 # starts at its reset value, taken from one simulated reset cycle of the
 # miter, and the script stops if a register is left without a start value.
 # The reset input is free from the first cycle.
+# The miter compares every output bit both ways. It is built without
+# -ignore_gold_x, because setundef would turn the undefined constant of each
+# ignore term into zero, and the assertion would then check only the output
+# bits that are one in the design.
 # It runs on the small build with 2-bit tags. Tags only pass through the
 # commit maps and the checkpoint store, which play no part in the age logic.
 [options]
@@ -31,7 +35,7 @@ design -copy-from gate -as gate gate
 async2sync
 dffunmap
 expose -dff -evert-dff
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 opt_clean
 sim -clock in_clk -resetn in_rst_n -n 1 -rstlen 1 -w miter
