@@ -448,9 +448,9 @@ script must find the variant unequal, or fail an assertion.
 =====  ===========================  ================================  ==========================  =========  ========
 Row    Build                        Registers                         Method                      Result     Time
 =====  ===========================  ================================  ==========================  =========  ========
-M22    Small                        All cut, with and without reset   SAT on the combinational    one-sided  1433 s
+M22    Small                        All cut, with and without reset   SAT on the combinational    proved     386 s
                                                                       miter (yosys ``sat``)
-M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      one-sided  1559 s
+M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     81 s
                                     from their reset values
 M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     351 s
                                     and equal at the start, the rest  induction of depth 2,
@@ -470,24 +470,25 @@ M38    Small, integer and FP files  All at zero                       ``abc pdr`
 The times of the table come from ``dv/mutants/eqy/run.sh``, run outside the
 make targets, since ``make mutants`` takes the settled rows from
 ``settled.tsv`` and runs no proof. M05, M12, M16 and M26 were run on commit
-563e5bf, whose rename RTL (that of 70417c5) is the present one. M22 was run
-on commit 7b3f1dd and M23 on commit f4f4c03, both before the checkpoint unit
-registered its redirects, resolutions, error and outputs (bef850b, fee2701).
-On the present checkpoint RTL, M22 was proved again on 37fc9a8 in about
-1,400 s (below) and M23 on 450b42b, whose time is not recorded.
+563e5bf, whose rename RTL (that of 70417c5) is the present one. M22 and M23
+were run on commit 48d6a1a, one beside the other (load average near 6).
 M38 was run on commit e61a953, whose power manager RTL is the present one.
 
-The miters of M22 and M23 are built with ``-ignore_gold_x`` ahead of
-``sat`` or of ``setundef -zero``, which read the undefined constant of each
-ignore term as zero. Their assertions therefore check only the output bits
-that are one in the design, so the two rows are listed in
-``dv/known_failures.txt`` until they are run with a miter that compares both
-ways. The M38 miters leave the option out.
+The miters of M22, M23 and M38 are built without ``-ignore_gold_x``. With
+the option, ``sat`` and ``setundef -zero`` read the undefined constant of
+each ignore term as zero, so the assertion checks only the output bits that
+are one in the design. The earlier M22 proofs (7b3f1dd, 62be2a6 and
+37fc9a8) and M23 proofs (f4f4c03 and 450b42b) were built that way. The M22
+and M23 scripts, run on a unit with ``y = a`` and ``q <= a`` against one
+with ``y = a | b`` and ``q <= a | b``, passed with the option and failed
+without it. The M26 output check still builds its miter with the option,
+ahead of a gate mapping and ``setundef -anyseq`` (``dv/known_failures.txt``).
 
 The variants were found unequal by the same scripts: V22 (the second
 checkpoint of a group stores the map of the first slot) by the SAT call, V23
 (a new checkpoint marked older than free ones and those of other threads) by
-``abc pdr`` with a counterexample in 258 s on f4f4c03, V26 (the bus match of
+``abc pdr`` with a counterexample at step 3 in 23 s on 48d6a1a (258 s on
+f4f4c03 with the earlier miter), V26 (the bus match of
 M03) by the output check of M26 in one bounded step, and V26L (a source that
 never forwards from the group ahead) by the base case of the M26 relation.
 V38, V38F, V38L and V38LF (the served flag set whenever a bank is of a wake
@@ -513,8 +514,8 @@ reset takes its reset value from one simulated reset cycle of the miter
 (``sim -w``). The script stops if a register is left without a start value.
 The tag width plays no part in the age logic, since tags only pass through
 the commit maps and the checkpoint store, so the M23 proof runs with 2-bit
-tags to keep the maps small. The M22 SAT call on 7b3f1dd has about 1.05
-million variables and 3.0 million clauses.
+tags to keep the maps small. The M22 SAT call on 48d6a1a has 954,890
+variables and 2,739,158 clauses.
 
 The rename proofs read the two stage modules (``alp_rename_rn1.v`` and
 ``alp_rename_rn2.v``) with the other rename files. M05 keeps them as black
@@ -580,11 +581,10 @@ from 4 to 43 on 8 cores). M16 took 531 s with one eqy job on ed5e487 and
 394 s with two on 8f17e9f. A run of it with one job under a load average
 near 25, on 3a5b91b, was stopped at its 600 s limit with 339 of its 359
 partitions proved, so its time depends mostly on the load. M22 and M23 were
-measured with two to four proofs at a time (load average from 16 to 33), on
-7b3f1dd and f4f4c03. After the checkpoint unit registered its error,
-releases and outputs, M22 was proved again on commit 37fc9a8 in about
-1,400 s beside a layout call (load average near 15), and its variant V22 was
-found unequal by the same script.
+first measured with two to four proofs at a time (load average from 16 to
+33), on 7b3f1dd and f4f4c03, and M22 again on commit 37fc9a8 in about
+1,400 s beside a layout call (load average near 15), all with the one-sided
+miters above.
 
 The four rename proofs were run again after RN2 took over the base count
 terms from RN1, first on the rtl of commit 3aed736 and then on that of
