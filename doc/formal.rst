@@ -481,8 +481,8 @@ are one in the design. The earlier M22 proofs (7b3f1dd, 62be2a6 and
 37fc9a8) and M23 proofs (f4f4c03 and 450b42b) were built that way. The M22
 and M23 scripts, run on a unit with ``y = a`` and ``q <= a`` against one
 with ``y = a | b`` and ``q <= a | b``, passed with the option and failed
-without it. The M26 output check still builds its miter with the option,
-ahead of a gate mapping and ``setundef -anyseq`` (``dv/known_failures.txt``).
+without it. The M26 miters are built without the option as well (see
+below).
 
 The variants were found unequal by the same scripts: V22 (the second
 checkpoint of a group stores the map of the first slot) by the SAT call, V23
