@@ -461,10 +461,6 @@ M12    Small                        Eqy partitions, root selects at   ``abc pdr`
 M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     52 s
                                     boxes, without reset cut          partition
 M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     212 s
-M38    Large, integer and FP files  All at zero, all but the served   ``smtbmc`` induction of     proved     95 s, 83 s
-                                    flag compared, a relation of the  depth 6
-                                    two flags asserted
-M38    Small, integer and FP files  All at zero                       ``abc pdr``, unbounded      proved     413 s, 132 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The times of the table come from ``dv/mutants/eqy/run.sh``, run outside the
@@ -472,9 +468,15 @@ make targets, since ``make mutants`` takes the settled rows from
 ``settled.tsv`` and runs no proof. M05, M12, M16 and M26 were run on commit
 563e5bf, whose rename RTL (that of 70417c5) is the present one. M22 and M23
 were run on commit 48d6a1a, one beside the other (load average near 6).
-M38 was run on commit e61a953, whose power manager RTL is the present one.
 
-The miters of M22, M23 and M38 are built without ``-ignore_gold_x``. With
+M38 (``found_exit`` of the power manager starting at one) was proved
+equivalent at both builds on the RTL before a full retained or closing bank
+lost its wake rank. Since that change the fault brings such a bank back on
+a shortfall, and the power manager testbench kills it (11 of 45 cases of
+the large build, ``mutate.py apply`` on a copy of commit f3291b4), so its
+proofs and their variants were removed.
+
+The miters of M22 and M23 are built without ``-ignore_gold_x``. With
 the option, ``sat`` and ``setundef -zero`` read the undefined constant of
 each ignore term as zero, so the assertion checks only the output bits that
 are one in the design. The earlier M22 proofs (7b3f1dd, 62be2a6 and
@@ -491,9 +493,6 @@ checkpoint of a group stores the map of the first slot) by the SAT call, V23
 f4f4c03 with the earlier miter), V26 (the bus match of
 M03) by the output check of M26 in one bounded step, and V26L (a source that
 never forwards from the group ahead) by the base case of the M26 relation.
-V38, V38F, V38L and V38LF (the served flag set whenever a bank is of a wake
-kind) were found unequal by the four M38 scripts, the small ones by ``abc
-pdr`` at steps 7 and 5 and the large ones by the base case at step 4.
 V12 (the fault of M15) was found unequal by ``eqy/M12.eqy`` in partition
 ``u_rn2.rn2_src_ready``, and V12S (a root outside the group without a select
 bit) failed the M12 start check. On the tree before rename was split into
