@@ -330,10 +330,11 @@ module alp_alloc_sva (
       if (out_valid_q[h]) held_banks[out_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      free_in_bank = 0;
+      free_in_bank  = 0;
       taken_in_bank = 0;
       for (int k = 0; k < RN_WIDTH; k++) begin
-        if (al_cand_valid[k] && need_mask[k] && (int'(al_cand_tag[k*TAG_W+ENTRY_W+:BANK_W]) == b)) taken_in_bank++;
+        if (al_cand_valid[k] && need_mask[k] && (int'(al_cand_tag[k*TAG_W+ENTRY_W+:BANK_W]) == b))
+          taken_in_bank++;
       end
       for (int e = 0; e < BANK_REGS; e++) begin
         tag = TAG_W'(b * (1 << ENTRY_W) + e);
@@ -418,16 +419,20 @@ module alp_alloc_sva (
       if (rn_alloc_valid[i]) alloc_now[rn_alloc_tag[i*TAG_W+:TAG_W]] = 1'b1;
     end
     for (int w = 0; w < WB_PORTS; w++) begin
-      if (wb_acc_valid[w] && is_reg(wb_acc_tag[w*TAG_W+:TAG_W])) result_now[wb_acc_tag[w*TAG_W+:TAG_W]] = 1'b1;
+      if (wb_acc_valid[w] && is_reg(wb_acc_tag[w*TAG_W+:TAG_W]))
+        result_now[wb_acc_tag[w*TAG_W+:TAG_W]] = 1'b1;
     end
   end
 
   a_written_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ((al_written & $past(alloc_now)) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ((al_written & $past(
+      alloc_now
+  )) == '0));
 
   a_written_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    1'b1 |=> (($past(result_now & ~alloc_now) & ~al_written) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (($past(
+      result_now & ~alloc_now
+  ) & ~al_written) == '0));
 
   // A share names a counted register or one allocated by the same group, so
   // a register free by its count and not held has no pending share, and the
@@ -444,7 +449,8 @@ module alp_alloc_sva (
       for (int j = 0; j < RN_WIDTH; j++) begin
         if (rn_alloc_valid[j] && (rn_alloc_tag[j*TAG_W+:TAG_W] == tag)) same_group = 1'b1;
       end
-      if (rn_share_valid[i] && is_reg(tag) && (next_count[tag] == '0) && !same_group) share_free = 1'b1;
+      if (rn_share_valid[i] && is_reg(tag) && (next_count[tag] == '0) && !same_group)
+        share_free = 1'b1;
     end
   end
 

@@ -250,7 +250,7 @@ module alp_ckpt_sva (
   genvar gt;
   generate
     for (gt = 0; gt < NUM_THREADS; gt++) begin : g_thread
-      wire walk_start = walk_starts[gt];
+      wire  walk_start = walk_starts[gt];
       logic commit_seen;
 
       always_comb begin

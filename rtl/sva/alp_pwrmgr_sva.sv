@@ -98,7 +98,8 @@ module alp_pwrmgr_sva (
   // The gated bank is neither offered nor holding a candidate, and the
   // capacity left after one more full offer stays at the gating floor in
   // force without it. Retention entries of one cycle keep the floor together.
-  function automatic int spare_of(input logic [NUM_BANKS-1:0] banks, input logic [2*NUM_BANKS-1:0] share);
+  function automatic int spare_of(input logic [NUM_BANKS-1:0] banks,
+                                  input logic [2*NUM_BANKS-1:0] share);
     int sum;
     sum = 0;
     for (int i = 0; i < NUM_BANKS; i++) begin
@@ -112,11 +113,15 @@ module alp_pwrmgr_sva (
 
   a_gate_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gate_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(gate_go, al_bank_spare));
+      gate_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(
+      gate_go, al_bank_spare
+  ));
 
   a_ret_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(ret_go, al_bank_spare));
+      ret_go != '0 |-> int'(al_gate_cap) >= int'(floor_gate_q) + spare_of(
+      ret_go, al_bank_spare
+  ));
 
   a_gate_ret_apart :
   assert property (@(posedge clk) disable iff (!rst_n) gate_go == '0 || ret_go == '0);
@@ -135,10 +140,17 @@ module alp_pwrmgr_sva (
   assign back_cand = bank_gating | (bank_gated & ~ack_sync) | ((bank_retained | bank_ret_closing) & some_free_q);
 
   a_shortfall_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) short_serve |=>
-      $countones($past(back_cand) & (pm_bank_offer | pm_bank_waking)) >=
-      (int'($past(short_banks)) < $countones($past(back_cand)) ? int'($past(short_banks)) :
-                                                                $countones($past(back_cand))));
+  assert property (@(posedge clk) disable iff (!rst_n) short_serve |=> $countones(
+      $past(back_cand) & (pm_bank_offer | pm_bank_waking)
+  ) >= (int'($past(
+      short_banks
+  )) < $countones(
+      $past(back_cand)
+  ) ? int'($past(
+      short_banks
+  )) : $countones(
+      $past(back_cand)
+  )));
 
   // Retained and closing banks with one free register share the last rank,
   // so a shortfall that passes the banks ranked ahead of them brings every
@@ -150,8 +162,11 @@ module alp_pwrmgr_sva (
 
   a_shortfall_last_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      short_serve && int'(short_banks) > $countones(ranked_ahead) |=>
-      ($past(ret_kind & ~roomy_q & some_free_q) & ~(pm_bank_offer | pm_bank_waking)) == '0);
+      short_serve && int'(short_banks) > $countones(
+      ranked_ahead
+  ) |=> ($past(
+      ret_kind & ~roomy_q & some_free_q
+  ) & ~(pm_bank_offer | pm_bank_waking)) == '0);
 
   // SHORTFALL WAKES
   // Outside the settling cycle a shortfall wakes every gated bank it needs
@@ -171,13 +186,20 @@ module alp_pwrmgr_sva (
   a_shortfall_wakes_all :
   assert property (@(posedge clk) disable iff (!rst_n)
       !hold_q && cs_gate_en && bank_req == '0 && bank_back != '0 && !room_ok[0] |=>
-      $countones($past(bank_back) & (pm_bank_offer | pm_bank_waking)) >=
-      wake_need($past(room_ok), $countones($past(bank_back))));
+      $countones(
+      $past(bank_back) & (pm_bank_offer | pm_bank_waking)
+  ) >= wake_need(
+      $past(room_ok), $countones($past(bank_back))
+  ));
 
   a_no_wake_without_need :
   assert property (@(posedge clk) disable iff (!rst_n)
       cs_gate_en && bank_req == '0 && !short_serve && room_ok[0] |=>
-      ($past(bank_gated) & pw_switch_en) == '0 && ($past(bank_gating) & pm_bank_waking) == '0);
+      ($past(
+      bank_gated
+  ) & pw_switch_en) == '0 && ($past(
+      bank_gating
+  ) & pm_bank_waking) == '0);
 
   // FOUR-PHASE HANDSHAKE
   // ack_low_seen marks a low synchronized acknowledge since the enable rose.
@@ -218,8 +240,11 @@ module alp_pwrmgr_sva (
 
       a_gated_after_ack_low :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_state[bank*3+:3] == BANK_GATED && $past(pm_bank_state[bank*3+:3] == BANK_GATING) |->
-          $past(!ack_sync[bank] && !pw_switch_en[bank]));
+          pm_bank_state[bank*3+:3] == BANK_GATED && $past(
+          pm_bank_state[bank*3+:3] == BANK_GATING
+      ) |-> $past(
+          !ack_sync[bank] && !pw_switch_en[bank]
+      ));
 
       // SWITCH AND ISOLATION ORDER
       a_iso_while_off :
@@ -421,8 +446,7 @@ module alp_pwrmgr_sva (
           |wb_wr_en[bank*WR_PORTS+:WR_PORTS] |=> pm_bank_clk_en[bank]);
 
       a_clock_only_for_writes :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          pm_bank_clk_en[bank] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n) pm_bank_clk_en[bank] |-> $past(
           |wb_wr_en[bank*WR_PORTS+:WR_PORTS]
       ));
 

@@ -87,8 +87,13 @@ module alp_rename_count_sva (
     a_count_covered :
     assert property (@(posedge clk) disable iff (!rst_n) !below[i])
     else
-      $error("RN2 slot %0d checks root %0d from count %0d, the allocator holds %0d", i,
-             rn2_root_tag[i*TAG_W+:TAG_W], rn2_base[i*COUNT_W+:COUNT_W], bound[i*SUM_W+:SUM_W]);
+      $error(
+          "RN2 slot %0d checks root %0d from count %0d, the allocator holds %0d",
+          i,
+          rn2_root_tag[i*TAG_W+:TAG_W],
+          rn2_base[i*COUNT_W+:COUNT_W],
+          bound[i*SUM_W+:SUM_W]
+      );
   end
 
 endmodule

@@ -279,13 +279,15 @@ module alp_top_sva (
       // CLOCK ENABLES
       // The register file writes a bank a cycle after its write ports
       a_int_clock_on_write :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (!$past(|wb_int_wr_en[sb*WR_PORTS+:WR_PORTS]) || pm_int_bank_clk_en[sb]) &&
-          (!pm_int_bank_clk_en[sb] || pm_int_bank_on[sb] && pw_int_switch_en[sb] && !pw_int_iso[sb]));
+      assert property (@(posedge clk) disable iff (!rst_n) (!$past(
+          |wb_int_wr_en[sb*WR_PORTS+:WR_PORTS]
+      ) || pm_int_bank_clk_en[sb]) && (!pm_int_bank_clk_en[sb] || pm_int_bank_on[sb] &&
+                                       pw_int_switch_en[sb] && !pw_int_iso[sb]));
 
       a_fp_clock_on_write :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (!$past(|wb_fp_wr_en[sb*WR_PORTS+:WR_PORTS]) || pm_fp_bank_clk_en[sb]) &&
+      assert property (@(posedge clk) disable iff (!rst_n) (!$past(
+          |wb_fp_wr_en[sb*WR_PORTS+:WR_PORTS]
+      ) || pm_fp_bank_clk_en[sb]) &&
           (!pm_fp_bank_clk_en[sb] || pm_fp_bank_on[sb] && pw_fp_switch_en[sb] && !pw_fp_iso[sb]));
     end
   endgenerate

@@ -118,7 +118,11 @@ module alp_wbuf_sva (
 
   // The ready rule takes the occupancy from the enqueued results
   a_count_next :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $countones(q_valid) == $past(q_count_next));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $countones(
+      q_valid
+  ) == $past(
+      q_count_next
+  ));
 
   // ONE ENTRY PER TAG
   genvar first, second;
@@ -254,7 +258,8 @@ module alp_wbuf_sva (
       always_comb begin
         sole_wb1 = 1'b1;
         for (int other = 0; other < WB_PORTS; other++) begin
-          if (other != lane && wb_wb1_valid[other] && wb_wb1_tag[other*TAG_W+:TAG_W] == tag_wb1) sole_wb1 = 1'b0;
+          if (other != lane && wb_wb1_valid[other] && wb_wb1_tag[other*TAG_W+:TAG_W] == tag_wb1)
+            sole_wb1 = 1'b0;
         end
       end
 
