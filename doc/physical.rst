@@ -218,7 +218,14 @@ reads the report:
 - The receiver takes the net into its flops when the path ends at a flop or
   clock gate of the receiving unit, after at most one gate other than
   buffers and inverters (an enable or reset select), without leaving the
-  unit.
+  unit. Two gates are allowed when the one that drives the flop is fed by
+  that flop's own output within two levels, that is, when synthesis split
+  the flop's enable (hold) mux into two cells: for each judged path the
+  report lists the cells that its endpoint flop feeds (``HOLD_GATES``). On
+  the large build of the present tree this applies to one net,
+  ``u_alloc_fp/al_cand_tag > u_rename/al_fp_cand_tag``, whose bit 53
+  reaches the enabled RN2 candidate flop through an AND2 and an AOI21 that
+  holds the flop's value.
 - A net breaks the rule when, for some receiver, neither holds. It fails
   the check unless its driver and receiver ports are both listed as ports
   of an exception. An input with no timed path through it (a constant or an

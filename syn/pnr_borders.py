@@ -78,8 +78,12 @@ def split_time(sdc, key):
 
 
 # TIMING REPORT
-def judge_path(lines, driver_cell, driver_unit, receiver_unit):
-    """Logic before the port in the driver, and whether the receiver takes the port into its flops."""
+def judge_path(lines, driver_cell, driver_unit, receiver_unit, holds):
+    """Logic before the port in the driver, and whether the receiver takes the port into its flops.
+
+    The receiver takes the port into flops when at most one gate lies between
+    the port and the register, or two when the one that drives the register is
+    the register's own hold mux (a gate in holds, which the register feeds)."""
     cells, start_kind, end_kind, end_name, field = [], "", "", "", None
     for line in lines:
         point = re.fullmatch(r"(Startpoint|Endpoint): (\S+)( \(.*\))?", line)
@@ -115,12 +119,13 @@ def judge_path(lines, driver_cell, driver_unit, receiver_unit):
     while last < len(cells) and "/" not in cells[last][0] and BUFFER.match(cells[last][1]):
         last += 1
     while last < len(cells) and cells[last][0].startswith(receiver_unit + "/"):
-        after.append(cells[last][1])
+        after.append(cells[last])
         last += 1
     registered = (last == len(cells) and end_name.startswith(receiver_unit + "/")
                   and re.search(r"flip-flop|latch|gating", end_kind) is not None)
-    logic_after = [kind for kind in after[:-1] if not BUFFER.match(kind)]
-    to_flop = registered and len(logic_after) <= 1
+    logic_after = [instance for instance, kind in after[:-1] if not BUFFER.match(kind)]
+    hold_mux = bool(logic_after) and logic_after[-1] in holds
+    to_flop = registered and len(logic_after) <= (2 if hold_mux else 1)
     route = " > ".join(f"{instance} {kind}" for instance, kind in cells)
     return from_flop, to_flop, route
 
@@ -148,14 +153,17 @@ def read_report(path):
             index += 1
         if index == len(lines):
             raise ReportError(f"{path}: report of {match[1]}/{match[3]} not ended")
-        body = lines[body_start:index]
+        hold = re.fullmatch(r"HOLD_GATES ?(.*)", lines[index - 1])
+        if not hold or index - 1 < body_start:
+            raise ReportError(f"{path}: no hold gate line for {match[1]}/{match[3]}")
+        body = lines[body_start:index - 1]
         for body_line in body:
             if not (OTHER_LINE.fullmatch(body_line) or PATH_LINE.match(body_line)
                     or re.fullmatch(r"(Startpoint|Endpoint): \S+( \(.*\))?", body_line)):
                 raise ReportError(f"{path}: unparsed line '{body_line}'")
         index += 1
         driver_unit = match[6].split("/")[0]
-        paths[(match[1], match[3])] = judge_path(body, cell[1], driver_unit, match[1])
+        paths[(match[1], match[3])] = judge_path(body, cell[1], driver_unit, match[1], set(hold[1].split()))
     return ports, paths
 
 

@@ -14,7 +14,8 @@ set report [open $::env(BORDER_REPORT) w]
 # kind of its top-level net: port for a net with a top-level port, else
 # unit when a unit output drives it, const for a tie cell, cell for
 # top-level logic and none when undriven. An input driven by another unit is followed by the worst path
-# through it, with the cell that drives it.
+# through it, with the cell that drives it and the cells that the
+# path's endpoint register feeds back into.
 foreach unit [get_cells u_*] {
     set instance [get_full_name $unit]
     set module [regsub {(__|\$).*} [get_property $unit ref_name] ""]
@@ -81,6 +82,18 @@ foreach unit [get_cells u_*] {
             sta::redirect_string_begin
             report_checks -through $pin -format full -digits 1
             puts $report [sta::redirect_string_end]
+            # Cells that the endpoint register of that path feeds within two
+            # levels: a gate among them that also drives the register's data
+            # input is the register's own hold mux
+            set holds {}
+            foreach path_end [find_timing_paths -through $pin] {
+                set register [get_cells -of_objects [get_property $path_end endpoint]]
+                set outputs [get_pins -of_objects $register -filter "direction == output"]
+                foreach cell [get_fanout -from $outputs -flat -only_cells -levels 2] {
+                    lappend holds [get_full_name $cell]
+                }
+            }
+            puts $report "HOLD_GATES [join $holds]"
             puts $report "END_PORT"
         }
     }
