@@ -291,7 +291,7 @@ run apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and were not run on this version | `make formal` |
-| Mutants | 37 live rows. In the CI run of b2246d7: 28 killed, 7 proved equivalent, 2 waived (M28, M38). M38 has since been killed by the power manager testbench (11 of 45 cases of the large build on f3291b4), since a full retained bank takes no wake rank, and left `settled.tsv`; M22, M23 and M26 were proved again with miters that compare every bit both ways (`dv/mutants/README.rst`) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. M38 left `settled.tsv` when a full retained bank lost its wake rank: the power manager testbench kills it in 11 of 45 cases of the large build (mutated copy of f3291b4). M22, M23 and M26 were proved again with miters that compare every bit both ways (`dv/mutants/README.rst`). `make mutants` has not yet run on this tree | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%). Every cover point of the test plan was hit. The known failing unit case `pwrmgr_small_retclose_s1` is left out of the counts | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
