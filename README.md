@@ -8,11 +8,13 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.4, a release. The register map has no version field, and the ID
-register reads the constant 0x414C5001 (`doc/registers.rst`). `make pnr`
-passes in full on commit e176f3c, whose RTL, constraints and flow this
-version holds unchanged. Later commits change only tests and documents. The
-targets it does not meet are listed under known issues.
+Version 1.5, not a release. The register map has no version field, and the
+ID register reads the constant 0x414C5001 (`doc/registers.rst`). The last
+`make pnr` call that passed in full ran on commit e176f3c (version 1.4).
+Since then the power manager's wake rank, the allocator's registered
+shortfall and the timing of the reset in layout have changed, and no
+`make pnr` call has run on this RTL, so the layout figures below are those
+of e176f3c. The targets it does not meet are listed under known issues.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -292,7 +294,7 @@ run apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and were not run on this version | `make formal` |
 | Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. M38 left `settled.tsv` when a full retained bank lost its wake rank: the power manager testbench kills it in 11 of 45 cases of the large build (mutated copy of f3291b4). M22, M23 and M26 were proved again with miters that compare every bit both ways (`dv/mutants/README.rst`). `make mutants` has not yet run on this tree | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%). Every cover point of the test plan was hit. The known failing unit case `pwrmgr_small_retclose_s1` is left out of the counts | `make coverage` |
+| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%). Every cover point of the test plan was hit. The unit case `pwrmgr_small_retclose_s1`, failing on that run, is left out of the counts | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
@@ -307,15 +309,12 @@ retry-bound assertion still fires when the retry priority is broken.
   to a bank's isolation flop, `make synth`) and the large power manager at
   -35.5 ps (retention idle time through the retention decision, `make
   synth-units`).
-- The wake order ranks retained banks, and banks closing for retention,
-  with fewer than two free registers in plain bank order, so a bank with
-  none can come before one with one. A shortfall that only such banks can
-  cover is then served one bank at a time, two cycles each, and the group
-  in the first rename stage can wait past four cycles. The power manager's
-  unit case `pwrmgr_small_retclose_s1` (`make test`) reaches it with three
-  closing banks of 1, 0 and 1 free registers and a wait of 6 cycles. Ranking
-  banks by their free registers would bound it. No top-level test reaches
-  it.
+- The power manager's unit case `pwrmgr_small_retclose_s1` failed on
+  version 1.4 (a shortfall that only retained banks with fewer than two
+  free registers could cover waited 6 cycles). Those banks now share the
+  last wake rank and a full one takes none (design review DR-34), and the
+  case passes (`make test`). No top-level test reaches two such banks at
+  once (`dv/known_failures.txt`).
 - A probe of `measure_rename_small` on seeds 100 to 199, outside the test
   list, finds 14 counted cycles with ready low on 13 seeds. A traced one is
   lost to rename's candidate need, an upper bound by design (DR-9), in the
