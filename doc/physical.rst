@@ -408,7 +408,9 @@ Border check on this version
 ----------------------------
 
 The border check of the ``make pnr`` calls on commits 8f01b8b and e176f3c
-passes on both builds with no failing net. The operand chain and the offer and take
+passes on both builds with no failing net, and ``make pnr-borders`` alone
+passes both builds on commit 110e1af, whose RTL is the present one, with
+one net judged by the hold mux clause. The operand chain and the offer and take
 handshake of the first rename stage are the only nets between units that
 run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
 
