@@ -241,14 +241,16 @@ up to ``RN_WIDTH`` slots in program order.
      - Registered ready, one per thread
 
 A group is accepted in a cycle in which ``rn_in_valid`` is high and
-``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread is
-presented in that cycle, in which case the group is taken and discarded. A
+``rn_in_ready[rn_in_tid]`` is high, unless a redirect of the same thread acts
+in that cycle (an exception, a flush, or a mispredict naming a live checkpoint
+of the thread), in which case the group is taken and discarded. A
 group that is not accepted must be presented again, unchanged or replaced by
 another group, because the block keeps no copy of it. ``rn_in_ready`` is the
 output of a register and does not depend on the inputs of the same cycle.
 
 The rules for a group are:
 
+- A group has at least one valid slot.
 - A group has at most ``CKPT_PER_GROUP`` (2) branch slots. A further branch
   sets the rename error bit and gets no checkpoint.
 - ``rn_in_dst_valid`` with an integer destination of ``x0`` is not allowed. It
@@ -473,9 +475,10 @@ sets the bit is undefined, and the slot is neither replayed on that account
 nor stalled.
 
 A slot is replayed when an operand finds no read port in its bank, when an
-operand names a bank that is not powered, or when a bus hint does not match.
-Reads of one tag in one cycle share a port. Retried slots have priority over
-first attempts, and the rest are ordered by a rotating priority.
+operand that needs a bank read names a bank closed to reads, or when a bus
+hint does not match. Reads of one tag in one cycle share a port. Retried slots
+have priority over first attempts, and the rest are ordered by a rotating
+priority.
 
 An FP slot whose three sources sit in one bank and need three ports gets two
 of them and is replayed. The values read are kept in the FP register cache,
@@ -691,12 +694,12 @@ Redirect and branch resolution
      - ``NUM_THREADS``
      - The thread is stalled on a long miss (level)
 
-A mispredict of thread t in cycle C kills t's groups inside the block and a
-group of t presented at the input in C. The block restores t's speculative
-map from the checkpoint, and every group of t presented from C+1 on is
-renamed against the restored map. The checkpoint and every younger
-checkpoint of t are freed. From C+1 on they are no longer live for a
-resolution or mispredict, and groups of either thread can take them from
+A mispredict of thread t in cycle C that names a live checkpoint of t kills
+t's groups inside the block and a group of t presented at the input in C. The
+block restores t's speculative map from the checkpoint, and every group of t
+presented from C+1 on is renamed against the restored map. The checkpoint and
+every younger checkpoint of t are freed. From C+1 on they are no longer live
+for a resolution or mispredict, and groups of either thread can take them from
 C+2. Thread t can present a group from C+1 on, subject to its ready. A group
 already shown on the rename output, in C or earlier, is not killed, and the
 reorder buffer squashes it.
@@ -1093,9 +1096,10 @@ exit, and a bank closing for retention brought back abandons its entry.
 A gated bank starts waking in cycle Y when any of these holds:
 
 - Gating is disabled. Every gated bank wakes.
-- An operand request named the bank and was replayed (flagged in R1, and kept
-  until the bank is on), or a result for the bank waits in the queue. These
-  only follow a protocol error, because a gated bank holds no live register.
+- An operand that needs a bank read named the bank and was replayed (flagged
+  in R1, and kept until the bank is on), or a result for the bank waits in the
+  queue. These only follow a protocol error, because a gated bank holds no
+  live register.
 
 A gating or gated bank is brought back in Y when any of these holds:
 
@@ -1196,10 +1200,15 @@ A retained bank starts its exit in cycle Y when any of these holds:
 - Retention is disabled. Every retained bank exits.
 - The bank is no longer owned by a thread whose ``lm_stall`` was high in Y-1
   (the stall ended, or the bank's last live register was released).
-- An operand request named the bank and was replayed (flagged in R1, and kept
-  until the bank is on), or a result for the bank waits in the queue. The read
-  is replayed, and the result is written once the bank is on.
+- An operand that needs a bank read named the bank and was replayed (flagged
+  in R1, and kept until the bank is on), or a result for the bank waits in the
+  queue. The read is replayed, and the result is written once the bank is
+  on.
 - A shortfall brings it back (see Wakes).
+
+A bank that exits for a replayed read can close for retention again before the
+read is retried, so a retry RET_IDLE+7 or more cycles after the previous
+attempt (8 with RET_IDLE 0) can be replayed until the stall ends.
 
 Events on one bank
 ~~~~~~~~~~~~~~~~~~
@@ -1256,7 +1265,9 @@ Events on one bank
 Rules at the ports
 ~~~~~~~~~~~~~~~~~~
 
-Every bank keeps these rules in every cycle, reset included.
+Every bank keeps these rules in every cycle, reset included, with one
+exception. The assertion of reset drops ``switch_en`` and raises ``iso``
+together.
 
 - ``switch_en`` rises only when the acknowledge was low three cycles before,
   and ``iso`` falls only when the acknowledge was high, with ``switch_en``
@@ -1459,8 +1470,8 @@ Where requests meet
    * - A bank meets the retention rules and a result for it is accepted, in
        the writeback stage or queued
      - Retention entry waits until the result is in the bank
-   * - Read of a bank in its second or third closing cycle, or of a bank that is
-       retained, gated, waking or exiting
+   * - An operand that needs a bank read names a bank in its second or third
+       closing cycle, or one that is retained, gated, waking or exiting
      - The slot is replayed. A retained or gated bank starts its exit or wake
    * - Result for a bank that is closing
      - Written into the bank if accepted up to the first closing cycle,

@@ -269,6 +269,13 @@ Each counter adds the per-cycle count its unit reports, wraps at 2^32, and can
 only be cleared, never written. The count of cycle X is added at the end of
 cycle X+1.
 
+Counter 0 counts the valid slots of a group in the cycle it is on the
+renamed-group bus. Counter 1 counts the cycles in which the first rename stage
+holds a group and none enters the second rename stage. Counters 2 to 13 count
+the requests of R0 in R2. Counters 2 and 3 count every requested operand,
+hinted and replayed ones included, and counters 12 and 13 count replayed
+slots.
+
 .. list-table::
    :header-rows: 1
 
