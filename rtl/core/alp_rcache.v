@@ -44,6 +44,7 @@ module alp_rcache (
   localparam USES = RN_WIDTH * NUM_SRCS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
+  localparam USE_SLOTS = 32;  // power of two, at least USES
 
   input clk;
   input rst_n;
@@ -152,24 +153,32 @@ module alp_rcache (
   wire [NUM_CANDS*USE_W-1:0] rc_cand_count_wb1;
   wire [RN_WIDTH-1:0] rc_alloc_valid_q;
   wire [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
+  wire [USES-1:0] rc_use_valid_q;
+  wire [USES*TAG_W-1:0] rc_use_tag_q;
+  wire [OPNDS-1:0] rc_served_valid_q;
+  wire [OPNDS*TAG_W-1:0] rc_served_tag_q;
 
   alp_rcache_use #(
       .IS_FP     (IS_FP),
       .NUM_READS (NUM_CANDS),
       .EARLY_READ(IS_FP == 0)
   ) u_use (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rn_use_valid    (rn_use_valid),
-      .rn_use_tag      (rn_use_tag),
-      .rn_alloc_valid  (rn_alloc_valid),
-      .rn_alloc_tag    (rn_alloc_tag),
-      .ra_served_valid (ra_served_valid),
-      .ra_served_tag   (ra_served_tag),
-      .rc_rd_tag       (IS_FP != 0 ? rc_cand_tag_wb1 : wb_tag),
-      .rc_rd_count     (rc_cand_count_wb1),
-      .rc_alloc_valid_q(rc_alloc_valid_q),
-      .rc_alloc_tag_q  (rc_alloc_tag_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rn_use_valid     (rn_use_valid),
+      .rn_use_tag       (rn_use_tag),
+      .rn_alloc_valid   (rn_alloc_valid),
+      .rn_alloc_tag     (rn_alloc_tag),
+      .ra_served_valid  (ra_served_valid),
+      .ra_served_tag    (ra_served_tag),
+      .rc_rd_tag        (IS_FP != 0 ? rc_cand_tag_wb1 : wb_tag),
+      .rc_rd_count      (rc_cand_count_wb1),
+      .rc_alloc_valid_q (rc_alloc_valid_q),
+      .rc_alloc_tag_q   (rc_alloc_tag_q),
+      .rc_use_valid_q   (rc_use_valid_q),
+      .rc_use_tag_q     (rc_use_tag_q),
+      .rc_served_valid_q(rc_served_valid_q),
+      .rc_served_tag_q  (rc_served_tag_q)
   );
 
   // STALE ENTRIES
@@ -252,22 +261,54 @@ module alp_rcache (
   );
 
   // SERVED HITS
+  // A hit makes its entry the most recently used.
   reg [RC_ENTRIES-1:0] rc_served_hit;
-  reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
 
   always @* begin
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
       rc_served_hit[i] = 1'b0;
-      rc_served_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
       for (o = 0; o < OPNDS; o = o + 1) begin
         if (ra_served_valid[o] && ra_served_cache[o] && rc_valid_q[i] &&
             rc_tag_q[i*TAG_W+:TAG_W] == ra_served_tag[o*TAG_W+:TAG_W]) begin
           rc_served_hit[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // REMAINING USES
+  // Entries follow the use table from its event stage, a cycle late. Sources
+  // renamed after the result was inserted add to an entry, and every served
+  // request of its tag takes one off, whatever source served it.
+  reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
+  reg [RC_ENTRIES*USE_W-1:0] rc_use_count;
+  reg [RC_ENTRIES*USE_W-1:0] rc_rem_next;
+  reg [USES-1:0] rc_use_match;
+  reg [USE_W:0] rc_rem_sum;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      rc_served_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
+      for (o = 0; o < OPNDS; o = o + 1) begin
+        if (rc_served_valid_q[o] && rc_tag_q[i*TAG_W+:TAG_W] == rc_served_tag_q[o*TAG_W+:TAG_W]) begin
           if (rc_served_count[i*USE_W+:USE_W] != USE_MAX) begin
             rc_served_count[i*USE_W+:USE_W] = rc_served_count[i*USE_W+:USE_W] + 1'b1;
           end
         end
       end
+
+      for (o = 0; o < USES; o = o + 1) begin
+        rc_use_match[o] = rc_use_valid_q[o] && rc_tag_q[i*TAG_W+:TAG_W] == rc_use_tag_q[o*TAG_W+:TAG_W];
+      end
+      rc_use_count[i*USE_W+:USE_W] = sat_count(rc_use_match);
+
+      rc_rem_sum = {1'b0, sat_add(rc_rem_q[i*USE_W+:USE_W], rc_use_count[i*USE_W+:USE_W])};
+      if (rc_rem_sum > {1'b0, rc_served_count[i*USE_W+:USE_W]}) begin
+        rc_rem_sum = rc_rem_sum - {1'b0, rc_served_count[i*USE_W+:USE_W]};
+      end else begin
+        rc_rem_sum = {(USE_W + 1) {1'b0}};
+      end
+      rc_rem_next[i*USE_W+:USE_W] = rc_rem_sum[USE_W-1:0];
     end
   end
 
@@ -297,7 +338,7 @@ module alp_rcache (
       end
 
       // An insert overwrites whatever the entry held, the kill and the
-      // served decrement of its old tag included.
+      // use events of its old tag included.
       if (rc_write[i]) begin
         rc_valid_d[i] = 1'b1;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_new_tag;
@@ -307,11 +348,7 @@ module alp_rcache (
         rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && cs_rc_en;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_tag_q[i*TAG_W+:TAG_W];
         rc_data_d[i*DATA_W+:DATA_W] = rc_data_q[i*DATA_W+:DATA_W];
-        if (rc_rem_q[i*USE_W+:USE_W] > rc_served_count[i*USE_W+:USE_W]) begin
-          rc_rem_d[i*USE_W+:USE_W] = rc_rem_q[i*USE_W+:USE_W] - rc_served_count[i*USE_W+:USE_W];
-        end else begin
-          rc_rem_d[i*USE_W+:USE_W] = {USE_W{1'b0}};
-        end
+        rc_rem_d[i*USE_W+:USE_W] = rc_rem_next[i*USE_W+:USE_W];
       end
     end
   end
@@ -356,5 +393,34 @@ module alp_rcache (
       .rc_list_good    (rc_list_good),
       .rc_list_entry   (rc_list_entry)
   );
+
+  // SATURATING COUNT
+  function automatic [USE_W-1:0] sat_add;
+    input [USE_W-1:0] left;
+    input [USE_W-1:0] right;
+    reg [USE_W:0] sum;
+    begin
+      sum = {1'b0, left} + {1'b0, right};
+      sat_add = sum > {1'b0, USE_MAX} ? USE_MAX : sum[USE_W-1:0];
+    end
+  endfunction
+
+  // Balanced tree of saturating adders over the use events of one entry,
+  // node n taking nodes 2n and 2n+1
+  function automatic [USE_W-1:0] sat_count;
+    input [USES-1:0] bits;
+    reg [2*USE_SLOTS*USE_W-1:0] node;
+    integer n;
+    begin
+      node = {2 * USE_SLOTS * USE_W{1'b0}};
+      for (n = 0; n < USES; n = n + 1) begin
+        node[(USE_SLOTS+n)*USE_W+:USE_W] = {{(USE_W - 1) {1'b0}}, bits[n]};
+      end
+      for (n = USE_SLOTS - 1; n >= 1; n = n - 1) begin
+        node[n*USE_W+:USE_W] = sat_add(node[2*n*USE_W+:USE_W], node[(2*n+1)*USE_W+:USE_W]);
+      end
+      sat_count = node[USE_W+:USE_W];
+    end
+  endfunction
 
 endmodule

@@ -11,7 +11,11 @@ module alp_rcache_use (
     rc_rd_tag,
     rc_rd_count,
     rc_alloc_valid_q,
-    rc_alloc_tag_q
+    rc_alloc_tag_q,
+    rc_use_valid_q,
+    rc_use_tag_q,
+    rc_served_valid_q,
+    rc_served_tag_q
 );
 
   // Build constants are shared by every unit, so not all are used here.
@@ -51,10 +55,11 @@ module alp_rcache_use (
   // EVENT STAGE
   // Events are applied one cycle after they arrive, so the wide decode has a
   // cycle of its own. The count only steers insertion, which allows the delay.
-  reg [USES-1:0] rc_use_valid_q;
-  reg [USES*TAG_W-1:0] rc_use_tag_q;
-  reg [OPNDS-1:0] rc_served_valid_q;
-  reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
+  // The entries take their remaining uses from the same stage.
+  output reg [USES-1:0] rc_use_valid_q;
+  output reg [USES*TAG_W-1:0] rc_use_tag_q;
+  output reg [OPNDS-1:0] rc_served_valid_q;
+  output reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,6 +17,8 @@ bind alp_rcache alp_rcache_sva #(
     .rc_write        (rc_write),
     .rc_tag_d        (rc_tag_d),
     .rc_rem_d        (rc_rem_d),
+    .rc_use_count    (rc_use_count),
+    .rc_served_count (rc_served_count),
     .rc_fill_valid_q (rc_fill_valid_q),
     .rc_fill_tag_q   (rc_fill_tag_q),
     .rc_fill_data_q  (rc_fill_data_q),

@@ -15,6 +15,8 @@ module alp_rcache_sva (
     rc_write,
     rc_tag_d,
     rc_rem_d,
+    rc_use_count,
+    rc_served_count,
     rc_fill_valid_q,
     rc_fill_tag_q,
     rc_fill_data_q,
@@ -57,6 +59,8 @@ module alp_rcache_sva (
   input [RC_ENTRIES-1:0] rc_write;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
   input [RC_ENTRIES*USE_W-1:0] rc_rem_d;
+  input [RC_ENTRIES*USE_W-1:0] rc_use_count;  // renamed uses of the entry's tag
+  input [RC_ENTRIES*USE_W-1:0] rc_served_count;  // served requests of the entry's tag
   input [FP_FILLS-1:0] rc_fill_valid_q;
   input [FP_FILLS*TAG_W-1:0] rc_fill_tag_q;
   input [FP_FILLS*DATA_W-1:0] rc_fill_data_q;
@@ -152,9 +156,15 @@ module alp_rcache_sva (
       ))
       else $error("rcache: entry of an allocated tag kept");
 
+      // Without a write, remaining uses move only by the renamed and served
+      // uses of the entry's tag, so they never wrap.
       a_rem_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !rc_write[i] |-> rc_rem_d[i*USE_W+:USE_W] <= rc_rem_q[i*USE_W+:USE_W])
+          !rc_write[i] |->
+          ({1'b0, rc_rem_d[i*USE_W+:USE_W]} <=
+           {1'b0, rc_rem_q[i*USE_W+:USE_W]} + {1'b0, rc_use_count[i*USE_W+:USE_W]}) &&
+          ({1'b0, rc_rem_d[i*USE_W+:USE_W]} + {1'b0, rc_served_count[i*USE_W+:USE_W]} >=
+           {1'b0, rc_rem_q[i*USE_W+:USE_W]}))
       else $error("rcache: remaining uses wrapped");
     end
   endgenerate

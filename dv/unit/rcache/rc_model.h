@@ -193,17 +193,23 @@ class RcModel {
 
     std::vector<bool> write(n, false);
     std::vector<Entry> next = ent;
-    std::vector<int> served_n(n, 0);
     std::vector<bool> touched(n, false);
 
+    // a served cache hit makes its entry the most recently used
     for (int i = 0; i < n; i++) {
       if (!ent[i].valid) continue;
-      for (int o = 0; o < cfg.opnds; o++) {
-        if (in.served_valid[o] && in.served_cache[o] && in.served_tag[o] == ent[i].tag) {
-          served_n[i]++;
-          touched[i] = true;
-        }
-      }
+      for (int o = 0; o < cfg.opnds; o++)
+        if (in.served_valid[o] && in.served_cache[o] && in.served_tag[o] == ent[i].tag) touched[i] = true;
+    }
+
+    // remaining uses follow the use events a cycle late: sources renamed to
+    // the entry's tag add, served requests of it from any source take off
+    std::vector<int> rem_next(n, 0);
+    for (int i = 0; i < n; i++) {
+      int inc = 0, dec = 0;
+      for (uint32_t t : pend_use) inc += t == ent[i].tag ? 1 : 0;
+      for (uint32_t t : pend_served) dec += t == ent[i].tag ? 1 : 0;
+      rem_next[i] = std::max(0, std::min(3, ent[i].rem + std::min(3, inc)) - std::min(3, dec));
     }
 
     for (size_t k = 0; k < cands.size(); k++) {
@@ -236,7 +242,7 @@ class RcModel {
       Entry& e = next[i];
       bool kill = ent[i].valid && freed(ent[i].tag);
       e.valid = ent[i].valid && !kill && in.en;
-      e.rem = std::max(0, ent[i].rem - served_n[i]);
+      e.rem = rem_next[i];
     }
 
     // fill entries of each FP read slot

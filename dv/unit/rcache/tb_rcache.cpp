@@ -691,6 +691,51 @@ static bool case_victim_order(Bench& b) {
   return b.finish();
 }
 
+// Remaining uses follow the use events after the insert: a source renamed
+// after the result keeps its entry live, and a read served from another
+// source spends it.
+static bool case_uses_after_insert(Bench& b) {
+  b.start("uses_after_insert");
+  const int n = b.cfg.entries;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + 2; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], 1);
+  }
+  b.tick();
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], 0x600 + k);
+    b.tick();
+  }
+  b.idle(2);
+
+  // the only use of entry 0 is served from the cache as two more are renamed
+  b.serve(tags[0], true);
+  b.use(tags[0], 2);
+  b.tick();
+  b.idle(2);
+  b.wb(tags[n], 0x700);
+  b.tick();
+  b.expect(0, tags[0], true, 0x600, "entry with later uses kept");
+  b.expect(1, tags[1], false, 0, "least recent live replaced");
+  b.tick();
+
+  // a bypass read spends entry 5, which goes before the older live entry 2
+  b.serve(tags[5], false);
+  b.tick();
+  b.idle(2);
+  b.wb(tags[n + 1], 0x701);
+  b.tick();
+  b.expect(0, tags[5], false, 0, "entry spent by a bypass read replaced");
+  b.expect(1, tags[2], true, 0x602, "older live entry kept");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
 // Disabling the cache invalidates every entry in the cycle it drops; fills
 // still work in the FP cache.
 static bool case_enable_toggle(Bench& b) {
@@ -1260,6 +1305,7 @@ int main(int argc, char** argv) {
   failed += !case_free_realloc(b);
   failed += !case_insert_by_use(b);
   failed += !case_victim_order(b);
+  failed += !case_uses_after_insert(b);
   failed += !case_enable_toggle(b);
   failed += !case_alloc_invalidate(b);
   if (IS_FP) failed += !case_fill_hold(b);
