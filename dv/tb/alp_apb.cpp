@@ -112,10 +112,20 @@ bool AlpRegs::setup(const Options& o) {
     w.data = 2;  // clear
     env_.apb(w);
     env_.on_traffic_end = [this](AlpEnv& e) {
+      // Requests stop while three reads pass and FREEZE is written, so that the
+      // counts of the last requests are added before the counters stop.
+      e.issue_hold = true;
+      for (int n = 0; n < 3; n++) {
+        AlpEnv::ApbOp settle;
+        settle.addr = kCntCtrl;
+        e.apb(settle);
+      }
       AlpEnv::ApbOp f;
       f.write = true;
       f.addr = kCntCtrl;
       f.data = 1;  // freeze
+      AlpEnv* env = &e;
+      f.done = [env](uint32_t, bool) { env->issue_hold = false; };
       e.apb(f);
       for (int n = 0; n < kCounters; n++) {
         AlpEnv::ApbOp r;
@@ -190,5 +200,64 @@ bool AlpRegs::read_share(double& share) {
     return false;
   }
   share = other / (array + other);
+  return true;
+}
+
+// Share of operand reads served by bypass, cache or queue. The numerator and
+// the requests come from the counters. Operands read are the requests less
+// ZERO_TAG requests and the operands of replayed slots, which only the issue
+// side sees. Every counter that the harness can also count must agree with it.
+bool AlpRegs::read_figures(const EnvStats& s, ReadFigures& f) {
+  f = ReadFigures();
+  if (!counters_read_) {
+    why_ = "counters were not read";
+    return false;
+  }
+  const ReadTally* t = s.reads;
+  const struct {
+    const char* name;
+    long counted;
+    long seen;
+  } checks[6] = {{"integer operand requests", counters_[2], t[0].requests},
+                 {"FP operand requests", counters_[3], t[1].requests},
+                 {"integer bypass deliveries", counters_[6], t[0].bypass},
+                 {"FP bypass deliveries", counters_[7], t[1].bypass},
+                 {"integer replayed slots", counters_[12], t[0].replayed_slots},
+                 {"FP replayed slots", counters_[13], t[1].replayed_slots}};
+  why_.clear();
+  for (const auto& c : checks) {
+    std::printf("CROSSCHECK %s counter %ld harness %ld\n", c.name, c.counted, c.seen);
+    if (c.counted != c.seen) why_ += std::string(why_.empty() ? "" : ", ") + c.name + " differ";
+  }
+  std::printf("READS int requests %ld zero %ld replayed %ld read %ld bypass %ld slots %ld replayed_slots %ld "
+              "hint_replayed_slots %ld\n",
+              t[0].requests, t[0].zero, t[0].replayed, t[0].read, t[0].bypass, t[0].slots, t[0].replayed_slots,
+              t[0].hint_replayed_slots);
+  std::printf("READS fp requests %ld zero %ld replayed %ld read %ld bypass %ld slots %ld replayed_slots %ld "
+              "hint_replayed_slots %ld\n",
+              t[1].requests, t[1].zero, t[1].replayed, t[1].read, t[1].bypass, t[1].slots, t[1].replayed_slots,
+              t[1].hint_replayed_slots);
+  if (!why_.empty()) return false;
+
+  const double near = static_cast<double>(counters_[6]) + counters_[7] + counters_[8] + counters_[9] +
+                      counters_[10] + counters_[11];
+  f.operands_read = static_cast<double>(counters_[2]) + counters_[3] - t[0].zero - t[1].zero - t[0].replayed -
+                    t[1].replayed;
+  if (f.operands_read != t[0].read + t[1].read) {
+    why_ = "operands read from the counters and the harness differ";
+    return false;
+  }
+  if (f.operands_read <= 0 || s.read_issued_uops == 0) {
+    why_ = "no operand read or no micro-op issued in the traffic";
+    return false;
+  }
+  if (near > f.operands_read) {
+    why_ = "more bypass, cache and queue deliveries than operands read";
+    return false;
+  }
+  f.share = near / f.operands_read;
+  f.conflict_replays = static_cast<double>(counters_[12]) + counters_[13] - t[0].hint_replayed_slots -
+                       t[1].hint_replayed_slots;
+  f.replays = f.conflict_replays / s.read_issued_uops;
   return true;
 }

@@ -8,6 +8,14 @@
 #include "alp_env.h"
 #include "alp_options.h"
 
+// Operand read figures from the counters
+struct ReadFigures {
+  double share = 0;             // bypass, cache and queue deliveries per operand read
+  double operands_read = 0;
+  double conflict_replays = 0;  // replayed slots other than for an unmatched bus hint
+  double replays = 0;           // ... per issued micro-op
+};
+
 // Register accesses of a test over APB: identity, policy enables, error status, counters
 class AlpRegs {
  public:
@@ -15,6 +23,7 @@ class AlpRegs {
   bool setup(const Options& o);
   bool finish(const Options& o);
   bool read_share(double& share);
+  bool read_figures(const EnvStats& s, ReadFigures& f);
   const std::string& why() const { return why_; }
 
  private:

@@ -355,6 +355,29 @@ void AlpEnv::observe_replays() {
   for (int c = 0; c < 2; c++)
     if (replay[c] & ~used[c]) fail("replay for a slot that was not issued");
 
+  // read tallies: delivered operands and replayed slots
+  if (rec.tallied)
+    for (auto& sr : rec.slots) {
+      ReadTally& t = stats_.reads[sr.cls];
+      const bool r = (replay[sr.cls] >> sr.slot) & 1;
+      bool miss = false;
+      t.slots++;
+      for (auto& op : sr.ops) {
+        miss |= op.bus_miss;
+        t.requests++;
+        if (op.tag == cfg_->zero_tag) {
+          t.zero++;
+        } else if (r) {
+          t.replayed++;
+        } else {
+          t.read++;
+          if (op.hint == 2 || op.hint == 1 || op.producer_wb == rec.cycle - 1) t.bypass++;
+        }
+      }
+      if (r) t.replayed_slots++;
+      if (r && miss) t.hint_replayed_slots++;
+    }
+
   for (auto& p : uops) {
     bool replayed = false;
     bool conflict = false;
@@ -1021,8 +1044,10 @@ void AlpEnv::drive_decode() {
 
 // ISSUE
 void AlpEnv::drive_issue() {
+  if (issue_hold) return;
   IssueRec rec;
   rec.cycle = cycle_;
+  rec.tallied = measuring_;
   int free_slots[2] = {std::min(cfg_->rd_slots[0], k_.int_issue_limit), std::min(cfg_->rd_slots[1], k_.fp_issue_limit)};
   uint64_t taken[2] = {0, 0};
   // slots held for the timed retries of this cycle
@@ -1073,6 +1098,8 @@ void AlpEnv::drive_issue() {
       } else if (accepted_now_.count({cls, tag})) {
         if (chance(k_.bus_hint))
           op.hint = 1;
+        else if (k_.bus_exec_hint > 0 && k_.bus_hint < 1 && chance(k_.bus_exec_hint / (1 - k_.bus_hint)))
+          op.hint = 2;
         else
           ok = false;
       } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
@@ -1132,6 +1159,8 @@ void AlpEnv::drive_issue() {
     }
 
     if (u.attempts == 0) stats_.issued_uops++;
+    if (u.attempts == 0 && measuring_) stats_.read_issued_uops++;
+    if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_attempts++;
     stats_.attempts++;
     u.issue_cycle = cycle_;
     // a timed retry takes its old slots when it needs the same number
@@ -1229,6 +1258,10 @@ void AlpEnv::drive_issue() {
       const long age = op.hint == 1 ? 0 : cycle_ - op.producer_wb;
       if (op.hint == 0 && age == 1) stats_.operands_wb1++;
       if (age <= 3) stats_.operands_near++;
+      if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) {
+        stats_.window_operands++;
+        if (age <= 3) stats_.window_operands_near++;
+      }
       // stale-tag cover: a read of a tag reallocated since an earlier read of it
       long& seen = last_read_alloc_[c][op.tag];
       if (seen >= 0 && seen != alloc_cycle_[c][op.tag]) stats_.stale_reads++;

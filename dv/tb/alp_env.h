@@ -41,6 +41,7 @@ struct EnvKnobs {
   double spec_bus_hint = 0.5;    // bus hint for a producer due but held
   double held_bus_hint = 0.0;    // bus hint for a producer on the bus while writeback ready is low
   double exec_hint = 0.1;
+  double bus_exec_hint = 0.0;    // execution hint share of operands whose producer is on the bus
   double zero_request = 0.3;
   int int_issue_limit = 99;
   int fp_issue_limit = 99;
@@ -95,6 +96,19 @@ struct EnvKnobs {
   bool wake_result_aim = false;  // micro-ops writing a waking bank issue first, with the shortest latency
 };
 
+// OPERAND READS OF THE TRAFFIC, PER FILE
+// Counted for the requests of traffic cycles, as the block's counters count them
+struct ReadTally {
+  long requests = 0;         // every requested operand
+  long zero = 0;             // ZERO_TAG requests
+  long replayed = 0;         // other operands of replayed slots
+  long read = 0;             // other operands of slots not replayed, execution hints included
+  long bypass = 0;           // ... with an execution hint, a matched bus hint or a writeback-stage value
+  long slots = 0;            // requesting slots
+  long replayed_slots = 0;
+  long hint_replayed_slots = 0;  // ... with an unmatched bus hint
+};
+
 struct EnvStats {
   long cycles = 0;
   long groups_out = 0;
@@ -114,6 +128,11 @@ struct EnvStats {
   long operands_wb1 = 0;         // producer accepted the cycle before R0
   long operands_near = 0;        // producer accepted three cycles or less before R0
   long operands_checked = 0;
+  ReadTally reads[2];
+  long read_issued_uops = 0;     // first attempts of traffic cycles
+  long window_attempts = 0;      // attempts in the window cycles
+  long window_operands = 0;      // operands, as counted above, in the window cycles
+  long window_operands_near = 0;
   long mispredicts = 0;
   long exceptions = 0;
   long commits = 0;
@@ -222,6 +241,7 @@ class AlpEnv {
   std::function<void(AlpEnv&)> on_cycle;  // test hook, called before inputs are driven
   std::function<void(AlpEnv&)> on_reset;  // after every reset
   std::function<void(AlpEnv&)> on_traffic_end;
+  bool issue_hold = false;     // no operand requests, so that counters can settle before they are frozen
   std::function<void(AlpEnv&)> on_sample;      // every cycle, after the port checks and before the clock edge
   std::function<void(AlpEnv&)> on_stray_ckpt;  // a resolution or mispredict of a free checkpoint was driven
   const Valp_top& pins() const { return *top_; }
@@ -285,6 +305,7 @@ class AlpEnv {
   };
   struct IssueRec {
     long cycle;
+    bool tallied = false;        // issued in a traffic cycle, counted in the read tallies
     std::vector<SlotRec> slots;
   };
 

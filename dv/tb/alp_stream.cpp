@@ -137,6 +137,7 @@ void UopStream::set_random(uint64_t seed, const MixKnobs& knobs, Kind kind) {
   rng_.seed(seed);
   ops_.clear();
   for (int i = 0; i < 64; i++) arch_[i] = 0;
+  rewrites_ = 0;
 }
 
 bool UopStream::at(long pos, UopDesc& out) {
@@ -297,6 +298,29 @@ void UopStream::generate_one() {
       } else {
         for (int k = 0; k < 3; k++) d.src[k].num = static_cast<int>(rng_() % 32);
       }
+      break;
+    }
+    case THREE_BACK: {
+      // Seven micro-ops write x25 to x31. After them micro-op i writes
+      // x(1 + i mod 24), reads the result of the micro-op three full groups
+      // before it and reads x(25 + i mod 7). With old_rewrite N, one micro-op in
+      // N writes the next of x25 to x31 instead.
+      const int width = std::max(1, knobs_.group_width);
+      const long lead = 7;
+      d.dst.valid = true;
+      if (static_cast<long>(pos) < lead) {
+        d.dst.num = 25 + static_cast<int>(pos);
+        break;
+      }
+      const long i = static_cast<long>(pos) - lead;
+      const long back = static_cast<long>(pos) - 3 * width;
+      d.dst.num = 1 + static_cast<int>(i % 24);
+      if (knobs_.old_rewrite > 0 && i % knobs_.old_rewrite == knobs_.old_rewrite - 1)
+        d.dst.num = 25 + static_cast<int>(rewrites_++ % 7);
+      d.src[0].valid = true;
+      d.src[0].num = back >= 0 ? ops_[back].dst.num : 1 + static_cast<int>(((i - 3 * width) % 24 + 24) % 24);
+      d.src[1].valid = true;
+      d.src[1].num = 25 + static_cast<int>(i % 7);
       break;
     }
     case BRANCHY:

@@ -22,6 +22,7 @@ struct MixKnobs {
   double three_src = 0.3;   // FP micro-ops with three sources
   double x0 = 0.06;         // integer source x0
   int group_width = 8;      // rename slots, for streams laid out by group
+  int old_rewrite = 0;      // three-back stream: one micro-op in N rewrites x25 to x31, 0 for never
 };
 
 // Result of a micro-op from its sources, the team's toy ALU
@@ -30,7 +31,7 @@ uint64_t toy_alu(uint64_t pos, int dst, const uint64_t* src);
 // Micro-op stream of one thread, from a file or generated on demand
 class UopStream {
  public:
-  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY, FP3_BANK, MOVE_CHAIN };
+  enum Kind { RANDOM, FILE_STREAM, MOVE_LOOP, BOUNDARY, FP3, BRANCHY, FP3_BANK, MOVE_CHAIN, THREE_BACK };
 
   UopStream() {}
   bool open_file(const std::string& path, std::string& err);
@@ -54,6 +55,7 @@ class UopStream {
   uint64_t arch_[64] = {};
   std::vector<Lreg> recent_[2];
   long phase_ = 0;
+  long rewrites_ = 0;
 };
 
 // Wrong-path micro-ops: random values, move and zero semantics kept

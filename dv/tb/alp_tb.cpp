@@ -65,6 +65,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.spec_bus_hint = o.num("spec-bus-hint", k.spec_bus_hint);
   k.held_bus_hint = o.num("held-bus-hint", k.held_bus_hint);
   k.exec_hint = o.num("exec-hint", k.exec_hint);
+  k.bus_exec_hint = o.num("bus-exec-hint", k.bus_exec_hint);
   k.zero_request = o.num("zero-request", k.zero_request);
   k.int_issue_limit = static_cast<int>(o.num("int-issue", k.int_issue_limit));
   k.fp_issue_limit = static_cast<int>(o.num("fp-issue", k.fp_issue_limit));
@@ -191,6 +192,7 @@ static UopStream::Kind stream_kind(const std::string& name) {
   if (name == "fp3-bank") return UopStream::FP3_BANK;
   if (name == "branchy") return UopStream::BRANCHY;
   if (name == "move-chain") return UopStream::MOVE_CHAIN;
+  if (name == "three-back") return UopStream::THREE_BACK;
   return UopStream::RANDOM;
 }
 
@@ -251,6 +253,7 @@ int main(int argc, char** argv) {
   mix.x0 = o.num("mix-x0", mix.x0);
   mix.no_dst = o.num("mix-no-dst", mix.no_dst);
   mix.group_width = cfg.rn_width;
+  mix.old_rewrite = static_cast<int>(o.num("old-rewrite", mix.old_rewrite));
   for (int t = 0; t < 2; t++) {
     const std::string file = o.str("stream" + std::to_string(t), "");
     if (!file.empty()) {
@@ -561,31 +564,47 @@ int main(int argc, char** argv) {
     const std::string mix_name = knobs.threads == 2 ? "two_thread" : "single_thread";
     const double near = s.operands ? static_cast<double>(s.operands_near) / s.operands : 0;
     const double replay = s.issued_uops ? static_cast<double>(s.conflict_replays) / s.issued_uops : 1;
-    const double issue = s.window_cycles ? static_cast<double>(s.attempts) / s.window_cycles : 0;
+    const double issue_all = s.window_cycles ? static_cast<double>(s.attempts) / s.window_cycles : 0;
+    std::printf("MEASURE issues_per_cycle_with_drain_%s %s %.4f\n", mix_name.c_str(), build.c_str(), issue_all);
+    std::printf("MEASURE operands_within_3_cycles_with_drain_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near);
+    // the mix is judged on the traffic cycles after the warm-up alone
+    const double issue = s.window_cycles ? static_cast<double>(s.window_attempts) / s.window_cycles : 0;
+    const double near_window =
+        s.window_operands ? static_cast<double>(s.window_operands_near) / s.window_operands : 0;
     std::printf("MEASURE issues_per_cycle_%s %s %.4f\n", mix_name.c_str(), build.c_str(), issue);
-    std::printf("MEASURE operands_within_3_cycles_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near);
-    std::printf("MEASURE replays_per_uop_%s %s %.4f\n", mix_name.c_str(), build.c_str(), replay);
+    std::printf("MEASURE operands_within_3_cycles_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near_window);
     // bus and writeback-stage deliveries seen from the issue side, a floor on the block's share
     const double floor_share = s.operands ? static_cast<double>(s.operands_bus + s.operands_wb1) / s.operands : 0;
     std::printf("MEASURE bus_and_wb_stage_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), floor_share);
-    ok = target(("replays_per_uop_" + mix_name).c_str(), build, replay, 0.02, false) && ok;
-    double share = -1;
-    if (regs.read_share(share)) {
-      std::printf("MEASURE bypass_cache_queue_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), share);
-      ok = target(("bypass_cache_queue_share_" + mix_name).c_str(), build, share, 0.60, true) && ok;
+    std::printf("MEASURE replays_per_uop_harness_%s %s %.4f\n", mix_name.c_str(), build.c_str(), replay);
+    // array port reads plus deliveries, a shared port read counted once
+    double port_share = -1;
+    if (regs.read_share(port_share))
+      std::printf("MEASURE bypass_cache_queue_share_of_port_reads_%s %s %.4f\n", mix_name.c_str(), build.c_str(),
+                  port_share);
+    // the targets count operands read, and conflict replays per issued micro-op
+    ReadFigures rf;
+    if (regs.read_figures(s, rf)) {
+      std::printf("MEASURE operands_read_%s %s %.0f\n", mix_name.c_str(), build.c_str(), rf.operands_read);
+      std::printf("MEASURE bypass_cache_queue_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), rf.share);
+      std::printf("MEASURE replays_per_uop_%s %s %.4f\n", mix_name.c_str(), build.c_str(), rf.replays);
+      ok = target(("bypass_cache_queue_share_" + mix_name).c_str(), build, rf.share, 0.60, true) && ok;
+      ok = target(("replays_per_uop_" + mix_name).c_str(), build, rf.replays, 0.02, false) && ok;
     } else {
       std::printf("TARGET FAIL bypass_cache_queue_share_%s %s not measured: %s\n", mix_name.c_str(), build.c_str(),
+                  regs.why().c_str());
+      std::printf("TARGET FAIL replays_per_uop_%s %s not measured: %s\n", mix_name.c_str(), build.c_str(),
                   regs.why().c_str());
       ok = false;
     }
     // The requirements' mix fills every integer issue slot each cycle and has at least half of the operands
     // produced within three cycles. A test that claims it fails when its traffic falls short.
-    const bool mix_ok = issue >= cfg.rd_slots[0] && near >= 0.5;
+    const bool mix_ok = issue >= cfg.rd_slots[0] && near_window >= 0.5;
     std::printf("MEASURE read_mix_as_required_%s %s %d\n", mix_name.c_str(), build.c_str(), mix_ok ? 1 : 0);
     if (o.num("need-read-mix", 0) != 0 && !mix_ok) {
       std::printf("TARGET FAIL read mix %s %s: %.4f issues per cycle (at least %d), %.4f of operands within three "
                   "cycles (at least 0.5)\n",
-                  mix_name.c_str(), build.c_str(), issue, cfg.rd_slots[0], near);
+                  mix_name.c_str(), build.c_str(), issue, cfg.rd_slots[0], near_window);
       ok = false;
     }
   }
