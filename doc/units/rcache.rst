@@ -213,13 +213,32 @@ may be updated in place in the same cycle. The reset value of the list is the
 ranking of the reset state (entries in index order), so an insert in the
 first cycle after reset finds victims.
 
-Served reads
-------------
+Served reads and remaining uses
+-------------------------------
 
 In R1, every request with ``ra_served_valid`` and ``ra_served_cache`` whose
-tag is in a valid entry takes one from that entry's remaining uses, stopping at
-zero, and makes the entry the most recently used. Served reads also release
-fill entries, as described next.
+tag is in a valid entry makes that entry the most recently used. Served reads
+also release fill entries, as described next.
+
+An entry's remaining uses follow the same events as the use table, from the
+table's event stage, so they change a cycle after the events arrive. At the
+end of each cycle an entry that is not written takes
+
+- plus the sources renamed to its tag (``rn_use_valid``), counted to 3,
+- minus the served requests of its tag (``ra_served_valid``), counted to 3,
+  whatever source served them,
+
+with the sum saturating at 3 before the decrement and the result stopping at
+zero. Sources renamed after the result was inserted therefore keep the entry
+live, and a register read by every micro-op but written once stays in the
+cache while its readers keep coming. A request served by a bypass or the
+write stage spends the entry as a hit does, so a result whose only reader
+took it from the bus does not sit among the live entries until it is the
+least recently used.
+
+A written entry takes the count read for its insert and drops the events of
+the stage in that cycle, so it misses at most one cycle of uses. This only
+steers replacement.
 
 Fill entries
 ------------
@@ -335,8 +354,9 @@ Where events meet
        invalidated
    * - Insert into a victim and a lookup hit on that victim
      - The hit is delivered with the old value, then the entry is replaced
-   * - Insert into a victim and a served read of the victim's old tag
-     - The insert wins, the served read changes nothing
+   * - Insert into a victim and a served read or renamed use of the
+       victim's old tag
+     - The insert wins, the event changes nothing
    * - Two insert requests with one tag
      - The first in request order is taken, the other dropped
    * - Victim of one request holds the tag of another request
@@ -461,7 +481,8 @@ the slot take-over from ``u_fill``.
      - A valid entry whose tag was allocated in the cycle before is gone at
        the end of the cycle, unless written in it
    * - ``a_rem_no_wrap``
-     - Remaining uses never grow except by a write, so they never wrap
+     - Without a write, remaining uses move only by the renamed and served
+       uses of the entry's tag, so they never wrap
    * - ``a_fill_not_replaced``
      - A valid fill entry is never written again outside a take-over, so
        insertion never takes it
@@ -593,6 +614,10 @@ serves the kept fills of a slot as a retry now and then.
    * - ``victim_order``
      - Spent entries before live ones, age order, invalid entries first, hit
        on the victim in the insert cycle, back-to-back inserts
+   * - ``uses_after_insert``
+     - An entry spent by its last hit and given uses renamed after the
+       insert is kept over an older live entry, and an entry spent by a
+       bypass read is replaced before an older live one
    * - ``enable_toggle``
      - Disable and enable, fills while disabled and their release by the
        retry, random traffic with toggling
