@@ -532,10 +532,11 @@ reads only flops, the served report and the fill lanes.
 
 We synthesized each instance alone for ASAP7 at the slow corner with the
 unit constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make
-synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=1 SYNTH_THREADS=2``, and
-the same for the integer instance and the small build. A separate ``OUT`` was
-given per instance, because the run folder is named by unit and build only.
-The last column is the worst ``rc_hit`` endpoint on ideal clocks.
+synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=1``, and
+the same for the FP instance and the small build, each with its own ``OUT``,
+because the run folder is named by unit and build only. The worst path of
+every instance, on ideal clocks and on the estimate, runs from a lookup tag
+or a free tag to ``rc_hit``.
 
 .. list-table::
    :header-rows: 1
@@ -544,45 +545,30 @@ The last column is the worst ``rc_hit`` endpoint on ideal clocks.
      - Cells
      - Setup slack, ideal clock
      - Setup slack, layout estimate
-     - ``rc_hit``, ideal clock
    * - Cache, large integer
-     - 105,027
-     - +31.4 ps
-     - +29.5 ps
-     - +58.6 ps or more
+     - 121,011
+     - -2.4 ps
+     - +28.7 ps
    * - Cache, large FP
-     - 53,542
-     - +62.6 ps
-     - +37.6 ps
-     - +62.6 ps
+     - 61,076
+     - +5.7 ps
+     - +40.9 ps
    * - Cache, small integer
-     - 27,263
-     - +69.7 ps
-     - +3.3 ps
-     - +69.7 ps
+     - 30,473
+     - +70.0 ps
+     - +4.6 ps
    * - Cache, small FP
-     - 14,598
-     - +66.8 ps
-     - +2.3 ps
-     - +66.8 ps
+     - 16,068
+     - +28.8 ps
+     - +6.9 ps
 
-Every instance meets the period on ideal clocks and on the estimate. The
-worst path of the large integer cache on ideal clocks is the lookup from
-``ra_rc_tag`` to ``rc_data``, and its ``rc_hit`` endpoints are not among the
-ten worst the report lists, so only the bound is given. Its worst path on the
-estimate runs from the free tags (``al_free_tag``) through the entry free
-compare to ``rc_hit``, with +29.5 ps, and its insert path from the WB1 valid
-bits into the victim list has +62.8 ps there. The small builds are worst on
-the estimate from ``al_free_tag`` (integer) and ``ra_rc_tag`` (FP) to
-``rc_hit``. We saw these figures move by a few tens of picoseconds between
-netlists of the same function written in another form, so small margins
-here are not firm. The runs behind that remark are not recorded.
-
-All four instances were synthesized again with the same command on commit
-ead0e05, after the lookup, the fill entries and the insert decision moved
-into modules of their own. Each gave the cell count and slacks of the table,
-and each netlist differs from that of the single module in names only. The
-unit's RTL has changed since only in a comment (e639e08).
+Every instance meets the period on the estimate, which is the figure a run
+passes on. The large integer cache misses by 2.4 ps on ideal clocks, from
+``ra_rc_tag`` to ``rc_hit``. Before the remaining-use update, which adds tag
+compares on the entry tags but leaves the lookup logic as it was, the same
+endpoints had +58.6 ps or more. The cause of the loss has not been traced.
+The insert path of the large integer cache into the victim list keeps
++74.9 ps on the estimate.
 
 Verification
 ------------
@@ -664,10 +650,8 @@ serves the kept fills of a slot as a retry now and then.
 
 The model also predicts ``rc_err_fill`` in every cycle. ``make test`` runs
 the script for both builds, with line and branch coverage that ``make
-coverage`` takes. All 26 cases (10 integer and 16 FP) passed with no
-assertion failure on ``dv/unit/rcache/run.sh small OUT`` on commit b68e0f7
-(50 s with the build, on two cores). The large build's figure, all 26 cases
-passing on ``dv/unit/rcache/run.sh large``, comes from the tree of commit
-41b60e7, before the early insert compare and the split into modules, and it
-was not run again, because its build alone takes minutes. The team
-simulator (see tools/) has not run this testbench.
+coverage`` takes. All 28 cases (11 integer and 17 FP) passed with no
+assertion failure on ``dv/unit/rcache/run.sh small OUT`` and on
+``dv/unit/rcache/run.sh large OUT``. The case ``uses_after_insert`` fails
+on the cache without the remaining-use update. The team simulator (see
+tools/) has not run this testbench.
