@@ -107,7 +107,9 @@ logs of the programs in ``dv/tests/cases/programs``.
    * - Targets
      - ``measure_rename`` (gating and retention cleared over APB),
        ``measure_rename_gating`` (reset policy), ``measure_read_1t``,
-       ``measure_read_2t`` (large)
+       ``measure_read_1t_mix`` and ``measure_read_2t`` (large),
+       ``measure_read_three_back``, ``measure_read_three_back_rewrite16``,
+       ``measure_read_three_back_rewrite48``
    * - Control block
      - ``csr_traffic`` (every register over the top's APB4 port beside
        rename and writeback traffic, see the control block section)
@@ -801,19 +803,42 @@ covered the group. Covered cycles that this rule leaves out are printed
   it. It is measured with GATE_EN and RET_EN cleared over APB
   (``measure_rename``) and with the reset policy (``measure_rename_gating``).
   The test fails when the target is missed or no cycle was counted.
-- Operand share and replays. Over the test's window, the operands served by
-  bypass, the register cache or the write queue are read from the block's
-  counters over APB as a share of every operand read, against at least 60%,
-  and the bank-conflict replays per issued micro-op against under 2%. The
-  test fails when either is missed or the counters cannot be read. The mix
-  is printed with them: integer issues per cycle and the share of operands
-  whose producer was accepted three cycles or less before R0. The
-  requirements' mix has every integer issue slot filled each cycle (6 large,
-  3 small) and at least half of the operands that near, and
-  ``measure_read_2t_large`` and ``measure_read_1t_small`` fail when their
-  traffic falls short of it (``--need-read-mix``). One thread of the large
-  build does not fill six slots (about four issues per cycle), so
-  ``measure_read_1t_large`` is printed beside them as a further figure.
+- Operand share and replays. The share counts operands read. An operand is
+  read for each requested operand of a slot that was not replayed, other than
+  ``ZERO_TAG``, with execution-hinted operands included, as the integer bypass
+  counter counts them. The bypass, cache and queue deliveries come from the
+  block's counters over APB, and the operands read are the requested operands
+  of the counters less the ``ZERO_TAG`` requests and the operands of replayed
+  slots, which the harness counts. The share is judged against at least 60%.
+  Replays are the replayed slots of the counters less those with an unmatched
+  bus hint, per micro-op issued for the first time, against under 2%. The
+  harness counts the requests, bypass deliveries and replayed slots itself,
+  and the test fails when they differ from the counters. Requests stop at the
+  end of the traffic until FREEZE is written, so both counts cover the same
+  requests. The share of array port reads plus deliveries, where reads of one
+  tag share a port, is printed beside it
+  (``bypass_cache_queue_share_of_port_reads``) and is not judged.
+- Read mix. The tests print the integer issues per cycle and the share of
+  operands whose producer was accepted three cycles or less before R0, over
+  the traffic cycles after the warm-up, without the drain. The requirements'
+  mix has every integer issue slot filled each cycle (6 large, 3 small) and
+  at least half of the operands that near, and a test with
+  ``--need-read-mix`` fails when its traffic falls short. The random
+  one-thread mix of the large build does not fill six slots, so
+  ``measure_read_1t_large`` is a further figure, and ``measure_read_1t_mix``
+  runs it with full groups and short latencies against the mix.
+- Three-groups-back reads (``--gen three-back``). One thread runs integer
+  micro-ops only, with the reset policy, full groups, credit returned a cycle
+  after each group (``--credit-delay 1``), no writeback hold, no commit stall
+  and execution latencies of 0 or 1 cycle. Of the operands whose producer is
+  on the bus, 70% carry the bus hint and 5% the execution hint
+  (``--bus-exec-hint``), and the rest wait a cycle. Seven micro-ops first
+  write x25 to x31. Then micro-op i writes x(1 + i mod 24), reads the result
+  of the micro-op three groups before it and reads x(25 + i mod 7). In
+  ``measure_read_three_back_rewrite16`` and
+  ``measure_read_three_back_rewrite48`` one micro-op in 16 or 48 writes the
+  next of x25 to x31 instead (``--old-rewrite``). The large build issues in
+  six slots and the small build in three, over 4,000 cycles.
 - Long-miss figure. The share of integer bank-cycles with ``switch_en`` low or
   ``ret`` high over the first stall of the test, with the mean and largest
   integer occupancy of the model over the same cycles. It is only taken as a
