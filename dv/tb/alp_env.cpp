@@ -1605,8 +1605,16 @@ bool AlpEnv::step() {
     } else if (rdy_[presented_tid_]) {
       if (k_.trace) {
         int n = 0;
-        for (auto& p : th.pending) n += static_cast<bool>(p);
-        std::printf("TRACE %ld accept thread %d slots %d\n", cycle_, presented_tid_, n);
+        int branches = 0;
+        int need[2] = {0, 0};
+        for (auto& p : th.pending) {
+          if (!p) continue;
+          n++;
+          branches += p->d.branch;
+          if (p->d.dst.valid && !(p->d.zero && model_.zero_en)) need[p->d.dst.fp]++;
+        }
+        std::printf("TRACE %ld accept thread %d slots %d branches %d need %d %d\n", cycle_, presented_tid_, n, branches,
+                    need[0], need[1]);
       }
       Thread::Group g;
       g.slots = th.pending;
