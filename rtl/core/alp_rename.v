@@ -90,8 +90,6 @@ module alp_rename (
   localparam MAP_BITS = MAP_ENTRIES * TAG_W;
   localparam BR_CNT_W = 2;  // holds 0..CKPT_PER_GROUP
   localparam KEPT_W = 5;  // holds the increments of two groups
-  localparam RETRY_W = 3;  // a checkpoint-blocked thread retries every 8 cycles
-  localparam [RETRY_W-1:0] RETRY_DUE = {RETRY_W{1'b1}};
   localparam integer LAST_STEP = WALK_STEPS - 1;
   localparam [WALK_STEP_W-1:0] WALK_LAST = LAST_STEP[WALK_STEP_W-1:0];
   localparam [LREG_W-1:0] X0 = {LREG_W{1'b0}};
@@ -270,12 +268,10 @@ module alp_rename (
   reg [NUM_THREADS-1:0] rn1_valid_q;
   reg [NUM_THREADS-1:0] skid_valid_q;
   reg [NUM_THREADS-1:0] ready_q;
-  reg [NUM_THREADS-1:0] blocked_q;
-  reg [NUM_THREADS*RETRY_W-1:0] retry_q;
+  reg [NUM_THREADS-1:0] passed_q;  // covered group passed over last cycle
   reg [THREAD_W-1:0] last_pick_q;
 
   wire take;
-  wire ckpt_short;
 
   // GROUP IN RN2
   reg rn2_valid_q;
@@ -284,23 +280,47 @@ module alp_rename (
   wire [W-1:0] rn2_dst_fp_q;
   wire [W*LREG_W-1:0] rn2_dst_lreg_q;
 
+  // CHECKPOINT COVER
+  // True when the offer covers a group's branches after the ones reserved
+  // ahead of it. The offer is a thermometer of ids.
+  function automatic covers;
+    input [CKPT_PER_GROUP-1:0] offer;
+    input [BR_CNT_W-1:0] branches;
+    input [BR_CNT_W-1:0] reserved;
+    integer c;
+    reg [BR_CNT_W:0] need;
+    begin
+      need   = {1'b0, branches} + {1'b0, reserved};
+      covers = (need <= CKPT_PER_GROUP[BR_CNT_W:0]);
+      for (c = 0; c < CKPT_PER_GROUP; c = c + 1) begin
+        if ((need > c[BR_CNT_W:0]) && !offer[c]) covers = 1'b0;
+      end
+      if (branches == {BR_CNT_W{1'b0}}) covers = 1'b1;
+    end
+  endfunction
+
   // THREAD CHOICE
   // The choice is made from the next state of the holding registers and
   // registered, so the group select, the map read and the pickers start
   // from a flop. It equals the choice from the current state.
   localparam [THREAD_W-1:0] PICK_RESET = (NUM_THREADS > 1) ? {THREAD_W{1'b1}} : {THREAD_W{1'b0}};
   wire [NUM_THREADS-1:0] rn1_valid_next;
-  wire [NUM_THREADS-1:0] blocked_next;
-  wire [NUM_THREADS*RETRY_W-1:0] retry_next;
+  wire [NUM_THREADS-1:0] ck_sure;
+  wire [NUM_THREADS-1:0] ck_alone;
+  wire [NUM_THREADS-1:0] advance_now;
   wire [THREAD_W-1:0] last_pick_next;
   reg [NUM_THREADS-1:0] eligible;
   reg [THREAD_W-1:0] pick_next;
   reg [THREAD_W-1:0] pick_tid;
 
+  // A group whose branches the offer may not cover waits outside the choice
+  // while another thread has a group to take, so it never holds RN1 from
+  // that thread. Having been passed over once, it is chosen on its own
+  // offer, so a thread that reserves checkpoints every cycle cannot starve it.
   always @* begin
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       eligible[t] = rn1_valid_next[t] &
-                    ~(blocked_next[t] & (retry_next[t*RETRY_W+:RETRY_W] != RETRY_DUE));
+                    (ck_sure[t] | (passed_q[t] & ~advance_now[t] & ck_alone[t]));
     end
     if (!(|eligible)) eligible = rn1_valid_next;
     pick_next = {THREAD_W{1'b0}};
@@ -425,7 +445,6 @@ module alp_rename (
   end
 
   assign take = pick_valid & int_ok & fp_ok & ck_ok & credit_ok & ~pick_killed;
-  assign ckpt_short = pick_valid & ~ck_ok & ~pick_killed;
 
   assign rn_pick_valid = pick_valid;
   assign rn_pick_tid = pick_tid;
@@ -469,13 +488,13 @@ module alp_rename (
     for (gt = 0; gt < NUM_THREADS; gt = gt + 1) begin : g_hold
       localparam [THREAD_W-1:0] TID = gt;
       wire kill = redir_valid[gt];
-      wire advance = take & (pick_tid == TID);
+      wire picked = (pick_tid == TID);
+      wire advance = take & picked;
       wire accept = in_accept & (rn_in_tid == TID);
       wire rn1_keep = rn1_valid_q[gt] & ~advance;
       wire from_skid = advance & skid_valid_q[gt];
       wire rn1_next = ~kill & (rn1_keep | from_skid | accept);
       wire skid_next = ~kill & ((skid_valid_q[gt] & ~advance) | (accept & (rn1_keep | from_skid)));
-      wire [RETRY_W-1:0] retry_now = retry_q[gt*RETRY_W+:RETRY_W];
 
       assign rn1_valid_next[gt] = rn1_next;
 
@@ -502,20 +521,29 @@ module alp_rename (
         end
       end
 
-      // Back off a thread that waits for checkpoints, with a retry every
-      // few cycles, so the other thread gets most RN1 cycles.
-      assign blocked_next[gt] = ~(kill | advance) & (blocked_q[gt] | (ckpt_short & (pick_tid == TID)));
-      assign retry_next[gt*RETRY_W+:RETRY_W] = (pick_valid && (pick_tid == TID)) ? {RETRY_W{1'b0}} :
-                                               (blocked_q[gt] && (retry_now != RETRY_DUE)) ?
-                                               retry_now + 1'b1 : retry_now;
+      // Checkpoint cover of the group in RN1 next cycle. An offer only grows
+      // from one cycle to the next, except by the checkpoints reserved in
+      // this cycle, so a group covered after taking those out is sure to be
+      // covered when it is considered. The take arrives late and only
+      // selects among cases formed from flops and the input decode.
+      wire [CKPT_PER_GROUP-1:0] offer = ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+      wire [BR_CNT_W-1:0] stay_branches = rn1_valid_q[gt] ? rn1_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
+      wire [BR_CNT_W-1:0] move_branches = skid_valid_q[gt] ? skid_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
+      wire [BR_CNT_W-1:0] no_branches = {BR_CNT_W{1'b0}};
+      wire stay_alone = covers(offer, stay_branches, no_branches);
+      wire stay_shared = covers(offer, stay_branches, rn1_branches);
+      wire move_alone = covers(offer, move_branches, no_branches);
+      wire move_shared = covers(offer, move_branches, rn1_branches);
+
+      assign advance_now[gt] = advance;
+      assign ck_alone[gt] = (take & picked) ? move_alone : stay_alone;
+      assign ck_sure[gt] = ~take ? stay_alone : picked ? move_shared : stay_shared;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          blocked_q[gt] <= 1'b0;
-          retry_q[gt*RETRY_W+:RETRY_W] <= {RETRY_W{1'b0}};
+          passed_q[gt] <= 1'b0;
         end else begin
-          blocked_q[gt] <= blocked_next[gt];
-          retry_q[gt*RETRY_W+:RETRY_W] <= retry_next[gt*RETRY_W+:RETRY_W];
+          passed_q[gt] <= rn1_next & ck_alone[gt] & ~ck_sure[gt];
         end
       end
     end

@@ -11,7 +11,13 @@ module alp_rename_sva (
     rn_in_ready,
     ck_walk_busy,
     rn_pick_valid,
+    rn_pick_tid,
     rn_pick_take,
+    rn1_valid_q,
+    rn1_valid_next,
+    ck_sure,
+    ck_ok,
+    pick_killed,
     al_int_cand_valid,
     al_int_cand_tag,
     al_fp_cand_valid,
@@ -45,7 +51,13 @@ module alp_rename_sva (
   input [NUM_THREADS-1:0] rn_in_ready;
   input [NUM_THREADS-1:0] ck_walk_busy;
   input rn_pick_valid;
+  input [THREAD_W-1:0] rn_pick_tid;
   input rn_pick_take;
+  input [NUM_THREADS-1:0] rn1_valid_q;
+  input [NUM_THREADS-1:0] rn1_valid_next;
+  input [NUM_THREADS-1:0] ck_sure;
+  input ck_ok;
+  input pick_killed;
   input [W-1:0] al_int_cand_valid;
   input [W*TAG_W-1:0] al_int_cand_tag;
   input [W-1:0] al_fp_cand_valid;
@@ -161,6 +173,16 @@ module alp_rename_sva (
     end
   end
 
+  // CHECKPOINT COVER
+  // Groups that the choice of last cycle found covered whatever that cycle
+  // reserved.
+  logic [NUM_THREADS-1:0] sure_1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sure_1 <= '0;
+    else sure_1 <= ck_sure & rn1_valid_next;
+  end
+
   // PROPERTIES
   a_alloc_once :
   assert property (@(posedge clk) disable iff (!rst_n) !dup_alloc);
@@ -183,9 +205,15 @@ module alp_rename_sva (
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rn_pick_take |-> rn_pick_valid);
 
+  a_sure_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rn_pick_valid && sure_1[rn_pick_tid] && !pick_killed |-> ck_ok);
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_walk_not_ready :
     assert property (@(posedge clk) disable iff (!rst_n) ck_walk_busy[t] && !redir_valid[t] |-> !rn_in_ready[t]);
+    a_walk_no_group :
+    assert property (@(posedge clk) disable iff (!rst_n) rn1_valid_q[t] |-> !ck_walk_busy[t]);
   end
 
 endmodule

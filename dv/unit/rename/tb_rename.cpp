@@ -205,6 +205,7 @@ struct Knobs {
     int flush_every = 0;
     double p_branch_t[2] = {-1, -1};
     bool check_pick = false;  // both threads holding must alternate
+    bool wait_sequence = false;  // thread 0's groups in order, then thread 1's
 };
 
 struct Bench {
@@ -258,6 +259,10 @@ struct Bench {
     int walk_tid = -1;
     int min_free = NCKPT;
     uint64_t both_held_cycles = 0;
+
+    // thread 1 behind a waiting thread 0
+    uint64_t seq_t0_done = UINT64_MAX, seq_t1_cycles = 0, seq_ready_low = 0, seq_late = 0;
+    std::map<uint64_t, uint64_t> accept_cycle;
 
     // thread pick of the last cycle
     bool last_both_held = false, last_pick_valid = false;
@@ -633,7 +638,28 @@ struct Bench {
         // decode presents a group for a thread that is ready
         Group in_g;
         bool in_v = false;
-        {
+        if (k.wait_sequence) {
+            // Thread 0 first, then from two cycles after its last group
+            // thread 1 in every cycle in which its ready is high.
+            int t = -1;
+            if (!directed[0].empty()) {
+                if (d.rn_in_ready & 1) t = 0;
+            } else if (cyc >= seq_t0_done + 2 && !directed[1].empty()) {
+                seq_t1_cycles++;
+                if ((d.rn_in_ready >> 1) & 1)
+                    t = 1;
+                else
+                    seq_ready_low++;
+            }
+            if (t >= 0) {
+                in_g = directed[t].front();
+                in_g.tid = t;
+                in_g.id = next_gid++;
+                in_v = true;
+                set_group(in_g);
+                d.rn_in_valid = 1;
+            }
+        } else {
             std::vector<int> ts;
             for (int t = 0; t < T; t++)
                 if (((k.threads_mask >> t) & 1) && ((d.rn_in_ready >> t) & 1)) ts.push_back(t);
@@ -706,6 +732,14 @@ struct Bench {
         // output of the group renamed last cycle
         if (d.rn_out_valid) {
             CHECK(exp_valid, "output with no group expected");
+            if (exp_valid && k.wait_sequence && exp.tid == 1) {
+                auto it = accept_cycle.find(exp.g.id);
+                bool on_time = it != accept_cycle.end() && cyc == it->second + 3;
+                if (!on_time) seq_late++;
+                CHECK(on_time, "thread 1 group %llu out at cycle %llu, accepted at %llu",
+                      (unsigned long long)exp.g.id, (unsigned long long)cyc,
+                      it == accept_cycle.end() ? 0ULL : (unsigned long long)it->second);
+            }
             if (exp_valid) {
                 compare_out();
                 compare_events();
@@ -844,6 +878,8 @@ struct Bench {
                 CHECK(!((d.ck_walk_busy >> t) & 1), "thread %d accepted during its walk", t);
                 accepted[t].push_back(in_g);
                 if (!directed[t].empty()) directed[t].erase(directed[t].begin());
+                accept_cycle[in_g.id] = cyc;
+                if (k.wait_sequence && t == 0 && directed[0].empty()) seq_t0_done = cyc;
             }
         }
 
@@ -1049,6 +1085,8 @@ static void chain_groups(std::vector<Group> &d, int start, int length) {
 }
 
 // CASES
+static const int SEQ_T1_GROUPS = 48;
+
 struct Outcome {
     bool ok;
     std::string note;
@@ -1063,6 +1101,7 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     int rate_tid = -1;
     bool want_sat = false, want_sat_kill = false, want_chain = false, want_credit = false;
     int max_free = -1;  // the case must bring the free checkpoints this low
+    int seq_t0_mid = -1;  // thread 0 groups out when thread 1 is done
 
     if (name == "dr1_back_to_back") {
         k.threads_mask = 1;
@@ -1190,6 +1229,34 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
             min_rate = 0.8 * W;
             rate_tid = 1;
         }
+    } else if (name == "ckpt_wait_other_thread") {
+        // Thread 0 holds all but the other thread's reserve of checkpoints,
+        // none resolved, and its next group waits for one. Meanwhile thread 1
+        // presents full groups, one in twelve with a branch, and must be
+        // accepted in every cycle and shown three cycles later. Thread 0's
+        // commits are then let go, and its waiting group must follow.
+        if (!two) return Outcome{false, "needs two threads"};
+        k.cycles = 300;
+        k.full_groups = true;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.p_branch_t[1] = 0.0;
+        k.credit_delay_max = 0;
+        k.p_commit = 1.0;
+        k.hold_commit[0] = true;
+        k.wait_sequence = true;
+        max_free = RESERVE;
+        auto &d0 = b.directed[0];
+        for (int n = 0; n < (NCKPT - RESERVE) / CPG; n++)
+            d0.push_back(group({op(0, 1 + n, {}), branch(1 + n), op(1, 1 + n, {}), branch(1 + n)}));
+        d0.push_back(group({op(0, 9, {{0, 1}}), branch(9)}));
+        auto &d1 = b.directed[1];
+        for (int n = 0; n < SEQ_T1_GROUPS; n++) {
+            Group g = b.random_group(1);
+            if (n % 12 == 8) g.s[3].br = true;
+            d1.push_back(g);
+        }
     } else if (name == "credit_backpressure") {
         k.credit_init = 2;
         k.credit_delay_max = 12;
@@ -1238,6 +1305,11 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         if (name == "long_miss_ckpt_hold" && !two && c == 2000) {
             k.hold_commit[0] = false;
         }
+        if (name == "ckpt_wait_other_thread" && k.hold_commit[0] && b.directed[1].empty() &&
+            (int)b.groups_out[1] == SEQ_T1_GROUPS) {
+            seq_t0_mid = (int)b.groups_out[0];
+            k.hold_commit[0] = false;
+        }
         if (name == "dr2_ckpt_credit" && c == 600) {
             k.p_mispredict = 0.2;
         }
@@ -1280,6 +1352,27 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (max_free >= 0 && b.min_free > max_free) {
         failures++;
         note += "; checkpoints never ran short";
+    }
+    if (k.wait_sequence) {
+        const int t0_groups = (NCKPT - RESERVE) / CPG + 1;
+        snprintf(buf, sizeof(buf),
+                 "; thread 1: %llu cycles presented, %llu with ready low, %llu groups late; thread 0 groups out %d "
+                 "when thread 1 was done, %llu at the end",
+                 (unsigned long long)b.seq_t1_cycles, (unsigned long long)b.seq_ready_low,
+                 (unsigned long long)b.seq_late, seq_t0_mid, (unsigned long long)b.groups_out[0]);
+        note += buf;
+        if (b.seq_ready_low || b.seq_late || (int)b.groups_out[1] != SEQ_T1_GROUPS) {
+            failures++;
+            note += "; thread 1 held back";
+        }
+        if (seq_t0_mid != t0_groups - 1) {
+            failures++;
+            note += "; thread 0 group did not wait through thread 1's run";
+        }
+        if ((int)b.groups_out[0] != t0_groups) {
+            failures++;
+            note += "; thread 0 waiting group lost";
+        }
     }
     if (k.check_pick && b.both_held_cycles < 200) {
         failures++;
