@@ -524,8 +524,11 @@ module alp_rename (
       // Checkpoint cover of the group in RN1 next cycle. An offer only grows
       // from one cycle to the next, except by the checkpoints reserved in
       // this cycle, so a group covered after taking those out is sure to be
-      // covered when it is considered. The take arrives late and only
-      // selects among cases formed from flops and the input decode.
+      // covered when it is considered. The advances arrive late and only
+      // select among cases formed from flops and the input decode. They are
+      // used in place of the take to keep load off the reserve path.
+      localparam [NUM_THREADS-1:0] OWN = 1 << gt;
+      wire other_advance = |(advance_now & ~OWN);
       wire [CKPT_PER_GROUP-1:0] offer = ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP];
       wire [BR_CNT_W-1:0] stay_branches = rn1_valid_q[gt] ? rn1_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
       wire [BR_CNT_W-1:0] move_branches = skid_valid_q[gt] ? skid_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
@@ -536,8 +539,8 @@ module alp_rename (
       wire move_shared = covers(offer, move_branches, rn1_branches);
 
       assign advance_now[gt] = advance;
-      assign ck_alone[gt] = (take & picked) ? move_alone : stay_alone;
-      assign ck_sure[gt] = ~take ? stay_alone : picked ? move_shared : stay_shared;
+      assign ck_alone[gt] = advance ? move_alone : stay_alone;
+      assign ck_sure[gt] = advance ? move_shared : other_advance ? stay_shared : stay_alone;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
