@@ -307,7 +307,6 @@ module alp_rename (
   wire [NUM_THREADS-1:0] rn1_valid_next;
   wire [NUM_THREADS-1:0] ck_sure;
   wire [NUM_THREADS-1:0] ck_alone;
-  wire [NUM_THREADS-1:0] advance_now;
   wire [THREAD_W-1:0] last_pick_next;
   reg [NUM_THREADS-1:0] eligible;
   reg [THREAD_W-1:0] pick_next;
@@ -320,7 +319,7 @@ module alp_rename (
   always @* begin
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       eligible[t] = rn1_valid_next[t] &
-                    (ck_sure[t] | (passed_q[t] & ~advance_now[t] & ck_alone[t]));
+                    (ck_sure[t] | (passed_q[t] & (pick_tid != t[THREAD_W-1:0]) & ck_alone[t]));
     end
     if (!(|eligible)) eligible = rn1_valid_next;
     pick_next = {THREAD_W{1'b0}};
@@ -352,6 +351,10 @@ module alp_rename (
 
   wire pick_valid = |rn1_valid_q;
 
+  // Branches reserved if the considered group advances
+  localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
+  wire [BR_CNT_W-1:0] pick_branches;
+
   // GROUP FIELDS IN RN1
   wire [W-1:0] rn1_slot_valid = pick_group[F_SLOT+:W];
   wire [W-1:0] rn1_dst_valid = pick_group[F_DSTV+:W];
@@ -362,6 +365,8 @@ module alp_rename (
   wire [SRCS*LREG_W-1:0] rn1_src_lreg = pick_group[F_SRCL+:SRCS*LREG_W];
   wire [W-1:0] rn1_branch = pick_group[F_BR+:W];
   wire [BR_CNT_W-1:0] rn1_branches = pick_group[F_NBR+:BR_CNT_W];
+
+  assign pick_branches = pick_valid ? rn1_branches : NO_BRANCHES;
 
   // POLICY AT RN1
   // The enables are applied in the cycle a group leaves RN1, so a change
@@ -523,24 +528,21 @@ module alp_rename (
 
       // Checkpoint cover of the group in RN1 next cycle. An offer only grows
       // from one cycle to the next, except by the checkpoints reserved in
-      // this cycle, so a group covered after taking those out is sure to be
-      // covered when it is considered. The advances arrive late and only
-      // select among cases formed from flops and the input decode. They are
-      // used in place of the take to keep load off the reserve path.
-      localparam [NUM_THREADS-1:0] OWN = 1 << gt;
-      wire other_advance = |(advance_now & ~OWN);
+      // this cycle, so a group still covered after the reservation of the
+      // group considered now is sure to be covered when it is considered.
+      // Only flops and the input decode are used, and the considered thread
+      // takes both of its cases, so the take stays off this logic.
       wire [CKPT_PER_GROUP-1:0] offer = ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP];
       wire [BR_CNT_W-1:0] stay_branches = rn1_valid_q[gt] ? rn1_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
       wire [BR_CNT_W-1:0] move_branches = skid_valid_q[gt] ? skid_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
-      wire [BR_CNT_W-1:0] no_branches = {BR_CNT_W{1'b0}};
-      wire stay_alone = covers(offer, stay_branches, no_branches);
-      wire stay_shared = covers(offer, stay_branches, rn1_branches);
-      wire move_alone = covers(offer, move_branches, no_branches);
-      wire move_shared = covers(offer, move_branches, rn1_branches);
+      wire move_group = skid_valid_q[gt] | accept;
+      wire stay_alone = covers(offer, stay_branches, NO_BRANCHES);
+      wire stay_shared = covers(offer, stay_branches, pick_branches);
+      wire move_alone = covers(offer, move_branches, NO_BRANCHES);
+      wire move_shared = covers(offer, move_branches, pick_branches);
 
-      assign advance_now[gt] = advance;
-      assign ck_alone[gt] = advance ? move_alone : stay_alone;
-      assign ck_sure[gt] = advance ? move_shared : other_advance ? stay_shared : stay_alone;
+      assign ck_alone[gt] = picked ? stay_alone & (move_alone | ~move_group) : stay_alone;
+      assign ck_sure[gt] = picked ? stay_alone & (move_shared | ~move_group) : stay_shared;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -205,6 +205,8 @@ module alp_rename_sva (
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rn_pick_take |-> rn_pick_valid);
 
+  a_pick_holds_group :
+  assert property (@(posedge clk) disable iff (!rst_n) rn_pick_valid |-> rn1_valid_q[rn_pick_tid]);
   a_sure_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
       rn_pick_valid && sure_1[rn_pick_tid] && !pick_killed |-> ck_ok);
