@@ -86,9 +86,28 @@ One group is considered per cycle, named by ``rn_pick_valid`` and
 ``rn_pick_tid``. The thread choice is made from the next state of the holding
 registers and registered, so ``rn_pick_tid`` leaves a flop and the group
 select and map read start from it. With both threads
-holding a group we alternate. A thread whose group was refused for lack of
-checkpoints is passed over while the other thread holds a group, and retried
-every eighth cycle. The considered group advances when all of these hold:
+holding a group we alternate.
+
+A group with branches is chosen only when its checkpoints are sure to be
+offered in the cycle it is considered. The offer of each thread comes from
+flops, and from one cycle to the next it can shrink only by the checkpoints
+reserved in between. A group of the thread not considered now is therefore
+sure when its offer covers its branches plus those of the considered group.
+For the considered thread both outcomes must be covered: its present group on
+the offer alone, and the group behind it (skid or input) on the offer less the
+present group's branches. Only flops and the input decode feed this logic,
+and the take is not on it. A group that is not sure waits outside the choice while
+another thread has a group that can be considered, and no RN1 cycle is spent
+on it. When no thread has such a group we still consider one, because no
+other group could use the cycle.
+
+A group that its offer alone covers but that is not sure is passed over. In
+the next cycle, if its thread is not the one considered, it is chosen on its
+offer alone, so a thread that reserves checkpoints every cycle cannot starve
+the other one. The other thread's reservation of that cycle may still take
+the last offered checkpoints, and the group then waits in RN1 for that cycle.
+
+The considered group advances when all of these hold:
 
 - each class has at least as many candidates as its need, the slots with a
   destination of that class that are not zero idioms
@@ -339,7 +358,9 @@ Where events meet
    * - Two groups back to back want the last checkpoints or the last credit
      - The first reserves them on entering RN2 and the second waits in RN1
    * - Thread waits for checkpoints while the other thread has groups
-     - The other thread is picked in seven of eight cycles
+     - The other thread is chosen every cycle, and the waiting group once its offer covers it
+   * - Offer of a passed-over group covers it, and the other thread reserves in the same cycle
+     - The group is chosen in the next cycle, and waits for a cycle in RN1 if the reservation took its checkpoints
    * - Flush of t, and a group of t on the input
      - The group is not accepted, and the ready of t stays low until the walk ends
    * - Walk of t while the other thread renames
@@ -381,18 +402,31 @@ root. The case fails unless some move is eliminated onto a root whose count
 after the group ahead was COUNT_MAX, which happens only when releases are
 credited along the chain.
 
+The case ckpt_wait_other_thread (large build) lets thread 0 take 14
+checkpoints in groups of two branches, none resolved, and then present a group
+with one branch, which waits. From two cycles after that group is accepted,
+thread 1 presents a full group in every cycle in which its ready is high, 48
+groups with a branch in one of every twelve. The case fails if thread 1's
+ready is low in any of those cycles, if any of its groups is shown other than
+three cycles after it was accepted, if thread 0's waiting group leaves before
+thread 1 is done, or if that group is not shown once thread 0's commits are
+let go. The expected cycles come from the interface rules, not from the
+design.
+
 The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
-kill, event and walk properties. At the top level, alp_rename_count_sva
+kill, event and walk properties. It also checks that a group chosen as sure
+of its checkpoints never stalls for them, that the considered thread holds a
+group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
 checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.
 
-``make test`` runs this script for both builds. We ran it alone on commit
-b68e0f7 (``dv/unit/rename/run.sh large OUT`` and ``dv/unit/rename/run.sh
-small OUT``, two compile threads, 29 s and 18 s with the build), and every
-run passed: 21 of 21 on the large build and 19 of 19 on the small build,
-the random case on seeds 1 to 4 included. The figures below come from the
-same two runs.
+``make test`` runs this script for both builds. We ran it alone on the
+rename of commit 2ab434d (``dv/unit/rename/run.sh large OUT`` and
+``dv/unit/rename/run.sh small OUT``, two compile threads), and every run
+passed: 23 of 23 on the large build and 19 of 19 on the small build, the
+random case on seeds 1 to 4 and ckpt_wait_other_thread on seeds 1 and 2
+included. The figures below come from the same two runs.
 
 Rename throughput with registers and credit available, from the cases
 ``throughput_one_thread`` and ``throughput_two_threads``:
@@ -405,9 +439,9 @@ Small          4.000 per cycle     not applicable
 ============== =================== ==================
 
 With one thread holding its checkpoints through a long miss
-(``long_miss_ckpt_hold``), the other thread renamed 6.965 micro-ops per
-cycle in the large build, where the first version of these notes, on the
-rename of commit b4f3048, gave 6.99. During a walk (``walk_other_thread``,
+(``long_miss_ckpt_hold``), the other thread renamed 7.928 micro-ops per
+cycle in the large build. With the earlier thread choice, which retried a
+waiting thread every eighth cycle, the same case gave 6.965. During a walk (``walk_other_thread``,
 83 walk cycles on the large build) the other thread was taken in every
 cycle in which it held a group.
 
