@@ -445,22 +445,25 @@ waiting thread every eighth cycle, the same case gave 6.965. During a walk (``wa
 83 walk cycles on the large build) the other thread was taken in every
 cycle in which it held a group.
 
-Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-units`` on
-commit f5eaf85) gives these worst setup slacks:
+Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-unit
+UNIT=alp_rename`` for each build, on the rename of commit 2ab434d) gives
+these worst setup slacks:
 
 ======= ================= ============== ========
 Build   Ideal clocks      Layout         Cells
                           estimate
 ======= ================= ============== ========
-Large   -47.9 ps          +8.3 ps        107,519
-Small   +84.5 ps          +0.4 ps        33,475
+Large   +1.7 ps           +12.8 ps       107,255
+Small   +123.4 ps         +6.0 ps        33,740
 ======= ================= ============== ========
 
-The large unit misses the period on ideal clocks. Its worst path runs from
-the allocators' offer valid bits (``al_int_cand_valid``) through the first
-stage's stall check into the holding flops, a net of the offer and take
-handshake that still runs logic on both sides of the allocator border and
-keeps its split row in syn/alp_unit.sdc. An earlier run of the same unit
-(``make synth-unit`` on the rename of commit 73f0f1f), before the functions
-were made automatic and before the unit constraints of f5eaf85, gave +40.8 / +3.1 ps (large) and +113.0 / +10.5 ps (small), with
-the candidate need to ``rn_pick_fp_need`` as the worst large path.
+The worst large path on ideal clocks runs inside RN2, from the source
+forwarding flops to a source ready bit of the output register. On the
+estimate it runs from the allocators' offer valid bits
+(``al_int_cand_valid``) through the stall check to ``rn_ck_reserve``, a net
+of the offer and take handshake that keeps its split row in
+syn/alp_unit.sdc. The large run on the rename before the thread choice by
+checkpoint cover (commit 7700036) gave +22.6 / +3.9 ps,
+with the RN2 path above on ideal clocks and ``pick_tid`` to
+``rn_pick_fp_need`` on the estimate. The take and the need ports now keep
++29.8 ps and +15.4 ps on the estimate.
