@@ -25,7 +25,11 @@ retention was found later against the stall limit of the requirements
 few free registers (DR-34). The fix of DR-34 was reviewed the same way, which
 found DR-35. A check of the unit borders against the architecture's timing
 rule found the allocators' shortfall crossing into the power manager before
-its flop (DR-36). The table keeps
+its flop (DR-36). A one-thread read mix missed the operand-share target
+because spent cache entries were evicted first (DR-37), a mispredict that
+named a checkpoint not live for its thread killed groups in every unit but
+the checkpoint unit (DR-38), and a thread waiting for checkpoints held the
+other back (DR-39). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -604,3 +608,53 @@ waits for.
        cycle. The shortfall is no longer a border exception
      - ``make pnr-borders`` on both builds, allocator and power manager unit
        cases, the shortfall and wake checks of the top-level tests
+   * - DR-37
+     - One thread at six issues per cycle, each micro-op reading the result
+       of the micro-op three groups before it and one of x25 to x31, which
+       are written once. A cache entry's remaining uses only fell, so x25 to
+       x31 were spent after their first hits and evicted first, while
+       results whose one reader took the bus stayed live. Only 49% of
+       operand reads came from bypass, cache or queue (large and small), and
+       with one rewrite of x25 to x31 in 48 micro-ops the large build
+       replayed 16.65% of its micro-ops on bank conflicts.
+     - Medium
+     - A cached register's remaining uses follow the use table's events a
+       cycle late. Sources renamed to its tag add, and every served request
+       of its tag subtracts, whatever source served it. Insertion in
+       WB1, the victim order and the stale-tag rules are unchanged. The
+       Register cache section of the architecture said that only a hit
+       decrements the entry
+     - Unit case ``uses_after_insert``, ``measure_read_three_back``,
+       ``measure_read_three_back_rewrite16`` and
+       ``measure_read_three_back_rewrite48`` on both builds
+   * - DR-38
+     - Large build, thread 0 with one group accepted in C, and in C+1 a
+       mispredict of thread 0 naming checkpoint 0 while it is free or held
+       by thread 1. The redirect that every unit saw was formed from the
+       valid and kind alone, so rename killed the group in RN1 while the
+       checkpoint unit only set its error bit. The group never appeared and
+       its micro-ops were lost after an error of the issue side.
+     - High
+     - The checkpoint unit drives each thread's live checkpoints from a
+       flop, and every unit qualifies the redirect itself, so a mispredict
+       acts only when it names a live checkpoint of its thread. A group
+       presented with a mispredict that does not act is taken and renamed.
+       The top level keeps no logic between units
+     - Checkpoint unit case ``mispredict_not_live``, the per-cycle check of
+       the live vector against the unit's own ownership, top-level tests
+       ``mispredict_not_live`` on both builds
+   * - DR-39
+     - Large build, thread 0 holding 14 checkpoints presents a group with a
+       branch that waits for a checkpoint, and thread 1 presents a full group
+       in every cycle. The waiting thread was tried again every eighth cycle
+       whatever its checkpoint offer, took the first rename stage for that
+       cycle, and held thread 1 back (ready low in 3 of 30 groups, 8 groups
+       late).
+     - Medium
+     - The every-eighth-cycle retry is gone. A group with branches is chosen
+       only when the checkpoint offer of its thread, from flops, covers its
+       branches whichever way the other thread's reservation goes. A group
+       passed over by that cycle's reservation is chosen on its offer alone
+       in the next cycle, so it is never starved
+     - Rename unit case ``ckpt_wait_other_thread``, checker assertion
+       ``a_sure_covered``, top-level test ``ckpt_wait_other_thread_large``
