@@ -5,6 +5,7 @@ rtl/core/alp_sync.v
 rtl/core/alp_regfile.v
 rtl/core/alp_wbuf_queue.v
 rtl/core/alp_wbuf.v
+rtl/core/alp_redir_act.v
 rtl/core/alp_rcache_use.v
 rtl/core/alp_rcache_victim.v
 rtl/core/alp_rcache_lookup.v

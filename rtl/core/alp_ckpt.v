@@ -28,6 +28,7 @@ module alp_ckpt (
     ck_walk_step,
     ck_walk_tag,
     ck_free_count,
+    ck_thread_live,
     ck_err
 );
 
@@ -90,17 +91,31 @@ module alp_ckpt (
 
   // STATUS
   output [CNT_W-1:0] ck_free_count;
+  output [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;  // per thread
   output ck_err;
 
-  // Kind 3 is reserved, and such a redirect is ignored
-  reg [NUM_THREADS-1:0] redir_act;
+  // REDIRECT QUALIFICATION
+  // Every unit forms the same act bits from the thread-live flops below.
+  // The mispredict check still sees a redirect whose checkpoint is not held,
+  // because it sets the error.
+  reg [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live_q;
+  reg [NUM_THREADS-1:0] redir_seen;  // kind 3 is reserved and ignored
+  wire [NUM_THREADS-1:0] redir_act;
 
   always @* begin : b_redirect_kind
     integer t;
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      redir_act[t] = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
+      redir_seen[t] = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
     end
   end
+
+  alp_redir_act u_redir_act (
+      .redir_valid   (redir_valid),
+      .redir_kind    (redir_kind),
+      .redir_ckpt    (redir_ckpt),
+      .ck_thread_live(ck_thread_live_q),
+      .redir_act     (redir_act)
+  );
 
   // FIRST CYCLE AFTER RESET
   // The speculative maps still equal the commit maps in that cycle, so an
@@ -157,6 +172,7 @@ module alp_ckpt (
   reg [NUM_CKPTS-1:0] live_next;
   reg [NUM_CKPTS*THREAD_W-1:0] owner_next;
   reg [NUM_CKPTS*NUM_CKPTS-1:0] older_next;
+  reg [NUM_THREADS*NUM_CKPTS-1:0] thread_live_next;
   reg [CNT_W-1:0] free_next;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id_next;
   reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok_next;
@@ -228,7 +244,7 @@ module alp_ckpt (
       id = redir_ckpt[t*CKPT_W+:CKPT_W];
 
       // mispredict
-      if (redir_act[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
+      if (redir_seen[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT)) begin
         if (owner_match[id]) begin
           restore_valid[t] = 1'b1;
           release_next[id] = 1'b1;
@@ -277,6 +293,20 @@ module alp_ckpt (
         if (res_take[s] && res_take[k]) begin
           older_next[ck_offer_id_q[k*CKPT_W+:CKPT_W]*NUM_CKPTS+ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
         end
+      end
+    end
+  end
+
+  // THREAD-LIVE VECTORS
+  // The owned vector of the next cycle split by owner, so the other units
+  // read it from flops.
+  always @* begin : b_thread_live
+    integer t;
+    integer c;
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        thread_live_next[t*NUM_CKPTS+c] = live_next[c] && !release_next[c] &&
+            (owner_next[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
       end
     end
   end
@@ -513,6 +543,7 @@ module alp_ckpt (
       ck_restore_valid_q <= {NUM_THREADS{1'b0}};
       ck_live_q <= {NUM_CKPTS{1'b0}};
       ck_owner_q <= {(NUM_CKPTS * THREAD_W) {1'b0}};
+      ck_thread_live_q <= {(NUM_THREADS * NUM_CKPTS) {1'b0}};
       ck_older_q <= {(NUM_CKPTS * NUM_CKPTS) {1'b0}};
       ck_free_q <= ALL_CKPTS;
       ck_offer_ok_q <= {NUM_THREADS{RESET_AVAIL}};
@@ -522,6 +553,7 @@ module alp_ckpt (
       ck_restore_valid_q <= restore_valid;
       ck_live_q <= live_next;
       ck_owner_q <= owner_next;
+      ck_thread_live_q <= thread_live_next;
       ck_older_q <= older_next;
       ck_free_q <= free_next;
       ck_offer_ok_q <= offer_ok_next;
@@ -626,6 +658,7 @@ module alp_ckpt (
   assign ck_walk_step = ck_walk_step_q;
   assign ck_walk_tag = ck_walk_tag_q;
   assign ck_free_count = ck_free_q;
+  assign ck_thread_live = ck_thread_live_q;
   assign ck_err = ck_err_q;
 
 endmodule

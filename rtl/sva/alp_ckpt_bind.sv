@@ -20,6 +20,7 @@ bind alp_ckpt alp_ckpt_sva u_ckpt_sva (
     .ck_walk_valid   (ck_walk_valid),
     .ck_walk_step    (ck_walk_step),
     .ck_free_count   (ck_free_count),
+    .ck_thread_live  (ck_thread_live),
     .ck_live_q       (ck_live_q),
     .ck_release_q    (ck_release_q),
     .ck_owner_q      (ck_owner_q)

@@ -20,6 +20,7 @@ module alp_ckpt_sva (
     ck_walk_valid,
     ck_walk_step,
     ck_free_count,
+    ck_thread_live,
     ck_live_q,
     ck_release_q,
     ck_owner_q
@@ -56,6 +57,7 @@ module alp_ckpt_sva (
   input [NUM_THREADS-1:0] ck_walk_valid;
   input [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
   input [CNT_W-1:0] ck_free_count;
+  input [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;
   input [NUM_CKPTS-1:0] ck_live_q;
   input [NUM_CKPTS-1:0] ck_release_q;
   input [NUM_CKPTS*THREAD_W-1:0] ck_owner_q;
@@ -71,6 +73,7 @@ module alp_ckpt_sva (
   logic [NUM_THREADS-1:0] walk_starts;
   logic [NUM_THREADS-1:0] restore_due;
   logic [NUM_THREADS-1:0] restore_due_q;
+  logic [NUM_THREADS-1:0] redir_acts;
   logic write_killed;
   logic started_q;
 
@@ -90,6 +93,9 @@ module alp_ckpt_sva (
       end
       restore_due[t] = redir_valid[t] && (redir_kind[t*2+:2] == REDIR_MISPREDICT) &&
                        thread_masks[t*NUM_CKPTS+int'(redir_ckpt[t*CKPT_W+:CKPT_W])];
+      redir_acts[t] = restore_due[t] ||
+                      (redir_valid[t] && (redir_kind[t*2+:2] != REDIR_MISPREDICT) &&
+                       (redir_kind[t*2+:2] != 2'd3));
     end
   end
 
@@ -118,12 +124,8 @@ module alp_ckpt_sva (
     tid_redirect = 1'b0;
     write_killed = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (rn_ck_tid == t[THREAD_W-1:0]) begin
-        tid_redirect = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
-      end
-      if (rn_ck_write_tid == t[THREAD_W-1:0]) begin
-        write_killed = redir_valid[t] && (redir_kind[t*2+:2] != 2'd3);
-      end
+      if (rn_ck_tid == t[THREAD_W-1:0]) tid_redirect = redir_acts[t];
+      if (rn_ck_write_tid == t[THREAD_W-1:0]) write_killed = redir_acts[t];
     end
   end
 
@@ -135,6 +137,10 @@ module alp_ckpt_sva (
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(ck_free_count) == NUM_CKPTS - $countones(ck_live_q));
+
+  // The other units qualify mispredicts with this flop copy
+  a_thread_live :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_thread_live == thread_masks);
 
   // Every thread can still reach its reserve
   a_reserve_kept :
