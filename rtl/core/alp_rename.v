@@ -51,9 +51,11 @@ module alp_rename (
     al_fp_count,
     al_int_written,
     al_fp_written,
-    wb_int_acc_valid,
+    wb_int_valid,
+    wb_int_ready,
     wb_int_acc_tag,
-    wb_fp_acc_valid,
+    wb_fp_valid,
+    wb_fp_ready,
     wb_fp_acc_tag,
     ck_avail_valid,
     ck_avail_id,
@@ -70,6 +72,8 @@ module alp_rename (
     ck_walk_tag,
     redir_valid,
     redir_kind,
+    redir_ckpt,
+    ck_thread_live,
     rn_int_use_valid,
     rn_int_use_tag,
     rn_fp_use_valid,
@@ -173,9 +177,11 @@ module alp_rename (
   // RESULT STATE
   input [TAG_SPACE-1:0] al_int_written;
   input [TAG_SPACE-1:0] al_fp_written;
-  input [INT_WB_PORTS-1:0] wb_int_acc_valid;
+  input [INT_WB_PORTS-1:0] wb_int_valid;
+  input wb_int_ready;  // writeback buffer flop
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_acc_tag;
-  input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
+  input [FP_WB_PORTS-1:0] wb_fp_valid;
+  input wb_fp_ready;  // writeback buffer flop
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_acc_tag;
 
   // CHECKPOINTS
@@ -194,6 +200,8 @@ module alp_rename (
   input [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag;
   input [NUM_THREADS-1:0] redir_valid;
   input [NUM_THREADS*2-1:0] redir_kind;
+  input [NUM_THREADS*CKPT_W-1:0] redir_ckpt;
+  input [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;  // checkpoint unit flops
 
   // USE COUNTS
   output [SRCS-1:0] rn_int_use_valid;
@@ -210,6 +218,21 @@ module alp_rename (
   integer i;
   integer k;
   integer t;
+
+  // ACCEPTED WRITEBACKS
+  wire [INT_WB_PORTS-1:0] wb_int_acc_valid = wb_int_valid & {INT_WB_PORTS{wb_int_ready}};
+  wire [FP_WB_PORTS-1:0] wb_fp_acc_valid = wb_fp_valid & {FP_WB_PORTS{wb_fp_ready}};
+
+  // REDIRECTS THAT ACT
+  wire [NUM_THREADS-1:0] redir_act;
+
+  alp_redir_act u_redir_act (
+      .redir_valid   (redir_valid),
+      .redir_kind    (redir_kind),
+      .redir_ckpt    (redir_ckpt),
+      .ck_thread_live(ck_thread_live),
+      .redir_act     (redir_act)
+  );
 
   // INPUT DECODE
   reg [W-1:0] in_dst_valid;
@@ -418,9 +441,9 @@ module alp_rename (
     in_open = 1'b0;
     rn2_kill = 1'b0;
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      if (pick_tid == t[THREAD_W-1:0]) pick_killed = redir_valid[t] | ck_walk_busy[t];
-      if (rn_in_tid == t[THREAD_W-1:0]) in_open = ready_q[t] & ~redir_valid[t];
-      if (rn2_tid_q == t[THREAD_W-1:0]) rn2_kill = redir_valid[t];
+      if (pick_tid == t[THREAD_W-1:0]) pick_killed = redir_act[t] | ck_walk_busy[t];
+      if (rn_in_tid == t[THREAD_W-1:0]) in_open = ready_q[t] & ~redir_act[t];
+      if (rn2_tid_q == t[THREAD_W-1:0]) rn2_kill = redir_act[t];
     end
   end
 
@@ -460,7 +483,7 @@ module alp_rename (
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       walk_hold[t] = (ck_walk_busy[t] & ~(ck_walk_valid[t] &
                       (ck_walk_step[t*WALK_STEP_W+:WALK_STEP_W] == WALK_LAST))) |
-                     (redir_valid[t] & (redir_kind[t*2+:2] != REDIR_MISPREDICT) & rn_started_q);
+                     (redir_act[t] & (redir_kind[t*2+:2] != REDIR_MISPREDICT) & rn_started_q);
     end
   end
 
@@ -468,7 +491,7 @@ module alp_rename (
   generate
     for (gt = 0; gt < NUM_THREADS; gt = gt + 1) begin : g_hold
       localparam [THREAD_W-1:0] TID = gt;
-      wire kill = redir_valid[gt];
+      wire kill = redir_act[gt];
       wire advance = take & (pick_tid == TID);
       wire accept = in_accept & (rn_in_tid == TID);
       wire rn1_keep = rn1_valid_q[gt] & ~advance;
