@@ -14,12 +14,16 @@ module alp_alloc (
     rn_share_valid,
     rn_share_tag,
     redir_valid,
+    redir_kind,
+    redir_ckpt,
+    ck_thread_live,
     rl_valid,
     rl_commit,
     rl_fp,
     rl_tag,
     rl_prev_tag,
-    wb_acc_valid,
+    wb_valid,
+    wb_ready,
     wb_acc_tag,
     pm_bank_on,
     pm_bank_waking,
@@ -71,6 +75,9 @@ module alp_alloc (
 
   // REDIRECTS
   input [NUM_THREADS-1:0] redir_valid;
+  input [NUM_THREADS*2-1:0] redir_kind;
+  input [NUM_THREADS*CKPT_W-1:0] redir_ckpt;
+  input [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;  // checkpoint unit flops
 
   // RELEASE BUS
   input [RL_SLOTS-1:0] rl_valid;
@@ -79,8 +86,9 @@ module alp_alloc (
   input [RL_SLOTS*TAG_W-1:0] rl_tag;
   input [RL_SLOTS*TAG_W-1:0] rl_prev_tag;
 
-  // ACCEPTED RESULTS
-  input [WB_PORTS-1:0] wb_acc_valid;
+  // RESULTS
+  input [WB_PORTS-1:0] wb_valid;
+  input wb_ready;  // writeback buffer flop
   input [WB_PORTS*TAG_W-1:0] wb_acc_tag;
 
   // BANK POWER
@@ -102,6 +110,20 @@ module alp_alloc (
   output [NUM_BANKS-1:0] al_held_bank;
   output al_err_underflow;
   output al_err_wfree;
+
+  // ACCEPTED RESULTS
+  wire [WB_PORTS-1:0] wb_acc_valid = wb_valid & {WB_PORTS{wb_ready}};
+
+  // REDIRECTS THAT ACT
+  wire [NUM_THREADS-1:0] redir_act;
+
+  alp_redir_act u_redir_act (
+      .redir_valid   (redir_valid),
+      .redir_kind    (redir_kind),
+      .redir_ckpt    (redir_ckpt),
+      .ck_thread_live(ck_thread_live),
+      .redir_act     (redir_act)
+  );
 
   // RELEASES OF THIS CLASS
   reg [RL_SLOTS-1:0] rel_valid;
@@ -338,7 +360,7 @@ module alp_alloc (
   always @* begin
     held_kill = 1'b0;
     for (r = 0; r < NUM_THREADS; r = r + 1) begin
-      held_kill = held_kill | (redir_valid[r] & (al_held_tid_q == r[THREAD_W-1:0]));
+      held_kill = held_kill | (redir_act[r] & (al_held_tid_q == r[THREAD_W-1:0]));
     end
   end
 

@@ -14,7 +14,7 @@ bind alp_alloc alp_alloc_sva #(
     .rn_alloc_tag    (rn_alloc_tag),
     .rn_share_valid  (rn_share_valid),
     .rn_share_tag    (rn_share_tag),
-    .redir_valid     (redir_valid),
+    .redir_valid     (redir_act),
     .rl_valid        (rl_valid),
     .rl_commit       (rl_commit),
     .rl_fp           (rl_fp),
