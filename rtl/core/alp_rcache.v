@@ -25,6 +25,9 @@ module alp_rcache (
     ra_fill_tid,
     ra_fill_first,
     redir_valid,
+    redir_kind,
+    redir_ckpt,
+    ck_thread_live,
     rc_err_fill
 );
 
@@ -81,10 +84,26 @@ module alp_rcache (
   input [FP_FILLS*DATA_W-1:0] ra_fill_data;
   input [FP_FILLS*THREAD_W-1:0] ra_fill_tid;
   input [FP_RD_SLOTS-1:0] ra_fill_first;
+
+  // REDIRECTS
   input [NUM_THREADS-1:0] redir_valid;
+  input [NUM_THREADS*2-1:0] redir_kind;
+  input [NUM_THREADS*CKPT_W-1:0] redir_ckpt;
+  input [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;  // checkpoint unit flops
 
   // ERRORS
   output rc_err_fill;
+
+  // REDIRECTS THAT ACT
+  wire [NUM_THREADS-1:0] redir_act;
+
+  alp_redir_act u_redir_act (
+      .redir_valid   (redir_valid),
+      .redir_kind    (redir_kind),
+      .redir_ckpt    (redir_ckpt),
+      .ck_thread_live(ck_thread_live),
+      .redir_act     (redir_act)
+  );
 
   integer i;
   integer o;
@@ -207,7 +226,7 @@ module alp_rcache (
       .ra_fill_data     (ra_fill_data),
       .ra_fill_tid      (ra_fill_tid),
       .ra_fill_first    (ra_fill_first),
-      .redir_valid      (redir_valid),
+      .redir_valid      (redir_act),
       .rc_fill_valid_q  (rc_fill_valid_q),
       .rc_fill_tag_q    (rc_fill_tag_q),
       .rc_fill_data_q   (rc_fill_data_q),
