@@ -11,7 +11,8 @@ module alp_rdarb (
     op_replay,
     op_data_valid,
     op_data,
-    wb_acc_valid,
+    wb_valid,
+    wb_ready,
     wb_acc_tag,
     wb_wb1_valid,
     wb_wb1_tag,
@@ -37,6 +38,9 @@ module alp_rdarb (
     ra_fill_tid,
     ra_fill_first,
     redir_valid,
+    redir_kind,
+    redir_ckpt,
+    ck_thread_live,
     al_free_valid,
     al_free_tag,
     al_written,
@@ -93,7 +97,8 @@ module alp_rdarb (
   output [OPNDS*DATA_W-1:0] op_data;
 
   // WRITEBACK
-  input [WB_PORTS-1:0] wb_acc_valid;
+  input [WB_PORTS-1:0] wb_valid;
+  input wb_ready;  // writeback buffer flop
   input [WB_PORTS*TAG_W-1:0] wb_acc_tag;
   input [WB_PORTS-1:0] wb_wb1_valid;
   input [WB_PORTS*TAG_W-1:0] wb_wb1_tag;
@@ -128,10 +133,10 @@ module alp_rdarb (
   output [FP_RD_SLOTS-1:0] ra_fill_first;  // R1, first attempts of three-source slots
 
   // REDIRECTS
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the bound checker reads the redirects, to restart its retry counts.
   input [NUM_THREADS-1:0] redir_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input [NUM_THREADS*2-1:0] redir_kind;
+  input [NUM_THREADS*CKPT_W-1:0] redir_ckpt;
+  input [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;  // checkpoint unit flops
 
   // ALLOCATOR
   /* verilator lint_off UNUSEDSIGNAL */
@@ -149,6 +154,23 @@ module alp_rdarb (
   output [EV_W-1:0] ra_ev_queue;
   output [EV_W-1:0] ra_ev_replay;
   output ra_err_novalue;
+
+  // ACCEPTED WRITEBACKS
+  wire [WB_PORTS-1:0] wb_acc_valid = wb_valid & {WB_PORTS{wb_ready}};
+
+  // REDIRECTS THAT ACT
+  // Only the bound checker reads them, to restart its retry counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_THREADS-1:0] redir_act;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  alp_redir_act u_redir_act (
+      .redir_valid   (redir_valid),
+      .redir_kind    (redir_kind),
+      .redir_ckpt    (redir_ckpt),
+      .ck_thread_live(ck_thread_live),
+      .redir_act     (redir_act)
+  );
 
   // ROTATION STATE
   reg [SLOTS-1:0] ra_rot_q;  // slots at or after the pointer

@@ -26,5 +26,5 @@ bind alp_rdarb alp_rdarb_sva #(
     .ra_fill_tag    (ra_fill_tag),
     .al_free_valid  (al_free_valid),
     .al_free_tag    (al_free_tag),
-    .redir_valid    (redir_valid)
+    .redir_valid    (redir_act)
 );
