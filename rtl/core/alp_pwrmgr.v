@@ -12,7 +12,8 @@ module alp_pwrmgr (
     al_int_bank_spare,
     rn_int_alloc_valid,
     rn_int_alloc_tag,
-    wb_int_acc_valid,
+    wb_int_valid,
+    wb_int_ready,
     wb_int_tag,
     wb_int_wb1_valid,
     wb_int_wb1_tag,
@@ -31,7 +32,8 @@ module alp_pwrmgr (
     al_fp_bank_spare,
     rn_fp_alloc_valid,
     rn_fp_alloc_tag,
-    wb_fp_acc_valid,
+    wb_fp_valid,
+    wb_fp_ready,
     wb_fp_tag,
     wb_fp_wb1_valid,
     wb_fp_wb1_tag,
@@ -98,7 +100,8 @@ module alp_pwrmgr (
   input [2*NUM_BANKS-1:0] al_int_bank_spare;
   input [RN_WIDTH-1:0] rn_int_alloc_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_int_alloc_tag;
-  input [INT_WB_PORTS-1:0] wb_int_acc_valid;
+  input [INT_WB_PORTS-1:0] wb_int_valid;
+  input wb_int_ready;  // writeback buffer flop
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_tag;
   input [INT_WB_PORTS-1:0] wb_int_wb1_valid;
   input [INT_WB_PORTS*TAG_W-1:0] wb_int_wb1_tag;
@@ -119,7 +122,8 @@ module alp_pwrmgr (
   input [2*NUM_BANKS-1:0] al_fp_bank_spare;
   input [RN_WIDTH-1:0] rn_fp_alloc_valid;
   input [RN_WIDTH*TAG_W-1:0] rn_fp_alloc_tag;
-  input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
+  input [FP_WB_PORTS-1:0] wb_fp_valid;
+  input wb_fp_ready;  // writeback buffer flop
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_tag;
   input [FP_WB_PORTS-1:0] wb_fp_wb1_valid;
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_wb1_tag;
@@ -173,6 +177,10 @@ module alp_pwrmgr (
   output [EV_W-1:0] pm_ev_ret_int;
   output [EV_W-1:0] pm_ev_ret_fp;
   output [EV_W-1:0] pm_ev_wake;
+
+  // ACCEPTED WRITEBACKS
+  wire [INT_WB_PORTS-1:0] wb_int_acc_valid = wb_int_valid & {INT_WB_PORTS{wb_int_ready}};
+  wire [FP_WB_PORTS-1:0] wb_fp_acc_valid = wb_fp_valid & {FP_WB_PORTS{wb_fp_ready}};
 
   // LONG-MISS STALL
   reg [NUM_THREADS-1:0] stall_q;
