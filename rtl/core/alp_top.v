@@ -217,25 +217,6 @@ module alp_top (
   wire [2*FLOOR_W-1:0] cs_int_floor_lm;
   wire [2*FLOOR_W-1:0] cs_fp_floor_lm;
 
-  // WRITEBACK ACCEPTED
-  wire [INT_WB_PORTS-1:0] wb_int_acc_valid;
-  wire [FP_WB_PORTS-1:0] wb_fp_acc_valid;
-
-  assign wb_int_acc_valid = wb_int_valid & {INT_WB_PORTS{wb_int_ready}};
-  assign wb_fp_acc_valid  = wb_fp_valid & {FP_WB_PORTS{wb_fp_ready}};
-
-  // REDIRECTS
-  // Kind 3 is reserved, and such a redirect is ignored
-  reg [NUM_THREADS-1:0] redir_act;
-  integer redir_thread;
-
-  always @* begin
-    for (redir_thread = 0; redir_thread < NUM_THREADS; redir_thread = redir_thread + 1) begin
-      redir_act[redir_thread] = redir_valid[redir_thread] &&
-                                (redir_kind[redir_thread*2+:2] != 2'd3);
-    end
-  end
-
   // RENAME TO ALLOCATORS
   wire rn_pick_valid;
   wire [THREAD_W-1:0] rn_pick_tid;
@@ -309,6 +290,7 @@ module alp_top (
   wire [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
   wire [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag;
   wire [CKPT_W:0] ck_free_count;
+  wire [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;
   wire ck_err;
 
   // BANK POWER STATE
@@ -466,9 +448,11 @@ module alp_top (
       .al_fp_count       (al_fp_count),
       .al_int_written    (al_int_written),
       .al_fp_written     (al_fp_written),
-      .wb_int_acc_valid  (wb_int_acc_valid),
+      .wb_int_valid      (wb_int_valid),
+      .wb_int_ready      (wb_int_ready),
       .wb_int_acc_tag    (wb_int_tag),
-      .wb_fp_acc_valid   (wb_fp_acc_valid),
+      .wb_fp_valid       (wb_fp_valid),
+      .wb_fp_ready       (wb_fp_ready),
       .wb_fp_acc_tag     (wb_fp_tag),
       .ck_avail_valid    (ck_avail_valid),
       .ck_avail_id       (ck_avail_id),
@@ -483,8 +467,10 @@ module alp_top (
       .ck_walk_valid     (ck_walk_valid),
       .ck_walk_step      (ck_walk_step),
       .ck_walk_tag       (ck_walk_tag),
-      .redir_valid       (redir_act),
+      .redir_valid       (redir_valid),
       .redir_kind        (redir_kind),
+      .redir_ckpt        (redir_ckpt),
+      .ck_thread_live    (ck_thread_live),
       .rn_int_use_valid  (rn_int_use_valid),
       .rn_int_use_tag    (rn_int_use_tag),
       .rn_fp_use_valid   (rn_fp_use_valid),
@@ -525,6 +511,7 @@ module alp_top (
       .ck_walk_step    (ck_walk_step),
       .ck_walk_tag     (ck_walk_tag),
       .ck_free_count   (ck_free_count),
+      .ck_thread_live  (ck_thread_live),
       .ck_err          (ck_err)
   );
 
@@ -545,13 +532,17 @@ module alp_top (
       .rn_alloc_tag    (rn_int_alloc_tag),
       .rn_share_valid  (rn_int_share_valid),
       .rn_share_tag    (rn_int_share_tag),
-      .redir_valid     (redir_act),
+      .redir_valid     (redir_valid),
+      .redir_kind      (redir_kind),
+      .redir_ckpt      (redir_ckpt),
+      .ck_thread_live  (ck_thread_live),
       .rl_valid        (rl_valid),
       .rl_commit       (rl_commit),
       .rl_fp           (rl_fp),
       .rl_tag          (rl_tag),
       .rl_prev_tag     (rl_prev_tag),
-      .wb_acc_valid    (wb_int_acc_valid),
+      .wb_valid        (wb_int_valid),
+      .wb_ready        (wb_int_ready),
       .wb_acc_tag      (wb_int_tag),
       .pm_bank_on      (pm_int_bank_offer),
       .pm_bank_waking  (pm_int_bank_waking),
@@ -587,13 +578,17 @@ module alp_top (
       .rn_alloc_tag    (rn_fp_alloc_tag),
       .rn_share_valid  (rn_fp_share_valid),
       .rn_share_tag    (rn_fp_share_tag),
-      .redir_valid     (redir_act),
+      .redir_valid     (redir_valid),
+      .redir_kind      (redir_kind),
+      .redir_ckpt      (redir_ckpt),
+      .ck_thread_live  (ck_thread_live),
       .rl_valid        (rl_valid),
       .rl_commit       (rl_commit),
       .rl_fp           (rl_fp),
       .rl_tag          (rl_tag),
       .rl_prev_tag     (rl_prev_tag),
-      .wb_acc_valid    (wb_fp_acc_valid),
+      .wb_valid        (wb_fp_valid),
+      .wb_ready        (wb_fp_ready),
       .wb_acc_tag      (wb_fp_tag),
       .pm_bank_on      (pm_fp_bank_offer),
       .pm_bank_waking  (pm_fp_bank_waking),
@@ -735,7 +730,10 @@ module alp_top (
       .ra_fill_data   (rf_int_fill_data),
       .ra_fill_tid    (ra_int_fill_tid),
       .ra_fill_first  (ra_int_fill_first),
-      .redir_valid    (redir_act),
+      .redir_valid    (redir_valid),
+      .redir_kind     (redir_kind),
+      .redir_ckpt     (redir_ckpt),
+      .ck_thread_live (ck_thread_live),
       .rc_err_fill    (rc_int_err_fill)
   );
 
@@ -766,7 +764,10 @@ module alp_top (
       .ra_fill_data   (rf_fp_fill_data),
       .ra_fill_tid    (ra_fp_fill_tid),
       .ra_fill_first  (ra_fp_fill_first),
-      .redir_valid    (redir_act),
+      .redir_valid    (redir_valid),
+      .redir_kind     (redir_kind),
+      .redir_ckpt     (redir_ckpt),
+      .ck_thread_live (ck_thread_live),
       .rc_err_fill    (rc_fp_err_fill)
   );
 
@@ -785,7 +786,8 @@ module alp_top (
       .op_replay      (op_int_replay),
       .op_data_valid  (op_int_data_valid),
       .op_data        (op_int_data),
-      .wb_acc_valid   (wb_int_acc_valid),
+      .wb_valid       (wb_int_valid),
+      .wb_ready       (wb_int_ready),
       .wb_acc_tag     (wb_int_tag),
       .wb_wb1_valid   (wb_int_wb1_valid),
       .wb_wb1_tag     (wb_int_wb1_tag),
@@ -810,7 +812,10 @@ module alp_top (
       .ra_fill_sel    (ra_int_fill_sel),
       .ra_fill_tid    (ra_int_fill_tid),
       .ra_fill_first  (ra_int_fill_first),
-      .redir_valid    (redir_act),
+      .redir_valid    (redir_valid),
+      .redir_kind     (redir_kind),
+      .redir_ckpt     (redir_ckpt),
+      .ck_thread_live (ck_thread_live),
       .al_free_valid  (al_int_free_valid),
       .al_free_tag    (al_int_free_tag),
       .al_written     (al_int_written),
@@ -837,7 +842,8 @@ module alp_top (
       .op_replay      (op_fp_replay),
       .op_data_valid  (op_fp_data_valid),
       .op_data        (op_fp_data),
-      .wb_acc_valid   (wb_fp_acc_valid),
+      .wb_valid       (wb_fp_valid),
+      .wb_ready       (wb_fp_ready),
       .wb_acc_tag     (wb_fp_tag),
       .wb_wb1_valid   (wb_fp_wb1_valid),
       .wb_wb1_tag     (wb_fp_wb1_tag),
@@ -862,7 +868,10 @@ module alp_top (
       .ra_fill_sel    (ra_fp_fill_sel),
       .ra_fill_tid    (ra_fp_fill_tid),
       .ra_fill_first  (ra_fp_fill_first),
-      .redir_valid    (redir_act),
+      .redir_valid    (redir_valid),
+      .redir_kind     (redir_kind),
+      .redir_ckpt     (redir_ckpt),
+      .ck_thread_live (ck_thread_live),
       .al_free_valid  (al_fp_free_valid),
       .al_free_tag    (al_fp_free_tag),
       .al_written     (al_fp_written),
@@ -889,7 +898,8 @@ module alp_top (
       .al_int_bank_spare   (al_int_bank_spare),
       .rn_int_alloc_valid  (rn_int_alloc_valid),
       .rn_int_alloc_tag    (rn_int_alloc_tag),
-      .wb_int_acc_valid    (wb_int_acc_valid),
+      .wb_int_valid        (wb_int_valid),
+      .wb_int_ready        (wb_int_ready),
       .wb_int_tag          (wb_int_tag),
       .wb_int_wb1_valid    (wb_int_wb1_valid),
       .wb_int_wb1_tag      (wb_int_wb1_tag),
@@ -908,7 +918,8 @@ module alp_top (
       .al_fp_bank_spare    (al_fp_bank_spare),
       .rn_fp_alloc_valid   (rn_fp_alloc_valid),
       .rn_fp_alloc_tag     (rn_fp_alloc_tag),
-      .wb_fp_acc_valid     (wb_fp_acc_valid),
+      .wb_fp_valid         (wb_fp_valid),
+      .wb_fp_ready         (wb_fp_ready),
       .wb_fp_tag           (wb_fp_tag),
       .wb_fp_wb1_valid     (wb_fp_wb1_valid),
       .wb_fp_wb1_tag       (wb_fp_wb1_tag),
