@@ -19,7 +19,7 @@ cover: smtbmc yices
 [script]
 # The built-in front end reads the count module. Through read_slang the
 # locals of its static population count function get one driver per call.
-read_verilog -formal -sv -I . alp_alloc_therm.v alp_alloc_count.v alp_alloc_occ.v alp_alloc_pick.v alp_alloc.v alp_alloc_formal.sv
+read_verilog -formal -sv -I . alp_alloc_therm.v alp_alloc_count.v alp_alloc_occ.v alp_alloc_pick.v alp_redir_act.v alp_alloc.v alp_alloc_formal.sv
 int_class: chparam -set IS_FP 0 alp_alloc_formal
 fp_class: chparam -set IS_FP 1 alp_alloc_formal
 prep -top alp_alloc_formal
@@ -45,5 +45,6 @@ banks4: alp_cfg.vh $FORMAL_CFG/alp_cfg.vh
 ../../rtl/core/alp_alloc_count.v
 ../../rtl/core/alp_alloc_occ.v
 ../../rtl/core/alp_alloc_pick.v
+../../rtl/core/alp_redir_act.v
 ../../rtl/core/alp_alloc.v
 alloc/alp_alloc_formal.sv

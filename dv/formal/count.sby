@@ -17,7 +17,7 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-read_slang -I . --top alp_count_formal alp_rename_dep.v alp_rename_ext.v alp_rename_assign.v alp_rename_map.v alp_rename_ckmap.v alp_share.v alp_rename_rn1.v alp_rename_rn2.v alp_rename.v alp_rename_count_sva.sv alp_count_formal.sv
+read_slang -I . --top alp_count_formal alp_rename_dep.v alp_rename_ext.v alp_rename_assign.v alp_rename_map.v alp_rename_ckmap.v alp_share.v alp_rename_rn1.v alp_rename_rn2.v alp_redir_act.v alp_rename.v alp_rename_count_sva.sv alp_count_formal.sv
 hierarchy -top alp_count_formal
 flatten
 # The held groups are one-word memories, mapped to flops and renamed so
@@ -62,6 +62,7 @@ alp_cfg.vh $RENAME_CFG/alp_cfg.vh
 ../../rtl/core/alp_share.v
 ../../rtl/core/alp_rename_rn1.v
 ../../rtl/core/alp_rename_rn2.v
+../../rtl/core/alp_redir_act.v
 ../../rtl/core/alp_rename.v
 ../../rtl/sva/alp_rename_count_sva.sv
 count/alp_count_formal.sv

@@ -67,6 +67,7 @@ module alp_ckpt_formal (
   wire [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
   wire [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag;
   wire [CNT_W-1:0] ck_free_count;
+  wire [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;
   wire ck_err;
 
   assign rn_ck_write_map = '0;
@@ -111,6 +112,7 @@ module alp_ckpt_formal (
       .ck_walk_step    (ck_walk_step),
       .ck_walk_tag     (ck_walk_tag),
       .ck_free_count   (ck_free_count),
+      .ck_thread_live  (ck_thread_live),
       .ck_err          (ck_err)
   );
 
@@ -128,7 +130,10 @@ module alp_ckpt_formal (
   always @(posedge clk) track_id <= track_id;
 
   // Redirects that act on the reserving thread and on the owner of the
-  // tracked checkpoint (kind 3 is ignored)
+  // tracked checkpoint (kind 3 is ignored). A mispredict of the reserving
+  // thread acts only on a checkpoint that the unit's thread-live flops show
+  // held by it. This proof reads those flops, and the bound checker holds
+  // them equal to the owned vector in simulation (a_thread_live).
   reg [THREAD_W-1:0] track_owner;
   reg reserve_redirected;
   reg owner_flush;
@@ -142,7 +147,10 @@ module alp_ckpt_formal (
     owner_mispredict = 1'b0;
     mispredict_id = '0;
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      if (rn_ck_tid == t && redir_valid[t] && redir_kind[t*2+:2] != 2'd3) reserve_redirected = 1'b1;
+      if (rn_ck_tid == t && redir_valid[t] && (redir_kind[t*2+:2] == 2'd1 || redir_kind[t*2+:2] == 2'd2 ||
+          (redir_kind[t*2+:2] == 2'd0 && ck_thread_live[t*NUM_CKPTS+redir_ckpt[t*CKPT_W+:CKPT_W]]))) begin
+        reserve_redirected = 1'b1;
+      end
       if (track_owner == t) begin
         owner_flush = redir_valid[t] && (redir_kind[t*2+:2] == 2'd1 || redir_kind[t*2+:2] == 2'd2);
         owner_mispredict = redir_valid[t] && redir_kind[t*2+:2] == 2'd0;
