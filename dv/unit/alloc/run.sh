@@ -24,7 +24,7 @@ OUT=$(cd "$OUT" && pwd)
 awk '/^localparam [A-Z_0-9]+ *= *[0-9]+;/ { gsub(";", ""); print "#define CFG_" $2 " " $4 }' \
   "$CFG" > "$OUT/alloc_cfg.h"
 
-RTL="$ROOT/rtl/core/alp_alloc.v $ROOT/rtl/core/alp_alloc_therm.v $ROOT/rtl/core/alp_alloc_count.v $ROOT/rtl/core/alp_alloc_pick.v
+RTL="$ROOT/rtl/core/alp_alloc.v $ROOT/rtl/core/alp_redir_act.v $ROOT/rtl/core/alp_alloc_therm.v $ROOT/rtl/core/alp_alloc_count.v $ROOT/rtl/core/alp_alloc_pick.v
      $ROOT/rtl/core/alp_alloc_occ.v $ROOT/rtl/sva/alp_alloc_sva.sv $ROOT/rtl/sva/alp_alloc_bind.sv"
 
 # Both classes build side by side, and the cases of a class run in parallel;

@@ -491,6 +491,7 @@ struct Stats {
   long short_all = 0, short_part = 0, short_many = 0;
   long spare_seen[3] = {}, spare_waking = 0, gate_offer_cut = 0, gate_kill = 0, gate_unused = 0;
   long wb_with_alloc = 0, wb_after_alloc = 0, wb_two_after = 0, realloc_written = 0, squash_written = 0;
+  long dead_redirects = 0, dead_on_held = 0;
 };
 
 // HARNESS
@@ -546,15 +547,29 @@ struct Bench {
       field_put(dut->rl_tag, s * TW, TW, in.rl_tag[s]);
       field_put(dut->rl_prev_tag, s * TW, TW, in.rl_prev[s]);
     }
+    // In a quarter of the cycles without an accepted result the buffer is
+    // not ready and the valid bits carry noise, which must be ignored.
+    uint64_t noise_state = cycle * 2 + 1;
+    const uint64_t noise = redir_mix(noise_state);
+    bool any_result = false;
+    for (int p = 0; p < WBP; p++) any_result = any_result || in.wb_v[p];
+    const bool ready = any_result || (noise % 4 != 0);
+    dut->wb_ready = ready;
     for (int p = 0; p < WBP; p++) {
-      bit_put(dut->wb_acc_valid, p, in.wb_v[p]);
+      bit_put(dut->wb_valid, p, ready ? in.wb_v[p] : ((noise >> (8 + p)) & 1));
       field_put(dut->wb_acc_tag, p * TW, TW, in.wb_tag[p]);
     }
     for (int b = 0; b < NB; b++) {
       bit_put(dut->pm_bank_on, b, in.on[b]);
       bit_put(dut->pm_bank_waking, b, in.waking[b]);
     }
-    for (int t = 0; t < NT; t++) bit_put(dut->redir_valid, t, in.redir[t]);
+    const RedirPorts redir = redir_encode(in.redir, NT, CFG_NUM_CKPTS, CFG_CKPT_W, 20, cycle * 2);
+    dut->redir_valid = redir.valid;
+    dut->redir_kind = redir.kind;
+    dut->redir_ckpt = redir.ckpt;
+    dut->ck_thread_live = redir.live;
+    if (redir.dead) stats.dead_redirects++;
+    if (!model.held.empty() && ((redir.dead >> model.held_tid) & 1)) stats.dead_on_held++;
   }
 
   void step_banks() {
@@ -978,6 +993,7 @@ struct Bench {
     std::printf("  results with their allocation %ld one cycle after %ld two cycles after %ld, reallocated after a "
                 "result %ld, squash releases of written registers %ld\n",
                 c.wb_with_alloc, c.wb_after_alloc, c.wb_two_after, c.realloc_written, c.squash_written);
+    std::printf("  ignored redirects %ld, of the held group's thread %ld\n", c.dead_redirects, c.dead_on_held);
     long cyc = knobs.cycles;
     require("allocations", c.allocs, cyc * RW / 16);
     require("frees", c.frees, cyc / 4);
@@ -1024,6 +1040,7 @@ struct Bench {
     }
     if (name == "kill") {
       require("held groups killed in RN2", c.kills, cyc / 30);
+      require("ignored redirects of the held group's thread", c.dead_on_held, 20);
       require("capacity raised by a kill in RN2", c.kill_cap, 20);
       require("killed candidates offered in the next cycle", c.killed_reoffered, 20);
     }
