@@ -99,6 +99,15 @@ class CkModel {
   bool live(int c) const { return live_[c]; }
   bool releasing(int c) const { return releasing_[c]; }
   int owner(int c) const { return owner_[c]; }
+
+  // Held by thread t in this cycle, which the thread-live output shows
+  bool thread_live(int t, int c) const { return holds(t, c); }
+
+  // A redirect acts when it is an exception, a flush, or a mispredict on a
+  // checkpoint of its own thread. Any other one only sets the error.
+  bool acts(const CkIn& in, int t) const {
+    return is_flush(in, t) || (is_mispredict(in, t) && holds(t, in.redir_ckpt[t]));
+  }
   bool walking(int t) const { return walk_active_[t]; }
   const MapImage& commit_map(int t) const { return commit_[t]; }
 
@@ -225,7 +234,7 @@ class CkModel {
     }
 
     // reservations, slot 0 the oldest; a redirected thread reserves nothing
-    bool killed = in.redir[in.tid] && in.kind[in.tid] != KIND_RESERVED;
+    bool killed = acts(in, in.tid);
     std::vector<int> ids = offer(in.tid);
     for (int i = 0; i < cfg.per_group; i++) {
       if (!in.reserve[i] || killed) continue;
@@ -240,7 +249,7 @@ class CkModel {
 
     // checkpoint writes, only into a checkpoint the thread holds, and none
     // from a group that a redirect of its thread kills in this cycle
-    bool write_killed = in.redir[in.write_tid] && in.kind[in.write_tid] != KIND_RESERVED;
+    bool write_killed = acts(in, in.write_tid);
     for (int i = 0; i < cfg.per_group; i++)
       if (in.write[i] && !write_killed && holds(in.write_tid, in.write_id[i]))
         map_[in.write_id[i]] = in.write_map[i];

@@ -19,7 +19,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     -Mdir "$out/obj" -o tb_ckpt \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -I$here -I$root/dv/unit/common -DTB_LARGE=$large" \
-    "$root/rtl/core/alp_ckpt.v" "$root/rtl/sva/alp_ckpt_sva.sv" "$root/rtl/sva/alp_ckpt_bind.sv" \
+    "$root/rtl/core/alp_ckpt.v" "$root/rtl/core/alp_redir_act.v" "$root/rtl/sva/alp_ckpt_sva.sv" "$root/rtl/sva/alp_ckpt_bind.sv" \
     "$here/tb_ckpt.cpp" > "$out/build.log" 2>&1; then
     tail -20 "$out/build.log"
     echo "FAIL ckpt_${build}_build (see $out/build.log)"
@@ -29,7 +29,7 @@ fi
 # CASES
 # Both-thread redirects need two threads, so the one-thread build skips them.
 cases="dr2_race reserve_rule mispredict_other_reserves resolve_mispredict_same two_resolutions
-errors walk_commits flush_during_walk reset_mid reserved_kind"
+errors walk_commits flush_during_walk reset_mid reserved_kind mispredict_not_live"
 if [ "$build" = large ]; then
     cases="$cases both_redirect"
 fi

@@ -178,6 +178,11 @@ class Bench {
       if (dv && i < n && id != e.avail_id[i]) fail("ck_avail_id[%d] %d, model %d", i, id, e.avail_id[i]);
     }
     for (int t = 0; t < NUM_THREADS; t++) {
+      for (int c = 0; c < NUM_CKPTS; c++) {
+        bool lv = get(dut->ck_thread_live, t * NUM_CKPTS + c, 1) != 0;
+        if (lv != model.thread_live(t, c))
+          fail("ck_thread_live[%d] checkpoint %d is %d, model %d", t, c, lv, (int)model.thread_live(t, c));
+      }
       bool rv = get(dut->ck_restore_valid, t, 1) != 0;
       if (rv != e.restore_valid[t]) fail("ck_restore_valid[%d] %d, model %d", t, rv, (int)e.restore_valid[t]);
       if (rv && e.restore_valid[t]) {
@@ -426,7 +431,7 @@ class Traffic {
     rn2_ids.clear();
   }
 
-  bool redirected(int t) const { return b.in.redir[t] && b.in.kind[t] != KIND_RESERVED; }
+  bool redirected(int t) const { return b.model.acts(b.in, t); }
 
   void remove_known(int id) {
     for (auto& q : known)
@@ -1132,6 +1137,56 @@ static bool case_reserved_kind(Bench& b) {
   return b.finish("reserved_kind");
 }
 
+// A mispredict on a checkpoint that its thread does not hold only sets the
+// error. The thread's reservation and checkpoint write of that cycle stand,
+// nothing is freed or restored, and the thread-live output is unchanged.
+static bool case_mispredict_not_live(Bench& b) {
+  int t = 0;
+  int other = NUM_THREADS - 1;
+  std::vector<int> h = hold(b, t, 2);
+  std::vector<int> h_other = hold(b, other, 1);
+  int free_before = b.dut_free();
+
+  // free checkpoint, named while the thread reserves one
+  std::vector<int> offer = b.model.offer(t);
+  int free_id = -1;
+  for (int c = NUM_CKPTS - 1; c >= 0 && free_id < 0; c--) {
+    bool offered = false;
+    for (int o : offer) offered |= o == c;
+    if (!b.model.live(c) && !offered) free_id = c;
+  }
+  if (free_id < 0) b.fail("no free checkpoint outside the offer");
+  std::vector<int> ids = b.reserve(t, 1);
+  b.mispredict(t, free_id);
+  b.tick();
+  if (!b.dut_err()) b.fail("no ck_err after a mispredict on a free checkpoint");
+  if (b.dut_restore_valid(t)) b.fail("restore after a mispredict on a free checkpoint");
+  b.expect_int("reservation taken beside the bad mispredict", b.dut_free(), free_before - 1);
+  if (!bit_get(b.dut->ck_thread_live, t * NUM_CKPTS + ids[0])) b.fail("reserved checkpoint not live for its thread");
+
+  // the checkpoint of the other thread, named while the thread writes its new one
+  b.write(t, ids);
+  b.mispredict(t, h_other[0]);
+  b.tick();
+  if (!b.dut_err()) b.fail("no ck_err after a mispredict on another thread's checkpoint");
+  if (b.dut_restore_valid(t)) b.fail("restore after a mispredict on another thread's checkpoint");
+  b.expect_int("nothing freed", b.dut_free(), free_before - 1);
+  if (!bit_get(b.dut->ck_thread_live, other * NUM_CKPTS + h_other[0]) && NUM_THREADS > 1)
+    b.fail("other thread lost its checkpoint");
+  b.idle(1);
+
+  // the write of that cycle landed, so a mispredict on it restores its map
+  b.mispredict(t, ids[0]);
+  b.tick();
+  b.expect_restore(t, ids[0], "checkpoint written beside the bad mispredict");
+  if (b.dut_err()) b.fail("ck_err after a good mispredict");
+  b.idle(2);
+  if (bit_get(b.dut->ck_thread_live, t * NUM_CKPTS + ids[0])) b.fail("restored checkpoint still live");
+  for (int c : h)
+    if (!bit_get(b.dut->ck_thread_live, t * NUM_CKPTS + c)) b.fail("older checkpoint freed by the restore");
+  return b.finish("mispredict_not_live");
+}
+
 int main(int argc, char** argv) {
   std::string name;
   uint64_t seed = 1;
@@ -1172,6 +1227,8 @@ int main(int argc, char** argv) {
       ok = case_reset_mid(b);
     else if (name == "reserved_kind")
       ok = case_reserved_kind(b);
+    else if (name == "mispredict_not_live")
+      ok = case_mispredict_not_live(b);
     else
       known = false;
   }
