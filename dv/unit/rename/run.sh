@@ -20,7 +20,7 @@ if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -CFLAGS "-std=c++17 -I$root/dv/unit/common $define" \
     "$here/tb_rename.v" \
-    "$root"/rtl/core/alp_rename*.v "$root/rtl/core/alp_share.v" "$root/rtl/core/alp_ckpt.v" \
+    "$root"/rtl/core/alp_rename*.v "$root/rtl/core/alp_redir_act.v" "$root/rtl/core/alp_share.v" "$root/rtl/core/alp_ckpt.v" \
     "$root"/rtl/sva/alp_rename_sva.sv "$root"/rtl/sva/alp_rename_bind.sv \
     "$here/tb_rename.cpp" > "$out/build.log" 2>&1; then
     tail -30 "$out/build.log"

@@ -181,6 +181,8 @@ module tb_rename (
   wire [NUM_THREADS*WALK_STEP_W-1:0] ck_walk_step;
   wire [NUM_THREADS*WALK_RATE*TAG_W-1:0] ck_walk_tag;
 
+  wire [NUM_THREADS*NUM_CKPTS-1:0] ck_thread_live;
+
   alp_rename u_rename (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -233,9 +235,11 @@ module tb_rename (
       .al_fp_count       (al_fp_count),
       .al_int_written    (al_int_written),
       .al_fp_written     (al_fp_written),
-      .wb_int_acc_valid  (wb_int_acc_valid),
+      .wb_int_valid      (wb_int_acc_valid),
+      .wb_int_ready      (1'b1),
       .wb_int_acc_tag    (wb_int_acc_tag),
-      .wb_fp_acc_valid   (wb_fp_acc_valid),
+      .wb_fp_valid       (wb_fp_acc_valid),
+      .wb_fp_ready       (1'b1),
       .wb_fp_acc_tag     (wb_fp_acc_tag),
       .ck_avail_valid    (ck_avail_valid),
       .ck_avail_id       (ck_avail_id),
@@ -252,6 +256,8 @@ module tb_rename (
       .ck_walk_tag       (ck_walk_tag),
       .redir_valid       (redir_valid),
       .redir_kind        (redir_kind),
+      .redir_ckpt        (redir_ckpt),
+      .ck_thread_live    (ck_thread_live),
       .rn_int_use_valid  (rn_int_use_valid),
       .rn_int_use_tag    (rn_int_use_tag),
       .rn_fp_use_valid   (rn_fp_use_valid),
@@ -291,6 +297,7 @@ module tb_rename (
       .ck_walk_step    (ck_walk_step),
       .ck_walk_tag     (ck_walk_tag),
       .ck_free_count   (ck_free_count),
+      .ck_thread_live  (ck_thread_live),
       .ck_err          (ck_err)
   );
 
