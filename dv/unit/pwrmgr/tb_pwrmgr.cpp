@@ -1431,8 +1431,17 @@ struct Bench {
     }                                                                                          \
     for (; slot < RW; slot++) field_put(dut->rn_##F##_alloc_tag, slot * TW, TW, below(1 << TW)); \
   }                                                                                            \
+  {                                                                                            \
+    uint64_t noise_state = (uint64_t)cycle * 4 + c;                                            \
+    const uint64_t noise = redir_mix(noise_state);                                             \
+    bool any_result = false;                                                                   \
+    for (int w = 0; w < WBP[c]; w++) any_result = any_result || in[c].acc_valid[w];            \
+    const bool ready = any_result || (noise % 4 != 0);                                         \
+    dut->wb_##F##_ready = ready;                                                               \
+    for (int w = 0; w < WBP[c]; w++)                                                           \
+      bit_put(dut->wb_##F##_valid, w, ready ? in[c].acc_valid[w] : ((noise >> (8 + w)) & 1));  \
+  }                                                                                            \
   for (int w = 0; w < WBP[c]; w++) {                                                           \
-    bit_put(dut->wb_##F##_acc_valid, w, in[c].acc_valid[w]);                                   \
     field_put(dut->wb_##F##_tag, w * TW, TW, in[c].acc_tag[w]);                                \
     bit_put(dut->wb_##F##_wb1_valid, w, in[c].wb1_valid[w]);                                   \
     field_put(dut->wb_##F##_wb1_tag, w * TW, TW, in[c].wb1_tag[w]);                            \

@@ -13,7 +13,7 @@ esac
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-rtl="$root/rtl/core/alp_rcache.v $root/rtl/core/alp_rcache_use.v $root/rtl/core/alp_rcache_victim.v"
+rtl="$root/rtl/core/alp_rcache.v $root/rtl/core/alp_redir_act.v $root/rtl/core/alp_rcache_use.v $root/rtl/core/alp_rcache_victim.v"
 rtl="$rtl $root/rtl/core/alp_rcache_lookup.v $root/rtl/core/alp_rcache_fill.v $root/rtl/core/alp_rcache_insert.v"
 sva="$root/rtl/sva/alp_rcache_sva.sv $root/rtl/sva/alp_rcache_bind.sv"
 # Both classes build and run side by side; their results are printed in order.

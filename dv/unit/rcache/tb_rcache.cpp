@@ -25,10 +25,12 @@
 static const int RN_WIDTH = 8, TAG_W = 9, NUM_THREADS = 2, RL_SLOTS = 8;
 static const int INT_OPNDS = 12, FP_OPNDS = 6, INT_WB = 6, FP_WB = 3;
 static const int INT_BANK_REGS = 36, FP_BANK_REGS = 32, INT_RC = 32, FP_RC = 16;
+static const int NUM_CKPTS = 16, CKPT_W = 4;
 #else
 static const int RN_WIDTH = 4, TAG_W = 8, NUM_THREADS = 1, RL_SLOTS = 4;
 static const int INT_OPNDS = 6, FP_OPNDS = 3, INT_WB = 3, FP_WB = 2;
 static const int INT_BANK_REGS = 40, FP_BANK_REGS = 32, INT_RC = 16, FP_RC = 8;
+static const int NUM_CKPTS = 8, CKPT_W = 3;
 #endif
 static const int NUM_SRCS = 3, ENTRY_W = 6, DATA_W = 64, THREAD_W = 1;
 static const int FP_FILLS = (FP_OPNDS / 3) * 2;
@@ -169,7 +171,13 @@ class Bench {
       setf(dut->ra_fill_tid, k * THREAD_W, THREAD_W, v.fill_tid[k]);
     }
     for (int s = 0; s < FP_FILLS / 2; s++) setf(dut->ra_fill_first, s, 1, v.fill_first[s]);
-    for (int t = 0; t < NUM_THREADS; t++) setf(dut->redir_valid, t, 1, v.redir[t]);
+    bool act[NUM_THREADS];
+    for (int t = 0; t < NUM_THREADS; t++) act[t] = v.redir[t];
+    const RedirPorts redir = redir_encode(act, NUM_THREADS, NUM_CKPTS, CKPT_W, 20, (uint64_t)cycle * 2);
+    dut->redir_valid = redir.valid;
+    dut->redir_kind = redir.kind;
+    dut->redir_ckpt = redir.ckpt;
+    dut->ck_thread_live = redir.live;
   }
 
   // The bus tags lead WB1 by a cycle, so they are those of the next cycle's

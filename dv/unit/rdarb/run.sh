@@ -12,7 +12,7 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
 
-SOURCES="rtl/core/alp_rdarb.v rtl/core/alp_rdarb_grant.v rtl/core/alp_rdarb_select.v
+SOURCES="rtl/core/alp_rdarb.v rtl/core/alp_redir_act.v rtl/core/alp_rdarb_grant.v rtl/core/alp_rdarb_select.v
          rtl/sva/alp_rdarb_sva.sv rtl/sva/alp_rdarb_bind.sv"
 COMMON="dv/unit/rdarb/run_cases.txt"
 failed=0

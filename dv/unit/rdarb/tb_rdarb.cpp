@@ -20,10 +20,12 @@
 static const int NUM_BANKS = 8, BANK_W = 3, NUM_THREADS = 2, RL_SLOTS = 8;
 static const int INT_SLOTS = 6, FP_SLOTS = 2, INT_WB = 6, FP_WB = 3;
 static const int INT_BANK_REGS = 36, FP_BANK_REGS = 32;
+static const int NUM_CKPTS = 16, CKPT_W = 4;
 #else
 static const int NUM_BANKS = 4, BANK_W = 2, NUM_THREADS = 1, RL_SLOTS = 4;
 static const int INT_SLOTS = 3, FP_SLOTS = 1, INT_WB = 3, FP_WB = 2;
 static const int INT_BANK_REGS = 40, FP_BANK_REGS = 32;
+static const int NUM_CKPTS = 8, CKPT_W = 3;
 #endif
 static const int ENTRY_W = 6;
 static const int TAG_W = BANK_W + ENTRY_W;
@@ -224,7 +226,8 @@ class Bench {
             setf(dut_->op_tag, i * TAG_W, TAG_W, 0);
             setf(dut_->op_hint, i * 2, 2, 0);
         }
-        dut_->wb_acc_valid = 0;
+        dut_->wb_valid = 0;
+        dut_->wb_ready = 1;
         dut_->wb_wb1_valid = 0;
         dut_->al_free_valid = 0;
         dut_->pm_bank_rd_ok = (1u << NUM_BANKS) - 1;
@@ -239,7 +242,8 @@ class Bench {
             setf(dut_->op_tag, i * TAG_W, TAG_W, random_tag());
             setf(dut_->op_hint, i * 2, 2, rng_() % 3);
         }
-        dut_->wb_acc_valid = rng_() & ((1u << WB_PORTS) - 1);
+        dut_->wb_valid = rng_() & ((1u << WB_PORTS) - 1);
+        dut_->wb_ready = rng_() & 1;
         dut_->al_free_valid = 0;
     }
 
@@ -355,7 +359,13 @@ class Bench {
             av |= 1u << k;
             setf(dut_->wb_acc_tag, k * TAG_W, TAG_W, acc_[k].first);
         }
-        dut_->wb_acc_valid = av;
+        // In a quarter of the cycles without an accepted result the buffer
+        // is not ready and the valid bits carry noise, which must be ignored.
+        uint64_t noise_state = (uint64_t)cycle_ * 2 + 1;
+        const uint64_t noise = redir_mix(noise_state);
+        const bool ready = av != 0 || noise % 4 != 0;
+        dut_->wb_ready = ready;
+        dut_->wb_valid = ready ? av : (uint32_t)(noise >> 8) & ((1u << WB_PORTS) - 1);
         uint32_t wv = 0;
         for (int k = 0; k < (int)wb1_.size(); k++) {
             wv |= 1u << k;
@@ -376,7 +386,13 @@ class Bench {
         }
         dut_->al_free_valid = fv;
         for (uint32_t t = 0; t < (1u << TAG_W); t++) setf(dut_->al_written, (int)t, 1, written_[t]);
-        dut_->redir_valid = redir_;
+        bool act[NUM_THREADS];
+        for (int t = 0; t < NUM_THREADS; t++) act[t] = (redir_ >> t) & 1;
+        const RedirPorts redir = redir_encode(act, NUM_THREADS, NUM_CKPTS, CKPT_W, 20, (uint64_t)cycle_ * 2);
+        dut_->redir_valid = redir.valid;
+        dut_->redir_kind = redir.kind;
+        dut_->redir_ckpt = redir.ckpt;
+        dut_->ck_thread_live = redir.live;
     }
 
     // Cache and queue answer the lookup tags the arbiter drives
