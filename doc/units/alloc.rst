@@ -294,16 +294,22 @@ the pick, the release bus and the redirects are shared by both instances.
    * - ``rn_share_valid``, ``rn_share_tag``
      - in
      - Eliminated moves of that group, one increment each
-   * - ``redir_valid``
+   * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
      - in
-     - Redirect per thread, ends the RN2 hold of that thread's group
+     - Redirects per thread. One that acts ends the RN2 hold of that thread's group
+   * - ``ck_thread_live``
+     - in
+     - Checkpoints held by each thread, from the checkpoint unit's flops. A
+       mispredict acts only on a checkpoint held by its thread, and any other
+       redirect but kind 3 acts
    * - ``rl_valid``, ``rl_commit``, ``rl_fp``, ``rl_tag``, ``rl_prev_tag``
      - in
      - Release bus, the slots of this class
-   * - ``wb_acc_valid``, ``wb_acc_tag``
+   * - ``wb_valid``, ``wb_ready``, ``wb_acc_tag``
      - in
-     - Results accepted on the writeback bus, for the written bits and the
-       write-to-free error
+     - Writeback bus valid bits and tags, and the writeback buffer's ready
+       flop. A result is accepted when both are high, for the written bits
+       and the write-to-free error
    * - ``pm_bank_on``, ``pm_bank_waking``
      - in
      - Banks that may be offered

@@ -248,6 +248,11 @@ The redirect, resolution and release ports are those of ``alp_top``.
    * - ``ck_free_count``
      - out
      - Free checkpoints, read as CKPT_FREE
+   * - ``ck_thread_live``
+     - out
+     - Checkpoints held by each thread in this cycle (bit t * NUM_CKPTS + c),
+       live and not being released, from flops. Every unit that acts on
+       redirects qualifies mispredicts with it
    * - ``ck_err``
      - out
      - Error pulse, from a flop

@@ -423,10 +423,15 @@ in both classes, and the integer cache ignores them.
      - in
      - R1
      - First attempt of a three-source micro-op per FP slot (FP only)
-   * - ``redir_valid``
+   * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
      - in
      - any
-     - Redirect per thread, releases fills (FP only)
+     - Redirects per thread. One that acts releases fills (FP only)
+   * - ``ck_thread_live``
+     - in
+     - any
+     - Checkpoints held by each thread, from the checkpoint unit's flops, to
+       qualify mispredicts
    * - ``rc_err_fill``
      - out
      - R1+1

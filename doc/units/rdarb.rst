@@ -269,10 +269,11 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - out
      - R2
      - Operand data
-   * - ``wb_acc_valid``, ``wb_acc_tag``
+   * - ``wb_valid``, ``wb_ready``, ``wb_acc_tag``
      - in
      - R0
-     - Results accepted on the bus
+     - Bus valid bits and tags, and the writeback buffer's ready flop. A
+       result is accepted when both are high
    * - ``wb_wb1_valid``, ``wb_wb1_tag``, ``wb_wb1_data``
      - in
      - R0, R1
@@ -321,10 +322,15 @@ The ports are those of the instances in ``alp_top``. ``SLOTS``, ``OPS`` and
      - out
      - R1
      - First attempt of a three-source micro-op, per FP slot
-   * - ``redir_valid``
+   * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
      - in
      - any
-     - Redirect per thread, read only by the bound checker
+     - Redirects per thread, read only by the bound checker
+   * - ``ck_thread_live``
+     - in
+     - any
+     - Checkpoints held by each thread, from the checkpoint unit's flops, to
+       qualify mispredicts for the bound checker
    * - ``al_free_valid``, ``al_free_tag``
      - in
      - R0

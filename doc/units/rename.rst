@@ -242,9 +242,10 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
    * - ``al_F_written``
      - in
      - Written bits, for the source ready bits
-   * - ``wb_F_acc_valid``, ``wb_F_acc_tag``
+   * - ``wb_F_valid``, ``wb_F_ready``, ``wb_F_acc_tag``
      - in
-     - Results accepted on the writeback bus, for the source ready bits
+     - Writeback bus valid bits and tags, and the writeback buffer's ready
+       flop. A result is accepted when both are high, for the source ready bits
    * - ``rn_alloc_tid``, ``rn_F_alloc_valid``, ``rn_F_alloc_tag``,
        ``rn_F_share_valid``, ``rn_F_share_tag``, ``rn_F_use_valid``,
        ``rn_F_use_tag``
@@ -267,9 +268,14 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
    * - ``ck_walk_busy``, ``ck_walk_valid``, ``ck_walk_step``, ``ck_walk_tag``
      - in
      - Commit-map walk
-   * - ``redir_valid``, ``redir_kind``
+   * - ``redir_valid``, ``redir_kind``, ``redir_ckpt``
      - in
-     - Redirects per thread
+     - Redirects per thread, from the top-level ports
+   * - ``ck_thread_live``
+     - in
+     - Checkpoints held by each thread, from the checkpoint unit's flops. A
+       mispredict acts only on a checkpoint held by its thread, and any other
+       redirect but kind 3 acts
    * - ``rn_ev_uops``, ``rn_ev_stall``
      - out
      - Renamed micro-ops and rename stall cycles, for the counters
