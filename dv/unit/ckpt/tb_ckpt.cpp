@@ -1144,7 +1144,8 @@ static bool case_mispredict_not_live(Bench& b) {
   int t = 0;
   int other = NUM_THREADS - 1;
   std::vector<int> h = hold(b, t, 2);
-  std::vector<int> h_other = hold(b, other, 1);
+  std::vector<int> h_other;
+  if (NUM_THREADS > 1) h_other = hold(b, other, 1);
   int free_before = b.dut_free();
 
   // free checkpoint, named while the thread reserves one
@@ -1165,14 +1166,16 @@ static bool case_mispredict_not_live(Bench& b) {
   if (!bit_get(b.dut->ck_thread_live, t * NUM_CKPTS + ids[0])) b.fail("reserved checkpoint not live for its thread");
 
   // the checkpoint of the other thread, named while the thread writes its new one
+  // The one-thread build has no other thread, so it only writes.
   b.write(t, ids);
-  b.mispredict(t, h_other[0]);
+  if (NUM_THREADS > 1) b.mispredict(t, h_other[0]);
   b.tick();
-  if (!b.dut_err()) b.fail("no ck_err after a mispredict on another thread's checkpoint");
-  if (b.dut_restore_valid(t)) b.fail("restore after a mispredict on another thread's checkpoint");
+  if (NUM_THREADS > 1) {
+    if (!b.dut_err()) b.fail("no ck_err after a mispredict on another thread's checkpoint");
+    if (b.dut_restore_valid(t)) b.fail("restore after a mispredict on another thread's checkpoint");
+    if (!bit_get(b.dut->ck_thread_live, other * NUM_CKPTS + h_other[0])) b.fail("other thread lost its checkpoint");
+  }
   b.expect_int("nothing freed", b.dut_free(), free_before - 1);
-  if (!bit_get(b.dut->ck_thread_live, other * NUM_CKPTS + h_other[0]) && NUM_THREADS > 1)
-    b.fail("other thread lost its checkpoint");
   b.idle(1);
 
   // the write of that cycle landed, so a mispredict on it restores its map
