@@ -41,6 +41,7 @@ module alp_rdarb_grant (
   reg [OPNDS*PORT_SEL_W-1:0] port_sel;
   reg [PORTS-1:0] rd_en;
   reg [PORTS*ENTRY_W-1:0] rd_entry;
+  reg [OPNDS*RD_PORTS*ENTRY_W-1:0] port_entry;  // entry of a granted operand, by port index
 
   // Flat pairwise form keeps the depth at a few gates for any vector size.
   function automatic two_or_more;
@@ -135,6 +136,22 @@ module alp_rdarb_grant (
     end
   end
 
+  // GRANTED ENTRIES
+  // Each operand's entry is masked by its grant once, ahead of the per-bank
+  // select, so a tag bit drives two gates here and not one per port. The
+  // tag also passes straight to the cache on a short budget, and its input
+  // buffer carries all of these loads.
+  always @* begin : b_port_entry
+    integer i;
+    integer port;
+    for (i = 0; i < OPNDS; i = i + 1) begin
+      for (port = 0; port < RD_PORTS; port = port + 1) begin
+        port_entry[(i*RD_PORTS+port)*ENTRY_W+:ENTRY_W] = ra_tag_r0[i*TAG_W+:ENTRY_W] &
+            {ENTRY_W{grant[i] & (second[i] == (port == 1))}};
+      end
+    end
+  end
+
   // PORT ADDRESSES
   always @* begin : b_ports
     integer bank;
@@ -148,8 +165,11 @@ module alp_rdarb_grant (
           if (grant[i] && (ra_tag_r0[i*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) &&
               (second[i] == (port == 1))) begin
             rd_en[bank*RD_PORTS+port] = 1'b1;
+          end
+          if (ra_tag_r0[i*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
             rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] =
-                rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] | ra_tag_r0[i*TAG_W+:ENTRY_W];
+                rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] |
+                port_entry[(i*RD_PORTS+port)*ENTRY_W+:ENTRY_W];
           end
         end
       end
