@@ -24,3 +24,10 @@ localparam [COUNT_W-1:0] COUNT_MAX = 3'd7;
 localparam INT_WB_PORTS    = 2;
 localparam FP_WB_PORTS     = 1;
 localparam RL_SLOTS        = 2;
+
+// REDIRECTS
+localparam NUM_CKPTS       = 2;
+localparam CKPT_W          = 1;
+localparam [1:0] REDIR_MISPREDICT = 2'd0;
+localparam [1:0] REDIR_EXCEPTION = 2'd1;
+localparam [1:0] REDIR_FLUSH = 2'd2;
