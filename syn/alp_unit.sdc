@@ -117,9 +117,9 @@ set border_split {
     alp_ckpt rn_ck_reserve 1800 {RN1 stall of rename, ends in the live and age flops after the reservation decode}
 }
 
-# Unit ports wired to a top-level port under another name, or to glue logic
-# of the top level that reads one, per unit. Their other side is outside the
-# subsystem, so they keep the top-level budget like the ports named below.
+# Unit ports wired to a top-level port under another name, per unit. Their
+# other side is outside the subsystem, so they keep the top-level budget like
+# the ports named below.
 set top_level_aliases {
     alp_wbuf {wb_valid wb_tag wb_data wb_ready}
     alp_rdarb {op_valid op_tid op_retry op_opnd_valid op_tag op_hint op_replay op_data_valid op_data wb_acc_valid wb_acc_tag}
@@ -132,7 +132,11 @@ set top_level_aliases {
 
 # A unit port that carries the name of a top-level port is wired to it. Such
 # ports and the aliases above have a fifth of the period outside the
-# subsystem, the same as in the top-level constraints.
+# subsystem, the same as in the top-level constraints. A net between units
+# that also reaches a top-level output takes its border split on both sides.
+# The driving unit then meets the tighter of the two output delays, and the
+# receiving unit gets the split as its input delay.
+set top_level_delay 500
 set top_level_names {
     rn_in_valid rn_in_tid rn_in_slot_valid rn_in_dst_valid rn_in_dst_fp
     rn_in_dst_lreg rn_in_src_valid rn_in_src_fp rn_in_src_lreg rn_in_move
@@ -160,9 +164,11 @@ if {[info exists ::env(DESIGN_NAME)]} {
 }
 
 set unit_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set outer_names $top_level_names
 set outer_ports [get_ports -quiet $top_level_names]
 foreach {alias_unit alias_ports} $top_level_aliases {
     if {$alias_unit eq $unit} {
+        set outer_names [concat $outer_names $alias_ports]
         set outer_ports [concat $outer_ports [get_ports $alias_ports]]
     }
 }
@@ -173,8 +179,8 @@ set outer_outputs [delete_from_list [all_outputs] $inner_outputs]
 
 set_input_delay -max $default_split -clock clk $inner_inputs
 set_output_delay -max [expr {$period - $default_split}] -clock clk $inner_outputs
-set_input_delay -max 500 -clock clk $outer_inputs
-set_output_delay -max 500 -clock clk $outer_outputs
+set_input_delay -max $top_level_delay -clock clk $outer_inputs
+set_output_delay -max $top_level_delay -clock clk $outer_outputs
 
 # Split times of this unit replace the default on their ports. A listed
 # port that this unit does not have is passed over here, and the border
@@ -203,7 +209,11 @@ dict for {port_name split_time} $unit_split {
     if {[get_property [lindex $port 0] direction] eq "input"} {
         set_input_delay -max $split_time -clock clk $port
     } else {
-        set_output_delay -max [expr {$period - $split_time}] -clock clk $port
+        set output_delay [expr {$period - $split_time}]
+        if {$port_name in $outer_names && $output_delay < $top_level_delay} {
+            set output_delay $top_level_delay
+        }
+        set_output_delay -max $output_delay -clock clk $port
     }
 }
 

@@ -131,18 +131,29 @@ def judge_path(lines, driver_cell, driver_unit, receiver_unit, holds):
 
 
 def read_report(path):
-    """Unit ports, and one judged path per unit input that another unit drives."""
-    ports, paths = [], {}
+    """Unit ports, one judged path per unit input that another unit drives, and
+    the unit outputs behind each unit input that top-level logic drives."""
+    ports, paths, glue = [], {}, {}
     with open(path) as report:
         lines = report.read().splitlines()
     index = 0
     while index < len(lines):
         line = lines[index]
-        match = re.fullmatch(r"PORT (\S+) (\w+) (\S+) (input|output) (unit|port|cell|const|none) (\S+)", line)
+        match = re.fullmatch(r"PORT (\S+) (\w+) (\S+) (input|output) (unit|port|cell|const|none) (\S+) (\S+)",
+                             line)
         if not match:
             raise ReportError(f"{path}:{index + 1}: unparsed line '{line}'")
         ports.append(match.groups())
         index += 1
+        if match[4] == "input" and match[5] == "cell":
+            sources = re.fullmatch(r"GLUE_SOURCES ?(.*)", lines[index] if index < len(lines) else "")
+            if not sources:
+                raise ReportError(f"{path}:{index + 1}: no glue source line for {match[1]}/{match[3]}")
+            if "overflow" in sources[1].split():
+                raise ReportError(f"{path}:{index + 1}: glue of {match[1]}/{match[3]} not searched to its end")
+            glue[(match[1], match[3])] = sources[1].split()
+            index += 1
+            continue
         if match[4] != "input" or match[5] != "unit":
             continue
         cell = re.fullmatch(r"DRIVER_CELL (\S+)", lines[index] if index < len(lines) else "")
@@ -164,25 +175,35 @@ def read_report(path):
         index += 1
         driver_unit = match[6].split("/")[0]
         paths[(match[1], match[3])] = judge_path(body, cell[1], driver_unit, match[1], set(hold[1].split()))
-    return ports, paths
+    return ports, paths, glue
 
 
 # BORDER RULE
 def check_build(build, report, sdc, seen):
-    ports, paths = read_report(report)
+    ports, paths, glue = read_report(report)
     module_of = {instance: module for instance, module, *_ in ports}
     errors, notes, nets = [], {}, defaultdict(list)
 
     def key(instance, pin):
         return (module_of[instance], re.sub(r"\[\d+\]$", "", pin))
 
-    for instance, module, pin, direction, kind, driver in ports:
+    def outer(port_key):
+        return port_key in sdc["outer"] or port_key[1] in sdc["top_names"]
+
+    # A net between units keeps its border split even when it also reaches a
+    # top-level output, and top-level logic between two units is on no side
+    for instance, module, pin, direction, kind, driver, _ in ports:
         seen.add(key(instance, pin))
-        if kind in ("port", "cell"):
-            if key(instance, pin) not in sdc["outer"] and key(instance, pin)[1] not in sdc["top_names"]:
-                errors.append(f"{instance}/{pin}: on a top-level net but keeps a border budget")
-        elif direction == "input" and kind == "unit":
+        if kind in ("port", "cell") and not outer(key(instance, pin)):
+            errors.append(f"{instance}/{key(instance, pin)[1]}: on a top-level net but keeps a border budget")
+        if direction == "input" and kind == "cell":
+            for source in glue[(instance, pin)]:
+                source_pin = re.sub(r"\[\d+\]$", "", source)
+                errors.append(f"{instance}/{key(instance, pin)[1]}: top-level logic from {source_pin}")
+        if direction == "input" and kind == "unit":
             nets[driver].append((instance, pin))
+            if key(instance, pin) in sdc["outer"]:
+                errors.append(f"{instance}/{key(instance, pin)[1]}: driven by another unit but listed as a top-level alias")
 
     # One line per net between units, over the bits of a port
     verdicts = defaultdict(set)
@@ -195,6 +216,8 @@ def check_build(build, report, sdc, seen):
             name = f"{driver_instance}/{driver_key[1]} > {instance}/{receiver_key[1]}"
             if split_time(sdc, receiver_key) != driver_split:
                 verdicts[name].add("split times differ")
+            if (outer(driver_key) or outer(receiver_key)) and driver_split is None:
+                verdicts[name].add("keeps the top-level budget")
             if sdc["hold"].get(receiver_key) != sdc["hold"].get(driver_key):
                 verdicts[name].add("hold times differ")
             judged = paths[(instance, pin)]
@@ -219,6 +242,7 @@ def check_build(build, report, sdc, seen):
             print(f"FAIL {build} {name}: {', '.join(sorted(reasons))}")
         else:
             print(f"EXCEPTION {build} {name}")
+    errors = list(dict.fromkeys(errors))
     for error in errors:
         print(f"FAIL {build} {error}")
     for note in notes.values():
