@@ -165,10 +165,32 @@ Ports                                             t (ps)   Reason
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
 name are found by name. Ports wired to a top-level port under another
-name, or to the top level's glue logic on such a port (the accepted
-writeback valid bits), are listed by unit in the
-constraint file, for example the read arbiter's ``op_tag``
-(``op_int_tag``) and the writeback buffer's ``wb_tag`` (``wb_int_tag``).
+name are listed by unit in the constraint file (``top_level_aliases``),
+for example the read arbiter's ``op_tag`` (``op_int_tag``) and the
+writeback buffer's ``wb_tag`` (``wb_int_tag``). The top level has no logic
+between two units, so every receiver forms its own accepted writeback
+valid bits from the top-level valid bits and the writeback buffer's ready.
+
+A net between units that is also a top-level output keeps its border split
+on both sides. The driving unit gets the tighter of the two output delays,
+which is the split's for every net that leaves a flop, and each receiving
+unit gets the split as its input delay, in place of the 500 ps of a
+top-level input. These nets all leave a flop of the driver:
+
+==================  ================  =========================================  ======  ===========  =============
+Top-level port      Driver port       Receiver ports                             t (ps)  Driver (ps)  Receiver (ps)
+==================  ================  =========================================  ======  ===========  =============
+``wb_int_ready``,   ``alp_wbuf``      ``wb_ready`` (both allocators, both read   700     600          1,700
+``wb_fp_ready``     ``wb_ready``      arbiters), ``wb_int_ready`` and
+                                      ``wb_fp_ready`` (rename, power manager)
+``pw_int_iso``,     ``alp_pwrmgr``    ``pm_iso`` (register file)                 700     600          1,700
+``pw_fp_iso``       ``pw_int_iso``,
+                    ``pw_fp_iso``
+==================  ================  =========================================  ======  ===========  =============
+
+The driver and receiver columns give the time left on each side after the
+setup uncertainty, as in the table above. The 600 ps of the driver is less
+than the 1,900 ps that the top-level output delay alone would leave.
 
 Minimum delays match across a border in the same way. Each net has a hold
 time m. The driving unit holds its output until m after the edge (an output
@@ -233,9 +255,16 @@ reads the report:
 - A port listed under ``from_flop`` or ``to_flop`` must be of that class,
   a net that is of one class only must be listed, and both sides of every
   net must take the same split and hold times.
-- A unit port on a net with a top-level port, or driven by top-level logic
-  such as the accepted writeback valid bits, must carry a top-level name or
-  be listed in ``top_level_aliases``.
+- A unit input that another unit drives is judged as above even when its
+  net also reaches a top-level output, through top-level buffers or not. It
+  must then take a split from the tables on both sides, and it must not be
+  listed in ``top_level_aliases``.
+- A unit port on a net with a top-level port, or driven by top-level logic,
+  must carry a top-level name or be listed in ``top_level_aliases``. For a
+  unit input driven by top-level logic, the report lists the unit outputs
+  that feed that logic (``GLUE_SOURCES``), searched back through top-level
+  cells, and the check fails on any of them, because such logic belongs to
+  neither side of a border.
 - A port listed in a table that no unit of either build has, a missing
   report and a line of a report that is not parsed fail the check.
 

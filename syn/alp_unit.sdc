@@ -35,15 +35,15 @@ set to_flop_split 2150
 
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
-    alp_alloc {rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_short al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
-    alp_rename {rn_pick_tid al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
-    alp_ckpt {rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
+    alp_alloc {wb_ready ck_thread_live rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_short al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
+    alp_rename {wb_int_ready wb_fp_ready ck_thread_live rn_pick_tid al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
+    alp_ckpt {ck_thread_live rn_ck_tid ck_avail_valid ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm cs_ret_en cs_ret_idle cs_err_set rc_int_err_fill rc_fp_err_fill ck_free_count pm_int_bank_state pm_fp_bank_state}
-    alp_pwrmgr {pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_short al_fp_short al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle al_int_bank_spare al_fp_bank_spare cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag}
-    alp_regfile {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel pm_bank_on}
-    alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing al_bank_awaiting}
-    alp_rcache {cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
-    alp_rdarb {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_written al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
+    alp_pwrmgr {wb_int_ready wb_fp_ready pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_short al_fp_short al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle al_int_bank_spare al_fp_bank_spare cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag pw_int_iso pw_fp_iso}
+    alp_regfile {ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel pm_bank_on pm_iso}
+    alp_wbuf {wb_wb1_valid wb_wb1_tag wb_wb1_data al_free_valid al_free_tag pm_bank_wr_ok pm_bank_closing al_bank_awaiting wb_ready}
+    alp_rcache {ck_thread_live cs_rc_en ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first wb_wb1_valid wb_wb1_tag wb_wb1_data rn_use_valid rn_use_tag rn_alloc_valid rn_alloc_tag al_free_valid al_free_tag rc_err_fill}
+    alp_rdarb {wb_ready ck_thread_live ra_rd_en ra_rd_entry ra_opnd_sel ra_fill_sel ra_bank_req ra_served_valid ra_served_tag ra_served_cache ra_fill_valid ra_fill_tag ra_fill_tid ra_fill_first ra_err_novalue al_written al_free_valid al_free_tag pm_bank_rd_ok wb_wb1_valid wb_wb1_tag wb_wb1_data}
 }
 
 # Ports of nets that end in flops of every receiving unit, per unit. The
@@ -122,12 +122,11 @@ set border_split {
 # the ports named below.
 set top_level_aliases {
     alp_wbuf {wb_valid wb_tag wb_data wb_ready}
-    alp_rdarb {op_valid op_tid op_retry op_opnd_valid op_tag op_hint op_replay op_data_valid op_data wb_acc_valid wb_acc_tag}
-    alp_alloc {wb_acc_valid wb_acc_tag}
+    alp_rdarb {op_valid op_tid op_retry op_opnd_valid op_tag op_hint op_replay op_data_valid op_data wb_valid wb_acc_tag}
+    alp_alloc {wb_valid wb_acc_tag}
     alp_rcache {wb_tag}
-    alp_rename {wb_int_acc_valid wb_int_acc_tag wb_fp_acc_valid wb_fp_acc_tag}
-    alp_pwrmgr {wb_int_acc_valid wb_fp_acc_valid}
-    alp_regfile {pm_switch_ack pm_iso}
+    alp_rename {wb_int_acc_tag wb_fp_acc_tag}
+    alp_regfile {pm_switch_ack}
 }
 
 # A unit port that carries the name of a top-level port is wired to it. Such
