@@ -243,11 +243,12 @@ reads the report:
   unit. Two gates are allowed when the one that drives the flop is fed by
   that flop's own output within two levels, that is, when synthesis split
   the flop's enable (hold) mux into two cells: for each judged path the
-  report lists the cells that its endpoint flop feeds (``HOLD_GATES``). On
-  the large build of the present tree this applies to one net,
+  report lists the cells that its endpoint flop feeds (``HOLD_GATES``).
+  On commit 110e1af this decided one net of the large build,
   ``u_alloc_fp/al_cand_tag > u_rename/al_fp_cand_tag``, whose bit 53
-  reaches the enabled RN2 candidate flop through an AND2 and an AOI21 that
-  holds the flop's value.
+  reached the enabled RN2 candidate flop through an AND2 and an AOI21 that
+  held the flop's value. On the present tree it decides no net that does
+  not already leave a flop.
 - A net breaks the rule when, for some receiver, neither holds. It fails
   the check unless its driver and receiver ports are both listed as ports
   of an exception. An input with no timed path through it (a constant or an
@@ -436,12 +437,29 @@ The unit table is in README.md.
 Border check on this version
 ----------------------------
 
-The border check of the ``make pnr`` calls on commits 8f01b8b and e176f3c
-passes on both builds with no failing net, and ``make pnr-borders`` alone
-passes both builds on commit 110e1af, whose RTL is the present one, with
-one net judged by the hold mux clause. The operand chain and the offer and take
-handshake of the first rename stage are the only nets between units that
-run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
+``make pnr-borders`` passes both builds on the present tree with no
+failing net. The operand chain and the offer and take handshake of the
+first rename stage are the only nets between units that run logic on both
+sides, each with its rows in ``syn/alp_unit.sdc``. The check now judges
+these nets, which it only had to find listed before:
+
+- ``wb_ready`` of each writeback buffer into ``wb_ready`` of its allocator
+  and read arbiter and into ``wb_int_ready`` or ``wb_fp_ready`` of rename
+  and the power manager (four receivers per class, both builds)
+- ``pw_int_iso`` and ``pw_fp_iso`` of the power manager into ``pm_iso`` of
+  each register file (8 bits per file in the large build, 4 in the small)
+
+The new ``ck_thread_live`` of the checkpoint unit (32 bits in the large
+build, 8 in the small) is judged as well, into rename, both allocators,
+both register caches and both read arbiters. Every one of these leaves a
+flop.
+
+The earlier check passed both builds on commit 7700036, while the present
+check fails that RTL with 12 failing lines per build. The accepted writeback
+valid bits of the top level were top-level logic fed by ``wb_ready`` into
+rename, both allocators, both read arbiters and the power manager, and
+``pm_iso`` was driven by the power manager but kept the top-level budget
+as an alias.
 
 Reset recovery and removal
 --------------------------
