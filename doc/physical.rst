@@ -461,6 +461,26 @@ rename, both allocators, both read arbiters and the power manager, and
 ``pm_iso`` was driven by the power manager but kept the top-level budget
 as an alias.
 
+The units whose inputs take the writeback ready at 700 ps, and the power
+manager, whose isolation outputs now have an output delay of 1,800 ps, were
+laid out alone on commit 9f2fcdd, each with ``make pnr-alp_rdarb-fp-large``,
+``make pnr-alp_rdarb-int-large`` and ``make pnr-alp_pwrmgr-large`` at
+``NUM_CORES=2``, and read by ``syn/pnr_table.py``. Slacks are in ps.
+
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+Run                    Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+alp_rdarb-fp-large     16,210  1,856.4     +13.3     +32.2    +110.1    +9.8     0    0         pass
+alp_rdarb-int-large    39,028  4,395.0     +38.4     +44.3    +125.5    +12.3    0    0         pass
+alp_pwrmgr-large       10,908  1,290.1     +192.6    +36.3    +232.7    +5.9     0    0         pass
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+
+The worst setup path of both read arbiters at WC is the operand tag wired
+through to the cache (``op_tag`` to ``ra_rc_tag``). The paths from
+``wb_ready`` keep 1,259.2 ps (FP) and 1,109.7 ps (integer) at WC, and the
+power manager's ``pw_int_iso`` and ``pw_fp_iso`` keep 331.7 ps of their
+600 ps. The other units were not laid out on this commit.
+
 Reset recovery and removal
 --------------------------
 
