@@ -478,7 +478,7 @@ alp_pwrmgr-large       10,908  1,290.1     +192.6    +36.3    +232.7    +5.9    
 The worst setup path of both read arbiters at WC is the operand tag wired
 through to the cache (``op_tag`` to ``ra_rc_tag``). The paths from
 ``wb_ready`` keep 1,259.2 ps (FP) and 1,109.7 ps (integer) at WC, and the
-power manager's ``pw_int_iso`` and ``pw_fp_iso`` keep 331.7 ps of their
+power manager's ``pw_int_iso`` and ``pw_fp_iso`` keep at least 331.7 ps of their
 600 ps. The other units were not laid out on this commit.
 
 Reset recovery and removal
