@@ -165,10 +165,32 @@ Ports                                             t (ps)   Reason
 A unit port wired to a top-level port keeps the top-level budget, because
 its other side is outside the subsystem. Ports that carry the top-level
 name are found by name. Ports wired to a top-level port under another
-name, or to the top level's glue logic on such a port (the accepted
-writeback valid bits), are listed by unit in the
-constraint file, for example the read arbiter's ``op_tag``
-(``op_int_tag``) and the writeback buffer's ``wb_tag`` (``wb_int_tag``).
+name are listed by unit in the constraint file (``top_level_aliases``),
+for example the read arbiter's ``op_tag`` (``op_int_tag``) and the
+writeback buffer's ``wb_tag`` (``wb_int_tag``). The top level has no logic
+between two units, so every receiver forms its own accepted writeback
+valid bits from the top-level valid bits and the writeback buffer's ready.
+
+A net between units that is also a top-level output keeps its border split
+on both sides. The driving unit gets the tighter of the two output delays,
+which is the split's for every net that leaves a flop, and each receiving
+unit gets the split as its input delay, in place of the 500 ps of a
+top-level input. These nets all leave a flop of the driver:
+
+==================  ================  =========================================  ======  ===========  =============
+Top-level port      Driver port       Receiver ports                             t (ps)  Driver (ps)  Receiver (ps)
+==================  ================  =========================================  ======  ===========  =============
+``wb_int_ready``,   ``alp_wbuf``      ``wb_ready`` (both allocators, both read   700     600          1,700
+``wb_fp_ready``     ``wb_ready``      arbiters), ``wb_int_ready`` and
+                                      ``wb_fp_ready`` (rename, power manager)
+``pw_int_iso``,     ``alp_pwrmgr``    ``pm_iso`` (register file)                 700     600          1,700
+``pw_fp_iso``       ``pw_int_iso``,
+                    ``pw_fp_iso``
+==================  ================  =========================================  ======  ===========  =============
+
+The driver and receiver columns give the time left on each side after the
+setup uncertainty, as in the table above. The 600 ps of the driver is less
+than the 1,900 ps that the top-level output delay alone would leave.
 
 Minimum delays match across a border in the same way. Each net has a hold
 time m. The driving unit holds its output until m after the edge (an output
@@ -221,11 +243,12 @@ reads the report:
   unit. Two gates are allowed when the one that drives the flop is fed by
   that flop's own output within two levels, that is, when synthesis split
   the flop's enable (hold) mux into two cells: for each judged path the
-  report lists the cells that its endpoint flop feeds (``HOLD_GATES``). On
-  the large build of the present tree this applies to one net,
+  report lists the cells that its endpoint flop feeds (``HOLD_GATES``).
+  On commit 110e1af this decided one net of the large build,
   ``u_alloc_fp/al_cand_tag > u_rename/al_fp_cand_tag``, whose bit 53
-  reaches the enabled RN2 candidate flop through an AND2 and an AOI21 that
-  holds the flop's value.
+  reached the enabled RN2 candidate flop through an AND2 and an AOI21 that
+  held the flop's value. On the present tree it decides no net that does
+  not already leave a flop.
 - A net breaks the rule when, for some receiver, neither holds. It fails
   the check unless its driver and receiver ports are both listed as ports
   of an exception. An input with no timed path through it (a constant or an
@@ -233,9 +256,16 @@ reads the report:
 - A port listed under ``from_flop`` or ``to_flop`` must be of that class,
   a net that is of one class only must be listed, and both sides of every
   net must take the same split and hold times.
-- A unit port on a net with a top-level port, or driven by top-level logic
-  such as the accepted writeback valid bits, must carry a top-level name or
-  be listed in ``top_level_aliases``.
+- A unit input that another unit drives is judged as above even when its
+  net also reaches a top-level output, through top-level buffers or not. It
+  must then take a split from the tables on both sides, and it must not be
+  listed in ``top_level_aliases``.
+- A unit port on a net with a top-level port, or driven by top-level logic,
+  must carry a top-level name or be listed in ``top_level_aliases``. For a
+  unit input driven by top-level logic, the report lists the unit outputs
+  that feed that logic (``GLUE_SOURCES``), searched back through top-level
+  cells, and the check fails on any of them, because such logic belongs to
+  neither side of a border.
 - A port listed in a table that no unit of either build has, a missing
   report and a line of a report that is not parsed fail the check.
 
@@ -407,12 +437,49 @@ The unit table is in README.md.
 Border check on this version
 ----------------------------
 
-The border check of the ``make pnr`` calls on commits 8f01b8b and e176f3c
-passes on both builds with no failing net, and ``make pnr-borders`` alone
-passes both builds on commit 110e1af, whose RTL is the present one, with
-one net judged by the hold mux clause. The operand chain and the offer and take
-handshake of the first rename stage are the only nets between units that
-run logic on both sides, each with its rows in ``syn/alp_unit.sdc``.
+``make pnr-borders`` passes both builds on the present tree with no
+failing net. The operand chain and the offer and take handshake of the
+first rename stage are the only nets between units that run logic on both
+sides, each with its rows in ``syn/alp_unit.sdc``. The check now judges
+these nets, which it only had to find listed before:
+
+- ``wb_ready`` of each writeback buffer into ``wb_ready`` of its allocator
+  and read arbiter and into ``wb_int_ready`` or ``wb_fp_ready`` of rename
+  and the power manager (four receivers per class, both builds)
+- ``pw_int_iso`` and ``pw_fp_iso`` of the power manager into ``pm_iso`` of
+  each register file (8 bits per file in the large build, 4 in the small)
+
+The new ``ck_thread_live`` of the checkpoint unit (32 bits in the large
+build, 8 in the small) is judged as well, into rename, both allocators,
+both register caches and both read arbiters. Every one of these leaves a
+flop.
+
+The earlier check passed both builds on commit 7700036, while the present
+check fails that RTL with 12 failing lines per build. The accepted writeback
+valid bits of the top level were top-level logic fed by ``wb_ready`` into
+rename, both allocators, both read arbiters and the power manager, and
+``pm_iso`` was driven by the power manager but kept the top-level budget
+as an alias.
+
+The units whose inputs take the writeback ready at 700 ps, and the power
+manager, whose isolation outputs now have an output delay of 1,800 ps, were
+laid out alone on commit 9f2fcdd, each with ``make pnr-alp_rdarb-fp-large``,
+``make pnr-alp_rdarb-int-large`` and ``make pnr-alp_pwrmgr-large`` at
+``NUM_CORES=2``, and read by ``syn/pnr_table.py``. Slacks are in ps.
+
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+Run                    Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Equivalence
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+alp_rdarb-fp-large     16,210  1,856.4     +13.3     +32.2    +110.1    +9.8     0    0         pass
+alp_rdarb-int-large    39,028  4,395.0     +38.4     +44.3    +125.5    +12.3    0    0         pass
+alp_pwrmgr-large       10,908  1,290.1     +192.6    +36.3    +232.7    +5.9     0    0         pass
+=====================  ======  ==========  ========  =======  ========  =======  ===  ========  ===========
+
+The worst setup path of both read arbiters at WC is the operand tag wired
+through to the cache (``op_tag`` to ``ra_rc_tag``). The paths from
+``wb_ready`` keep 1,259.2 ps (FP) and 1,109.7 ps (integer) at WC, and the
+power manager's ``pw_int_iso`` and ``pw_fp_iso`` keep at least 331.7 ps of their
+600 ps. The other units were not laid out on this commit.
 
 Reset recovery and removal
 --------------------------
