@@ -653,7 +653,7 @@ void AlpEnv::drive_redirects_and_commits() {
     Thread& th = threads_[t];
     UopP b = th.wbranch;
     if (!b || b->squashed || b->resolved || b->resolve_cycle < 0 || b->resolve_cycle > cycle_) continue;
-    if (park_holds(t)) continue;
+    if (park_holds(t) || hold_resolve_[t]) continue;
     if (!b->ckpt_valid) {
       fail("mispredicted branch seq " + std::to_string(b->seq) + " holds no checkpoint");
       th.wbranch.reset();
@@ -823,7 +823,7 @@ void AlpEnv::drive_redirects_and_commits() {
 void AlpEnv::drive_resolutions() {
   resolves_now_.clear();
   for (int t = 0; t < k_.threads; t++) {
-    if (park_holds(t)) continue;
+    if (park_holds(t) || hold_resolve_[t]) continue;
     for (auto& p : threads_[t].rob) {
       if (static_cast<int>(resolves_now_.size()) >= cfg_->br_resolve) break;
       Uop& u = *p;
@@ -992,6 +992,11 @@ void AlpEnv::drive_decode() {
   if (!th.has_pending && !form_group(pick)) return;
 
   if (rdy_[pick] && !redirect_[pick]) inject_rename_errors(pick);
+  present_group(pick);
+}
+
+void AlpEnv::present_group(int pick) {
+  Thread& th = threads_[pick];
   presented_tid_ = pick;
   top_->rn_in_valid = 1;
   top_->rn_in_tid = pick;
@@ -1312,6 +1317,63 @@ void AlpEnv::inject_stray_ckpt() {
   }
 }
 
+// A checkpoint is surely free when the model holds it free, no group with a branch is inside rename, where it
+// could be taking one, and no redirect of the last two cycles may still be freeing the checkpoints of killed groups.
+bool AlpEnv::ckpt_surely_free(int id) const {
+  if (model_.ckpt_live(id)) return false;
+  for (int t = 0; t < 2; t++) {
+    if (cycle_ - last_redirect_[t] < 3) return false;
+    for (const auto& g : threads_[t].accepted)
+      for (const auto& p : g.slots)
+        if (p && p->d.branch) return false;
+  }
+  return true;
+}
+
+// A mispredict naming a checkpoint not live for its thread acts in no unit. The harness keeps every group of the
+// thread, the group presented in the same cycle included, and expects the checkpoint error bit alone.
+bool AlpEnv::drive_stray_mispredict(int tid, int id) {
+  if (redirect_[tid] || get_field(top_->redir_valid, tid, 1)) return false;
+  if (model_.redirect_acts(tid, 0, id)) {
+    fail("testbench: stray mispredict of thread " + std::to_string(tid) + " names its live checkpoint " +
+         std::to_string(id));
+    return false;
+  }
+  put_field(top_->redir_valid, tid, 1, 1);
+  put_field(top_->redir_kind, tid * 2, 2, 0);
+  put_field(top_->redir_ckpt, tid * cfg_->ckpt_w, cfg_->ckpt_w, id);
+  expected_errors |= kErrCkpt;
+  const int owner = model_.ckpt_owner(id);
+  if (owner < 0) stats_.strays_free++;
+  else stats_.strays_other++;
+  if (presented_tid_ == tid && rdy_[tid]) stats_.strays_group_taken++;
+  for (const auto& g : threads_[tid].accepted)
+    if (g.accept_cycle < cycle_) {
+      stats_.strays_groups_inside++;
+      break;
+    }
+  if (k_.trace || !measuring_ || k_.stray_mispredict <= 0)
+    std::printf("INFO cycle %ld: mispredict of thread %d names checkpoint %d, %s\n", cycle_, tid, id,
+                owner < 0 ? "free" : "held by the other thread");
+  return true;
+}
+
+void AlpEnv::inject_strays() {
+  if (k_.stray_mispredict <= 0 || !measuring_) return;
+  for (int t = 0; t < k_.threads; t++) {
+    if (redirect_[t] || !chance(k_.stray_mispredict)) continue;
+    const int other = 1 - t;
+    const bool held = k_.threads == 2 && (rng_() & 1);
+    std::vector<int> ids;
+    for (int id = 0; id < cfg_->num_ckpts; id++) {
+      const bool resolving = std::find(resolves_now_.begin(), resolves_now_.end(), id) != resolves_now_.end();
+      if (held ? model_.ckpt_owner(id) == other && !redirect_[other] && !resolving : ckpt_surely_free(id))
+        ids.push_back(id);
+    }
+    if (!ids.empty()) drive_stray_mispredict(t, ids[rng_() % ids.size()]);
+  }
+}
+
 std::string AlpEnv::injections_missed() const {
   std::string s;
   if (k_.x0_dst_at >= 0 && !x0_done_) s += " x0-destination";
@@ -1480,8 +1542,14 @@ bool AlpEnv::step() {
     hold_decode_ = (k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at) ||
                    (k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at) ||
                    (k_.credit_over_at >= 0 && !credit_over_done_ && cycle_ >= k_.credit_over_at);
-    drive_decode();
+    if (on_decode) {
+      presented_tid_ = -1;
+      on_decode(*this);
+    } else {
+      drive_decode();
+    }
     inject_stray_ckpt();
+    inject_strays();
     drive_issue();
   } else {
     accepted_now_.clear();
@@ -1557,9 +1625,11 @@ bool AlpEnv::step() {
   }
   for (int t = 0; t < k_.threads; t++) {
     if (!redirect_[t]) continue;
-    if (redirect_kind_[t] == 0)
-      model_.mispredict(cycle_, t, redirect_ckpt_[t]);
-    else
+    if (redirect_kind_[t] == 0) {
+      if (!model_.mispredict(cycle_, t, redirect_ckpt_[t]))
+        fail("testbench: mispredict of thread " + std::to_string(t) + " names checkpoint " +
+             std::to_string(redirect_ckpt_[t]) + " not live for it");
+    } else
       model_.flush(cycle_, t);
   }
   for (int id : resolves_now_) model_.resolve(id);
@@ -1568,7 +1638,8 @@ bool AlpEnv::step() {
   if (presented_tid_ >= 0) {
     Thread& th = threads_[presented_tid_];
     if (redirect_[presented_tid_]) {
-      // taken and discarded, so decode presents it again
+      // Taken and discarded, so decode presents it again. Only a redirect that acts sets redirect_, and a
+      // mispredict of a checkpoint not live for the thread leaves the group accepted.
     } else if (rdy_[presented_tid_]) {
       if (k_.trace) {
         int n = 0;

@@ -71,6 +71,7 @@ struct EnvKnobs {
   long stray_resolve_at = -1;
   long stray_mispredict_at = -1;
   long credit_over_at = -1;
+  double stray_mispredict = 0.0; // per cycle and thread, a mispredict naming a checkpoint not live for the thread
   bool leak_check = true;
   bool lm_stall_toggle = false;
   bool wrong_moves = false;
@@ -183,11 +184,17 @@ struct EnvStats {
   long lm_counted_cycles = 0;    // counted cycles inside the first long-miss stall
   long lm_counted_uops = 0;
   long lm_run_uops = 0;          // micro-ops of the running threads renamed in the first long-miss stall
+  // mispredicts naming a checkpoint not live for their thread
+  long strays_free = 0;          // the checkpoint is free
+  long strays_other = 0;         // ... held by the other thread
+  long strays_group_taken = 0;   // a group of the thread accepted in the same cycle
+  long strays_groups_inside = 0; // groups of the thread accepted earlier and still in rename
 };
 
 class AlpEnv {
   friend class AlpFloors;  // floor test covers read the harness's view of the waiting group
   friend class AlpRetClose;  // retention entry aim drives decode and the stall input
+  friend class AlpDirected;  // directed cases present their own groups and hold resolutions
 
  public:
   AlpEnv(VerilatedContext* ctx, Valp_top* top, const AlpCfg* cfg, const EnvKnobs& knobs, uint64_t seed);
@@ -224,6 +231,7 @@ class AlpEnv {
   std::function<void(AlpEnv&)> on_traffic_end;
   std::function<void(AlpEnv&)> on_sample;      // every cycle, after the port checks and before the clock edge
   std::function<void(AlpEnv&)> on_stray_ckpt;  // a resolution or mispredict of a free checkpoint was driven
+  std::function<void(AlpEnv&)> on_decode;      // directed decode, in place of the random one
   const Valp_top& pins() const { return *top_; }
   bool measuring() const { return measuring_; }
   // another resolution of a free checkpoint, at the first chance from the given cycle on
@@ -292,6 +300,9 @@ class AlpEnv {
   bool bank_closed(int cls, int bank) const;
   void inject_rename_errors(int tid);
   void inject_stray_ckpt();
+  bool ckpt_surely_free(int id) const;
+  bool drive_stray_mispredict(int tid, int id);
+  void inject_strays();
   bool block_empty() const;
   int retry_bound(const Uop& u) const;
   bool writes_waking_bank(const Uop& u) const;
@@ -311,6 +322,7 @@ class AlpEnv {
   void drive_redirects_and_commits();
   void drive_resolutions();
   void drive_decode();
+  void present_group(int tid);
   void drive_issue();
   void drive_credit();
   void drive_apb();
@@ -401,6 +413,7 @@ class AlpEnv {
   bool stray_mispredict_done_ = false;
   bool credit_over_done_ = false;
   bool hold_decode_ = false;
+  bool hold_resolve_[2] = {false, false};  // resolutions of the thread held by a directed case
   bool stopped_ = false;
   bool measuring_ = false;
   long last_progress_ = 0;

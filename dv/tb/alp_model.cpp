@@ -247,16 +247,21 @@ void AlpModel::result(long cycle, int cls, int tag, uint64_t data) {
   reg.value = data;
 }
 
-void AlpModel::mispredict(long cycle, int tid, int id) {
+bool AlpModel::redirect_acts(int tid, int kind, int id) const {
+  if (kind == 1 || kind == 2) return true;
+  if (kind != 0 || id < 0 || id >= cfg_->num_ckpts) return false;
+  return ckpts_[id].live && ckpts_[id].tid == tid;
+}
+
+bool AlpModel::mispredict(long cycle, int tid, int id) {
+  (void)cycle;
+  if (!redirect_acts(tid, 0, id)) return false;
   Ckpt& c = ckpts_[id];
-  if (!c.live || c.tid != tid) {
-    error(cycle, "testbench: mispredict names checkpoint " + std::to_string(id) + " not live");
-    return;
-  }
   for (int i = 0; i < 64; i++) map_[tid][i] = c.map[i];
   const uint64_t seq = c.seq;
   for (auto& other : ckpts_)
     if (other.live && other.tid == tid && other.seq >= seq) other.live = false;
+  return true;
 }
 
 void AlpModel::flush(long cycle, int tid) {

@@ -46,7 +46,11 @@ class AlpModel {
   // Raw release used by error injection: returns false when the count was zero
   bool drop_ref(long cycle, int cls, int tag);
   void result(long cycle, int cls, int tag, uint64_t data);
-  void mispredict(long cycle, int tid, int ckpt);
+  // A redirect acts when it is an exception or a flush, or a mispredict naming a checkpoint live for its thread.
+  // One that does not act only sets the checkpoint error bit.
+  bool redirect_acts(int tid, int kind, int ckpt) const;
+  // False, with no effect, for a checkpoint not live for the thread
+  bool mispredict(long cycle, int tid, int ckpt);
   void flush(long cycle, int tid);
   void resolve(int ckpt);
 
@@ -55,6 +59,7 @@ class AlpModel {
   const Reg& reg(int cls, int tag) const { return regs_[cls][tag]; }
   Reg& reg(int cls, int tag) { return regs_[cls][tag]; }
   bool ckpt_live(int id) const { return ckpts_[id].live; }
+  int ckpt_owner(int id) const { return ckpts_[id].live ? ckpts_[id].tid : -1; }
   int live_ckpts(int tid) const;
   int free_regs(int cls) const;
   int count_of(int cls, int tag) const { return tag == cfg_->zero_tag ? 0 : regs_[cls][tag].count; }

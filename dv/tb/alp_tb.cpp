@@ -14,6 +14,7 @@
 #include "alp_options.h"
 #include "alp_apb.h"
 #include "alp_csr.h"
+#include "alp_directed.h"
 #include "alp_regmap.h"
 #include "alp_retclose.h"
 #include "alp_stream.h"
@@ -164,6 +165,7 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.stray_resolve_at = static_cast<long>(o.num("stray-resolve-at", k.stray_resolve_at));
   k.stray_mispredict_at = static_cast<long>(o.num("stray-mispredict-at", k.stray_mispredict_at));
   k.credit_over_at = static_cast<long>(o.num("credit-over-at", k.credit_over_at));
+  k.stray_mispredict = o.num("stray-mispredicts", k.stray_mispredict);
   k.leak_check = o.num("leak-check", k.leak_check) != 0;
   k.lm_stall_toggle = o.num("lm-stall", k.lm_stall_toggle) != 0;
   k.wrong_moves = o.num("wrong-moves", k.wrong_moves) != 0;
@@ -313,6 +315,15 @@ int main(int argc, char** argv) {
     ret_close.reset(new AlpRetClose(env, cfg, o, seed));
     ret_close->hook();
   }
+  std::unique_ptr<AlpDirected> directed;
+  if (AlpDirected::wanted(o)) {
+    directed.reset(new AlpDirected(env, cfg, o));
+    if (!directed->check(err)) {
+      std::printf("FAIL %s: %s\n", name.c_str(), err.c_str());
+      return 2;
+    }
+    directed->hook();
+  }
   if (ok && o.num("blame-cases", 0) != 0) ok = env.blame_cases();
   if (ok) ok = env.run(cycles);
   env.finish_measure();
@@ -320,6 +331,7 @@ int main(int argc, char** argv) {
   if (csr) ok = csr->report() && ok;
   if (floors) ok = floors->report() && ok;
   if (ret_close) ok = ret_close->report() && ok;
+  if (directed) ok = directed->report() && ok;
   if (!ok && !env.failed()) env.fail("test step failed");
 
   // FIGURES
@@ -364,6 +376,8 @@ int main(int argc, char** argv) {
   need_cover("need-wb-backpressure", s.wb_ready_low, "writeback ready low");
   need_cover("need-hint-replay", s.hint_replays, "replay on an unmatched bus hint");
   need_cover("need-hint-held", s.hint_replays_held, "replay on a bus hint for a result held by writeback ready");
+  std::printf("COVER stray_mispredicts free %ld held_by_other %ld group_taken %ld groups_inside %ld\n",
+              s.strays_free, s.strays_other, s.strays_group_taken, s.strays_groups_inside);
 
   // DIRECTED CASES
   // a --need option with a number above one asks for at least that many
@@ -395,6 +409,11 @@ int main(int argc, char** argv) {
   }
   need_cover("need-chain-mispredict", s.chain_mispredict_sat, "mispredict in the cycle a chain's root count fills");
   need_count("need-rn2-kills", s.rn2_kills, "groups killed in the second rename stage");
+  need_count("need-strays", s.strays_free, "mispredicts naming a free checkpoint");
+  need_count("need-strays", s.strays_group_taken, "... beside a group of the thread accepted in that cycle");
+  need_count("need-strays", s.strays_groups_inside, "... with groups of the thread inside rename");
+  if (knobs.threads == 2)
+    need_count("need-strays", s.strays_other, "mispredicts naming a checkpoint held by the other thread");
   need_count("need-free-probes", s.free_probes, "free register probes after redirect phases");
   need_count("need-empty-bank-last", s.empty_bank_last, "last new tag of a group in a bank empty for the gating delay");
   for (int age = 1; age <= 3; age++)
