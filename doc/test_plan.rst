@@ -86,6 +86,11 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``err_x0_dst``, ``err_third_branch``, ``err_stray_resolve``,
        ``err_stray_mispredict``, ``err_credit_over``, each with the error
        bit it must set
+   * - Redirects that do not act and checkpoint waits
+     - ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second``,
+       ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
+       ``stray_ckpt_held_second``, ``stray_ckpt_traffic``,
+       ``ckpt_wait_other`` (see the section of that name)
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -526,6 +531,69 @@ require the back-to-back cover.
    * - More live three-source micro-ops than FP cache entries
      - ``--need-fp3-full``
      - every ``dr11_fp3_fills`` test
+
+Redirects that do not act and checkpoint waits
+----------------------------------------------
+
+A group presented in a cycle is taken and discarded only when a redirect of
+the same thread acts in that cycle: an exception, a flush, or a mispredict
+that names a checkpoint live for the thread. A mispredict that names a free
+checkpoint, or one held by the other thread, only sets ``CKPT``. The model
+decides which redirects act (``redirect_acts``), and the harness keeps every
+group of a thread beside a mispredict that does not act, the group accepted
+in that cycle included. A mispredict of the harness's own branches that the
+model finds not live fails the test as a harness fault.
+
+The directed cases present their own groups through the harness
+(``--directed``), so that the model checks every renamed group and the issue
+side checks every operand of them. Gating and retention are cleared over APB
+and the output credit is granted in full before the case starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second`` (both)
+     - Cycle C: a thread 0 group with one slot writing x4, ready high. Cycle
+       C, C+1 or C+2: a mispredict of thread 0 naming checkpoint 0, which is
+       free
+     - The group shown in C+3, ``irq`` low before and high from three cycles
+       after the mispredict, ``rn_in_ready[0]`` high from C+1 to C+6,
+       ``CKPT_FREE`` unchanged, ``ERR_STATUS`` exactly ``CKPT`` after the
+       drain. In C+4 a group reads x4 and writes it again, and in C+8 a group
+       reads the registers it wrote, each shown three cycles later with the
+       tags of the model
+   * - ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
+       ``stray_ckpt_held_second`` (large)
+     - As above, with the checkpoint held by a thread 1 branch whose
+       resolution is held until the case ends
+     - As above, with ``CKPT_FREE`` one below ``NUM_CKPTS``
+   * - ``stray_ckpt_traffic`` (both)
+     - A random mix with mispredicts, exceptions and flushes, and in each
+       cycle a 2% chance per thread of a mispredict naming a checkpoint that
+       is surely free (none live in the model, no group with a branch inside
+       rename, no redirect in the two cycles before) or, on the large build,
+       one live for the other thread and not resolved in that cycle
+     - Every group and operand as the model gives it, ``ERR_STATUS`` exactly
+       ``CKPT``
+   * - ``ckpt_wait_other`` (large)
+     - Thread 0 renames groups of two branches, resolutions held, until it
+       holds ``NUM_CKPTS - CKPT_RESERVE`` (14) checkpoints, then presents a
+       group with one branch. From two cycles after its acceptance thread 1
+       presents a full group in every cycle in which ``rn_in_ready[1]`` is
+       high, 30 groups with a branch in groups 5 and 17. Thread 0's
+       resolutions are then let go
+     - ``rn_in_ready[1]`` high in every cycle of the 30 groups, each shown
+       three cycles after its acceptance, thread 0's group not shown before
+       its first resolution R, and shown from R+3 on and within 16 cycles of
+       that (a bound of the test, the specification gives none)
+
+The random test needs, with ``--need-strays 10``, ten mispredicts of each
+kind on the ``COVER stray_mispredicts`` line: a free checkpoint, one held by
+the other thread (large), one beside a group of the thread accepted in the
+same cycle, and one with groups of the thread inside rename.
 
 Bank power
 ----------
