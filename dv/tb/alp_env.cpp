@@ -1737,6 +1737,8 @@ bool AlpEnv::apb_flush(long limit) {
 
 // LEAK CHECK: with commits off, every register the model holds free must be offered
 bool AlpEnv::leak_check() {
+  // a directed case ends with the traffic, and the fill phase takes the random decode
+  on_decode = nullptr;
   commit_on_ = false;
   decode_on_ = true;
   k_.mispredict = 0;
