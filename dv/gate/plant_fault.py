@@ -5,7 +5,8 @@ Writes OUT, a copy of NETLIST with the one fault ID of the table FAULTS. A
 cell is found in the kept module of an instance of alp_top, by a part of its
 name or by the net it drives. reset_off ties its pin on rst_n inactive, and
 swap turns it into the dual cell of the same drive and pins (AOI22x1 into
-OAI22x1).
+OAI22x1), or where the kit has no such dual, into the inverting cell of the
+same pins (AO32x1 into AOI32xp33).
 """
 import glob
 import os
@@ -58,6 +59,21 @@ def cell_ports(cell_dir, cell_type):
     return None
 
 
+def inverting_cell(cell_dir, cell_type, ports):
+    """The AOI or OAI cell of the same function and pins, any drive."""
+    form = re.match(r"(AO|OA)(\d+)(x\w+)_", cell_type)
+    if not form:
+        return None
+    stem = form.group(1) + "I" + form.group(2)
+    suffix = cell_type[form.end(3):]
+    for path in sorted(glob.glob(os.path.join(cell_dir, "*.v"))):
+        with open(path) as models:
+            for name in re.findall(r"^module (" + stem + r"x\w+?" + re.escape(suffix) + r")\s*\(", models.read(), re.M):
+                if cell_ports(cell_dir, name) == ports:
+                    return name
+    return None
+
+
 def main():
     if len(sys.argv) != 6:
         fail("usage: plant_fault.py FAULTS ID NETLIST CELL_MODELS OUT")
@@ -106,6 +122,9 @@ def main():
                 break
         old_ports = cell_ports(cell_dir, cell_type)
         new_ports = cell_ports(cell_dir, new_type) if new_type else None
+        if old_ports is not None and new_ports != old_ports:
+            new_type = inverting_cell(cell_dir, cell_type, old_ports)
+            new_ports = old_ports if new_type else None
         if old_ports is None or new_ports is None or old_ports != new_ports:
             fail(f"no cell of the same pins to swap for {cell_type}")
         new_block = "  " + new_type + block[len("  " + cell_type):]
