@@ -1300,14 +1300,16 @@ void AlpEnv::inject_rename_errors(int tid) {
         break;
       }
   if (k_.third_branch_at >= 0 && !third_armed_ && cycle_ >= k_.third_branch_at) {
-    int used = 0;
     int branches = 0;
+    int convertible = 0;
     for (auto& p : th.pending)
       if (p) {
-        used++;
         branches += p->d.branch;
+        convertible += !p->d.branch && !p->d.move && !p->d.zero;
       }
-    if (used >= 3) {
+    // Moves and zero idioms are not turned into branches. A group without room for a third branch is left as it
+    // is, and a later group is tried.
+    if (branches + convertible >= 3) {
       for (auto it = th.pending.rbegin(); it != th.pending.rend() && branches < 3; ++it)
         if (*it && !(*it)->d.branch && !(*it)->d.move && !(*it)->d.zero) {
           (*it)->d.branch = true;
