@@ -8,13 +8,13 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.5, not a release. The register map has no version field, and the
-ID register reads the constant 0x414C5001 (`doc/registers.rst`). The last
-`make pnr` call that passed in full ran on commit e176f3c (version 1.4).
-Since then the power manager's wake rank, the allocator's registered
-shortfall and the timing of the reset in layout have changed, and no
-`make pnr` call has run on this RTL, so the layout figures below are those
-of e176f3c. The targets it does not meet are listed under known issues.
+Version 1.6, not a release. The register map has no version field, and the
+ID register reads the constant 0x414C5001 (`doc/registers.rst`). One
+`make pnr` call ran on commit 98663f2, whose RTL is that of this version.
+Every layout routed with no router DRC violation, and every border check and
+equivalence proof passed, but the large rename unit misses setup at the slow
+corner by 16.8 ps, so the call fails (known issues). The last call that
+passed in full ran on commit e176f3c (version 1.4).
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -177,25 +177,44 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of `make test` (`dv/run_top.sh`) in the CI run of commit
-2a0622b, whose RTL is that of e176f3c.
+top-level tests of `make test` (`dv/run_top.sh`) on the RTL of commit
+98663f2.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
 | Rename micro-ops per counted cycle, gating and retention off | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename`) |
 | The same with the reset power policy | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename_gating`) |
-| Operand reads served by bypass, cache or queue, one thread | 85.8% | 79.1% | at least 60% | `make test` (`measure_read_1t`) |
-| The same, two threads | 78.9% | | at least 60% | `make test` (`measure_read_2t`) |
-| Bank-conflict replays per issued micro-op, one thread | 0.11% | 0.13% | under 2% | `make test` (`measure_read_1t`) |
-| The same, two threads | 0.17% | | under 2% | `make test` (`measure_read_2t`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.8% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Rename of the running thread over that stall | 1.56 micro-ops per cycle, 6.84 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (79 tests, e.g. `dr30_gating_takeback_large`) | 2 cycles (78 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Operand reads served by bypass, cache or queue, one thread, required mix (older operands written once) | 92.9% | 71.5% | at least 60% | `make test` (`measure_read_three_back`) |
+| The same, older operands rewritten by one micro-op in 16 | 93.8% | 73.2% | at least 60% | `make test` (`measure_read_three_back_rewrite16`) |
+| The same, older operands rewritten by one micro-op in 48 | 92.7% | 71.1% | at least 60% | `make test` (`measure_read_three_back_rewrite48`) |
+| The same, two threads (large) and the random one-thread mix (small) | 85.5% | 83.6% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Bank-conflict replays per issued micro-op, one thread, the three rows above | 0.00%, 0.00%, 0.08% | 0.00%, 0.27%, 0.40% | under 2% | `make test` (`measure_read_three_back*`) |
+| The same, two threads (large) and the random one-thread mix (small) | 0.04% | 0.08% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.5% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Rename of the running thread over that stall | 1.58 micro-ops per cycle, 6.75 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (85 tests, e.g. `floors_lowest_large`) | 2 cycles (83 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+
+The operand share counts operands read: one for each requested operand of
+a slot that was not replayed, with `ZERO_TAG` operands left out and
+execution-hinted operands counted, as the integer bypass counter counts
+them. Deliveries from bypass, the register cache and the write queue come
+from the block's event counters and are checked against the testbench's own
+counts. A read test holds its traffic to the required mix and fails when
+the traffic cycles average under 98% of the integer issue slots (5.88 large,
+2.94 small) or fewer than half of the operands were produced within three
+cycles (`doc/test_plan.rst`). The one-thread rows run the mix of the test
+plan in which each micro-op reads the result of the micro-op three groups
+before it and one of x25 to x31 (6.00 and 3.00 issues per cycle, 50% to 64%
+of operands produced within three cycles). The random one-thread mix of the
+large build (`measure_read_1t_mix_large`) reaches only 5.24 issues per
+cycle and fails its mix check (known issues). `measure_read_1t_large` runs
+the same random mix at about 3.9 issues per cycle and is a further figure
+(91.0%, 0.02%), not the required mix.
 
 The tests with switches slower than the interface's delay (`dr13_reset_slow_switch`,
 `reset_under_gating`, `late_ack`, `wake_latency_slow`) print their longest
 wake stall without checking it; the longest is 7 cycles, in
-`dr13_reset_slow_switch` on both builds.
+`dr13_reset_slow_switch_large`.
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the free
@@ -210,105 +229,125 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, from `make -j2 synth-units SYNTH_THREADS=2` on the RTL of e176f3c. The
-estimate is the synthesizer's own figure after an estimate of wires, clock
-tree and port buffers, and a run passes on it. The ideal-clock figure is its
-timing before layout buffering, printed beside it. The split times of
-`syn/alp_unit.sdc` follow the border rule of `doc/physical.rst`.
+ps, from the synthesis step of the `make pnr` call on commit 98663f2 (large
+units). The estimate is the synthesizer's own figure after an estimate of
+wires, clock tree and port buffers, and a run passes on it. The ideal-clock
+figure is its timing before layout buffering, printed beside it.
+`make synth-units` and `make synth` were not run on this RTL.
 
-| Unit | Large: ideal / estimate (cells) | Small: ideal / estimate (cells) |
-|---|---|---|
-| alp_rename | +22.6 / +3.9 (107,329) | +123.4 / +6.0 (33,740) |
-| alp_ckpt | +47.8 / +25.1 (57,596) | +142.5 / +116.7 (21,943) |
-| alp_alloc int | +21.8 / +42.3 (60,070) | +141.2 / +67.4 (19,466) |
-| alp_alloc fp | +11.7 / +34.4 (53,335) | +193.8 / +120.0 (16,019) |
-| alp_regfile int | +188.4 / +97.6 (86,108) | +188.6 / +96.7 (45,522) |
-| alp_regfile fp | +188.5 / +98.2 (76,385) | +188.6 / +97.5 (35,842) |
-| alp_wbuf int | +80.8 / +1.1 (18,879) | +72.8 / +4.8 (9,308) |
-| alp_wbuf fp | +86.3 / +8.3 (13,354) | +62.4 / +0.9 (6,998) |
-| alp_rcache int | +31.4 / +29.5 (105,027) | +69.7 / +3.3 (27,263) |
-| alp_rcache fp | +62.6 / +37.6 (53,542) | +66.8 / +2.3 (14,598) |
-| alp_rdarb int | +64.5 / +24.1 (20,439) | +34.9 / +13.2 (6,793) |
-| alp_rdarb fp | +29.8 / +1.4 (8,854) | +54.6 / +23.4 (3,396) |
-| alp_pwrmgr | -35.5 / +14.3 (8,770) | +62.2 / +60.8 (3,874) |
-| alp_csr | +213.5 / +163.5 (4,021) | +213.5 / +163.5 (3,976) |
+| Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
+|---|---|---|---|
+| alp_rename | +12.2 / +4.2 | alp_rcache int | -34.3 / +29.0 |
+| alp_ckpt | -21.9 / +1.4 | alp_rcache fp | -110.0 / +46.6 |
+| alp_alloc int | -4.4 / +39.8 | alp_rdarb int | +50.6 / +4.9 |
+| alp_alloc fp | +42.3 / +43.1 | alp_rdarb fp | +42.7 / +6.9 |
+| alp_regfile int | +188.4 / +3.3 | alp_wbuf int | +80.8 / +1.1 |
+| alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
+| alp_pwrmgr | -87.4 / +9.7 | alp_csr | +213.5 / +163.5 |
 
-Every unit meets the period by the estimate. On ideal clocks the large
-power manager misses from the retention idle time through the retention
-decision to a bank's write gate. The top level (`make synth SYNTH_THREADS=4`,
-`syn/alp_top.sdc`, same RTL) gives -100.7 / +6.2 ps on the large build
-(661,394 cells), with its worst path from the writeback bus tags through
-the power manager's gating decision to a bank's isolation flop, and
-+93.3 / +6.6 ps on the small build (242,380 cells). Both builds meet the
-period by the estimate.
+The small top level gives -25.6 / +2.1 ps in the same call. Every run
+meets the period by the estimate. The ideal-clock misses are listed under
+known issues.
 
 Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`, one
-call on commit e176f3c, 37 minutes) passes in full. It runs the border
-check of both builds (pass, no failing net), places and routes the small
-top level whole with its units and bank arrays kept, and the 14 large units
-one by one, three at a time, then proves each routed netlist equal to its
-RTL unit by unit. Slacks and skews (setup / hold) are in ps at the slow (WC)
-and fast (BC) corners, from the call's table (`syn/pnr_table.py`):
+call on commit 98663f2, 32 minutes) fails on one run. It runs the border
+check of both builds (pass, no failing net, with every net between units
+judged, also where it reaches a top-level port), places and routes the
+small top level whole with its units and bank arrays kept, and the 14 large
+units one by one, three at a time, then proves each routed netlist equal to
+its RTL unit by unit. Slacks and skews (setup / hold) are in ps at the slow
+(WC) and fast (BC) corners, from the call's table (`syn/pnr_table.py`), and
+every run times the reset's recovery and removal from clock tree synthesis
+on:
 
-| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | DRC | Unrouted | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | 300,739 | +245.0 | +30.6 | +1,142.8 | +1.1 | 186.7 / 169.8 | 104.5 / 93.9 | 0 | 0 | pass | pass |
-| alp_rcache-int-large | 131,994 | +40.7 | +44.3 | +294.6 | +12.9 | 29.0 / -38.3 | 22.8 / -27.3 | 0 | 0 | pass | pass |
-| alp_regfile-int-large | 103,936 | +72.7 | +64.9 | +202.3 | +22.6 | 29.2 / -27.4 | 22.3 / -17.3 | 0 | 0 | pass | pass |
-| alp_regfile-fp-large | 93,318 | +97.5 | +55.2 | +206.2 | +21.3 | 21.3 / -32.2 | 5.2 / -22.6 | 0 | 0 | pass | pass |
-| alp_rename-large | 153,234 | +29.5 | +57.2 | +182.3 | +15.0 | 25.1 / -24.8 | 19.6 / -19.6 | 0 | 0 | pass | pass |
-| alp_alloc-int-large | 71,987 | +67.4 | +47.5 | +286.0 | +8.3 | 18.8 / -17.8 | 15.1 / -14.2 | 0 | 0 | pass | pass |
-| alp_rcache-fp-large | 65,109 | +66.5 | +55.3 | +191.7 | +14.4 | 21.4 / -22.2 | 16.0 / -16.9 | 0 | 0 | pass | pass |
-| alp_alloc-fp-large | 63,414 | +43.5 | +55.3 | +262.2 | +14.9 | 23.6 / -23.1 | 18.2 / -16.0 | 0 | 0 | pass | pass |
-| alp_ckpt-large | 77,677 | +117.3 | +59.0 | +215.8 | +18.5 | 19.1 / -20.3 | 13.0 / -12.6 | 0 | 0 | pass | pass |
-| alp_rdarb-int-large | 40,535 | +59.2 | +47.2 | +142.0 | +12.5 | 15.7 / -16.6 | 11.8 / -12.0 | 0 | 0 | pass | pass |
-| alp_wbuf-int-large | 27,382 | +64.0 | +43.6 | +269.8 | +16.0 | 21.3 / -21.3 | 15.3 / -15.6 | 0 | 0 | pass | pass |
-| alp_wbuf-fp-large | 18,191 | +103.0 | +37.1 | +287.9 | +15.0 | 13.5 / -14.8 | 9.1 / -8.4 | 0 | 0 | pass | pass |
-| alp_rdarb-fp-large | 15,595 | +15.8 | +33.5 | +112.9 | +9.3 | 16.4 / -16.9 | 10.6 / -10.9 | 0 | 0 | pass | pass |
-| alp_pwrmgr-large | 10,966 | +189.6 | +37.7 | +231.2 | +9.4 | 13.1 / -13.4 | 9.5 / -9.4 | 0 | 0 | pass | pass |
-| alp_csr-large | 5,244 | +191.0 | +25.5 | +228.6 | +14.3 | 14.1 / -14.4 | 9.3 / -10.1 | 0 | 0 | pass | pass |
+| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Recovery / removal WC | DRC | Unrouted | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| alp_top-small | 310,172 | +251.3 | +45.2 | +1,124.8 | +10.3 | 186.3 / 169.2 | 100.9 / 89.7 | +508.1 / +253.8 | 0 | 0 | 23 of 23, rename from reset | pass after the rerun |
+| alp_rcache-int-large | 152,178 | +37.8 | +72.4 | +299.9 | +27.4 | 35.9 / -38.8 | 30.1 / -29.9 | +222.6 / +139.1 | 0 | 0 | pass | pass |
+| alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 22.8 / -32.1 | 7.2 / -25.8 | +550.0 / +208.4 | 0 | 0 | pass | pass |
+| alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 18.5 / -28.4 | 13.6 / -23.4 | +380.2 / +197.4 | 0 | 0 | pass | pass |
+| alp_rename-large | 153,892 | -16.8 | +56.3 | +165.6 | +14.6 | 22.4 / -20.2 | 13.9 / -13.9 | +324.2 / +161.8 | 0 | 0 | pass | FAIL |
+| alp_alloc-int-large | 71,332 | +83.7 | +58.8 | +300.7 | +14.6 | 18.1 / -18.8 | 14.1 / -13.3 | +402.0 / +101.0 | 0 | 0 | pass | pass |
+| alp_rcache-fp-large | 73,630 | +83.7 | +43.3 | +194.0 | +14.7 | 22.3 / -22.1 | 16.3 / -16.4 | +641.2 / +75.0 | 0 | 0 | pass | pass |
+| alp_alloc-fp-large | 63,234 | +69.9 | +55.6 | +273.5 | +14.9 | 20.4 / -21.9 | 13.0 / -13.3 | +551.0 / +113.4 | 0 | 0 | pass | pass |
+| alp_ckpt-large | 77,689 | +125.0 | +61.2 | +219.0 | +20.4 | 17.6 / -19.0 | 14.7 / -13.7 | +515.0 / +180.5 | 0 | 0 | pass | pass |
+| alp_rdarb-int-large | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 14.2 / -14.4 | 8.2 / -13.7 | +565.0 / +54.0 | 0 | 0 | pass | pass |
+| alp_wbuf-int-large | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 16.3 / -17.1 | 13.4 / -12.8 | +1,034.6 / +81.7 | 0 | 0 | pass | pass |
+| alp_wbuf-fp-large | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 12.4 / -12.6 | 8.5 / -9.0 | +1,000.5 / +48.1 | 0 | 0 | pass | pass |
+| alp_rdarb-fp-large | 15,336 | +57.0 | +30.8 | +132.3 | +9.8 | 15.0 / -16.0 | 8.6 / -9.9 | +988.1 / +72.3 | 0 | 0 | pass | pass |
+| alp_pwrmgr-large | 10,908 | +192.6 | +36.3 | +232.7 | +5.9 | 13.0 / -13.2 | 8.5 / -9.0 | +886.9 / +80.6 | 0 | 0 | pass | pass |
+| alp_csr-large | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 14.2 / -14.5 | 9.3 / -10.1 | +581.4 / +71.2 | 0 | 0 | pass | pass |
 
-Every layout meets setup and hold at both corners, with every net routed
-and no router DRC violation, and all 53 equivalence proofs pass (the longest
-155 s, the largest 3.8 GB). `make gatesim` on the call's small netlist
-passes: every control output and register read known after reset from X,
-`rand_init_small` with 8,209 operands checked, and its three planted faults
-caught. Details are in `doc/physical.rst`.
-
-That call kept the reset's false path through the whole layout and did not
-time its recovery and removal. The layout now times them from clock tree
-synthesis on, and a run fails on a negative or missing figure. So far only
-three small units have been laid out that way
-(`make pnr PNR_RUN="alp_csr-small alp_pwrmgr-small alp_rdarb-int-small"` on
-commit 4e00b00, all passing, with at least +674.6 ps recovery and +37.9 ps
-removal). With the false path kept, two of them missed removal by up to
-75.2 ps (`doc/physical.rst`, Reset recovery and removal).
+Every layout routes every net with no router DRC violation and meets hold
+at both corners, and all but the large rename unit meet setup at both. The
+large rename unit misses setup at WC by 16.8 ps on the candidate tags from
+the FP allocator (`al_fp_cand_tag[35]` into the second rename stage's
+candidate flop), where eleven hold buffers added for the fast corner sit
+behind the enable mux of the flop. In the call, the small top level's proof
+of `alp_rename` found no answer within its 900 s budget (exit 2), so the
+call failed that run too. That proof was run again alone on the same routed
+netlist with the reset named (`make pnr-eq-alp_top-small EQ_ONLY=alp_rename
+EQ_BUDGET_S=2400 EQ_RESET='rst_n: 0'`) and passed in 90 s, so it proves the
+claim from reset, not from every power-up. The other 52 proofs pass (the
+longest 115 s, the largest 4.0 GB). `make gatesim` on the call's small
+netlist passes: every control output and register read known after reset
+from X, `rand_init_small` with 8,207 operands checked, and its three planted
+faults caught. Details are in `doc/physical.rst`.
 
 ### Verification
 
-The results of `make formal`, `make mutants` and `make coverage` come from
-the same `.ci/run` of commit 2a0622b. The mutant proofs named below were
-run apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
+The results below come from the `.ci/run` of commit 2a0622b unless a row
+says otherwise. `make formal`, `make coverage` and `make mutants` run again
+in the `.ci/run` of this version. The mutant proofs named below were run
+apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. The four-bank allocator proofs run outside CI (`dv/formal/run.sh`) and were not run on this version | `make formal` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. M38 left `settled.tsv` when a full retained bank lost its wake rank: the power manager testbench kills it in 11 of 45 cases of the large build (mutated copy of f3291b4). M22, M23 and M26 were proved again with miters that compare every bit both ways (`dv/mutants/README.rst`). `make mutants` has not yet run on this tree | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%). Every cover point of the test plan was hit. The unit case `pwrmgr_small_retclose_s1`, failing on that run, is left out of the counts | `make coverage` |
+| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. On the RTL of this version, with the redirect qualified in every unit, the checkpoint, arbiter, allocator and rename count proofs were run again with `dv/formal/run.sh` and pass. Their redirects always act, so a mispredict that does not act is covered by simulation only | `make formal`, `dv/formal/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) were made on earlier RTL and were not run again on this version, whose rename and checkpoint unit changed elsewhere (`dv/mutants/README.rst`) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
-(`dv/sva/faults.tsv`), which `make formal` runs to show that the arbiter's
-retry-bound assertion still fires when the retry priority is broken.
+(`dv/sva/faults.tsv`) and of the gate-level checks (`dv/gate/faults.tsv`).
 
 ## Known issues
 
-- Timing on ideal clocks is not closed, although every unit and both top
-  levels meet the period by the synthesizer's estimate: the large top level
-  at -100.7 ps (writeback tags through the power manager's gating decision
-  to a bank's isolation flop, `make synth`) and the large power manager at
-  -35.5 ps (retention idle time through the retention decision, `make
-  synth-units`).
+- `make pnr` fails on the large rename unit, -16.8 ps of setup at the slow
+  corner on the FP allocator's candidate tags into the second rename
+  stage's candidate flop. The border budget leaves that input 350 ps, and
+  the hold buffers that the fast corner needs on it (the input's minimum
+  delay is 50 ps against the propagated clock of the flop) take the rest at
+  the slow corner. This is the first layout of this RTL. Every other run
+  passes, the small top level after its rename proof was run again from
+  reset with a longer budget (Measured results).
+- Timing on ideal clocks is not closed, although every unit and the small
+  top level meet the period by the synthesizer's estimate (synthesis step
+  of the `make pnr` call on 98663f2): the large FP register cache -110.0 ps,
+  power manager -87.4 ps, integer register cache -34.3 ps, checkpoint unit
+  -21.9 ps (the checkpoint reserve into the per-thread live flops), integer
+  allocator -4.4 ps, and the small top level -25.6 ps. `make synth` of the
+  large top level last ran on e176f3c (-100.7 ps ideal, +6.2 ps estimate).
+- The random one-thread read mix of the large build
+  (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
+  mix floor of 5.88, because rename's ready is low in about a third of the
+  cycles. From the ports, those cycles split into the checkpoint ceiling of
+  one thread, offers short of the group's need, and the registered ready
+  after a stall, with about 200 cycles not split further. Its share and
+  replay figures meet the targets, and the one-thread target figures come
+  from the three-groups-back mix.
+- `retention_results_race_fp_large` no longer reaches its cover point of
+  results bunched on one bank around a retention entry. Its one aimed burst
+  is timed from the testbench's estimate of the retention decision, which
+  counts a read that the register cache now serves as an array read.
+- `collide_ckpt_scarce_small` reaches its cover point of two groups back to
+  back with checkpoints for the first only on its seed at 12,000 cycles, but
+  misses it on two of six nearby seeds.
+- A group that rename passes over for a cycle because the other thread's
+  reservation took the checkpoints it needed is chosen on its own offer in
+  the next cycle, and can then wait a cycle in the first stage if the other
+  thread's reservation takes the last offered checkpoints again. The other
+  thread's group waits with it. No test measures how often this happens.
 - The power manager's unit case `pwrmgr_small_retclose_s1` failed on
   version 1.4 (a shortfall that only retained banks with fewer than two
   free registers could cover waited 6 cycles). Those banks now share the
@@ -336,8 +375,6 @@ retry-bound assertion still fires when the retry priority is broken.
   the large build on their seeds, and zero or one time on other seeds. Whether
   the queued entry drains in the cycle of the free or is dropped is not seen
   at the ports, so the tests cannot tell the two apart.
-- A thread whose group waits for checkpoints is retried every eighth cycle, so
-  the other thread gets seven cycles in eight of the rename stages.
 - The picker's per-bank free-entry search keeps its own add of the thermometer
   counts, while the count array and the picker's offer share
   `alp_alloc_therm.v`.
