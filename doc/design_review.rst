@@ -642,7 +642,8 @@ waits for.
        The top level keeps no logic between units
      - Checkpoint unit case ``mispredict_not_live``, the per-cycle check of
        the live vector against the unit's own ownership, top-level tests
-       ``mispredict_not_live`` on both builds
+       ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second`` and
+       ``stray_ckpt_traffic`` on both builds, ``stray_ckpt_held_*_large``
    * - DR-39
      - Large build, thread 0 holding 14 checkpoints presents a group with a
        branch that waits for a checkpoint, and thread 1 presents a full group
@@ -657,4 +658,4 @@ waits for.
        passed over by that cycle's reservation is chosen on its offer alone
        in the next cycle, so it is never starved
      - Rename unit case ``ckpt_wait_other_thread``, checker assertion
-       ``a_sure_covered``, top-level test ``ckpt_wait_other_thread_large``
+       ``a_sure_covered``, top-level test ``ckpt_wait_other_large``

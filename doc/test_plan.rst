@@ -184,7 +184,8 @@ these stimuli and checks for them:
   C+2, so it is shown on the rename output again no earlier than C+4. An
   earlier reuse fails the test.
 - Read ports (``--check-ports``). A slot is replayed only when an operand finds
-  no port, names a bank that is not powered or has an unmatched bus hint.
+  no port, needs a bank read of a bank closed to reads, or has an unmatched
+  bus hint.
   Reads of one tag share a port and retried slots go first, so a slot whose
   banks see at most two tags among the unhinted requests of the cycle, or a
   retried slot whose banks see at most two tags among the retried requests,
