@@ -229,12 +229,20 @@ module alp_rename_rn2 (
       rn2_imm_move_q    <= rn1_imm_move;
       rn2_map_tag_q     <= rn1_map_tag;
       rn2_root_tag      <= rn1_root_tag;
-      rn2_int_cand_q    <= al_int_cand_tag;
-      rn2_fp_cand_q     <= al_fp_cand_tag;
       rn2_branch_mask_q <= rn1_branch_mask;
       rn2_ckpt_id       <= ck_avail_id;
       rn2_slot_ckpt     <= rn1_slot_ckpt;
     end
+  end
+
+  // CANDIDATE TAGS
+  // The offered tags are loaded in every cycle with no select ahead of the
+  // flops, because their border split leaves 350 ps and the fast corner's
+  // hold buffers take most of it. The group in RN2 reads them only in the
+  // cycle after its take.
+  always @(posedge clk) begin
+    rn2_int_cand_q <= al_int_cand_tag;
+    rn2_fp_cand_q  <= al_fp_cand_tag;
   end
 
   // ROOT TAGS FOR RN1
