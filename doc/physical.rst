@@ -515,37 +515,44 @@ tree as well (three at the head of the control block's), the hold buffers
 of the runs went up by 1 to 34, and setup and hold slack stayed within 1 ps
 of the runs with the false path kept.
 
-The call on 98663f2 below is the first to time the reset in every run.
+The calls on 98663f2 and c2c0726 below are the first to time the reset in every run.
 The call on e176f3c kept the false path through the whole layout and did
 not report recovery or removal, so its rows do not show that the reset
 meets them.
 
-Results of the call on 98663f2
-------------------------------
+Results of the calls on 98663f2 and c2c0726
+-------------------------------------------
 
 ``make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`` on commit
-98663f2 took 32 minutes of wall time and fails on one run. The border
-check passes on both builds. Every run routes every net with no router DRC
-violation, meets hold at both corners and meets recovery and removal (at
-least +222.6 / +48.1 ps at WC). The table of every run is in the README.
+98663f2 took 32 minutes of wall time. The border check passed on both
+builds. Every run routed every net with no router DRC violation, met hold
+at both corners and met recovery and removal (at least +222.6 / +48.1 ps at
+WC). The large rename unit missed setup at WC by 16.8 ps. Its path started
+at ``al_fp_cand_tag[35]``, an input that ends in the second rename stage's
+candidate flop with a split of 2,150 ps, and ran through the flop's enable
+mux (51 ps) and eleven hold buffers (386 ps at WC). The hold repair needs
+them at BC because the input's minimum delay is 50 ps while the flop's
+clock arrives through the tree.
 
-- The large rename unit misses setup at WC by 16.8 ps. The path starts at
-  ``al_fp_cand_tag[35]``, an input that ends in the second rename stage's
-  candidate flop with a split of 2,150 ps, and runs through the flop's
-  enable mux (51 ps) and eleven hold buffers (386 ps at WC). The hold
-  repair needs them at BC because the input's minimum delay is 50 ps while
-  the flop's clock arrives through the tree. On e176f3c the same unit met
-  setup by +29.5 ps.
-- The small top level's proof of ``alp_rename`` found no relation between
-  the registers within its 900 s budget (exit 2). Run again alone on the
-  same routed netlist with ``EQ_ONLY=alp_rename EQ_BUDGET_S=2400
-  EQ_RESET='rst_n: 0'``, it passed in 90 s. That proof holds from reset,
-  as the gate-level tests start, and not from every power-up. The other 22
-  proofs of the small top level and all 30 of the large units pass as
-  called.
-- ``make gatesim`` on the call's small netlist passes. Its fault G2 now
-  swaps an ``AO32x1`` cell, whose kit has no dual of the same pins, for
-  ``AOI32xp33``.
+The candidate flops now load in every cycle with no select ahead of them,
+because the group in RN2 reads them only in the cycle after its take.
+``make pnr PNR_RUN="alp_rename-large alp_top-small" PNR_JOBS=2 NUM_CORES=3
+EQ_BUDGET_S=900 EQ_JOBS=2`` on commit c2c0726 laid out again the two runs
+that hold the rename unit. The large rename unit meets setup by +38.5 ps
+at WC, and the small top level by +173.1 ps. The RTL of the other large
+units is the same on both commits. The table of every run is in the README.
+
+In both calls the small top level's proof of ``alp_rename`` found no
+relation between the registers within its 900 s budget (exit 2). Run again
+alone on the same routed netlist with ``EQ_ONLY=alp_rename
+EQ_BUDGET_S=2400 EQ_RESET='rst_n: 0'``, it passed in 90 s on 98663f2 and in
+76 s on c2c0726. That proof holds from reset, as the gate-level tests
+start, and not from every power-up. The other 22 proofs of the small top
+level and all 30 of the large units pass as called.
+
+``make gatesim`` on the small netlist of the call on c2c0726 passes. Its
+fault G2 now swaps an ``AO32x1`` cell, whose kit has no dual of the same
+pins, for ``AOI32xp33``.
 
 Results of the call on e176f3c
 ------------------------------

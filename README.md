@@ -9,12 +9,16 @@ of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
 Version 1.6, not a release. The register map has no version field, and the
-ID register reads the constant 0x414C5001 (`doc/registers.rst`). One
-`make pnr` call ran on commit 98663f2, whose RTL is that of this version.
-Every layout routed with no router DRC violation, and every border check and
-equivalence proof passed, but the large rename unit misses setup at the slow
-corner by 16.8 ps, so the call fails (known issues). The last call that
-passed in full ran on commit e176f3c (version 1.4).
+ID register reads the constant 0x414C5001 (`doc/registers.rst`). Layout ran
+as two `make pnr` calls: one of every run on commit 98663f2, and one of the
+two runs whose RTL changed after it (the small top level and the large
+rename unit) on commit c2c0726, whose RTL is that of this version. Every run
+of this RTL meets setup, hold, recovery and removal at both corners with
+every net routed and no router DRC violation, and the border check passes.
+Neither call passed in full, because the small top level's proof of the
+rename unit found no answer within its budget in both, and passed only when
+run again from reset. The last call that passed in full ran on commit
+e176f3c (version 1.4).
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -178,7 +182,11 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
 top-level tests of `make test` (`dv/run_top.sh`) on the RTL of commit
-98663f2.
+98663f2. The candidate flops of rename changed after it. On c2c0726 the
+rename unit testbench and ten top-level tests (`measure_rename`, `rand_init`,
+`stray_ckpt_traffic` and `collide_ckpt` on both builds, two more on the
+large) pass, with the same rename figures, and `make test` runs in the
+`.ci/run` of this version.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -230,14 +238,15 @@ a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
 ps, from the synthesis step of the `make pnr` call on commit 98663f2 (large
-units). The estimate is the synthesizer's own figure after an estimate of
+units), and of the call on c2c0726 for the large rename unit. The estimate
+is the synthesizer's own figure after an estimate of
 wires, clock tree and port buffers, and a run passes on it. The ideal-clock
 figure is its timing before layout buffering, printed beside it.
 `make synth-units` and `make synth` were not run on this RTL.
 
 | Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
 |---|---|---|---|
-| alp_rename | +12.2 / +4.2 | alp_rcache int | -34.3 / +29.0 |
+| alp_rename | +30.5 / +10.7 | alp_rcache int | -34.3 / +29.0 |
 | alp_ckpt | -21.9 / +1.4 | alp_rcache fp | -110.0 / +46.6 |
 | alp_alloc int | -4.4 / +39.8 | alp_rdarb int | +50.6 / +4.9 |
 | alp_alloc fp | +42.3 / +43.1 | alp_rdarb fp | +42.7 / +6.9 |
@@ -245,28 +254,36 @@ figure is its timing before layout buffering, printed beside it.
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
 | alp_pwrmgr | -87.4 / +9.7 | alp_csr | +213.5 / +163.5 |
 
-The small top level gives -25.6 / +2.1 ps in the same call. Every run
+The small top level gives +55.8 / +11.1 ps in the call on c2c0726. Every run
 meets the period by the estimate. The ideal-clock misses are listed under
 known issues.
 
-Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2`, one
-call on commit 98663f2, 32 minutes) fails on one run. It runs the border
-check of both builds (pass, no failing net, with every net between units
-judged, also where it reaches a top-level port), places and routes the
-small top level whole with its units and bank arrays kept, and the 14 large
-units one by one, three at a time, then proves each routed netlist equal to
-its RTL unit by unit. Slacks and skews (setup / hold) are in ps at the slow
-(WC) and fast (BC) corners, from the call's table (`syn/pnr_table.py`), and
+Layout ran in two calls. The first
+(`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2` on commit
+98663f2, 32 minutes) ran the border check of both builds (pass, no failing
+net, with every net between units judged, also where it reaches a top-level
+port), placed and routed the small top level whole with its units and bank
+arrays kept and the 14 large units one by one, three at a time, and proved
+each routed netlist equal to its RTL unit by unit. Its large rename unit
+missed setup at WC by 16.8 ps, on the FP allocator's candidate tags into
+the second rename stage, where the hold buffers that the fast corner needs
+sat behind the enable mux of the candidate flop. The candidate flops now
+load in every cycle with no select ahead of them, and the second call
+(`make pnr PNR_RUN="alp_rename-large alp_top-small" PNR_JOBS=2 NUM_CORES=3
+EQ_BUDGET_S=900 EQ_JOBS=2` on commit c2c0726) laid out again the two runs
+that hold the rename unit. The RTL of the other 13 large units is the same
+on both commits. Slacks and skews (setup / hold) are in ps at the slow (WC)
+and fast (BC) corners, from the calls' tables (`syn/pnr_table.py`), and
 every run times the reset's recovery and removal from clock tree synthesis
 on:
 
 | Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Recovery / removal WC | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | 310,172 | +251.3 | +45.2 | +1,124.8 | +10.3 | 186.3 / 169.2 | 100.9 / 89.7 | +508.1 / +253.8 | 0 | 0 | 23 of 23, rename from reset | pass after the rerun |
+| alp_top-small (c2c0726) | 309,558 | +173.1 | +29.8 | +1,090.3 | +7.8 | 221.0 / 204.6 | 120.4 / 111.1 | +640.9 / +317.0 | 0 | 0 | 23 of 23, rename from reset | pass after the rerun |
 | alp_rcache-int-large | 152,178 | +37.8 | +72.4 | +299.9 | +27.4 | 35.9 / -38.8 | 30.1 / -29.9 | +222.6 / +139.1 | 0 | 0 | pass | pass |
 | alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 22.8 / -32.1 | 7.2 / -25.8 | +550.0 / +208.4 | 0 | 0 | pass | pass |
 | alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 18.5 / -28.4 | 13.6 / -23.4 | +380.2 / +197.4 | 0 | 0 | pass | pass |
-| alp_rename-large | 153,892 | -16.8 | +56.3 | +165.6 | +14.6 | 22.4 / -20.2 | 13.9 / -13.9 | +324.2 / +161.8 | 0 | 0 | pass | FAIL |
+| alp_rename-large (c2c0726) | 149,869 | +38.5 | +59.8 | +172.3 | +14.2 | 29.9 / -29.9 | 23.9 / -23.1 | +202.2 / +146.2 | 0 | 0 | pass | pass |
 | alp_alloc-int-large | 71,332 | +83.7 | +58.8 | +300.7 | +14.6 | 18.1 / -18.8 | 14.1 / -13.3 | +402.0 / +101.0 | 0 | 0 | pass | pass |
 | alp_rcache-fp-large | 73,630 | +83.7 | +43.3 | +194.0 | +14.7 | 22.3 / -22.1 | 16.3 / -16.4 | +641.2 / +75.0 | 0 | 0 | pass | pass |
 | alp_alloc-fp-large | 63,234 | +69.9 | +55.6 | +273.5 | +14.9 | 20.4 / -21.9 | 13.0 / -13.3 | +551.0 / +113.4 | 0 | 0 | pass | pass |
@@ -278,21 +295,18 @@ on:
 | alp_pwrmgr-large | 10,908 | +192.6 | +36.3 | +232.7 | +5.9 | 13.0 / -13.2 | 8.5 / -9.0 | +886.9 / +80.6 | 0 | 0 | pass | pass |
 | alp_csr-large | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 14.2 / -14.5 | 9.3 / -10.1 | +581.4 / +71.2 | 0 | 0 | pass | pass |
 
-Every layout routes every net with no router DRC violation and meets hold
-at both corners, and all but the large rename unit meet setup at both. The
-large rename unit misses setup at WC by 16.8 ps on the candidate tags from
-the FP allocator (`al_fp_cand_tag[35]` into the second rename stage's
-candidate flop), where eleven hold buffers added for the fast corner sit
-behind the enable mux of the flop. In the call, the small top level's proof
-of `alp_rename` found no answer within its 900 s budget (exit 2), so the
-call failed that run too. That proof was run again alone on the same routed
-netlist with the reset named (`make pnr-eq-alp_top-small EQ_ONLY=alp_rename
-EQ_BUDGET_S=2400 EQ_RESET='rst_n: 0'`) and passed in 90 s, so it proves the
-claim from reset, not from every power-up. The other 52 proofs pass (the
-longest 115 s, the largest 4.0 GB). `make gatesim` on the call's small
-netlist passes: every control output and register read known after reset
-from X, `rand_init_small` with 8,207 operands checked, and its three planted
-faults caught. Details are in `doc/physical.rst`.
+Every layout routes every net with no router DRC violation and meets
+setup, hold, recovery and removal at both corners. In both calls the small
+top level's proof of `alp_rename` found no relation between the registers
+within its 900 s budget (exit 2), so each call failed that run. On each
+routed netlist that proof was run again alone with the reset named
+(`EQ_ONLY=alp_rename EQ_BUDGET_S=2400 EQ_RESET='rst_n: 0'`) and passed, in
+76 s on c2c0726, so it proves the claim from reset, as the gate-level tests
+start, and not from every power-up. The other 52 proofs pass as called (the
+longest 115 s, the largest 4.4 GB). `make gatesim` on the small netlist of
+the call on c2c0726 passes: every control output and register read known
+after reset from X, `rand_init_small` with its operands checked, and its
+three planted faults caught. Details are in `doc/physical.rst`.
 
 ### Verification
 
@@ -313,20 +327,17 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
-- `make pnr` fails on the large rename unit, -16.8 ps of setup at the slow
-  corner on the FP allocator's candidate tags into the second rename
-  stage's candidate flop. The border budget leaves that input 350 ps, and
-  the hold buffers that the fast corner needs on it (the input's minimum
-  delay is 50 ps against the propagated clock of the flop) take the rest at
-  the slow corner. This is the first layout of this RTL. Every other run
-  passes, the small top level after its rename proof was run again from
-  reset with a longer budget (Measured results).
+- The small top level's equivalence proof of the rename unit finds no
+  answer from every power-up within 900 s (no register relation found), and
+  passes in about 80 s from reset, so neither `make pnr` call passed in full
+  and this version is not a release. A proof from power-up with a larger
+  budget was not run.
 - Timing on ideal clocks is not closed, although every unit and the small
   top level meet the period by the synthesizer's estimate (synthesis step
   of the `make pnr` call on 98663f2): the large FP register cache -110.0 ps,
   power manager -87.4 ps, integer register cache -34.3 ps, checkpoint unit
   -21.9 ps (the checkpoint reserve into the per-thread live flops), integer
-  allocator -4.4 ps, and the small top level -25.6 ps. `make synth` of the
+  allocator -4.4 ps. `make synth` of the
   large top level last ran on e176f3c (-100.7 ps ideal, +6.2 ps estimate).
 - The random one-thread read mix of the large build
   (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
