@@ -8,8 +8,9 @@
 #   mutants  the mutants, each against its test
 # Prints one line per case and the totals. JOBS caps the threads in use at
 # once (nproc by default), JOB_TIMEOUT limits each job (seconds),
-# TEST_COVERAGE=0 builds the unit and top-level models without coverage, and
-# NO_CCACHE=1 builds without the compiler cache.
+# TEST_COVERAGE=0 builds the unit and top-level models without coverage,
+# NO_CCACHE=1 builds without the compiler cache, and KEEP_MODELS=1 keeps the
+# models of the test jobs.
 set -u
 out=${1:?usage: dv/run_tests.sh OUTDIR [test|coverage|formal|mutants]}
 set_name=${2:-test}
@@ -154,6 +155,12 @@ run_job() {
     ps -eo pid=,sid= | awk -v s="$sid" '$2 == s { print $1 }' | xargs -r kill -KILL 2> /dev/null
   fi
   rm -f "$out/$name.sid"
+  # A test job's models are dropped once it ends, because its counts, logs
+  # and streams are all that make coverage takes, and the disk of a CI
+  # machine can be short. KEEP_MODELS=1 keeps them.
+  if [ "$set_name" = test ] && [ "${KEEP_MODELS:-0}" != 1 ] && [ -d "$out/$name" ]; then
+    find "$out/$name" -mindepth 1 -maxdepth 1 -type d -name 'obj*' -exec rm -rf {} +
+  fi
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "JOB-TIMEOUT $name after $job_timeout s" >> "$out/$name.log"
   fi
