@@ -117,7 +117,12 @@ def stage_hints(stages, module):
     return stages if tops == {module} else None
 
 
-def prove(args, proof_dir, design1_top, design2_top, cut=False):
+def reset_names(reset):
+    """Port names of a reset claim such as 'rst_n: 0, other_n: 0'."""
+    return [part.split(":")[0].strip() for part in reset.split(",") if part.strip()] if reset else []
+
+
+def prove(args, proof_dir, design1_top, design2_top, cut=False, reset=None):
     """Writes the job and runs eqcheck; returns the exit code."""
     libs = ", ".join(f"'{lib}'" for lib in args.libs)
     wrappers = (", 'in/cut_ref.v'", ", 'in/cut_net.v'") if cut else ("", "")
@@ -140,8 +145,8 @@ def prove(args, proof_dir, design1_top, design2_top, cut=False):
     if stages:
         job.insert(-3, "hints: ['in/st']")
         subprocess.run(["cp", "-r", stages, os.path.join(proof_dir, "in", "st")], check=True)
-    if args.reset:
-        job += [f"reset: {{{args.reset}}}", f"reset_cycles: {args.reset_cycles}"]
+    if reset:
+        job += [f"reset: {{{reset}}}", f"reset_cycles: {args.reset_cycles}"]
     with open(os.path.join(proof_dir, "job.yaml"), "w") as handle:
         handle.write("\n".join(job) + "\n")
     start = time.time()
@@ -450,11 +455,16 @@ def main():
     def run(proof):
         tops = ((f"{proof['rtl']}__cut", f"{proof['name']}__cut") if proof["wrapped"]
                 else (proof["rtl"], proof["name"]))
-        status = prove(args, proof["dir"], *tops, cut=proof["wrapped"])
+        # A module without the reset ports, such as a RAM wrapper, is proved
+        # from every power-up
+        names = reset_names(args.reset)
+        reset = args.reset if names and all(name in proof["table"] for name in names) else None
+        status = prove(args, proof["dir"], *tops, cut=proof["wrapped"], reset=reset)
         measure = open(os.path.join(proof["dir"], "measure.txt")).read().split()
         verdict = "PASS" if status == 0 else f"FAIL (exit {status})"
+        start = "from reset" if reset else "from power-up"
         cut = f", {len(proof['cut'])} port bits cut (cut.txt)" if proof["cut"] else ""
-        print(f"{verdict} equivalence {proof['name']}: {measure[1]} s, {measure[3]} GB{cut}", flush=True)
+        print(f"{verdict} equivalence {proof['name']} {start}: {measure[1]} s, {measure[3]} GB{cut}", flush=True)
         return status
 
     chosen = [proof for proof in proofs if not args.only or proof["name"] in args.only]

@@ -176,10 +176,13 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%:
 # each in eq/<module>. Every job has the wall budget EQ_BUDGET_S, and only
 # exit 0 passes. The stage files of the run's synthesis are the hints.
 EQ_BUDGET_S ?= 7200
-# EQ_RESET names the reset for the claim from reset, e.g. EQ_RESET='rst_n: 0',
-# held for EQ_RESET_CYCLES ticks as in the gate-level tests; without it every
-# power-up of the routed netlist must act as one of the RTL.
-EQ_RESET ?=
+# EQ_RESET names the reset of the claim from reset, held for EQ_RESET_CYCLES
+# ticks as in the gate-level tests, and a module without those ports (the RAM
+# wrapper) is proved from every power-up. The claim is from reset because
+# synthesis removes or merges registers that are constant or equal from reset
+# on (59 and 25 of the small build's rename unit), which a claim from every
+# power-up cannot pair. EQ_RESET= proves every module from every power-up.
+EQ_RESET ?= rst_n: 0
 EQ_RESET_CYCLES ?= 8
 # EQ_ONLY runs the named proofs alone, e.g. EQ_ONLY=alp_top. EQ_JOBS runs that
 # many proofs of a run at once, each with NUM_CORES threads.
