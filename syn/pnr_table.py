@@ -51,14 +51,14 @@ def read_corners(path):
 
 
 def read_equivalence(path):
-    """One result per proof folder below eq/: name, result, wall time, peak memory and port bits cut."""
+    """One result per proof folder below eq/: name, result, wall time, peak memory, port bits cut and start."""
     if not path.is_dir():
         raise ReportError(f"{path}: missing")
     proofs = []
     for proof in sorted(item for item in path.iterdir() if item.is_dir()):
         result = proof / "result.txt"
         if not result.is_file():
-            proofs.append((proof.name, "not run", "-", "-", "-"))
+            proofs.append((proof.name, "not run", "-", "-", "-", "-"))
             continue
         match = re.fullmatch(r"exit (\d+)", result.read_text().strip())
         measure = re.fullmatch(r"wall_s (\d+)\npeak_rss_gb ([0-9.]+)",
@@ -69,8 +69,12 @@ def read_equivalence(path):
         if not (proof / "cut.txt").is_file():
             raise ReportError(f"{proof}: no list of cut port bits")
         cut = len((proof / "cut.txt").read_text().splitlines())
+        job = proof / "job.yaml"
+        if not job.is_file():
+            raise ReportError(f"{proof}: no job file")
+        start = "reset" if re.search(r"^reset:", job.read_text(), re.M) else "power-up"
         proofs.append((proof.name, "PASS" if match[1] == "0" else f"exit{match[1]}",
-                       measure[1], measure[2], cut))
+                       measure[1], measure[2], cut, start))
     if not proofs:
         raise ReportError(f"{path}: no proof")
     return proofs
@@ -78,7 +82,7 @@ def read_equivalence(path):
 
 def read_run(run_dir):
     proofs = read_equivalence(run_dir / "eq")
-    passed_proofs = sum(result == "PASS" for _, result, _, _, _ in proofs)
+    passed_proofs = sum(proof[1] == "PASS" for proof in proofs)
     equivalence = "PASS" if passed_proofs == len(proofs) else f"{passed_proofs}/{len(proofs)}"
     run_dir = run_dir / "flow"
     logs = list((run_dir / "logs" / "asap7").glob("*/base"))
@@ -171,8 +175,8 @@ def main():
             value = row.get(column, "-")
             cells.append(f"{value:>{width}.1f}" if isinstance(value, float) else f"{value:>{width}}")
         lines.append(" ".join(cells))
-        proof_lines += [f"proof {run_dir.name} {name} {result} {wall} s {peak} GB {cut} bits cut"
-                        for name, result, wall, peak, cut in row.get("proofs", [])]
+        proof_lines += [f"proof {run_dir.name} {name} {result} from {start} {wall} s {peak} GB {cut} bits cut"
+                        for name, result, wall, peak, cut, start in row.get("proofs", [])]
     lines += proof_lines
     table = "\n".join(lines) + "\n"
     pathlib.Path(table_path).write_text(table)
