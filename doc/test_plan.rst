@@ -90,7 +90,8 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second``,
        ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
        ``stray_ckpt_held_second``, ``stray_ckpt_traffic``,
-       ``ckpt_wait_other`` (see the section of that name)
+       ``ckpt_wait_other``, ``ckpt_passed_meet`` (see the section of that
+       name)
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -592,6 +593,30 @@ and the output credit is granted in full before the case starts.
        three cycles after its acceptance, thread 0's group not shown before
        its first resolution R, and shown from R+3 on and within 16 cycles of
        that (a bound of the test, the specification gives none)
+   * - ``ckpt_passed_meet`` (large)
+     - Eight rounds of 160 cycles. Thread 0 keeps one or two checkpoints and
+       presents a group with two branches every 10 cycles, each followed by a
+       branch-free group. Thread 1 presents a group with one branch in every
+       cycle it is ready, in some rounds with a branch-free group every
+       second to fourth. The testbench resolves thread 1's oldest checkpoint
+       whenever fewer than 1 to 4 are free in the model, and thread 0's 12
+       cycles after they are shown
+     - Every group shown once and in its thread's order. No output cycle
+       empty while one thread's oldest group has its checkpoints and a credit
+       and the other thread's oldest group is short of checkpoints. A group
+       with branches leaves the first stage after at most 4 other cycles in
+       which its checkpoints were open to it (a bound of the test, the
+       specification gives none). The meeting is counted on the ports: a
+       group shown with checkpoints, then an empty output cycle, while the
+       other thread's oldest group was covered in the first of the two
+       stage cycles and short in the second. It must be reached at least once
+
+The passed-over case keeps its own account of the checkpoints from the
+ports. A checkpoint shown with a group in cycle S was reserved when the group
+left the first stage in S-2 and is taken from S-1, and one resolved in C can
+be taken again from C+2. A group of a thread can take k of them when the free
+count less k still covers the reserve owed to the other thread,
+``CKPT_RESERVE`` less what that thread holds.
 
 The random test needs, with ``--need-strays 10``, ten mispredicts of each
 kind on the ``COVER stray_mispredicts`` line: a free checkpoint, one held by

@@ -12,18 +12,30 @@ static const int kOtherGroups = 30;
 static const int kBranchGroups[2] = {5, 17};
 // longest wait of thread 0's group after its checkpoints are resolved, a bound of the test
 static const long kWaitBound = 16;
+// passed-over case: cycles of traffic per round, spacing of thread 0's groups of two branches, cycles its
+// checkpoints are held after they are shown
+static const long kStreamCycles = 160;
+static const long kBranchyEvery = 10;
+static const long kHoldShown = 12;
+// RN1 cycles with its checkpoints open to it that a group may spend before it leaves, a bound of the test
+static const long kCoverBound = 4;
 
 AlpDirected::AlpDirected(AlpEnv& env, const AlpCfg& cfg, const Options& o)
     : env_(env), cfg_(cfg), name_(o.str("directed", "")) {
   delay_ = static_cast<int>(o.num("stray-delay", 1));
+  rounds_ = static_cast<int>(o.num("passed-rounds", rounds_));
 }
 
 bool AlpDirected::check(std::string& err) const {
-  if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait") {
+  if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait" && name_ != "ckpt-passed") {
     err = "unknown directed case " + name_;
     return false;
   }
-  if (name_ != "ckpt-wait" && (delay_ < 0 || delay_ > 2)) {
+  if (name_ == "ckpt-passed" && (cfg_.ckpt_reserve < 1 || cfg_.num_ckpts > 16 || rounds_ < 1)) {
+    err = "directed case ckpt-passed needs a checkpoint reserve, at most 16 checkpoints and one round";
+    return false;
+  }
+  if (name_ != "ckpt-wait" && name_ != "ckpt-passed" && (delay_ < 0 || delay_ > 2)) {
     err = "--stray-delay must be 0, 1 or 2";
     return false;
   }
@@ -151,10 +163,15 @@ void AlpDirected::cycle(AlpEnv& e) {
     return;
   }
   if (start_ < 0) start_ = e.traffic_start_ + kSettle;
-  watch_output(e);
+  if (name_ == "ckpt-passed")
+    passed_watch(e);
+  else
+    watch_output(e);
   if (done_ || e.cycle_ < start_) return;
   if (name_ == "ckpt-wait")
     wait_case(e);
+  else if (name_ == "ckpt-passed")
+    passed_case(e);
   else
     stray_case(e);
 }
@@ -377,11 +394,369 @@ void AlpDirected::wait_case(AlpEnv& e) {
 }
 
 bool AlpDirected::report() {
-  std::printf("COVER directed %s groups_shown %ld failures %d other_groups %d other_ready_low %ld other_late %ld\n",
-              name_.c_str(), shown_, failures_, other_groups_, other_ready_low_, other_late_);
+  if (name_ == "ckpt-passed") {
+    std::printf("COVER directed %s rounds %d groups_shown %ld meetings %ld meetings_with_ready_follower %ld "
+                "held_back %ld lost_other %ld longest_wait %ld most_covered %ld failures %d\n",
+                name_.c_str(), round_, case_shown_, meetings_, meetings_follower_, held_back_, lost_other_,
+                longest_wait_, most_covered_, failures_);
+    if (done_ && meetings_ == 0) bad("no passed-over group met the other thread's last reservation");
+    if (held_back_ > 1)
+      bad(std::to_string(held_back_) + " output cycles lost in all, each with a thread's ready group held back by a "
+          "group of the other thread short of checkpoints");
+    if (lost_other_ > 1) bad(std::to_string(lost_other_) + " output cycles lost in all with a group ready");
+  } else {
+    std::printf("COVER directed %s groups_shown %ld failures %d other_groups %d other_ready_low %ld other_late %ld\n",
+                name_.c_str(), shown_, failures_, other_groups_, other_ready_low_, other_late_);
+  }
   if (!done_) {
     bad("the case did not finish");
     return false;
   }
   return failures_ == 0;
+}
+
+// PASSED-OVER GROUP AND THE OTHER THREAD'S LAST RESERVATION
+// Checkpoint accounting from the ports: an id reserved by a group leaving RN1 in cycle Y is taken from Y+1, and an id
+// resolved in cycle C can be taken again from C+2.
+int AlpDirected::held_at(long cycle, int tid) const {
+  int n = 0;
+  for (int id = 0; id < cfg_.num_ckpts; id++)
+    for (const Span& s : spans_[id])
+      if ((tid < 0 || s.tid == tid) && s.taken < cycle && (s.freed < 0 || s.freed + 2 > cycle)) n++;
+  return n;
+}
+
+// checkpoints a group of the thread could take in RN1 in the cycle, keeping the other thread's reserve
+int AlpDirected::offer_at(long cycle, int tid) const {
+  const int free = cfg_.num_ckpts - held_at(cycle, -1);
+  const int owed = std::max(0, cfg_.ckpt_reserve - held_at(cycle, 1 - tid));
+  return std::max(0, std::min(cfg_.ckpt_per_group, free - owed));
+}
+
+// output credits held at the start of the RN1 cycle, -1 when not recorded
+long AlpDirected::credit_at(long cycle) const {
+  auto g = granted_.find(cycle);
+  auto s = shown_upto_.find(cycle + 1);
+  if (g == granted_.end() || s == shown_upto_.end()) return -1;
+  return g->second - s->second;
+}
+
+bool AlpDirected::present_case(int tid, const std::vector<UopP>& slots) {
+  if (!present(tid, slots)) return false;
+  expect_.clear();
+  CaseGroup g;
+  g.tid = tid;
+  g.accept = env_.cycle_;
+  for (std::size_t s = 0; s < slots.size(); s++) {
+    if (!slots[s]) continue;
+    g.slots |= 1u << s;
+    if (slots[s]->d.branch) {
+      g.branches |= 1u << s;
+      g.need++;
+    }
+  }
+  open_[tid].push_back(g);
+  return true;
+}
+
+// a branch-free group: one write and readers of earlier writes, its size stepping through the width
+std::vector<UopP> AlpDirected::follower(int tid) {
+  const int W = cfg_.rn_width;
+  const int f = followers_++;
+  const int n = 1 + f % W;
+  std::vector<UopP> g(W);
+  const uint64_t value = 0xC0DE000000000000ULL | (static_cast<uint64_t>(tid) << 40) |
+                         (static_cast<uint64_t>(round_) << 24) | static_cast<uint64_t>(f);
+  g[0] = make_uop(tid, write_desc(8 + f % 8, 8 + (f + 1) % 8, 3, value));
+  for (int s = 1; s < n; s++) {
+    UopDesc d;
+    d.src[0].valid = true;
+    d.src[0].num = 8 + (f + s) % 8;
+    d.src[1].valid = true;
+    d.src[1].num = 3;
+    g[s] = make_uop(tid, d);
+  }
+  return g;
+}
+
+// resolves the branch holding the checkpoint, up to the resolutions of one cycle
+bool AlpDirected::resolve_now(AlpEnv& e, int id) {
+  if (static_cast<int>(e.resolves_now_.size()) >= cfg_.br_resolve) return false;
+  if (std::find(e.resolves_now_.begin(), e.resolves_now_.end(), id) != e.resolves_now_.end()) return false;
+  for (int t = 0; t < 2; t++)
+    for (auto& p : e.threads_[t].rob) {
+      Uop& u = *p;
+      if (!u.d.branch || !u.ckpt_valid || u.ckpt_id != id || u.resolved || u.squashed || u.out_cycle < 0) continue;
+      u.resolved = true;
+      const int i = static_cast<int>(e.resolves_now_.size());
+      e.resolves_now_.push_back(id);
+      put_field(e.top_->br_valid, i, 1, 1);
+      put_field(e.top_->br_ckpt, i * cfg_.ckpt_w, cfg_.ckpt_w, id);
+      for (auto& s : spans_[id])
+        if (s.freed < 0) s.freed = e.cycle_;
+      return true;
+    }
+  return false;
+}
+
+void AlpDirected::passed_watch(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int W = cfg_.rn_width;
+  granted_[now] = e.credit_granted_;
+  shown_upto_[now] = e.groups_since_reset_;
+  reserved_by_[now] = -1;
+
+  if (e.top_->rn_out_valid) {
+    const int tid = e.top_->rn_out_tid;
+    if (open_[tid].empty()) {
+      bad("group of thread " + std::to_string(tid) + " shown in cycle " + std::to_string(now) +
+          " with none of the case waiting");
+    } else {
+      const CaseGroup g = open_[tid].front();
+      open_[tid].pop_front();
+      case_shown_++;
+      uint32_t slots = 0;
+      uint32_t branches = 0;
+      for (int s = 0; s < W; s++) {
+        slots |= static_cast<uint32_t>(get_field(e.top_->rn_out_slot_valid, s, 1)) << s;
+        branches |= static_cast<uint32_t>(get_field(e.top_->rn_out_ckpt_valid, s, 1)) << s;
+      }
+      if (slots != g.slots || branches != g.branches)
+        bad("group of thread " + std::to_string(tid) + " shown in cycle " + std::to_string(now) +
+            " is not the oldest one waiting, accepted in cycle " + std::to_string(g.accept));
+      const long left = now - 2;
+      if (g.need > 0) {
+        const int offer = offer_at(left, tid);
+        if (offer < g.need)
+          bad("group of thread " + std::to_string(tid) + " accepted in cycle " + std::to_string(g.accept) +
+              " left RN1 in cycle " + std::to_string(left) + " with " + std::to_string(offer) +
+              " checkpoints open to it");
+        const long wait = g.first_cover < 0 ? 0 : left - g.first_cover;
+        longest_wait_ = std::max(longest_wait_, wait);
+        round_wait_ = std::max(round_wait_, wait);
+        most_covered_ = std::max(most_covered_, g.covered - 1);
+        round_covered_ = std::max(round_covered_, g.covered - 1);
+        if (g.covered - 1 > kCoverBound)
+          bad("group of thread " + std::to_string(tid) + " accepted in cycle " + std::to_string(g.accept) +
+              " left RN1 in cycle " + std::to_string(left) + " after " + std::to_string(g.covered - 1) +
+              " other RN1 cycles with its checkpoints open to it, the first " + std::to_string(wait) +
+              " cycles before");
+      }
+      for (int s = 0; s < W; s++)
+        if ((branches >> s) & 1) {
+          const int id = static_cast<int>(get_field(e.top_->rn_out_ckpt_id, s * cfg_.ckpt_w, cfg_.ckpt_w));
+          if (id < cfg_.num_ckpts) spans_[id].push_back({tid, left, -1});
+        }
+      if (branches) reserved_by_[now] = tid;
+    }
+  } else if (now - 2 > start_) {
+    // nothing left RN1 in x: was a group ready, and was the other thread's group short of checkpoints?
+    const long x = now - 2;
+    bool ready[2] = {false, false};
+    bool short_of[2] = {false, false};
+    for (int t = 0; t < 2; t++) {
+      if (open_[t].empty() || open_[t].front().accept > x - 1) continue;
+      const CaseGroup& h = open_[t].front();
+      short_of[t] = h.need > offer_at(x, t);
+      ready[t] = !short_of[t] && credit_at(x) >= 1 && e.model_.free_regs(0) >= 2 * W;
+    }
+    const bool held = (ready[0] && short_of[1]) || (ready[1] && short_of[0]);
+    if (held) {
+      held_back_++;
+      const int u = ready[0] && short_of[1] ? 0 : 1;
+      if (held_back_ == 1)
+        bad("thread " + std::to_string(u) + "'s group accepted in cycle " + std::to_string(open_[u].front().accept) +
+            " was ready in RN1 cycle " + std::to_string(x) + " and nothing left RN1, while thread " +
+            std::to_string(1 - u) + "'s group waited for checkpoints");
+    } else if (ready[0] || ready[1]) {
+      lost_other_++;
+      if (lost_other_ == 1)
+        bad("nothing left RN1 in cycle " + std::to_string(x) + " with a group covered by its checkpoints and credit");
+    }
+
+    // the meeting: the group shown last reserved the checkpoints the other thread's group was covered by
+    auto r = reserved_by_.find(now - 1);
+    if (r != reserved_by_.end() && r->second >= 0) {
+      const int u = r->second;
+      const int t = 1 - u;
+      if (!open_[t].empty()) {
+        const CaseGroup& h = open_[t].front();
+        if (h.need > 0 && h.accept <= x - 2 && offer_at(x - 1, t) >= h.need && offer_at(x, t) < h.need) {
+          meetings_++;
+          if (ready[u]) meetings_follower_++;
+          if (cases_printed_ < 3) {
+            cases_printed_++;
+            std::printf("CASE %s: round %d, thread %d's group of %d branches accepted in cycle %ld, covered by its "
+                        "own offer in RN1 cycle %ld; thread %d reserved the last of them in that cycle; in cycle %ld "
+                        "%d open to it, nothing left RN1, thread %d's next group %s\n",
+                        name_.c_str(), round_, t, h.need, h.accept, x - 1, u, x, offer_at(x, t), u,
+                        ready[u] ? "ready and held back" : "not ready");
+          }
+        }
+      }
+    }
+  }
+
+  // covering offers of each thread's oldest group with branches, for the RN1 cycle just gone
+  for (int t = 0; t < 2; t++) {
+    if (open_[t].empty()) continue;
+    CaseGroup& h = open_[t].front();
+    if (h.need == 0 || h.accept > now - 2) continue;
+    if (offer_at(now - 1, t) >= h.need) {
+      if (h.first_cover < 0) h.first_cover = now - 1;
+      h.covered++;
+    }
+  }
+}
+
+void AlpDirected::passed_case(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int W = cfg_.rn_width;
+  e.hold_resolve_[0] = e.hold_resolve_[1] = true;
+  // per round: checkpoints thread 0 keeps, free checkpoints below which thread 1's oldest is resolved, and every
+  // how many of thread 1's groups carries no branch (0 for none)
+  static const int kBase[8] = {1, 2, 1, 2, 1, 2, 1, 2};
+  static const int kTarget[8] = {2, 2, 3, 3, 1, 1, 4, 4};
+  static const int kPlain[8] = {0, 0, 4, 4, 3, 3, 0, 2};
+  const int v = round_ % 8;
+
+  switch (step_) {
+    case 0:
+      if (round_ == 0 && base_ids_.empty() && at_ < 0) {
+        std::printf("CASE %s: each round thread 0 keeps 1 or 2 checkpoints and presents a group of two branches "
+                    "every %ld cycles, with a branch-free group behind it; thread 1 presents a group with a branch "
+                    "in every cycle it is ready, some rounds with a branch-free group among them; thread 1's oldest "
+                    "checkpoint is resolved whenever fewer than 1 to 4 are free in the model, and thread 0's %ld "
+                    "cycles after they are shown; %ld cycles per round\n",
+                    name_.c_str(), kBranchyEvery, kHoldShown, kStreamCycles);
+        std::printf("CASE %s: expected every group shown once and in order, no output cycle lost while a thread's "
+                    "group is covered beside a group short of checkpoints, each group with branches out of RN1 "
+                    "after at most %ld other RN1 cycles with its checkpoints open to it\n",
+                    name_.c_str(), kCoverBound);
+      }
+      if (!e.rdy_[0]) break;
+      {
+        std::vector<UopP> g(W);
+        for (int b = 0; b < kBase[v]; b++) g[b] = make_uop(0, branch_desc());
+        present_case(0, g);
+      }
+      at_ = now;
+      step_ = 1;
+      break;
+    case 1:
+      if (open_[0].empty() && e.model_.live_ckpts(0) == kBase[v]) {
+        base_ids_.clear();
+        for (int id = 0; id < cfg_.num_ckpts; id++)
+          if (e.model_.ckpt_owner(id) == 0) base_ids_.push_back(id);
+        stream_end_ = now + kStreamCycles;
+        last_branchy_ = now - kBranchyEvery + 3;
+        follower_due_ = false;
+        other_groups_round_ = 0;
+        step_ = 2;
+      } else if (now > at_ + 40) {
+        bad("round " + std::to_string(round_) + ": thread 0 holds " + std::to_string(e.model_.live_ckpts(0)) +
+            " checkpoints, expected " + std::to_string(kBase[v]));
+        done_ = true;
+      }
+      break;
+    case 2: {
+      // thread 0's checkpoints go back once they have been held a while, thread 1's oldest when few are free
+      for (int id = 0; id < cfg_.num_ckpts; id++) {
+        if (e.model_.ckpt_owner(id) != 0 || std::count(base_ids_.begin(), base_ids_.end(), id)) continue;
+        if (!spans_[id].empty() && spans_[id].back().freed < 0 && spans_[id].back().taken + 2 + kHoldShown <= now)
+          resolve_now(e, id);
+      }
+      const int free = cfg_.num_ckpts - e.model_.live_ckpts(0) - e.model_.live_ckpts(1);
+      if (free < kTarget[v]) {
+        int oldest = -1;
+        for (int id = 0; id < cfg_.num_ckpts; id++) {
+          if (e.model_.ckpt_owner(id) != 1 || spans_[id].empty() || spans_[id].back().freed >= 0) continue;
+          if (oldest < 0 || spans_[id].back().taken < spans_[oldest].back().taken) oldest = id;
+        }
+        if (oldest >= 0) resolve_now(e, oldest);
+      }
+
+      if (now < stream_end_) {
+        if (e.rdy_[0] && (follower_due_ || now >= last_branchy_ + kBranchyEvery)) {
+          if (follower_due_) {
+            present_case(0, follower(0));
+            follower_due_ = false;
+          } else {
+            std::vector<UopP> g(W);
+            g[0] = make_uop(0, write_desc(16 + round_ % 8, 3, -1,
+                                          0xB000000000000000ULL | (static_cast<uint64_t>(round_) << 16) |
+                                              static_cast<uint64_t>(now & 0xffff)));
+            g[1] = make_uop(0, branch_desc());
+            g[2] = make_uop(0, branch_desc());
+            present_case(0, g);
+            last_branchy_ = now;
+            follower_due_ = true;
+          }
+        } else if (e.rdy_[1]) {
+          const int n = ++other_groups_round_;
+          if (kPlain[v] && n % kPlain[v] == 0) {
+            present_case(1, follower(1));
+          } else {
+            std::vector<UopP> g(W);
+            g[0] = make_uop(1, write_desc(16 + n % 8, 3, -1,
+                                          0xA000000000000000ULL | (static_cast<uint64_t>(round_) << 16) |
+                                              static_cast<uint64_t>(n)));
+            g[1] = make_uop(1, branch_desc());
+            present_case(1, g);
+          }
+        }
+        break;
+      }
+      at_ = now;
+      step_ = 3;
+      break;
+    }
+    case 3:
+      if (open_[0].empty() && open_[1].empty()) {
+        step_ = 4;
+      } else if (now > at_ + 200) {
+        bad("round " + std::to_string(round_) + ": " + std::to_string(open_[0].size() + open_[1].size()) +
+            " groups never shown");
+        done_ = true;
+        break;
+      }
+      [[fallthrough]];
+    case 4: {
+      // every checkpoint goes back, two a cycle
+      bool live = false;
+      for (int id = 0; id < cfg_.num_ckpts; id++)
+        if (e.model_.ckpt_owner(id) >= 0) {
+          live = true;
+          resolve_now(e, id);
+        }
+      if (step_ == 4 && !live) {
+        at_ = now + 3;
+        step_ = 5;
+      }
+      break;
+    }
+    case 5:
+      if (now < at_) break;
+      std::printf("CASE %s: round %d (thread 0 keeps %d, resolve below %d free, branch-free thread 1 group every %d): "
+                  "%ld meetings, %ld output cycles lost beside a group short of checkpoints, longest wait %ld "
+                  "cycles, most covered cycles %ld\n",
+                  name_.c_str(), round_, kBase[v], kTarget[v], kPlain[v], meetings_ - round_meetings_,
+                  held_back_ - round_held_, round_wait_, round_covered_);
+      round_covered_ = 0;
+      round_meetings_ = meetings_;
+      round_held_ = held_back_;
+      round_wait_ = 0;
+      if (++round_ == rounds_) {
+        std::printf("CASE %s: seen %ld meetings in %d rounds, %ld with the reserving thread's next group covered; "
+                    "%ld output cycles lost beside a group short of checkpoints, %ld others; longest wait %ld "
+                    "cycles, most covered cycles %ld\n",
+                    name_.c_str(), meetings_, rounds_, meetings_follower_, held_back_, lost_other_, longest_wait_,
+                    most_covered_);
+        done_ = true;
+      } else {
+        at_ = now;
+        step_ = 0;
+      }
+      break;
+  }
 }

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -27,9 +28,28 @@ class AlpDirected {
     long expect = -1;                  // cycle it must show in, -1 for no exact cycle
   };
 
+  // a group of the passed-over case, from its acceptance to its output
+  struct CaseGroup {
+    int tid = 0;
+    long accept = 0;
+    uint32_t slots = 0;                // slot valid bits as presented
+    uint32_t branches = 0;             // branch slots
+    int need = 0;                      // checkpoints it takes
+    long first_cover = -1;             // first RN1 cycle with its checkpoints open to it
+    long covered = 0;                  // RN1 cycles with its checkpoints open to it, before the one it left in
+  };
+
   void cycle(AlpEnv& e);
   void stray_case(AlpEnv& e);
   void wait_case(AlpEnv& e);
+  void passed_case(AlpEnv& e);
+  void passed_watch(AlpEnv& e);
+  bool present_case(int tid, const std::vector<UopP>& slots);
+  std::vector<UopP> follower(int tid);
+  bool resolve_now(AlpEnv& e, int id);
+  int held_at(long cycle, int tid) const;
+  int offer_at(long cycle, int tid) const;
+  long credit_at(long cycle) const;
   void watch_output(AlpEnv& e);
   UopP make_uop(int tid, const UopDesc& d);
   bool present(int tid, const std::vector<UopP>& slots);
@@ -62,6 +82,38 @@ class AlpDirected {
   long wait_shown_ = -1;
   long resolve_at_ = -1;
   bool wait_accepted_ = false;
+
+  // ckpt-passed
+  int rounds_ = 8;
+  int round_ = 0;
+  long stream_end_ = -1;
+  long last_branchy_ = -1;             // cycle thread 0 last presented its group of two branches
+  bool follower_due_ = false;          // thread 0 presents a branch-free group next
+  int other_groups_round_ = 0;         // thread 1 groups of the round
+  std::vector<int> base_ids_;          // checkpoints thread 0 keeps for the round
+  int followers_ = 0;
+  std::deque<CaseGroup> open_[2];      // accepted and not yet shown, oldest first
+  struct Span {
+    int tid;
+    long taken;                        // RN1 cycle of the group that reserved it
+    long freed;                        // cycle of its resolution, -1 while live
+  };
+  std::vector<Span> spans_[16];
+  std::map<long, long> granted_;       // output credits granted before the cycle
+  std::map<long, long> shown_upto_;    // groups shown up to and including the cycle
+  std::map<long, int> reserved_by_;    // thread whose group shown in the cycle reserved checkpoints, -1 none
+  long meetings_ = 0;                  // a passed-over group met the other thread's last reservation
+  long meetings_follower_ = 0;         // ... while the reserving thread had its next group ready
+  long held_back_ = 0;                 // output holes with a ready group beside a group short of checkpoints
+  long lost_other_ = 0;                // output holes with a ready group and no such group beside it
+  long longest_wait_ = 0;              // cycles from a covering offer to the group leaving RN1
+  long case_shown_ = 0;
+  long round_meetings_ = 0;            // figures at the start of the round
+  long round_held_ = 0;
+  long round_wait_ = 0;
+  long round_covered_ = 0;
+  long most_covered_ = 0;              // most covered RN1 cycles of one group before it left RN1
+  int cases_printed_ = 0;
 };
 
 #endif

@@ -358,7 +358,14 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   reservation took the checkpoints it needed is chosen on its own offer in
   the next cycle, and can then wait a cycle in the first stage if the other
   thread's reservation takes the last offered checkpoints again. The other
-  thread's group waits with it. No test measures how often this happens.
+  thread's group waits with it. `ckpt_passed_meet_large` counts this meeting
+  on the ports (34 times on its seed, run through `dv/run_top.sh`, which
+  `make test` calls) and fails. The meeting repeats while the other thread
+  takes every freed checkpoint, so a group with two branches left the first
+  stage 139 cycles after its checkpoints were first open to it, and in 19
+  cycles the output stayed empty while one thread's group had its
+  checkpoints beside the other thread's waiting group, which the interface
+  specification does not allow.
 - The power manager's unit case `pwrmgr_small_retclose_s1` failed on
   version 1.4 (a shortfall that only retained banks with fewer than two
   free registers could cover waited 6 cycles). Those banks now share the
