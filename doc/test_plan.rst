@@ -602,8 +602,9 @@ and the output credit is granted in full before the case starts.
        whenever fewer than 1 to 4 are free in the model, and thread 0's 12
        cycles after they are shown
      - Every group shown once and in its thread's order. No output cycle
-       empty while one thread's oldest group has its checkpoints and a credit
-       and the other thread's oldest group is short of checkpoints. A group
+       empty while one thread's oldest group has its checkpoints, a credit
+       and 16 free integer registers in the model, and the other thread's
+       oldest group is short of checkpoints. A group
        with branches leaves the first stage after at most 4 other cycles in
        which its checkpoints were open to it (a bound of the test, the
        specification gives none). The meeting is counted on the ports: a
