@@ -13,6 +13,9 @@ void collide_options(const Options& o, CollideKnobs& k) {
   k.check_ports = o.num("check-ports", 0) != 0;
   k.check_retained_reads = o.num("check-retained-reads", 0) != 0;
   k.cache_int = o.num("cache-int", 1) != 0;
+  k.steer_last_ckpt = o.num("steer-last-ckpt", 0) != 0;
+  k.steer_free = static_cast<long>(o.num("steer-free", k.steer_free));
+  k.steer_wait = static_cast<long>(o.num("steer-wait", k.steer_wait));
 }
 
 bool collide_report(const Options& o, const CollideStats& s, const std::function<void(const std::string&)>& fail) {
@@ -32,6 +35,9 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
               s.free_in_wb_reallocs, s.free_in_wb_rereads);
   std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld retained_reads %ld\n", s.port_checks,
               s.shared_tag_reads, s.retry_priority, s.retained_reads);
+  if (o.num("steer-last-ckpt", 0) != 0)
+    std::printf("COVER steer_phases %ld steer_pairs %ld steer_timeouts %ld\n", s.steer_phases, s.steer_pairs,
+                s.steer_timeouts);
   bool ok = true;
   // --need-X N asks for at least N, 1 when given without a number
   auto need = [&](const char* opt, long value, const char* what) {
@@ -88,6 +94,9 @@ void AlpEnv::collide_reset() {
   for (int slot = 0; slot < 8; slot++) collide_fill_tid_[slot] = -1;
   collide_breaches_ = stats_.fp3_breaches;
   collide_takeovers_.clear();
+  steer_phase_ = 0;
+  steer_start_ = cycle_;
+  steer_sent_ = 0;
 }
 
 // COMMIT IN THE CYCLE OF THE RESULT
@@ -316,7 +325,95 @@ void AlpEnv::collide_cycle_end() {
       break;
     }
 
+  steer_note_accept();
   collide_shown_.clear();
+}
+
+// LAST CHECKPOINTS STEERED
+// A steered phase of thread 0 holds its resolutions and lets decode take branches until one or two checkpoints
+// are left. With every group shown and a branch next in the stream, two groups go out back to back, the first
+// with branches for those checkpoints at most and the second with branches of its own.
+
+// Free checkpoints as the cover counts them, less the branches of groups still in rename
+int AlpEnv::steer_room(int tid, long freed_before) const {
+  int n = 0;
+  for (int id = 0; id < cfg_->num_ckpts && id < 16; id++)
+    n += !model_.ckpt_live(id) && collide_freed_at_[id] < freed_before;
+  if (k_.threads == 2) n -= std::max(0, cfg_->ckpt_reserve - model_.live_ckpts(1 - tid));
+  for (int t = 0; t < k_.threads; t++)
+    for (const auto& g : threads_[t].accepted)
+      for (const auto& p : g.slots) n -= p && p->d.branch && !p->no_ckpt;
+  return n;
+}
+
+int AlpEnv::steer_branch_cap(int tid) const {
+  if (steer_phase_ == 2) return steer_sent_ == 0 ? std::min(steer_leave_, cfg_->ckpt_per_group) : cfg_->ckpt_per_group;
+  const int spare = steer_room(tid, cycle_ + 1) - steer_leave_;
+  return std::max(0, std::min(spare, cfg_->ckpt_per_group));
+}
+
+// A phase that begins with too few free checkpoints lets resolutions through until the checkpoints left are back
+int AlpEnv::steer_resolve_cap(int tid) const {
+  if (steer_phase_ == 2) return 0;
+  return std::max(0, steer_leave_ - steer_room(tid, cycle_ + 1));
+}
+
+void AlpEnv::steer_cycle() {
+  const CollideKnobs& k = k_.collide;
+  if (!k.steer_last_ckpt) return;
+  if (!measuring_) {
+    steer_phase_ = 0;
+    return;
+  }
+  const Thread& th = threads_[0];
+  if (steer_phase_ != 0 && cycle_ - steer_start_ > k.steer_wait) {
+    std::printf("INFO cycle %ld: steered phase of thread 0 given up after %ld cycles\n", cycle_, k.steer_wait);
+    collide_.steer_timeouts++;
+    steer_phase_ = 0;
+    steer_start_ = cycle_;
+    return;
+  }
+  if (steer_phase_ == 0) {
+    if (cycle_ - steer_start_ < k.steer_free || th.wrong || th.walk_until > cycle_) return;
+    steer_phase_ = 1;
+    steer_start_ = cycle_;
+    steer_leave_ = 1 + static_cast<int>(collide_.steer_phases % 2);
+    collide_.steer_phases++;
+    return;
+  }
+  if (steer_phase_ == 1) {
+    if (cycle_ - steer_start_ < 4 || th.has_pending) return;
+    for (int t = 0; t < k_.threads; t++)
+      if (!threads_[t].accepted.empty()) return;
+    if (steer_room(0, cycle_ - 1) != steer_leave_) return;
+    UopDesc head;
+    if (th.wrong || !th.stream || !th.stream->at(th.pos, head) || !head.branch) return;
+    steer_phase_ = 2;
+    steer_sent_ = 0;
+  }
+}
+
+// The pair goes out as soon as thread 0 is ready, and the other thread waits
+bool AlpEnv::steer_decode() {
+  if (!k_.collide.steer_last_ckpt || steer_phase_ != 2) return false;
+  Thread& th = threads_[0];
+  if (!rdy_[0]) return true;
+  if (!th.has_pending && !form_group(0)) return true;
+  present_group(0);
+  return true;
+}
+
+void AlpEnv::steer_note_accept() {
+  if (!k_.collide.steer_last_ckpt || steer_phase_ != 2) return;
+  const Thread& th = threads_[0];
+  if (presented_tid_ != 0 || redirect_[0] || th.accepted.empty() || th.accepted.back().accept_cycle != cycle_) return;
+  if (++steer_sent_ == 1) {
+    steer_first_at_ = cycle_;
+    return;
+  }
+  if (steer_first_at_ == cycle_ - 1) collide_.steer_pairs++;
+  steer_phase_ = 0;
+  steer_start_ = cycle_;
 }
 
 // READ PORTS

@@ -14,6 +14,9 @@ struct CollideKnobs {
   bool check_ports = false;           // slots that a bank's two read ports cover must not be replayed
   bool check_retained_reads = false;  // integer reads of values in a retained bank must be replayed
   bool cache_int = true;              // integer cache enable written before traffic
+  bool steer_last_ckpt = false;       // thread 0 is steered onto its last checkpoints, then shows two groups
+  long steer_free = 200;              // cycles of plain traffic before each steered phase
+  long steer_wait = 600;              // longest steered phase
 };
 
 struct CollideStats {
@@ -27,6 +30,9 @@ struct CollideStats {
   long ckpt_other_thread = 0;     // checkpoint freed by a mispredict, shown for the other thread within five cycles
   long last_credit_pairs = 0;     // two groups accepted back to back in rename with one credit between them
   long last_ckpt_pairs = 0;       // ... with free checkpoints for the older group only
+  long steer_phases = 0;          // steered phases begun
+  long steer_pairs = 0;           // ... ending in two groups accepted back to back
+  long steer_timeouts = 0;        // ... given up after the longest phase
   long resolve_mispredicted = 0;  // resolution and mispredict of one checkpoint in one cycle
   long resolve_twice = 0;         // two resolutions of one checkpoint in one cycle
   // redirects

@@ -676,7 +676,7 @@ void AlpEnv::drive_redirects_and_commits() {
     Thread& th = threads_[t];
     UopP b = th.wbranch;
     if (!b || b->squashed || b->resolved || b->resolve_cycle < 0 || b->resolve_cycle > cycle_) continue;
-    if (park_holds(t) || hold_resolve_[t]) continue;
+    if (park_holds(t) || hold_resolve_[t] || steer_on(t)) continue;
     if (!b->ckpt_valid) {
       fail("mispredicted branch seq " + std::to_string(b->seq) + " holds no checkpoint");
       th.wbranch.reset();
@@ -755,7 +755,7 @@ void AlpEnv::drive_redirects_and_commits() {
 
   // EXCEPTIONS AND FLUSHES
   for (int t = 0; t < k_.threads; t++) {
-    if (redirect_[t] || (park_active() && t == k_.park_thread) || !chance(k_.exception)) continue;
+    if (redirect_[t] || (park_active() && t == k_.park_thread) || steer_on(t) || !chance(k_.exception)) continue;
     Thread& th = threads_[t];
     const bool empty = th.rob.empty();
     if (empty && !chance(k_.flush_empty)) continue;
@@ -847,8 +847,11 @@ void AlpEnv::drive_resolutions() {
   resolves_now_.clear();
   for (int t = 0; t < k_.threads; t++) {
     if (park_holds(t) || hold_resolve_[t]) continue;
+    const int cap = steer_on(t) ? steer_resolve_cap(t) : -1;
+    int mine = 0;
     for (auto& p : threads_[t].rob) {
       if (static_cast<int>(resolves_now_.size()) >= cfg_->br_resolve) break;
+      if (cap >= 0 && mine >= cap) break;
       Uop& u = *p;
       if (!u.d.branch || u.resolved || u.mispredict || u.squashed) continue;
       if (u.resolve_cycle < 0 || u.resolve_cycle > cycle_) continue;
@@ -858,6 +861,7 @@ void AlpEnv::drive_resolutions() {
       }
       u.resolved = true;
       resolves_now_.push_back(u.ckpt_id);
+      mine++;
     }
   }
   for (std::size_t i = 0; i < resolves_now_.size(); i++) {
@@ -941,6 +945,11 @@ bool AlpEnv::form_group(int tid) {
   th.pending.assign(W, nullptr);
   int want = std::min(k_.group_max, chance(k_.group_full) ? W : rnd(1, W));
   if (k_.short_aim && hold_now_) want = aimed_group_size(W);
+  int branch_cap = cfg_->ckpt_per_group;
+  if (steer_on(tid)) {
+    branch_cap = steer_branch_cap(tid);
+    if (steer_phase_ == 2) want = W;
+  }
   int got = 0;
   int branches = 0;
   for (int s = 0; s < W && got < want; s++) {
@@ -949,7 +958,7 @@ bool AlpEnv::form_group(int tid) {
     const long save_len = th.wrong_len;
     UopP u = next_uop(tid);
     if (!u) break;
-    if (u->d.branch && branches == cfg_->ckpt_per_group) {
+    if (u->d.branch && branches == branch_cap) {
       // put it back for the next group
       th.pos = save_pos;
       th.wrong_len = save_len;
@@ -959,7 +968,7 @@ bool AlpEnv::form_group(int tid) {
     branches += u->d.branch;
     if (!u->wrong) th.pos++;
     if (u->d.dst.valid) th.lval[u->d.dst.index()] = u->d.value;
-    if (u->d.branch && !u->wrong && !th.wrong && chance(park_mispredict_chance(tid))) {
+    if (u->d.branch && !u->wrong && !th.wrong && chance(steer_on(tid) ? 0.0 : park_mispredict_chance(tid))) {
       u->mispredict = true;
       th.wrong = true;
       th.wrong_len = 0;
@@ -975,6 +984,7 @@ bool AlpEnv::form_group(int tid) {
 
 void AlpEnv::drive_decode() {
   presented_tid_ = -1;
+  if (decode_on_ && !hold_decode_ && steer_decode()) return;
   if (!decode_on_ || hold_decode_ || aim_pause_ || cycle_ < phase_pause_until_ || chance(k_.decode_idle)) return;
   std::vector<int> order;
   for (int t = 0; t < k_.threads; t++)
@@ -1569,6 +1579,7 @@ bool AlpEnv::step() {
   if (on_cycle) on_cycle(*this);
   if (k_.power.lm_burst_aim) aim_track();
   if (traffic_) {
+    steer_cycle();
     drive_writeback();
     collide_pick_commits();
     drive_redirects_and_commits();

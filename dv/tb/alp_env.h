@@ -409,6 +409,14 @@ class AlpEnv {
   void collide_retained_reads();
   void collide_pick_commits();
   bool collide_commit_now(const UopP& u) const;
+  // last checkpoints steered
+  bool steer_on(int tid) const { return k_.collide.steer_last_ckpt && tid == 0 && steer_phase_ != 0; }
+  int steer_room(int tid, long freed_before) const;
+  int steer_branch_cap(int tid) const;
+  int steer_resolve_cap(int tid) const;
+  void steer_cycle();
+  bool steer_decode();
+  void steer_note_accept();
 
   VerilatedContext* ctx_;
   Valp_top* top_;
@@ -610,6 +618,12 @@ class AlpEnv {
   std::vector<UopP> collide_commit_ok_; // micro-ops that may commit in the cycle of their result
   std::vector<char> collide_wb_free_[2];  // 1 freed with its result in the writeback stage, 2 allocated again
   bool collide_walk_mark_[2][64] = {};  // commit map entry last written by two commits of one cycle
+  // last checkpoints steered
+  int steer_phase_ = 0;                 // 0 plain traffic, 1 filling the checkpoints, 2 presenting the pair
+  long steer_start_ = 0;                // cycle the phase began
+  int steer_leave_ = 1;                 // checkpoints left free for the pair
+  int steer_sent_ = 0;                  // groups of the pair accepted
+  long steer_first_at_ = -1;            // cycle the first of them was accepted
   // three-source FP slot rule
   bool fp3_sure_[8] = {};        // the owner's replay surely took the slot's fill entries
   long fp3_fill_at_[8] = {};     // cycle of that replay
