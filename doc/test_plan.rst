@@ -209,6 +209,18 @@ these stimuli and checks for them:
   integer read of it needs a port in that bank while ``ret`` is high, and its
   slot must be replayed. FP reads are left out, because fill entries can
   serve them with the FP cache disabled.
+- Last checkpoints (``--steer-last-ckpt``). After 200 cycles of plain
+  traffic, thread 0 enters a steered phase. Its new branches are predicted
+  correctly and its resolutions are held, except while fewer checkpoints
+  are free than the phase leaves. Decode lets a group take only as many
+  branches as keep one or two checkpoints free, in turn from one phase to
+  the next. Once every group has been shown, exactly that many are free and
+  the stream's next micro-op is a branch, decode presents two groups back to
+  back. The first has branches for the free checkpoints at most, and the
+  second has branches of its own, and the cover point counts the pairs in
+  which the second finds too few. Resolutions are let go once the second
+  group is accepted, and plain traffic resumes. A phase that does not end
+  within 600 cycles is given up and printed.
 - Commit with the result (``--commit-on-result P``). The reorder buffer model
   may commit a micro-op in the cycle its result is accepted, with chance P, so
   a younger writer of the same logical register that commits with it releases

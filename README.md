@@ -351,9 +351,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   results bunched on one bank around a retention entry. Its one aimed burst
   is timed from the testbench's estimate of the retention decision, which
   counts a read that the register cache now serves as an array read.
-- `collide_ckpt_scarce_small` reaches its cover point of two groups back to
-  back with checkpoints for the first only on its seed at 12,000 cycles, but
-  misses it on two of six nearby seeds.
 - A group that rename passes over for a cycle because the other thread's
   reservation took the checkpoints it needed is chosen on its own offer in
   the next cycle, and can then wait a cycle in the first stage if the other
