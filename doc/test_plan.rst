@@ -90,7 +90,8 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second``,
        ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
        ``stray_ckpt_held_second``, ``stray_ckpt_traffic``,
-       ``ckpt_wait_other`` (see the section of that name)
+       ``ckpt_wait_other``, ``ckpt_passed_meet`` (see the section of that
+       name)
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -209,6 +210,18 @@ these stimuli and checks for them:
   integer read of it needs a port in that bank while ``ret`` is high, and its
   slot must be replayed. FP reads are left out, because fill entries can
   serve them with the FP cache disabled.
+- Last checkpoints (``--steer-last-ckpt``). After 200 cycles of plain
+  traffic, thread 0 enters a steered phase. Its new branches are predicted
+  correctly and its resolutions are held, except while fewer checkpoints
+  are free than the phase leaves. Decode lets a group take only as many
+  branches as keep one or two checkpoints free, in turn from one phase to
+  the next. Once every group has been shown, exactly that many are free and
+  the stream's next micro-op is a branch, decode presents two groups back to
+  back. The first has branches for the free checkpoints at most, and the
+  second has branches of its own, and the cover point counts the pairs in
+  which the second finds too few. Resolutions are let go once the second
+  group is accepted, and plain traffic resumes. A phase that does not end
+  within 600 cycles is given up and printed.
 - Commit with the result (``--commit-on-result P``). The reorder buffer model
   may commit a micro-op in the cycle its result is accepted, with chance P, so
   a younger writer of the same logical register that commits with it releases
@@ -592,6 +605,31 @@ and the output credit is granted in full before the case starts.
        three cycles after its acceptance, thread 0's group not shown before
        its first resolution R, and shown from R+3 on and within 16 cycles of
        that (a bound of the test, the specification gives none)
+   * - ``ckpt_passed_meet`` (large)
+     - Eight rounds of 160 cycles. Thread 0 keeps one or two checkpoints and
+       presents a group with two branches every 10 cycles, each followed by a
+       branch-free group. Thread 1 presents a group with one branch in every
+       cycle it is ready, in some rounds with a branch-free group every
+       second to fourth. The testbench resolves thread 1's oldest checkpoint
+       whenever fewer than 1 to 4 are free in the model, and thread 0's 12
+       cycles after they are shown
+     - Every group shown once and in its thread's order. No output cycle
+       empty while one thread's oldest group has its checkpoints, a credit
+       and 16 free integer registers in the model, and the other thread's
+       oldest group is short of checkpoints. A group
+       with branches leaves the first stage after at most 4 other cycles in
+       which its checkpoints were open to it (a bound of the test, the
+       specification gives none). The meeting is counted on the ports: a
+       group shown with checkpoints, then an empty output cycle, while the
+       other thread's oldest group was covered in the first of the two
+       stage cycles and short in the second. It must be reached at least once
+
+The passed-over case keeps its own account of the checkpoints from the
+ports. A checkpoint shown with a group in cycle S was reserved when the group
+left the first stage in S-2 and is taken from S-1, and one resolved in C can
+be taken again from C+2. A group of a thread can take k of them when the free
+count less k still covers the reserve owed to the other thread,
+``CKPT_RESERVE`` less what that thread holds.
 
 The random test needs, with ``--need-strays 10``, ten mispredicts of each
 kind on the ``COVER stray_mispredicts`` line: a free checkpoint, one held by

@@ -351,14 +351,18 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   results bunched on one bank around a retention entry. Its one aimed burst
   is timed from the testbench's estimate of the retention decision, which
   counts a read that the register cache now serves as an array read.
-- `collide_ckpt_scarce_small` reaches its cover point of two groups back to
-  back with checkpoints for the first only on its seed at 12,000 cycles, but
-  misses it on two of six nearby seeds.
 - A group that rename passes over for a cycle because the other thread's
   reservation took the checkpoints it needed is chosen on its own offer in
   the next cycle, and can then wait a cycle in the first stage if the other
   thread's reservation takes the last offered checkpoints again. The other
-  thread's group waits with it. No test measures how often this happens.
+  thread's group waits with it. `ckpt_passed_meet_large` counts this meeting
+  on the ports (34 times on its seed, run through `dv/run_top.sh`, which
+  `make test` calls) and fails. The meeting repeats while the other thread
+  takes every freed checkpoint, so a group with two branches left the first
+  stage 139 cycles after its checkpoints were first open to it, and in 19
+  cycles the output stayed empty while one thread's group had its
+  checkpoints beside the other thread's waiting group, which the interface
+  specification does not allow.
 - The power manager's unit case `pwrmgr_small_retclose_s1` failed on
   version 1.4 (a shortfall that only retained banks with fewer than two
   free registers could cover waited 6 cycles). Those banks now share the
