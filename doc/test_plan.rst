@@ -969,15 +969,23 @@ covered the group. Covered cycles that this rule leaves out are printed
        class only (``--mix-fp0``, ``--mix-fp1``), so every live bank of the
        other class belongs to the stalled thread alone. The small build runs
        the stalled thread alone. The testbench predicts from the retention
-       rules the cycle in which such a bank's retention is decided, never
-       early, holds decode for a few cycles before it so that no group waits
-       on the bank, and releases the bank's held results together one to
-       three cycles after it, or in the cycle ``iso`` rises when the
-       prediction was late (``--lm-burst-aim``). The prediction includes the
+       rules the cycle in which such a bank's retention is decided and holds
+       decode for a few cycles before it so that no group waits on the bank
+       (``--lm-burst-aim``). The prediction counts every read without an
+       execution hint as an array read, because the ports do not show which
+       reads the register cache served, so it can be late by several cycles.
+       It can also be early when a rule it does not follow holds the bank
+       back. The prediction therefore releases nothing itself. From the
+       predicted cycle the testbench reads the file's BANK_STATE register,
+       one read at a time, and releases the bank's held results together in
+       the second cycle after the setup cycle of a read that shows the bank
+       closing (code 4 while the ports show it on), which is three or four
+       cycles after the decision. When no read shows the entry, they go out
+       in the cycle ``iso`` rises. Results are not aimed at the first or
+       second cycle after the decision. The prediction includes the
        capacity test, with the spare capacity of the other offered banks
        less the lower-numbered banks of the stalled thread due by the same
-       cycle. After a release that met no entry, the file's later releases
-       wait for ``iso`` to rise. Every array write is
+       cycle. Every array write is
        counted in the cycle the write register writes the bank. A retained
        bank with held results gets one of them, which brings it out so that
        its next entry can be aimed. The large integer variant writes integer

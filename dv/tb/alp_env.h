@@ -152,6 +152,8 @@ struct EnvStats {
   long aimed_bursts = 0;         // held results of a stalled thread's bank let go at once
   long aimed_at[5] = {};         // ... by cycles after the retention decision seen at the ports, 0 for none
   long aimed_no_entry = 0;       // ... with no retention entry in the eight cycles after them
+  long aimed_seen = 0;           // ... let go after a state read showed the bank closing
+  long aimed_at_iso = 0;         // ... let go as iso rose, with no state read showing the bank closing
   long aim_wakes = 0;            // single held results let go to bring a retained bank out
   long aim_pause_cycles = 0;     // decode held so that rename offers no register in the aimed bank
   long wake_aimed = 0;           // micro-ops granted with their destination bank waking, shortest latency
@@ -340,6 +342,7 @@ class AlpEnv {
   void aim_track();
   void aim_result(const UopP& p);
   long aim_decision(int cls, int bank) const;
+  void aim_state(int cls, long setup, uint32_t data);
   void drive_redirects_and_commits();
   void drive_resolutions();
   void drive_decode();
@@ -543,7 +546,7 @@ class AlpEnv {
     long last_write = -1000;          // last array write, from the results accepted
     int queued = 0;                   // its results waiting in the delayed-write queue
     long plan = -1;                   // retention decision expected in this cycle
-    int offset = 1;                   // held results let go this many cycles after the decision
+    long closing_seen = -1;           // setup cycle of a state read that showed it closing
     long entry = -1;                  // decision cycle seen at the ports, three before iso rose
     long released = -1;               // last aimed release, waiting for its entry
     bool woken = false;               // a single result was let go to bring it out of retention
@@ -557,7 +560,7 @@ class AlpEnv {
   int aim_pause_run_ = 0;
   long aim_pause_rest_ = -1;          // decode not held again before this cycle
   long phase_pause_until_ = -1;       // decode held before this cycle, for a short group late in a gating
-  bool aim_at_iso_[2] = {false, false};  // an early estimate was seen: let results go only when iso rises
+  bool aim_state_read_[2] = {false, false};  // a bank state read of the file is queued
 
   // APB
   std::deque<ApbOp> apb_queue_;

@@ -1008,17 +1008,19 @@ bool AlpEnv::blame_cases() {
 // AIMED RESULT BURSTS
 // A bank that the stalled thread holds alone keeps that thread's results until
 // at least four (every port of a narrower file) are ready, and gets them all in
-// one cycle, one to three cycles after the cycle in which its retention is
-// decided, while it closes and before ret rises. The harness works out that
-// cycle from the retention rules: the bank is on, owned, idle for RET_IDLE
-// cycles and has no result on the way, the stall input was high in the cycle
-// before, and rename holds no group, so that no candidate is offered in the
-// bank and no group waits. Decode is held for the few cycles before it to empty
-// rename. The estimate is never early, because every read counts as an array
-// read and writes follow the two write ports of the bank with the queue behind
-// them, each counted in the cycle after its writeback stage, when the write
-// register writes the array. When it is late, iso rising four cycles after the
-// decision gives the cycle.
+// one cycle while it closes for retention and before ret rises. The harness
+// estimates the decision cycle from the retention rules: the bank is on, owned,
+// idle for RET_IDLE cycles and has no result on the way, the stall input was
+// high in the cycle before, and rename holds no group, so that no candidate is
+// offered in the bank and no group waits. Decode is held for the few cycles
+// before it to empty rename. Writes follow the two write ports of the bank with
+// the queue behind them, each counted in the cycle after its writeback stage,
+// when the write register writes the array. Every read without an execution
+// hint counts as an array read, because the ports do not show which reads the
+// register cache, the writeback stage or the queue served, so the estimate can
+// be late by several cycles. It can also be early, when a rule the harness does
+// not follow holds the bank back. The estimate therefore only starts bank state
+// reads, and the results go out once a read or iso rising shows the entry.
 void AlpEnv::aim_track() {
   const int nb = cfg_->num_banks;
   aim_pause_ = false;
@@ -1102,8 +1104,6 @@ void AlpEnv::aim_track() {
       if (a.released >= 0 && cycle_ > a.released + 8) {
         stats_.aimed_no_entry++;
         a.released = -1;
-        // the estimate was early, so later bursts of the file wait for iso to rise
-        aim_at_iso_[c] = true;
       }
     }
     aim_iso_[c] = iso;
@@ -1174,6 +1174,7 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
       if (!oldest[b] || p->exec_ready < oldest[b]->exec_ready) oldest[b] = p;
     }
     const int need = std::min(4, cfg_->wb_ports[c]);
+    bool poll = false;
     for (int b = 0; b < nb; b++) {
       AimBank& a = aim_[c][b];
       if (a.owned_since < 0) {
@@ -1184,33 +1185,37 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
       const bool on = (en >> b & 1) && !(iso >> b & 1) && !(ret >> b & 1);
       const bool entering = a.entry >= 0 && cycle_ <= a.entry + 4;
 
-      // The decision cycle is reached: fix it and draw the release offset. Held results that became ready just
-      // after the decision still go out in the four cycles after it.
+      // The estimate is reached: hold decode and read the bank states
       if (a.plan < 0 && !entering && on && held[b] >= need && (ctrl_value & kRetEn)) {
         const long x = aim_decision(c, b);
-        if (x - cycle_ <= 4) hold = true;
-        if (x <= cycle_) {
-          a.plan = std::max(x, cycle_ - 3);
-          a.offset = rnd(1, 3);
+        if (x - cycle_ <= 4) {
+          hold = true;
+          poll = true;
         }
+        if (x <= cycle_) a.plan = std::max(x, cycle_ - 3);
       }
+
+      // Held results go out only once the decision is seen, so that an early estimate spends none of them. A state
+      // read in setup cycle s that shows the bank closing places the decision in s-3 to s-1, and its data is back
+      // for s+2. An entry that no read caught is seen when iso rises in X+4, the last cycle before ret rises.
+      const bool seen = a.closing_seen >= 0 && cycle_ >= a.closing_seen + 2 && cycle_ <= a.closing_seen + 3;
+      const bool at_iso = cycle_ == a.entry + 4 && (iso >> b & 1);
       if (a.plan >= 0) {
-        // The window ends with the cycle before ret rises, since results from then on are for a retained bank.
-        // Seeing iso rise gives the decision cycle when the estimate was late.
-        long at = aim_at_iso_[c] ? a.plan + 1000 : a.plan + a.offset;
-        long last = a.plan + (aim_at_iso_[c] ? 12 : 4);
-        if (a.entry >= a.plan - 4) {
-          at = a.entry + 4;
-          last = a.entry + 4;
-        }
+        poll = true;
         if (cycle_ <= a.plan + 1) hold = true;
-        if (held[b] < need || cycle_ > last) {
-          a.plan = -1;
-        } else if (cycle_ >= at && (en >> b & 1) && !(ret >> b & 1) && wb_rdy_[c] && aim_release_[c] < 0) {
-          aim_release_[c] = b;
-        }
+        if (held[b] < need || cycle_ > a.plan + 12) a.plan = -1;
+      }
+      if ((seen || at_iso) && held[b] >= need && (en >> b & 1) && !(ret >> b & 1) && (ctrl_value & kRetEn) &&
+          wb_rdy_[c] && aim_release_[c] < 0) {
+        aim_release_[c] = b;
+        a.closing_seen = -1;
+        if (seen)
+          stats_.aimed_seen++;
+        else
+          stats_.aimed_at_iso++;
         continue;
       }
+      if (a.plan >= 0) continue;
 
       // A retained bank with held results gets one of them, which brings it out, and the rest wait for its next
       // entry. Otherwise the thread's work behind those results would wait for the end of the stall.
@@ -1218,6 +1223,15 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
     }
     // an aimed release takes every port
     if (aim_release_[c] >= 0) aim_wake_[c].reset();
+
+    // one state read of the file at a time
+    if (poll && !aim_state_read_[c]) {
+      aim_state_read_[c] = true;
+      ApbOp r;
+      r.addr = c ? kBankStateFp : kBankStateInt;
+      r.done = [this, c](uint32_t data, bool) { aim_state(c, cycle_ - 1, data); };
+      apb(r);
+    }
   }
 
   // decode holds for at most 24 cycles in a row, then runs for 16
@@ -1232,4 +1246,12 @@ void AlpEnv::aim_banks(const std::vector<UopP>& ready) {
   } else {
     aim_pause_run_ = 0;
   }
+}
+
+// A bank that reads retained (code 4) while the ports of the setup cycle still show it on is closing
+void AlpEnv::aim_state(int cls, long setup, uint32_t data) {
+  aim_state_read_[cls] = false;
+  power_.check_state(setup, cls, data);
+  for (int b = 0; b < static_cast<int>(aim_[cls].size()); b++)
+    if ((data >> (3 * b) & 7) == 4 && power_.offered_at(setup, cls, b) == 1) aim_[cls][b].closing_seen = setup;
 }

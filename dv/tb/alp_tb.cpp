@@ -359,9 +359,9 @@ int main(int argc, char** argv) {
               s.aimed_bursts);
   if (knobs.power.lm_burst_aim)
     std::printf("COVER aimed_bursts %ld after_decision_1 %ld after_2 %ld after_3 %ld after_4 %ld not_after %ld "
-                "no_entry %ld retained_bank_wakes %ld decode_hold_cycles %ld\n",
+                "no_entry %ld after_state_read %ld at_iso %ld retained_bank_wakes %ld decode_hold_cycles %ld\n",
                 s.aimed_bursts, s.aimed_at[1], s.aimed_at[2], s.aimed_at[3], s.aimed_at[4], s.aimed_at[0],
-                s.aimed_no_entry, s.aim_wakes, s.aim_pause_cycles);
+                s.aimed_no_entry, s.aimed_seen, s.aimed_at_iso, s.aim_wakes, s.aim_pause_cycles);
   if (knobs.wake_result_aim) std::printf("COVER wake_aimed_uops %ld\n", s.wake_aimed);
   std::printf("COVER mispredict_with_saturation %ld stale_tag_reads %ld walk_cycles %ld walk_other_full_groups %ld\n",
               s.mispredict_sat, s.stale_reads, s.walk_cycles, s.walk_other_full);

@@ -347,10 +347,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   after a stall, with about 200 cycles not split further. Its share and
   replay figures meet the targets, and the one-thread target figures come
   from the three-groups-back mix.
-- `retention_results_race_fp_large` no longer reaches its cover point of
-  results bunched on one bank around a retention entry. Its one aimed burst
-  is timed from the testbench's estimate of the retention decision, which
-  counts a read that the register cache now serves as an array read.
 - `collide_ckpt_scarce_small` reaches its cover point of two groups back to
   back with checkpoints for the first only on its seed at 12,000 cycles, but
   misses it on two of six nearby seeds.
