@@ -347,10 +347,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   after a stall, with about 200 cycles not split further. Its share and
   replay figures meet the targets, and the one-thread target figures come
   from the three-groups-back mix.
-- `retention_results_race_fp_large` no longer reaches its cover point of
-  results bunched on one bank around a retention entry. Its one aimed burst
-  is timed from the testbench's estimate of the retention decision, which
-  counts a read that the register cache now serves as an array read.
 - A group that rename passes over for a cycle because the other thread's
   reservation took the checkpoints it needed is chosen on its own offer in
   the next cycle, and can then wait a cycle in the first stage if the other
