@@ -341,12 +341,16 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   large top level last ran on e176f3c (-100.7 ps ideal, +6.2 ps estimate).
 - The random one-thread read mix of the large build
   (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
-  mix floor of 5.88, because rename's ready is low in about a third of the
-  cycles. From the ports, those cycles split into the checkpoint ceiling of
-  one thread, offers short of the group's need, and the registered ready
-  after a stall, with about 200 cycles not split further. Its share and
-  replay figures meet the targets, and the one-thread target figures come
-  from the three-groups-back mix.
+  mix floor of 5.88. Its traffic fills the integer register file, and
+  rename's ready is low in 1,236 of 4,785 cycles. A trace of rename's take
+  conditions puts 903 of them on registers that are not free, 172 on the
+  two-per-bank rule with the free registers in too few banks, and 161 on
+  the checkpoint ceiling of one thread or the reuse delay of a resolved
+  checkpoint. About 175 renamed micro-ops wait at issue, nearly all for
+  operands, so the random dependences of the mix bound the issue rate within
+  the window that the register file allows. Its share and replay figures
+  meet the targets, and the one-thread target figures come from the
+  three-groups-back mix.
 - `retention_results_race_fp_large` no longer reaches its cover point of
   results bunched on one bank around a retention entry. Its one aimed burst
   is timed from the testbench's estimate of the retention decision, which
