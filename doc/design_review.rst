@@ -29,7 +29,8 @@ its flop (DR-36). A one-thread read mix missed the operand-share target
 because spent cache entries were evicted first (DR-37), a mispredict that
 named a checkpoint not live for its thread killed groups in every unit but
 the checkpoint unit (DR-38), and a thread waiting for checkpoints held the
-other back (DR-39). The table keeps
+other back (DR-39). A test of the fix of DR-39 found a thread starved by the
+other's reservations and a covered group held back (DR-40). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -659,3 +660,24 @@ waits for.
        in the next cycle, so it is never starved
      - Rename unit case ``ckpt_wait_other_thread``, checker assertion
        ``a_sure_covered``, top-level test ``ckpt_wait_other_large``
+   * - DR-40
+     - Large build, thread 0 keeps one checkpoint free and presents a group
+       with two branches, while thread 1 presents a one-branch group in every
+       cycle and a checkpoint is freed every fourth cycle. Whenever two
+       checkpoints were open to thread 0, thread 1's considered group took
+       one in that cycle, so thread 0's group was chosen on an offer of one
+       and waited 141 cycles. In other cycles, with neither group sure of
+       its checkpoints, the choice fell to the group its offer did not cover
+       while the other thread's group was covered, and nothing left the first
+       stage (19 cycles).
+     - Medium
+     - The checkpoint unit also offers, from flops, how many checkpoints
+       beyond one group's worth each thread could take, so the choice knows
+       whether a reservation leaves the other thread's group covered. A
+       considered group whose reservation would take checkpoints offered to
+       the other thread's waiting group waits one cycle when that thread has
+       the turn, and the turn passes with every reservation. With no sure
+       group, a group covered by its own offer is chosen first, then one
+       that a single freed checkpoint would cover
+     - Top-level test ``ckpt_passed_meet_large``, checker assertions
+       ``a_yield_once`` and ``a_yield_no_take``, rename unit testbench

@@ -619,10 +619,15 @@ and the output credit is granted in full before the case starts.
        oldest group is short of checkpoints. A group
        with branches leaves the first stage after at most 4 other cycles in
        which its checkpoints were open to it (a bound of the test, the
-       specification gives none). The meeting is counted on the ports: a
+       specification gives none). An empty output cycle in which both
+       oldest groups are covered by their own offers, and one's branches
+       would leave the other short, is the turn wait that the interface
+       allows, and two in a row fail. The meeting is counted on the ports: a
        group shown with checkpoints, then an empty output cycle, while the
        other thread's oldest group was covered in the first of the two
-       stage cycles and short in the second. It must be reached at least once
+       stage cycles and short in the second. Meetings and turn waits
+       together must be reached at least once (36 turn waits on the seed of
+       the list)
 
 The passed-over case keeps its own account of the checkpoints from the
 ports. A checkpoint shown with a group in cycle S was reserved when the group

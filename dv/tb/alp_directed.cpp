@@ -396,10 +396,12 @@ void AlpDirected::wait_case(AlpEnv& e) {
 bool AlpDirected::report() {
   if (name_ == "ckpt-passed") {
     std::printf("COVER directed %s rounds %d groups_shown %ld meetings %ld meetings_with_ready_follower %ld "
-                "held_back %ld lost_other %ld longest_wait %ld most_covered %ld failures %d\n",
-                name_.c_str(), round_, case_shown_, meetings_, meetings_follower_, held_back_, lost_other_,
-                longest_wait_, most_covered_, failures_);
-    if (done_ && meetings_ == 0) bad("no passed-over group met the other thread's last reservation");
+                "turn_waits %ld held_back %ld lost_other %ld longest_wait %ld most_covered %ld failures %d\n",
+                name_.c_str(), round_, case_shown_, meetings_, meetings_follower_, turn_waits_, held_back_,
+                lost_other_, longest_wait_, most_covered_, failures_);
+    if (done_ && meetings_ + turn_waits_ == 0)
+      bad("no contest for the last checkpoints reached: no passed-over group met the other thread's last "
+          "reservation and no group waited for the other thread's contested checkpoints");
     if (held_back_ > 1)
       bad(std::to_string(held_back_) + " output cycles lost in all, each with a thread's ready group held back by a "
           "group of the other thread short of checkpoints");
@@ -424,6 +426,13 @@ int AlpDirected::held_at(long cycle, int tid) const {
     for (const Span& s : spans_[id])
       if ((tid < 0 || s.tid == tid) && s.taken < cycle && (s.freed < 0 || s.freed + 2 > cycle)) n++;
   return n;
+}
+
+// checkpoints the thread could take in RN1 in the cycle, keeping the other thread's reserve
+int AlpDirected::takeable_at(long cycle, int tid) const {
+  const int free = cfg_.num_ckpts - held_at(cycle, -1);
+  const int owed = std::max(0, cfg_.ckpt_reserve - held_at(cycle, 1 - tid));
+  return std::max(0, free - owed);
 }
 
 // checkpoints a group of the thread could take in RN1 in the cycle, keeping the other thread's reserve
@@ -560,8 +569,26 @@ void AlpDirected::passed_watch(AlpEnv& e) {
       short_of[t] = h.need > offer_at(x, t);
       ready[t] = !short_of[t] && credit_at(x) >= 1 && e.model_.free_regs(0) >= 2 * W;
     }
+    // contested: both oldest groups are covered by their own offers, and one's branches would leave the other short,
+    // so the interface lets the thread that reserved last wait one cycle
+    bool contested = false;
+    for (int u = 0; u < 2; u++) {
+      const int t = 1 - u;
+      if (open_[u].empty() || open_[t].empty()) continue;
+      const CaseGroup& gu = open_[u].front();
+      const CaseGroup& gt = open_[t].front();
+      if (gu.accept > x - 1 || gt.accept > x - 1 || gu.need == 0 || gt.need == 0) continue;
+      if (gu.need <= offer_at(x, u) && gt.need <= offer_at(x, t) && takeable_at(x, t) - gu.need < gt.need)
+        contested = true;
+    }
     const bool held = (ready[0] && short_of[1]) || (ready[1] && short_of[0]);
-    if (held) {
+    if (contested) {
+      turn_waits_++;
+      if (last_turn_wait_ == x - 1)
+        bad("nothing left RN1 in cycles " + std::to_string(x - 1) + " and " + std::to_string(x) +
+            " with both threads' groups covered by their own offers");
+      last_turn_wait_ = x;
+    } else if (held) {
       held_back_++;
       const int u = ready[0] && short_of[1] ? 0 : 1;
       if (held_back_ == 1)

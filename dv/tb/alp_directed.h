@@ -48,6 +48,7 @@ class AlpDirected {
   std::vector<UopP> follower(int tid);
   bool resolve_now(AlpEnv& e, int id);
   int held_at(long cycle, int tid) const;
+  int takeable_at(long cycle, int tid) const;
   int offer_at(long cycle, int tid) const;
   long credit_at(long cycle) const;
   void watch_output(AlpEnv& e);
@@ -105,6 +106,8 @@ class AlpDirected {
   long meetings_ = 0;                  // a passed-over group met the other thread's last reservation
   long meetings_follower_ = 0;         // ... while the reserving thread had its next group ready
   long held_back_ = 0;                 // output holes with a ready group beside a group short of checkpoints
+  long turn_waits_ = 0;                // output holes where one group waited for the other's contested checkpoints
+  long last_turn_wait_ = -10;          // RN1 cycle of the last such hole
   long lost_other_ = 0;                // output holes with a ready group and no such group beside it
   long longest_wait_ = 0;              // cycles from a covering offer to the group leaving RN1
   long case_shown_ = 0;

@@ -4,6 +4,7 @@ module alp_ckpt (
     rst_n,
     rn_ck_tid,
     ck_avail_valid,
+    ck_avail_more,
     ck_avail_id,
     rn_ck_reserve,
     rn_ck_write,
@@ -50,6 +51,9 @@ module alp_ckpt (
   localparam RESET_SPARE = NUM_CKPTS - (NUM_THREADS - 1) * CKPT_RESERVE;
   localparam RESET_OFFER = (RESET_SPARE < CKPT_PER_GROUP) ? RESET_SPARE : CKPT_PER_GROUP;
   localparam [CKPT_PER_GROUP-1:0] RESET_AVAIL = (1 << RESET_OFFER) - 1;
+  localparam RESET_BEYOND = (RESET_SPARE < CKPT_PER_GROUP) ? 0 : RESET_SPARE - CKPT_PER_GROUP;
+  localparam RESET_DEEP = (RESET_BEYOND < CKPT_PER_GROUP) ? RESET_BEYOND : CKPT_PER_GROUP;
+  localparam [CKPT_PER_GROUP-1:0] RESET_MORE = (1 << RESET_DEEP) - 1;
 
   input clk;
   input rst_n;
@@ -57,6 +61,7 @@ module alp_ckpt (
   // RESERVATION
   input [THREAD_W-1:0] rn_ck_tid;
   output [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;  // per thread
+  output [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;  // beyond the offer
   output [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   input [CKPT_PER_GROUP-1:0] rn_ck_reserve;
 
@@ -146,6 +151,7 @@ module alp_ckpt (
   reg [CNT_W-1:0] ck_free_q;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] ck_offer_id_q;
   reg [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_offer_ok_q;
+  reg [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_more_ok_q;
 
   // COMMIT MAPS AND WALK STATE
   reg [NUM_THREADS*MAP_BITS-1:0] ck_commit_q;
@@ -176,6 +182,7 @@ module alp_ckpt (
   reg [CNT_W-1:0] free_next;
   reg [CKPT_PER_GROUP*CKPT_W-1:0] offer_id_next;
   reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok_next;
+  reg [NUM_THREADS*CKPT_PER_GROUP-1:0] more_ok_next;
   reg [NUM_CKPTS*CKPT_PER_GROUP-1:0] store_slot;
   reg [NUM_CKPTS-1:0] store_we;
   reg [NUM_THREADS*MAP_BITS-1:0] commit_next;
@@ -317,7 +324,7 @@ module alp_ckpt (
   // selects it at the end. The releases of this cycle still count as live
   // until the edge after, so no redirect or resolution port is on this path.
   localparam RES_CASES = 1 << CKPT_PER_GROUP;
-  localparam OFFER_BITS = CNT_W + CKPT_PER_GROUP * CKPT_W + NUM_THREADS * CKPT_PER_GROUP;
+  localparam OFFER_BITS = CNT_W + CKPT_PER_GROUP * CKPT_W + 2 * NUM_THREADS * CKPT_PER_GROUP;
 
   // Lowest free ids, each found with a prefix OR, so that no running count
   // sits on the search
@@ -370,7 +377,9 @@ module alp_ckpt (
   reg [OFFER_BITS-1:0] offer_case[0:RES_CASES-1];
 
   // Thread t may take a checkpoint only while the free count after taking it
-  // covers the reserve still owed to every other thread.
+  // covers the reserve still owed to every other thread. The further
+  // thermometer tells rename how many more than one group's worth the thread
+  // could take, so it can see whether a reservation leaves a group covered.
   always @* begin : b_offer_cases
     integer r;
     integer s;
@@ -383,6 +392,7 @@ module alp_ckpt (
     reg [CNT_W:0] shortfall;
     reg [CNT_W+1:0] owed;
     reg [NUM_THREADS*CKPT_PER_GROUP-1:0] offer_ok;
+    reg [NUM_THREADS*CKPT_PER_GROUP-1:0] more_ok;
     for (r = 0; r < RES_CASES; r = r + 1) begin
       case_mask = {NUM_CKPTS{1'b0}};
       taken = {CNT_W{1'b0}};
@@ -407,14 +417,15 @@ module alp_ckpt (
         end
         for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
           offer_ok[t*CKPT_PER_GROUP+s] = ({2'b00, free} > owed + s[CNT_W+1:0]);
+          more_ok[t*CKPT_PER_GROUP+s] = ({2'b00, free} > owed + s[CNT_W+1:0] + CKPT_PER_GROUP[CNT_W+1:0]);
         end
       end
-      offer_case[r] = {free, lowest_free(~(owned | case_mask)), offer_ok};
+      offer_case[r] = {free, lowest_free(~(owned | case_mask)), offer_ok, more_ok};
     end
   end
 
   always @* begin : b_offer
-    {free_next, offer_id_next, offer_ok_next} = offer_case[res_take];
+    {free_next, offer_id_next, offer_ok_next, more_ok_next} = offer_case[res_take];
   end
 
   // CHECKPOINT STORE WRITE
@@ -547,6 +558,7 @@ module alp_ckpt (
       ck_older_q <= {(NUM_CKPTS * NUM_CKPTS) {1'b0}};
       ck_free_q <= ALL_CKPTS;
       ck_offer_ok_q <= {NUM_THREADS{RESET_AVAIL}};
+      ck_more_ok_q <= {NUM_THREADS{RESET_MORE}};
     end else begin
       ck_err_q <= br_bad | mis_bad;
       ck_release_q <= release_next;
@@ -557,6 +569,7 @@ module alp_ckpt (
       ck_older_q <= older_next;
       ck_free_q <= free_next;
       ck_offer_ok_q <= offer_ok_next;
+      ck_more_ok_q <= more_ok_next;
     end
   end
 
@@ -650,6 +663,7 @@ module alp_ckpt (
 
   // OUTPUTS
   assign ck_avail_valid = ck_offer_ok_q;
+  assign ck_avail_more = ck_more_ok_q;
   assign ck_avail_id = ck_offer_id_q;
   assign ck_restore_valid = ck_restore_valid_q;
   assign ck_restore_map = ck_restore_map_q;

@@ -58,6 +58,7 @@ module alp_rename (
     wb_fp_ready,
     wb_fp_acc_tag,
     ck_avail_valid,
+    ck_avail_more,
     ck_avail_id,
     rn_ck_reserve,
     rn_ck_write,
@@ -184,6 +185,7 @@ module alp_rename (
 
   // CHECKPOINTS
   input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;  // per thread
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;  // beyond the offer
   input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   output [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   output [CKPT_PER_GROUP-1:0] rn_ck_write;
@@ -293,6 +295,7 @@ module alp_rename (
   reg [NUM_THREADS-1:0] ready_q;
   reg [NUM_THREADS-1:0] passed_q;  // covered group passed over last cycle
   reg [THREAD_W-1:0] last_pick_q;
+  reg [THREAD_W-1:0] ck_turn_q;  // thread whose waiting group is not passed
 
   wire take;
 
@@ -304,19 +307,23 @@ module alp_rename (
   wire [W*LREG_W-1:0] rn2_dst_lreg_q;
 
   // CHECKPOINT COVER
-  // True when the offer covers a group's branches after the ones reserved
-  // ahead of it. The offer is a thermometer of ids.
+  // True when a thread's offer covers a group's branches after the ones
+  // reserved ahead of it. The depth is a thermometer of how many checkpoints
+  // the thread could take, the offer and the further bits of the
+  // checkpoint unit.
+  localparam DEPTH = 2 * CKPT_PER_GROUP;
+
   function automatic covers;
-    input [CKPT_PER_GROUP-1:0] offer;
+    input [DEPTH-1:0] depth;
     input [BR_CNT_W-1:0] branches;
     input [BR_CNT_W-1:0] reserved;
     integer c;
     reg [BR_CNT_W:0] need;
     begin
       need   = {1'b0, branches} + {1'b0, reserved};
-      covers = (need <= CKPT_PER_GROUP[BR_CNT_W:0]);
-      for (c = 0; c < CKPT_PER_GROUP; c = c + 1) begin
-        if ((need > c[BR_CNT_W:0]) && !offer[c]) covers = 1'b0;
+      covers = 1'b1;
+      for (c = 0; c < DEPTH; c = c + 1) begin
+        if ((need > c[BR_CNT_W:0]) && !depth[c]) covers = 1'b0;
       end
       if (branches == {BR_CNT_W{1'b0}}) covers = 1'b1;
     end
@@ -331,20 +338,28 @@ module alp_rename (
   wire [NUM_THREADS-1:0] ck_sure;
   wire [NUM_THREADS-1:0] ck_alone;
   wire [THREAD_W-1:0] last_pick_next;
+  wire [NUM_THREADS-1:0] ck_near;
   reg [NUM_THREADS-1:0] eligible;
+  reg [NUM_THREADS-1:0] possible;
+  reg [NUM_THREADS-1:0] near;
   reg [THREAD_W-1:0] pick_next;
   reg [THREAD_W-1:0] pick_tid;
 
   // A group whose branches the offer may not cover waits outside the choice
   // while another thread has a group to take, so it never holds RN1 from
   // that thread. Having been passed over once, it is chosen on its own
-  // offer, so a thread that reserves checkpoints every cycle cannot starve it.
+  // offer. With no sure group, one that the offer covers unless a
+  // reservation takes its checkpoints goes first, then one that a single
+  // freed checkpoint would cover, because an offer grows by one checkpoint
+  // a cycle at most and the choice is a cycle ahead of it.
   always @* begin
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       eligible[t] = rn1_valid_next[t] &
                     (ck_sure[t] | (passed_q[t] & (pick_tid != t[THREAD_W-1:0]) & ck_alone[t]));
+      possible[t] = rn1_valid_next[t] & ck_alone[t];
+      near[t] = rn1_valid_next[t] & ck_near[t];
     end
-    if (!(|eligible)) eligible = rn1_valid_next;
+    if (!(|eligible)) eligible = (|possible) ? possible : (|near) ? near : rn1_valid_next;
     pick_next = {THREAD_W{1'b0}};
     if (NUM_THREADS > 1) begin
       if (eligible[0] && (eligible == {NUM_THREADS{1'b1}})) begin
@@ -432,6 +447,7 @@ module alp_rename (
   // this path. Offers and checkpoint ids are thermometer coded.
   reg [RN_CREDIT_W-1:0] credit_q;
   reg [CKPT_PER_GROUP-1:0] ck_avail;
+  reg ck_yield;
   reg int_ok;
   reg fp_ok;
   reg ck_ok;
@@ -472,7 +488,54 @@ module alp_rename (
     end
   end
 
-  assign take = pick_valid & int_ok & fp_ok & ck_ok & credit_ok & ~pick_killed;
+  // CONTESTED CHECKPOINTS
+  // A considered group whose reservation would take checkpoints that the
+  // other thread's waiting group is offered holds back for one cycle when
+  // that thread has the turn, and the waiting group is chosen next. The turn
+  // passes on with every reservation, so two threads that contend for the
+  // last checkpoints take them in turn and neither can starve the other.
+  // Each thread's case is formed from its own group flops, and the chosen
+  // thread selects at the end, to keep the choice flop's load down.
+  reg [NUM_THREADS-1:0] yield_if;
+  integer u;
+
+  always @* begin
+    for (u = 0; u < NUM_THREADS; u = u + 1) begin
+      yield_if[u] = 1'b0;
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if ((u != t) && (ck_turn_q == t[THREAD_W-1:0]) && rn1_valid_q[t] && covers(
+                {ck_avail_more[t*CKPT_PER_GROUP+:CKPT_PER_GROUP],
+                    ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP]},
+                rn1_group_q[t][F_NBR+:BR_CNT_W],
+                NO_BRANCHES
+            ) && !covers(
+                {ck_avail_more[t*CKPT_PER_GROUP+:CKPT_PER_GROUP],
+                     ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP]},
+                rn1_group_q[t][F_NBR+:BR_CNT_W],
+                rn1_group_q[u][F_NBR+:BR_CNT_W]
+            )) begin
+          yield_if[u] = 1'b1;
+        end
+      end
+    end
+    ck_yield = 1'b0;
+    for (u = 0; u < NUM_THREADS; u = u + 1) begin
+      if (pick_tid == u[THREAD_W-1:0]) ck_yield = yield_if[u] & rn1_valid_q[u];
+    end
+  end
+
+  assign take = pick_valid & int_ok & fp_ok & ck_ok & credit_ok & ~pick_killed & ~ck_yield;
+
+  // Branches that the considered group may reserve in this cycle
+  wire [BR_CNT_W-1:0] reserve_branches = ck_yield ? NO_BRANCHES : pick_branches;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_turn_q <= {THREAD_W{1'b0}};
+    end else if (take && (rn1_branches != NO_BRANCHES) && (NUM_THREADS > 1)) begin
+      ck_turn_q <= ~pick_tid;
+    end
+  end
 
   assign rn_pick_valid = pick_valid;
   assign rn_pick_tid = pick_tid;
@@ -555,17 +618,23 @@ module alp_rename (
       // group considered now is sure to be covered when it is considered.
       // Only flops and the input decode are used, and the considered thread
       // takes both of its cases, so the take stays off this logic.
-      wire [CKPT_PER_GROUP-1:0] offer = ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP];
+      wire [DEPTH-1:0] offer = {
+        ck_avail_more[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP],
+        ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP]
+      };
       wire [BR_CNT_W-1:0] stay_branches = rn1_valid_q[gt] ? rn1_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
       wire [BR_CNT_W-1:0] move_branches = skid_valid_q[gt] ? skid_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
       wire move_group = skid_valid_q[gt] | accept;
       wire stay_alone = covers(offer, stay_branches, NO_BRANCHES);
-      wire stay_shared = covers(offer, stay_branches, pick_branches);
+      wire stay_shared = covers(offer, stay_branches, reserve_branches);
       wire move_alone = covers(offer, move_branches, NO_BRANCHES);
-      wire move_shared = covers(offer, move_branches, pick_branches);
+      wire move_shared = covers(offer, move_branches, reserve_branches);
+
+      wire stay_near = covers({offer[DEPTH-2:0], 1'b1}, stay_branches, NO_BRANCHES);
 
       assign ck_alone[gt] = picked ? stay_alone & (move_alone | ~move_group) : stay_alone;
-      assign ck_sure[gt] = picked ? stay_alone & (move_shared | ~move_group) : stay_shared;
+      assign ck_near[gt]  = stay_near;
+      assign ck_sure[gt]  = picked ? stay_alone & (move_shared | ~move_group) : stay_shared;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -277,6 +277,7 @@ module alp_top (
 
   // CHECKPOINTS
   wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
+  wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;
   wire [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   wire [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   wire [CKPT_PER_GROUP-1:0] rn_ck_write;
@@ -455,6 +456,7 @@ module alp_top (
       .wb_fp_ready       (wb_fp_ready),
       .wb_fp_acc_tag     (wb_fp_tag),
       .ck_avail_valid    (ck_avail_valid),
+      .ck_avail_more     (ck_avail_more),
       .ck_avail_id       (ck_avail_id),
       .rn_ck_reserve     (rn_ck_reserve),
       .rn_ck_write       (rn_ck_write),
@@ -487,6 +489,7 @@ module alp_top (
       .rst_n           (rst_n),
       .rn_ck_tid       (rn_pick_tid),
       .ck_avail_valid  (ck_avail_valid),
+      .ck_avail_more   (ck_avail_more),
       .ck_avail_id     (ck_avail_id),
       .rn_ck_reserve   (rn_ck_reserve),
       .rn_ck_write     (rn_ck_write),

@@ -17,6 +17,7 @@ bind alp_rename alp_rename_sva u_rename_sva (
     .rn1_valid_next    (rn1_valid_next),
     .ck_sure           (ck_sure),
     .ck_ok             (ck_ok),
+    .ck_yield          (ck_yield),
     .pick_killed       (pick_killed),
     .al_int_cand_valid (al_int_cand_valid),
     .al_int_cand_tag   (al_int_cand_tag),

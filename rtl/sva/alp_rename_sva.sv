@@ -17,6 +17,7 @@ module alp_rename_sva (
     rn1_valid_next,
     ck_sure,
     ck_ok,
+    ck_yield,
     pick_killed,
     al_int_cand_valid,
     al_int_cand_tag,
@@ -57,6 +58,7 @@ module alp_rename_sva (
   input [NUM_THREADS-1:0] rn1_valid_next;
   input [NUM_THREADS-1:0] ck_sure;
   input ck_ok;
+  input ck_yield;
   input pick_killed;
   input [W-1:0] al_int_cand_valid;
   input [W*TAG_W-1:0] al_int_cand_tag;
@@ -210,6 +212,10 @@ module alp_rename_sva (
   a_sure_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
       rn_pick_valid && sure_1[rn_pick_tid] && !pick_killed |-> ck_ok);
+  a_yield_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_yield |=> !ck_yield);
+  a_yield_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_yield |-> !rn_pick_take);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_walk_not_ready :

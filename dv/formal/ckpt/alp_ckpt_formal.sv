@@ -58,6 +58,7 @@ module alp_ckpt_formal (
   // are left open and fall out of the proof.
   wire [CKPT_PER_GROUP*MAP_BITS-1:0] rn_ck_write_map;
   wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_ok;
+  wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;  // rename's, unused here
   wire [CKPT_PER_GROUP-1:0] ck_avail_valid;
   wire [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   wire [NUM_THREADS-1:0] ck_restore_valid;
@@ -88,6 +89,7 @@ module alp_ckpt_formal (
       .rst_n           (rst_n),
       .rn_ck_tid       (rn_ck_tid),
       .ck_avail_valid  (ck_avail_ok),
+      .ck_avail_more   (ck_avail_more),
       .ck_avail_id     (ck_avail_id),
       .rn_ck_reserve   (rn_ck_reserve),
       .rn_ck_write     (rn_ck_write),

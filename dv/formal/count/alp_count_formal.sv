@@ -29,6 +29,7 @@ module alp_count_formal (
     wb_fp_acc_valid,
     wb_fp_acc_tag,
     ck_avail_valid,
+    ck_avail_more,
     ck_avail_id,
     ck_restore_valid,
     ck_restore_map,
@@ -80,6 +81,7 @@ module alp_count_formal (
   input [FP_WB_PORTS-1:0] wb_fp_acc_valid;
   input [FP_WB_PORTS*TAG_W-1:0] wb_fp_acc_tag;
   input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;
   input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   input [NUM_THREADS-1:0] ck_restore_valid;
   input [NUM_THREADS*MAP_BITS-1:0] ck_restore_map;
@@ -199,6 +201,7 @@ module alp_count_formal (
       .wb_fp_ready       (1'b1),
       .wb_fp_acc_tag     (wb_fp_acc_tag),
       .ck_avail_valid    (ck_avail_valid),
+      .ck_avail_more     (ck_avail_more),
       .ck_avail_id       (ck_avail_id),
       .rn_ck_reserve     (rn_ck_reserve),
       .rn_ck_write       (rn_ck_write),

@@ -136,7 +136,8 @@ class CkModel {
   // OFFER
   // The lowest free ids, as many as leave the reserve owed to every other
   // thread (its reserve less what it holds) still free.
-  std::vector<int> offer(int t) const {
+  // Checkpoints thread t may take, with every other thread's reserve kept
+  int takeable(int t) const {
     int owed = 0;
     for (int u = 0; u < cfg.threads; u++) {
       if (u == t) continue;
@@ -144,7 +145,11 @@ class CkModel {
       if (h < cfg.reserve) owed += cfg.reserve - h;
     }
     int n = free_count() - owed;
-    if (n < 0) n = 0;
+    return n < 0 ? 0 : n;
+  }
+
+  std::vector<int> offer(int t) const {
+    int n = takeable(t);
     if (n > cfg.per_group) n = cfg.per_group;
     std::vector<int> ids;
     for (int c = 0; c < cfg.ckpts && (int)ids.size() < n; c++)

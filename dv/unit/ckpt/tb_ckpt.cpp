@@ -177,6 +177,15 @@ class Bench {
       int id = (int)get(dut->ck_avail_id, i * CKPT_W, CKPT_W);
       if (dv && i < n && id != e.avail_id[i]) fail("ck_avail_id[%d] %d, model %d", i, id, e.avail_id[i]);
     }
+    // The further offer to rename, for every thread
+    for (int t = 0; t < NUM_THREADS; t++) {
+      int deep = model.takeable(t);
+      for (int s = 0; s < CKPT_PER_GROUP; s++) {
+        bool mv = get(dut->ck_avail_more, t * CKPT_PER_GROUP + s, 1) != 0;
+        bool me = deep > CKPT_PER_GROUP + s;
+        if (mv != me) fail("ck_avail_more[%d] of thread %d is %d, model %d (takeable %d)", s, t, mv, me, deep);
+      }
+    }
     for (int t = 0; t < NUM_THREADS; t++) {
       for (int c = 0; c < NUM_CKPTS; c++) {
         bool lv = get(dut->ck_thread_live, t * NUM_CKPTS + c, 1) != 0;

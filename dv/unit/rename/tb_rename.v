@@ -158,6 +158,7 @@ module tb_rename (
   input [RL_SLOTS*TAG_W-1:0] rl_tag;
   output [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
   output [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
+  wire [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;
   output [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   output [NUM_THREADS-1:0] ck_walk_busy;
   output [CKPT_W:0] ck_free_count;
@@ -242,6 +243,7 @@ module tb_rename (
       .wb_fp_ready       (1'b1),
       .wb_fp_acc_tag     (wb_fp_acc_tag),
       .ck_avail_valid    (ck_avail_valid),
+      .ck_avail_more     (ck_avail_more),
       .ck_avail_id       (ck_avail_id),
       .rn_ck_reserve     (rn_ck_reserve),
       .rn_ck_write       (rn_ck_write),
@@ -273,6 +275,7 @@ module tb_rename (
       .rst_n           (rst_n),
       .rn_ck_tid       (rn_pick_tid),
       .ck_avail_valid  (ck_avail_valid),
+      .ck_avail_more   (ck_avail_more),
       .ck_avail_id     (ck_avail_id),
       .rn_ck_reserve   (rn_ck_reserve),
       .rn_ck_write     (rn_ck_write),
