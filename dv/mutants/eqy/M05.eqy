@@ -10,7 +10,7 @@
 # zero followed by a reset at any time. Only the sby strategies are used,
 # because they can fail on a sequential partition.
 [gold]
-read_slang -I gold/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share --blackboxed-module alp_rename_rn1 --blackboxed-module alp_rename_rn2 gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v gold/core/alp_rename_rn1.v gold/core/alp_rename_rn2.v
+read_slang -I gold/large --top alp_rename --blackboxed-module alp_redir_act --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share --blackboxed-module alp_rename_rn1 --blackboxed-module alp_rename_rn2 gold/core/alp_rename.v gold/core/alp_rename_dep.v gold/core/alp_rename_ext.v gold/core/alp_rename_assign.v gold/core/alp_rename_map.v gold/core/alp_rename_ckmap.v gold/core/alp_share.v gold/core/alp_rename_rn1.v gold/core/alp_rename_rn2.v gold/core/alp_redir_act.v
 prep -flatten -top alp_rename
 memory_map
 async2sync
@@ -19,7 +19,7 @@ expose -dff -evert-dff
 setundef -zero -init
 
 [gate]
-read_slang -I gate/large --top alp_rename --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share --blackboxed-module alp_rename_rn1 --blackboxed-module alp_rename_rn2 gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v
+read_slang -I gate/large --top alp_rename --blackboxed-module alp_redir_act --blackboxed-module alp_rename_map --blackboxed-module alp_rename_ckmap --blackboxed-module alp_rename_dep --blackboxed-module alp_rename_ext --blackboxed-module alp_rename_assign --blackboxed-module alp_share --blackboxed-module alp_rename_rn1 --blackboxed-module alp_rename_rn2 gate/core/alp_rename.v gate/core/alp_rename_dep.v gate/core/alp_rename_ext.v gate/core/alp_rename_assign.v gate/core/alp_rename_map.v gate/core/alp_rename_ckmap.v gate/core/alp_share.v gate/core/alp_rename_rn1.v gate/core/alp_rename_rn2.v gate/core/alp_redir_act.v
 prep -flatten -top alp_rename
 memory_map
 async2sync

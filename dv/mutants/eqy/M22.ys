@@ -12,7 +12,7 @@
 # term as zero, and the proof would then check only the output bits that
 # are one in the design.
 # The proof runs on the small build.
-read_slang -I gold/small --top alp_ckpt gold/core/alp_ckpt.v
+read_slang -I gold/small --top alp_ckpt gold/core/alp_ckpt.v gold/core/alp_redir_act.v
 prep -flatten -top alp_ckpt
 async2sync
 dffunmap
@@ -23,7 +23,7 @@ opt_clean
 rename alp_ckpt gold
 design -stash gold
 
-read_slang -I gate/small --top alp_ckpt gate/core/alp_ckpt.v
+read_slang -I gate/small --top alp_ckpt gate/core/alp_ckpt.v gate/core/alp_redir_act.v
 prep -flatten -top alp_ckpt
 async2sync
 dffunmap

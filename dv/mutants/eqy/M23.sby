@@ -22,11 +22,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I gold/reduced --top alp_ckpt gold/core/alp_ckpt.v
+read_slang -I gold/reduced --top alp_ckpt gold/core/alp_ckpt.v gold/core/alp_redir_act.v
 prep -flatten -top alp_ckpt
 rename alp_ckpt gold
 design -stash gold
-read_slang -I gate/reduced --top alp_ckpt gate/core/alp_ckpt.v
+read_slang -I gate/reduced --top alp_ckpt gate/core/alp_ckpt.v gate/core/alp_redir_act.v
 prep -flatten -top alp_ckpt
 rename alp_ckpt gate
 design -stash gate
