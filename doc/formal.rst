@@ -448,26 +448,28 @@ script must find the variant unequal, or fail an assertion.
 =====  ===========================  ================================  ==========================  =========  ========
 Row    Build                        Registers                         Method                      Result     Time
 =====  ===========================  ================================  ==========================  =========  ========
-M22    Small                        All cut, with and without reset   SAT on the combinational    proved     386 s
+M22    Small                        All cut, with and without reset   SAT on the combinational    proved     508 s
                                                                       miter (yosys ``sat``)
-M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     81 s
+M23    Small, with 2-bit tags       Without reset cut, with reset     ``abc pdr``, unbounded      proved     124 s
                                     from their reset values
-M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     351 s
+M26    Small, with 2-bit tags       Seven RN2 registers kept, free    relation by ``smtbmc``      proved     42 s
                                     and equal at the start, the rest  induction of depth 2,
                                     cut                               outputs by ``abc bmc3``
-M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     478 s
+M12    Small                        Eqy partitions, root selects at   ``abc pdr`` per partition,  proved     311 s
                                     zero, and a start check from      unbounded
                                     reset
-M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     52 s
+M05    Large                        Eqy partitions, submodules black  ``smtbmc`` induction per    proved     77 s
                                     boxes, without reset cut          partition
 M16    Large                        Eqy partitions, no register       ``smtbmc`` per partition    proved     212 s
 =====  ===========================  ================================  ==========================  =========  ========
 
 The times of the table come from ``dv/mutants/eqy/run.sh``, run outside the
 make targets, since ``make mutants`` takes the settled rows from
-``settled.tsv`` and runs no proof. M05, M12, M16 and M26 were run on commit
-563e5bf, whose rename RTL (that of 70417c5) is the present one. M22 and M23
-were run on commit 48d6a1a, one beside the other (load average near 6).
+``settled.tsv`` and runs no proof. M05, M12, M22, M23 and M26 were run on
+commit 3e617b6, whose RTL is that of a66ef3d, in two streams of one proof at
+a time, the eqy runs with one job (load average from 2 to 10). M16 was run on
+commit 563e5bf and not again. The only later change to the share logic is a
+formatting run (e356cf7), and that was not checked further.
 
 M38 (``found_exit`` of the power manager starting at one) was proved
 equivalent at both builds on the RTL before a full retained or closing bank
@@ -513,8 +515,8 @@ reset takes its reset value from one simulated reset cycle of the miter
 (``sim -w``). The script stops if a register is left without a start value.
 The tag width plays no part in the age logic, since tags only pass through
 the commit maps and the checkpoint store, so the M23 proof runs with 2-bit
-tags to keep the maps small. The M22 SAT call on 48d6a1a has 954,890
-variables and 2,739,158 clauses.
+tags to keep the maps small. The M22 SAT call on 3e617b6 has 955,541
+variables and 2,740,868 clauses (954,890 and 2,739,158 on 48d6a1a).
 
 The rename proofs read the two stage modules (``alp_rename_rn1.v`` and
 ``alp_rename_rn2.v``) with the other rename files. M05 keeps them as black
@@ -610,6 +612,22 @@ and M16 and the M26 files beside them (load average near 21). The M12
 partitions rose from 435 to 443 and those of M05 from 106 to 112. The
 variants V05, V12, V12S, V16, V26 and V26L were found unequal on the first
 of the two trees and not run on the second.
+
+Rename and the checkpoint unit then changed again. A redirect is qualified
+in ``alp_redir_act.v``, which both units instantiate, the per-thread live
+vector of the checkpoint unit comes from a flop, and rename chooses its
+thread differently. The five proofs of these units (M05, M12, M22, M23 and
+M26) were run again on commit 3e617b6, with the RTL of a66ef3d, and all five
+passed, with the times of the table. Their scripts needed one change, to
+read ``alp_redir_act.v`` as well. M05 keeps it as a black box like the other
+submodules, so the redirect qualifier is a free input of its partitions,
+and the other four flatten it. The M05 partitions rose from 112 to 129 and
+those of M12 from 443 to 456. ``M12_start.sby`` took 10 s, and the M26
+relation 29 s with 13 s for the output step. V05 was found unequal in
+partition ``pick_group`` (76 s), V12 in ``u_rn2.rn2_src_ready`` (207 s),
+V22 by the SAT call (20 s), V23 at step 3 (21 s), V26 by the output step
+(18 s), and V12S and V26L failed the start check and the base case of the
+relation (7 s each), all on the same commit.
 
 What is not proved
 ------------------
