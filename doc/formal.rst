@@ -629,6 +629,14 @@ V22 by the SAT call (20 s), V23 at step 3 (21 s), V26 by the output step
 (18 s), and V12S and V26L failed the start check and the base case of the
 relation (7 s each), all on the same commit.
 
+M26 at the large build, with full tags, was tried on the same commit with
+copies of its two files that read the large build. The output step under
+the relation passed ``abc bmc3`` in 1,096 s. The relation was left
+undecided, since ``smtbmc`` induction was stopped at its 1,200 s limit in
+step 1 and ``abc pdr`` (with the gate mapping of the output step) at its
+1,200 s limit in frame 1. M26 therefore stays proved at the small build
+only, and these copies are not part of the project.
+
 What is not proved
 ------------------
 
