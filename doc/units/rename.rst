@@ -90,22 +90,33 @@ holding a group we alternate.
 
 A group with branches is chosen only when its checkpoints are sure to be
 offered in the cycle it is considered. The offer of each thread comes from
-flops, and from one cycle to the next it can shrink only by the checkpoints
-reserved in between. A group of the thread not considered now is therefore
-sure when its offer covers its branches plus those of the considered group.
+flops, with a second thermometer from the checkpoint unit
+(``ck_avail_more``) that tells how many checkpoints beyond one group's worth
+the thread could take. From one cycle to the next an offer can shrink only
+by the checkpoints reserved in between. A group of the thread not considered
+now is therefore sure when that depth covers its branches plus those of the
+considered group.
 For the considered thread both outcomes must be covered: its present group on
 the offer alone, and the group behind it (skid or input) on the offer less the
 present group's branches. Only flops and the input decode feed this logic,
 and the take is not on it. A group that is not sure waits outside the choice while
 another thread has a group that can be considered, and no RN1 cycle is spent
 on it. When no thread has such a group we still consider one, because no
-other group could use the cycle.
+other group could use the cycle. Such a group is one that its offer covers
+unless a reservation takes its checkpoints, then one that a single freed
+checkpoint would cover, then any, alternating between threads.
 
-A group that its offer alone covers but that is not sure is passed over. In
-the next cycle, if its thread is not the one considered, it is chosen on its
-offer alone, so a thread that reserves checkpoints every cycle cannot starve
-the other one. The other thread's reservation of that cycle may still take
-the last offered checkpoints, and the group then waits in RN1 for that cycle.
+Two threads contend when the considered group's branches would take
+checkpoints that the other thread's waiting group is offered and needs. A
+turn flop names the thread that did not reserve last. When the waiting
+group's thread has the turn, the considered group does not take in that
+cycle (``ck_yield``), the waiting group becomes sure and is chosen next, and
+its reservation hands the turn back. So each contest costs one RN1 cycle and
+neither thread can starve the other. The yield of each thread is formed from
+its own group flops and selected by ``pick_tid`` at the end, to keep the load
+on the choice flop down. A group that its offer alone covers but that is not
+sure is also passed over once and then chosen on its offer alone, which helps
+when the considered group waits for registers.
 
 The considered group advances when all of these hold:
 
@@ -365,8 +376,8 @@ Where events meet
      - The first reserves them on entering RN2 and the second waits in RN1
    * - Thread waits for checkpoints while the other thread has groups
      - The other thread is chosen every cycle, and the waiting group once its offer covers it
-   * - Offer of a passed-over group covers it, and the other thread reserves in the same cycle
-     - The group is chosen in the next cycle, and waits for a cycle in RN1 if the reservation took its checkpoints
+   * - The considered group would take checkpoints offered to the other thread's waiting group
+     - The thread that reserved last waits one cycle and the other thread's group goes first
    * - Flush of t, and a group of t on the input
      - The group is not accepted, and the ready of t stays low until the walk ends
    * - Walk of t while the other thread renames

@@ -47,7 +47,8 @@ e176f3c (version 1.4).
 - Per-thread speculative map tables for 31 integer and 32 FP registers, with
   in-group dependencies and same-destination resolution over two stages (RN1,
   RN2), and a per-thread holding register so that one thread waiting for
-  checkpoints never blocks the other.
+  checkpoints never blocks the other. Two threads that contend for the last
+  checkpoints take them in turn.
 - 16 branch checkpoints shared by both threads with a one-cycle restore, and a
   commit-map walk of 8 entries per cycle for exceptions and single-thread
   flushes while the other thread renames.
@@ -351,18 +352,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   the window that the register file allows. Its share and replay figures
   meet the targets, and the one-thread target figures come from the
   three-groups-back mix.
-- A group that rename passes over for a cycle because the other thread's
-  reservation took the checkpoints it needed is chosen on its own offer in
-  the next cycle, and can then wait a cycle in the first stage if the other
-  thread's reservation takes the last offered checkpoints again. The other
-  thread's group waits with it. `ckpt_passed_meet_large` counts this meeting
-  on the ports (34 times on its seed, run through `dv/run_top.sh`, which
-  `make test` calls) and fails. The meeting repeats while the other thread
-  takes every freed checkpoint, so a group with two branches left the first
-  stage 139 cycles after its checkpoints were first open to it, and in 19
-  cycles the output stayed empty while one thread's group had its
-  checkpoints beside the other thread's waiting group, which the interface
-  specification does not allow.
 - The power manager's unit case `pwrmgr_small_retclose_s1` failed on
   version 1.4 (a shortfall that only retained banks with fewer than two
   free registers could cover waited 6 cycles). Those banks now share the
