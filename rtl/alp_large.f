@@ -1,4 +1,5 @@
 +incdir+rtl/large
++incdir+rtl/include
 rtl/core/alp_ram_2r2w.v
 rtl/core/alp_clkgate.v
 rtl/core/alp_sync.v

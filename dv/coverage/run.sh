@@ -170,9 +170,9 @@ for build in $BUILDS; do
 done
 
 # MERGE
-# Points of rtl/core only, without the checkers and the testbench, and
-# without the excluded lines. Every build and instance of a module shares
-# one set of points.
+# Points of rtl/core and rtl/include only, without the checkers, the
+# testbench and the excluded lines. Every build and instance of a module
+# shares one set of points.
 figures() {
   verilator_coverage "$1" 2> /dev/null |
     sed -n 's#^ *\(line\|branch\) *: *\([0-9.]*\)% *( *\([0-9]*\)/ *\([0-9]*\)).*#\1 \2 \3 \4#p'

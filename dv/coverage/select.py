@@ -59,12 +59,13 @@ def function_span(text, name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True, help="repository root")
-    parser.add_argument("--folder", default="rtl/core/", help="design folder, relative to the root")
+    parser.add_argument("--folder", action="append", help="design folder, relative to the root (rtl/core/ and rtl/include/ unless given)")
     parser.add_argument("--exclusions", help="exclusion list")
     parser.add_argument("--excluded", help="where to list the excluded points")
     parser.add_argument("input")
     parser.add_argument("output")
     args = parser.parse_args()
+    folders = tuple(args.folder or ["rtl/core/", "rtl/include/"])
 
     root = args.root.rstrip("/") + "/"
     rules = read_exclusions(args.exclusions) if args.exclusions else []
@@ -88,7 +89,7 @@ def main():
             path = values.get("f", "")
             if path.startswith(root):
                 path = path[len(root):]
-            if not path.startswith(args.folder):
+            if not path.startswith(folders):
                 continue
             line = int(values.get("l", "0"))
 
@@ -138,7 +139,7 @@ def main():
         if number not in used:
             print(f"exclusion on line {number} matches no point: {file_name} ({reason})")
     if kept == 0:
-        sys.exit(f"no coverage point of {args.folder} in {args.input}")
+        sys.exit(f"no coverage point of {' or '.join(folders)} in {args.input}")
 
 
 if __name__ == "__main__":

@@ -41,6 +41,7 @@ setundef -anyseq
 [files]
 banks2: alloc/alp_cfg.vh
 banks4: alp_cfg.vh $FORMAL_CFG/alp_cfg.vh
+../../rtl/include/alp_therm_add.vh
 ../../rtl/core/alp_alloc_therm.v
 ../../rtl/core/alp_alloc_count.v
 ../../rtl/core/alp_alloc_occ.v

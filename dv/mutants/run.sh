@@ -173,7 +173,7 @@ mutant() {
 
     # the mutated unit must still compile
     module=$(basename "$file" .v)
-    if ! (cd "$tree" && verilator --lint-only -Wno-fatal +incdir+rtl/$build -y rtl/core \
+    if ! (cd "$tree" && verilator --lint-only -Wno-fatal +incdir+rtl/$build +incdir+rtl/include -y rtl/core \
         --top-module "$module" "$file") > "$dir/build.log" 2>&1; then
         printf 'build-error\tsee %s\n' "$dir/build.log" > "$dir/verdict"
         rm -rf "$tree"

@@ -36,6 +36,7 @@ module alp_alloc_pick (
   localparam START_W = BANK_W + 2;  // first slot of a bank, up to 2 * (NUM_BANKS - 1)
   localparam NUM_W = 2;  // free registers found in a bank, 0 to 2
   localparam FREE_LEVELS = 6;  // free count limit, KEEP plus two held
+  localparam THERM_W = FREE_LEVELS;
 
   // BANK CLASSES IN OFFER ORDER, ONE-HOT
   localparam CLASSES = 4;
@@ -79,19 +80,19 @@ module alp_alloc_pick (
   // free entries up to six, so the count less the held ones is still exact
   // up to four. Counts are thermometer coded (bit j set for more than j
   // entries), which keeps every tree level to an AND-OR.
+  `include "alp_therm_add.vh"
+
   reg [FREE_LEVELS-1:0] node_num[0:NODES-1];
   reg [ENTRY_W-1:0] node_idx[0:NODES*KEEP-1];
   reg [FREE_LEVELS-1:0] keep_num[0:NUM_BANKS-1];
   reg [ENTRY_W-1:0] keep_idx[0:NUM_BANKS*KEEP-1];
   reg [FREE_LEVELS:0] left_num;
-  reg [FREE_LEVELS:0] right_num;
   reg [ENTRY_W-1:0] node_pick;
   reg left_exact;
   integer b;
   integer n;
   integer p;
   integer q;
-  integer j;
 
   always @* begin
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
@@ -102,15 +103,10 @@ module alp_alloc_pick (
         end
       end
       for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
-        // Bit 0 of these stands for at least zero entries
-        left_num  = {node_num[2*n+1], 1'b1};
-        right_num = {node_num[2*n+2], 1'b1};
-        for (j = 1; j <= FREE_LEVELS; j = j + 1) begin
-          node_num[n][j-1] = 1'b0;
-          for (q = 0; q <= j; q = q + 1) begin
-            node_num[n][j-1] = node_num[n][j-1] | (left_num[q] & right_num[j-q]);
-          end
-        end
+        node_num[n] = therm_add(node_num[2*n+1], node_num[2*n+2]);
+
+        // Bit 0 stands for at least zero entries
+        left_num = {node_num[2*n+1], 1'b1};
         for (p = 0; p < KEEP; p = p + 1) begin
           node_pick = {ENTRY_W{left_num[p+1]}} & node_idx[(2*n+1)*KEEP+p];
           for (q = 0; q <= p; q = q + 1) begin

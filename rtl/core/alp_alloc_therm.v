@@ -8,30 +8,12 @@ module alp_alloc_therm (
   parameter TERMS = 2;
 
   localparam NODES = 2 * TERMS - 1;
+  localparam THERM_W = WIDTH;
 
   input [TERMS*WIDTH-1:0] al_terms;
   output [WIDTH-1:0] al_sum;
 
-  // Each output bit is an AND-OR over the split points of the two inputs,
-  // which keeps a tree level two gates deep where a binary adder carries
-  function automatic [WIDTH-1:0] therm_add;
-    input [WIDTH-1:0] left;
-    input [WIDTH-1:0] right;
-    reg [WIDTH:0] left_at;
-    reg [WIDTH:0] right_at;
-    integer i;
-    integer u;
-    begin
-      left_at  = {left, 1'b1};
-      right_at = {right, 1'b1};
-      for (i = 1; i <= WIDTH; i = i + 1) begin
-        therm_add[i-1] = 1'b0;
-        for (u = 0; u <= i; u = u + 1) begin
-          therm_add[i-1] = therm_add[i-1] | (left_at[u] & right_at[i-u]);
-        end
-      end
-    end
-  endfunction
+  `include "alp_therm_add.vh"
 
   // TREE
   // Leaves sit at the top of the node array, node n adds nodes 2n+1 and 2n+2

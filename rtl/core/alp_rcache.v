@@ -47,7 +47,7 @@ module alp_rcache (
   localparam USES = RN_WIDTH * NUM_SRCS;
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
-  localparam USE_SLOTS = 32;  // power of two, at least USES
+  localparam EVENT_SLOTS = 32;  // power of two, at least USES
 
   input clk;
   input rst_n;
@@ -302,7 +302,7 @@ module alp_rcache (
   reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
   reg [RC_ENTRIES*USE_W-1:0] rc_use_count;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_next;
-  reg [USES-1:0] rc_use_match;
+  reg [EVENT_SLOTS-1:0] rc_use_match;
   reg [USE_W:0] rc_rem_sum;
 
   always @* begin
@@ -316,6 +316,7 @@ module alp_rcache (
         end
       end
 
+      rc_use_match = {EVENT_SLOTS{1'b0}};
       for (o = 0; o < USES; o = o + 1) begin
         rc_use_match[o] = rc_use_valid_q[o] && rc_tag_q[i*TAG_W+:TAG_W] == rc_use_tag_q[o*TAG_W+:TAG_W];
       end
@@ -414,32 +415,6 @@ module alp_rcache (
   );
 
   // SATURATING COUNT
-  function automatic [USE_W-1:0] sat_add;
-    input [USE_W-1:0] left;
-    input [USE_W-1:0] right;
-    reg [USE_W:0] sum;
-    begin
-      sum = {1'b0, left} + {1'b0, right};
-      sat_add = sum > {1'b0, USE_MAX} ? USE_MAX : sum[USE_W-1:0];
-    end
-  endfunction
-
-  // Balanced tree of saturating adders over the use events of one entry,
-  // node n taking nodes 2n and 2n+1
-  function automatic [USE_W-1:0] sat_count;
-    input [USES-1:0] bits;
-    reg [2*USE_SLOTS*USE_W-1:0] node;
-    integer n;
-    begin
-      node = {2 * USE_SLOTS * USE_W{1'b0}};
-      for (n = 0; n < USES; n = n + 1) begin
-        node[(USE_SLOTS+n)*USE_W+:USE_W] = {{(USE_W - 1) {1'b0}}, bits[n]};
-      end
-      for (n = USE_SLOTS - 1; n >= 1; n = n - 1) begin
-        node[n*USE_W+:USE_W] = sat_add(node[2*n*USE_W+:USE_W], node[(2*n+1)*USE_W+:USE_W]);
-      end
-      sat_count = node[USE_W+:USE_W];
-    end
-  endfunction
+  `include "alp_sat_count.vh"
 
 endmodule

@@ -45,7 +45,7 @@ run_class() {
   [ "$CLASS" = fp ] && FP=1
   MDIR=$OUT/obj_$CLASS
   if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
-      --top-module alp_alloc -GIS_FP=$FP "+incdir+$ROOT/rtl/$BUILD" \
+      --top-module alp_alloc -GIS_FP=$FP "+incdir+$ROOT/rtl/$BUILD" "+incdir+$ROOT/rtl/include" \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       -CFLAGS "-I$OUT -I$ROOT/dv/unit/common -DIS_FP=$FP" --Mdir "$MDIR" -o tb_alloc \
       $RTL "$ROOT/dv/unit/alloc/tb_alloc.cpp" > "$OUT/build_$CLASS.log" 2>&1; then

@@ -26,7 +26,7 @@ run_class() {
     # minutes of compile, against 18 MB and under 3 minutes, for 15 s more
     # run time.
     if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -j 2 --unroll-count 8 \
-        +incdir+"$root/rtl/$build" -GIS_FP=$is_fp --top-module alp_rcache \
+        +incdir+"$root/rtl/$build" +incdir+"$root/rtl/include" -GIS_FP=$is_fp --top-module alp_rcache \
         -Mdir "$obj" -o tb_rcache \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
         -CFLAGS "-std=c++17 -I$here -I$root/dv/unit/common -DTB_LARGE=$large -DTB_FP=$is_fp" \
