@@ -26,7 +26,7 @@ SYNTH_RUNS := alp_rename alp_ckpt alp_csr alp_pwrmgr \
 synth_module = $(firstword $(subst -, ,$(1)))
 synth_params = $(if $(findstring -int,$(1)),IS_FP=0,$(if $(findstring -fp,$(1)),IS_FP=1,))
 
-SYNTH_INPUTS := $(wildcard rtl/core/*.v rtl/*/alp_cfg.vh rtl/alp_*.f)
+SYNTH_INPUTS := $(wildcard rtl/core/*.v rtl/include/*.vh rtl/*/alp_cfg.vh rtl/alp_*.f)
 
 .PHONY: synth synth-unit synth-units
 
