@@ -7,7 +7,9 @@ and offers free registers to rename. There is one instance per class, chosen
 by ``IS_FP``. The unit is split into the count array (``alp_alloc_count``),
 the occupancy counts (``alp_alloc_occ``) and the candidate picker
 (``alp_alloc_pick``). Both the count array and the picker sum thermometer
-codes through one balanced tree module (``alp_alloc_therm``).
+codes through one balanced tree module (``alp_alloc_therm``). The picker's
+free-entry search calls the same add (``therm_add`` in
+``rtl/include/alp_therm_add.vh``) at every node of its tree.
 
 =========================  ==========  ==========  =======================
 Parameter                  Large       Small       Notes

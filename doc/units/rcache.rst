@@ -104,6 +104,8 @@ The use table keeps a two-bit saturating count per register of the sources
 renamed to it and not yet served. It has one counter per tag of the class.
 Tags whose entry field is at or above the bank size, ``ZERO_TAG`` among them,
 have no counter and read as zero.
+The use table and the entries count with the same saturating add and adder
+tree (``sat_add`` and ``sat_count`` in ``rtl/include/alp_sat_count.vh``).
 
 .. list-table::
    :header-rows: 1

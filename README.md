@@ -94,8 +94,9 @@ e176f3c (version 1.4).
 | small | 1 | 4 | 4 banks x 40 | 4 banks x 32 | 6 / 3 | 3 / 2 | 8 | 16 / 8 |
 
 Each build has its include file (`rtl/large/alp_cfg.vh`, `rtl/small/alp_cfg.vh`)
-and file list (`rtl/alp_large.f`, `rtl/alp_small.f`). The bound checkers are
-listed in `rtl/alp_sva.f`. Both builds target ASAP7 at 400 MHz. The small build
+and file list (`rtl/alp_large.f`, `rtl/alp_small.f`). Functions that more than
+one module uses are kept once in `rtl/include`, which both file lists put on
+the include path. The bound checkers are listed in `rtl/alp_sva.f`. Both builds target ASAP7 at 400 MHz. The small build
 is placed and routed whole and the large build unit by unit, from one
 configuration and one set of constraints (`syn/`).
 
@@ -386,6 +387,3 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   the large build on their seeds, and zero or one time on other seeds. Whether
   the queued entry drains in the cycle of the free or is dropped is not seen
   at the ports, so the tests cannot tell the two apart.
-- The picker's per-bank free-entry search keeps its own add of the thermometer
-  counts, while the count array and the picker's offer share
-  `alp_alloc_therm.v`.
