@@ -1,7 +1,8 @@
 Coverage
 ========
 
-We measure line and branch coverage of the design in ``rtl/core`` with
+We measure line and branch coverage of the design in ``rtl/core`` and of
+the shared function files in ``rtl/include`` with
 Verilator's line coverage, which also records both arms of every ``if`` and
 ``?:``. The unit testbenches and the top-level tests of both builds run on
 coverage builds, their counts are merged with ``verilator_coverage``, and
@@ -35,7 +36,8 @@ How it is measured
   to 49 clocks at the end of each of their runs are not counted.
 - Counts are only taken from top-level tests that pass and from unit scripts
   whose every case passes. A test listed as a known failure adds no counts.
-- ``dv/coverage/select.py`` keeps the points of ``rtl/core``, drops the
+- ``dv/coverage/select.py`` keeps the points of ``rtl/core`` and
+  ``rtl/include``, drops the
   instance and the parameter variant from each point, and leaves out the
   points on excluded lines. Every instance and parameter set of a module
   therefore counts against one set of points, and a point is covered when

@@ -657,7 +657,8 @@ waits for.
        only when the checkpoint offer of its thread, from flops, covers its
        branches whichever way the other thread's reservation goes. A group
        passed over by that cycle's reservation is chosen on its offer alone
-       in the next cycle, so it is never starved
+       in the next cycle. This did not keep a thread that takes every freed
+       checkpoint from starving the other (DR-40)
      - Rename unit case ``ckpt_wait_other_thread``, checker assertion
        ``a_sure_covered``, top-level test ``ckpt_wait_other_large``
    * - DR-40

@@ -627,9 +627,9 @@ and the output credit is granted in full before the case starts.
        other thread's oldest group was covered in the first of the two
        stage cycles and short in the second. Meetings and turn waits
        together must be reached at least once (36 turn waits on the seed of
-       the list)
+       the list, on 853ab9e)
 
-The passed-over case keeps its own account of the checkpoints from the
+``ckpt_passed_meet`` keeps its own account of the checkpoints from the
 ports. A checkpoint shown with a group in cycle S was reserved when the group
 left the first stage in S-2 and is taken from S-1, and one resolved in C can
 be taken again from C+2. A group of a thread can take k of them when the free

@@ -76,7 +76,11 @@ four sets of reserved slots only takes its own ids out of them, and the
 lowest free ids are found by prefix ORs. ``ck_avail_id`` holds the lowest free ids in slot order and is
 shared by both threads. ``ck_avail_valid`` holds one thermometer per thread
 (bits ``t*CKPT_PER_GROUP`` up) and comes straight from flops, and rename picks
-the thread's word itself. No path runs through the unit from ``rn_ck_tid`` to
+the thread's word itself. ``ck_avail_more`` is a second thermometer per thread,
+also from flops, whose bit ``s`` is set when the thread could take
+``CKPT_PER_GROUP + s + 1`` checkpoints under the reserve rule below. Rename
+uses it to see whether a reservation by one thread leaves the other thread's
+waiting group covered. No path runs through the unit from ``rn_ck_tid`` to
 an output.
 
 A thread may take checkpoints only while the free count after taking them
@@ -221,6 +225,10 @@ The redirect, resolution and release ports are those of ``alp_top``.
      - out
      - Offer, one thermometer per thread and the lowest free ids in slot
        order, from flops
+   * - ``ck_avail_more``
+     - out
+     - Checkpoints each thread could take beyond one group's worth, one
+       thermometer per thread, from flops
    * - ``rn_ck_reserve``
      - in
      - Takes each offered id for ``rn_ck_tid`` as the group enters RN2

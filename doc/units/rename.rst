@@ -127,6 +127,7 @@ The considered group advances when all of these hold:
   picked thread)
 - a credit is free
 - its thread has no redirect in this cycle and is not walking
+- it does not yield to the other thread's waiting group (``ck_yield``)
 
 The need is an upper bound, so the check needs no map or count read. The
 offer and the checkpoint ids on entry to RN2 already exclude what RN2 holds,
@@ -284,6 +285,10 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
    * - ``ck_avail_valid``, ``ck_avail_id``
      - in
      - Checkpoint offer of the checkpoint unit
+   * - ``ck_avail_more``
+     - in
+     - Checkpoints each thread could take beyond one group's worth, for the
+       sure test and the yield
    * - ``rn_ck_reserve``
      - out
      - Takes the offered ids as the group enters RN2

@@ -128,7 +128,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | synthesis reads the whole design of each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | the unit testbenches and the top-level tests of both builds on Verilator, and three small-build tests on the team simulator |
-| `make coverage` | line and branch coverage of `rtl/core` per build and merged, and the cover points of the test plan (`doc/coverage.rst`) |
+| `make coverage` | line and branch coverage of `rtl/core` and `rtl/include` per build and merged, and the cover points of the test plan (`doc/coverage.rst`) |
 | `make formal` | the formal proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of `dv/mutants/table.tsv`, each against its test |
 
