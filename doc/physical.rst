@@ -32,10 +32,11 @@ steps, which can also be called alone as ``pnr-synth-<run>``,
   new logic stay on one side of every kept port, so the routed netlist has
   the same modules and ports.
 - Equivalence proofs of the routed netlist against the RTL, one per kept
-  module and one for the rest (Equivalence). Each claims that every
-  power-up of the netlist acts as one of the RTL. With
-  ``EQ_RESET='rst_n: 0'`` each claims instead that the netlist acts as the
-  RTL after a reset held for ``EQ_RESET_CYCLES`` cycles (8 by default).
+  module and one for the rest (Equivalence). Each claims that the netlist
+  acts as the RTL after a reset held for ``EQ_RESET_CYCLES`` cycles (8 by
+  default), as the gate-level tests start (``EQ_RESET``, ``rst_n: 0`` by
+  default). A module without the reset (the RAM wrapper) is claimed from
+  every power-up, and ``EQ_RESET=`` claims every module from every power-up.
 
 A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
@@ -293,6 +294,13 @@ value open (an x, such as a read past the last entry of a 36- or 40-entry
 bank array), the proof lets the netlist take any value there
 (the RTL's x is taken as a don't-care), and its pass line says so. Elsewhere the netlist
 must agree whatever value an x takes.
+
+The claim is from reset because synthesis removes or merges registers that
+are constant, or equal to one another, from reset on (59 and 25 of them in
+the small build's rename unit), and a claim from every power-up cannot pair
+those. Every proof line of the table says whether it is from reset or from
+power-up. The calls below on 98663f2, c2c0726 and earlier were made with
+the claim from every power-up, as their text says.
 
 The layout leaves some unit ports open where the logic behind them was
 removed. A kept module whose netlist never reads an input bit (the integer
