@@ -471,6 +471,12 @@ a time, the eqy runs with one job (load average from 2 to 10). M16 was run on
 commit 563e5bf and not again. The only later change to the share logic is a
 formatting run (e356cf7), and that was not checked further.
 
+After the further checkpoint offer and the turn on contested checkpoints,
+M05, M12, M22, M23 and M26 were run again with the same script on commit
+1b69d12. All five passed and every variant was found unequal or failed its
+start check as before (M05 in 21 s, M12 in 45 s, M22 in 383 s). The table
+keeps the times of 3e617b6.
+
 M38 (``found_exit`` of the power manager starting at one) was proved
 equivalent at both builds on the RTL before a full retained or closing bank
 lost its wake rank. Since that change the fault brings such a bank back on
