@@ -95,11 +95,12 @@ e176f3c (version 1.4).
 | small | 1 | 4 | 4 banks x 40 | 4 banks x 32 | 6 / 3 | 3 / 2 | 8 | 16 / 8 |
 
 Each build has its include file (`rtl/large/alp_cfg.vh`, `rtl/small/alp_cfg.vh`)
-and file list (`rtl/alp_large.f`, `rtl/alp_small.f`). Functions that more than
-one module uses are kept once in `rtl/include`, which both file lists put on
-the include path. The bound checkers are listed in `rtl/alp_sva.f`. Both builds target ASAP7 at 400 MHz. The small build
-is placed and routed whole and the large build unit by unit, from one
-configuration and one set of constraints (`syn/`).
+and file list (`rtl/alp_large.f`, `rtl/alp_small.f`). Functions that more
+than one module uses (`alp_sat_count.vh`, `alp_therm_add.vh`) are kept once
+in `rtl/include`, which both file lists put on the include path. The bound
+checkers are listed in `rtl/alp_sva.f`. Both builds target ASAP7 at 400 MHz.
+The small build is placed and routed whole and the large build unit by unit,
+from one configuration and one set of constraints (`syn/`).
 
 ## Documents
 
@@ -152,7 +153,9 @@ sources and build options in its folder. `make coverage` takes the counts of
 the `make test` run in the same `OUT` folder wherever the digest matches the
 present tree, and builds and runs only the rest itself, so `make coverage`
 alone in an empty `OUT` runs everything. Counts are taken only from passing
-top-level tests and from unit scripts whose every case passed.
+top-level tests and from unit scripts whose every case passed. A test job's
+models are removed when the job ends, because nothing after it reads them,
+and `KEEP_MODELS=1` keeps them.
 
 Where `ccache` is installed, the model builds of one `OUT` folder share a
 compiler cache in `OUT/ccache` (`NO_CCACHE=1` turns it off). The Verilator
@@ -188,7 +191,10 @@ top-level tests of `make test` (`dv/run_top.sh`) on the RTL of commit
 rename unit testbench and ten top-level tests (`measure_rename`, `rand_init`,
 `stray_ckpt_traffic` and `collide_ckpt` on both builds, two more on the
 large) pass, with the same rename figures, and `make test` runs in the
-`.ci/run` of this version.
+`.ci/run` of this version. Rename and the checkpoint unit changed again on
+853ab9e (contested checkpoints taken in turn), and the register cache and
+the allocator on f084dfc (shared function files in `rtl/include`). The
+figures below were measured before both changes.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -319,8 +325,8 @@ apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. On the RTL of this version, with the redirect qualified in every unit, the checkpoint, arbiter, allocator and rename count proofs were run again with `dv/formal/run.sh` and pass. Their redirects always act, so a mispredict that does not act is covered by simulation only | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again on the RTL of this version and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. On the RTL of 98663f2, with the redirect qualified in every unit, the checkpoint, arbiter, allocator and rename count proofs were run again with `dv/formal/run.sh` and pass. Their redirects always act, so a mispredict that does not act is covered by simulation only | `make formal`, `dv/formal/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again on commit 1b69d12, after the turn on contested checkpoints, and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -333,7 +339,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   answer from every power-up within 900 s (no register relation found), and
   passes in about 80 s from reset, so neither `make pnr` call passed in full
   and this version is not a release. A proof from power-up with a larger
-  budget was not run.
+  budget was not run. The flow now claims equivalence from reset, and from
+  power-up only for modules without the reset (the RAM wrapper). Both calls
+  were made before that change.
 - Timing on ideal clocks is not closed, although every unit and the small
   top level meet the period by the synthesizer's estimate (synthesis step
   of the `make pnr` call on 98663f2): the large FP register cache -110.0 ps,
@@ -373,8 +381,33 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   bank taken back while closing, a retention entry abandoned before its
   `iso` rises, or the exact cycle in which a bank taken back with its switch
   off was decided, so in those cases they check bounds
-  (`dv/known_failures.txt`, `doc/test_plan.rst`).
-- M26 is proved only at the small build with 2-bit tags.
+  (`dv/known_failures.txt`, `doc/test_plan.rst`). The order of a shortfall
+  wake is checked only when the state of every bank is sure at the ports.
+- Some meetings happen inside the block and are not counted by a top-level
+  test, although every operand is checked: a cache insertion and a hit on
+  its victim, a read of a queued result in the cycle it drains, and a gating
+  abandoned for a waiting group. A free of a register held in FP fill
+  entries is not reached at the top level. FP reads of a retained bank and
+  reads in a bank's second or third closing cycle are not checked for a
+  replay, and whether the new owner's fills are kept after a take-over that
+  meets a redirect of the old owner's thread is not seen at the ports.
+- `stray_ckpt_traffic` names a free checkpoint in a mispredict only when no
+  group with a branch is inside rename and no redirect came in the two
+  cycles before, so a mispredict naming a checkpoint that a group in the
+  second rename stage is taking is not driven.
+- `ckpt_wait_other_large` asks that the waiting group be shown within 16
+  cycles of the earliest cycle its first resolution allows. The interface
+  gives no bound, so the 16 cycles are the test's own.
+- `measure_long_miss_small` takes its occupancy from the in-flight state at
+  the stall start, because the stalled thread already holds more micro-ops
+  than the stall's in-flight limit (40) and takes no group in the stall.
+  Its gated or retained share follows the number of banks that hold the
+  stalled thread's registers rather than the occupancy, and the target holds.
+- `make gatesim-reset` judges the outputs and the register reads after
+  reset, not each flop, so a flop whose reset is lost is not seen when its
+  next value in reset comes from reset state.
+- M26 is proved only at the small build with 2-bit tags. A try at the large
+  build left the relation undecided at a limit of 1,200 s per engine.
 - The release of a register whose result waits in the delayed-write queue is
   reached by `stale_write_queue` three times on the small build and once on
   the large build on their seeds, and zero or one time on other seeds. Whether
