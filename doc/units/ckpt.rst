@@ -280,7 +280,8 @@ The reorder buffer must send no commit for a thread in its walk, but for the
 cycle of a flush that restarts it, which is checked too.
 
 The unit testbench (``dv/unit/ckpt/run.sh``) runs directed cases and a random
-driver against an independent C++ model (offers, restore maps, walk tags,
+driver against an independent C++ model (both offer thermometers of every
+thread, restore maps, walk tags,
 free count and errors) with the checker bound. The unit is also tested
 together with rename in ``dv/unit/rename`` and at the top level.
 

@@ -437,7 +437,8 @@ design.
 
 The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
 kill, event and walk properties. It also checks that a group chosen as sure
-of its checkpoints never stalls for them, that the considered thread holds a
+of its checkpoints never stalls for them, that a yield takes nothing and is
+never held for two cycles in a row, that the considered thread holds a
 group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
 checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
