@@ -1420,6 +1420,9 @@ Where requests meet
        credit
      - The first takes them on entering the second rename stage, and the
        second waits
+   * - Groups of both threads want the last checkpoints, and one group's
+       branches would leave the other thread's waiting group short
+     - They take them in turn, as given under Rename bus
    * - A credit is returned while a group waits for the last credit
      - The group takes only a credit held at the start of the cycle, so it
        can enter the second rename stage from the next cycle
