@@ -652,6 +652,9 @@ What is not proved
   bank, have no bound.
 * The allocator's bank order, packing, shortfall and capacity figures. Only
   the safety of the counts, offers and frees is proved.
+* The checkpoint unit's further offer (``ck_avail_more``) and rename's turn
+  on contested checkpoints. The checkpoint proofs leave the further offer
+  unread, and the count proof takes it as a free input.
 * Rename has a formal proof of its count check only, and that proof assumes
   the release rules of the interface (Rename count proof). The register
   cache, the register arrays and the control unit have no formal proof.
