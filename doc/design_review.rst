@@ -677,7 +677,8 @@ waits for.
        whether a reservation leaves the other thread's group covered. A
        considered group whose reservation would take checkpoints offered to
        the other thread's waiting group waits one cycle when that thread has
-       the turn, and the turn passes with every reservation. With no sure
+       the turn, and the turn passes with every reservation and when the
+       group of the thread that has it is considered and does not advance. With no sure
        group, a group covered by its own offer is chosen first, then one
        that a single freed checkpoint would cover
      - Top-level test ``ckpt_passed_meet_large``, checker assertions

@@ -280,10 +280,12 @@ thread that waits for a checkpoint or for its walk never holds back the other
 thread. The block keeps ``CKPT_RESERVE`` checkpoints available to each thread,
 so a thread that holds all the checkpoints it may take cannot take the last
 ones from the other. Where a group's branches would take checkpoints that the
-other thread's waiting group is offered and needs, the group of the thread
-that reserved checkpoints last waits one cycle and the other thread's group
-goes first, so two threads that contend for the last checkpoints take them in
-turn.
+other thread's waiting group is offered and needs, it waits one cycle and the
+other group is considered first, if the other thread holds the turn. The turn
+passes to the other thread whenever a group reserves checkpoints, and whenever
+the group of the thread that holds it is considered and does not advance.
+Thread 0 holds it after reset. So two threads that contend for the last
+checkpoints take them in turn.
 
 Rename sustains one group per cycle. A single thread reaches ``RN_WIDTH``
 micro-ops per cycle while physical registers, checkpoints and output credit

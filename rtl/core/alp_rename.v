@@ -493,7 +493,10 @@ module alp_rename (
   // other thread's waiting group is offered holds back for one cycle when
   // that thread has the turn, and the waiting group is chosen next. The turn
   // passes on with every reservation, so two threads that contend for the
-  // last checkpoints take them in turn and neither can starve the other.
+  // last checkpoints take them in turn and neither can starve the other. It
+  // also passes when the group of the thread that has it is considered and
+  // does not advance, for lack of registers say, so the other thread holds
+  // back at most once for it.
   // Each thread's case is formed from its own group flops, and the chosen
   // thread selects at the end, to keep the choice flop's load down.
   reg [NUM_THREADS-1:0] yield_if;
@@ -532,7 +535,8 @@ module alp_rename (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_turn_q <= {THREAD_W{1'b0}};
-    end else if (take && (rn1_branches != NO_BRANCHES) && (NUM_THREADS > 1)) begin
+    end else if ((NUM_THREADS > 1) && ((take && (rn1_branches != NO_BRANCHES)) ||
+                                        (pick_valid && !take && (pick_tid == ck_turn_q)))) begin
       ck_turn_q <= ~pick_tid;
     end
   end
