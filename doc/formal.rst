@@ -473,8 +473,10 @@ formatting run (e356cf7), and that was not checked further.
 
 After the further checkpoint offer and the turn on contested checkpoints,
 M05, M12, M22, M23 and M26 were run again with the same script on commit
-1b69d12. All five passed and every variant was found unequal or failed its
-start check as before (M05 in 21 s, M12 in 45 s, M22 in 383 s). The table
+1b69d12, and M05, M12 and M26 once more on 182eaa4, after the turn also
+passed on a group that does not advance (the checkpoint unit is the same on
+both). Every run passed and every variant was found unequal or failed its
+start check as before (M05 in 21 s, M12 in 61 s, M22 in 383 s). The table
 keeps the times of 3e617b6.
 
 M38 (``found_exit`` of the power manager starting at one) was proved

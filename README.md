@@ -326,7 +326,7 @@ apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. On the RTL of 98663f2, with the redirect qualified in every unit, the checkpoint, arbiter, allocator and rename count proofs were run again with `dv/formal/run.sh` and pass. Their redirects always act, so a mispredict that does not act is covered by simulation only | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again on commit 1b69d12, after the turn on contested checkpoints, and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again after the turn on contested checkpoints, M22 and M23 on commit 1b69d12 and the rename rows on 182eaa4, whose checkpoint unit is the same, and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
