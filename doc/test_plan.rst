@@ -210,6 +210,17 @@ these stimuli and checks for them:
   integer read of it needs a port in that bank while ``ret`` is high, and its
   slot must be replayed. FP reads are left out, because fill entries can
   serve them with the FP cache disabled.
+  The stalled thread issues at random, and on many seeds none of its
+  micro-ops that read a held value is left by the time a bank enters
+  retention. With ``--ret-read-aim 1`` the issue model keeps back, for each
+  integer bank, one micro-op of the stalled thread that won its issue chance
+  with every source written and an integer source in that bank while the bank
+  is not retained. It is issued ``--ret-read-delay`` cycles (3 by default)
+  after ``ret`` of the bank rose, if its source was written four or more
+  cycles before that, and every kept micro-op is let go when the stall ends.
+  A micro-op that lost its chance is also issued when it reads such a value.
+  Each retention entry gets one aimed read at most, and their count is
+  printed (``ret_read_aims``).
 - Last checkpoints (``--steer-last-ckpt``). After 200 cycles of plain
   traffic, thread 0 enters a steered phase. Its new branches are predicted
   correctly and its resolutions are held, except while fewer checkpoints

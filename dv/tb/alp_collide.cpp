@@ -12,6 +12,8 @@ void collide_options(const Options& o, CollideKnobs& k) {
   k.commit_on_result = o.num("commit-on-result", k.commit_on_result);
   k.check_ports = o.num("check-ports", 0) != 0;
   k.check_retained_reads = o.num("check-retained-reads", 0) != 0;
+  k.ret_read_aim = o.num("ret-read-aim", 0) != 0;
+  k.ret_read_delay = static_cast<long>(o.num("ret-read-delay", k.ret_read_delay));
   k.cache_int = o.num("cache-int", 1) != 0;
   k.steer_last_ckpt = o.num("steer-last-ckpt", 0) != 0;
   k.steer_free = static_cast<long>(o.num("steer-free", k.steer_free));
@@ -35,6 +37,7 @@ bool collide_report(const Options& o, const CollideStats& s, const std::function
               s.free_in_wb_reallocs, s.free_in_wb_rereads);
   std::printf("COVER port_checks %ld shared_tag_reads %ld retry_priority %ld retained_reads %ld\n", s.port_checks,
               s.shared_tag_reads, s.retry_priority, s.retained_reads);
+  if (o.num("ret-read-aim", 0) != 0) std::printf("COVER ret_read_aims %ld\n", s.ret_read_aims);
   if (o.num("steer-last-ckpt", 0) != 0)
     std::printf("COVER steer_phases %ld steer_pairs %ld steer_timeouts %ld\n", s.steer_phases, s.steer_pairs,
                 s.steer_timeouts);
@@ -88,7 +91,11 @@ void AlpEnv::collide_reset() {
     for (int i = 0; i < 64; i++) collide_walk_mark_[t][i] = false;
   collide_must_.clear();
   collide_must_replay_.clear();
-  for (int b = 0; b < 8; b++) collide_ret_since_[b] = -1;
+  for (int b = 0; b < 8; b++) {
+    collide_ret_since_[b] = -1;
+    collide_ret_aimed_[b] = false;
+    collide_ret_hold_[b] = nullptr;
+  }
   collide_commit_ok_.clear();
   for (int c = 0; c < 2; c++) collide_wb_free_[c].assign(cfg_->tag_space(), 0);
   for (int slot = 0; slot < 8; slot++) collide_fill_tid_[slot] = -1;
@@ -557,9 +564,64 @@ void AlpEnv::collide_retained_reads() {
     }
   }
   for (int b = 0; b < cfg_->num_banks && b < 8; b++) {
-    if (!((ret >> b) & 1))
+    if (!((ret >> b) & 1)) {
       collide_ret_since_[b] = -1;
-    else if (collide_ret_since_[b] < 0)
+      collide_ret_aimed_[b] = false;
+    } else if (collide_ret_since_[b] < 0) {
       collide_ret_since_[b] = cycle_;
+    }
+  }
+}
+
+// AIMED READS OF RETAINED BANKS
+// Held values of a retained bank are read only by micro-ops of the stalled thread that were renamed before the
+// entry and have not yet won their issue chance, and on many seeds none is left by then. The aim therefore keeps
+// back one micro-op per bank that won its chance with every source written and an integer source in a bank that
+// is not retained. It issues once that bank has been retained for ret_read_delay cycles, and the rest go when the
+// stall ends. A micro-op that lost its chance is also issued when it reads such a value.
+int AlpEnv::collide_held_bank(const Uop& u, bool aim) const {
+  for (int k = 0; k < 3; k++) {
+    const Lreg& r = u.d.src[k];
+    const int tag = u.src_tag[k];
+    if (!r.valid || r.fp || tag == cfg_->zero_tag || !cfg_->tag_in_range(0, tag)) continue;
+    const int b = cfg_->bank_of(tag);
+    const long written = model_.reg(0, tag).written;
+    if (b >= 8 || written < 0) continue;
+    if (!aim) {
+      if (collide_ret_since_[b] < 0 && !collide_ret_hold_[b]) return b;
+      continue;
+    }
+    if (collide_ret_since_[b] < 0 || collide_ret_aimed_[b]) continue;
+    if (cycle_ - collide_ret_since_[b] < k_.collide.ret_read_delay) continue;
+    if (written <= collide_ret_since_[b] - 4) return b;
+  }
+  return -1;
+}
+
+// -2 keeps the micro-op back, -1 leaves it to its issue chance, and a bank number issues it as the aimed read of
+// that bank
+int AlpEnv::collide_ret_aim(const UopP& p, bool drawn) {
+  if (!k_.collide.ret_read_aim) return -1;
+  for (int b = 0; b < 8; b++) {
+    if (collide_ret_hold_[b] != p) continue;
+    const int aim = collide_held_bank(*p, true);
+    return aim == b ? b : -2;
+  }
+  if (!drawn) return collide_held_bank(*p, true);
+  for (int k = 0; k < 3; k++) {
+    const Lreg& r = p->d.src[k];
+    if (r.valid && p->src_tag[k] != cfg_->zero_tag && model_.reg(r.fp, p->src_tag[k]).written < 0) return -1;
+  }
+  const int b = collide_held_bank(*p, false);
+  if (b < 0) return -1;
+  collide_ret_hold_[b] = p;
+  return -2;
+}
+
+// Held micro-ops go back to their issue chance when the stall ends, and are dropped once squashed
+void AlpEnv::collide_ret_release() {
+  for (int b = 0; b < 8; b++) {
+    const UopP& p = collide_ret_hold_[b];
+    if (p && (!stall_on_ || p->squashed || !p->needs_issue || p->issue_cycle >= 0)) collide_ret_hold_[b] = nullptr;
   }
 }

@@ -13,6 +13,8 @@ struct CollideKnobs {
   double commit_on_result = 0.0;      // a micro-op committed in the cycle its result is accepted
   bool check_ports = false;           // slots that a bank's two read ports cover must not be replayed
   bool check_retained_reads = false;  // integer reads of values in a retained bank must be replayed
+  bool ret_read_aim = false;          // a kept-back stalled micro-op reads each integer retention entry
+  long ret_read_delay = 3;            // ... from this many cycles after ret rose
   bool cache_int = true;              // integer cache enable written before traffic
   bool steer_last_ckpt = false;       // thread 0 is steered onto its last checkpoints, then shows two groups
   long steer_free = 200;              // cycles of plain traffic before each steered phase
@@ -56,6 +58,7 @@ struct CollideStats {
   long shared_tag_reads = 0;      // ... in a bank with more reads than ports, of two tags at most
   long retry_priority = 0;        // retried slots checked as covered while their bank had more than two tags
   long retained_reads = 0;        // integer slots reading a value held in a retained bank
+  long ret_read_aims = 0;         // ... issued as the aimed read of a retention entry
 };
 
 void collide_options(const Options& o, CollideKnobs& k);

@@ -1072,6 +1072,8 @@ void AlpEnv::drive_issue() {
       if (!p->squashed && p->needs_issue && p->attempts > 0 && p->issue_cycle < 0 && p->last_issue == cycle_ - 2)
         for (int c = 0; c < 2; c++) held[c] |= p->last_slots[c];
 
+  if (k_.collide.ret_read_aim) collide_ret_release();
+
   // drop finished and squashed entries
   pool_.erase(std::remove_if(pool_.begin(), pool_.end(),
                              [](const UopP& p) { return p->squashed || !p->needs_issue; }),
@@ -1090,7 +1092,12 @@ void AlpEnv::drive_issue() {
     if (u.issue_cycle >= 0 || u.out_cycle >= cycle_) continue;
     if (k_.retry_timed && u.attempts > 0 && u.last_issue > cycle_ - 2) continue;
     if (u.attempts == 0 && chance(k_.issue_skip)) continue;
-    if (stall_on_ && u.tid == k_.power.lm_thread && u.attempts == 0 && !chance(k_.power.lm_issue)) continue;
+    int aim_bank = -1;
+    if (stall_on_ && u.tid == k_.power.lm_thread && u.attempts == 0) {
+      const bool drawn = chance(k_.power.lm_issue);
+      aim_bank = collide_ret_aim(p, drawn);
+      if (aim_bank == -2 || (!drawn && aim_bank < 0)) continue;
+    }
     std::vector<Operand> ops[2];
     bool ok = true;
     for (int k = 0; k < 3 && ok; k++) {
@@ -1173,6 +1180,11 @@ void AlpEnv::drive_issue() {
       continue;
     }
 
+    if (aim_bank >= 0) {
+      collide_ret_aimed_[aim_bank] = true;
+      collide_ret_hold_[aim_bank] = nullptr;
+      collide_.ret_read_aims++;
+    }
     if (u.attempts == 0) stats_.issued_uops++;
     if (u.attempts == 0 && measuring_) stats_.read_issued_uops++;
     if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_attempts++;

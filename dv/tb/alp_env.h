@@ -410,6 +410,9 @@ class AlpEnv {
   void collide_cycle_end();
   void collide_ports();
   void collide_retained_reads();
+  int collide_held_bank(const Uop& u, bool aim) const;
+  int collide_ret_aim(const UopP& p, bool drawn);
+  void collide_ret_release();
   void collide_pick_commits();
   bool collide_commit_now(const UopP& u) const;
   // last checkpoints steered
@@ -614,6 +617,8 @@ class AlpEnv {
   std::vector<int> collide_must_;       // slots of the last issue that the ports cover
   std::vector<int> collide_must_replay_;  // slots of the last issue that read a retained bank
   long collide_ret_since_[8] = {};      // cycle ret of an integer bank rose, -1 while low
+  bool collide_ret_aimed_[8] = {};      // the aim has read the bank in its present retention
+  UopP collide_ret_hold_[8];            // stalled micro-op kept back for the next retention of the bank
   bool collide_cache_fp_ = true;        // FP cache enable of the cycle before
   int collide_fill_tid_[8] = {-1, -1, -1, -1, -1, -1, -1, -1};  // thread owning each FP slot's fills, cycle before
   long collide_breaches_ = 0;           // sure breaches of the slot rule seen so far
