@@ -413,8 +413,8 @@ known when reset ends, so neither run sees it. With the reset pin of
 integer bank 2's switch enable tied inactive on a copy, ``make
 gatesim-reset`` passed (``dv/known_failures.txt``).
 
-Synthesis on this version
--------------------------
+Synthesis per unit and of the top level
+---------------------------------------
 
 ``make synth`` and ``make synth-units`` pass a run when its slack by the
 synthesizer's estimate of the layout is not negative. The slack with ideal
@@ -442,11 +442,11 @@ level gave -178.6 / +7.2 ps with its worst path inside the second rename
 stage, and the power manager -35.1 / +5.5 ps large and -5.1 / +2.8 ps small.
 The unit table is in README.md.
 
-Border check on this version
-----------------------------
+Border check of every net between units
+---------------------------------------
 
-``make pnr-borders`` passes both builds on the present tree with no
-failing net. The operand chain and the offer and take handshake of the
+``make pnr-borders`` passes both builds with no failing net, last in the
+call on 182eaa4. The operand chain and the offer and take handshake of the
 first rename stage are the only nets between units that run logic on both
 sides, each with its rows in ``syn/alp_unit.sdc``. The check now judges
 these nets, which it only had to find listed before:
@@ -459,8 +459,8 @@ these nets, which it only had to find listed before:
 
 The new ``ck_thread_live`` of the checkpoint unit (32 bits in the large
 build, 8 in the small) is judged as well, into rename, both allocators,
-both register caches and both read arbiters. Every one of these leaves a
-flop.
+both register caches and both read arbiters, and so is the further offer
+``ck_avail_more`` into rename. Every one of these leaves a flop.
 
 The earlier check passed both builds on commit 7700036, while the present
 check fails that RTL with 12 failing lines per build. The accepted writeback
@@ -527,6 +527,50 @@ The calls on 98663f2 and c2c0726 below are the first to time the reset in every 
 The call on e176f3c kept the false path through the whole layout and did
 not report recovery or removal, so its rows do not show that the reset
 meets them.
+
+Results of the call on 182eaa4
+------------------------------
+
+``make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2`` on commit
+182eaa4 took 37 minutes of wall time and passed in full, the first call to
+do so since e176f3c. The border check passed on both builds, with no
+failing net. Every run routed every net with no router DRC violation and
+met setup, hold, recovery and removal at both corners. The tightest setup
+slacks at WC are the large rename unit (+24.6 ps) and the integer register
+cache (+37.8 ps), and the tightest hold slack is the small top level at BC
+(+8.9 ps). The rename unit changed on this commit (the turn on contested
+checkpoints, checked against the offer depth of the checkpoint unit), and
+the register cache and the allocators on f084dfc (shared function files),
+whose netlists come out as before. The full table is in README.md.
+
+All 53 proofs pass. 37 claim equality from reset, the default of
+``EQ_RESET``, and the 16 bank arrays behind the RAM wrapper, which has no
+reset, from every power-up. The small top level's rename unit, which had
+found no register relation from every power-up in the calls on 98663f2 and
+c2c0726, passes from reset in 218 s (the longest proof), and the largest
+proof takes 4.1 GB (the large rename unit, 123 s).
+
+``make gatesim GATE_NETLIST=<the call's small netlist>`` passes every check
+on the synthesized netlist of this call: 675 output checks known over 32
+cycles and 35 register reads after reset from X, unknown outputs reported
+without reset, ``rand_init_small`` with its operands checked, and the three
+planted faults G1 to G3 caught.
+
+``make synth SYNTH_THREADS=4`` on the same RTL passes both builds on the
+estimate:
+
+=====  =======  =============  =================  =====================================================
+Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
+=====  =======  =============  =================  =====================================================
+large  677,916  +23.2          -202.1             the integer allocator's held flags through the offer
+                                                  and take handshake to the checkpoint unit's
+                                                  per-thread live flops
+small  247,653  +2.4           +119.9             ``op_int_tag`` to the integer read arbiter's bypass
+                                                  flops
+=====  =======  =============  =================  =====================================================
+
+The large worst path on ideal clocks runs through the offer and take
+handshake, one of the two chains that the border rule lets cross units.
 
 Results of the calls on 98663f2 and c2c0726
 -------------------------------------------

@@ -8,17 +8,13 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.6, not a release. The register map has no version field, and the
-ID register reads the constant 0x414C5001 (`doc/registers.rst`). Layout ran
-as two `make pnr` calls: one of every run on commit 98663f2, and one of the
-two runs whose RTL changed after it (the small top level and the large
-rename unit) on commit c2c0726, whose RTL is that of this version. Every run
-of this RTL meets setup, hold, recovery and removal at both corners with
-every net routed and no router DRC violation, and the border check passes.
-Neither call passed in full, because the small top level's proof of the
-rename unit found no answer within its budget in both, and passed only when
-run again from reset. The last call that passed in full ran on commit
-e176f3c (version 1.4).
+Version 1.7, a release. The register map has no version field, and the ID
+register reads the constant 0x414C5001 (`doc/registers.rst`). One `make pnr`
+call on commit 182eaa4, whose RTL is that of this version, passed in full:
+the border check of both builds, every run routed with no router DRC
+violation and no negative setup, hold, recovery or removal slack at either
+corner, and all 53 equivalence proofs. `make gatesim` passes on that call's
+small netlist, and `make synth` ran on the same RTL.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -186,15 +182,8 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of `make test` (`dv/run_top.sh`) on the RTL of commit
-98663f2. The candidate flops of rename changed after it. On c2c0726 the
-rename unit testbench and ten top-level tests (`measure_rename`, `rand_init`,
-`stray_ckpt_traffic` and `collide_ckpt` on both builds, two more on the
-large) pass, with the same rename figures, and `make test` runs in the
-`.ci/run` of this version. Rename and the checkpoint unit changed again on
-853ab9e (contested checkpoints taken in turn), and the register cache and
-the allocator on f084dfc (shared function files in `rtl/include`). The
-figures below were measured before both changes.
+top-level tests of one `make test` run (`dv/run_top.sh`) on commit 182eaa4,
+whose RTL is that of this version.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -203,12 +192,12 @@ figures below were measured before both changes.
 | Operand reads served by bypass, cache or queue, one thread, required mix (older operands written once) | 92.9% | 71.5% | at least 60% | `make test` (`measure_read_three_back`) |
 | The same, older operands rewritten by one micro-op in 16 | 93.8% | 73.2% | at least 60% | `make test` (`measure_read_three_back_rewrite16`) |
 | The same, older operands rewritten by one micro-op in 48 | 92.7% | 71.1% | at least 60% | `make test` (`measure_read_three_back_rewrite48`) |
-| The same, two threads (large) and the random one-thread mix (small) | 85.5% | 83.6% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| The same, two threads (large) and the random one-thread mix (small) | 85.0% | 83.6% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
 | Bank-conflict replays per issued micro-op, one thread, the three rows above | 0.00%, 0.00%, 0.08% | 0.00%, 0.27%, 0.40% | under 2% | `make test` (`measure_read_three_back*`) |
-| The same, two threads (large) and the random one-thread mix (small) | 0.04% | 0.08% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| The same, two threads (large) and the random one-thread mix (small) | 0.05% | 0.08% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.5% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.58 micro-ops per cycle, 6.75 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (85 tests, e.g. `floors_lowest_large`) | 2 cycles (83 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (94 tests, e.g. `corner_forced_gated_lowest_large`) | 2 cycles (87 tests, e.g. `corner_forced_gated_lowest_small`) | at most 4 | `make test` (every top-level test) |
 
 The operand share counts operands read: one for each requested operand of
 a slot that was not replayed, with `ZERO_TAG` operands left out and
@@ -245,57 +234,49 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, from the synthesis step of the `make pnr` call on commit 98663f2 (large
-units), and of the call on c2c0726 for the large rename unit. The estimate
-is the synthesizer's own figure after an estimate of
-wires, clock tree and port buffers, and a run passes on it. The ideal-clock
-figure is its timing before layout buffering, printed beside it.
-`make synth-units` and `make synth` were not run on this RTL.
+ps, from the synthesis step of the `make pnr` call on commit 182eaa4. The
+estimate is the synthesizer's own figure after an estimate of wires, clock
+tree and port buffers, and a run passes on it. The ideal-clock figure is its
+timing before layout buffering, printed beside it.
 
 | Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
 |---|---|---|---|
-| alp_rename | +30.5 / +10.7 | alp_rcache int | -34.3 / +29.0 |
-| alp_ckpt | -21.9 / +1.4 | alp_rcache fp | -110.0 / +46.6 |
+| alp_rename | +41.6 / +0.0 | alp_rcache int | -34.3 / +29.0 |
+| alp_ckpt | -22.3 / +3.7 | alp_rcache fp | -110.0 / +46.6 |
 | alp_alloc int | -4.4 / +39.8 | alp_rdarb int | +50.6 / +4.9 |
 | alp_alloc fp | +42.3 / +43.1 | alp_rdarb fp | +42.7 / +6.9 |
 | alp_regfile int | +188.4 / +3.3 | alp_wbuf int | +80.8 / +1.1 |
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
 | alp_pwrmgr | -87.4 / +9.7 | alp_csr | +213.5 / +163.5 |
 
-The small top level gives +55.8 / +11.1 ps in the call on c2c0726. Every run
-meets the period by the estimate. The ideal-clock misses are listed under
-known issues.
+The small top level gives +62.2 / +118.2 ps. Every run meets the period by
+the estimate, the large rename unit by 2 fs. `make synth` of the whole top
+level on the same RTL gives +23.2 ps on the estimate and -202.1 ps on ideal
+clocks for the large build (677,916 cells), and +2.4 / +119.9 ps for the
+small build (247,653 cells). The ideal-clock misses are listed under known
+issues.
 
-Layout ran in two calls. The first
-(`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=900 EQ_JOBS=2` on commit
-98663f2, 32 minutes) ran the border check of both builds (pass, no failing
-net, with every net between units judged, also where it reaches a top-level
+`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2` on commit
+182eaa4 (37 minutes) ran the border check of both builds (pass, no failing
+net, every net between units judged, also where it reaches a top-level
 port), placed and routed the small top level whole with its units and bank
 arrays kept and the 14 large units one by one, three at a time, and proved
-each routed netlist equal to its RTL unit by unit. Its large rename unit
-missed setup at WC by 16.8 ps, on the FP allocator's candidate tags into
-the second rename stage, where the hold buffers that the fast corner needs
-sat behind the enable mux of the candidate flop. The candidate flops now
-load in every cycle with no select ahead of them, and the second call
-(`make pnr PNR_RUN="alp_rename-large alp_top-small" PNR_JOBS=2 NUM_CORES=3
-EQ_BUDGET_S=900 EQ_JOBS=2` on commit c2c0726) laid out again the two runs
-that hold the rename unit. The RTL of the other 13 large units is the same
-on both commits. Slacks and skews (setup / hold) are in ps at the slow (WC)
-and fast (BC) corners, from the calls' tables (`syn/pnr_table.py`), and
-every run times the reset's recovery and removal from clock tree synthesis
-on:
+each routed netlist equal to its RTL unit by unit. Slacks and skews (setup /
+hold) are in ps at the slow (WC) and fast (BC) corners, from the call's table
+(`syn/pnr_table.py`), and every run times the reset's recovery and removal
+from clock tree synthesis on:
 
 | Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Recovery / removal WC | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small (c2c0726) | 309,558 | +173.1 | +29.8 | +1,090.3 | +7.8 | 221.0 / 204.6 | 120.4 / 111.1 | +640.9 / +317.0 | 0 | 0 | 23 of 23, rename from reset | pass after the rerun |
+| alp_top-small | 304,723 | +222.1 | +37.4 | +1,124.1 | +8.9 | 224.7 / 202.5 | 124.3 / 110.4 | +883.2 / +244.4 | 0 | 0 | 23 of 23 | pass |
 | alp_rcache-int-large | 152,178 | +37.8 | +72.4 | +299.9 | +27.4 | 35.9 / -38.8 | 30.1 / -29.9 | +222.6 / +139.1 | 0 | 0 | pass | pass |
-| alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 22.8 / -32.1 | 7.2 / -25.8 | +550.0 / +208.4 | 0 | 0 | pass | pass |
-| alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 18.5 / -28.4 | 13.6 / -23.4 | +380.2 / +197.4 | 0 | 0 | pass | pass |
-| alp_rename-large (c2c0726) | 149,869 | +38.5 | +59.8 | +172.3 | +14.2 | 29.9 / -29.9 | 23.9 / -23.1 | +202.2 / +146.2 | 0 | 0 | pass | pass |
+| alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 22.8 / -32.1 | 7.2 / -25.8 | +550.0 / +208.4 | 0 | 0 | 9 of 9 | pass |
+| alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 18.5 / -28.4 | 13.6 / -23.4 | +380.2 / +197.4 | 0 | 0 | 9 of 9 | pass |
+| alp_rename-large | 149,744 | +24.6 | +56.1 | +179.2 | +15.6 | 32.9 / -31.8 | 21.5 / -21.5 | +279.2 / +121.7 | 0 | 0 | pass | pass |
 | alp_alloc-int-large | 71,332 | +83.7 | +58.8 | +300.7 | +14.6 | 18.1 / -18.8 | 14.1 / -13.3 | +402.0 / +101.0 | 0 | 0 | pass | pass |
 | alp_rcache-fp-large | 73,630 | +83.7 | +43.3 | +194.0 | +14.7 | 22.3 / -22.1 | 16.3 / -16.4 | +641.2 / +75.0 | 0 | 0 | pass | pass |
 | alp_alloc-fp-large | 63,234 | +69.9 | +55.6 | +273.5 | +14.9 | 20.4 / -21.9 | 13.0 / -13.3 | +551.0 / +113.4 | 0 | 0 | pass | pass |
-| alp_ckpt-large | 77,689 | +125.0 | +61.2 | +219.0 | +20.4 | 17.6 / -19.0 | 14.7 / -13.7 | +515.0 / +180.5 | 0 | 0 | pass | pass |
+| alp_ckpt-large | 77,953 | +104.0 | +67.9 | +211.5 | +20.4 | 20.3 / -19.1 | 13.5 / -11.6 | +580.3 / +129.3 | 0 | 0 | pass | pass |
 | alp_rdarb-int-large | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 14.2 / -14.4 | 8.2 / -13.7 | +565.0 / +54.0 | 0 | 0 | pass | pass |
 | alp_wbuf-int-large | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 16.3 / -17.1 | 13.4 / -12.8 | +1,034.6 / +81.7 | 0 | 0 | pass | pass |
 | alp_wbuf-fp-large | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 12.4 / -12.6 | 8.5 / -9.0 | +1,000.5 / +48.1 | 0 | 0 | pass | pass |
@@ -304,17 +285,13 @@ on:
 | alp_csr-large | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 14.2 / -14.5 | 9.3 / -10.1 | +581.4 / +71.2 | 0 | 0 | pass | pass |
 
 Every layout routes every net with no router DRC violation and meets
-setup, hold, recovery and removal at both corners. In both calls the small
-top level's proof of `alp_rename` found no relation between the registers
-within its 900 s budget (exit 2), so each call failed that run. On each
-routed netlist that proof was run again alone with the reset named
-(`EQ_ONLY=alp_rename EQ_BUDGET_S=2400 EQ_RESET='rst_n: 0'`) and passed, in
-76 s on c2c0726, so it proves the claim from reset, as the gate-level tests
-start, and not from every power-up. The other 52 proofs pass as called (the
-longest 115 s, the largest 4.4 GB). `make gatesim` on the small netlist of
-the call on c2c0726 passes: every control output and register read known
-after reset from X, `rand_init_small` with its operands checked, and its
-three planted faults caught. Details are in `doc/physical.rst`.
+setup, hold, recovery and removal at both corners. The 53 proofs claim
+equality from reset, and the 16 bank arrays behind the RAM wrapper, which
+has no reset, from every power-up (the longest 218 s, the small top level's
+rename unit, the largest 4.1 GB). `make gatesim` on the small netlist of the
+call passes: every control output and register read known after reset from
+X, `rand_init_small` with its operands checked, and its three planted faults
+caught. Details are in `doc/physical.rst`.
 
 ### Verification
 
@@ -325,7 +302,7 @@ apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. On the RTL of 98663f2, with the redirect qualified in every unit, the checkpoint, arbiter, allocator and rename count proofs were run again with `dv/formal/run.sh` and pass. Their redirects always act, so a mispredict that does not act is covered by simulation only | `make formal`, `dv/formal/run.sh` |
+| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. `make formal` passed 14 of 14 (the 12 proofs and the two self-test runs) on commit 1b69d12, after the turn on contested checkpoints, and runs again in the `.ci/run` of this version. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
 | Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again after the turn on contested checkpoints, M22 and M23 on commit 1b69d12 and the rename rows on 182eaa4, whose checkpoint unit is the same, and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
@@ -335,20 +312,15 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
-- The small top level's equivalence proof of the rename unit finds no
-  answer from every power-up within 900 s (no register relation found), and
-  passes in about 80 s from reset, so neither `make pnr` call passed in full
-  and this version is not a release. A proof from power-up with a larger
-  budget was not run. The flow now claims equivalence from reset, and from
-  power-up only for modules without the reset (the RAM wrapper). Both calls
-  were made before that change.
-- Timing on ideal clocks is not closed, although every unit and the small
-  top level meet the period by the synthesizer's estimate (synthesis step
-  of the `make pnr` call on 98663f2): the large FP register cache -110.0 ps,
+- Timing on ideal clocks is not closed, although every unit and both top
+  levels meet the period by the synthesizer's estimate (synthesis step of
+  the `make pnr` call on 182eaa4): the large FP register cache -110.0 ps,
   power manager -87.4 ps, integer register cache -34.3 ps, checkpoint unit
-  -21.9 ps (the checkpoint reserve into the per-thread live flops), integer
-  allocator -4.4 ps. `make synth` of the
-  large top level last ran on e176f3c (-100.7 ps ideal, +6.2 ps estimate).
+  -22.3 ps, integer allocator -4.4 ps. `make synth` of the large top level
+  on the same RTL gives -202.1 ps on ideal clocks (+23.2 ps on the
+  estimate), from the integer allocator's held flags into the checkpoint
+  unit's per-thread live flops. The large rename unit meets the estimate by
+  2 fs and its layout by +24.6 ps at WC.
 - The random one-thread read mix of the large build
   (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
   mix floor of 5.88. Its traffic fills the integer register file, and
