@@ -111,8 +111,10 @@ checkpoints that the other thread's waiting group is offered and needs. A
 turn flop names the thread that did not reserve last. When the waiting
 group's thread has the turn, the considered group does not take in that
 cycle (``ck_yield``), the waiting group becomes sure and is chosen next, and
-its reservation hands the turn back. So each contest costs one RN1 cycle and
-neither thread can starve the other. The yield of each thread is formed from
+its reservation hands the turn back. The turn also passes when the group of
+the thread that holds it is considered and does not advance, for lack of
+registers say, so the other thread holds back at most once for it. So each
+contest costs one RN1 cycle and neither thread can starve the other. The yield of each thread is formed from
 its own group flops and selected by ``pick_tid`` at the end, to keep the load
 on the choice flop down. A group that its offer alone covers but that is not
 sure is also passed over once and then chosen on its offer alone, which helps
