@@ -111,6 +111,45 @@ bool AlpRegs::setup(const Options& o) {
     w.addr = kCntCtrl;
     w.data = 2;  // clear
     env_.apb(w);
+    // --count-from N clears the counters again N cycles into the traffic, and the traffic then runs for
+    // --count-cycles more. Requests stop while the counts settle and until the clear is written, so the
+    // harness tallies restart with the counters.
+    count_from_ = static_cast<long>(o.num("count-from", -1));
+    count_cycles_ = static_cast<long>(o.num("count-cycles", 3000));
+    if (count_from_ >= 0) {
+      auto before_sample = env_.on_sample;
+      env_.on_sample = [this, before_sample](AlpEnv& e) {
+        if (before_sample) before_sample(e);
+        if (!e.measuring()) return;
+        if (traffic_start_ < 0) traffic_start_ = e.cycle();
+        if (clearing_ || cleared_at_ >= 0 || e.cycle() - traffic_start_ < count_from_) return;
+        clearing_ = true;
+        e.issue_hold = true;
+        for (int n = 0; n < 3; n++) {
+          AlpEnv::ApbOp settle;
+          settle.addr = kCntCtrl;
+          e.apb(settle);
+        }
+        AlpEnv::ApbOp clear;
+        clear.write = true;
+        clear.addr = kCntCtrl;
+        clear.data = 2;
+        e.apb(clear);
+        AlpEnv::ApbOp release;
+        release.addr = kCntCtrl;
+        AlpEnv* env = &e;
+        // nothing was issued since the clear, so the figures start here with the same requests
+        release.done = [this, env](uint32_t, bool) {
+          env->restart_window();
+          env->issue_hold = false;
+          cleared_at_ = env->cycle();
+          env->traffic_end = cleared_at_ + count_cycles_;
+          std::printf("INFO cycle %ld: counters cleared %ld cycles into the traffic, traffic ends at %ld\n",
+                      cleared_at_, cleared_at_ - traffic_start_, env->traffic_end);
+        };
+        e.apb(release);
+      };
+    }
     env_.on_traffic_end = [this](AlpEnv& e) {
       // Requests stop while three reads pass and FREEZE is written, so that the
       // counts of the last requests are added before the counters stop.
@@ -211,6 +250,10 @@ bool AlpRegs::read_figures(const EnvStats& s, ReadFigures& f) {
   f = ReadFigures();
   if (!counters_read_) {
     why_ = "counters were not read";
+    return false;
+  }
+  if (count_from_ >= 0 && cleared_at_ < 0) {
+    why_ = "counters were not cleared in the traffic";
     return false;
   }
   const ReadTally* t = s.reads;

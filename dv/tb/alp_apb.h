@@ -33,6 +33,12 @@ class AlpRegs {
   const AlpCfg& cfg_;
   std::string why_;
   bool counters_read_ = false;
+  // counters cleared in the traffic (--count-from), -1 until done
+  long count_from_ = -1;
+  long count_cycles_ = 0;
+  long traffic_start_ = -1;
+  long cleared_at_ = -1;
+  bool clearing_ = false;
   uint32_t counters_[19] = {};
 };
 

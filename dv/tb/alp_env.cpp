@@ -1083,6 +1083,7 @@ void AlpEnv::drive_issue() {
     if ((a->attempts > 0) != (b->attempts > 0)) return a->attempts > 0;
     return a->seq < b->seq;
   });
+  if (k_.issue_random) std::shuffle(order.begin(), order.end(), rng_);
   if (k_.wake_result_aim)
     std::stable_partition(order.begin(), order.end(),
                           [&](const UopP& p) { return p->attempts > 0 || writes_waking_bank(*p); });
@@ -1740,7 +1741,13 @@ bool AlpEnv::step() {
   note_bank_live();
   if (stall_on_) last_progress_ = cycle_;
 
-  if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) stats_.window_cycles++;
+  if (measuring_ && cycle_ - reset_cycle_ > k_.warmup) {
+    stats_.window_cycles++;
+    long held = 0;
+    for (int t = 0; t < k_.threads; t++) held += accepted_uops(t);
+    stats_.window_inflight += held;
+    stats_.window_inflight_max = std::max(stats_.window_inflight_max, held);
+  }
   eval_high();
   cycle_++;
   stats_.cycles++;
@@ -1751,6 +1758,30 @@ bool AlpEnv::step() {
   }
   if (model_.errors >= model_.max_errors) stopped_ = true;
   return !stopped_;
+}
+
+void AlpEnv::restart_window() {
+  stats_.attempts = 0;
+  stats_.issued_uops = 0;
+  stats_.replays = 0;
+  stats_.conflict_replays = 0;
+  stats_.hint_replays = 0;
+  stats_.hint_replays_held = 0;
+  stats_.operands = 0;
+  stats_.operands_exec = 0;
+  stats_.operands_zero = 0;
+  stats_.operands_bus = 0;
+  stats_.operands_wb1 = 0;
+  stats_.operands_near = 0;
+  stats_.reads[0] = stats_.reads[1] = ReadTally();
+  stats_.read_issued_uops = 0;
+  stats_.window_attempts = 0;
+  stats_.window_operands = 0;
+  stats_.window_operands_near = 0;
+  stats_.window_cycles = 0;
+  stats_.window_uops = 0;
+  stats_.window_inflight = 0;
+  stats_.window_inflight_max = 0;
 }
 
 bool AlpEnv::apb_flush(long limit) {
@@ -1835,7 +1866,7 @@ bool AlpEnv::run(long cycles) {
   traffic_start_ = cycle_;
   for (int i = 0; i < k_.kill_phases; i++)
     if (!kill_phase()) return false;
-  while (cycle_ < end && k_.kill_phases == 0) {
+  while (cycle_ < (traffic_end >= 0 ? traffic_end : end) && k_.kill_phases == 0) {
     if (!step()) return false;
     // file streams that have ended
     bool ended = true;

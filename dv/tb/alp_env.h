@@ -95,6 +95,9 @@ struct EnvKnobs {
   double prefer0 = 0.5;          // chance that decode tries thread 0 first
   double fp3_breach = 0.0;       // chance that the issue model breaks the three-source slot rule on purpose
   bool wake_result_aim = false;  // micro-ops writing a waking bank issue first, with the shortest latency
+  // issue window
+  int inflight_max = 0;          // micro-ops of a thread between acceptance and commit, 0 for no limit
+  bool issue_random = false;     // ready micro-ops issue in random order rather than oldest first
 };
 
 // OPERAND READS OF THE TRAFFIC, PER FILE
@@ -161,6 +164,8 @@ struct EnvStats {
   long ready_low_ample = 0;      // ... while registers, checkpoints and credit were ample
   long window_cycles = 0;        // traffic cycles after the warm-up
   long window_uops = 0;          // micro-ops renamed in them
+  long window_inflight = 0;      // sum over them of the micro-ops between acceptance and commit
+  long window_inflight_max = 0;
   long timed_retries = 0;        // clean retries in the same slots two cycles after issue
   // parked rename groups
   long parked_cycles = 0;        // a thread parked for checkpoints
@@ -251,6 +256,10 @@ class AlpEnv {
   std::function<void(AlpEnv&)> on_reset;  // after every reset
   std::function<void(AlpEnv&)> on_traffic_end;
   bool issue_hold = false;     // no operand requests, so that counters can settle before they are frozen
+  long traffic_end = -1;       // end of the traffic when set, in place of the run length
+  // the operand and window figures start again, as the block's counters do when cleared
+  void restart_window();
+  int accepted_uops(int tid) const;  // between acceptance and commit
   std::function<void(AlpEnv&)> on_sample;      // every cycle, after the port checks and before the clock edge
   std::function<void(AlpEnv&)> on_stray_ckpt;  // a resolution or mispredict of a free checkpoint was driven
   std::function<void(AlpEnv&)> on_decode;      // directed decode, in place of the random one

@@ -15,8 +15,26 @@ int AlpEnv::inflight(int tid) const {
   return n;
 }
 
+int AlpEnv::accepted_uops(int tid) const {
+  const Thread& th = threads_[tid];
+  int n = static_cast<int>(th.rob.size());
+  for (auto& g : th.accepted)
+    for (auto& p : g.slots) n += static_cast<bool>(p);
+  return n;
+}
+
 bool AlpEnv::decode_capped(int tid) const {
   if (stall_on_ && tid == k_.power.lm_thread) return inflight(tid) >= k_.power.lm_inflight;
+  // issue window of the traffic: the next group is presented only if all of it fits
+  if (measuring_ && k_.inflight_max > 0) {
+    const Thread& th = threads_[tid];
+    int group = cfg_->rn_width;
+    if (th.has_pending) {
+      group = 0;
+      for (auto& p : th.pending) group += static_cast<bool>(p);
+    }
+    if (accepted_uops(tid) + group > k_.inflight_max) return true;
+  }
   // the running threads' window, which sets the occupancy of the long-miss run
   return measuring_ && k_.power.run_inflight > 0 && inflight(tid) >= k_.power.run_inflight;
 }

@@ -173,6 +173,8 @@ static void apply_knobs(const Options& o, EnvKnobs& k) {
   k.group_max = static_cast<int>(o.num("group-max", k.group_max));
   k.short_aim = o.num("short-aim", 0) != 0;
   k.warmup = static_cast<long>(o.num("warmup", k.warmup));
+  k.inflight_max = static_cast<int>(o.num("inflight-max", k.inflight_max));
+  k.issue_random = o.str("issue-order", "oldest") == "random";
   k.trace = o.num("trace", 0) != 0;
   k.reset_garbage = static_cast<int>(o.num("reset-garbage", k.reset_garbage));
   if (o.has("reset-at")) {
@@ -240,6 +242,11 @@ int main(int argc, char** argv) {
   if (knobs.cache_fp_toggle > 0 && knobs.power.policy_toggle > 0) {
     std::printf("FAIL %s: --cache-fp-toggle and --policy-toggle both rewrite CTRL and cannot be combined\n",
                 name.c_str());
+    return 2;
+  }
+  const std::string issue_order = o.str("issue-order", "oldest");
+  if (issue_order != "oldest" && issue_order != "random") {
+    std::printf("FAIL %s: --issue-order takes oldest or random\n", name.c_str());
     return 2;
   }
   AlpEnv env(ctx.get(), top.get(), &cfg, knobs, seed);
@@ -597,6 +604,10 @@ int main(int argc, char** argv) {
         s.window_operands ? static_cast<double>(s.window_operands_near) / s.window_operands : 0;
     std::printf("MEASURE issues_per_cycle_%s %s %.4f\n", mix_name.c_str(), build.c_str(), issue);
     std::printf("MEASURE operands_within_3_cycles_%s %s %.4f\n", mix_name.c_str(), build.c_str(), near_window);
+    std::printf("MEASURE read_window_cycles_%s %s %ld\n", mix_name.c_str(), build.c_str(), s.window_cycles);
+    const double held = s.window_cycles ? static_cast<double>(s.window_inflight) / s.window_cycles : 0;
+    std::printf("MEASURE uops_in_flight_mean_%s %s %.2f\n", mix_name.c_str(), build.c_str(), held);
+    std::printf("MEASURE uops_in_flight_max_%s %s %ld\n", mix_name.c_str(), build.c_str(), s.window_inflight_max);
     // bus and writeback-stage deliveries seen from the issue side, a floor on the block's share
     const double floor_share = s.operands ? static_cast<double>(s.operands_bus + s.operands_wb1) / s.operands : 0;
     std::printf("MEASURE bus_and_wb_stage_share_%s %s %.4f\n", mix_name.c_str(), build.c_str(), floor_share);
