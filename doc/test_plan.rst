@@ -115,7 +115,10 @@ logs of the programs in ``dv/tests/cases/programs``.
        ``measure_rename_gating`` (reset policy), ``measure_read_1t``,
        ``measure_read_1t_mix`` and ``measure_read_2t`` (large),
        ``measure_read_three_back``, ``measure_read_three_back_rewrite16``,
-       ``measure_read_three_back_rewrite48``
+       ``measure_read_three_back_rewrite48``,
+       ``measure_read_three_back_deep``,
+       ``measure_read_three_back_deep_rewrite16``,
+       ``measure_read_three_back_deep_rewrite48``
    * - Control block
      - ``csr_traffic`` (every register over the top's APB4 port beside
        rename and writeback traffic, see the control block section)
@@ -970,6 +973,21 @@ covered the group. Covered cycles that this rule leaves out are printed
   ``measure_read_three_back_rewrite48`` one micro-op in 16 or 48 writes the
   next of x25 to x31 instead (``--old-rewrite``). The large build issues in
   six slots and the small build in three, over 4,000 cycles.
+- Deep issue window. The ``measure_read_three_back_deep`` tests run the same
+  stream with at most 160 micro-ops of the thread between acceptance and
+  commit (``--inflight-max``). Decode presents a group only when all of it
+  fits under that limit. The issue model picks among the micro-ops whose
+  operands are ready in random order (``--issue-order random``) rather than
+  oldest first. The counters are cleared 300 cycles into the traffic
+  (``--count-from``) and frozen 3,000 cycles after the clear
+  (``--count-cycles``). Requests stop while the counts settle and the clear
+  is written, and the harness tallies, the read mix and the in-flight figures
+  start again in the cycle that requests resume. The tests print the mean
+  and largest number of micro-ops in flight over those cycles
+  (``uops_in_flight_mean``, ``uops_in_flight_max``), and so do the other
+  tests that measure reads, where only the free registers bound the window.
+  The small build has 160 integer registers, so its free registers keep it
+  under the limit.
 - Long-miss figure. The share of integer bank-cycles with ``switch_en`` low or
   ``ret`` high over the first stall of the test, with the mean and largest
   integer occupancy of the model over the same cycles. It is only taken as a
@@ -990,6 +1008,17 @@ covered the group. Covered cycles that this rule leaves out are printed
    * - Test
      - Stimulus
      - Checked beyond the rules above
+   * - ``measure_read_three_back_deep``
+     - Three-groups-back stream, x25 to x31 written once, at most 160
+       micro-ops in flight, random issue order, counters cleared at 300
+       cycles and frozen 3,000 cycles later
+     - Share of at least 60%, replays under 2% and the read mix, over the
+       cycles between the clear and the freeze
+   * - ``measure_read_three_back_deep_rewrite16``,
+       ``measure_read_three_back_deep_rewrite48``
+     - The same with one micro-op in 16 or 48 rewriting the next of x25 to
+       x31 (``--old-rewrite``)
+     - As ``measure_read_three_back_deep``
    * - ``measure_long_miss``
      - Large: thread 1 stalls for 6,000 cycles while thread 0 runs with at
        most 64 micro-ops in flight. Small: thread 0 stalls with nothing else
