@@ -90,8 +90,9 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``stray_ckpt_same``, ``stray_ckpt_next``, ``stray_ckpt_second``,
        ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
        ``stray_ckpt_held_second``, ``stray_ckpt_traffic``,
-       ``ckpt_wait_other``, ``ckpt_passed_meet`` (see the section of that
-       name)
+       ``ckpt_wait_other``, ``ckpt_passed_meet``,
+       ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7`` (see the section
+       of that name)
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -639,6 +640,23 @@ and the output credit is granted in full before the case starts.
        stage cycles and short in the second. Meetings and turn waits
        together must be reached at least once (36 turn waits on the seed of
        the list, on 853ab9e)
+   * - ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7`` (large), one test
+       per d
+     - Credit returns held from the start. Thread 0 renames five groups of
+       two branches and one of one branch (11 checkpoints), then thread 1
+       one group of two branches (2), so 3 are free and thread 0 holds the
+       turn. ``CKPT_FREE`` is read. Branch-free groups of thread 0 take the
+       credits left until none is held and the block is empty. Thread 0
+       presents a group of two branches in cycle A and thread 1 one in A+1.
+       Both wait in the first rename stage from A+2. A credit is returned in
+       R = A+2+d and in every cycle after it. Twelve
+       cycles after the first of the two groups is shown, the testbench
+       resolves one of thread 0's first checkpoints in cycle C
+     - ``CKPT_FREE`` reads 3. The first of the two groups, of either
+       thread, shown in R+3 with both branch slots holding checkpoints, and
+       15 checkpoints then live in the model. The other group not shown
+       before C, and shown in C+4 with both checkpoints. Every group and
+       operand as the model gives it, and the leak check
 
 ``ckpt_passed_meet`` keeps its own account of the checkpoints from the
 ports. A checkpoint shown with a group in cycle S was reserved when the group
@@ -646,6 +664,18 @@ left the first stage in S-2 and is taken from S-1, and one resolved in C can
 be taken again from C+2. A group of a thread can take k of them when the free
 count less k still covers the reserve owed to the other thread,
 ``CKPT_RESERVE`` less what that thread holds.
+
+``ckpt_turn_credit`` takes its cycles from the Rename bus and Renamed groups
+sections of the interface. A group accepted in cycle C is shown in C+3 at the
+earliest, and it takes its credit when it enters the second rename stage, so
+an unstalled group enters that stage in C+1 and a group that enters it in X
+is shown in X+2. A credit returned in R can be taken from R+1, so with both
+groups waiting only for credit one of them enters the second stage in R+1
+and is shown in R+3. The turn decides which one. Only the group of the
+thread that does not hold the turn waits a cycle, so one group enters in R+1
+in either case. A resolution in C frees its checkpoint for groups from
+C+2, and with credit held the group left waiting enters the second stage in
+C+2 and is shown in C+4.
 
 The random test needs, with ``--need-strays 10``, ten mispredicts of each
 kind on the ``COVER stray_mispredicts`` line: a free checkpoint, one held by

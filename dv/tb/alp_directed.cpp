@@ -19,15 +19,19 @@ static const long kBranchyEvery = 10;
 static const long kHoldShown = 12;
 // RN1 cycles with its checkpoints open to it that a group may spend before it leaves, a bound of the test
 static const long kCoverBound = 4;
+// contested checkpoints case: cycles the group left without checkpoints waits before a branch of thread 0 resolves
+static const long kTurnHold = 12;
 
 AlpDirected::AlpDirected(AlpEnv& env, const AlpCfg& cfg, const Options& o)
     : env_(env), cfg_(cfg), name_(o.str("directed", "")) {
   delay_ = static_cast<int>(o.num("stray-delay", 1));
   rounds_ = static_cast<int>(o.num("passed-rounds", rounds_));
+  turn_delay_ = static_cast<int>(o.num("turn-delay", turn_delay_));
 }
 
 bool AlpDirected::check(std::string& err) const {
-  if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait" && name_ != "ckpt-passed") {
+  if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait" && name_ != "ckpt-passed" &&
+      name_ != "ckpt-turn-credit") {
     err = "unknown directed case " + name_;
     return false;
   }
@@ -35,7 +39,12 @@ bool AlpDirected::check(std::string& err) const {
     err = "directed case ckpt-passed needs a checkpoint reserve, at most 16 checkpoints and one round";
     return false;
   }
-  if (name_ != "ckpt-wait" && name_ != "ckpt-passed" && (delay_ < 0 || delay_ > 2)) {
+  if (name_ == "ckpt-turn-credit" && (cfg_.num_ckpts != 16 || cfg_.ckpt_reserve != 2 || cfg_.ckpt_per_group != 2 ||
+                                      turn_delay_ < 0 || turn_delay_ > 15)) {
+    err = "directed case ckpt-turn-credit needs 16 checkpoints with a reserve of 2, and --turn-delay 0 to 15";
+    return false;
+  }
+  if ((name_ == "stray-free" || name_ == "stray-held") && (delay_ < 0 || delay_ > 2)) {
     err = "--stray-delay must be 0, 1 or 2";
     return false;
   }
@@ -160,6 +169,7 @@ void AlpDirected::cycle(AlpEnv& e) {
   if (!e.decode_on_) {
     // drain: every held branch resolves
     e.hold_resolve_[0] = e.hold_resolve_[1] = false;
+    e.hold_credit_ = false;
     return;
   }
   if (start_ < 0) start_ = e.traffic_start_ + kSettle;
@@ -167,9 +177,12 @@ void AlpDirected::cycle(AlpEnv& e) {
     passed_watch(e);
   else
     watch_output(e);
+  if (name_ == "ckpt-turn-credit") turn_watch(e);
   if (done_ || e.cycle_ < start_) return;
   if (name_ == "ckpt-wait")
     wait_case(e);
+  else if (name_ == "ckpt-turn-credit")
+    turn_case(e);
   else if (name_ == "ckpt-passed")
     passed_case(e);
   else
@@ -786,4 +799,168 @@ void AlpDirected::passed_case(AlpEnv& e) {
       }
       break;
   }
+}
+
+// CONTESTED CHECKPOINTS AND THE FIRST CREDIT AFTER NONE
+// Thread 0 holds 11 checkpoints and thread 1, which reserved last, holds 2. The 3 free ones cover either thread's group
+// of two branches but not both. Both groups wait in RN1 for credit. A credit returned in R can be taken from R+1, and a
+// group that enters RN2 in X is shown in X+2, so the first of them is shown in R+3 whichever thread holds the turn.
+void AlpDirected::turn_watch(AlpEnv& e) {
+  const long now = e.cycle_;
+  if (step_ < 6 || !e.top_->rn_out_valid) return;
+  const int tid = e.top_->rn_out_tid;
+  if (pair_accept_[tid] < 0 || pair_shown_[tid] >= 0) return;
+  pair_shown_[tid] = now;
+  int held = 0;
+  for (int s = 0; s < cfg_.rn_width; s++) held += static_cast<int>(get_field(e.top_->rn_out_ckpt_valid, s, 1));
+  if (held != cfg_.ckpt_per_group)
+    bad("contested group of thread " + std::to_string(tid) + " shown in cycle " + std::to_string(now) + " with " +
+        std::to_string(held) + " checkpoints, expected " + std::to_string(cfg_.ckpt_per_group));
+  if (first_tid_ < 0) {
+    first_tid_ = tid;
+    if (now != credit_from_ + 3)
+      bad("first contested group (thread " + std::to_string(tid) + ", accepted in cycle " +
+          std::to_string(pair_accept_[tid]) + ") shown in cycle " + std::to_string(now) + ", expected " +
+          std::to_string(credit_from_ + 3) + " for the credit returned from cycle " + std::to_string(credit_from_));
+    if (e.model_.live_ckpts(0) + e.model_.live_ckpts(1) != cfg_.num_ckpts - 1)
+      bad("after the first contested group the model holds " +
+          std::to_string(e.model_.live_ckpts(0) + e.model_.live_ckpts(1)) + " checkpoints live, expected " +
+          std::to_string(cfg_.num_ckpts - 1));
+  } else if (turn_resolve_at_ < 0) {
+    bad("second contested group (thread " + std::to_string(tid) + ") shown in cycle " + std::to_string(now) +
+        " with one checkpoint free");
+  } else if (now != turn_resolve_at_ + 4) {
+    bad("second contested group (thread " + std::to_string(tid) + ") shown in cycle " + std::to_string(now) +
+        ", expected " + std::to_string(turn_resolve_at_ + 4) + " for the resolution of cycle " +
+        std::to_string(turn_resolve_at_));
+  }
+}
+
+void AlpDirected::turn_case(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int W = cfg_.rn_width;
+  const int fill = cfg_.num_ckpts - cfg_.ckpt_reserve - 3;  // thread 0's checkpoints, 3 left free
+  e.hold_resolve_[0] = e.hold_resolve_[1] = true;
+  auto branches = [this, W](int tid, int n) {
+    std::vector<UopP> g(W);
+    for (int b = 0; b < n; b++) g[b] = make_uop(tid, branch_desc());
+    return g;
+  };
+
+  switch (step_) {
+    case 0:
+      // thread 0 fills its checkpoints, and no credit goes back from here
+      e.hold_credit_ = true;
+      if (!e.rdy_[0]) break;
+      {
+        const int left = fill - 2 * setup_groups_;
+        present(0, branches(0, std::min(left, 2)));
+        setup_groups_++;
+        at_ = now;
+        if (left <= 2) step_ = 1;
+      }
+      break;
+    case 1:
+      // thread 1 reserves last, so thread 0 holds the turn
+      if (expect_.empty() && e.model_.live_ckpts(0) == fill) {
+        if (!e.rdy_[1]) break;
+        present(1, branches(1, 2));
+        at_ = now;
+        step_ = 2;
+      } else if (now > at_ + 40) {
+        bad("thread 0 holds " + std::to_string(e.model_.live_ckpts(0)) + " checkpoints, expected " +
+            std::to_string(fill));
+        done_ = true;
+      }
+      break;
+    case 2:
+      if (expect_.empty() && e.model_.live_ckpts(1) == 2) {
+        read_ckpt_free(3);
+        base_ids_.clear();
+        for (int id = 0; id < cfg_.num_ckpts; id++)
+          if (e.model_.ckpt_owner(id) == 0) base_ids_.push_back(id);
+        at_ = now;
+        step_ = 3;
+      } else if (now > at_ + 40) {
+        bad("thread 1 holds " + std::to_string(e.model_.live_ckpts(1)) + " checkpoints, expected 2");
+        done_ = true;
+      }
+      break;
+    case 3: {
+      // branch-free groups of thread 0 take the credits still held
+      const long unclaimed = e.credit_granted_ - e.groups_since_reset_ - static_cast<long>(expect_.size());
+      at_ = now;
+      if (unclaimed <= 0)
+        step_ = 4;
+      else if (e.rdy_[0])
+        present(0, follower(0));
+      break;
+    }
+    case 4:
+      if (!expect_.empty() || e.credit_granted_ != e.groups_since_reset_) {
+        if (now > at_ + 40) {
+          bad("credit or groups left in the block by cycle " + std::to_string(now));
+          done_ = true;
+        }
+        break;
+      }
+      if (!e.rdy_[0]) break;
+      present(0, branches(0, 2));
+      pair_accept_[0] = now;
+      step_ = 5;
+      break;
+    case 5:
+      if (!e.rdy_[1]) {
+        bad("rn_in_ready[1] low in cycle " + std::to_string(now) + ", the cycle after thread 0's contested group");
+        done_ = true;
+        break;
+      }
+      present(1, branches(1, 2));
+      pair_accept_[1] = now;
+      credit_from_ = now + 1 + turn_delay_;  // d cycles after both groups first wait in RN1
+      std::printf("CASE %s: thread 0 holds %d checkpoints and thread 1, which reserved last, holds 2; no credit held; "
+                  "groups of two branches accepted from thread 0 in cycle %ld and thread 1 in cycle %ld; a credit "
+                  "returned in cycle %ld (d = %d) and every cycle after\n",
+                  name_.c_str(), fill, pair_accept_[0], pair_accept_[1], credit_from_, turn_delay_);
+      std::printf("CASE %s: expected one group shown in cycle %ld with two checkpoints, the other shown four cycles "
+                  "after a branch of thread 0 resolves, %ld cycles later\n",
+                  name_.c_str(), credit_from_ + 3, kTurnHold);
+      step_ = 6;
+      break;
+    case 6:
+      if (first_tid_ < 0) {
+        if (now > credit_from_ + 40) {
+          bad("no contested group shown by cycle " + std::to_string(now));
+          done_ = true;
+        }
+        break;
+      }
+      if (turn_resolve_at_ < 0) {
+        if (now >= pair_shown_[first_tid_] + kTurnHold && resolve_now(e, base_ids_.front())) turn_resolve_at_ = now;
+        break;
+      }
+      if (pair_shown_[1 - first_tid_] >= 0) {
+        std::printf("CASE %s: seen thread %d's group in cycle %ld (credit from cycle %ld), thread %d's group in cycle "
+                    "%ld after checkpoint %d resolved in cycle %ld\n",
+                    name_.c_str(), first_tid_, pair_shown_[first_tid_], credit_from_, 1 - first_tid_,
+                    pair_shown_[1 - first_tid_], base_ids_.front(), turn_resolve_at_);
+        e.hold_resolve_[0] = e.hold_resolve_[1] = false;
+        done_ = true;
+      } else if (now > turn_resolve_at_ + 40) {
+        bad("second contested group not shown by cycle " + std::to_string(now) + ", resolution in cycle " +
+            std::to_string(turn_resolve_at_));
+        done_ = true;
+      }
+      break;
+  }
+
+  // credit from R on
+  if (step_ == 6 && now == credit_from_) {
+    e.hold_credit_ = false;
+    granted_at_credit_ = e.credit_granted_;
+  }
+  if (step_ == 6 && now > credit_from_ && now <= credit_from_ + 4 &&
+      e.credit_granted_ != granted_at_credit_ + now - credit_from_)
+    bad("testbench: no credit returned in cycle " + std::to_string(now - 1));
+  if (done_) e.hold_credit_ = false;
 }

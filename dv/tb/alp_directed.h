@@ -44,6 +44,8 @@ class AlpDirected {
   void wait_case(AlpEnv& e);
   void passed_case(AlpEnv& e);
   void passed_watch(AlpEnv& e);
+  void turn_case(AlpEnv& e);
+  void turn_watch(AlpEnv& e);
   bool present_case(int tid, const std::vector<UopP>& slots);
   std::vector<UopP> follower(int tid);
   bool resolve_now(AlpEnv& e, int id);
@@ -117,6 +119,16 @@ class AlpDirected {
   long round_covered_ = 0;
   long most_covered_ = 0;              // most covered RN1 cycles of one group before it left RN1
   int cases_printed_ = 0;
+
+  // ckpt-turn-credit
+  int turn_delay_ = 0;                 // cycles from the first RN1 cycle of both contested groups to the first credit
+  int setup_groups_ = 0;               // thread 0's groups with branches before thread 1's
+  long credit_from_ = -1;              // R, the first cycle with a credit returned
+  long granted_at_credit_ = 0;         // credits granted before R
+  long pair_accept_[2] = {-1, -1};     // the two contested groups, by thread
+  long pair_shown_[2] = {-1, -1};
+  int first_tid_ = -1;                 // thread of the contested group shown first
+  long turn_resolve_at_ = -1;          // resolution that frees a checkpoint for the other group
 };
 
 #endif

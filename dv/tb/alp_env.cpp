@@ -1494,7 +1494,7 @@ void AlpEnv::drive_credit() {
   if (credit_to_grant_ > 0) {
     credit_now_ = true;
     credit_to_grant_--;
-  } else if (!credit_returns_.empty() && credit_returns_.front() <= cycle_) {
+  } else if (!hold_credit_ && !credit_returns_.empty() && credit_returns_.front() <= cycle_) {
     credit_now_ = true;
     credit_returns_.pop_front();
   }

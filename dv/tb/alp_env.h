@@ -449,6 +449,7 @@ class AlpEnv {
   bool credit_over_done_ = false;
   bool hold_decode_ = false;
   bool hold_resolve_[2] = {false, false};  // resolutions of the thread held by a directed case
+  bool hold_credit_ = false;               // credit returns held back by a directed case
   bool stopped_ = false;
   bool measuring_ = false;
   long last_progress_ = 0;
