@@ -62,8 +62,9 @@ cycle go back to ``u_insert`` for its registered in-place compare and to
 lookup. Synthesis takes the unit as one design, so the module borders are
 not timing borders.
 
-An entry holds a valid bit, the tag, the 64-bit value and a two-bit count of
-remaining uses. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
+An entry holds a valid bit, the tag, the tag's decoded lines (see Lookup),
+the 64-bit value and a count of remaining uses, ``USE_W`` (4) bits wide in
+both builds. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
 read slot, each with a valid bit, the tag and the value, and one thread field
 per slot.
 
@@ -90,22 +91,25 @@ arbiter's grant, has as few levels and loads as we can give it:
   free tags with every entry tag for the invalidation, so a compare per
   request would add load to the free tags, while the FP cache has half as
   many requests and takes the free off the entry tree that way.
-- The value is chosen by a code, the index plus one of the matching valid
-  entry and of the first matching valid fill (zero for none). The match bits
-  then drive only the hit tree and a few code gates, and the 64-bit select
-  hangs off the codes. At most one valid entry holds a tag, while two fills
-  can hold one. A fill entry and an entry of one tag hold the same value, so
-  the two selected values are ORed.
+- The value has a compare of its own, so the match bits of the hit drive
+  only the hit tree. Each entry keeps its tag a second time as decoded lines,
+  eight one-hot lines per three-bit field, written with the tag. The request
+  tags are decoded the same way, and an entry is picked when the request
+  shares a line with it in every field. At most one valid entry holds a tag,
+  so the values of the picked entries are ORed. Two fills can hold one tag,
+  so the fill value is chosen by a code, the index plus one of the first
+  matching valid fill (zero for none). A fill entry and an entry of one tag
+  hold the same value, so the two values are ORed.
 
 Use table
 ---------
 
-The use table keeps a two-bit saturating count per register of the sources
-renamed to it and not yet served. It has one counter per tag of the class.
-Tags whose entry field is at or above the bank size, ``ZERO_TAG`` among them,
-have no counter and read as zero.
-The use table and the entries count with the same saturating add and adder
-tree (``sat_add`` and ``sat_count`` in ``rtl/include/alp_sat_count.vh``).
+The use table keeps a count per register of the sources renamed to it and
+not yet served, ``USE_W`` bits wide, so it saturates at ``USE_MAX`` (15). It
+has one counter per tag of the class. Tags whose entry field is at or above
+the bank size, ``ZERO_TAG`` among them, have no counter and read as zero.
+The use table and the entries count with the same functions (``sat_add``,
+``sat_sub`` and ``sat_count`` in ``rtl/include/alp_sat_count.vh``).
 
 .. list-table::
    :header-rows: 1
@@ -129,10 +133,20 @@ count only steers insertion, which allows the delay, and it gives the decode
 of up to 44 events into 512 counters a cycle of its own. Several events on one
 tag in one cycle combine as follows:
 
-- Without an allocation the increments are added first, saturating at 3, and
-  the decrements are then taken off, stopping at 0.
+- Without an allocation the increments are added first, saturating at
+  ``USE_MAX``, and the decrements are then taken off, stopping at 0.
+- A count that is at ``USE_MAX`` after the increments stays there. It means
+  "``USE_MAX`` or more, number unknown", so served requests no longer lower
+  it, those of the same cycle included. Only the next allocation of the
+  register clears it.
 - With an allocation the count becomes the number of increments of that
-  cycle, saturating at 3, and the decrements of that cycle are dropped.
+  cycle, saturating at ``USE_MAX``, and the decrements of that cycle are
+  dropped.
+
+The saturation rule keeps a register with more unserved readers than the
+count can hold from looking spent while readers remain. Such a register
+(a loop invariant read by every iteration, for example) keeps a nonzero
+count for the rest of its life, and its entry is replaced by age alone.
 
 The second rule is right because a source renamed in the allocation cycle can
 only name the new register (an earlier slot of the same group produces it).
@@ -142,11 +156,11 @@ group left its second stage, and a result of the group's producers reaches
 WB1 no earlier than four cycles after that, so the count is in place in time
 for the insert.
 
-The integer cache reads the counts of its insert requests a cycle early. In
-the cycle before WB1 it selects, by the writeback bus tags (``wb_tag``), the
-counts that the table will hold at the next edge, and registers them. This is
-the count the table holds in WB1, so the rules above are unchanged and the
-read leaves a flop. The FP cache reads the table in WB1 by the WB1 tags.
+The counts of the insert requests are read a cycle early. In the cycle
+before WB1 the cache selects, by the writeback bus tags (``wb_tag``), the
+counts that the table will hold at the next edge, and registers them. This
+is the count the table holds in WB1, so the rules above are unchanged and the
+read leaves a flop. Both caches read this way.
 
 Insertion
 ---------
@@ -165,8 +179,8 @@ use count of its tag is above zero. The entry's remaining uses start at that
 count.
 
 A request whose tag is already in a valid entry updates that entry in place,
-so one tag never has two entries. The integer cache makes this compare a cycle
-early. In the cycle before WB1 it compares the bus tags with the entry tags
+so one tag never has two entries. This compare is made a cycle early, in
+both caches. In the cycle before WB1 the cache compares the bus tags with the entry tags
 and with the WB1 tags of that cycle, and registers both results with the
 request of every entry written in that cycle. In WB1 an entry not written in
 the cycle before takes the registered compare with its tag. An entry that was
@@ -187,12 +201,16 @@ Recency is kept in an age matrix, one bit per pair of entries. A touched entry
 entry, and entries touched in the same cycle keep their order among
 themselves. After reset the order is by index, entry 0 oldest.
 
-Every entry can be a victim. The entries are ranked in three classes, and by
-age, oldest first, within each class:
+Every entry can be a victim, whatever its count. The entries are ranked in
+three classes, and by age, oldest first, within each class:
 
 1. Invalid entries.
 2. Valid entries with no remaining uses.
 3. Valid entries with remaining uses.
+
+When every entry has remaining uses, held counts included, the ranking is by
+age alone, and a new value with uses replaces the least recently used entry.
+A held count therefore never locks an entry into the cache.
 
 Each cycle the first ``2 x WB_PORTS`` entries of this ranking
 are registered as the victim list, so the insert of cycle N uses the ranking
@@ -222,16 +240,17 @@ In R1, every request with ``ra_served_valid`` and ``ra_served_cache`` whose
 tag is in a valid entry makes that entry the most recently used. Served reads
 also release fill entries, as described next.
 
-An entry's remaining uses follow the same events as the use table, from the
-table's event stage, so they change a cycle after the events arrive. At the
-end of each cycle an entry that is not written takes
+An entry's remaining uses follow the same events as the use table and change
+a cycle after the events arrive. At the end of each cycle an entry that is not
+written takes
 
-- plus the sources renamed to its tag (``rn_use_valid``), counted to 3,
-- minus the served requests of its tag (``ra_served_valid``), counted to 3,
-  whatever source served them,
+- plus the sources renamed to its tag (``rn_use_valid``),
+- minus the served requests of its tag (``ra_served_valid``), whatever
+  source served them,
 
-with the sum saturating at 3 before the decrement and the result stopping at
-zero. Sources renamed after the result was inserted therefore keep the entry
+by the rules of the use table, the hold at ``USE_MAX`` included. A held
+count lasts until the entry is written with a new register. Sources renamed
+after the result was inserted therefore keep the entry
 live, and a register read by every micro-op but written once stays in the
 cache while its readers keep coming. A request served by a bypass or the
 write stage spends the entry as a hit does, so a result whose only reader
@@ -239,8 +258,16 @@ took it from the bus does not sit among the live entries until it is the
 least recently used.
 
 A written entry takes the count read for its insert and drops the events of
-the stage in that cycle, so it misses at most one cycle of uses. This only
-steers replacement.
+that cycle, so it misses at most one cycle of uses. This only steers
+replacement.
+
+The events are compared and counted in the cycle they arrive, per entry
+against the entry tags and per request against the WB1 tags, and the counts
+are registered. In the next cycle an entry that was not written takes its own
+counts, and an entry that was written takes those of the request that wrote
+it, which are the counts of its new tag. The cycle behaviour is that of
+counting the registered events against the entry tags, with the compares and
+adder trees off the path into the count flops.
 
 Fill entries
 ------------
@@ -490,6 +517,8 @@ the slot take-over from ``u_fill``.
    * - ``a_rem_no_wrap``
      - Without a write, remaining uses move only by the renamed and served
        uses of the entry's tag, so they never wrap
+   * - ``a_rem_held``
+     - Without a write, remaining uses at ``USE_MAX`` stay at ``USE_MAX``
    * - ``a_fill_not_replaced``
      - A valid fill entry is never written again outside a take-over, so
        insertion never takes it
@@ -519,17 +548,16 @@ Timing
 The lookup path runs from ``ra_rc_tag`` through a tag compare per entry and
 the OR of the valid matches to ``rc_hit``, which ends in the arbiter's grant
 (the operand chain rows of ``syn/alp_unit.sdc``). The match bits load only
-that tree and the code gates of the value select, and the enable and the
-free join at the end of the tree or per entry, as described under Lookup.
-``rc_data`` has until the arbiter's R1 data flops and takes the code, a
-decode and the 64-bit select.
+that tree, and the enable and the free join at the end of the tree or per
+entry, as described under Lookup. ``rc_data`` has until the arbiter's R1 data flops and takes the
+request decode, the line compare and the 64-bit select.
 
 The victim choice needs only the request valid bits and registered state.
 The use-table read and the tag compares (in place, duplicate, stale) run
 beside it and join at the entry write enables. The rank of each usable list
-slot is counted from flops, as a one-hot shift over the list. In the integer
-cache the in-place compare and the use-table read come from flops, as
-described under Insertion and Use table. The bus tags are wired to the
+slot is counted from flops, as a one-hot shift over the list. The in-place
+compare and the use-table read come from flops, as described under Insertion
+and Use table, and so do the event counts of the remaining uses. The bus tags are wired to the
 top-level port and take its budget (``top_level_aliases`` in
 ``syn/alp_unit.sdc``).
 
@@ -611,6 +639,18 @@ serves the kept fills of a slot as a retry now and then.
      - An entry spent by its last hit and given uses renamed after the
        insert is kept over an older live entry, and an entry spent by a
        bypass read is replaced before an older live one
+   * - ``long_lived_reader``
+     - A register with eight readers keeps its entry over older live entries
+       after three are served, and its entry goes first once the last is
+       served
+   * - ``saturated_use``
+     - Use counts one below ``USE_MAX`` (exact), at ``USE_MAX`` and past it
+       (held through more served reads than renamed sources), and the clear
+       at the next allocation
+   * - ``saturated_entry``
+     - An entry whose remaining uses reach ``USE_MAX`` after the insert stays
+       live through more served hits than it counts, and a new register in
+       the entry counts from its own uses
    * - ``enable_toggle``
      - Disable and enable, fills while disabled and their release by the
        retry, random traffic with toggling

@@ -48,6 +48,8 @@ module alp_rcache (
   localparam FP_OPNDS = FP_RD_SLOTS * FP_RD_OPS;
   localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
   localparam EVENT_SLOTS = 32;  // power of two, at least USES
+  localparam TAG_GROUPS = (TAG_W + 2) / 3;  // three-bit fields of a tag
+  localparam TAG_LINES = TAG_GROUPS * 8;  // one-hot code of the fields
 
   input clk;
   input rst_n;
@@ -116,6 +118,7 @@ module alp_rcache (
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
+  reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded
 
   // FILL ENTRIES
   wire [FP_FILLS-1:0] rc_fill_valid_q;
@@ -138,15 +141,26 @@ module alp_rcache (
   end
 
   // LOOKUP R0
+  reg [OPNDS*TAG_LINES-1:0] rc_req_lines;
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
+      rc_req_lines[o*TAG_LINES+:TAG_LINES] = tag_lines(ra_rc_tag[o*TAG_W+:TAG_W]);
+    end
+  end
+
   alp_rcache_lookup #(
-      .IS_FP(IS_FP)
+      .IS_FP    (IS_FP),
+      .TAG_LINES(TAG_LINES)
   ) u_lookup (
       .cs_rc_en         (cs_rc_en),
       .ra_rc_tag        (ra_rc_tag),
+      .rc_req_lines     (rc_req_lines),
       .al_free_valid    (al_free_valid),
       .al_free_tag      (al_free_tag),
       .rc_valid_q       (rc_valid_q),
       .rc_tag_q         (rc_tag_q),
+      .rc_tag_lines_q   (rc_tag_lines_q),
       .rc_data_q        (rc_data_q),
       .rc_freed_now     (rc_freed_now),
       .rc_fill_valid_q  (rc_fill_valid_q),
@@ -172,15 +186,10 @@ module alp_rcache (
   wire [NUM_CANDS*USE_W-1:0] rc_cand_count_wb1;
   wire [RN_WIDTH-1:0] rc_alloc_valid_q;
   wire [RN_WIDTH*TAG_W-1:0] rc_alloc_tag_q;
-  wire [USES-1:0] rc_use_valid_q;
-  wire [USES*TAG_W-1:0] rc_use_tag_q;
-  wire [OPNDS-1:0] rc_served_valid_q;
-  wire [OPNDS*TAG_W-1:0] rc_served_tag_q;
 
   alp_rcache_use #(
-      .IS_FP     (IS_FP),
-      .NUM_READS (NUM_CANDS),
-      .EARLY_READ(IS_FP == 0)
+      .IS_FP    (IS_FP),
+      .NUM_READS(NUM_CANDS)
   ) u_use (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -190,14 +199,10 @@ module alp_rcache (
       .rn_alloc_tag     (rn_alloc_tag),
       .ra_served_valid  (ra_served_valid),
       .ra_served_tag    (ra_served_tag),
-      .rc_rd_tag        (IS_FP != 0 ? rc_cand_tag_wb1 : wb_tag),
+      .rc_rd_tag        (wb_tag),
       .rc_rd_count      (rc_cand_count_wb1),
       .rc_alloc_valid_q (rc_alloc_valid_q),
-      .rc_alloc_tag_q   (rc_alloc_tag_q),
-      .rc_use_valid_q   (rc_use_valid_q),
-      .rc_use_tag_q     (rc_use_tag_q),
-      .rc_served_valid_q(rc_served_valid_q),
-      .rc_served_tag_q  (rc_served_tag_q)
+      .rc_alloc_tag_q   (rc_alloc_tag_q)
   );
 
   // STALE ENTRIES
@@ -296,39 +301,107 @@ module alp_rcache (
   end
 
   // REMAINING USES
-  // Entries follow the use table from its event stage, a cycle late. Sources
+  // Entries follow the use table, a cycle after the events arrive. Sources
   // renamed after the result was inserted add to an entry, and every served
-  // request of its tag takes one off, whatever source served it.
-  reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
-  reg [RC_ENTRIES*USE_W-1:0] rc_use_count;
-  reg [RC_ENTRIES*USE_W-1:0] rc_rem_next;
-  reg [EVENT_SLOTS-1:0] rc_use_match;
-  reg [USE_W:0] rc_rem_sum;
+  // request of its tag takes one off, whatever source served it. A count at
+  // USE_MAX is kept until the entry is written again.
+  //
+  // The events are counted in the cycle they arrive, against the entry tags
+  // and against the WB1 tags that may replace them at the edge, and the
+  // counts are registered. An entry written at the edge then takes the
+  // counts of the request that wrote it. This keeps the event compares and
+  // the adder trees off the path into the count flops.
+  reg [RC_ENTRIES*USE_W-1:0] rc_entry_inc;
+  reg [RC_ENTRIES*USE_W-1:0] rc_entry_dec;
+  reg [NUM_CANDS*USE_W-1:0] rc_cand_inc;
+  reg [NUM_CANDS*USE_W-1:0] rc_cand_dec;
+  reg [EVENT_SLOTS-1:0] rc_event_match;
 
   always @* begin
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-      rc_served_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
+      rc_event_match = {EVENT_SLOTS{1'b0}};
+      for (o = 0; o < USES; o = o + 1) begin
+        rc_event_match[o] = rn_use_valid[o] && rc_tag_q[i*TAG_W+:TAG_W] == rn_use_tag[o*TAG_W+:TAG_W];
+      end
+      rc_entry_inc[i*USE_W+:USE_W] = sat_count(rc_event_match);
+
+      rc_event_match = {EVENT_SLOTS{1'b0}};
       for (o = 0; o < OPNDS; o = o + 1) begin
-        if (rc_served_valid_q[o] && rc_tag_q[i*TAG_W+:TAG_W] == rc_served_tag_q[o*TAG_W+:TAG_W]) begin
-          if (rc_served_count[i*USE_W+:USE_W] != USE_MAX) begin
-            rc_served_count[i*USE_W+:USE_W] = rc_served_count[i*USE_W+:USE_W] + 1'b1;
+        rc_event_match[o] = ra_served_valid[o] &&
+            rc_tag_q[i*TAG_W+:TAG_W] == ra_served_tag[o*TAG_W+:TAG_W];
+      end
+      rc_entry_dec[i*USE_W+:USE_W] = sat_count(rc_event_match);
+    end
+
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_event_match = {EVENT_SLOTS{1'b0}};
+      for (o = 0; o < USES; o = o + 1) begin
+        rc_event_match[o] = rn_use_valid[o] &&
+            rc_cand_tag_wb1[c*TAG_W+:TAG_W] == rn_use_tag[o*TAG_W+:TAG_W];
+      end
+      rc_cand_inc[c*USE_W+:USE_W] = sat_count(rc_event_match);
+
+      rc_event_match = {EVENT_SLOTS{1'b0}};
+      for (o = 0; o < OPNDS; o = o + 1) begin
+        rc_event_match[o] = ra_served_valid[o] &&
+            rc_cand_tag_wb1[c*TAG_W+:TAG_W] == ra_served_tag[o*TAG_W+:TAG_W];
+      end
+      rc_cand_dec[c*USE_W+:USE_W] = sat_count(rc_event_match);
+    end
+  end
+
+  reg [RC_ENTRIES*USE_W-1:0] rc_entry_inc_q;
+  reg [RC_ENTRIES*USE_W-1:0] rc_entry_dec_q;
+  reg [NUM_CANDS*USE_W-1:0] rc_cand_inc_q;
+  reg [NUM_CANDS*USE_W-1:0] rc_cand_dec_q;
+  reg [RC_ENTRIES*NUM_CANDS-1:0] rc_wrote_q;
+  reg [RC_ENTRIES-1:0] rc_write_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_entry_inc_q <= {RC_ENTRIES * USE_W{1'b0}};
+      rc_entry_dec_q <= {RC_ENTRIES * USE_W{1'b0}};
+      rc_cand_inc_q  <= {NUM_CANDS * USE_W{1'b0}};
+      rc_cand_dec_q  <= {NUM_CANDS * USE_W{1'b0}};
+      rc_wrote_q     <= {RC_ENTRIES * NUM_CANDS{1'b0}};
+      rc_write_q     <= {RC_ENTRIES{1'b0}};
+    end else begin
+      rc_entry_inc_q <= rc_entry_inc;
+      rc_entry_dec_q <= rc_entry_dec;
+      rc_cand_inc_q  <= rc_cand_inc;
+      rc_cand_dec_q  <= rc_cand_dec;
+      rc_wrote_q     <= rc_wrote;
+      rc_write_q     <= rc_write;
+    end
+  end
+
+  // COUNT UPDATE
+  reg [RC_ENTRIES*USE_W-1:0] rc_use_count;
+  reg [RC_ENTRIES*USE_W-1:0] rc_served_count;
+  reg [RC_ENTRIES*USE_W-1:0] rc_rem_next;
+
+  always @* begin
+    for (i = 0; i < RC_ENTRIES; i = i + 1) begin
+      if (rc_write_q[i]) begin
+        rc_use_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
+        rc_served_count[i*USE_W+:USE_W] = {USE_W{1'b0}};
+        for (c = 0; c < NUM_CANDS; c = c + 1) begin
+          if (rc_wrote_q[i*NUM_CANDS+c]) begin
+            rc_use_count[i*USE_W+:USE_W] = rc_use_count[i*USE_W+:USE_W] |
+                rc_cand_inc_q[c*USE_W+:USE_W];
+            rc_served_count[i*USE_W+:USE_W] = rc_served_count[i*USE_W+:USE_W] |
+                rc_cand_dec_q[c*USE_W+:USE_W];
           end
         end
-      end
-
-      rc_use_match = {EVENT_SLOTS{1'b0}};
-      for (o = 0; o < USES; o = o + 1) begin
-        rc_use_match[o] = rc_use_valid_q[o] && rc_tag_q[i*TAG_W+:TAG_W] == rc_use_tag_q[o*TAG_W+:TAG_W];
-      end
-      rc_use_count[i*USE_W+:USE_W] = sat_count(rc_use_match);
-
-      rc_rem_sum = {1'b0, sat_add(rc_rem_q[i*USE_W+:USE_W], rc_use_count[i*USE_W+:USE_W])};
-      if (rc_rem_sum > {1'b0, rc_served_count[i*USE_W+:USE_W]}) begin
-        rc_rem_sum = rc_rem_sum - {1'b0, rc_served_count[i*USE_W+:USE_W]};
       end else begin
-        rc_rem_sum = {(USE_W + 1) {1'b0}};
+        rc_use_count[i*USE_W+:USE_W] = rc_entry_inc_q[i*USE_W+:USE_W];
+        rc_served_count[i*USE_W+:USE_W] = rc_entry_dec_q[i*USE_W+:USE_W];
       end
-      rc_rem_next[i*USE_W+:USE_W] = rc_rem_sum[USE_W-1:0];
+
+      rc_rem_next[i*USE_W+:USE_W] = sat_sub(
+          sat_add(rc_rem_q[i*USE_W+:USE_W], rc_use_count[i*USE_W+:USE_W]),
+          rc_served_count[i*USE_W+:USE_W]
+      );
     end
   end
 
@@ -337,13 +410,21 @@ module alp_rcache (
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_d;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_d;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_d;
+  reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_d;
+  reg [NUM_CANDS*TAG_LINES-1:0] rc_cand_lines;
+  reg [TAG_LINES-1:0] rc_new_lines;
   reg [TAG_W-1:0] rc_new_tag;
   reg [DATA_W-1:0] rc_new_data;
   reg [USE_W-1:0] rc_new_rem;
 
   always @* begin
+    for (c = 0; c < NUM_CANDS; c = c + 1) begin
+      rc_cand_lines[c*TAG_LINES+:TAG_LINES] = tag_lines(rc_cand_tag_wb1[c*TAG_W+:TAG_W]);
+    end
+
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
       rc_write[i] = 1'b0;
+      rc_new_lines = {TAG_LINES{1'b0}};
       rc_new_tag  = {TAG_W{1'b0}};
       rc_new_data = {DATA_W{1'b0}};
       rc_new_rem  = {USE_W{1'b0}};
@@ -352,6 +433,7 @@ module alp_rcache (
         if (rc_wrote[i*NUM_CANDS+c]) begin
           rc_write[i] = 1'b1;
           rc_new_tag  = rc_new_tag | rc_cand_tag_wb1[c*TAG_W+:TAG_W];
+          rc_new_lines = rc_new_lines | rc_cand_lines[c*TAG_LINES+:TAG_LINES];
           rc_new_data = rc_new_data | rc_cand_data_wb1[c*DATA_W+:DATA_W];
           rc_new_rem  = rc_new_rem | rc_cand_count_wb1[c*USE_W+:USE_W];
         end
@@ -362,11 +444,13 @@ module alp_rcache (
       if (rc_write[i]) begin
         rc_valid_d[i] = 1'b1;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_new_tag;
+        rc_tag_lines_d[i*TAG_LINES+:TAG_LINES] = rc_new_lines;
         rc_data_d[i*DATA_W+:DATA_W] = rc_new_data;
         rc_rem_d[i*USE_W+:USE_W] = rc_new_rem;
       end else begin
         rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && cs_rc_en;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_tag_q[i*TAG_W+:TAG_W];
+        rc_tag_lines_d[i*TAG_LINES+:TAG_LINES] = rc_tag_lines_q[i*TAG_LINES+:TAG_LINES];
         rc_data_d[i*DATA_W+:DATA_W] = rc_data_q[i*DATA_W+:DATA_W];
         rc_rem_d[i*USE_W+:USE_W] = rc_rem_next[i*USE_W+:USE_W];
       end
@@ -385,7 +469,8 @@ module alp_rcache (
 
   // Tags and values are qualified by rc_valid_q and need no reset.
   always @(posedge clk) begin
-    rc_tag_q  <= rc_tag_d;
+    rc_tag_q <= rc_tag_d;
+    rc_tag_lines_q <= rc_tag_lines_d;
     rc_data_q <= rc_data_d;
   end
 
@@ -416,5 +501,23 @@ module alp_rcache (
 
   // SATURATING COUNT
   `include "alp_sat_count.vh"
+
+  // TAG LINES
+  // Each three-bit field of a tag as eight one-hot lines, the top field
+  // padded with zeros
+  function automatic [TAG_LINES-1:0] tag_lines;
+    input [TAG_W-1:0] tag;
+    reg [TAG_GROUPS*3-1:0] padded;
+    integer g;
+    integer k;
+    begin
+      padded = {{(TAG_GROUPS * 3 - TAG_W) {1'b0}}, tag};
+      for (g = 0; g < TAG_GROUPS; g = g + 1) begin
+        for (k = 0; k < 8; k = k + 1) begin
+          tag_lines[g*8+k] = padded[g*3+:3] == k[2:0];
+        end
+      end
+    end
+  endfunction
 
 endmodule

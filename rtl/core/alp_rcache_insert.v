@@ -96,9 +96,8 @@ module alp_rcache_insert (
   end
 
   // IN-PLACE COMPARE, A CYCLE EARLY
-  // The integer cache compares the bus tags with the entry tags in the cycle
-  // before WB1, which takes the in-place compare off the insert path. The FP
-  // cache, with half the requests, keeps the compare in WB1. An entry written
+  // The bus tags are compared with the entry tags in the cycle before WB1,
+  // which takes the in-place compare off the insert path. An entry written
   // in that cycle takes its new tag from a WB1 request of the cycle, so the
   // bus tags are also compared with the WB1 tags, and the writer of each entry
   // is kept. A WB1 tag equals the bus tag of its port in the cycle before
@@ -168,14 +167,9 @@ module alp_rcache_insert (
       rc_take_wb1[c] = rc_cand_ok && rc_cand_useful;
 
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        if (IS_FP != 0) begin
-          rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] &&
-              rc_tag_q[i*TAG_W+:TAG_W] == rc_cand_tag_wb1[c*TAG_W+:TAG_W];
-        end else begin
-          rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] && (rc_written_q[i] ?
-              |(rc_wrote_q[i*NUM_CANDS+:NUM_CANDS] & rc_pair_q[c*NUM_CANDS+:NUM_CANDS]) :
-              rc_early_match_q[c*RC_ENTRIES+i]);
-        end
+        rc_match_wb1[c*RC_ENTRIES+i] = rc_valid_q[i] && (rc_written_q[i] ?
+            |(rc_wrote_q[i*NUM_CANDS+:NUM_CANDS] & rc_pair_q[c*NUM_CANDS+:NUM_CANDS]) :
+            rc_early_match_q[c*RC_ENTRIES+i]);
       end
       rc_inplace_wb1[c] = |rc_match_wb1[c*RC_ENTRIES+:RC_ENTRIES];
       if (rc_cand_valid_wb1[c]) begin

@@ -2,10 +2,12 @@
 module alp_rcache_lookup (
     cs_rc_en,
     ra_rc_tag,
+    rc_req_lines,
     al_free_valid,
     al_free_tag,
     rc_valid_q,
     rc_tag_q,
+    rc_tag_lines_q,
     rc_data_q,
     rc_freed_now,
     rc_fill_valid_q,
@@ -22,23 +24,25 @@ module alp_rcache_lookup (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter IS_FP = 0;
+  parameter TAG_LINES = 24;
 
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
   localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
-  localparam RC_CODE_W = $clog2(RC_ENTRIES + 1);  // entry index plus one
   localparam FILL_CODE_W = $clog2(FP_FILLS + 1);
 
   input cs_rc_en;
 
   // REQUESTS
   input [OPNDS*TAG_W-1:0] ra_rc_tag;
+  input [OPNDS*TAG_LINES-1:0] rc_req_lines;  // ra_rc_tag decoded
   input [RL_SLOTS-1:0] al_free_valid;
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
 
   // ENTRIES
   input [RC_ENTRIES-1:0] rc_valid_q;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  input [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded
   input [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   input [RC_ENTRIES-1:0] rc_freed_now;  // stored tag freed in this cycle
 
@@ -116,29 +120,32 @@ module alp_rcache_lookup (
   assign rc_hit = rc_hit_r0;
 
   // DATA SELECT R0
-  // The matching entry is encoded as its index plus one, zero for none, and
-  // the value is selected by that code. The match bits then load only the hit
-  // tree and a few code gates, and the wide value select hangs off the code.
-  // At most one valid entry holds a tag, but several fills can, so the first
-  // matching fill gives the fill code. A fill and a use-based entry of one tag
-  // hold the same value, so their values are ORed.
-  reg [OPNDS*RC_CODE_W-1:0] rc_code_r0;
+  // The value has its own compare, on the decoded tag lines that each entry
+  // keeps beside its tag, so the match bits of the hit tree drive nothing
+  // else. Lines of one three-bit field are ANDed with the request's lines and
+  // ORed, and the fields are ANDed. At most one valid entry holds a tag, so the values
+  // of the matching entries are ORed. Several fills can hold one tag, so the
+  // first matching fill gives a code, and the fill value is selected by it.
+  // A fill and a use-based entry of one tag hold the same value, so the two
+  // values are ORed.
+  localparam TAG_GROUPS = TAG_LINES / 8;
+
+  reg [OPNDS*RC_ENTRIES-1:0] rc_pick_r0;
   reg [OPNDS*FILL_CODE_W-1:0] rc_fill_code_r0;
   reg [OPNDS*DATA_W-1:0] rc_data_r0;
-  reg [RC_CODE_W-1:0] rc_code;
   reg [FILL_CODE_W-1:0] rc_fill_code;
-  reg [RC_CODE_W-1:0] rc_code_of;  // code of the entry in the loop
-  reg [FILL_CODE_W-1:0] rc_fill_code_of;
+  reg [FILL_CODE_W-1:0] rc_fill_code_of;  // code of the fill in the loop
   reg [DATA_W-1:0] rc_lookup_data;
+  integer g;
 
   always @* begin
     for (o = 0; o < OPNDS; o = o + 1) begin
-      rc_code = {RC_CODE_W{1'b0}};
-      rc_code_of = {RC_CODE_W{1'b0}};
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_code_of = rc_code_of + 1'b1;
-        if (rc_valid_q[i] && rc_match_r0[o*RC_ENTRIES+i]) begin
-          rc_code = rc_code | rc_code_of;
+        rc_pick_r0[o*RC_ENTRIES+i] = rc_valid_q[i];
+        for (g = 0; g < TAG_GROUPS; g = g + 1) begin
+          if ((rc_tag_lines_q[i*TAG_LINES+g*8+:8] & rc_req_lines[o*TAG_LINES+g*8+:8]) == 8'd0) begin
+            rc_pick_r0[o*RC_ENTRIES+i] = 1'b0;
+          end
         end
       end
       rc_fill_code = {FILL_CODE_W{1'b0}};
@@ -150,16 +157,13 @@ module alp_rcache_lookup (
           rc_fill_code = rc_fill_code_of;
         end
       end
-      rc_code_r0[o*RC_CODE_W+:RC_CODE_W] = rc_code;
       rc_fill_code_r0[o*FILL_CODE_W+:FILL_CODE_W] = rc_fill_code;
     end
 
     for (o = 0; o < OPNDS; o = o + 1) begin
       rc_lookup_data = {DATA_W{1'b0}};
-      rc_code_of = {RC_CODE_W{1'b0}};
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_code_of = rc_code_of + 1'b1;
-        if (rc_code_r0[o*RC_CODE_W+:RC_CODE_W] == rc_code_of) begin
+        if (rc_pick_r0[o*RC_ENTRIES+i]) begin
           rc_lookup_data = rc_lookup_data | rc_data_q[i*DATA_W+:DATA_W];
         end
       end

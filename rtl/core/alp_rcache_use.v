@@ -11,11 +11,7 @@ module alp_rcache_use (
     rc_rd_tag,
     rc_rd_count,
     rc_alloc_valid_q,
-    rc_alloc_tag_q,
-    rc_use_valid_q,
-    rc_use_tag_q,
-    rc_served_valid_q,
-    rc_served_tag_q
+    rc_alloc_tag_q
 );
 
   // Build constants are shared by every unit, so not all are used here.
@@ -25,7 +21,6 @@ module alp_rcache_use (
 
   parameter IS_FP = 0;
   parameter NUM_READS = 1;
-  parameter EARLY_READ = 0;  // read a cycle ahead, on the next counts
 
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam BANK_REGS = IS_FP ? FP_BANK_REGS : INT_BANK_REGS;
@@ -55,11 +50,10 @@ module alp_rcache_use (
   // EVENT STAGE
   // Events are applied one cycle after they arrive, so the wide decode has a
   // cycle of its own. The count only steers insertion, which allows the delay.
-  // The entries take their remaining uses from the same stage.
-  output reg [USES-1:0] rc_use_valid_q;
-  output reg [USES*TAG_W-1:0] rc_use_tag_q;
-  output reg [OPNDS-1:0] rc_served_valid_q;
-  output reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
+  reg [USES-1:0] rc_use_valid_q;
+  reg [USES*TAG_W-1:0] rc_use_tag_q;
+  reg [OPNDS-1:0] rc_served_valid_q;
+  reg [OPNDS*TAG_W-1:0] rc_served_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,11 +74,7 @@ module alp_rcache_use (
   end
 
   // COUNT TABLE
-  // The read takes one of the two vectors, by EARLY_READ.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TAG_SPACE*USE_W-1:0] rc_count;
   wire [TAG_SPACE*USE_W-1:0] rc_count_next;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar t;
   generate
@@ -96,13 +86,14 @@ module alp_rcache_use (
         reg [EVENT_SLOTS-1:0] use_hit;
         reg [EVENT_SLOTS-1:0] served_hit;
         reg count_clear;
-        reg [USE_W:0] count_sum;
         reg [USE_W-1:0] count_d;
         integer k;
 
-        // Increments saturate first, then decrements floor at zero. An
-        // allocation clears the count and drops decrements of the same
-        // cycle, which belong to the register's previous life, while
+        // Increments saturate first, then decrements floor at zero. A count
+        // that reaches USE_MAX stays there until the register is allocated
+        // again, because the sources it no longer counts are still to be
+        // served. An allocation clears the count and drops decrements of the
+        // same cycle, which belong to the register's previous life, while
         // increments of that cycle come from sources of the new value.
         always @* begin
           use_hit = {EVENT_SLOTS{1'b0}};
@@ -124,13 +115,7 @@ module alp_rcache_use (
             end
           end
 
-          count_sum = {1'b0, sat_add(count_q, count_inc)};
-          if (count_sum > {1'b0, count_dec}) begin
-            count_sum = count_sum - {1'b0, count_dec};
-          end else begin
-            count_sum = {(USE_W + 1) {1'b0}};
-          end
-          count_d = count_clear ? count_inc : count_sum[USE_W-1:0];
+          count_d = count_clear ? count_inc : sat_sub(sat_add(count_q, count_inc), count_dec);
         end
 
         always @(posedge clk or negedge rst_n) begin
@@ -141,48 +126,31 @@ module alp_rcache_use (
           end
         end
 
-        assign rc_count[t*USE_W+:USE_W] = count_q;
         assign rc_count_next[t*USE_W+:USE_W] = count_d;
       end else begin : g_hole
-        assign rc_count[t*USE_W+:USE_W] = {USE_W{1'b0}};
         assign rc_count_next[t*USE_W+:USE_W] = {USE_W{1'b0}};
       end
     end
   endgenerate
 
   // COUNT READS
-  // An early read is made a cycle ahead on the next counts, so the count of
-  // a tag leaves a flop in the cycle it is used and equals the stored count
-  // then. The read register resets with the table.
+  // The read is made a cycle ahead on the next counts, by the bus tags, so
+  // the count of a tag leaves a flop in WB1 and equals the stored count then.
+  // The read register resets with the table.
+  reg [NUM_READS*USE_W-1:0] rc_rd_count_q;
   integer r;
 
-  generate
-    if (EARLY_READ != 0) begin : g_early
-      reg [NUM_READS*USE_W-1:0] rc_rd_count_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rc_rd_count_q <= {NUM_READS * USE_W{1'b0}};
-        end else begin
-          for (r = 0; r < NUM_READS; r = r + 1) begin
-            rc_rd_count_q[r*USE_W+:USE_W] <= rc_count_next[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
-          end
-        end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_rd_count_q <= {NUM_READS * USE_W{1'b0}};
+    end else begin
+      for (r = 0; r < NUM_READS; r = r + 1) begin
+        rc_rd_count_q[r*USE_W+:USE_W] <= rc_count_next[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
       end
-
-      assign rc_rd_count = rc_rd_count_q;
-    end else begin : g_now
-      reg [NUM_READS*USE_W-1:0] rc_rd_count_now;
-
-      always @* begin
-        for (r = 0; r < NUM_READS; r = r + 1) begin
-          rc_rd_count_now[r*USE_W+:USE_W] = rc_count[rc_rd_tag[r*TAG_W+:TAG_W]*USE_W+:USE_W];
-        end
-      end
-
-      assign rc_rd_count = rc_rd_count_now;
     end
-  endgenerate
+  end
+
+  assign rc_rd_count = rc_rd_count_q;
 
   // SATURATING COUNT
   `include "alp_sat_count.vh"

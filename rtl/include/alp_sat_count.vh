@@ -12,6 +12,22 @@ function automatic [USE_W-1:0] sat_add;
   end
 endfunction
 
+// Takes right off left, stopping at zero. A left at USE_MAX is a count of
+// at least USE_MAX and is kept, so a saturated count never undercounts.
+function automatic [USE_W-1:0] sat_sub;
+  input [USE_W-1:0] left;
+  input [USE_W-1:0] right;
+  begin
+    if (left == USE_MAX) begin
+      sat_sub = USE_MAX;
+    end else if (left > right) begin
+      sat_sub = left - right;
+    end else begin
+      sat_sub = {USE_W{1'b0}};
+    end
+  end
+endfunction
+
 // Adds the bits in a balanced tree of saturating adders, node n taking
 // nodes 2n and 2n+1, so the depth grows with the log of the event count.
 function automatic [USE_W-1:0] sat_count;

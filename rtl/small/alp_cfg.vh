@@ -64,7 +64,7 @@ localparam RN_CREDIT_W = 4;
 // REGISTER CACHE
 localparam INT_RC_ENTRIES = 16;
 localparam FP_RC_ENTRIES = 8;
-localparam USE_W = 2;
+localparam USE_W = 4;
 localparam RC_FILL_SLOT = 2;  // FP replay fill entries per read slot
 
 // CAPACITY FLOORS

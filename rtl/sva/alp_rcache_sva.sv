@@ -43,6 +43,7 @@ module alp_rcache_sva (
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
   localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
   localparam WB_PORTS = IS_FP ? FP_WB_PORTS : INT_WB_PORTS;
+  localparam [USE_W-1:0] USE_MAX = {USE_W{1'b1}};
 
   input clk;
   input rst_n;
@@ -166,6 +167,12 @@ module alp_rcache_sva (
           ({1'b0, rc_rem_d[i*USE_W+:USE_W]} + {1'b0, rc_served_count[i*USE_W+:USE_W]} >=
            {1'b0, rc_rem_q[i*USE_W+:USE_W]}))
       else $error("rcache: remaining uses wrapped");
+
+      // A saturated count is held until the entry is written.
+      a_rem_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !rc_write[i] && rc_rem_q[i*USE_W+:USE_W] == USE_MAX |-> rc_rem_d[i*USE_W+:USE_W] == USE_MAX)
+      else $error("rcache: saturated remaining uses lowered");
     end
   endgenerate
 

@@ -20,6 +20,7 @@ struct RcConfig {
   int ops;          // operands per FP read slot
   int rl_slots;
   int entries;
+  int use_max;  // largest remaining-use count, held once reached
   bool is_fp;
 
   int uses() const { return rn_width * num_srcs; }
@@ -156,6 +157,15 @@ class RcModel {
   }
   bool cached(uint32_t tag) const { return find(tag) >= 0; }
 
+  // A count takes its increments first, saturating at use_max. A count that
+  // is then at use_max means "use_max or more" and stays there, otherwise the
+  // decrements are taken off down to zero.
+  int count_next(int count, int inc, int dec) const {
+    int sum = std::min(cfg.use_max, count + inc);
+    if (sum == cfg.use_max) return sum;
+    return std::max(0, sum - dec);
+  }
+
   // Clock edge with the inputs of the cycle that ends.
   void step(const RcInputs& in) {
     const int n = cfg.entries;
@@ -209,7 +219,7 @@ class RcModel {
       int inc = 0, dec = 0;
       for (uint32_t t : pend_use) inc += t == ent[i].tag ? 1 : 0;
       for (uint32_t t : pend_served) dec += t == ent[i].tag ? 1 : 0;
-      rem_next[i] = std::max(0, std::min(3, ent[i].rem + std::min(3, inc)) - std::min(3, dec));
+      rem_next[i] = count_next(ent[i].rem, inc, dec);
     }
 
     for (size_t k = 0; k < cands.size(); k++) {
@@ -315,9 +325,9 @@ class RcModel {
     for (int t = 0; t < cfg.tag_space(); t++) {
       if (!cfg.legal(t)) continue;
       if (clr[t])
-        use[t] = std::min(3, inc[t]);
+        use[t] = std::min(cfg.use_max, inc[t]);
       else
-        use[t] = std::max(0, std::min(3, use[t] + inc[t]) - dec[t]);
+        use[t] = count_next(use[t], inc[t], dec[t]);
     }
     pend_use.clear();
     pend_alloc.clear();

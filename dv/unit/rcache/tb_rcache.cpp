@@ -33,6 +33,7 @@ static const int INT_BANK_REGS = 40, FP_BANK_REGS = 32, INT_RC = 16, FP_RC = 8;
 static const int NUM_CKPTS = 8, CKPT_W = 3;
 #endif
 static const int NUM_SRCS = 3, ENTRY_W = 6, DATA_W = 64, THREAD_W = 1;
+static const int USE_W = 4;
 static const int FP_FILLS = (FP_OPNDS / 3) * 2;
 #if TB_FP
 static const bool IS_FP = true;
@@ -63,6 +64,7 @@ static RcConfig make_config() {
   c.ops = 3;
   c.rl_slots = RL_SLOTS;
   c.entries = IS_FP ? FP_RC : INT_RC;
+  c.use_max = (1 << USE_W) - 1;
   c.is_fp = IS_FP;
   return c;
 }
@@ -284,6 +286,26 @@ class Bench {
     in.served_cache[p] = cache;
   }
   void look(int o, uint32_t tag) { in.look_tag[o] = tag; }
+
+  // n renamed sources of one tag, as many per cycle as the ports take,
+  // ending with the tick of the last ones
+  void add_uses(uint32_t tag, int n) {
+    while (n > 0) {
+      int k = std::min(n, cfg.uses());
+      use(tag, k);
+      n -= k;
+      tick();
+    }
+  }
+  // n served requests of one tag, as many per cycle as the ports take
+  void serve_many(uint32_t tag, int n, bool cache) {
+    while (n > 0) {
+      int k = std::min(n, cfg.opnds);
+      for (int j = 0; j < k; j++) serve(tag, cache);
+      n -= k;
+      tick();
+    }
+  }
 
   // Hand-written expectation on the lookup of operand o in this cycle.
   void expect(int o, uint32_t tag, bool hit, uint64_t data, const char* what) {
@@ -739,6 +761,155 @@ static bool case_uses_after_insert(Bench& b) {
   b.tick();
   b.expect(0, tags[5], false, 0, "entry spent by a bypass read replaced");
   b.expect(1, tags[2], true, 0x602, "older live entry kept");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// A register with more unserved readers than the old count width held
+// keeps its entry until the last of them is served.
+static bool case_long_lived_reader(Bench& b) {
+  b.start("long_lived_reader");
+  const int n = b.cfg.entries;
+  const int readers = 8;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + 2; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], k == 0 ? readers : 1);
+  }
+  b.tick();
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], 0x800 + k);
+    b.tick();
+  }
+  b.idle(2);
+
+  // three readers served from the cache, five left
+  b.serve_many(tags[0], 3, true);
+  b.idle(2);
+  b.wb(tags[n], 0x900);
+  b.tick();
+  b.expect(0, tags[0], true, 0x800, "entry with readers left kept");
+  b.expect(1, tags[1], false, 0, "least recent live replaced");
+  b.tick();
+
+  // the last five served, and the spent entry goes first
+  b.serve_many(tags[0], readers - 3, true);
+  b.idle(2);
+  b.wb(tags[n + 1], 0x901);
+  b.tick();
+  b.expect(0, tags[0], false, 0, "entry spent by its last reader replaced");
+  b.expect(1, tags[2], true, 0x802, "older live entry kept");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// Use table at the count width: below the maximum the count is exact, and a
+// count that reaches the maximum is held through served reads until the
+// register is allocated again.
+static bool case_saturated_use(Bench& b) {
+  b.start("saturated_use");
+  const int max = b.cfg.use_max;
+  const uint32_t p = b.tag_of(0, 12), q = b.tag_of(1, 12), r = b.tag_of(2, 12);
+
+  // one reader short of the maximum, all but one served before writeback
+  b.alloc(p);
+  b.add_uses(p, max - 1);
+  b.serve_many(p, max - 2, false);
+  b.idle(1);
+  b.wb(p, 0xa1);
+  b.tick();
+  b.expect(0, p, true, 0xa1, "one reader left below the maximum");
+  b.tick();
+
+  // exactly the maximum, all served: the count is held
+  b.alloc(r);
+  b.add_uses(r, max);
+  b.serve_many(r, max, false);
+  b.idle(1);
+  b.wb(r, 0xa2);
+  b.tick();
+  b.expect(0, r, true, 0xa2, "count at the maximum held");
+  b.tick();
+
+  // past the maximum, more served than renamed
+  b.alloc(q);
+  b.add_uses(q, max + 5);
+  b.serve_many(q, max + 9, false);
+  b.idle(1);
+  b.wb(q, 0xb2);
+  b.tick();
+  b.expect(0, q, true, 0xb2, "saturated count held");
+  b.tick();
+
+  // a new allocation ends it
+  b.free_tag(q);
+  b.tick();
+  b.alloc(q);
+  b.tick();
+  b.idle(1);
+  b.wb(q, 0xb3);
+  b.tick();
+  b.expect(0, q, false, 0, "count cleared by the allocation");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
+// An entry whose remaining uses reach the maximum after the insert stays
+// live through any number of served reads, until a new register fills it.
+static bool case_saturated_entry(Bench& b) {
+  b.start("saturated_entry");
+  const int n = b.cfg.entries;
+  const int max = b.cfg.use_max;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + 2; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], 1);
+  }
+  b.tick();
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], 0xc00 + k);
+    b.tick();
+  }
+  b.idle(2);
+
+  // the entry saturates and is then read far more often than it counts
+  b.add_uses(tags[0], max + 4);
+  b.idle(1);
+  b.serve_many(tags[0], max + 12, true);
+  b.idle(2);
+  b.wb(tags[n], 0xd00);
+  b.tick();
+  b.expect(0, tags[0], true, 0xc00, "saturated entry kept");
+  b.expect(1, tags[1], false, 0, "least recent live replaced");
+  b.tick();
+
+  // the register is freed and allocated again with one reader
+  b.free_tag(tags[0]);
+  b.tick();
+  b.alloc(tags[0]);
+  b.use(tags[0], 1);
+  b.tick();
+  b.idle(1);
+  b.wb(tags[0], 0xc80);
+  b.tick();
+  b.expect(0, tags[0], true, 0xc80, "new value inserted");
+  b.tick();
+  b.serve(tags[0], true);
+  b.tick();
+  b.idle(2);
+  b.wb(tags[n + 1], 0xd01);
+  b.tick();
+  b.expect(0, tags[0], false, 0, "new value spent and replaced");
+  b.expect(1, tags[2], true, 0xc02, "older live entry kept");
   b.tick();
   b.idle(2);
   return b.finish();
@@ -1314,6 +1485,9 @@ int main(int argc, char** argv) {
   failed += !case_insert_by_use(b);
   failed += !case_victim_order(b);
   failed += !case_uses_after_insert(b);
+  failed += !case_long_lived_reader(b);
+  failed += !case_saturated_use(b);
+  failed += !case_saturated_entry(b);
   failed += !case_enable_toggle(b);
   failed += !case_alloc_invalidate(b);
   if (IS_FP) failed += !case_fill_hold(b);
