@@ -62,8 +62,8 @@ cycle go back to ``u_insert`` for its registered in-place compare and to
 lookup. Synthesis takes the unit as one design, so the module borders are
 not timing borders.
 
-An entry holds a valid bit, the tag, the tag's decoded lines (see Lookup),
-the 64-bit value and a count of remaining uses, ``USE_W`` (4) bits wide in
+An entry holds a valid bit, the tag, the tag's decoded lines in the FP
+cache (see Lookup), the 64-bit value and a count of remaining uses, ``USE_W`` (4) bits wide in
 both builds. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
 read slot, each with a valid bit, the tag and the value, and one thread field
 per slot.
@@ -91,15 +91,20 @@ arbiter's grant, has as few levels and loads as we can give it:
   free tags with every entry tag for the invalidation, so a compare per
   request would add load to the free tags, while the FP cache has half as
   many requests and takes the free off the entry tree that way.
-- The value has a compare of its own, so the match bits of the hit drive
-  only the hit tree. Each entry keeps its tag a second time as decoded lines,
-  eight one-hot lines per three-bit field, written with the tag. The request
-  tags are decoded the same way, and an entry is picked when the request
-  shares a line with it in every field. At most one valid entry holds a tag,
-  so the values of the picked entries are ORed. Two fills can hold one tag,
-  so the fill value is chosen by a code, the index plus one of the first
-  matching valid fill (zero for none). A fill entry and an entry of one tag
-  hold the same value, so the two values are ORed.
+- Each request picks the valid entry that holds its tag. At most one valid
+  entry holds a tag, so the values of the picked entries are ORed. The FP
+  cache picks with a compare of its own, so that the match bits of the hit
+  drive only the hit tree. Each FP entry keeps its tag a second time as
+  decoded lines, eight one-hot lines per three-bit field, written with the
+  tag. The request tags are decoded the same way, and an entry is picked when
+  the request shares a line with it in every field. The integer cache
+  encodes the matching valid entry as its index plus one (zero for none) and
+  picks by that code, so the match bits load the hit tree and a few code
+  gates. We chose each form by the synthesized hit path of its class.
+- Two fills can hold one tag, so the fill value is chosen by a code, the
+  index plus one of the first matching valid fill (zero for none). A fill
+  entry and an entry of one tag hold the same value, so the two values are
+  ORed.
 
 Use table
 ---------
@@ -550,7 +555,8 @@ the OR of the valid matches to ``rc_hit``, which ends in the arbiter's grant
 (the operand chain rows of ``syn/alp_unit.sdc``). The match bits load only
 that tree, and the enable and the free join at the end of the tree or per
 entry, as described under Lookup. ``rc_data`` has until the arbiter's R1 data flops and takes the
-request decode, the line compare and the 64-bit select.
+pick (the line compare in the FP cache, the code and its decode in the
+integer cache) and the 64-bit select.
 
 The victim choice needs only the request valid bits and registered state.
 The use-table read and the tag compares (in place, duplicate, stale) run
@@ -697,7 +703,7 @@ serves the kept fills of a slot as a retry now and then.
 
 The model also predicts ``rc_err_fill`` in every cycle. ``make test`` runs
 the script for both builds, with line and branch coverage that ``make
-coverage`` takes. All 28 cases (11 integer and 17 FP) passed with no
+coverage`` takes. All 34 cases (14 integer and 20 FP) passed with no
 assertion failure on ``dv/unit/rcache/run.sh small OUT`` and on
 ``dv/unit/rcache/run.sh large OUT``. The case ``uses_after_insert`` fails
 on the cache without the remaining-use update. The team simulator (see

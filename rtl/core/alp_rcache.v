@@ -118,7 +118,7 @@ module alp_rcache (
   reg [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
-  reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded
+  reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded, for the FP select
 
   // FILL ENTRIES
   wire [FP_FILLS-1:0] rc_fill_valid_q;

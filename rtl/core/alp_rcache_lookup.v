@@ -35,14 +35,19 @@ module alp_rcache_lookup (
 
   // REQUESTS
   input [OPNDS*TAG_W-1:0] ra_rc_tag;
+  // The decoded lines are read by the FP select only.
+  /* verilator lint_off UNUSEDSIGNAL */
   input [OPNDS*TAG_LINES-1:0] rc_req_lines;  // ra_rc_tag decoded
+  /* verilator lint_on UNUSEDSIGNAL */
   input [RL_SLOTS-1:0] al_free_valid;
   input [RL_SLOTS*TAG_W-1:0] al_free_tag;
 
   // ENTRIES
   input [RC_ENTRIES-1:0] rc_valid_q;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   input [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded
+  /* verilator lint_on UNUSEDSIGNAL */
   input [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   input [RC_ENTRIES-1:0] rc_freed_now;  // stored tag freed in this cycle
 
@@ -120,34 +125,75 @@ module alp_rcache_lookup (
   assign rc_hit = rc_hit_r0;
 
   // DATA SELECT R0
-  // The value has its own compare, on the decoded tag lines that each entry
-  // keeps beside its tag, so the match bits of the hit tree drive nothing
-  // else. Lines of one three-bit field are ANDed with the request's lines and
-  // ORed, and the fields are ANDed. At most one valid entry holds a tag, so the values
-  // of the matching entries are ORed. Several fills can hold one tag, so the
-  // first matching fill gives a code, and the fill value is selected by it.
-  // A fill and a use-based entry of one tag hold the same value, so the two
-  // values are ORed.
-  localparam TAG_GROUPS = TAG_LINES / 8;
-
+  // Each request picks the valid entry that holds its tag, and at most one
+  // does, so the values of the picked entries are ORed. Several fills can
+  // hold one tag, so the first matching fill gives a code, the index plus one
+  // (zero for none), and the fill value is selected by it. A fill and a
+  // use-based entry of one tag hold the same value, so the two are ORed.
   reg [OPNDS*RC_ENTRIES-1:0] rc_pick_r0;
   reg [OPNDS*FILL_CODE_W-1:0] rc_fill_code_r0;
   reg [OPNDS*DATA_W-1:0] rc_data_r0;
   reg [FILL_CODE_W-1:0] rc_fill_code;
   reg [FILL_CODE_W-1:0] rc_fill_code_of;  // code of the fill in the loop
   reg [DATA_W-1:0] rc_lookup_data;
-  integer g;
 
-  always @* begin
-    for (o = 0; o < OPNDS; o = o + 1) begin
-      for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_pick_r0[o*RC_ENTRIES+i] = rc_valid_q[i];
-        for (g = 0; g < TAG_GROUPS; g = g + 1) begin
-          if ((rc_tag_lines_q[i*TAG_LINES+g*8+:8] & rc_req_lines[o*TAG_LINES+g*8+:8]) == 8'd0) begin
-            rc_pick_r0[o*RC_ENTRIES+i] = 1'b0;
+  // The FP cache picks on the decoded tag lines that each entry keeps beside
+  // its tag, so the match bits of the hit tree drive nothing else. Lines of
+  // one three-bit field are ANDed with the request's lines and ORed, and the
+  // fields are ANDed. The integer cache encodes the matching entry as its
+  // index plus one and picks by that code, which loads the match bits with a
+  // few code gates only. Synthesis of the unit gave the better hit path to
+  // each of the two on its own class.
+  localparam TAG_GROUPS = TAG_LINES / 8;
+  localparam RC_CODE_W = $clog2(RC_ENTRIES + 1);
+
+  generate
+    if (IS_FP != 0) begin : g_pick_lines
+      integer po;
+      integer pi;
+      integer pg;
+
+      always @* begin
+        for (po = 0; po < OPNDS; po = po + 1) begin
+          for (pi = 0; pi < RC_ENTRIES; pi = pi + 1) begin
+            rc_pick_r0[po*RC_ENTRIES+pi] = rc_valid_q[pi];
+            for (pg = 0; pg < TAG_GROUPS; pg = pg + 1) begin
+              if ((rc_tag_lines_q[pi*TAG_LINES+pg*8+:8] &
+                   rc_req_lines[po*TAG_LINES+pg*8+:8]) == 8'd0) begin
+                rc_pick_r0[po*RC_ENTRIES+pi] = 1'b0;
+              end
+            end
           end
         end
       end
+    end else begin : g_pick_code
+      reg [RC_CODE_W-1:0] code;
+      reg [RC_CODE_W-1:0] code_of;  // code of the entry in the loop
+      integer po;
+      integer pi;
+
+      always @* begin
+        for (po = 0; po < OPNDS; po = po + 1) begin
+          code = {RC_CODE_W{1'b0}};
+          code_of = {RC_CODE_W{1'b0}};
+          for (pi = 0; pi < RC_ENTRIES; pi = pi + 1) begin
+            code_of = code_of + 1'b1;
+            if (rc_valid_q[pi] && rc_match_r0[po*RC_ENTRIES+pi]) begin
+              code = code | code_of;
+            end
+          end
+          code_of = {RC_CODE_W{1'b0}};
+          for (pi = 0; pi < RC_ENTRIES; pi = pi + 1) begin
+            code_of = code_of + 1'b1;
+            rc_pick_r0[po*RC_ENTRIES+pi] = code == code_of;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @* begin
+    for (o = 0; o < OPNDS; o = o + 1) begin
       rc_fill_code = {FILL_CODE_W{1'b0}};
       rc_fill_code_of = {FILL_CODE_W{1'b0}};
       for (i = 0; i < FP_FILLS; i = i + 1) begin
