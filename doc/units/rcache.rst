@@ -587,29 +587,29 @@ or a free tag to ``rc_hit``.
      - Setup slack, ideal clock
      - Setup slack, layout estimate
    * - Cache, large integer
-     - 121,011
-     - -2.4 ps
-     - +28.7 ps
+     - 123,026
+     - -22.9 ps
+     - +17.0 ps
    * - Cache, large FP
-     - 61,076
-     - +5.7 ps
-     - +40.9 ps
+     - 68,967
+     - +15.2 ps
+     - +13.1 ps
    * - Cache, small integer
-     - 30,473
-     - +70.0 ps
-     - +4.6 ps
+     - 32,346
+     - +81.4 ps
+     - +12.9 ps
    * - Cache, small FP
-     - 16,068
-     - +28.8 ps
-     - +6.9 ps
+     - 18,987
+     - +94.2 ps
+     - +25.5 ps
 
 Every instance meets the period on the estimate, which is the figure a run
-passes on. The large integer cache misses by 2.4 ps on ideal clocks, from
-``ra_rc_tag`` to ``rc_hit``. Before the remaining-use update, which adds tag
-compares on the entry tags but leaves the lookup logic as it was, the same
-endpoints had +58.6 ps or more. The cause of the loss has not been traced.
-The insert path of the large integer cache into the victim list keeps
-+74.9 ps on the estimate.
+passes on. On ideal clocks the large integer cache misses by 22.9 ps and the
+large FP cache keeps +15.2 ps, both from ``ra_rc_tag`` to ``rc_hit``. On
+these paths each request tag bit drives about 40 loads, and its inverter and
+buffer take close to 200 ps before the first compare gate. The same lookup
+logic gave results more than 50 ps apart in runs whose other logic differed,
+so the figures hold for this RTL only.
 
 Verification
 ------------
