@@ -63,8 +63,8 @@ lookup. Synthesis takes the unit as one design, so the module borders are
 not timing borders.
 
 An entry holds a valid bit, the tag, the tag's decoded lines in the FP
-cache (see Lookup), the 64-bit value and a count of remaining uses, ``USE_W`` (4) bits wide in
-both builds. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
+cache (see Lookup), the 64-bit value and a count of remaining uses,
+``USE_W`` (4) bits wide in both builds. The FP cache also has ``RC_FILL_SLOT`` (2) fill entries per FP
 read slot, each with a valid bit, the tag and the value, and one thread field
 per slot.
 
@@ -153,7 +153,7 @@ count can hold from looking spent while readers remain. Such a register
 (a loop invariant read by every iteration, for example) keeps a nonzero
 count for the rest of its life, and its entry is replaced by age alone.
 
-The second rule is right because a source renamed in the allocation cycle can
+The allocation rule is right because a source renamed in the allocation cycle can
 only name the new register (an earlier slot of the same group produces it).
 A served request in that cycle can only belong to the register's previous
 life. Rename sends these events from its output register, a cycle after the
@@ -185,8 +185,8 @@ count.
 
 A request whose tag is already in a valid entry updates that entry in place,
 so one tag never has two entries. This compare is made a cycle early, in
-both caches. In the cycle before WB1 the cache compares the bus tags with the entry tags
-and with the WB1 tags of that cycle, and registers both results with the
+both caches. In the cycle before WB1 the cache compares the bus tags with the
+entry tags and with the WB1 tags of that cycle, and registers both results with the
 request of every entry written in that cycle. In WB1 an entry not written in
 the cycle before takes the registered compare with its tag. An entry that was
 written takes the registered compare with the WB1 tag that wrote it. A WB1
@@ -255,9 +255,9 @@ written takes
 
 by the rules of the use table, the hold at ``USE_MAX`` included. A held
 count lasts until the entry is written with a new register. Sources renamed
-after the result was inserted therefore keep the entry
-live, and a register read by every micro-op but written once stays in the
-cache while its readers keep coming. A request served by a bypass or the
+after the result was inserted therefore keep the entry live, and a register
+read by every micro-op but written once stays in the cache while its readers
+keep coming. A request served by a bypass or the
 write stage spends the entry as a hit does, so a result whose only reader
 took it from the bus does not sit among the live entries until it is the
 least recently used.
@@ -554,18 +554,18 @@ The lookup path runs from ``ra_rc_tag`` through a tag compare per entry and
 the OR of the valid matches to ``rc_hit``, which ends in the arbiter's grant
 (the operand chain rows of ``syn/alp_unit.sdc``). The match bits load only
 that tree, and the enable and the free join at the end of the tree or per
-entry, as described under Lookup. ``rc_data`` has until the arbiter's R1 data flops and takes the
-pick (the line compare in the FP cache, the code and its decode in the
-integer cache) and the 64-bit select.
+entry, as described under Lookup. ``rc_data`` has until the arbiter's R1
+data flops and takes the pick (the line compare in the FP cache, the code
+and its decode in the integer cache) and the 64-bit select.
 
 The victim choice needs only the request valid bits and registered state.
 The use-table read and the tag compares (in place, duplicate, stale) run
 beside it and join at the entry write enables. The rank of each usable list
 slot is counted from flops, as a one-hot shift over the list. The in-place
 compare and the use-table read come from flops, as described under Insertion
-and Use table, and so do the event counts of the remaining uses. The bus tags are wired to the
-top-level port and take its budget (``top_level_aliases`` in
-``syn/alp_unit.sdc``).
+and Use table, and so do the event counts of the remaining uses. The bus
+tags are wired to the top-level port and take its budget
+(``top_level_aliases`` in ``syn/alp_unit.sdc``).
 
 The fill entries add a tag compare per fill entry to every lookup, beside
 the entry compares, and a small R1 decision per slot (release, take) that
