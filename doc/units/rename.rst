@@ -106,19 +106,31 @@ other group could use the cycle. Such a group is one that its offer covers
 unless a reservation takes its checkpoints, then one that a single freed
 checkpoint would cover, then any, alternating between threads.
 
-Two threads contend when the considered group's branches would take
-checkpoints that the other thread's waiting group is offered and needs. A
-turn flop names the thread that did not reserve last. When the waiting
-group's thread has the turn, the considered group does not take in that
-cycle (``ck_yield``), the waiting group becomes sure and is chosen next, and
-its reservation hands the turn back. The turn also passes when the group of
-the thread that holds it is considered and does not advance, for lack of
-registers say, so the other thread holds back at most once for it. So each
-contest costs one RN1 cycle and neither thread can starve the other. The yield of each thread is formed from
-its own group flops and selected by ``pick_tid`` at the end, to keep the load
-on the choice flop down. A group that its offer alone covers but that is not
-sure is also passed over once and then chosen on its offer alone, which helps
-when the considered group waits for registers.
+Two threads contend when both have a waiting group with branches and the
+offer of one of them covers its own group but not the two together. A turn
+flop names the thread that did not reserve last, and its group goes first.
+The choice is made a cycle ahead, so it works out from flops who will hold
+the turn in the next cycle and whether the two groups will contend then,
+once for a take and once for none, and the take selects at the end. When
+they will contend, the holder's group is chosen, and the contest costs no
+RN1 cycle. The turn passes on with every reservation, so two threads that
+contend for the last checkpoints take them in turn and neither can starve
+the other. It also passes when the group of the thread that holds it is
+considered and does not advance, for lack of registers or credit say, so
+the other thread holds back at most once for it. In a long stall the turn,
+and with it the choice, alternates between the threads, and the group
+considered when the stall ends is taken in that cycle.
+
+The prediction uses the present offers less the present reservation. An
+offer can also grow by a freed checkpoint and start a contest that was not
+foreseen. The considered group of the thread without the turn then does not
+take in that cycle (``ck_yield``), and the holder's group becomes sure and is
+chosen next. The yield of each thread is formed from its own group flops and
+selected by ``pick_tid`` at the end, and the turn prediction is formed for
+each thread that could be considered and selected the same way, to keep the
+load on the choice flop down. A group that its offer alone covers but that
+is not sure is also passed over once and then chosen on its offer alone,
+which helps when the considered group waits for registers.
 
 The considered group advances when all of these hold:
 

@@ -312,6 +312,8 @@ module alp_rename (
   // the thread could take, the offer and the further bits of the
   // checkpoint unit.
   localparam DEPTH = 2 * CKPT_PER_GROUP;
+  localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
+  localparam [BR_CNT_W+1:0] DEPTH_NEED = DEPTH;
 
   function automatic covers;
     input [DEPTH-1:0] depth;
@@ -326,6 +328,32 @@ module alp_rename (
         if ((need > c[BR_CNT_W:0]) && !depth[c]) covers = 1'b0;
       end
       if (branches == {BR_CNT_W{1'b0}}) covers = 1'b1;
+    end
+  endfunction
+
+  // True when a group is covered after the reserved branches but not with
+  // the other group's branches as well, the case in which the other group
+  // yields when considered.
+  function automatic contested;
+    input [DEPTH-1:0] depth;
+    input [BR_CNT_W-1:0] own;
+    input [BR_CNT_W-1:0] reserved;
+    input [BR_CNT_W-1:0] other;
+    integer c;
+    reg [BR_CNT_W+1:0] need_alone;
+    reg [BR_CNT_W+1:0] need_both;
+    reg alone;
+    reg both;
+    begin
+      need_alone = {2'b00, own} + {2'b00, reserved};
+      need_both  = need_alone + {2'b00, other};
+      alone      = 1'b1;
+      both       = (need_both <= DEPTH_NEED);
+      for (c = 0; c < DEPTH; c = c + 1) begin
+        if ((need_alone > c[BR_CNT_W+1:0]) && !depth[c]) alone = 1'b0;
+        if ((need_both > c[BR_CNT_W+1:0]) && !depth[c]) both = 1'b0;
+      end
+      contested = (own != NO_BRANCHES) && (other != NO_BRANCHES) && alone && !both;
     end
   endfunction
 
@@ -344,6 +372,7 @@ module alp_rename (
   reg [NUM_THREADS-1:0] near;
   reg [THREAD_W-1:0] pick_next;
   reg [THREAD_W-1:0] pick_tid;
+  wire [NUM_THREADS-1:0] turn_lead;
 
   // A group whose branches the offer may not cover waits outside the choice
   // while another thread has a group to take, so it never holds RN1 from
@@ -366,6 +395,9 @@ module alp_rename (
         pick_next = ~last_pick_next;
       end else if (!eligible[0]) begin
         pick_next = {THREAD_W{1'b1}};
+      end
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (turn_lead[t]) pick_next = t[THREAD_W-1:0];
       end
     end
   end
@@ -390,7 +422,6 @@ module alp_rename (
   wire pick_valid = |rn1_valid_q;
 
   // Branches reserved if the considered group advances
-  localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
   wire [BR_CNT_W-1:0] pick_branches;
 
   // GROUP FIELDS IN RN1
@@ -532,6 +563,90 @@ module alp_rename (
   // Branches that the considered group may reserve in this cycle
   wire [BR_CNT_W-1:0] reserve_branches = ck_yield ? NO_BRANCHES : pick_branches;
 
+  // TURN AHEAD
+  // The choice is made a cycle ahead of the yield, so it works out who will
+  // hold the turn next cycle and whether that thread's group would make the
+  // other thread's group yield, and then picks the holder. Every case is
+  // formed from flops for each thread that could be considered, with a take
+  // and without, and the considered thread and the take select at the end.
+  // The yield above stays for an offer that changes in a way not foreseen.
+  wire [NUM_THREADS*DEPTH-1:0] next_offer;
+  wire [NUM_THREADS*BR_CNT_W-1:0] stay_group_branches;
+  wire [NUM_THREADS*BR_CNT_W-1:0] move_group_branches;
+  wire [NUM_THREADS-1:0] stay_group_valid;
+  wire [NUM_THREADS-1:0] move_group_valid;
+  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_wait;  // bit p*N+u: u leads if p waits
+  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_take;  // bit p*N+u: u leads if p takes
+  reg [NUM_THREADS-1:0] lead_wait;
+  reg [NUM_THREADS-1:0] lead_take;
+  reg [THREAD_W-1:0] turn_if_wait;
+  reg [THREAD_W-1:0] turn_if_take;
+  reg [BR_CNT_W-1:0] lead_own;
+  reg [BR_CNT_W-1:0] lead_other;
+  reg [BR_CNT_W-1:0] lead_reserved;
+  reg lead_own_valid;
+  reg lead_other_valid;
+  integer p;
+
+  always @* begin
+    lead_own = NO_BRANCHES;
+    lead_other = NO_BRANCHES;
+    lead_reserved = NO_BRANCHES;
+    lead_own_valid = 1'b0;
+    lead_other_valid = 1'b0;
+    turn_if_wait = ck_turn_q;
+    turn_if_take = ck_turn_q;
+    for (p = 0; p < NUM_THREADS; p = p + 1) begin
+      // turn after the considered group p waits or takes
+      turn_if_wait = (pick_valid && (p[THREAD_W-1:0] == ck_turn_q)) ? ~ck_turn_q : ck_turn_q;
+      turn_if_take = (rn1_group_q[p][F_NBR+:BR_CNT_W] != NO_BRANCHES) ? ~p[THREAD_W-1:0] : ck_turn_q;
+      for (u = 0; u < NUM_THREADS; u = u + 1) begin
+        lead_if_wait[p*NUM_THREADS+u] = 1'b0;
+        lead_if_take[p*NUM_THREADS+u] = 1'b0;
+        for (t = 0; t < NUM_THREADS; t = t + 1) begin
+          if (u != t) begin
+            // no take, both groups stay
+            if ((turn_if_wait == u[THREAD_W-1:0]) && stay_group_valid[u] && stay_group_valid[t] &&
+                contested(next_offer[u*DEPTH+:DEPTH], stay_group_branches[u*BR_CNT_W+:BR_CNT_W],
+                          NO_BRANCHES, stay_group_branches[t*BR_CNT_W+:BR_CNT_W])) begin
+              lead_if_wait[p*NUM_THREADS+u] = 1'b1;
+            end
+
+            // take, group p leaves and reserves
+            lead_own = stay_group_branches[u*BR_CNT_W+:BR_CNT_W];
+            lead_own_valid = stay_group_valid[u];
+            lead_other = stay_group_branches[t*BR_CNT_W+:BR_CNT_W];
+            lead_other_valid = stay_group_valid[t];
+            lead_reserved = rn1_group_q[p][F_NBR+:BR_CNT_W];
+            if (p == u) begin
+              lead_own = move_group_branches[u*BR_CNT_W+:BR_CNT_W];
+              lead_own_valid = move_group_valid[u];
+              lead_reserved = NO_BRANCHES;
+            end
+            if (p == t) begin
+              lead_other = move_group_branches[t*BR_CNT_W+:BR_CNT_W];
+              lead_other_valid = move_group_valid[t];
+            end
+            if ((turn_if_take == u[THREAD_W-1:0]) && lead_own_valid && lead_other_valid &&
+                contested(next_offer[u*DEPTH+:DEPTH], lead_own, lead_reserved, lead_other)) begin
+              lead_if_take[p*NUM_THREADS+u] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    lead_wait = lead_if_wait[0+:NUM_THREADS];
+    lead_take = lead_if_take[0+:NUM_THREADS];
+    for (p = 1; p < NUM_THREADS; p = p + 1) begin
+      if (pick_tid == p[THREAD_W-1:0]) begin
+        lead_wait = lead_if_wait[p*NUM_THREADS+:NUM_THREADS];
+        lead_take = lead_if_take[p*NUM_THREADS+:NUM_THREADS];
+      end
+    end
+  end
+
+  assign turn_lead = take ? lead_take : lead_wait;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_turn_q <= {THREAD_W{1'b0}};
@@ -635,6 +750,12 @@ module alp_rename (
       wire move_shared = covers(offer, move_branches, reserve_branches);
 
       wire stay_near = covers({offer[DEPTH-2:0], 1'b1}, stay_branches, NO_BRANCHES);
+
+      assign next_offer[gt*DEPTH+:DEPTH] = offer;
+      assign stay_group_branches[gt*BR_CNT_W+:BR_CNT_W] = stay_branches;
+      assign move_group_branches[gt*BR_CNT_W+:BR_CNT_W] = move_branches;
+      assign stay_group_valid[gt] = ~kill & (rn1_valid_q[gt] | accept);
+      assign move_group_valid[gt] = ~kill & move_group;
 
       assign ck_alone[gt] = picked ? stay_alone & (move_alone | ~move_group) : stay_alone;
       assign ck_near[gt]  = stay_near;

@@ -206,6 +206,8 @@ struct Knobs {
     double p_branch_t[2] = {-1, -1};
     bool check_pick = false;  // both threads holding must alternate
     bool wait_sequence = false;  // thread 0's groups in order, then thread 1's
+    bool turn_script = false;  // the groups of script in order, then the contested pair
+    int turn_delay = 0;  // cycles from the second of the pair to the first returned credit
 };
 
 struct Bench {
@@ -263,6 +265,13 @@ struct Bench {
     // thread 1 behind a waiting thread 0
     uint64_t seq_t0_done = UINT64_MAX, seq_t1_cycles = 0, seq_ready_low = 0, seq_late = 0;
     std::map<uint64_t, uint64_t> accept_cycle;
+
+    // contested checkpoints at a credit stall
+    std::vector<std::pair<int, Group>> script;
+    uint64_t turn_a = UINT64_MAX, turn_r = UINT64_MAX, turn_first_take = UINT64_MAX;
+    uint64_t turn_takes_early = 0;
+    int turn_first_tid = -1;
+    bool cyc_of_a_seen = false;
 
     // thread pick of the last cycle
     bool last_both_held = false, last_pick_valid = false;
@@ -524,7 +533,17 @@ struct Bench {
 
         // issue credits
         bool credit = false;
-        if (grants_left > 0) {
+        if (k.turn_script) {
+            // The first credits are granted at reset, and then none until
+            // cycle R, from which one is returned every cycle that the
+            // credit counter can hold it.
+            if (grants_left > 0) {
+                credit = true;
+                grants_left--;
+            } else if (cyc >= turn_r && credits_dut < CREDIT_MAX) {
+                credit = true;
+            }
+        } else if (grants_left > 0) {
             credit = true;
             grants_left--;
         } else if (!credit_returns.empty() && credit_returns.front() <= cyc) {
@@ -638,7 +657,34 @@ struct Bench {
         // decode presents a group for a thread that is ready
         Group in_g;
         bool in_v = false;
-        if (k.wait_sequence) {
+        if (k.turn_script) {
+            // The script in order, then, once every group has left and the
+            // credits are used up, thread 0's group of the pair in cycle A and
+            // thread 1's in cycle A+1.
+            int t = -1;
+            bool drained = accepted[0].empty() && accepted[1].empty() && !rn2_valid && !exp_valid &&
+                           credits_dut == 0 && grants_left == 0;
+            if (script.size() > 2) {
+                t = script.front().first;
+                if (!((d.rn_in_ready >> t) & 1)) t = -1;
+            } else if (script.size() == 2 && drained && turn_a == UINT64_MAX) {
+                t = 0;
+                turn_a = cyc;
+                turn_r = cyc + 1 + (uint64_t)k.turn_delay;
+                CHECK(d.rn_in_ready & 1, "thread 0 not ready in cycle A");
+            } else if (script.size() == 1 && cyc == turn_a + 1) {
+                t = 1;
+                CHECK((d.rn_in_ready >> 1) & 1, "thread 1 not ready in cycle A+1");
+            }
+            if (t >= 0) {
+                in_g = script.front().second;
+                in_g.tid = t;
+                in_g.id = next_gid++;
+                in_v = true;
+                set_group(in_g);
+                d.rn_in_valid = 1;
+            }
+        } else if (k.wait_sequence) {
             // Thread 0 first, then from two cycles after its last group
             // thread 1 in every cycle in which its ready is high.
             int t = -1;
@@ -809,6 +855,13 @@ struct Bench {
         // the output, whether or not the root came from the group ahead.
         bool took = d.rn_pick_take;
         bool other_held = walk_tid >= 0 && T > 1 && !accepted[1 - walk_tid].empty();
+        if (k.turn_script && turn_a != UINT64_MAX) {
+            if (took && turn_first_take == UINT64_MAX) {
+                turn_first_take = cyc;
+                turn_first_tid = pick_tid;
+            }
+            if (took && cyc <= turn_r) turn_takes_early++;
+        }
         if (took) {
             takes++;
             int t = pick_tid;
@@ -878,6 +931,7 @@ struct Bench {
                 CHECK(!((d.ck_walk_busy >> t) & 1), "thread %d accepted during its walk", t);
                 accepted[t].push_back(in_g);
                 if (!directed[t].empty()) directed[t].erase(directed[t].begin());
+                if (k.turn_script && !script.empty()) script.erase(script.begin());
                 accept_cycle[in_g.id] = cyc;
                 if (k.wait_sequence && t == 0 && directed[0].empty()) seq_t0_done = cyc;
             }
@@ -1092,7 +1146,101 @@ struct Outcome {
     std::string note;
 };
 
+// Contested checkpoints at a credit stall. Thread 0 holds eleven
+// checkpoints and thread 1 two, thread 1 reserving last, so three are free
+// and thread 0 has the turn. Groups of thread 0 without branches use up the
+// credits. Thread 0 then presents a group of two branches in cycle A and
+// thread 1 one in A+1, and from cycle R = A+1+d a credit is returned every
+// cycle. With credit, registers and checkpoints for one of the two groups,
+// rename sustains one group per cycle, so a group must enter RN2 in R+1.
+static Outcome run_turn_case() {
+    std::string note;
+    bool ok = true;
+    if (T < 2) return Outcome{false, "needs two threads"};
+    for (int delay = 0; delay < 8; delay++) {
+        failures = 0;
+        cyc = 0;
+        Bench b(1 + delay);
+        b.directed.resize(2);
+        Knobs &k = b.k;
+        k.turn_script = true;
+        k.turn_delay = delay;
+        k.threads_mask = 3;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.hold_commit[0] = k.hold_commit[1] = true;
+        k.credit_init = CREDIT_MAX;
+        int lreg = 1;
+        auto pair_group = [&](int branches) {
+            std::vector<Slot> s;
+            for (int n = 0; n < branches; n++) {
+                s.push_back(op(0, lreg, {}));
+                s.push_back(branch(lreg));
+                lreg = lreg % 30 + 1;
+            }
+            return group(s);
+        };
+        for (int n = 0; n < 5; n++) b.script.emplace_back(0, pair_group(2));
+        b.script.emplace_back(0, pair_group(1));
+        b.script.emplace_back(1, pair_group(2));
+        for (int n = 0; n < CREDIT_MAX - 7; n++) b.script.emplace_back(0, group({op(0, 1 + n, {})}));
+        b.script.emplace_back(0, pair_group(2));
+        b.script.emplace_back(1, pair_group(2));
+
+        b.top->clk = 0;
+        b.do_reset(3);
+        int free_before = -1;
+        for (int c = 0; c < 400; c++) {
+            if (b.turn_a != UINT64_MAX && b.cyc_of_a_seen == false) {
+                b.cyc_of_a_seen = true;
+                free_before = (int)b.top->ck_free_count;
+            }
+            if (b.turn_r != UINT64_MAX && cyc == b.turn_r + 20) k.hold_commit[0] = k.hold_commit[1] = false;
+            b.cycle();
+        }
+
+        char buf[300];
+        bool case_ok = true;
+        std::string why;
+        if (b.turn_a == UINT64_MAX) {
+            case_ok = false;
+            why += "; the pair was never presented";
+        }
+        if (free_before != 3) {
+            case_ok = false;
+            why += "; free checkpoints at A were not three";
+        }
+        if (b.turn_takes_early) {
+            case_ok = false;
+            why += "; a group entered RN2 before credit returned";
+        }
+        if (b.turn_first_take != b.turn_r + 1) {
+            case_ok = false;
+            why += "; no group entered RN2 in R+1";
+        }
+        if ((int)b.groups_out[0] != 6 + (CREDIT_MAX - 7) + 1 || b.groups_out[1] != 2) {
+            case_ok = false;
+            why += "; a group of the pair was lost";
+        }
+        if (failures) {
+            case_ok = false;
+            why += "; checks failed";
+        }
+        snprintf(buf, sizeof(buf), "%sd %d: A %llu, R %llu, first take %lld by thread %d, free at A %d%s", note.empty() ? "" : "; ",
+                 delay, (unsigned long long)b.turn_a, (unsigned long long)b.turn_r,
+                 b.turn_first_take == UINT64_MAX ? -1LL : (long long)b.turn_first_take, b.turn_first_tid, free_before,
+                 case_ok ? "" : " FAIL");
+        note += buf;
+        note += why;
+        if (!case_ok) ok = false;
+    }
+    failures = ok ? 0 : 1;
+    return Outcome{ok, note};
+}
+
 static Outcome run_case(const std::string &name, uint64_t seed) {
+    if (name == "ckpt_turn_credit") return run_turn_case();
     Bench b(seed);
     b.directed.resize(2);
     Knobs &k = b.k;
