@@ -205,15 +205,22 @@ module alp_ckpt (
 
   // RESERVATION
   // A thread redirected in this cycle has its group in RN1 killed, so its
-  // reservation is dropped rather than left behind as a leak.
+  // reservation is dropped rather than left behind as a leak. The reserve
+  // bits arrive late (the offer and take exception), so the slot that would
+  // take each checkpoint is decoded from flops and a reserve bit only
+  // qualifies it.
+  reg [NUM_CKPTS*CKPT_PER_GROUP-1:0] slot_takes;  // bit c*slots+s: slot s would take c
+
   always @* begin : b_reserve
     integer s;
+    integer c;
     res_take = rn_ck_reserve & avail_valid & {CKPT_PER_GROUP{~tid_redirect}};
-    res_mask = {NUM_CKPTS{1'b0}};
-    for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
-      if (res_take[s]) begin
-        res_mask[ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
+    for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+      for (s = 0; s < CKPT_PER_GROUP; s = s + 1) begin
+        slot_takes[c*CKPT_PER_GROUP+s] = avail_valid[s] && !tid_redirect &&
+                                         (ck_offer_id_q[s*CKPT_W+:CKPT_W] == c[CKPT_W-1:0]);
       end
+      res_mask[c] = |(rn_ck_reserve & slot_takes[c*CKPT_PER_GROUP+:CKPT_PER_GROUP]);
     end
   end
 
@@ -285,19 +292,23 @@ module alp_ckpt (
     end
 
     // A new checkpoint is younger than every live one of its thread and than
-    // an earlier slot reserved at the same edge.
+    // an earlier slot reserved at the same edge. The row and column of every
+    // offered checkpoint are written whether or not it is reserved, to keep
+    // the late reserve bits off the age matrix. An offered checkpoint is not
+    // live, and a row is only read through the owned vector, so the entries
+    // written for one that is not taken are never used.
     for (c = 0; c < NUM_CKPTS; c = c + 1) begin
       for (d = 0; d < NUM_CKPTS; d = d + 1) begin
-        if (res_mask[d]) begin
+        if (|slot_takes[d*CKPT_PER_GROUP+:CKPT_PER_GROUP]) begin
           older_next[c*NUM_CKPTS+d] = owned[c] && (ck_owner_q[c*THREAD_W+:THREAD_W] == rn_ck_tid);
-        end else if (res_mask[c]) begin
+        end else if (|slot_takes[c*CKPT_PER_GROUP+:CKPT_PER_GROUP]) begin
           older_next[c*NUM_CKPTS+d] = 1'b0;
         end
       end
     end
     for (s = 1; s < CKPT_PER_GROUP; s = s + 1) begin
       for (k = 0; k < s; k = k + 1) begin
-        if (res_take[s] && res_take[k]) begin
+        if (avail_valid[s] && avail_valid[k] && !tid_redirect) begin
           older_next[ck_offer_id_q[k*CKPT_W+:CKPT_W]*NUM_CKPTS+ck_offer_id_q[s*CKPT_W+:CKPT_W]] = 1'b1;
         end
       end
@@ -306,14 +317,21 @@ module alp_ckpt (
 
   // THREAD-LIVE VECTORS
   // The owned vector of the next cycle split by owner, so the other units
-  // read it from flops.
+  // read it from flops. Each bit is formed for a checkpoint kept and for one
+  // taken by the reservation, and the reservation selects at the end.
+  reg [NUM_THREADS*NUM_CKPTS-1:0] live_if_kept;
+  reg [NUM_THREADS*NUM_CKPTS-1:0] live_if_taken;
+
   always @* begin : b_thread_live
     integer t;
     integer c;
     for (t = 0; t < NUM_THREADS; t = t + 1) begin
       for (c = 0; c < NUM_CKPTS; c = c + 1) begin
-        thread_live_next[t*NUM_CKPTS+c] = live_next[c] && !release_next[c] &&
-            (owner_next[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
+        live_if_kept[t*NUM_CKPTS+c] = owned[c] && !release_next[c] &&
+            (ck_owner_q[c*THREAD_W+:THREAD_W] == t[THREAD_W-1:0]);
+        live_if_taken[t*NUM_CKPTS+c] = !release_next[c] && (rn_ck_tid == t[THREAD_W-1:0]);
+        thread_live_next[t*NUM_CKPTS+c] = res_mask[c] ? live_if_taken[t*NUM_CKPTS+c] :
+                                                        live_if_kept[t*NUM_CKPTS+c];
       end
     end
   end
