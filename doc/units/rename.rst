@@ -45,8 +45,9 @@ second get no checkpoint.
 
 The policy enables (``cs_move_en``, ``cs_zero_en``) are applied in the cycle
 a group leaves RN1, and the candidate need is counted in that cycle from the
-same values. The need is counted with and without the zero idioms from the
-group flops, and ``cs_zero_en`` selects between the two. A change therefore
+same values. The need is counted with and without the zero idioms from each
+thread's group flops, and ``pick_tid`` and ``cs_zero_en`` select at the end,
+which keeps the choice flop off the counts. A change therefore
 reaches the first group that enters RN2 after it, and the need always matches
 the classification made in RN2.
 

@@ -340,20 +340,16 @@ module alp_rename (
     input [BR_CNT_W-1:0] reserved;
     input [BR_CNT_W-1:0] other;
     integer c;
+    reg [BR_CNT_W+1:0] open;
     reg [BR_CNT_W+1:0] need_alone;
-    reg [BR_CNT_W+1:0] need_both;
-    reg alone;
-    reg both;
     begin
-      need_alone = {2'b00, own} + {2'b00, reserved};
-      need_both  = need_alone + {2'b00, other};
-      alone      = 1'b1;
-      both       = (need_both <= DEPTH_NEED);
+      open = {(BR_CNT_W + 2) {1'b0}};
       for (c = 0; c < DEPTH; c = c + 1) begin
-        if ((need_alone > c[BR_CNT_W+1:0]) && !depth[c]) alone = 1'b0;
-        if ((need_both > c[BR_CNT_W+1:0]) && !depth[c]) both = 1'b0;
+        if (depth[c]) open = c[BR_CNT_W+1:0] + 1'b1;
       end
-      contested = (own != NO_BRANCHES) && (other != NO_BRANCHES) && alone && !both;
+      need_alone = {2'b00, own} + {2'b00, reserved};
+      contested = (own != NO_BRANCHES) && (other != NO_BRANCHES) && (need_alone <= open) &&
+                  (need_alone + {2'b00, other} > open);
     end
   endfunction
 
@@ -447,30 +443,49 @@ module alp_rename (
   reg [RN_CNT_W-1:0] rn1_need_int;
   reg [RN_CNT_W-1:0] rn1_need_fp;
 
-  // Both counts are formed from the group flops, and the zero idiom enable
-  // selects at the end, because it comes from the control block.
-  reg [RN_CNT_W-1:0] need_int_all;
-  reg [RN_CNT_W-1:0] need_fp_all;
-  reg [RN_CNT_W-1:0] need_int_nonzero;
-  reg [RN_CNT_W-1:0] need_fp_nonzero;
+  // Both counts are formed from each thread's group flops, and the choice
+  // and the zero idiom enable select at the end, because the choice flop
+  // drives the whole of RN1 and the enable comes from the control block.
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_int_all;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_fp_all;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_int_nonzero;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_fp_nonzero;
+  reg [W-1:0] held_dst_valid;
+  reg [W-1:0] held_dst_fp;
+  reg [W-1:0] held_zero;
 
   always @* begin
-    need_int_all = {RN_CNT_W{1'b0}};
-    need_fp_all = {RN_CNT_W{1'b0}};
-    need_int_nonzero = {RN_CNT_W{1'b0}};
-    need_fp_nonzero = {RN_CNT_W{1'b0}};
-    for (i = 0; i < W; i = i + 1) begin
-      if (rn1_dst_valid[i] && !rn1_dst_fp[i]) need_int_all = need_int_all + 1'b1;
-      if (rn1_dst_valid[i] && rn1_dst_fp[i]) need_fp_all = need_fp_all + 1'b1;
-      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && !rn1_dst_fp[i]) begin
-        need_int_nonzero = need_int_nonzero + 1'b1;
-      end
-      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && rn1_dst_fp[i]) begin
-        need_fp_nonzero = need_fp_nonzero + 1'b1;
+    need_int_all = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_fp_all = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_int_nonzero = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_fp_nonzero = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      held_dst_valid = rn1_group_q[t][F_DSTV+:W];
+      held_dst_fp = rn1_group_q[t][F_DSTFP+:W];
+      held_zero = rn1_group_q[t][F_ZERO+:W];
+      for (i = 0; i < W; i = i + 1) begin
+        if (held_dst_valid[i] && !held_dst_fp[i]) begin
+          need_int_all[t*RN_CNT_W+:RN_CNT_W] = need_int_all[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && held_dst_fp[i]) begin
+          need_fp_all[t*RN_CNT_W+:RN_CNT_W] = need_fp_all[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && !held_zero[i] && !held_dst_fp[i]) begin
+          need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] = need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && !held_zero[i] && held_dst_fp[i]) begin
+          need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] = need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
       end
     end
-    rn1_need_int = cs_zero_en ? need_int_nonzero : need_int_all;
-    rn1_need_fp  = cs_zero_en ? need_fp_nonzero : need_fp_all;
+    rn1_need_int = cs_zero_en ? need_int_nonzero[0+:RN_CNT_W] : need_int_all[0+:RN_CNT_W];
+    rn1_need_fp  = cs_zero_en ? need_fp_nonzero[0+:RN_CNT_W] : need_fp_all[0+:RN_CNT_W];
+    for (t = 1; t < NUM_THREADS; t = t + 1) begin
+      if (pick_tid == t[THREAD_W-1:0]) begin
+        rn1_need_int = cs_zero_en ? need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] : need_int_all[t*RN_CNT_W+:RN_CNT_W];
+        rn1_need_fp  = cs_zero_en ? need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] : need_fp_all[t*RN_CNT_W+:RN_CNT_W];
+      end
+    end
   end
 
   // STALL CHECK
