@@ -62,9 +62,18 @@ takes no request, while the offer and the free count still count it live.
 This keeps the redirect and resolution ports off the offer path.
 
 Age is kept as a matrix rather than as sequence numbers. When checkpoint
-``d`` is reserved, column ``d`` is set from the live checkpoints of the same
-thread and row ``d`` is cleared, so bits left over from freed checkpoints
-never matter. Two checkpoints reserved at one edge are ordered by slot.
+``d`` is offered to the considered thread, column ``d`` is set from the live
+checkpoints of that thread and row ``d`` is cleared, whether or not rename
+reserves it, so the late reserve bits do not reach the matrix. An offered
+checkpoint is not live, and a row is only read through the owned vector, so
+the bits of an offer that was not taken and those left over from freed
+checkpoints never matter. The two checkpoints offered at one edge are
+ordered by slot.
+
+The thread-live flops (``ck_thread_live``) are formed twice from flops for
+each checkpoint, once as kept and once as taken by the reservation, and the
+reserve bits, qualified by a slot decode that also comes from flops, select
+between the two at the end.
 
 Reservation
 -----------
@@ -300,7 +309,9 @@ store select, which fans out to every checkpoint, sit in separate cycles.
 offer of the next cycle must know which ids it takes
 (``make pnr-borders``).
 
-Synthesized alone with syn/alp_unit.sdc (``make synth-units`` on commit
-f5eaf85), the unit has a setup slack of +47.8 ps on ideal clocks and +25.1 ps
-on the layout estimate in the large build (57,596 cells), and +142.5 ps and
-+116.7 ps in the small build (21,943 cells).
+Synthesized alone with syn/alp_unit.sdc (``make synth-unit UNIT=alp_ckpt``
+for each build, on commit 53b468c), the unit has a setup slack of +99.5 ps on
+ideal clocks and +83.1 ps on the layout estimate in the large build (57,427
+cells), and +161.9 ps and +143.8 ps in the small build (21,998 cells). The
+worst large path on ideal clocks now runs from ``rn_ck_reserve`` through the
+offer select to the offer id flops.
