@@ -484,24 +484,23 @@ waiting thread every eighth cycle, the same case gave 6.965. During a walk (``wa
 cycle in which it held a group.
 
 Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-unit
-UNIT=alp_rename`` for each build, on the rename of commit 2ab434d) gives
+UNIT=alp_rename`` for each build, on the rename of commit 2ecb988) gives
 these worst setup slacks:
 
 ======= ================= ============== ========
 Build   Ideal clocks      Layout         Cells
                           estimate
 ======= ================= ============== ========
-Large   +1.7 ps           +12.8 ps       107,255
-Small   +123.4 ps         +6.0 ps        33,740
+Large   +70.8 ps          +3.9 ps        106,965
+Small   +92.9 ps          +5.0 ps        32,975
 ======= ================= ============== ========
 
-The worst large path on ideal clocks runs inside RN2, from the source
-forwarding flops to a source ready bit of the output register. On the
-estimate it runs from the allocators' offer valid bits
-(``al_int_cand_valid``) through the stall check to ``rn_ck_reserve``, a net
-of the offer and take handshake that keeps its split row in
-syn/alp_unit.sdc. The large run on the rename before the thread choice by
-checkpoint cover (commit 7700036) gave +22.6 / +3.9 ps,
-with the RN2 path above on ideal clocks and ``pick_tid`` to
-``rn_pick_fp_need`` on the estimate. The take and the need ports now keep
-+29.8 ps and +15.4 ps on the estimate.
+The worst large path on ideal clocks runs from ``cs_zero_en`` into the RN2
+read-tag flops, and on the estimate from ``pick_tid`` into the RN2 count
+flops. In the small build the worst paths run from the allocators' offer
+valid bits through the stall check to ``rn_ck_reserve`` and
+``rn_pick_take``, nets of the offer and take handshake that keep their split
+rows in syn/alp_unit.sdc. The slack of the large RN2 count path moves by
+tens of picoseconds from one synthesis run to the next with changes
+elsewhere in the unit (we saw from -85 ps to +71 ps on variants of the
+turn prediction), so a change to RN1 should be checked with this run.
