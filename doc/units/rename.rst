@@ -45,8 +45,9 @@ second get no checkpoint.
 
 The policy enables (``cs_move_en``, ``cs_zero_en``) are applied in the cycle
 a group leaves RN1, and the candidate need is counted in that cycle from the
-same values. The need is counted with and without the zero idioms from the
-group flops, and ``cs_zero_en`` selects between the two. A change therefore
+same values. The need is counted with and without the zero idioms from each
+thread's group flops, and ``pick_tid`` and ``cs_zero_en`` select at the end,
+which keeps the choice flop off the counts. A change therefore
 reaches the first group that enters RN2 after it, and the need always matches
 the classification made in RN2.
 
@@ -106,19 +107,31 @@ other group could use the cycle. Such a group is one that its offer covers
 unless a reservation takes its checkpoints, then one that a single freed
 checkpoint would cover, then any, alternating between threads.
 
-Two threads contend when the considered group's branches would take
-checkpoints that the other thread's waiting group is offered and needs. A
-turn flop names the thread that did not reserve last. When the waiting
-group's thread has the turn, the considered group does not take in that
-cycle (``ck_yield``), the waiting group becomes sure and is chosen next, and
-its reservation hands the turn back. The turn also passes when the group of
-the thread that holds it is considered and does not advance, for lack of
-registers say, so the other thread holds back at most once for it. So each
-contest costs one RN1 cycle and neither thread can starve the other. The yield of each thread is formed from
-its own group flops and selected by ``pick_tid`` at the end, to keep the load
-on the choice flop down. A group that its offer alone covers but that is not
-sure is also passed over once and then chosen on its offer alone, which helps
-when the considered group waits for registers.
+Two threads contend when both have a waiting group with branches and the
+offer of one of them covers its own group but not the two together. A turn
+flop names the thread that did not reserve last, and its group goes first.
+The choice is made a cycle ahead, so it works out from flops who will hold
+the turn in the next cycle and whether the two groups will contend then,
+once for a take and once for none, and the take selects at the end. When
+they will contend, the holder's group is chosen, and the contest costs no
+RN1 cycle. The turn passes on with every reservation, so two threads that
+contend for the last checkpoints take them in turn and neither can starve
+the other. It also passes when the group of the thread that holds it is
+considered and does not advance, for lack of registers or credit say, so
+the other thread holds back at most once for it. In a long stall the turn,
+and with it the choice, alternates between the threads, and the group
+considered when the stall ends is taken in that cycle.
+
+The prediction uses the present offers less the present reservation. An
+offer can also grow by a freed checkpoint and start a contest that was not
+foreseen. The considered group of the thread without the turn then does not
+take in that cycle (``ck_yield``), and the holder's group becomes sure and is
+chosen next. The yield of each thread is formed from its own group flops and
+selected by ``pick_tid`` at the end, and the turn prediction is formed for
+each thread that could be considered and selected the same way, to keep the
+load on the choice flop down. A group that its offer alone covers but that
+is not sure is also passed over once and then chosen on its offer alone,
+which helps when the considered group waits for registers.
 
 The considered group advances when all of these hold:
 
@@ -471,24 +484,23 @@ waiting thread every eighth cycle, the same case gave 6.965. During a walk (``wa
 cycle in which it held a group.
 
 Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-unit
-UNIT=alp_rename`` for each build, on the rename of commit 2ab434d) gives
+UNIT=alp_rename`` for each build, on the rename of commit 2ecb988) gives
 these worst setup slacks:
 
 ======= ================= ============== ========
 Build   Ideal clocks      Layout         Cells
                           estimate
 ======= ================= ============== ========
-Large   +1.7 ps           +12.8 ps       107,255
-Small   +123.4 ps         +6.0 ps        33,740
+Large   +70.8 ps          +3.9 ps        106,965
+Small   +92.9 ps          +5.0 ps        32,975
 ======= ================= ============== ========
 
-The worst large path on ideal clocks runs inside RN2, from the source
-forwarding flops to a source ready bit of the output register. On the
-estimate it runs from the allocators' offer valid bits
-(``al_int_cand_valid``) through the stall check to ``rn_ck_reserve``, a net
-of the offer and take handshake that keeps its split row in
-syn/alp_unit.sdc. The large run on the rename before the thread choice by
-checkpoint cover (commit 7700036) gave +22.6 / +3.9 ps,
-with the RN2 path above on ideal clocks and ``pick_tid`` to
-``rn_pick_fp_need`` on the estimate. The take and the need ports now keep
-+29.8 ps and +15.4 ps on the estimate.
+The worst large path on ideal clocks runs from ``cs_zero_en`` into the RN2
+read-tag flops, and on the estimate from ``pick_tid`` into the RN2 count
+flops. In the small build the worst paths run from the allocators' offer
+valid bits through the stall check to ``rn_ck_reserve`` and
+``rn_pick_take``, nets of the offer and take handshake that keep their split
+rows in syn/alp_unit.sdc. The slack of the large RN2 count path moves by
+tens of picoseconds from one synthesis run to the next with changes
+elsewhere in the unit (we saw from -85 ps to +71 ps on variants of the
+turn prediction), so a change to RN1 should be checked with this run.

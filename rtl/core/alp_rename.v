@@ -312,6 +312,8 @@ module alp_rename (
   // the thread could take, the offer and the further bits of the
   // checkpoint unit.
   localparam DEPTH = 2 * CKPT_PER_GROUP;
+  localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
+  localparam [BR_CNT_W+1:0] DEPTH_NEED = DEPTH;
 
   function automatic covers;
     input [DEPTH-1:0] depth;
@@ -326,6 +328,28 @@ module alp_rename (
         if ((need > c[BR_CNT_W:0]) && !depth[c]) covers = 1'b0;
       end
       if (branches == {BR_CNT_W{1'b0}}) covers = 1'b1;
+    end
+  endfunction
+
+  // True when a group is covered after the reserved branches but not with
+  // the other group's branches as well, the case in which the other group
+  // yields when considered.
+  function automatic contested;
+    input [DEPTH-1:0] depth;
+    input [BR_CNT_W-1:0] own;
+    input [BR_CNT_W-1:0] reserved;
+    input [BR_CNT_W-1:0] other;
+    integer c;
+    reg [BR_CNT_W+1:0] open;
+    reg [BR_CNT_W+1:0] need_alone;
+    begin
+      open = {(BR_CNT_W + 2) {1'b0}};
+      for (c = 0; c < DEPTH; c = c + 1) begin
+        if (depth[c]) open = c[BR_CNT_W+1:0] + 1'b1;
+      end
+      need_alone = {2'b00, own} + {2'b00, reserved};
+      contested = (own != NO_BRANCHES) && (other != NO_BRANCHES) && (need_alone <= open) &&
+                  (need_alone + {2'b00, other} > open);
     end
   endfunction
 
@@ -344,6 +368,7 @@ module alp_rename (
   reg [NUM_THREADS-1:0] near;
   reg [THREAD_W-1:0] pick_next;
   reg [THREAD_W-1:0] pick_tid;
+  wire [NUM_THREADS-1:0] turn_lead;
 
   // A group whose branches the offer may not cover waits outside the choice
   // while another thread has a group to take, so it never holds RN1 from
@@ -366,6 +391,9 @@ module alp_rename (
         pick_next = ~last_pick_next;
       end else if (!eligible[0]) begin
         pick_next = {THREAD_W{1'b1}};
+      end
+      for (t = 0; t < NUM_THREADS; t = t + 1) begin
+        if (turn_lead[t]) pick_next = t[THREAD_W-1:0];
       end
     end
   end
@@ -390,7 +418,6 @@ module alp_rename (
   wire pick_valid = |rn1_valid_q;
 
   // Branches reserved if the considered group advances
-  localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
   wire [BR_CNT_W-1:0] pick_branches;
 
   // GROUP FIELDS IN RN1
@@ -416,30 +443,49 @@ module alp_rename (
   reg [RN_CNT_W-1:0] rn1_need_int;
   reg [RN_CNT_W-1:0] rn1_need_fp;
 
-  // Both counts are formed from the group flops, and the zero idiom enable
-  // selects at the end, because it comes from the control block.
-  reg [RN_CNT_W-1:0] need_int_all;
-  reg [RN_CNT_W-1:0] need_fp_all;
-  reg [RN_CNT_W-1:0] need_int_nonzero;
-  reg [RN_CNT_W-1:0] need_fp_nonzero;
+  // Both counts are formed from each thread's group flops, and the choice
+  // and the zero idiom enable select at the end, because the choice flop
+  // drives the whole of RN1 and the enable comes from the control block.
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_int_all;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_fp_all;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_int_nonzero;
+  reg [NUM_THREADS*RN_CNT_W-1:0] need_fp_nonzero;
+  reg [W-1:0] held_dst_valid;
+  reg [W-1:0] held_dst_fp;
+  reg [W-1:0] held_zero;
 
   always @* begin
-    need_int_all = {RN_CNT_W{1'b0}};
-    need_fp_all = {RN_CNT_W{1'b0}};
-    need_int_nonzero = {RN_CNT_W{1'b0}};
-    need_fp_nonzero = {RN_CNT_W{1'b0}};
-    for (i = 0; i < W; i = i + 1) begin
-      if (rn1_dst_valid[i] && !rn1_dst_fp[i]) need_int_all = need_int_all + 1'b1;
-      if (rn1_dst_valid[i] && rn1_dst_fp[i]) need_fp_all = need_fp_all + 1'b1;
-      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && !rn1_dst_fp[i]) begin
-        need_int_nonzero = need_int_nonzero + 1'b1;
-      end
-      if (rn1_dst_valid[i] && !rn1_zero_flag[i] && rn1_dst_fp[i]) begin
-        need_fp_nonzero = need_fp_nonzero + 1'b1;
+    need_int_all = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_fp_all = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_int_nonzero = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    need_fp_nonzero = {(NUM_THREADS * RN_CNT_W) {1'b0}};
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      held_dst_valid = rn1_group_q[t][F_DSTV+:W];
+      held_dst_fp = rn1_group_q[t][F_DSTFP+:W];
+      held_zero = rn1_group_q[t][F_ZERO+:W];
+      for (i = 0; i < W; i = i + 1) begin
+        if (held_dst_valid[i] && !held_dst_fp[i]) begin
+          need_int_all[t*RN_CNT_W+:RN_CNT_W] = need_int_all[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && held_dst_fp[i]) begin
+          need_fp_all[t*RN_CNT_W+:RN_CNT_W] = need_fp_all[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && !held_zero[i] && !held_dst_fp[i]) begin
+          need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] = need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
+        if (held_dst_valid[i] && !held_zero[i] && held_dst_fp[i]) begin
+          need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] = need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] + 1'b1;
+        end
       end
     end
-    rn1_need_int = cs_zero_en ? need_int_nonzero : need_int_all;
-    rn1_need_fp  = cs_zero_en ? need_fp_nonzero : need_fp_all;
+    rn1_need_int = cs_zero_en ? need_int_nonzero[0+:RN_CNT_W] : need_int_all[0+:RN_CNT_W];
+    rn1_need_fp  = cs_zero_en ? need_fp_nonzero[0+:RN_CNT_W] : need_fp_all[0+:RN_CNT_W];
+    for (t = 1; t < NUM_THREADS; t = t + 1) begin
+      if (pick_tid == t[THREAD_W-1:0]) begin
+        rn1_need_int = cs_zero_en ? need_int_nonzero[t*RN_CNT_W+:RN_CNT_W] : need_int_all[t*RN_CNT_W+:RN_CNT_W];
+        rn1_need_fp  = cs_zero_en ? need_fp_nonzero[t*RN_CNT_W+:RN_CNT_W] : need_fp_all[t*RN_CNT_W+:RN_CNT_W];
+      end
+    end
   end
 
   // STALL CHECK
@@ -531,6 +577,90 @@ module alp_rename (
 
   // Branches that the considered group may reserve in this cycle
   wire [BR_CNT_W-1:0] reserve_branches = ck_yield ? NO_BRANCHES : pick_branches;
+
+  // TURN AHEAD
+  // The choice is made a cycle ahead of the yield, so it works out who will
+  // hold the turn next cycle and whether that thread's group would make the
+  // other thread's group yield, and then picks the holder. Every case is
+  // formed from flops for each thread that could be considered, with a take
+  // and without, and the considered thread and the take select at the end.
+  // The yield above stays for an offer that changes in a way not foreseen.
+  wire [NUM_THREADS*DEPTH-1:0] next_offer;
+  wire [NUM_THREADS*BR_CNT_W-1:0] stay_group_branches;
+  wire [NUM_THREADS*BR_CNT_W-1:0] move_group_branches;
+  wire [NUM_THREADS-1:0] stay_group_valid;
+  wire [NUM_THREADS-1:0] move_group_valid;
+  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_wait;  // bit p*N+u: u leads if p waits
+  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_take;  // bit p*N+u: u leads if p takes
+  reg [NUM_THREADS-1:0] lead_wait;
+  reg [NUM_THREADS-1:0] lead_take;
+  reg [THREAD_W-1:0] turn_if_wait;
+  reg [THREAD_W-1:0] turn_if_take;
+  reg [BR_CNT_W-1:0] lead_own;
+  reg [BR_CNT_W-1:0] lead_other;
+  reg [BR_CNT_W-1:0] lead_reserved;
+  reg lead_own_valid;
+  reg lead_other_valid;
+  integer p;
+
+  always @* begin
+    lead_own = NO_BRANCHES;
+    lead_other = NO_BRANCHES;
+    lead_reserved = NO_BRANCHES;
+    lead_own_valid = 1'b0;
+    lead_other_valid = 1'b0;
+    turn_if_wait = ck_turn_q;
+    turn_if_take = ck_turn_q;
+    for (p = 0; p < NUM_THREADS; p = p + 1) begin
+      // turn after the considered group p waits or takes
+      turn_if_wait = (pick_valid && (p[THREAD_W-1:0] == ck_turn_q)) ? ~ck_turn_q : ck_turn_q;
+      turn_if_take = (rn1_group_q[p][F_NBR+:BR_CNT_W] != NO_BRANCHES) ? ~p[THREAD_W-1:0] : ck_turn_q;
+      for (u = 0; u < NUM_THREADS; u = u + 1) begin
+        lead_if_wait[p*NUM_THREADS+u] = 1'b0;
+        lead_if_take[p*NUM_THREADS+u] = 1'b0;
+        for (t = 0; t < NUM_THREADS; t = t + 1) begin
+          if (u != t) begin
+            // no take, both groups stay
+            if ((turn_if_wait == u[THREAD_W-1:0]) && stay_group_valid[u] && stay_group_valid[t] &&
+                contested(next_offer[u*DEPTH+:DEPTH], stay_group_branches[u*BR_CNT_W+:BR_CNT_W],
+                          NO_BRANCHES, stay_group_branches[t*BR_CNT_W+:BR_CNT_W])) begin
+              lead_if_wait[p*NUM_THREADS+u] = 1'b1;
+            end
+
+            // take, group p leaves and reserves
+            lead_own = stay_group_branches[u*BR_CNT_W+:BR_CNT_W];
+            lead_own_valid = stay_group_valid[u];
+            lead_other = stay_group_branches[t*BR_CNT_W+:BR_CNT_W];
+            lead_other_valid = stay_group_valid[t];
+            lead_reserved = rn1_group_q[p][F_NBR+:BR_CNT_W];
+            if (p == u) begin
+              lead_own = move_group_branches[u*BR_CNT_W+:BR_CNT_W];
+              lead_own_valid = move_group_valid[u];
+              lead_reserved = NO_BRANCHES;
+            end
+            if (p == t) begin
+              lead_other = move_group_branches[t*BR_CNT_W+:BR_CNT_W];
+              lead_other_valid = move_group_valid[t];
+            end
+            if ((turn_if_take == u[THREAD_W-1:0]) && lead_own_valid && lead_other_valid &&
+                contested(next_offer[u*DEPTH+:DEPTH], lead_own, lead_reserved, lead_other)) begin
+              lead_if_take[p*NUM_THREADS+u] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    lead_wait = lead_if_wait[0+:NUM_THREADS];
+    lead_take = lead_if_take[0+:NUM_THREADS];
+    for (p = 1; p < NUM_THREADS; p = p + 1) begin
+      if (pick_tid == p[THREAD_W-1:0]) begin
+        lead_wait = lead_if_wait[p*NUM_THREADS+:NUM_THREADS];
+        lead_take = lead_if_take[p*NUM_THREADS+:NUM_THREADS];
+      end
+    end
+  end
+
+  assign turn_lead = take ? lead_take : lead_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,6 +765,12 @@ module alp_rename (
       wire move_shared = covers(offer, move_branches, reserve_branches);
 
       wire stay_near = covers({offer[DEPTH-2:0], 1'b1}, stay_branches, NO_BRANCHES);
+
+      assign next_offer[gt*DEPTH+:DEPTH] = offer;
+      assign stay_group_branches[gt*BR_CNT_W+:BR_CNT_W] = stay_branches;
+      assign move_group_branches[gt*BR_CNT_W+:BR_CNT_W] = move_branches;
+      assign stay_group_valid[gt] = ~kill & (rn1_valid_q[gt] | accept);
+      assign move_group_valid[gt] = ~kill & move_group;
 
       assign ck_alone[gt] = picked ? stay_alone & (move_alone | ~move_group) : stay_alone;
       assign ck_near[gt]  = stay_near;
