@@ -193,6 +193,20 @@ module alp_pwrmgr (
     end
   end
 
+  // RETENTION IDLE THRESHOLD
+  // Taken a cycle after the control register, so the idle compare and the
+  // retention decision behind it start from flops. The reset value is never
+  // seen, because no bank is on in the first cycles after reset.
+  reg [15:0] ret_idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_idle_q <= {16{1'b1}};
+    end else begin
+      ret_idle_q <= cs_ret_idle;
+    end
+  end
+
   wire [EV_W-1:0] wake_int;
   wire [EV_W-1:0] wake_fp;
 
@@ -225,7 +239,7 @@ module alp_pwrmgr (
       .cs_ret_en       (cs_ret_en),
       .cs_gate_headroom(cs_gate_headroom),
       .cs_gate_delay   (cs_gate_delay),
-      .cs_ret_idle     (cs_ret_idle),
+      .cs_ret_idle     (ret_idle_q),
       .cs_floor        (cs_int_floor),
       .cs_floor_lm     (cs_int_floor_lm),
       .pm_stall        (stall_q),
@@ -274,7 +288,7 @@ module alp_pwrmgr (
       .cs_ret_en       (cs_ret_en),
       .cs_gate_headroom(cs_gate_headroom),
       .cs_gate_delay   (cs_gate_delay),
-      .cs_ret_idle     (cs_ret_idle),
+      .cs_ret_idle     (ret_idle_q),
       .cs_floor        (cs_fp_floor),
       .cs_floor_lm     (cs_fp_floor_lm),
       .pm_stall        (stall_q),

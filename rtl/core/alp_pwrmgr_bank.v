@@ -114,63 +114,70 @@ module alp_pwrmgr_bank (
   reg [RUN_W-1:0] idle_run_q;
 
   // NEXT STATE
+  // The next state is formed without the entry decisions first. An entry
+  // leaves S_ON for a first closing cycle, in which the switch, isolation,
+  // read and write outputs are those of S_ON, so the decisions reach only the
+  // state, offer and closing flops.
+  reg [STATE_W-1:0] state_stay;  // next state without an entry
+  wire enter = state_q == S_ON && (pm_gate_go || pm_ret_go);
+
   always @* begin
-    state_next = state_q;
+    state_stay = state_q;
     case (state_q)
-      S_ON: begin
-        if (pm_gate_go) begin
-          state_next = S_GATE_CLOSE1;
-        end else if (pm_ret_go) begin
-          state_next = S_RET_CLOSE1;
-        end
-      end
-      S_GATE_CLOSE1: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE2;
-      S_GATE_CLOSE2: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE3;
-      S_GATE_CLOSE3: state_next = pm_abandon || pm_wake_go ? S_ON : S_GATE_ISO;
-      S_GATE_ISO: state_next = pm_wake_go ? S_WAKING : S_GATE_OFF;
+      S_ON: state_stay = S_ON;
+      S_GATE_CLOSE1: state_stay = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE2;
+      S_GATE_CLOSE2: state_stay = pm_abandon || pm_wake_go ? S_ON : S_GATE_CLOSE3;
+      S_GATE_CLOSE3: state_stay = pm_abandon || pm_wake_go ? S_ON : S_GATE_ISO;
+      S_GATE_ISO: state_stay = pm_wake_go ? S_WAKING : S_GATE_OFF;
       S_GATE_OFF: begin
         if (pm_wake_go) begin
-          state_next = pm_ack_sync ? S_WAKE_BACK : S_WAKING;
+          state_stay = pm_ack_sync ? S_WAKE_BACK : S_WAKING;
         end else if (!pm_ack_sync) begin
-          state_next = S_GATED;
+          state_stay = S_GATED;
         end
       end
       S_WAKE_BACK: begin
         if (!pm_ack_sync) begin
-          state_next = S_WAKING;
+          state_stay = S_WAKING;
         end
       end
       S_GATED: begin
         if (pm_wake_go) begin
-          state_next = pm_ack_sync ? S_WAKE_WAIT : S_WAKING;
+          state_stay = pm_ack_sync ? S_WAKE_WAIT : S_WAKING;
         end
       end
       S_WAKE_WAIT: begin
         if (!pm_ack_sync && settle_q == SETTLE_LAST) begin
-          state_next = S_WAKING;
+          state_stay = S_WAKING;
         end
       end
       S_WAKING: begin
         if (pm_ack_sync && wake_cnt_q == WAKE_LAST) begin
-          state_next = S_ON;
+          state_stay = S_ON;
         end
       end
-      S_RET_CLOSE1: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE2;
-      S_RET_CLOSE2: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE3;
-      S_RET_CLOSE3: state_next = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_ISO;
-      S_RET_ISO: state_next = pm_ret_back ? S_ON : S_RETAINED;
+      S_RET_CLOSE1: state_stay = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE2;
+      S_RET_CLOSE2: state_stay = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_CLOSE3;
+      S_RET_CLOSE3: state_stay = pm_ret_abandon || pm_ret_back ? S_ON : S_RET_ISO;
+      S_RET_ISO: state_stay = pm_ret_back ? S_ON : S_RETAINED;
       S_RETAINED: begin
         if (pm_exit_go) begin
-          state_next = S_EXITING;
+          state_stay = S_EXITING;
         end
       end
       S_EXITING: begin
         if (pm_ack_sync) begin
-          state_next = S_ON;
+          state_stay = S_ON;
         end
       end
-      default: state_next = S_ON;
+      default: state_stay = S_ON;
     endcase
+
+    if (enter) begin
+      state_next = pm_gate_go ? S_GATE_CLOSE1 : S_RET_CLOSE1;
+    end else begin
+      state_next = state_stay;
+    end
   end
 
   // STATE AND OUTPUT FLOPS
@@ -184,25 +191,33 @@ module alp_pwrmgr_bank (
   // the enable fell waits in S_WAKE_BACK for the acknowledge to read low.
   // A bank taken back before it is retained goes straight to on, even from
   // S_RET_ISO, because its switch never went off.
-  wire next_on = state_next == S_ON;
-  wire next_close1 = state_next == S_GATE_CLOSE1 || state_next == S_RET_CLOSE1;
-  wire next_close2 = state_next == S_GATE_CLOSE2 || state_next == S_RET_CLOSE2;
-  wire next_close3 = state_next == S_GATE_CLOSE3 || state_next == S_RET_CLOSE3;
-  wire next_off = state_next == S_GATE_OFF || state_next == S_GATED || state_next == S_WAKE_WAIT ||
-      state_next == S_WAKE_BACK;
-  wire next_waking = state_next == S_WAKING || state_next == S_EXITING || state_next == S_WAKE_BACK;
-  wire next_begin = (state_next == S_WAKING || state_next == S_EXITING) && state_next != state_q;
+  wire stay_on = state_stay == S_ON;  // or a first closing cycle
+  wire stay_close = state_stay == S_GATE_CLOSE1 || state_stay == S_GATE_CLOSE2 || state_stay == S_GATE_CLOSE3 ||
+      state_stay == S_RET_CLOSE1 || state_stay == S_RET_CLOSE2 || state_stay == S_RET_CLOSE3;
+  wire stay_close1 = state_stay == S_GATE_CLOSE1 || state_stay == S_RET_CLOSE1;
+  wire stay_close2 = state_stay == S_GATE_CLOSE2 || state_stay == S_RET_CLOSE2;
+  wire stay_off = state_stay == S_GATE_OFF || state_stay == S_GATED || state_stay == S_WAKE_WAIT ||
+      state_stay == S_WAKE_BACK;
+  wire stay_waking = state_stay == S_WAKING || state_stay == S_EXITING || state_stay == S_WAKE_BACK;
+  wire stay_begin = (state_stay == S_WAKING || state_stay == S_EXITING) && state_stay != state_q;
+  reg [2:0] stay_code;
   reg [2:0] next_code;
 
   always @* begin
-    case (state_next)
-      S_ON: next_code = BANK_ON;
-      S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_CLOSE3, S_GATE_ISO, S_GATE_OFF: next_code = BANK_GATING;
-      S_GATED, S_WAKE_WAIT: next_code = BANK_GATED;
-      S_WAKING, S_WAKE_BACK: next_code = BANK_WAKING;
-      S_EXITING: next_code = BANK_EXITING;
-      default: next_code = BANK_RETAINED;
+    case (state_stay)
+      S_ON: stay_code = BANK_ON;
+      S_GATE_CLOSE1, S_GATE_CLOSE2, S_GATE_CLOSE3, S_GATE_ISO, S_GATE_OFF: stay_code = BANK_GATING;
+      S_GATED, S_WAKE_WAIT: stay_code = BANK_GATED;
+      S_WAKING, S_WAKE_BACK: stay_code = BANK_WAKING;
+      S_EXITING: stay_code = BANK_EXITING;
+      default: stay_code = BANK_RETAINED;
     endcase
+
+    if (enter) begin
+      next_code = pm_gate_go ? BANK_GATING : BANK_RETAINED;
+    end else begin
+      next_code = stay_code;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,17 +236,17 @@ module alp_pwrmgr_bank (
       pm_begin <= 1'b0;
     end else begin
       state_q <= state_next;
-      pm_switch_en <= !next_off;
-      pm_iso <= !(next_on || next_close1 || next_close2 || next_close3);
-      pm_ret <= state_next == S_RETAINED;
-      pm_bank_on <= next_on || next_close1 || next_close2 || next_close3;
-      pm_bank_offer <= next_on;
-      pm_bank_waking <= next_waking;
-      pm_bank_rd_ok <= (next_on || next_close1) && pm_ack_sync;
-      pm_bank_wr_ok <= (next_on || next_close1 || next_close2) && pm_ack_sync;
-      pm_bank_closing <= next_close1 || next_close2 || next_close3;
+      pm_switch_en <= !stay_off;
+      pm_iso <= !(stay_on || stay_close);
+      pm_ret <= state_stay == S_RETAINED;
+      pm_bank_on <= stay_on || stay_close;
+      pm_bank_offer <= stay_on && !enter;
+      pm_bank_waking <= stay_waking;
+      pm_bank_rd_ok <= (stay_on || stay_close1) && pm_ack_sync;
+      pm_bank_wr_ok <= (stay_on || stay_close1 || stay_close2) && pm_ack_sync;
+      pm_bank_closing <= stay_close || enter;
       pm_bank_state <= next_code;
-      pm_begin <= next_begin;
+      pm_begin <= stay_begin;
     end
   end
 

@@ -62,6 +62,7 @@ module alp_pwrmgr_file (
   localparam [LIVE_W-1:0] ROOMY_LIVE = BANK_REGS - 2;  // most live registers that leave two free
   localparam CAP_SUM_W = FLOOR_W + 2;  // a floor plus two per bank
   localparam RANK_W = BANK_W + 1;  // banks to bring back for a shortfall
+  localparam THERM_W = 3 * NUM_BANKS;  // shares of every bank, three at most each
   localparam ALLOC_W = RN_CNT_W;  // allocations on rename's output register
 
   input clk;
@@ -102,7 +103,7 @@ module alp_pwrmgr_file (
   input cs_ret_en;
   input [TAG_W:0] cs_gate_headroom;
   input [15:0] cs_gate_delay;
-  input [15:0] cs_ret_idle;
+  input [15:0] cs_ret_idle;  // registered threshold
   input [2*FLOOR_W-1:0] cs_floor;  // {wake, gate}
   input [2*FLOOR_W-1:0] cs_floor_lm;
   input [NUM_THREADS-1:0] pm_stall;  // registered long-miss stall
@@ -377,7 +378,20 @@ module alp_pwrmgr_file (
   reg [NUM_BANKS-1:0] back_go;  // gating and gated banks brought back
   reg [NUM_BANKS-1:0] exit_pick;  // retained banks that cover the rest of a shortfall
   reg [NUM_BANKS-1:0] ret_back;  // banks closing for retention taken back
-  reg [CAP_SUM_W-1:0] ret_need;  // gating floor plus the spare of this cycle's entries
+  reg [NUM_BANKS-1:0] bank_cand;  // retention candidates before the file-wide terms
+  reg [NUM_BANKS*THERM_W-1:0] share_upto;  // shares of the candidates up to each bank
+  wire [THERM_W-1:0] margin_at;  // one-hot spare capacity above the gating floor
+  integer stride;
+  wire floor_met = spare >= gate_floor;
+  wire [CAP_SUM_W-1:0] ret_margin = spare - gate_floor;
+
+  genvar gm;
+  generate
+    for (gm = 0; gm < THERM_W; gm = gm + 1) begin : g_margin
+      localparam [CAP_SUM_W-1:0] LEVEL = gm;
+      assign margin_at[gm] = ret_margin == LEVEL;
+    end
+  endgenerate
   reg found_gate;
   reg found_exit;
   wire [NUM_BANKS-1:0] bank_taken = al_offer_bank | al_held_bank;
@@ -433,6 +447,8 @@ module alp_pwrmgr_file (
   wire [NUM_BANKS-1:0] upto_gating = bank_gating;
   wire [NUM_BANKS-1:0] upto_gated = upto_gating | bank_gated;
   wire [NUM_BANKS-1:0] upto_roomy = upto_gated | bank_roomy;
+
+  `include "alp_therm_add.vh"
 
   // Thermometer of the set bits: bit k-1 is set when k bits or more are set.
   // Built as a tree of pairwise merges, so no adder lies between the bank
@@ -505,22 +521,36 @@ module alp_pwrmgr_file (
   end
 
   always @* begin
-    ret_cand = {NUM_BANKS{cs_ret_en && !short_wait && !hold_q}} & ret_ready & bank_owned & ~bank_taken &
-        ~bank_busy & ~bank_req;
+    bank_cand = ret_ready & bank_owned & ~bank_taken & ~bank_busy & ~bank_req;
+    ret_cand  = {NUM_BANKS{cs_ret_en && !short_wait && !hold_q}} & bank_cand;
 
     // A bank due for retention holds off gating, so the two entries never
     // share one cycle's spare capacity.
     gate_cand = {NUM_BANKS{cs_gate_en && free_to_gate && !short_wait && !hold_q && ret_cand == {NUM_BANKS{1'b0}}}} &
         gate_ready & spare_to_gate & ~bank_taken & ~bank_busy & ~bank_req;
 
-    // Retention entries take the spare capacity in bank order
-    ret_go = {NUM_BANKS{1'b0}};
-    ret_need = gate_floor;
+    // Retention entries take the spare capacity in bank order. The shares
+    // of the candidates up to each bank are summed as thermometers by a
+    // prefix tree, so no adder lies between the candidates and the entries.
+    // The file-wide terms of the candidates are applied after the sum, which
+    // gives the same entries because without them no bank is a candidate.
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      if (ret_cand[bank]) begin
-        ret_need = ret_need + {{(CAP_SUM_W - 2) {1'b0}}, al_bank_spare[bank*2+:2]};
-        ret_go[bank] = spare >= ret_need;
+      share_upto[bank*THERM_W+:THERM_W] = {{(THERM_W - 3) {1'b0}}, al_bank_spare[bank*2+1] & al_bank_spare[bank*2],
+                                           al_bank_spare[bank*2+1], |al_bank_spare[bank*2+:2]} &
+          {THERM_W{bank_cand[bank]}};
+    end
+
+    for (stride = 1; stride < NUM_BANKS; stride = stride * 2) begin
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        if ((bank & stride) != 0) begin
+          share_upto[bank*THERM_W+:THERM_W] = therm_add(share_upto[bank*THERM_W+:THERM_W],
+                                                        share_upto[((bank&~(2*stride-1))+stride-1)*THERM_W+:THERM_W]);
+        end
       end
+    end
+
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      ret_go[bank] = ret_cand[bank] && floor_met && !(|(share_upto[bank*THERM_W+:THERM_W] & margin_at));
     end
 
     gate_go = {NUM_BANKS{1'b0}};

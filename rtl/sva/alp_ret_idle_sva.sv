@@ -39,6 +39,13 @@ module alp_ret_idle_sva (
 
   logic [FILE_BANKS-1:0] access;
   logic [FILE_BANKS-1:0] ret;
+  logic [15:0] ret_idle_q;  // RET_IDLE of the cycle before
+
+  // The power manager takes the threshold a cycle after the register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ret_idle_q <= '1;
+    else ret_idle_q <= cs_ret_idle;
+  end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -66,8 +73,9 @@ module alp_ret_idle_sva (
         else if (quiet_q != QUIET_MAX) quiet_q <= quiet_q + 1'b1;
       end
 
-      // Decision cycle X: no access in X and in the RET_IDLE cycles before
-      always_comb idle_ok = !access[fb] && quiet_q >= {1'b0, cs_ret_idle};
+      // Decision cycle X: no access in X and in the RET_IDLE cycles before,
+      // with RET_IDLE as it was in X-1
+      always_comb idle_ok = !access[fb] && quiet_q >= {1'b0, ret_idle_q};
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) idle_ok_hist <= '0;

@@ -139,6 +139,7 @@ struct FileModel {
   bool hold_q;
   int free_q;
   int headroom_q;  // GATE_HEADROOM of the cycle before
+  int ret_idle_q;  // RET_IDLE of the cycle before
   int shared_code[16];  // state code due in the next cycle for a bank of the shared rank brought back, or -1
   int full_code[16];    // the same for a full bank that a shortfall reaching the shared rank must leave, or -1
   Causes causes;
@@ -170,6 +171,7 @@ struct FileModel {
     hold_q = false;
     free_q = 0;
     headroom_q = 0;
+    ret_idle_q = 65535;
   }
 
   FileOut out() const {
@@ -257,7 +259,7 @@ struct FileModel {
     int ret_need = floor_gate_q, ret_count = 0;
     for (int b = 0; b < NB; b++) {
       const bool taken = in.offer_bank[b] || in.held_bank[b];
-      const bool due = p.ret_en && !waiting && !hold_q && st[b] == ON && !access[b] && idle_run[b] >= p.ret_idle &&
+      const bool due = p.ret_en && !waiting && !hold_q && st[b] == ON && !access[b] && idle_run[b] >= ret_idle_q &&
                        owned[b] && !taken;
       if (due && busy[b]) causes.ret_deferred++;
       ret_cand[b] = due && !busy[b] && !req[b];
@@ -551,6 +553,7 @@ struct FileModel {
     served_q = short_serve && short_taken > 0;
     short_q = in.short_n;
     headroom_q = p.headroom;
+    ret_idle_q = p.ret_idle;
     hold_q = any;
     free_q = free_now;
     floor_gate_q = long_miss ? p.floor_lm_gate : p.floor_gate;
