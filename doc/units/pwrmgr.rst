@@ -293,8 +293,12 @@ inputs that disagree never wrap.
 
 Retention takes the same capacity test. The banks due for retention in a
 cycle are taken in bank order, and each adds its share to the floor before
-the next is compared (``ret_need``), so banks that enter together keep the
-floor together. Retention also waits out ``hold_q``, because the spare
+the next is compared, so banks that enter together keep the floor together.
+The shares of the candidates up to each bank (``share_upto``) are summed as
+thermometer codes by a prefix tree, and each sum is tested against the one-hot
+spare capacity above the gating floor (``margin_at``). The enable, the
+shortfall and ``hold_q`` are applied after the sum, because without them no
+bank is a candidate at all. Retention also waits out ``hold_q``, because the spare
 capacity shows a decision only two cycles later. A bank due for retention
 holds off gating in its cycle, so the two never take the same spare
 capacity. Such a bank holds off gating even where its own capacity test
@@ -377,7 +381,10 @@ decision.
 The empty and idle counters are 16 bits per bank and saturate. They count only
 cycles in the on state, so a bank that was just woken is not gated again before
 the programmed delay. The thresholds are compared with the counters, which are
-flops.
+flops. RET_IDLE is taken into a flop (``ret_idle_q``) first, so a bank is
+tested against the value the register held in the cycle before the decision.
+No bank is on in the first cycles after reset, so the reset value of the
+copy is never used.
 
 Retention entries, shortfall and ahead-of-demand wakes, and the wakes and
 exits for requests and for a disabled policy, can start for several banks at
@@ -404,8 +411,7 @@ The shortfall, the stall input, the free sum, the spare capacity, the held
 banks and the headroom are flops, the shortfall and the allocator's figures
 on the allocator's side of the border, so the picker path of the allocator does not
 continue
-into this unit. GATE_DELAY, RET_IDLE and the enables are still taken at the
-port, and GATE_DELAY now starts the worst path. The decisions use the writeback
+into this unit. GATE_DELAY and the enables are still taken at the port. The decisions use the writeback
 bus tags of the current cycle, which are module inputs at the top. The write
 enables and the queue requests of the writeback buffer end in flops
 (``wr_en_q``, ``queue_req_q``), so no path runs through the unit from the
@@ -489,6 +495,47 @@ demand is no longer counted from ``room_ok``. The two-free-register test of reta
 taken from a flop (``roomy_q``), because it starts at the adders of the live
 counts.
 
+Forming the accepted writeback valid inside the unit and the shared last
+rank of the wake order left -87.4 / +9.7 ps on the large build with 8,733
+cells, from ``cs_ret_idle`` through the idle compare and the retention
+capacity chain to a bank's ``pm_bank_wr_ok`` flop. Three changes followed:
+
+- RET_IDLE is registered in the unit, so the idle compare starts at flops.
+- The capacity chain of retention entries, a running sum over the banks,
+  became the thermometer prefix tree described above.
+- Each bank forms its next state without the entry decisions first
+  (``state_stay``). An entry changes only the state, offer, closing and
+  state-code flops, because the first closing cycle has the switch,
+  isolation, read and write outputs of S_ON.
+
+The last two are written to keep the cycle behaviour, and the first moves
+a new RET_IDLE one cycle later. The unit testbench model follows the one-cycle
+delay and is otherwise unchanged. ``make synth-unit UNIT=alp_pwrmgr`` then gives the figures
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ideal clocks (ps)
+     - Estimate (ps)
+     - Cells
+     - Worst path
+   * - large
+     - +66.0
+     - +95.0
+     - 9,238
+     - ``wb_int_ready`` to a bank's ``pm_bank_state`` flop
+   * - small
+     - +213.6
+     - +163.6
+     - 3,885
+     - ``wb_int_bank_req`` to its input flop (``queue_req_q``)
+
+With RET_IDLE registered alone, the large build gave -128.2 / +3.6 ps from
+``ra_int_bank_req`` through the capacity chain, and with a binary prefix
+tree in place of the chain, -52.6 / +26.0 ps.
+
 The unit layout has not been run again since these changes.
 
 Checks
@@ -557,7 +604,7 @@ the real array enables of each bank of both files: the read arbiter's read
 enables in R1 and the write register of the register file. When ``pw_ret``
 of a bank rises, the entry was decided five cycles earlier, and the checker
 asserts that the bank had no array access in that cycle and in the RET_IDLE
-cycles before it. Its count of access-free cycles starts at zero after reset
+cycles before it, RET_IDLE being the value of the cycle before the decision. Its count of access-free cycles starts at zero after reset
 and does not look at the bank state, so it is never stricter than the rule.
 It is bound in every top-level test. On a copy of the tree whose idle run
 and entry test ignore array reads, it failed in

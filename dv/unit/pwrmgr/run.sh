@@ -30,7 +30,7 @@ RTL="$ROOT/rtl/core/alp_sync.v $ROOT/rtl/core/alp_pwrmgr_bank.v $ROOT/rtl/core/a
 status=0
 MDIR=$OUT/obj
 if ! verilator --cc --exe --build --assert ${UNIT_VFLAGS:-} -Wno-fatal --x-assign unique --x-initial unique \
-    --top-module alp_pwrmgr "+incdir+$ROOT/rtl/$BUILD" \
+    --top-module alp_pwrmgr "+incdir+$ROOT/rtl/$BUILD" "+incdir+$ROOT/rtl/include" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     -CFLAGS "-I$OUT -I$ROOT/dv/unit/common" --Mdir "$MDIR" -o tb_pwrmgr \
     $RTL "$ROOT/dv/unit/pwrmgr/tb_pwrmgr.cpp" > "$OUT/build.log" 2>&1; then
