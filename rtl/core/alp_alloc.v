@@ -192,6 +192,34 @@ module alp_alloc (
     end
   end
 
+  // RESULTS, PREDECODED
+  // The writeback ready leaves its flop later than the results arrive, so
+  // it joins each port's valid and then passes the bank and upper entry
+  // fields before the per-register AND. That keeps its own load to a few
+  // gates where the full decode had it drive every register.
+  reg [WB_PORTS*NUM_BANKS-1:0] result_bank;
+  reg [WB_PORTS*NUM_BANKS*HI_NUM-1:0] result_row;
+  reg [WB_PORTS*LO_NUM-1:0] result_lo;
+  integer wv;
+  integer wf;
+  integer wg;
+
+  always @* begin
+    for (wv = 0; wv < WB_PORTS; wv = wv + 1) begin
+      for (wf = 0; wf < NUM_BANKS; wf = wf + 1) begin
+        result_bank[wv*NUM_BANKS+wf] = wb_acc_valid[wv] &&
+            (wb_acc_tag[wv*TAG_W+ENTRY_W+:BANK_W] == wf[BANK_W-1:0]);
+        for (wg = 0; wg < HI_NUM; wg = wg + 1) begin
+          result_row[(wv*NUM_BANKS+wf)*HI_NUM+wg] = result_bank[wv*NUM_BANKS+wf] &&
+              (wb_acc_tag[wv*TAG_W+LO_W+:HI_W] == wg[HI_W-1:0]);
+        end
+      end
+      for (wf = 0; wf < LO_NUM; wf = wf + 1) begin
+        result_lo[wv*LO_NUM+wf] = (wb_acc_tag[wv*TAG_W+:LO_W] == wf[LO_W-1:0]);
+      end
+    end
+  end
+
   // OWNER AND WRITTEN BITS
   // The owner takes an allocation from the pending events, and a pending
   // allocation overrides the stored owner until the flop catches up.
@@ -226,7 +254,8 @@ module alp_alloc (
           always @* begin
             result_hit = 1'b0;
             for (i = 0; i < WB_PORTS; i = i + 1) begin
-              result_hit = result_hit || (wb_acc_valid[i] && (wb_acc_tag[i*TAG_W+:TAG_W] == TAG));
+              result_hit = result_hit | (result_row[(i*NUM_BANKS+b)*HI_NUM+(e>>LO_W)] &
+                                         result_lo[i*LO_NUM+(e%LO_NUM)]);
             end
             alloc_hit = 1'b0;
             for (i = 0; i < RN_WIDTH; i = i + 1) begin
@@ -385,28 +414,42 @@ module alp_alloc (
   end
 
   reg [TAG_SPACE-1:0] held;
+  reg [NUM_BANKS-1:0] held_in_bank;
   integer h;
 
   always @* begin
     held = {TAG_SPACE{1'b0}};
+    held_in_bank = {NUM_BANKS{1'b0}};
     for (h = 0; h < RN_WIDTH; h = h + 1) begin
       if (al_held_valid_q[h]) begin
         held[al_held_tag_q[h*TAG_W+:TAG_W]] = 1'b1;
+        held_in_bank[al_held_tag_q[h*TAG_W+ENTRY_W+:BANK_W]] = 1'b1;
       end
     end
   end
 
+  // Kill per bank
+  // The kill comes late from the redirect ports and reaches every flop
+  // that it steers through these per-bank terms, because the kill net alone
+  // drove too many gates. A bank that holds nothing is the same either way,
+  // so each term also needs a held register of its bank. The hold counts
+  // and the held tags each give one term.
+  wire [NUM_BANKS-1:0] held_free = (al_held_one_q | al_held_two_q) & {NUM_BANKS{held_kill}};
+  wire [NUM_BANKS-1:0] search_kill = held_in_bank & {NUM_BANKS{held_kill}};
+  wire [NUM_BANKS-1:0] held_one_stay = al_held_one_q & ~held_free;
+  wire [NUM_BANKS-1:0] held_two_stay = al_held_two_q & ~held_free;
+
   // Output register stage, counted per bank for the spare capacity
-  reg [NUM_BANKS-1:0] al_out_one_q;
-  reg [NUM_BANKS-1:0] al_out_two_q;
+  reg  [NUM_BANKS-1:0] al_out_one_q;
+  reg  [NUM_BANKS-1:0] al_out_two_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_out_one_q <= {NUM_BANKS{1'b0}};
       al_out_two_q <= {NUM_BANKS{1'b0}};
     end else begin
-      al_out_one_q <= al_held_one_q & {NUM_BANKS{~held_kill}};
-      al_out_two_q <= al_held_two_q & {NUM_BANKS{~held_kill}};
+      al_out_one_q <= held_one_stay;
+      al_out_two_q <= held_two_stay;
     end
   end
 
@@ -417,7 +460,7 @@ module alp_alloc (
     if (!rst_n) begin
       al_held_bank_q <= {NUM_BANKS{1'b0}};
     end else begin
-      al_held_bank_q <= (take_one & {NUM_BANKS{pick_take}}) | (al_held_one_q & {NUM_BANKS{~held_kill}});
+      al_held_bank_q <= (take_one & {NUM_BANKS{pick_take}}) | held_one_stay;
     end
   end
 
@@ -432,17 +475,20 @@ module alp_alloc (
   // own group, so a register free by the count and not newly allocated is
   // free of pending shares too.
   wire [TAG_SPACE-1:0] next_free;
+  wire [TAG_SPACE-1:0] next_free_kill;  // the RN2 group killed
   wire [NUM_BANKS-1:0] pick_bank;
   wire [START_W-1:0] pick_total;
   wire [CAP_W-1:0] cap_base;
   wire [2*NUM_BANKS-1:0] cap_reserve;
 
-  assign next_free = reg_valid & eff_zero & ~(held &{TAG_SPACE{~held_kill}}) & ~alloc_new;
+  assign next_free = reg_valid & eff_zero & ~held & ~alloc_new;
+  assign next_free_kill = reg_valid & eff_zero & ~alloc_new;
 
   alp_alloc_pick u_pick (
       .clk           (clk),
       .rst_n         (rst_n),
-      .al_next_free  (next_free),
+      .al_free_kept  (next_free),
+      .al_free_killed(next_free_kill),
       .rn_pick_valid (rn_pick_valid),
       .rn_pick_tid   (rn_pick_tid),
       .rn_pick_need  (rn_pick_need),
@@ -450,7 +496,8 @@ module alp_alloc (
       .al_held_tag   (al_held_tag_q),
       .al_held_one   (al_held_one_q),
       .al_held_two   (al_held_two_q),
-      .al_held_kill  (held_kill),
+      .al_held_free  (held_free),
+      .al_search_kill(search_kill),
       .pm_bank_on    (pm_bank_on),
       .pm_bank_waking(pm_bank_waking),
       .al_occ_owned  (al_occ_owned),
@@ -531,6 +578,10 @@ module alp_alloc (
   wire [NUM_BANKS-1:0] bank_usable = pm_bank_on | pm_bank_waking;
   reg [FREE_W-1:0] bank_used;
   reg [FREE_W-1:0] bank_left;
+  reg [FREE_W-1:0] bank_held;
+  reg [FREE_W-1:0] held_left;
+  reg [3:0] free_above;  // the held group killed
+  reg [3:0] held_above;  // the held group kept
   reg [3:0] above;  // bit j set for more than j + 2 free registers
   reg [1:0] spare_left;  // thermometer
   reg [2*NUM_BANKS-1:0] spare_next;
@@ -542,17 +593,18 @@ module alp_alloc (
   always @* begin
     for (sb = 0; sb < NUM_BANKS; sb = sb + 1) begin
       bank_used = {{(FREE_W - 1) {1'b0}}, al_out_one_q[sb]} + {{(FREE_W - 1) {1'b0}}, al_out_two_q[sb]};
-      if (!held_kill) begin
-        bank_used = bank_used + {{(FREE_W - 1) {1'b0}}, al_held_one_q[sb]} +
-                    {{(FREE_W - 1) {1'b0}}, al_held_two_q[sb]};
-      end
       for (st = 0; st < NUM_THREADS; st = st + 1) begin
         bank_used = bank_used + {1'b0, al_bank_live[(sb*NUM_THREADS+st)*OCC_W+:OCC_W]};
       end
+      bank_held = bank_used + {{(FREE_W - 1) {1'b0}}, al_held_one_q[sb]} +
+                  {{(FREE_W - 1) {1'b0}}, al_held_two_q[sb]};
       bank_left = BANK_REGS[FREE_W-1:0] - bank_used;
+      held_left = BANK_REGS[FREE_W-1:0] - bank_held;
       for (sj = 0; sj < 4; sj = sj + 1) begin
-        above[sj] = bank_usable[sb] && (bank_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
+        free_above[sj] = (bank_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
+        held_above[sj] = (held_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
       end
+      above = {4{bank_usable[sb]}} & (held_free[sb] ? free_above : held_above);
       if (take_two[sb]) begin
         spare_left = above[3:2];
       end else if (take_one[sb]) begin

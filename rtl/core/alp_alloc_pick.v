@@ -2,7 +2,8 @@
 module alp_alloc_pick (
     clk,
     rst_n,
-    al_next_free,
+    al_free_kept,
+    al_free_killed,
     rn_pick_valid,
     rn_pick_tid,
     rn_pick_need,
@@ -10,7 +11,8 @@ module alp_alloc_pick (
     al_held_tag,
     al_held_one,
     al_held_two,
-    al_held_kill,
+    al_held_free,
+    al_search_kill,
     pm_bank_on,
     pm_bank_waking,
     al_occ_owned,
@@ -37,6 +39,7 @@ module alp_alloc_pick (
   localparam NUM_W = 2;  // free registers found in a bank, 0 to 2
   localparam FREE_LEVELS = 6;  // free count limit, KEEP plus two held
   localparam THERM_W = FREE_LEVELS;
+  localparam SEARCHES = 2;  // RN2 group kept, RN2 group killed
 
   // BANK CLASSES IN OFFER ORDER, ONE-HOT
   localparam CLASSES = 4;
@@ -47,7 +50,8 @@ module alp_alloc_pick (
 
   input clk;
   input rst_n;
-  input [TAG_SPACE-1:0] al_next_free;
+  input [TAG_SPACE-1:0] al_free_kept;  // next-cycle free set, RN2 group kept
+  input [TAG_SPACE-1:0] al_free_killed;  // the same with the RN2 group killed
   input rn_pick_valid;
   input [THREAD_W-1:0] rn_pick_tid;
   input [RN_CNT_W-1:0] rn_pick_need;
@@ -55,7 +59,8 @@ module alp_alloc_pick (
   input [RN_WIDTH*TAG_W-1:0] al_held_tag;
   input [NUM_BANKS-1:0] al_held_one;  // at least one register of the bank held
   input [NUM_BANKS-1:0] al_held_two;  // two held
-  input al_held_kill;  // held group killed in RN2
+  input [NUM_BANKS-1:0] al_held_free;  // held group of the bank killed in RN2, by its counts
+  input [NUM_BANKS-1:0] al_search_kill;  // the same by its tags
 
   // BANK STATE
   input [NUM_BANKS-1:0] pm_bank_on;
@@ -80,45 +85,55 @@ module alp_alloc_pick (
   // free entries up to six, so the count less the held ones is still exact
   // up to four. Counts are thermometer coded (bit j set for more than j
   // entries), which keeps every tree level to an AND-OR.
+  //
+  // The kill of the RN2 group comes late from the redirect ports and frees
+  // its held registers. The search runs on the free set both with and
+  // without them, and the kill only selects the result for the flops,
+  // because a kill that entered the free set missed the clock.
   `include "alp_therm_add.vh"
 
   reg [FREE_LEVELS-1:0] node_num[0:NODES-1];
   reg [ENTRY_W-1:0] node_idx[0:NODES*KEEP-1];
-  reg [FREE_LEVELS-1:0] keep_num[0:NUM_BANKS-1];
-  reg [ENTRY_W-1:0] keep_idx[0:NUM_BANKS*KEEP-1];
+  reg [FREE_LEVELS-1:0] keep_num[0:SEARCHES*NUM_BANKS-1];
+  reg [ENTRY_W-1:0] keep_idx[0:SEARCHES*NUM_BANKS*KEEP-1];
   reg [FREE_LEVELS:0] left_num;
   reg [ENTRY_W-1:0] node_pick;
+  reg [TAG_SPACE-1:0] al_next_free;  // free set of one search
   reg left_exact;
+  integer search;
   integer b;
   integer n;
   integer p;
   integer q;
 
   always @* begin
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      for (n = 0; n < BANK_STRIDE; n = n + 1) begin
-        node_num[BANK_STRIDE-1+n] = {{(FREE_LEVELS - 1) {1'b0}}, al_next_free[b*BANK_STRIDE+n]};
-        for (p = 0; p < KEEP; p = p + 1) begin
-          node_idx[(BANK_STRIDE-1+n)*KEEP+p] = n[ENTRY_W-1:0];
-        end
-      end
-      for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
-        node_num[n] = therm_add(node_num[2*n+1], node_num[2*n+2]);
-
-        // Bit 0 stands for at least zero entries
-        left_num = {node_num[2*n+1], 1'b1};
-        for (p = 0; p < KEEP; p = p + 1) begin
-          node_pick = {ENTRY_W{left_num[p+1]}} & node_idx[(2*n+1)*KEEP+p];
-          for (q = 0; q <= p; q = q + 1) begin
-            left_exact = left_num[p-q] & ~left_num[p-q+1];
-            node_pick  = node_pick | ({ENTRY_W{left_exact}} & node_idx[(2*n+2)*KEEP+q]);
+    for (search = 0; search < SEARCHES; search = search + 1) begin
+      al_next_free = (search == 0) ? al_free_kept : al_free_killed;
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        for (n = 0; n < BANK_STRIDE; n = n + 1) begin
+          node_num[BANK_STRIDE-1+n] = {{(FREE_LEVELS - 1) {1'b0}}, al_next_free[b*BANK_STRIDE+n]};
+          for (p = 0; p < KEEP; p = p + 1) begin
+            node_idx[(BANK_STRIDE-1+n)*KEEP+p] = n[ENTRY_W-1:0];
           end
-          node_idx[n*KEEP+p] = node_pick;
         end
-      end
-      keep_num[b] = node_num[0];
-      for (p = 0; p < KEEP; p = p + 1) begin
-        keep_idx[b*KEEP+p] = node_idx[p];
+        for (n = BANK_STRIDE - 2; n >= 0; n = n - 1) begin
+          node_num[n] = therm_add(node_num[2*n+1], node_num[2*n+2]);
+
+          // Bit 0 stands for at least zero entries
+          left_num = {node_num[2*n+1], 1'b1};
+          for (p = 0; p < KEEP; p = p + 1) begin
+            node_pick = {ENTRY_W{left_num[p+1]}} & node_idx[(2*n+1)*KEEP+p];
+            for (q = 0; q <= p; q = q + 1) begin
+              left_exact = left_num[p-q] & ~left_num[p-q+1];
+              node_pick  = node_pick | ({ENTRY_W{left_exact}} & node_idx[(2*n+2)*KEEP+q]);
+            end
+            node_idx[n*KEEP+p] = node_pick;
+          end
+        end
+        keep_num[search*NUM_BANKS+b] = node_num[0];
+        for (p = 0; p < KEEP; p = p + 1) begin
+          keep_idx[(search*NUM_BANKS+b)*KEEP+p] = node_idx[p];
+        end
       end
     end
   end
@@ -137,9 +152,10 @@ module alp_alloc_pick (
       end
     end else begin
       for (b = 0; b < NUM_BANKS; b = b + 1) begin
-        al_keep_num_q[b] <= keep_num[b];
+        al_keep_num_q[b] <= al_search_kill[b] ? keep_num[NUM_BANKS+b] : keep_num[b];
         for (p = 0; p < KEEP; p = p + 1) begin
-          al_keep_idx_q[b*KEEP+p] <= keep_idx[b*KEEP+p];
+          al_keep_idx_q[b*KEEP+p] <= al_search_kill[b] ? keep_idx[(NUM_BANKS+b)*KEEP+p] :
+              keep_idx[b*KEEP+p];
         end
       end
     end
@@ -172,7 +188,6 @@ module alp_alloc_pick (
   // the last two are its reserve.
   reg [FREE_LEVELS-1:0] kept_num;
   reg [KEEP-1:0] free_num;  // thermometer, held registers taken off
-  reg [KEEP-1:0] bank_free[0:NUM_BANKS-1];  // the same, kept per bank
   reg [NUM_W-1:0] bank_num[0:NUM_BANKS-1];  // offered in all
   reg [NUM_W-1:0] bank_extra[0:NUM_BANKS-1];  // beyond the reserve
   reg [NUM_W-1:0] bank_spare[0:NUM_BANKS-1];  // from the reserve
@@ -187,7 +202,6 @@ module alp_alloc_pick (
       end else begin
         free_num = kept_num[KEEP-1:0];
       end
-      bank_free[b]  = free_num;
       bank_num[b]   = {free_num[1], free_num[0] & ~free_num[1]};
       bank_extra[b] = {free_num[3], free_num[2] & ~free_num[3]};
       bank_spare[b] = bank_num[b] - bank_extra[b];
@@ -386,13 +400,46 @@ module alp_alloc_pick (
     end
   endgenerate
 
+  // Pattern select
+  // The states are decoded a pair of banks at a time to keep the load on
+  // each late state bit small. With eight banks the pick valid also joins
+  // the decode, so that no pick matches no pattern and the offer is zero
+  // without a gate after the add. With four banks the select is short and
+  // the pick valid, which arrives after the states, gates the sum instead.
+  localparam VALID_IN_DECODE = (NUM_BANKS > 4);
+  localparam PAIR_CODES = 4;
+  localparam HALF_PAIRS = HALF_BANKS / 2;
+
+  reg [NUM_BANKS/2*PAIR_CODES-1:0] pair_hit;  // one-hot usable states per pair of banks
+  reg [2*PATTERNS-1:0] pattern_hit;
+  integer pair;
+  integer code;
+
+  always @* begin
+    for (pair = 0; pair < NUM_BANKS / 2; pair = pair + 1) begin
+      for (code = 0; code < PAIR_CODES; code = code + 1) begin
+        pair_hit[pair*PAIR_CODES+code] = (bank_ok[2*pair] == code[0]) &&
+            (bank_ok[2*pair+1] == code[1]);
+      end
+    end
+    for (half = 0; half < 2; half = half + 1) begin
+      for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
+        pattern_hit[half*PATTERNS+pattern] = VALID_IN_DECODE ? rn_pick_valid : 1'b1;
+        for (pair = 0; pair < HALF_PAIRS; pair = pair + 1) begin
+          pattern_hit[half*PATTERNS+pattern] = pattern_hit[half*PATTERNS+pattern] &
+              pair_hit[(half*HALF_PAIRS+pair)*PAIR_CODES+(pattern>>(2*pair))%PAIR_CODES];
+        end
+      end
+    end
+  end
+
   always @* begin
     for (half = 0; half < 2; half = half + 1) begin
       half_total[half*RN_WIDTH+:RN_WIDTH] = {RN_WIDTH{1'b0}};
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
-        if (bank_ok[half*HALF_BANKS+:HALF_BANKS] == pattern[HALF_BANKS-1:0]) begin
-          half_total[half*RN_WIDTH+:RN_WIDTH] = half_sum[(half*PATTERNS+pattern)*RN_WIDTH+:RN_WIDTH];
-        end
+        half_total[half*RN_WIDTH+:RN_WIDTH] = half_total[half*RN_WIDTH+:RN_WIDTH] |
+            ({RN_WIDTH{pattern_hit[half*PATTERNS+pattern]}} &
+             half_sum[(half*PATTERNS+pattern)*RN_WIDTH+:RN_WIDTH]);
       end
     end
   end
@@ -440,7 +487,7 @@ module alp_alloc_pick (
   end
 
   always @* begin
-    cand_valid = {RN_WIDTH{rn_pick_valid}} & offer_num;
+    cand_valid = VALID_IN_DECODE ? offer_num : {RN_WIDTH{rn_pick_valid}} & offer_num;
   end
 
   always @* begin
@@ -509,6 +556,7 @@ module alp_alloc_pick (
   // holds nothing. The capped sum before the take is ready early, and the
   // late take only marks each reserve register it takes, because a register
   // taken from beyond the reserve leaves the capped figure as it was.
+  reg [FREE_LEVELS-1:0] cap_kept;
   reg [KEEP-1:0] cap_free;  // thermometer
   reg [2*NUM_BANKS-1:0] reserve_taken;  // first and second register of a bank
   reg [CAP_W-1:0] cap_base;
@@ -516,8 +564,15 @@ module alp_alloc_pick (
   always @* begin
     cap_base = {CAP_W{1'b0}};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      cap_free = al_held_kill ? al_keep_num_q[b][KEEP-1:0] : bank_free[b];
-      reserve_taken[2*b] = bank_ok[b] & take_one[b] & ~cap_free[2];
+      cap_kept = al_keep_num_q[b];
+      if (al_held_two[b] && !al_held_free[b]) begin
+        cap_free = cap_kept[KEEP+1:2];
+      end else if (al_held_one[b] && !al_held_free[b]) begin
+        cap_free = cap_kept[KEEP:1];
+      end else begin
+        cap_free = cap_kept[KEEP-1:0];
+      end
+      reserve_taken[2*b]   = bank_ok[b] & take_one[b] & ~cap_free[2];
       reserve_taken[2*b+1] = bank_ok[b] & take_two[b] & ~cap_free[3];
       if (bank_ok[b]) begin
         cap_base = cap_base + {{(CAP_W - NUM_W) {1'b0}}, cap_free[1], cap_free[0] & ~cap_free[1]};
