@@ -185,11 +185,18 @@ not held, and the capacity figures of Y+3 count it as free as well. A
 candidate past the need is not held and stays on offer in Y+1.
 
 A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
-the group in RN2, and rename never sends its events. The kill is known early
-from the redirect port, so the candidates of the RN2 stage return to the
-free set in the kill cycle, count as free in the capacity of that cycle, and
-are offered again from Y+2. They are still left out of the offer in the kill
-cycle itself, which keeps the redirect off the slot select. A redirect in
+the group in RN2, and rename never sends its events. The candidates of the
+RN2 stage return to the free set in the kill cycle, count as free in the
+capacity of that cycle, and are offered again from Y+2. They are still left
+out of the offer in the kill cycle itself, which keeps the redirect off the
+slot select.
+
+The kill arrives late, because whether a mispredict acts depends on the
+checkpoint unit's live flops. We therefore run the search for kept entries
+twice, on the free set with and without the RN2 stage, and the kill only
+selects the result per bank before the flops. It reaches the spare count and
+the hold stages through per-bank terms, each also gated by a held register of
+its bank, so the kill net itself drives a few gates. A redirect in
 Y+2 does not touch the output stage, because its group has left rename.
 
 A register freed in cycle X+1 (its free on the outputs in X+2) is offered

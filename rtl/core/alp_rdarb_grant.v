@@ -41,8 +41,6 @@ module alp_rdarb_grant (
   reg [OPNDS*PORT_SEL_W-1:0] port_sel;
   reg [PORTS-1:0] rd_en;
   reg [PORTS*ENTRY_W-1:0] rd_entry;
-  reg [OPNDS-1:0] first;  // first requester of its bank
-  reg [OPNDS*RD_PORTS-1:0] port_take;  // operand holds this port of its bank
   reg [OPNDS*RD_PORTS*ENTRY_W-1:0] port_entry;  // entry of a granted operand, by port index
 
   // Flat pairwise form keeps the depth at a few gates for any vector size.
@@ -138,23 +136,8 @@ module alp_rdarb_grant (
     end
   end
 
-  // FIRST REQUESTER PER BANK
-  // The first requester of a bank in priority order also leads its tag and
-  // has no leader of its bank ahead, so it holds port 0. Found straight from
-  // the requests, it skips the leader and rival steps of the grant.
-  always @* begin : b_first
-    integer i;
-    for (i = 0; i < OPNDS; i = i + 1) begin
-      first[i] = ra_port_req_r0[i] &
-          ~|(ra_port_req_r0 & same_bank[i*OPNDS+:OPNDS] & ahead[i*OPNDS+:OPNDS]);
-    end
-  end
-
   // GRANTED ENTRIES
-  // Port 1 goes to a granted leader that is not first in its bank. Its take
-  // is kept apart from the second-port flag of the shared reads above, so
-  // that the wide entry select below does not load that late net. Each
-  // operand's entry is masked by its take once, ahead of the per-bank
+  // Each operand's entry is masked by its grant once, ahead of the per-bank
   // select, so a tag bit drives two gates here and not one per port. The
   // tag also passes straight to the cache on a short budget, and its input
   // buffer carries all of these loads.
@@ -162,13 +145,9 @@ module alp_rdarb_grant (
     integer i;
     integer port;
     for (i = 0; i < OPNDS; i = i + 1) begin
-      port_take[i*RD_PORTS] = first[i];
-      for (port = 1; port < RD_PORTS; port = port + 1) begin
-        port_take[i*RD_PORTS+port] = grant[i] & ~first[i];
-      end
       for (port = 0; port < RD_PORTS; port = port + 1) begin
         port_entry[(i*RD_PORTS+port)*ENTRY_W+:ENTRY_W] = ra_tag_r0[i*TAG_W+:ENTRY_W] &
-            {ENTRY_W{port_take[i*RD_PORTS+port]}};
+            {ENTRY_W{grant[i] & (second[i] == (port == 1))}};
       end
     end
   end
@@ -183,8 +162,11 @@ module alp_rdarb_grant (
         rd_en[bank*RD_PORTS+port] = 1'b0;
         rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
         for (i = 0; i < OPNDS; i = i + 1) begin
+          if (grant[i] && (ra_tag_r0[i*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) &&
+              (second[i] == (port == 1))) begin
+            rd_en[bank*RD_PORTS+port] = 1'b1;
+          end
           if (ra_tag_r0[i*TAG_W+ENTRY_W+:BANK_W] == bank[BANK_W-1:0]) begin
-            rd_en[bank*RD_PORTS+port] = rd_en[bank*RD_PORTS+port] | port_take[i*RD_PORTS+port];
             rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] =
                 rd_entry[(bank*RD_PORTS+port)*ENTRY_W+:ENTRY_W] |
                 port_entry[(i*RD_PORTS+port)*ENTRY_W+:ENTRY_W];
