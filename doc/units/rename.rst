@@ -450,6 +450,16 @@ thread 1 is done, or if that group is not shown once thread 0's commits are
 let go. The expected cycles come from the interface rules, not from the
 design.
 
+The case ckpt_turn_credit (large build) builds a contest at a credit stall.
+Thread 0 holds eleven checkpoints and thread 1 two, thread 1 reserving last,
+so three are free and thread 0 has the turn. Groups of thread 0 without
+branches use up the output credits. Thread 0 then presents a group of two
+branches in cycle A and thread 1 one in A+1, and from cycle R = A+1+d a
+credit is returned in every cycle, for d from 0 to 7. Because rename
+sustains one group per cycle whenever credit, registers and checkpoints
+allow, the case fails unless a group enters RN2 in R+1 for every d. Before
+the turn prediction, the stalls with even d lost that cycle.
+
 The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
 kill, event and walk properties. It also checks that a group chosen as sure
 of its checkpoints never stalls for them, that a yield takes nothing and is
@@ -460,11 +470,12 @@ allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.
 
 ``make test`` runs this script for both builds. We ran it alone on the
-rename of commit 2ab434d (``dv/unit/rename/run.sh large OUT`` and
+rename of commit 2ecb988 (``dv/unit/rename/run.sh large OUT`` and
 ``dv/unit/rename/run.sh small OUT``, two compile threads), and every run
-passed: 23 of 23 on the large build and 19 of 19 on the small build, the
-random case on seeds 1 to 4 and ckpt_wait_other_thread on seeds 1 and 2
-included. The figures below come from the same two runs.
+passed: 24 of 24 on the large build and 19 of 19 on the small build, the
+random case on seeds 1 to 4, ckpt_wait_other_thread on seeds 1 and 2 and
+ckpt_turn_credit included. The throughput figures below come from the
+earlier runs on commit 2ab434d and were not measured again.
 
 Rename throughput with registers and credit available, from the cases
 ``throughput_one_thread`` and ``throughput_two_threads``:
