@@ -313,7 +313,6 @@ module alp_rename (
   // checkpoint unit.
   localparam DEPTH = 2 * CKPT_PER_GROUP;
   localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
-  localparam [BR_CNT_W+1:0] DEPTH_NEED = DEPTH;
 
   function automatic covers;
     input [DEPTH-1:0] depth;
