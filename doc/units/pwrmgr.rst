@@ -508,9 +508,12 @@ capacity chain to a bank's ``pm_bank_wr_ok`` flop. Three changes followed:
   state-code flops, because the first closing cycle has the switch,
   isolation, read and write outputs of S_ON.
 
-The last two are written to keep the cycle behaviour, and the first moves
-a new RET_IDLE one cycle later. The unit testbench model follows the one-cycle
-delay and is otherwise unchanged. ``make synth-unit UNIT=alp_pwrmgr`` then gives the figures
+The last two keep the cycle behaviour. We proved the policy block (banks
+as black boxes) and the bank state machine equal to the unit before them
+with the Yosys passes ``equiv_make`` and ``equiv_simple``, on both builds and
+for both files. The registers are the same in both, so the proof is
+combinational. The first change moves a new RET_IDLE one cycle later, and the
+unit testbench model follows it. ``make synth-unit UNIT=alp_pwrmgr`` then gives the figures
 below.
 
 .. list-table::
