@@ -503,26 +503,24 @@ timing report, and the layout estimate is its estimate of the placed path.
 Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
                                     (ps)
 =========  =====  ================  ================  =========================
-Large      int    +2.7              +30.8             ``pm_bank_on`` to
+Large      int    +62.8             +33.5             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Large      FP     +11.7             +34.4             ``pm_bank_on`` to
-                                                      ``al_gate_cap_q``
-Small      int    +141.2            +67.4             ``wb_acc_tag`` to
+Large      FP     +23.1             +31.3             ``pm_bank_on`` to
+                                                      ``al_cand_valid``
+Small      int    +220.0            +107.7            ``wb_ready`` to
                                                       ``al_bank_awaiting_q``
-Small      FP     +193.8            +120.0            ``pm_bank_on`` to
-                                                      ``al_cand_valid``
+Small      FP     +165.0            +123.0            ``rn_pick_need`` to
+                                                      ``al_gate_cap_q``
 =========  =====  ================  ================  =========================
 
-Every class meets the period on ideal clocks and on the estimate. The large
-integer row was run after the shortfall moved into a flop of the unit, the
-other rows before it. Before that move the large integer class measured
-+21.8 / +42.3 ps, from ``pm_bank_on`` to ``al_gate_cap_q``. The class
-lost about 19 ps of ideal-clock slack on a path that does not pass through
-the shortfall, and we have not traced the cause. Both large classes have less ideal-clock slack than before
-the spare total took out the current offer, when they measured +70.1 ps
-(integer) and +39.9 ps (FP). The
-spare total's worst bit is bit 0 of the binary count, whose AND-OR over the
-thermometer code sits after the take.
+These figures were taken on the tree of commit fd5249a (cells: 63,018,
+54,986, 21,502 and 17,856). Every class meets the period on ideal clocks and
+on the estimate. The small FP class has less ideal-clock slack than the
++193.8 ps it measured before the redirect kill and the writeback ready came
+from other units' flops. Its worst path runs from the need through the take
+to the spare total, which our changes did not touch, and we have not traced
+the loss. With these changes the large integer class grew from 59,934 to
+63,018 cells.
 
 With the earlier form of the spare total, a thermometer count of the taken
 registers that lower their bank's figure subtracted from a base sum, and
