@@ -410,24 +410,30 @@ module alp_alloc_pick (
   localparam PAIR_CODES = 4;
   localparam HALF_PAIRS = HALF_BANKS / 2;
 
-  reg [NUM_BANKS/2*PAIR_CODES-1:0] pair_hit;  // one-hot usable states per pair of banks
+  reg [2*HALF_PAIRS*PAIR_CODES-1:0] pair_hit;  // one-hot usable states per pair of banks
   reg [2*PATTERNS-1:0] pattern_hit;
   integer pair;
   integer code;
 
   always @* begin
-    for (pair = 0; pair < NUM_BANKS / 2; pair = pair + 1) begin
-      for (code = 0; code < PAIR_CODES; code = code + 1) begin
-        pair_hit[pair*PAIR_CODES+code] = (bank_ok[2*pair] == code[0]) &&
-            (bank_ok[2*pair+1] == code[1]);
-      end
-    end
     for (half = 0; half < 2; half = half + 1) begin
+      for (pair = 0; pair < HALF_PAIRS; pair = pair + 1) begin
+        for (code = 0; code < PAIR_CODES; code = code + 1) begin
+          pair_hit[(half*HALF_PAIRS+pair)*PAIR_CODES+code] =
+              (bank_ok[half*HALF_BANKS+2*pair] == code[0]) &&
+              (bank_ok[half*HALF_BANKS+2*pair+1] == code[1]);
+        end
+      end
       for (pattern = 0; pattern < PATTERNS; pattern = pattern + 1) begin
         pattern_hit[half*PATTERNS+pattern] = VALID_IN_DECODE ? rn_pick_valid : 1'b1;
         for (pair = 0; pair < HALF_PAIRS; pair = pair + 1) begin
           pattern_hit[half*PATTERNS+pattern] = pattern_hit[half*PATTERNS+pattern] &
               pair_hit[(half*HALF_PAIRS+pair)*PAIR_CODES+(pattern>>(2*pair))%PAIR_CODES];
+        end
+        // A bank left over from the pairs
+        if (HALF_BANKS % 2 == 1) begin
+          pattern_hit[half*PATTERNS+pattern] = pattern_hit[half*PATTERNS+pattern] &
+              (bank_ok[half*HALF_BANKS+HALF_BANKS-1] == ((pattern >> (HALF_BANKS - 1)) % 2 == 1));
         end
       end
     end
