@@ -30,7 +30,11 @@ because spent cache entries were evicted first (DR-37), a mispredict that
 named a checkpoint not live for its thread killed groups in every unit but
 the checkpoint unit (DR-38), and a thread waiting for checkpoints held the
 other back (DR-39). A test of the fix of DR-39 found a thread starved by the
-other's reservations and a covered group held back (DR-40). The table keeps
+other's reservations and a covered group held back (DR-40). A read mix with
+a deep issue window found remaining-use counts too narrow (DR-41), a credit
+stall found a rename cycle lost to the turn of DR-40 (DR-42), and the timing
+work that followed the repairs of DR-38 to DR-40 moved the power manager's
+use of RET_IDLE by a cycle (DR-43). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -477,8 +481,8 @@ waits for.
      - The integer cache also takes the writeback bus tags. A cycle before
        WB1 it compares them with the entry tags and the WB1 tags, and reads
        the use counts that the table will hold in WB1, and registers the
-       results. The FP cache keeps both in WB1. The insert keeps its cycle
-       and its rules at every port.
+       results. The FP cache does the same since DR-43. The insert keeps its
+       cycle and its rules at every port.
      - Register cache unit testbench on both builds with ``a_bus_tag``,
        ``make synth-unit`` of the four cache instances
    * - DR-29
@@ -683,3 +687,64 @@ waits for.
        that a single freed checkpoint would cover
      - Top-level test ``ckpt_passed_meet_large``, checker assertions
        ``a_yield_once`` and ``a_yield_no_take``, rename unit testbench
+   * - DR-41
+     - One thread at six issues per cycle (three in the small build) with up
+       to 160 micro-ops in flight, issued in random order among the ready
+       ones. Each micro-op reads the result of the micro-op three groups
+       before it and one of x25 to x31, which are written once. Each of x25
+       to x31 had more unserved readers than the two-bit remaining-use count
+       could hold, so its count stayed at 3, reached 0 after three served
+       reads while readers remained, and the entry was evicted for good.
+       48% (large) and 50% (small) of operand reads came from bypass, cache
+       or queue.
+     - Medium
+     - The use table and the entries' remaining uses count in four bits
+       (``USE_W``) in both builds. A count that reaches ``USE_MAX`` means
+       "at least ``USE_MAX``" and is no longer lowered by served requests,
+       until the register is allocated again or the entry takes a new
+       register. Every entry can still be a victim, those with uses after
+       those without, oldest first within each group, so held counts cannot
+       lock the cache
+     - Register cache unit cases ``long_lived_reader``, ``saturated_use``
+       and ``saturated_entry`` on both classes and builds, checker assertion
+       ``a_rem_held``, top-level tests ``measure_read_three_back_deep``,
+       ``measure_read_three_back_deep_rewrite16`` and
+       ``measure_read_three_back_deep_rewrite48`` on both builds
+   * - DR-42
+     - Large build, thread 0 holding 11 checkpoints and thread 1 holding 2,
+       three free, and a two-branch group of each thread waiting for credit
+       in the first rename stage. With the turn of DR-40 the considered
+       thread was chosen a cycle ahead without it, so when credit returned
+       after a stall of one parity the considered group yielded to the turn
+       holder's and no group left the first stage in that cycle.
+     - Medium
+     - The thread choice, made a cycle ahead, works out from flops who will
+       hold the turn in the next cycle and whether the two groups will then
+       contend, for a take and for none, and picks the turn holder's group.
+       The take selects between the two cases at the end. The yield of DR-40
+       stays only for an offer that a checkpoint freed in the cycle before
+       turns into a contest
+     - Rename unit case ``ckpt_turn_credit`` (eight stall lengths), top-level
+       tests ``ckpt_turn_credit_d0_large`` to ``ckpt_turn_credit_d7_large``,
+       ``ckpt_passed_meet_large``
+   * - DR-43
+     - The repairs of DR-38 to DR-40 left the large power manager 87 ps short
+       of the clock on ideal clocks, from the RET_IDLE field through the idle
+       compare and a chain of eight capacity adders to a bank's write gate.
+       The checkpoint unit, the caches and the integer allocator also lost
+       slack on the same repairs.
+     - Low
+     - The power manager registers RET_IDLE once more, so a new value is used
+       from the second cycle after the write (the interface's Retention
+       section and the register notes say so), and sums the retention
+       capacity as thermometer codes. The checkpoint unit forms each
+       per-thread live bit from flops as kept and as taken and lets the
+       reserve select at the end, and writes the ages of every offered
+       checkpoint, whose old ages are never read. The FP cache compares and
+       reads the use table a cycle before WB1 as the integer cache does, and
+       the allocator decodes the bank states in pairs. The other changes
+       keep every cycle
+     - Power manager unit testbench with the model of the new rule and
+       ``alp_ret_idle_sva``, ``make synth-unit`` of every changed unit,
+       ``make synth``, the unit testbenches and top-level tests of each
+       changed unit

@@ -1185,7 +1185,8 @@ hold:
 - Retention is enabled (CTRL.RET_EN).
 - ``lm_stall[t]`` was high in X-1. The input is registered.
 - The bank is on and had no array read or write in X nor in each of the
-  RET_IDLE cycles before X, counting only cycles in the on state. An array
+  RET_IDLE cycles before X, counting only cycles in the on state, where
+  RET_IDLE is the value the register held in X-1. An array
   read is a read port used in R1. An array write is the write of the bank
   from the register file's write register, in the cycle after a result was
   given a write port in the writeback stage or drained from the queue.

@@ -29,8 +29,8 @@ Access rules
   effect (Capacity floors below).
 - Control outputs (enables and thresholds) change at the edge of the write and
   are seen by the units from the next cycle. The power manager registers
-  GATE_HEADROOM and the floor pair in force once more, so its decisions use
-  them from the second cycle after the access phase.
+  GATE_HEADROOM, RET_IDLE and the floor pair in force once more, so its
+  decisions use them from the second cycle after the access phase.
 
 Registers
 ---------
