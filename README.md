@@ -8,13 +8,14 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.7, a release. The register map has no version field, and the ID
-register reads the constant 0x414C5001 (`doc/registers.rst`). One `make pnr`
-call on commit 182eaa4, whose RTL is that of this version, passed in full:
-the border check of both builds, every run routed with no router DRC
-violation and no negative setup, hold, recovery or removal slack at either
-corner, and all 53 equivalence proofs. `make gatesim` passes on that call's
-small netlist, and `make synth` ran on the same RTL.
+Version 1.8, not a release. The register map has no version field, and the ID
+register reads the constant 0x414C5001 (`doc/registers.rst`). This version
+widens the register cache's remaining-use counts, takes contested
+checkpoints in turn without a lost rename cycle, and shortens the paths that
+the repairs of version 1.7 lengthened. The `make pnr` call of version 1.7 (on
+182eaa4) does not describe this RTL, and a `make pnr` call on commit ea6b3b5,
+whose RTL is that of this version, had not ended when this version was
+written, so no layout, equivalence or gate-level result is claimed for it.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -182,22 +183,26 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of one `make test` run (`dv/run_top.sh`) on commit 182eaa4,
-whose RTL is that of this version.
+top-level tests of one `make test` run (`dv/run_top.sh`) on commit d017a81,
+whose RTL is that of this version. The instruction-set streams of that run
+could not be built, and its `spike_*` tests ran again apart with the same
+models once the cross compiler was installed (all 12 pass).
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
 | Rename micro-ops per counted cycle, gating and retention off | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename`) |
 | The same with the reset power policy | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename_gating`) |
-| Operand reads served by bypass, cache or queue, one thread, required mix (older operands written once) | 92.9% | 71.5% | at least 60% | `make test` (`measure_read_three_back`) |
-| The same, older operands rewritten by one micro-op in 16 | 93.8% | 73.2% | at least 60% | `make test` (`measure_read_three_back_rewrite16`) |
-| The same, older operands rewritten by one micro-op in 48 | 92.7% | 71.1% | at least 60% | `make test` (`measure_read_three_back_rewrite48`) |
-| The same, two threads (large) and the random one-thread mix (small) | 85.0% | 83.6% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
-| Bank-conflict replays per issued micro-op, one thread, the three rows above | 0.00%, 0.00%, 0.08% | 0.00%, 0.27%, 0.40% | under 2% | `make test` (`measure_read_three_back*`) |
-| The same, two threads (large) and the random one-thread mix (small) | 0.05% | 0.08% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 49.5% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
-| Rename of the running thread over that stall | 1.58 micro-ops per cycle, 6.75 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (94 tests, e.g. `corner_forced_gated_lowest_large`) | 2 cycles (87 tests, e.g. `corner_forced_gated_lowest_small`) | at most 4 | `make test` (every top-level test) |
+| Operand reads served by bypass, cache or queue, one thread, three-groups-back mix, up to 160 micro-ops in flight issued in random order (older operands written once) | 78.2% | 57.3% | at least 60% | `make test` (`measure_read_three_back_deep`) |
+| The same, older operands rewritten by one micro-op in 16 | 97.3% | 81.1% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite16`) |
+| The same, older operands rewritten by one micro-op in 48 | 95.3% | 75.5% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite48`) |
+| The same three mixes issued oldest first, with no bound on the micro-ops in flight but the registers | 100.0%, 99.9%, 99.9% | 71.5%, 83.1%, 77.7% | at least 60% | `make test` (`measure_read_three_back`, `_rewrite16`, `_rewrite48`) |
+| The same, two threads (large) and the random one-thread mix (small) | 85.7% | 84.0% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Bank-conflict replays per issued micro-op, one thread, the three deep rows above | 0.08%, 0.00%, 0.00% | 1.45%, 0.05%, 0.21% | under 2% | `make test` (`measure_read_three_back_deep*`) |
+| The same, issued oldest first | 0.00%, 0.00%, 0.00% | 0.00%, 0.03%, 0.24% | under 2% | `make test` (`measure_read_three_back`, `_rewrite16`, `_rewrite48`) |
+| The same, two threads (large) and the random one-thread mix (small) | 0.06% | 0.05% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 50.3% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| Rename of the running thread over that stall | 1.59 micro-ops per cycle, 6.79 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (100 tests, e.g. `corner_forced_gated_lowest_large`) | 3 cycles (90 tests, `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
 The operand share counts operands read: one for each requested operand of
 a slot that was not replayed, with `ZERO_TAG` operands left out and
@@ -209,12 +214,20 @@ the traffic cycles average under 98% of the integer issue slots (5.88 large,
 2.94 small) or fewer than half of the operands were produced within three
 cycles (`doc/test_plan.rst`). The one-thread rows run the mix of the test
 plan in which each micro-op reads the result of the micro-op three groups
-before it and one of x25 to x31 (6.00 and 3.00 issues per cycle, 50% to 64%
-of operands produced within three cycles). The random one-thread mix of the
+before it and one of x25 to x31. The deep rows hold up to 160 micro-ops
+between acceptance and commit (the small build's registers allow 137),
+issue six (three) a cycle from the ready ones in random order, and clear the
+counters after 300 traffic cycles and freeze them 3,000 cycles later (5.91
+to 5.99 and 2.96 to 3.00 issues per cycle). Random order holds some first
+sources past three cycles, so only 45.2% (large) and 44.1% (small) of the
+operands of the written-once mix, and 47.5% of the small build's
+one-in-48 mix, are produced within three cycles, and those three tests fail
+their mix check (known issues). The oldest-first rows issue 6.00 and 3.00
+a cycle with 50% to 64% of operands produced within three cycles. The random one-thread mix of the
 large build (`measure_read_1t_mix_large`) reaches only 5.24 issues per
 cycle and fails its mix check (known issues). `measure_read_1t_large` runs
 the same random mix at about 3.9 issues per cycle and is a further figure
-(91.0%, 0.02%), not the required mix.
+(92.6%, 0.01%), not the required mix.
 
 The tests with switches slower than the interface's delay (`dr13_reset_slow_switch`,
 `reset_under_gating`, `late_ack`, `wake_latency_slow`) print their longest
