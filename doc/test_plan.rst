@@ -151,8 +151,17 @@ policy registers keep their reset values, so gating stays on.
 
 ``dr4_bus_hints`` also gives a bus hint to a source whose producer is presented
 in R0 while writeback ready is low (``--held-bus-hint``), which is the case of
-the design review. The slot must be replayed, and the small test needs such a
-replay as a cover point (``--need-hint-held``).
+the design review. The slot must be replayed, and both the small test and
+``dr4_bus_hints_held_large`` need such a replay as a cover point
+(``--need-hint-held``). Writeback ready is low for only a few cycles of a run,
+so with this option the harness makes the most of them:
+
+- Every due result is presented while ready is low, without the random hold
+  or the focus bank.
+- The held bus hint is chosen ahead of the hint for a producer that is due in
+  that cycle.
+- Micro-ops with a source whose producer is held go first in the issue order
+  of that cycle.
 
 Checks and cover points
 -----------------------

@@ -573,9 +573,12 @@ void AlpEnv::drive_writeback() {
       const bool bunched = k_.wb_bunch > 0 && cfg_->bank_of(p->dst_tag) == bunch_bank_[c];
       if (bunched && !bunch_open_[c]) continue;
       const bool waking = k_.wake_result_aim && writes_waking_bank(*p);
-      if (!bunched && !aimed(p) && !waking && chance(k_.wb_hold)) continue;
-      if (k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40) continue;
       if (!wb_rdy_[c] && !k_.wb_present_not_ready) continue;
+      // While ready is low every due result is shown, so that held bus hints find producers on the bus
+      const bool show_held = !wb_rdy_[c] && k_.held_bus_hint > 0;
+      if (!show_held && !bunched && !aimed(p) && !waking && chance(k_.wb_hold)) continue;
+      if (!show_held && k_.bank_focus && cfg_->bank_of(p->dst_tag) != focus && cycle_ - p->exec_ready < 40)
+        continue;
       if (c)
         put_field(top_->wb_fp_valid, port, 1, 1);
       else
@@ -1088,6 +1091,17 @@ void AlpEnv::drive_issue() {
     std::stable_partition(order.begin(), order.end(),
                           [&](const UopP& p) { return p->attempts > 0 || writes_waking_bank(*p); });
 
+  // consumers of results held by writeback ready go first
+  const auto on_bus_held = [&](int cls, int tag) {
+    return std::find(presented_wb_.begin(), presented_wb_.end(), std::make_pair(cls, tag)) != presented_wb_.end();
+  };
+  if (k_.held_bus_hint > 0 && !presented_wb_.empty())
+    std::stable_partition(order.begin(), order.end(), [&](const UopP& p) {
+      for (int k = 0; k < 3; k++)
+        if (p->d.src[k].valid && on_bus_held(p->d.src[k].fp, p->src_tag[k])) return true;
+      return false;
+    });
+
   for (auto& p : order) {
     Uop& u = *p;
     if (u.issue_cycle >= 0 || u.out_cycle >= cycle_) continue;
@@ -1125,16 +1139,14 @@ void AlpEnv::drive_issue() {
           op.hint = 2;
         else
           ok = false;
-      } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
-        op.hint = 1;
-        op.bus_miss = true;
-      } else if (std::find(presented_wb_.begin(), presented_wb_.end(), std::make_pair(cls, tag)) !=
-                     presented_wb_.end() &&
-                 chance(k_.held_bus_hint)) {
+      } else if (k_.held_bus_hint > 0 && on_bus_held(cls, tag) && chance(k_.held_bus_hint)) {
         // producer on the bus while writeback ready is low
         op.hint = 1;
         op.bus_miss = true;
         op.held = true;
+      } else if (prod && prod->exec_ready >= 0 && prod->exec_ready == cycle_ && chance(k_.spec_bus_hint)) {
+        op.hint = 1;
+        op.bus_miss = true;
       } else if (prod && prod->exec_ready >= cycle_ + 1 && prod->exec_ready <= cycle_ + 2 && chance(k_.exec_hint)) {
         op.hint = 2;
       } else {
