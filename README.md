@@ -247,64 +247,35 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, from the synthesis step of the `make pnr` call on commit 182eaa4. The
-estimate is the synthesizer's own figure after an estimate of wires, clock
-tree and port buffers, and a run passes on it. The ideal-clock figure is its
-timing before layout buffering, printed beside it.
+ps, on the RTL of commit ea6b3b5 (`make synth-unit`, and the synthesis steps
+of the `make pnr` call on that commit where they had ended). The estimate is
+the synthesizer's own figure after an estimate of wires, clock tree and port
+buffers, and a run passes on it. The ideal-clock figure is its timing before
+layout buffering, printed beside it.
 
 | Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
 |---|---|---|---|
-| alp_rename | +41.6 / +0.0 | alp_rcache int | -34.3 / +29.0 |
-| alp_ckpt | -22.3 / +3.7 | alp_rcache fp | -110.0 / +46.6 |
-| alp_alloc int | -4.4 / +39.8 | alp_rdarb int | +50.6 / +4.9 |
-| alp_alloc fp | +42.3 / +43.1 | alp_rdarb fp | +42.7 / +6.9 |
+| alp_rename | +70.8 / +3.9 | alp_rcache int | -22.9 / +17.0 |
+| alp_ckpt | +99.5 / +83.1 | alp_rcache fp | +15.2 / +13.1 |
+| alp_alloc int | +62.8 / +33.5 | alp_rdarb int | +50.6 / +4.9 |
+| alp_alloc fp | +23.1 / +31.3 | alp_rdarb fp | +42.7 / +6.9 |
 | alp_regfile int | +188.4 / +3.3 | alp_wbuf int | +80.8 / +1.1 |
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
-| alp_pwrmgr | -87.4 / +9.7 | alp_csr | +213.5 / +163.5 |
+| alp_pwrmgr | +66.0 / +95.0 | alp_csr | +213.5 / +163.5 |
 
-The small top level gives +62.2 / +118.2 ps. Every run meets the period by
-the estimate, the large rename unit by 2 fs. `make synth` of the whole top
-level on the same RTL gives +23.2 ps on the estimate and -202.1 ps on ideal
-clocks for the large build (677,916 cells), and +2.4 / +119.9 ps for the
-small build (247,653 cells). The ideal-clock misses are listed under known
-issues.
+The small top level's synthesis step gives +73.0 / +3.9 ps. Every run meets
+the period by the estimate. `make synth` of the whole top level on the same
+RTL gives -154.8 ps on ideal clocks and +9.5 ps on the estimate for the
+large build (691,742 cells), and +47.0 / +8.4 ps for the small build
+(255,889 cells). The ideal-clock misses are listed under known issues. The
+arbiter, register file, writeback buffer and control block RTL is that of
+version 1.7, and their figures are those of its call.
 
-`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2` on commit
-182eaa4 (37 minutes) ran the border check of both builds (pass, no failing
-net, every net between units judged, also where it reaches a top-level
-port), placed and routed the small top level whole with its units and bank
-arrays kept and the 14 large units one by one, three at a time, and proved
-each routed netlist equal to its RTL unit by unit. Slacks and skews (setup /
-hold) are in ps at the slow (WC) and fast (BC) corners, from the call's table
-(`syn/pnr_table.py`), and every run times the reset's recovery and removal
-from clock tree synthesis on:
-
-| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | Skew WC | Skew BC | Recovery / removal WC | DRC | Unrouted | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | 304,723 | +222.1 | +37.4 | +1,124.1 | +8.9 | 224.7 / 202.5 | 124.3 / 110.4 | +883.2 / +244.4 | 0 | 0 | 23 of 23 | pass |
-| alp_rcache-int-large | 152,178 | +37.8 | +72.4 | +299.9 | +27.4 | 35.9 / -38.8 | 30.1 / -29.9 | +222.6 / +139.1 | 0 | 0 | pass | pass |
-| alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 22.8 / -32.1 | 7.2 / -25.8 | +550.0 / +208.4 | 0 | 0 | 9 of 9 | pass |
-| alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 18.5 / -28.4 | 13.6 / -23.4 | +380.2 / +197.4 | 0 | 0 | 9 of 9 | pass |
-| alp_rename-large | 149,744 | +24.6 | +56.1 | +179.2 | +15.6 | 32.9 / -31.8 | 21.5 / -21.5 | +279.2 / +121.7 | 0 | 0 | pass | pass |
-| alp_alloc-int-large | 71,332 | +83.7 | +58.8 | +300.7 | +14.6 | 18.1 / -18.8 | 14.1 / -13.3 | +402.0 / +101.0 | 0 | 0 | pass | pass |
-| alp_rcache-fp-large | 73,630 | +83.7 | +43.3 | +194.0 | +14.7 | 22.3 / -22.1 | 16.3 / -16.4 | +641.2 / +75.0 | 0 | 0 | pass | pass |
-| alp_alloc-fp-large | 63,234 | +69.9 | +55.6 | +273.5 | +14.9 | 20.4 / -21.9 | 13.0 / -13.3 | +551.0 / +113.4 | 0 | 0 | pass | pass |
-| alp_ckpt-large | 77,953 | +104.0 | +67.9 | +211.5 | +20.4 | 20.3 / -19.1 | 13.5 / -11.6 | +580.3 / +129.3 | 0 | 0 | pass | pass |
-| alp_rdarb-int-large | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 14.2 / -14.4 | 8.2 / -13.7 | +565.0 / +54.0 | 0 | 0 | pass | pass |
-| alp_wbuf-int-large | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 16.3 / -17.1 | 13.4 / -12.8 | +1,034.6 / +81.7 | 0 | 0 | pass | pass |
-| alp_wbuf-fp-large | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 12.4 / -12.6 | 8.5 / -9.0 | +1,000.5 / +48.1 | 0 | 0 | pass | pass |
-| alp_rdarb-fp-large | 15,336 | +57.0 | +30.8 | +132.3 | +9.8 | 15.0 / -16.0 | 8.6 / -9.9 | +988.1 / +72.3 | 0 | 0 | pass | pass |
-| alp_pwrmgr-large | 10,908 | +192.6 | +36.3 | +232.7 | +5.9 | 13.0 / -13.2 | 8.5 / -9.0 | +886.9 / +80.6 | 0 | 0 | pass | pass |
-| alp_csr-large | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 14.2 / -14.5 | 9.3 / -10.1 | +581.4 / +71.2 | 0 | 0 | pass | pass |
-
-Every layout routes every net with no router DRC violation and meets
-setup, hold, recovery and removal at both corners. The 53 proofs claim
-equality from reset, and the 16 bank arrays behind the RAM wrapper, which
-has no reset, from every power-up (the longest 218 s, the small top level's
-rename unit, the largest 4.1 GB). `make gatesim` on the small netlist of the
-call passes: every control output and register read known after reset from
-X, `rand_init_small` with its operands checked, and its three planted faults
-caught. Details are in `doc/physical.rst`.
+Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2`) was
+called on commit ea6b3b5 and had not ended when this version was written.
+Its border check passed on both builds with no failing net. No layout,
+equivalence proof or gate-level result of this RTL is claimed here, and
+`doc/physical.rst` keeps the results of version 1.7's call on 182eaa4.
 
 ### Verification
 
@@ -316,7 +287,7 @@ apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. `make formal` passed 14 of 14 (the 12 proofs and the two self-test runs) on commit 1b69d12, after the turn on contested checkpoints, and runs again in the `.ci/run` of this version. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and M22 and M23 (checkpoint unit) and their variants were run again after the turn on contested checkpoints, M22 and M23 on commit 1b69d12 and the rename rows on 182eaa4, whose checkpoint unit is the same, and pass (Formal proofs, section Mutant equivalence proofs) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. M40 left the table with its line and M47 replaces it (killed by the register cache testbench). The proofs of M05, M12 and M26 (rename) and their variants were run again on ea6b3b5 and pass. Those of M22 and M23 (checkpoint unit) were last run on 1b69d12 and not on this RTL (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -325,15 +296,38 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
+- The layout of this RTL is not claimed: the `make pnr` call on ea6b3b5 had
+  not ended when this version was written, so this version is not a
+  release, and `make gatesim` was not run on its netlist.
 - Timing on ideal clocks is not closed, although every unit and both top
-  levels meet the period by the synthesizer's estimate (synthesis step of
-  the `make pnr` call on 182eaa4): the large FP register cache -110.0 ps,
-  power manager -87.4 ps, integer register cache -34.3 ps, checkpoint unit
-  -22.3 ps, integer allocator -4.4 ps. `make synth` of the large top level
-  on the same RTL gives -202.1 ps on ideal clocks (+23.2 ps on the
-  estimate), from the integer allocator's held flags into the checkpoint
-  unit's per-thread live flops. The large rename unit meets the estimate by
-  2 fs and its layout by +24.6 ps at WC.
+  levels meet the period by the synthesizer's estimate, and several figures
+  are still worse than on e176f3c, before the repairs of version 1.7. The
+  large integer and FP register caches give -22.9 and +15.2 ps (+31.4 and
+  +62.6 ps on e176f3c), each worst path from a request or free tag to the
+  hit, where each tag bit drives about 40 loads. The large integer arbiter
+  gives +50.6 ps (+64.5), and the small FP allocator +165.0 ps (+193.8).
+  `make synth` gives -154.8 ps on the large build (-100.7 ps on e176f3c),
+  through the R0 operand chain from an integer cache tag to the arbiter's
+  R1 entry flops, and +47.0 ps on the small build (+93.3). The checkpoint
+  unit (+99.5 ps), the power manager (+66.0 ps) and the large integer
+  allocator (+62.8 ps) now meet their figures of e176f3c.
+- The deep-window read tests with random issue order fail their mix check:
+  45.2% (large, written once), 44.1% (small, written once) and 47.5%
+  (small, one rewrite in 48) of operands are produced within three cycles,
+  against the mix's 50%, because random order holds some first sources past
+  three cycles. The small build's written-once test also misses the share,
+  57.3% against 60% (replays 1.45%), while x25 to x31 keep their entries.
+  The large build's figures meet both targets on that traffic (78.2%,
+  0.08%).
+- `ckpt_passed_meet_large` still has 32 cycles in which nothing leaves the
+  first rename stage while the two threads' groups contend for checkpoints.
+  The interface allows such a cycle only when a checkpoint freed in the
+  cycle before starts the contest, and the test does not yet check that
+  every one of them is of that kind.
+- The mutant proofs of M22 and M23 (checkpoint unit) were not run again on
+  this RTL, whose checkpoint unit writes the ages of every offered
+  checkpoint. Those of M05, M12 and M26 (rename) and their variants were run
+  again on ea6b3b5 and pass.
 - The random one-thread read mix of the large build
   (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
   mix floor of 5.88. Its traffic fills the integer register file, and
