@@ -1,7 +1,8 @@
 # M23 resets the checkpoint age matrix to ones. An age bit is read only for
 # two live checkpoints of one thread, on a mispredict, and the row and column
-# of a checkpoint are both rewritten when it is reserved, so every bit that is
-# read was written after reset.
+# of a checkpoint are both rewritten in every cycle it is offered, the
+# cycle of its reservation among them, so every bit that is read was
+# written after reset.
 # The proof is a miter of the design and the mutant, started from reset.
 # Every register without reset (the checkpoint store and the write register
 # ahead of it) is cut into an input for its present value and an output for
