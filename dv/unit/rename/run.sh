@@ -55,6 +55,7 @@ if [ "$build" = large ]; then
     run_one ckpt_wait_other_thread 1 ckpt_wait_other_thread
     run_one ckpt_wait_other_thread 2 ckpt_wait_other_thread_seed2
     run_one ckpt_turn_credit 1 ckpt_turn_credit
+    run_one ckpt_cover_freed 1 ckpt_cover_freed
 fi
 run_one dr1_back_to_back 6 dr1_back_to_back_seed6
 for s in 1 2 3 4; do

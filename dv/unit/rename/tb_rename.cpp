@@ -207,7 +207,10 @@ struct Knobs {
     bool check_pick = false;  // both threads holding must alternate
     bool wait_sequence = false;  // thread 0's groups in order, then thread 1's
     bool turn_script = false;  // the groups of script in order, then the contested pair
-    int turn_delay = 0;  // cycles from the second of the pair to the first returned credit
+    int turn_delay = 0;  // cycles from the last group of the script to the first returned credit
+    int turn_tail = 2;  // groups of the script presented one a cycle from cycle A
+    bool turn_resolve = false;  // resolve thread 1's youngest checkpoint in cycle R
+    bool cover_check = false;  // a covered waiting group must enter RN2
 };
 
 struct Bench {
@@ -272,6 +275,15 @@ struct Bench {
     uint64_t turn_takes_early = 0;
     int turn_first_tid = -1;
     bool cyc_of_a_seen = false;
+    std::vector<int> turn_take_tid;  // thread taken in R+1, R+2, ..., or -1
+
+    // checkpoints resolved or freed, with the cycle and the owner
+    struct Freed {
+        uint64_t cyc;
+        int tid;
+    };
+    std::map<int, Freed> freed_ck;
+    uint64_t cover_cycles = 0, cover_lost = 0;
 
     // thread pick of the last cycle
     bool last_both_held = false, last_pick_valid = false;
@@ -618,6 +630,21 @@ struct Bench {
 
         // release bus: squashes first, then commits in order
         int rl = 0, brs = 0;
+        if (k.turn_resolve && cyc == turn_r) {
+            // thread 1's youngest live checkpoint, resolved out of order
+            for (size_t i = rob[1].size(); i-- > 0;) {
+                Uop &u = rob[1][i];
+                if (!(u.br && u.ck_live)) continue;
+                u.ck_live = false;
+                sb(d.br_valid, brs, 1, 1);
+                sb(d.br_ckpt, brs * CKPT_W, CKPT_W, u.ckid);
+                freed_ck[u.ckid] = Freed{cyc, 1};
+                live_ck.erase(u.ckid);
+                brs++;
+                break;
+            }
+            CHECK(brs == 1, "no live checkpoint of thread 1 to resolve in cycle R");
+        }
         while (rl < RL && !squash_q.empty()) {
             auto sq = squash_q.front();
             squash_q.pop_front();
@@ -636,6 +663,7 @@ struct Bench {
                 if (u.br && u.ck_live) {
                     sb(d.br_valid, brs, 1, 1);
                     sb(d.br_ckpt, brs * CKPT_W, CKPT_W, u.ckid);
+                    freed_ck[u.ckid] = Freed{cyc, t};
                     live_ck.erase(u.ckid);
                     brs++;
                 }
@@ -664,17 +692,18 @@ struct Bench {
             int t = -1;
             bool drained = accepted[0].empty() && accepted[1].empty() && !rn2_valid && !exp_valid &&
                            credits_dut == 0 && grants_left == 0;
-            if (script.size() > 2) {
+            int tail = k.turn_tail;
+            if ((int)script.size() > tail) {
                 t = script.front().first;
                 if (!((d.rn_in_ready >> t) & 1)) t = -1;
-            } else if (script.size() == 2 && drained && turn_a == UINT64_MAX) {
-                t = 0;
+            } else if ((int)script.size() == tail && drained && turn_a == UINT64_MAX) {
+                t = script.front().first;
                 turn_a = cyc;
-                turn_r = cyc + 1 + (uint64_t)k.turn_delay;
-                CHECK(d.rn_in_ready & 1, "thread 0 not ready in cycle A");
-            } else if (script.size() == 1 && cyc == turn_a + 1) {
-                t = 1;
-                CHECK((d.rn_in_ready >> 1) & 1, "thread 1 not ready in cycle A+1");
+                turn_r = cyc + (uint64_t)(tail - 1) + (uint64_t)k.turn_delay;
+                CHECK((d.rn_in_ready >> t) & 1, "thread %d not ready in cycle A", t);
+            } else if (!script.empty() && turn_a != UINT64_MAX && cyc == turn_a + (uint64_t)(tail - (int)script.size())) {
+                t = script.front().first;
+                CHECK((d.rn_in_ready >> t) & 1, "thread %d not ready in cycle A+%d", t, tail - (int)script.size());
             }
             if (t >= 0) {
                 in_g = script.front().second;
@@ -861,6 +890,47 @@ struct Bench {
                 turn_first_tid = pick_tid;
             }
             if (took && cyc <= turn_r) turn_takes_early++;
+            if (cyc > turn_r && cyc <= turn_r + 4) turn_take_tid.push_back(took ? pick_tid : -1);
+        }
+
+        // covered group left waiting
+        // The checkpoints a thread may take in this cycle are the free ones,
+        // less those resolved in this cycle or the one before, less the
+        // reserve still owed to the other thread. With output credit and no
+        // destinations in the groups, a waiting group whose branches fit must
+        // enter RN2.
+        if (k.cover_check && turn_r != UINT64_MAX && cyc > turn_r && redir_kind[0] < 0 && redir_kind[1] < 0) {
+            int held[2] = {0, 0}, recent = 0;
+            for (auto &kv : live_ck) held[kv.second.tid]++;
+            for (auto &kv : freed_ck) {
+                if (kv.second.cyc + 1 >= cyc) {
+                    recent++;
+                    held[kv.second.tid]++;
+                }
+            }
+            int free_now = NCKPT - (int)live_ck.size() - recent;
+            bool covered = false;
+            std::string waiting;
+            for (int t = 0; t < T; t++) {
+                if (accepted[t].empty()) continue;
+                int owed = 0;
+                for (int u = 0; u < T; u++)
+                    if (u != t && held[u] < RESERVE) owed += RESERVE - held[u];
+                int spare = free_now - owed;
+                int nb = 0;
+                for (int i = 0; i < W; i++)
+                    if (accepted[t].front().s[i].v && accepted[t].front().s[i].br) nb++;
+                if (nb > CPG) nb = CPG;
+                if (nb <= spare) covered = true;
+                char wbuf[64];
+                snprintf(wbuf, sizeof(wbuf), " thread %d needs %d of %d", t, nb, spare < 0 ? 0 : spare);
+                waiting += wbuf;
+            }
+            if (covered && credits_dut > 0) {
+                cover_cycles++;
+                if (!took) cover_lost++;
+                CHECK(took, "no group entered RN2 although a waiting group is covered:%s", waiting.c_str());
+            }
         }
         if (took) {
             takes++;
@@ -1239,8 +1309,115 @@ static Outcome run_turn_case() {
     return Outcome{ok, note};
 }
 
+// A checkpoint freed at a credit stall covers one group only. Thread 1
+// holds three checkpoints, the youngest K, and thread 0 eleven, thread 0
+// reserving last, so two are free and thread 1 has the turn. Groups of
+// thread 0 without branches use up the credits. Thread 0 presents a group of
+// two branches in cycle A, and thread 1 one of two branches in A+1 and one
+// of one branch in A+2. In R = A+2+d a credit is returned, and then one in
+// every cycle, and K is resolved. The groups have no destinations. In every
+// cycle after R in which the checkpoints a thread may take cover its waiting
+// group, a group must enter RN2, so thread 1's groups enter in
+// R+1 and R+2 when thread 1 holds the turn in R+1.
+static Outcome run_cover_case() {
+    std::string note;
+    bool ok = true;
+    if (T < 2) return Outcome{false, "needs two threads"};
+    for (int delay = 0; delay < 8; delay++) {
+        failures = 0;
+        cyc = 0;
+        Bench b(11 + delay);
+        b.directed.resize(2);
+        Knobs &k = b.k;
+        k.turn_script = true;
+        k.turn_tail = 3;
+        k.turn_resolve = true;
+        k.cover_check = true;
+        k.turn_delay = delay;
+        k.threads_mask = 3;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.hold_commit[0] = k.hold_commit[1] = true;
+        k.credit_init = CREDIT_MAX;
+        auto branches = [&](int n) {
+            std::vector<Slot> s;
+            for (int i = 0; i < n; i++) s.push_back(branch(1 + i));
+            return group(s);
+        };
+        b.script.emplace_back(1, branches(2));
+        b.script.emplace_back(1, branches(1));
+        for (int n = 0; n < 5; n++) b.script.emplace_back(0, branches(2));
+        b.script.emplace_back(0, branches(1));
+        for (int n = 0; n < CREDIT_MAX - 8; n++) b.script.emplace_back(0, group({op(0, -1, {{0, 1 + n}})}));
+        b.script.emplace_back(0, branches(2));
+        b.script.emplace_back(1, branches(2));
+        b.script.emplace_back(1, branches(1));
+
+        b.top->clk = 0;
+        b.do_reset(3);
+        int free_before = -1;
+        for (int c = 0; c < 400; c++) {
+            if (b.turn_a != UINT64_MAX && b.cyc_of_a_seen == false) {
+                b.cyc_of_a_seen = true;
+                free_before = (int)b.top->ck_free_count;
+            }
+            if (b.turn_r != UINT64_MAX && cyc == b.turn_r + 20) k.hold_commit[0] = k.hold_commit[1] = false;
+            b.cycle();
+        }
+
+        // A group enters in R+1, the turn holder's. After thread 1's group of
+        // two branches only K is offered, which covers its group of one
+        // branch in R+2. After thread 0's group nothing can go in R+2.
+        char buf[300];
+        bool case_ok = true;
+        std::string why;
+        if (b.turn_a == UINT64_MAX) {
+            case_ok = false;
+            why += "; the groups were never presented";
+        }
+        if (free_before != 2) {
+            case_ok = false;
+            why += "; free checkpoints at A were not two";
+        }
+        if (b.turn_takes_early) {
+            case_ok = false;
+            why += "; a group entered RN2 before credit returned";
+        }
+        std::string seen;
+        for (size_t i = 0; i < b.turn_take_tid.size(); i++) seen += (i ? " " : "") + std::to_string(b.turn_take_tid[i]);
+        if (b.turn_take_tid.size() < 2 || b.turn_take_tid[0] < 0 || b.turn_take_tid[1] != (b.turn_take_tid[0] == 1 ? 1 : -1)) {
+            case_ok = false;
+            why += "; takes in R+1 and R+2 not as expected";
+        }
+        if ((int)b.groups_out[0] != 6 + (CREDIT_MAX - 8) + 1 || b.groups_out[1] != 4) {
+            case_ok = false;
+            why += "; a group was lost";
+        }
+        if (b.cover_cycles == 0) {
+            case_ok = false;
+            why += "; no covered cycle was checked";
+        }
+        if (failures) {
+            case_ok = false;
+            why += "; checks failed";
+        }
+        snprintf(buf, sizeof(buf),
+                 "%sd %d: A %llu, R %llu, threads taken from R+1 %s, free at A %d, covered cycles %llu, lost %llu%s",
+                 note.empty() ? "" : "; ", delay, (unsigned long long)b.turn_a, (unsigned long long)b.turn_r,
+                 seen.c_str(), free_before, (unsigned long long)b.cover_cycles, (unsigned long long)b.cover_lost,
+                 case_ok ? "" : " FAIL");
+        note += buf;
+        note += why;
+        if (!case_ok) ok = false;
+    }
+    failures = ok ? 0 : 1;
+    return Outcome{ok, note};
+}
+
 static Outcome run_case(const std::string &name, uint64_t seed) {
     if (name == "ckpt_turn_credit") return run_turn_case();
+    if (name == "ckpt_cover_freed") return run_cover_case();
     Bench b(seed);
     b.directed.resize(2);
     Knobs &k = b.k;
