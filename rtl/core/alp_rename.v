@@ -185,7 +185,7 @@ module alp_rename (
 
   // CHECKPOINTS
   input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;  // per thread
-  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;  // beyond the offer
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;  // beyond the offer, checker only
   input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
   output [CKPT_PER_GROUP-1:0] rn_ck_reserve;
   output [CKPT_PER_GROUP-1:0] rn_ck_write;
@@ -293,9 +293,8 @@ module alp_rename (
   reg [NUM_THREADS-1:0] rn1_valid_q;
   reg [NUM_THREADS-1:0] skid_valid_q;
   reg [NUM_THREADS-1:0] ready_q;
-  reg [NUM_THREADS-1:0] passed_q;  // covered group passed over last cycle
   reg [THREAD_W-1:0] last_pick_q;
-  reg [THREAD_W-1:0] ck_turn_q;  // thread whose waiting group is not passed
+  reg [THREAD_W-1:0] ck_turn_q;  // thread first in a checkpoint contest
 
   wire take;
 
@@ -331,8 +330,7 @@ module alp_rename (
   endfunction
 
   // True when a group is covered after the reserved branches but not with
-  // the other group's branches as well, the case in which the other group
-  // yields when considered.
+  // the other group's branches as well
   function automatic contested;
     input [DEPTH-1:0] depth;
     input [BR_CNT_W-1:0] own;
@@ -352,58 +350,113 @@ module alp_rename (
     end
   endfunction
 
+  // NEXT OFFER
+  // The checkpoint unit offers the next cycle what is not held at the end of
+  // this one, and it counts a checkpoint resolved in the cycle before as held
+  // in this cycle's offer. Its thread-live flops already leave that
+  // checkpoint out, so the next offer is worked out from them here, for the
+  // reservation of this cycle and for none, with the unit's reserve rule.
+  localparam HELD_W = CKPT_W + 1;
+  localparam SPARE_W = HELD_W + 2;
+  localparam [SPARE_W-1:0] ALL_CKPTS = NUM_CKPTS;
+  localparam [SPARE_W-1:0] RESERVE = CKPT_RESERVE;
+
+  function automatic [HELD_W-1:0] live_count;
+    input [NUM_CKPTS-1:0] live;
+    integer c;
+    begin
+      live_count = {HELD_W{1'b0}};
+      for (c = 0; c < NUM_CKPTS; c = c + 1) begin
+        live_count = live_count + {{(HELD_W - 1) {1'b0}}, live[c]};
+      end
+    end
+  endfunction
+
+  function automatic [NUM_THREADS*DEPTH-1:0] offer_after;
+    input [NUM_THREADS*SPARE_W-1:0] held;
+    integer m;
+    integer n;
+    integer c;
+    reg [SPARE_W-1:0] free;
+    reg [SPARE_W-1:0] owed;
+    reg [SPARE_W:0] shortfall;
+    begin
+      free = ALL_CKPTS;
+      for (n = 0; n < NUM_THREADS; n = n + 1) begin
+        free = free - held[n*SPARE_W+:SPARE_W];
+      end
+      for (m = 0; m < NUM_THREADS; m = m + 1) begin
+        owed = {SPARE_W{1'b0}};
+        for (n = 0; n < NUM_THREADS; n = n + 1) begin
+          shortfall = {1'b0, RESERVE} - {1'b0, held[n*SPARE_W+:SPARE_W]};
+          if ((n != m) && !shortfall[SPARE_W]) owed = owed + shortfall[SPARE_W-1:0];
+        end
+        for (c = 0; c < DEPTH; c = c + 1) begin
+          offer_after[m*DEPTH+c] = (free > owed + c[SPARE_W-1:0]);
+        end
+      end
+    end
+  endfunction
+
   // THREAD CHOICE
-  // The choice is made from the next state of the holding registers and
-  // registered, so the group select, the map read and the pickers start
-  // from a flop. It equals the choice from the current state.
+  // The choice is registered, so the group select, the map read and the
+  // pickers start from a flop. It is made for a take and for none, each from
+  // the groups, the offer and the turn that the next cycle will hold, and the
+  // take selects at the end. A group that its offer covers is chosen over
+  // one that it does not. Where the offer covers either group but not both,
+  // the group of the thread that holds the turn is chosen, and otherwise the
+  // threads alternate.
   localparam [THREAD_W-1:0] PICK_RESET = (NUM_THREADS > 1) ? {THREAD_W{1'b1}} : {THREAD_W{1'b0}};
-  wire [NUM_THREADS-1:0] rn1_valid_next;
-  wire [NUM_THREADS-1:0] ck_sure;
-  wire [NUM_THREADS-1:0] ck_alone;
+
+  function automatic [THREAD_W-1:0] choose;
+    input [NUM_THREADS-1:0] valid;
+    input [NUM_THREADS*BR_CNT_W-1:0] branches;
+    input [NUM_THREADS*DEPTH-1:0] offer;
+    input [THREAD_W-1:0] turn;
+    input [THREAD_W-1:0] last;
+    integer m;
+    integer n;
+    reg [NUM_THREADS-1:0] covered;
+    reg [NUM_THREADS-1:0] lead;
+    reg [NUM_THREADS-1:0] eligible;
+    begin
+      for (m = 0; m < NUM_THREADS; m = m + 1) begin
+        covered[m] = valid[m] &
+            covers(offer[m*DEPTH+:DEPTH], branches[m*BR_CNT_W+:BR_CNT_W], NO_BRANCHES);
+        lead[m] = 1'b0;
+        for (n = 0; n < NUM_THREADS; n = n + 1) begin
+          if ((n != m) && (turn == m[THREAD_W-1:0]) && valid[m] && valid[n] && contested(
+                  offer[m*DEPTH+:DEPTH],
+                  branches[m*BR_CNT_W+:BR_CNT_W],
+                  NO_BRANCHES,
+                  branches[n*BR_CNT_W+:BR_CNT_W]
+              )) begin
+            lead[m] = 1'b1;
+          end
+        end
+      end
+      eligible = (|covered) ? covered : valid;
+      choose   = {THREAD_W{1'b0}};
+      if (NUM_THREADS > 1) begin
+        if (eligible == {NUM_THREADS{1'b1}}) begin
+          choose = ~last;
+        end else if (!eligible[0]) begin
+          choose = {THREAD_W{1'b1}};
+        end
+        for (m = 0; m < NUM_THREADS; m = m + 1) begin
+          if (lead[m]) choose = m[THREAD_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   wire [THREAD_W-1:0] last_pick_next;
-  wire [NUM_THREADS-1:0] ck_near;
-  reg [NUM_THREADS-1:0] eligible;
-  reg [NUM_THREADS-1:0] possible;
-  reg [NUM_THREADS-1:0] near;
-  reg [THREAD_W-1:0] pick_next;
+  wire [NUM_THREADS-1:0] stay_group_valid;
+  wire [NUM_THREADS-1:0] move_group_valid;
+  wire [NUM_THREADS*BR_CNT_W-1:0] stay_group_branches;
+  wire [NUM_THREADS*BR_CNT_W-1:0] move_group_branches;
+  wire [NUM_THREADS*BR_CNT_W-1:0] rn1_branches_q;
   reg [THREAD_W-1:0] pick_tid;
-  wire [NUM_THREADS-1:0] turn_lead;
-
-  // A group whose branches the offer may not cover waits outside the choice
-  // while another thread has a group to take, so it never holds RN1 from
-  // that thread. Having been passed over once, it is chosen on its own
-  // offer. With no sure group, one that the offer covers unless a
-  // reservation takes its checkpoints goes first, then one that a single
-  // freed checkpoint would cover, because an offer grows by one checkpoint
-  // a cycle at most and the choice is a cycle ahead of it.
-  always @* begin
-    for (t = 0; t < NUM_THREADS; t = t + 1) begin
-      eligible[t] = rn1_valid_next[t] &
-                    (ck_sure[t] | (passed_q[t] & (pick_tid != t[THREAD_W-1:0]) & ck_alone[t]));
-      possible[t] = rn1_valid_next[t] & ck_alone[t];
-      near[t] = rn1_valid_next[t] & ck_near[t];
-    end
-    if (!(|eligible)) eligible = (|possible) ? possible : (|near) ? near : rn1_valid_next;
-    pick_next = {THREAD_W{1'b0}};
-    if (NUM_THREADS > 1) begin
-      if (eligible[0] && (eligible == {NUM_THREADS{1'b1}})) begin
-        pick_next = ~last_pick_next;
-      end else if (!eligible[0]) begin
-        pick_next = {THREAD_W{1'b1}};
-      end
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        if (turn_lead[t]) pick_next = t[THREAD_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_tid <= PICK_RESET;
-    end else begin
-      pick_tid <= pick_next;
-    end
-  end
 
   reg [GROUP_BITS-1:0] pick_group;
 
@@ -492,7 +545,6 @@ module alp_rename (
   // this path. Offers and checkpoint ids are thermometer coded.
   reg [RN_CREDIT_W-1:0] credit_q;
   reg [CKPT_PER_GROUP-1:0] ck_avail;
-  reg ck_yield;
   reg int_ok;
   reg fp_ok;
   reg ck_ok;
@@ -533,140 +585,68 @@ module alp_rename (
     end
   end
 
-  // CONTESTED CHECKPOINTS
-  // A considered group whose reservation would take checkpoints that the
-  // other thread's waiting group is offered holds back for one cycle when
-  // that thread has the turn, and the waiting group is chosen next. The turn
-  // passes on with every reservation, so two threads that contend for the
-  // last checkpoints take them in turn and neither can starve the other. It
-  // also passes when the group of the thread that has it is considered and
-  // does not advance, for lack of registers say, so the other thread holds
-  // back at most once for it.
-  // Each thread's case is formed from its own group flops, and the chosen
-  // thread selects at the end, to keep the choice flop's load down.
-  reg [NUM_THREADS-1:0] yield_if;
-  integer u;
+  assign take = pick_valid & int_ok & fp_ok & ck_ok & credit_ok & ~pick_killed;
 
-  always @* begin
-    for (u = 0; u < NUM_THREADS; u = u + 1) begin
-      yield_if[u] = 1'b0;
-      for (t = 0; t < NUM_THREADS; t = t + 1) begin
-        if ((u != t) && (ck_turn_q == t[THREAD_W-1:0]) && rn1_valid_q[t] && covers(
-                {ck_avail_more[t*CKPT_PER_GROUP+:CKPT_PER_GROUP],
-                    ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP]},
-                rn1_group_q[t][F_NBR+:BR_CNT_W],
-                NO_BRANCHES
-            ) && !covers(
-                {ck_avail_more[t*CKPT_PER_GROUP+:CKPT_PER_GROUP],
-                     ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP]},
-                rn1_group_q[t][F_NBR+:BR_CNT_W],
-                rn1_group_q[u][F_NBR+:BR_CNT_W]
-            )) begin
-          yield_if[u] = 1'b1;
-        end
-      end
-    end
-    ck_yield = 1'b0;
-    for (u = 0; u < NUM_THREADS; u = u + 1) begin
-      if (pick_tid == u[THREAD_W-1:0]) ck_yield = yield_if[u] & rn1_valid_q[u];
-    end
-  end
-
-  assign take = pick_valid & int_ok & fp_ok & ck_ok & credit_ok & ~pick_killed & ~ck_yield;
-
-  // Branches that the considered group may reserve in this cycle
-  wire [BR_CNT_W-1:0] reserve_branches = ck_yield ? NO_BRANCHES : pick_branches;
-
-  // TURN AHEAD
-  // The choice is made a cycle ahead of the yield, so it works out who will
-  // hold the turn next cycle and whether that thread's group would make the
-  // other thread's group yield, and then picks the holder. Every case is
-  // formed from flops for each thread that could be considered, with a take
-  // and without, and the considered thread and the take select at the end.
-  // The yield above stays for an offer that changes in a way not foreseen.
-  wire [NUM_THREADS*DEPTH-1:0] next_offer;
-  wire [NUM_THREADS*BR_CNT_W-1:0] stay_group_branches;
-  wire [NUM_THREADS*BR_CNT_W-1:0] move_group_branches;
-  wire [NUM_THREADS-1:0] stay_group_valid;
-  wire [NUM_THREADS-1:0] move_group_valid;
-  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_wait;  // bit p*N+u: u leads if p waits
-  reg [NUM_THREADS*NUM_THREADS-1:0] lead_if_take;  // bit p*N+u: u leads if p takes
-  reg [NUM_THREADS-1:0] lead_wait;
-  reg [NUM_THREADS-1:0] lead_take;
-  reg [THREAD_W-1:0] turn_if_wait;
-  reg [THREAD_W-1:0] turn_if_take;
-  reg [BR_CNT_W-1:0] lead_own;
-  reg [BR_CNT_W-1:0] lead_other;
-  reg [BR_CNT_W-1:0] lead_reserved;
-  reg lead_own_valid;
-  reg lead_other_valid;
+  // NEXT CHOICE
+  // The turn passes with every reservation, so two threads that contend for
+  // the last checkpoints take them in turn. It also passes when the group of
+  // the thread that holds it is considered and does not advance, for lack of
+  // registers say, so the other thread waits at most once for it.
+  // The take form is made for each thread that could be considered, and
+  // pick_tid selects at the end, because the choice flop drives all of RN1
+  // and would otherwise start the whole of this logic.
+  reg [NUM_THREADS*SPARE_W-1:0] held_wait;
+  reg [NUM_THREADS*SPARE_W-1:0] held_take;
+  reg [NUM_THREADS-1:0] take_group_valid;
+  reg [NUM_THREADS*BR_CNT_W-1:0] take_group_branches;
+  reg [THREAD_W-1:0] turn_take;
+  reg [NUM_THREADS*THREAD_W-1:0] pick_if_take_all;  // by considered thread
+  reg [THREAD_W-1:0] pick_if_take;
+  wire [THREAD_W-1:0] turn_if_wait = (pick_valid && (pick_tid == ck_turn_q)) ? ~ck_turn_q : ck_turn_q;
+  wire [THREAD_W-1:0] turn_if_take = (pick_branches != NO_BRANCHES) ? ~pick_tid : ck_turn_q;
   integer p;
 
   always @* begin
-    lead_own = NO_BRANCHES;
-    lead_other = NO_BRANCHES;
-    lead_reserved = NO_BRANCHES;
-    lead_own_valid = 1'b0;
-    lead_other_valid = 1'b0;
-    turn_if_wait = ck_turn_q;
-    turn_if_take = ck_turn_q;
-    for (p = 0; p < NUM_THREADS; p = p + 1) begin
-      // turn after the considered group p waits or takes
-      turn_if_wait = (pick_valid && (p[THREAD_W-1:0] == ck_turn_q)) ? ~ck_turn_q : ck_turn_q;
-      turn_if_take = (rn1_group_q[p][F_NBR+:BR_CNT_W] != NO_BRANCHES) ? ~p[THREAD_W-1:0] : ck_turn_q;
-      for (u = 0; u < NUM_THREADS; u = u + 1) begin
-        lead_if_wait[p*NUM_THREADS+u] = 1'b0;
-        lead_if_take[p*NUM_THREADS+u] = 1'b0;
-        for (t = 0; t < NUM_THREADS; t = t + 1) begin
-          if (u != t) begin
-            // no take, both groups stay
-            if ((turn_if_wait == u[THREAD_W-1:0]) && stay_group_valid[u] && stay_group_valid[t] &&
-                contested(next_offer[u*DEPTH+:DEPTH], stay_group_branches[u*BR_CNT_W+:BR_CNT_W],
-                          NO_BRANCHES, stay_group_branches[t*BR_CNT_W+:BR_CNT_W])) begin
-              lead_if_wait[p*NUM_THREADS+u] = 1'b1;
-            end
-
-            // take, group p leaves and reserves
-            lead_own = stay_group_branches[u*BR_CNT_W+:BR_CNT_W];
-            lead_own_valid = stay_group_valid[u];
-            lead_other = stay_group_branches[t*BR_CNT_W+:BR_CNT_W];
-            lead_other_valid = stay_group_valid[t];
-            lead_reserved = rn1_group_q[p][F_NBR+:BR_CNT_W];
-            if (p == u) begin
-              lead_own = move_group_branches[u*BR_CNT_W+:BR_CNT_W];
-              lead_own_valid = move_group_valid[u];
-              lead_reserved = NO_BRANCHES;
-            end
-            if (p == t) begin
-              lead_other = move_group_branches[t*BR_CNT_W+:BR_CNT_W];
-              lead_other_valid = move_group_valid[t];
-            end
-            if ((turn_if_take == u[THREAD_W-1:0]) && lead_own_valid && lead_other_valid &&
-                contested(next_offer[u*DEPTH+:DEPTH], lead_own, lead_reserved, lead_other)) begin
-              lead_if_take[p*NUM_THREADS+u] = 1'b1;
-            end
-          end
-        end
-      end
+    for (t = 0; t < NUM_THREADS; t = t + 1) begin
+      held_wait[t*SPARE_W+:SPARE_W] = {2'b00, live_count(ck_thread_live[t*NUM_CKPTS+:NUM_CKPTS])};
     end
-    lead_wait = lead_if_wait[0+:NUM_THREADS];
-    lead_take = lead_if_take[0+:NUM_THREADS];
+    for (p = 0; p < NUM_THREADS; p = p + 1) begin
+      held_take = held_wait;
+      take_group_valid = stay_group_valid;
+      take_group_branches = stay_group_branches;
+      held_take[p*SPARE_W+:SPARE_W] = held_wait[p*SPARE_W+:SPARE_W] +
+                                      {{(SPARE_W - BR_CNT_W) {1'b0}}, rn1_branches_q[p*BR_CNT_W+:BR_CNT_W]};
+      take_group_valid[p] = move_group_valid[p];
+      take_group_branches[p*BR_CNT_W+:BR_CNT_W] = move_group_branches[p*BR_CNT_W+:BR_CNT_W];
+      turn_take = (rn1_branches_q[p*BR_CNT_W+:BR_CNT_W] != NO_BRANCHES) ? ~p[THREAD_W-1:0] : ck_turn_q;
+      pick_if_take_all[p*THREAD_W+:THREAD_W] =
+          choose(take_group_valid, take_group_branches, offer_after(held_take), turn_take,
+                 p[THREAD_W-1:0]);
+    end
+    pick_if_take = pick_if_take_all[0+:THREAD_W];
     for (p = 1; p < NUM_THREADS; p = p + 1) begin
-      if (pick_tid == p[THREAD_W-1:0]) begin
-        lead_wait = lead_if_wait[p*NUM_THREADS+:NUM_THREADS];
-        lead_take = lead_if_take[p*NUM_THREADS+:NUM_THREADS];
-      end
+      if (pick_tid == p[THREAD_W-1:0]) pick_if_take = pick_if_take_all[p*THREAD_W+:THREAD_W];
     end
   end
 
-  assign turn_lead = take ? lead_take : lead_wait;
+  wire [THREAD_W-1:0] pick_if_wait = choose(
+      stay_group_valid, stay_group_branches, offer_after(held_wait), turn_if_wait, last_pick_next
+  );
+  wire [THREAD_W-1:0] pick_next = take ? pick_if_take : pick_if_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_tid <= PICK_RESET;
+    end else begin
+      pick_tid <= pick_next;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_turn_q <= {THREAD_W{1'b0}};
-    end else if ((NUM_THREADS > 1) && ((take && (rn1_branches != NO_BRANCHES)) ||
-                                        (pick_valid && !take && (pick_tid == ck_turn_q)))) begin
-      ck_turn_q <= ~pick_tid;
+    end else if (NUM_THREADS > 1) begin
+      ck_turn_q <= take ? turn_if_take : turn_if_wait;
     end
   end
 
@@ -720,8 +700,6 @@ module alp_rename (
       wire rn1_next = ~kill & (rn1_keep | from_skid | accept);
       wire skid_next = ~kill & ((skid_valid_q[gt] & ~advance) | (accept & (rn1_keep | from_skid)));
 
-      assign rn1_valid_next[gt] = rn1_next;
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rn1_valid_q[gt]  <= 1'b0;
@@ -745,43 +723,17 @@ module alp_rename (
         end
       end
 
-      // Checkpoint cover of the group in RN1 next cycle. An offer only grows
-      // from one cycle to the next, except by the checkpoints reserved in
-      // this cycle, so a group still covered after the reservation of the
-      // group considered now is sure to be covered when it is considered.
-      // Only flops and the input decode are used, and the considered thread
-      // takes both of its cases, so the take stays off this logic.
-      wire [DEPTH-1:0] offer = {
-        ck_avail_more[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP],
-        ck_avail_valid[gt*CKPT_PER_GROUP+:CKPT_PER_GROUP]
-      };
-      wire [BR_CNT_W-1:0] stay_branches = rn1_valid_q[gt] ? rn1_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
-      wire [BR_CNT_W-1:0] move_branches = skid_valid_q[gt] ? skid_group_q[gt][F_NBR+:BR_CNT_W] : in_branches;
-      wire move_group = skid_valid_q[gt] | accept;
-      wire stay_alone = covers(offer, stay_branches, NO_BRANCHES);
-      wire stay_shared = covers(offer, stay_branches, reserve_branches);
-      wire move_alone = covers(offer, move_branches, NO_BRANCHES);
-      wire move_shared = covers(offer, move_branches, reserve_branches);
+      // Group in RN1 next cycle, with the considered group staying and with
+      // it moving on to RN2
+      wire [BR_CNT_W-1:0] held_branches = rn1_group_q[gt][F_NBR+:BR_CNT_W];
+      wire [BR_CNT_W-1:0] skid_branches = skid_group_q[gt][F_NBR+:BR_CNT_W];
 
-      wire stay_near = covers({offer[DEPTH-2:0], 1'b1}, stay_branches, NO_BRANCHES);
-
-      assign next_offer[gt*DEPTH+:DEPTH] = offer;
-      assign stay_group_branches[gt*BR_CNT_W+:BR_CNT_W] = stay_branches;
-      assign move_group_branches[gt*BR_CNT_W+:BR_CNT_W] = move_branches;
+      assign rn1_branches_q[gt*BR_CNT_W+:BR_CNT_W] = held_branches;
+      assign stay_group_branches[gt*BR_CNT_W+:BR_CNT_W] =
+          rn1_valid_q[gt] ? rn1_branches_q[gt*BR_CNT_W+:BR_CNT_W] : in_branches;
+      assign move_group_branches[gt*BR_CNT_W+:BR_CNT_W] = skid_valid_q[gt] ? skid_branches : in_branches;
       assign stay_group_valid[gt] = ~kill & (rn1_valid_q[gt] | accept);
-      assign move_group_valid[gt] = ~kill & move_group;
-
-      assign ck_alone[gt] = picked ? stay_alone & (move_alone | ~move_group) : stay_alone;
-      assign ck_near[gt]  = stay_near;
-      assign ck_sure[gt]  = picked ? stay_alone & (move_shared | ~move_group) : stay_shared;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          passed_q[gt] <= 1'b0;
-        end else begin
-          passed_q[gt] <= rn1_next & ck_alone[gt] & ~ck_sure[gt];
-        end
-      end
+      assign move_group_valid[gt] = ~kill & (skid_valid_q[gt] | accept);
     end
   endgenerate
 

@@ -14,10 +14,11 @@ module alp_rename_sva (
     rn_pick_tid,
     rn_pick_take,
     rn1_valid_q,
-    rn1_valid_next,
-    ck_sure,
+    rn1_branches_q,
+    ck_avail_valid,
+    ck_avail_more,
+    ck_turn_q,
     ck_ok,
-    ck_yield,
     pick_killed,
     al_int_cand_valid,
     al_int_cand_tag,
@@ -55,10 +56,11 @@ module alp_rename_sva (
   input [THREAD_W-1:0] rn_pick_tid;
   input rn_pick_take;
   input [NUM_THREADS-1:0] rn1_valid_q;
-  input [NUM_THREADS-1:0] rn1_valid_next;
-  input [NUM_THREADS-1:0] ck_sure;
+  input [NUM_THREADS*2-1:0] rn1_branches_q;
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_valid;
+  input [NUM_THREADS*CKPT_PER_GROUP-1:0] ck_avail_more;
+  input [THREAD_W-1:0] ck_turn_q;
   input ck_ok;
-  input ck_yield;
   input pick_killed;
   input [W-1:0] al_int_cand_valid;
   input [W*TAG_W-1:0] al_int_cand_tag;
@@ -176,13 +178,40 @@ module alp_rename_sva (
   end
 
   // CHECKPOINT COVER
-  // Groups that the choice of last cycle found covered whatever that cycle
-  // reserved.
-  logic [NUM_THREADS-1:0] sure_1;
+  // Groups in RN1 that the checkpoint unit's offer of this cycle covers, and
+  // a contest, in which the offer to the thread that holds the turn covers
+  // its group but not both groups
+  localparam DEPTH = 2 * CKPT_PER_GROUP;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sure_1 <= '0;
-    else sure_1 <= ck_sure & rn1_valid_next;
+  logic [NUM_THREADS-1:0] covered;
+  logic contest;
+
+  always_comb begin
+    logic [DEPTH-1:0] depth;
+    int open;
+    int own;
+    int other;
+    contest = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      depth = {
+        ck_avail_more[t*CKPT_PER_GROUP+:CKPT_PER_GROUP],
+        ck_avail_valid[t*CKPT_PER_GROUP+:CKPT_PER_GROUP]
+      };
+      open = 0;
+      for (int c = 0; c < DEPTH; c++) begin
+        if (depth[c]) open = c + 1;
+      end
+      own = int'(rn1_branches_q[t*2+:2]);
+      covered[t] = rn1_valid_q[t] && !redir_valid[t] && (own <= open);
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        other = int'(rn1_branches_q[u*2+:2]);
+        if ((u != t) && (ck_turn_q == t[THREAD_W-1:0]) && rn1_valid_q[t] && rn1_valid_q[u] &&
+            !redir_valid[t] && !redir_valid[u] && (own > 0) && (other > 0) && (own <= open) &&
+            (own + other > open)) begin
+          contest = 1'b1;
+        end
+      end
+    end
   end
 
   // PROPERTIES
@@ -209,13 +238,10 @@ module alp_rename_sva (
 
   a_pick_holds_group :
   assert property (@(posedge clk) disable iff (!rst_n) rn_pick_valid |-> rn1_valid_q[rn_pick_tid]);
-  a_sure_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rn_pick_valid && sure_1[rn_pick_tid] && !pick_killed |-> ck_ok);
-  a_yield_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ck_yield |=> !ck_yield);
-  a_yield_no_take :
-  assert property (@(posedge clk) disable iff (!rst_n) ck_yield |-> !rn_pick_take);
+  a_covered_considered :
+  assert property (@(posedge clk) disable iff (!rst_n) (|covered) && !pick_killed |-> ck_ok);
+  a_contest_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) contest |-> rn_pick_tid == ck_turn_q);
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_walk_not_ready :
