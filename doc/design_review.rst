@@ -34,7 +34,8 @@ other's reservations and a covered group held back (DR-40). A read mix with
 a deep issue window found remaining-use counts too narrow (DR-41), a credit
 stall found a rename cycle lost to the turn of DR-40 (DR-42), and the timing
 work that followed the repairs of DR-38 to DR-40 moved the power manager's
-use of RET_IDLE by a cycle (DR-43). The table keeps
+use of RET_IDLE by a cycle (DR-43). A freed checkpoint at a credit stall
+found the choice a cycle ahead blind to the next offer (DR-44). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -664,7 +665,7 @@ waits for.
        in the next cycle. This did not keep a thread that takes every freed
        checkpoint from starving the other (DR-40)
      - Rename unit case ``ckpt_wait_other_thread``, checker assertion
-       ``a_sure_covered``, top-level test ``ckpt_wait_other_large``
+       ``a_covered_considered``, top-level test ``ckpt_wait_other_large``
    * - DR-40
      - Large build, thread 0 keeps one checkpoint free and presents a group
        with two branches, while thread 1 presents a one-branch group in every
@@ -686,7 +687,7 @@ waits for.
        group, a group covered by its own offer is chosen first, then one
        that a single freed checkpoint would cover
      - Top-level test ``ckpt_passed_meet_large``, checker assertions
-       ``a_yield_once`` and ``a_yield_no_take``, rename unit testbench
+       ``a_contest_turn``, rename unit testbench
    * - DR-41
      - One thread at six issues per cycle (three in the small build) with up
        to 160 micro-ops in flight, issued in random order among the ready
@@ -748,3 +749,24 @@ waits for.
        ``alp_ret_idle_sva``, ``make synth-unit`` of every changed unit,
        ``make synth``, the unit testbenches and top-level tests of each
        changed unit
+   * - DR-44
+     - Large build, thread 1 holding three checkpoints (the youngest K) and
+       thread 0 eleven, two free, thread 1 with the turn, and no credit.
+       Thread 0 waits with a group of two branches and thread 1 with one of
+       two and one of one behind it. Credit returns and K is resolved in
+       cycle R. Thread 1's group of two took R+1, and in R+2 only K was
+       offered, but the choice, made in R+1 from that cycle's offer, took
+       thread 0's group, which K does not cover, and nothing entered the
+       second stage. On random traffic with scarce checkpoints 115 of 4,000
+       cycles were lost this way, to a yield after a freed checkpoint, or to
+       a passed-over group chosen after the other thread had taken its offer.
+     - Medium
+     - Rename works out the offer of the next cycle from the checkpoint
+       unit's thread-live flops, for its own reservation and for none, with
+       the unit's reserve rule. The choice, made for a take and for none and
+       for each thread that could be considered, takes the turn holder's
+       group in a contest, then a group that the next offer covers. The
+       yield of DR-40 and the passed-over rule are removed
+     - Rename unit case ``ckpt_cover_freed`` (eight stall lengths, fails on
+       the choice of DR-42), checker assertions ``a_covered_considered`` and
+       ``a_contest_turn``, the rename unit testbenches of both builds

@@ -279,15 +279,18 @@ whole commit-map walk of an exception or flush of that thread. A group of one
 thread that waits for a checkpoint or for its walk never holds back the other
 thread. The block keeps ``CKPT_RESERVE`` checkpoints available to each thread,
 so a thread that holds all the checkpoints it may take cannot take the last
-ones from the other. Where both threads have a waiting group and the
-checkpoints offered cover either group's branches but not both, the group of
-the thread that holds the turn is considered first, with no rename cycle
-lost. Only when a checkpoint freed in the cycle before starts such a contest
-can the other group already be under consideration, and it then waits one
-cycle. The turn passes to the other thread whenever a group reserves
-checkpoints, and whenever the group of the thread that holds it is considered
-and does not advance. Thread 0 holds it after reset. So two threads that contend for the last
-checkpoints take them in turn.
+ones from the other. In every cycle in which a waiting group's branches are
+covered by the checkpoints its thread may take, and registers and output
+credit allow, a group enters the second rename stage. A thread may take
+checkpoints while the free ones left after them still cover the reserve
+owed to the other thread, and a checkpoint freed in cycle C counts from C+2
+(Redirect and branch resolution). Where both threads have a waiting group
+and the checkpoints cover either group's branches but not both, the group
+that enters is that of the thread that holds the turn. The turn passes to the
+other thread whenever a group reserves checkpoints, and whenever the group of
+the thread that holds it is considered and does not advance. Thread 0 holds
+it after reset. So two threads that contend for the last checkpoints take
+them in turn.
 
 Rename sustains one group per cycle. A single thread reaches ``RN_WIDTH``
 micro-ops per cycle while physical registers, checkpoints and output credit

@@ -84,54 +84,45 @@ group in RN1 that waits for its own checkpoints stays in its own thread's
 register, and the other thread keeps using RN1 and RN2.
 
 One group is considered per cycle, named by ``rn_pick_valid`` and
-``rn_pick_tid``. The thread choice is made from the next state of the holding
-registers and registered, so ``rn_pick_tid`` leaves a flop and the group
-select and map read start from it. With both threads
-holding a group we alternate.
+``rn_pick_tid``. The thread choice is made a cycle ahead and registered, so
+``rn_pick_tid`` leaves a flop and the group select and map read start from
+it. The choice is formed twice, once for a take in this cycle and once for
+none, and the take selects between the two at the end. Each form looks at the
+groups that RN1 will hold in the next cycle (the present group, or the skid
+or input group behind the one that leaves) and at the checkpoint offer that
+the next cycle will bring.
 
-A group with branches is chosen only when its checkpoints are sure to be
-offered in the cycle it is considered. The offer of each thread comes from
-flops, with a second thermometer from the checkpoint unit
-(``ck_avail_more``) that tells how many checkpoints beyond one group's worth
-the thread could take. From one cycle to the next an offer can shrink only
-by the checkpoints reserved in between. A group of the thread not considered
-now is therefore sure when that depth covers its branches plus those of the
-considered group.
-For the considered thread both outcomes must be covered: its present group on
-the offer alone, and the group behind it (skid or input) on the offer less the
-present group's branches. Only flops and the input decode feed this logic,
-and the take is not on it. A group that is not sure waits outside the choice while
-another thread has a group that can be considered, and no RN1 cycle is spent
-on it. When no thread has such a group we still consider one, because no
-other group could use the cycle. Such a group is one that its offer covers
-unless a reservation takes its checkpoints, then one that a single freed
-checkpoint would cover, then any, alternating between threads.
+That offer is worked out in rename from the checkpoint unit's thread-live
+flops (``ck_thread_live``), which hold every checkpoint a thread owns after
+the releases of the cycle before. The checkpoint unit registers its offer
+from the same owned vector and the reservation of this cycle, so rename adds
+the considered group's branches to its thread's count for the take form and
+applies the unit's rule: a thread may take a checkpoint while the free count
+after it still covers the reserve owed to the other thread. A checkpoint
+resolved in the cycle before is still held in this cycle's offer but is free
+in the next, and only the thread-live flops show it.
 
-Two threads contend when both have a waiting group with branches and the
-offer of one of them covers its own group but not the two together. A turn
-flop names the thread that did not reserve last, and its group goes first.
-The choice is made a cycle ahead, so it works out from flops who will hold
-the turn in the next cycle and whether the two groups will contend then,
-once for a take and once for none, and the take selects at the end. When
-they will contend, the holder's group is chosen, and the contest costs no
-RN1 cycle. The turn passes on with every reservation, so two threads that
-contend for the last checkpoints take them in turn and neither can starve
-the other. It also passes when the group of the thread that holds it is
-considered and does not advance, for lack of registers or credit say, so
-the other thread holds back at most once for it. In a long stall the turn,
-and with it the choice, alternates between the threads, and the group
-considered when the stall ends is taken in that cycle.
+The choice then takes, in this order:
 
-The prediction uses the present offers less the present reservation. An
-offer can also grow by a freed checkpoint and start a contest that was not
-foreseen. The considered group of the thread without the turn then does not
-take in that cycle (``ck_yield``), and the holder's group becomes sure and is
-chosen next. The yield of each thread is formed from its own group flops and
-selected by ``pick_tid`` at the end, and the turn prediction is formed for
-each thread that could be considered and selected the same way, to keep the
-load on the choice flop down. A group that its offer alone covers but that
-is not sure is also passed over once and then chosen on its offer alone,
-which helps when the considered group waits for registers.
+- the group of the thread that holds the turn, when both threads will have a
+  group with branches and the offer to the holder covers its group but not
+  both groups together (a contest)
+- a group that its offer will cover, alternating when both are covered
+- any group, alternating, when no offer covers one
+
+A group that waits for its own checkpoints therefore never takes RN1 from a
+group that can advance, and no rename cycle is lost to a contest. The turn
+flop names the thread that goes first in a contest. It passes on with every
+reservation, so two threads that contend for the last checkpoints take them
+in turn. It also passes when the group of the thread that holds it is
+considered and does not advance, for lack of registers or credit say, so the
+other thread waits at most once for it. In a long stall the turn, and with it
+the choice, alternates between the threads, and the group considered when
+the stall ends is taken in that cycle. Thread 0 holds the turn after reset.
+
+``ck_avail_more`` of the checkpoint unit is read only by the bound checker,
+which compares the choice with the unit's own offer (``a_covered_considered``
+and ``a_contest_turn``).
 
 The considered group advances when all of these hold:
 
@@ -142,7 +133,6 @@ The considered group advances when all of these hold:
   picked thread)
 - a credit is free
 - its thread has no redirect in this cycle and is not walking
-- it does not yield to the other thread's waiting group (``ck_yield``)
 
 The need is an upper bound, so the check needs no map or count read. The
 offer and the checkpoint ids on entry to RN2 already exclude what RN2 holds,
@@ -302,8 +292,8 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
      - Checkpoint offer of the checkpoint unit
    * - ``ck_avail_more``
      - in
-     - Checkpoints each thread could take beyond one group's worth, for the
-       sure test and the yield
+     - Checkpoints each thread could take beyond one group's worth, read
+       by the bound checker only
    * - ``rn_ck_reserve``
      - out
      - Takes the offered ids as the group enters RN2
@@ -460,11 +450,27 @@ sustains one group per cycle whenever credit, registers and checkpoints
 allow, the case fails unless a group enters RN2 in R+1 for every d. Before
 the turn prediction, the stalls with even d lost that cycle.
 
+``ckpt_cover_freed`` (large) has a freed checkpoint meet a credit stall.
+Thread 1 holds three checkpoints, the youngest K, and thread 0 eleven,
+thread 0 reserving last, so two are free and thread 1 has the turn. Groups of
+thread 0 without branches use up the credits. Thread 0 presents a group of
+two branches in cycle A, and thread 1 one of two branches in A+1 and one of
+one branch in A+2. In R = A+2+d a credit is returned, and then one in every
+cycle, and K is resolved in R, for d from 0 to 7. The groups have no
+destinations. The testbench keeps its own account of the checkpoints each
+thread may take, counting one resolved in this cycle or the one before as
+still held, and fails a cycle after R in which a waiting group is covered,
+a credit is free and no group enters RN2. It also needs a group in R+1 and,
+when thread 1's group of two branches took R+1, its group of one branch in
+R+2.
+
 The bound checker alp_rename_sva holds the candidate, checkpoint, credit,
-kill, event and walk properties. It also checks that a group chosen as sure
-of its checkpoints never stalls for them, that a yield takes nothing and is
-never held for two cycles in a row, that the considered thread holds a
-group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
+kill, event and walk properties. It also checks, against the checkpoint
+unit's offer of the cycle, that the considered group is covered whenever a
+group in RN1 of a thread without a redirect is covered and the considered
+thread has none (``a_covered_considered``), that in a contest the thread
+that holds the turn is considered (``a_contest_turn``), that the considered
+thread holds a group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
 checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.

@@ -263,7 +263,9 @@ layout buffering, printed beside it.
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
 | alp_pwrmgr | +66.0 / +95.0 | alp_csr | +213.5 / +163.5 |
 
-The small top level's synthesis step gives +73.0 / +3.9 ps. Every run meets
+The rename unit of commit 089a96d, whose thread choice works out the next
+checkpoint offer, gives +27.9 / +13.9 ps (`make synth-unit UNIT=alp_rename
+BUILD=large`). The small top level's synthesis step gives +73.0 / +3.9 ps. Every run meets
 the period by the estimate. `make synth` of the whole top level on the same
 RTL gives -154.8 ps on ideal clocks and +9.5 ps on the estimate for the
 large build (691,742 cells), and +47.0 / +8.4 ps for the small build
