@@ -321,11 +321,12 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   57.3% against 60% (replays 1.45%), while x25 to x31 keep their entries.
   The large build's figures meet both targets on that traffic (78.2%,
   0.08%).
-- `ckpt_passed_meet_large` still has 32 cycles in which nothing leaves the
-  first rename stage while the two threads' groups contend for checkpoints.
-  The interface allows such a cycle only when a checkpoint freed in the
-  cycle before starts the contest, and the test does not yet check that
-  every one of them is of that kind.
+- A group that needs two checkpoints can wait as long as the other thread
+  takes every checkpoint as it is freed one at a time, because a covered
+  group always enters the second rename stage and no contest arises while
+  only one checkpoint is free. Rounds 4 and 5 of `ckpt_passed_meet_large`
+  show waits of 134 and 133 cycles. The interface gives no bound for such a
+  wait.
 - The mutant proofs of M22 and M23 (checkpoint unit) were not run again on
   this RTL, whose checkpoint unit writes the ages of every offered
   checkpoint. Those of M05, M12 and M26 (rename) and their variants were run
