@@ -757,9 +757,10 @@ waits for.
        cycle R. Thread 1's group of two took R+1, and in R+2 only K was
        offered, but the choice, made in R+1 from that cycle's offer, took
        thread 0's group, which K does not cover, and nothing entered the
-       second stage. On random traffic with scarce checkpoints 115 of 4,000
-       cycles were lost this way, to a yield after a freed checkpoint, or to
-       a passed-over group chosen after the other thread had taken its offer.
+       second stage. On two-thread traffic with scarce checkpoints
+       (``ckpt_contest_traffic_large``) 125 of 2,072 covered first-stage
+       cycles were lost this way, or to a yield after a freed checkpoint
+       started a contest.
      - Medium
      - Rename works out the offer of the next cycle from the checkpoint
        unit's thread-live flops, for its own reservation and for none, with
