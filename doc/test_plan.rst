@@ -91,8 +91,9 @@ logs of the programs in ``dv/tests/cases/programs``.
        ``stray_ckpt_held_same``, ``stray_ckpt_held_next``,
        ``stray_ckpt_held_second``, ``stray_ckpt_traffic``,
        ``ckpt_wait_other``, ``ckpt_passed_meet``,
-       ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7`` (see the section
-       of that name)
+       ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7``,
+       ``ckpt_turn_resolve_d0`` to ``ckpt_turn_resolve_d7``,
+       ``ckpt_contest_traffic`` (see the section of that name)
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -643,15 +644,17 @@ and the output credit is granted in full before the case starts.
        oldest group is short of checkpoints. A group
        with branches leaves the first stage after at most 4 other cycles in
        which its checkpoints were open to it (a bound of the test, the
-       specification gives none). An empty output cycle in which both
-       oldest groups are covered by their own offers, and one's branches
-       would leave the other short, is the turn wait that the interface
-       allows, and two in a row fail. The meeting is counted on the ports: a
+       specification gives none). No lost first-stage cycle (below), and
+       in particular no empty output cycle in which both oldest groups are
+       covered by their own offers, one's branches would leave the other
+       short, and a credit is held. The meeting is counted on the ports: a
        group shown with checkpoints, then an empty output cycle, while the
        other thread's oldest group was covered in the first of the two
-       stage cycles and short in the second. Meetings and turn waits
-       together must be reached at least once (36 turn waits on the seed of
-       the list, on 853ab9e)
+       stage cycles and short in the second. Meetings, turn waits and
+       contests (first-stage cycles in which the takeable checkpoints cover
+       either oldest group alone but not both) together must be reached at
+       least once (74 contests on the seed of the list, on the RTL of
+       ed785f7)
    * - ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7`` (large), one test
        per d
      - Credit returns held from the start. Thread 0 renames five groups of
@@ -669,6 +672,31 @@ and the output credit is granted in full before the case starts.
        15 checkpoints then live in the model. The other group not shown
        before C, and shown in C+4 with both checkpoints. Every group and
        operand as the model gives it, and the leak check
+   * - ``ckpt_turn_resolve_d0`` to ``ckpt_turn_resolve_d7`` (large), one
+       test per d
+     - Credit returns held from the start. Thread 1 renames a group of two
+       branches and one of one branch (checkpoint K), then thread 0 five
+       groups of two branches and one of one (11), so 2 are free and thread
+       1 holds the turn. ``CKPT_FREE`` is read. Branch-free groups of
+       thread 0 take the credits left. Thread 0 presents a group of two
+       branches in cycle A, and thread 1 one in A+1 and a group of one
+       branch in A+2. In R = A+3+d K is resolved and a credit is returned,
+       and a credit in every cycle after it. From R+10 every checkpoint
+       goes back
+     - ``CKPT_FREE`` reads 2. A group of two branches, of either thread,
+       shown in R+3. When it is thread 1's, thread 1's group of one branch
+       shown in R+4, because K covers it in R+2 and does not cover thread
+       0's group. No lost first-stage cycle
+   * - ``ckpt_contest_traffic`` (large, two seeds)
+     - 4,000 cycles in which both threads present groups of 1 to 8 slots
+       with up to two branches and no destinations whenever they are ready,
+       in turn when both are. A credit is returned whenever fewer than 15
+       are outstanding, and one live checkpoint is resolved in 45% of the
+       cycles
+     - No lost first-stage cycle. At least 100 first-stage cycles with a
+       group of each thread whose takeable checkpoints cover either group
+       alone but not both, counted on the ``COVER directed`` line with the
+       cycles judged and the covered ones
 
 ``ckpt_passed_meet`` keeps its own account of the checkpoints from the
 ports. A checkpoint shown with a group in cycle S was reserved when the group
@@ -676,6 +704,16 @@ left the first stage in S-2 and is taken from S-1, and one resolved in C can
 be taken again from C+2. A group of a thread can take k of them when the free
 count less k still covers the reserve owed to the other thread,
 ``CKPT_RESERVE`` less what that thread holds.
+
+The same account judges every first-stage cycle of ``ckpt_passed_meet``,
+``ckpt_turn_resolve`` and ``ckpt_contest_traffic``. A thread's oldest group
+that is not yet shown and was accepted before the cycle is waiting in it. The
+cycle is lost when a waiting group is covered by the checkpoints its thread
+can take, a credit is held at the start of the cycle, the model has 16 free
+registers of each class for a group with destinations, and no group is shown
+two cycles later. Covering one of two contending groups is enough, because
+rename sustains one group per cycle. Each test prints its first lost cycles on
+``LOST`` lines.
 
 ``ckpt_turn_credit`` takes its cycles from the Rename bus and Renamed groups
 sections of the interface. A group accepted in cycle C is shown in C+3 at the

@@ -21,17 +21,26 @@ static const long kHoldShown = 12;
 static const long kCoverBound = 4;
 // contested checkpoints case: cycles the group left without checkpoints waits before a branch of thread 0 resolves
 static const long kTurnHold = 12;
+// resolved checkpoint case: cycles after R at which the rest of the checkpoints go back
+static const long kResolveDrain = 10;
+// contest traffic: cycles of traffic, credits outstanding below which one is returned, share of cycles that resolve
+// one live checkpoint, and lost cycles printed in full
+static const long kContestCycles = 4000;
+static const long kContestCredit = 15;
+static const double kContestResolve = 0.45;
+static const long kLostPrinted = 5;
 
 AlpDirected::AlpDirected(AlpEnv& env, const AlpCfg& cfg, const Options& o)
     : env_(env), cfg_(cfg), name_(o.str("directed", "")) {
   delay_ = static_cast<int>(o.num("stray-delay", 1));
   rounds_ = static_cast<int>(o.num("passed-rounds", rounds_));
   turn_delay_ = static_cast<int>(o.num("turn-delay", turn_delay_));
+  min_contests_ = static_cast<long>(o.num("min-contests", min_contests_));
 }
 
 bool AlpDirected::check(std::string& err) const {
   if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait" && name_ != "ckpt-passed" &&
-      name_ != "ckpt-turn-credit") {
+      name_ != "ckpt-turn-credit" && name_ != "ckpt-turn-resolve" && name_ != "ckpt-contest") {
     err = "unknown directed case " + name_;
     return false;
   }
@@ -42,6 +51,16 @@ bool AlpDirected::check(std::string& err) const {
   if (name_ == "ckpt-turn-credit" && (cfg_.num_ckpts != 16 || cfg_.ckpt_reserve != 2 || cfg_.ckpt_per_group != 2 ||
                                       turn_delay_ < 0 || turn_delay_ > 15)) {
     err = "directed case ckpt-turn-credit needs 16 checkpoints with a reserve of 2, and --turn-delay 0 to 15";
+    return false;
+  }
+  if (name_ == "ckpt-turn-resolve" && (cfg_.num_ckpts != 16 || cfg_.ckpt_reserve != 2 || cfg_.ckpt_per_group != 2 ||
+                                       turn_delay_ < 0 || turn_delay_ > 15)) {
+    err = "directed case ckpt-turn-resolve needs 16 checkpoints with a reserve of 2, and --turn-delay 0 to 15";
+    return false;
+  }
+  if (name_ == "ckpt-contest" && (cfg_.ckpt_reserve < 1 || cfg_.num_ckpts > 16 || cfg_.credit_max < kContestCredit)) {
+    err = "directed case ckpt-contest needs a checkpoint reserve, at most 16 checkpoints and room for " +
+          std::to_string(kContestCredit) + " output credits";
     return false;
   }
   if ((name_ == "stray-free" || name_ == "stray-held") && (delay_ < 0 || delay_ > 2)) {
@@ -173,7 +192,8 @@ void AlpDirected::cycle(AlpEnv& e) {
     return;
   }
   if (start_ < 0) start_ = e.traffic_start_ + kSettle;
-  if (name_ == "ckpt-passed")
+  if (name_ == "ckpt-turn-resolve") resolve_watch(e);
+  if (watched())
     passed_watch(e);
   else
     watch_output(e);
@@ -185,8 +205,17 @@ void AlpDirected::cycle(AlpEnv& e) {
     turn_case(e);
   else if (name_ == "ckpt-passed")
     passed_case(e);
+  else if (name_ == "ckpt-turn-resolve")
+    resolve_case(e);
+  else if (name_ == "ckpt-contest")
+    contest_case(e);
   else
     stray_case(e);
+}
+
+// cases whose groups are followed through open_ and judged for lost rename cycles
+bool AlpDirected::watched() const {
+  return name_ == "ckpt-passed" || name_ == "ckpt-turn-resolve" || name_ == "ckpt-contest";
 }
 
 // MISPREDICT OF A CHECKPOINT NOT LIVE FOR THE THREAD
@@ -412,14 +441,35 @@ bool AlpDirected::report() {
                 "turn_waits %ld held_back %ld lost_other %ld longest_wait %ld most_covered %ld failures %d\n",
                 name_.c_str(), round_, case_shown_, meetings_, meetings_follower_, turn_waits_, held_back_,
                 lost_other_, longest_wait_, most_covered_, failures_);
-    if (done_ && meetings_ + turn_waits_ == 0)
+    if (done_ && meetings_ + turn_waits_ + contests_ == 0)
       bad("no contest for the last checkpoints reached: no passed-over group met the other thread's last "
-          "reservation and no group waited for the other thread's contested checkpoints");
+          "reservation, and in no RN1 cycle did the takeable checkpoints cover either group alone but not both");
     if (held_back_ > 1)
       bad(std::to_string(held_back_) + " output cycles lost in all, each with a thread's ready group held back by a "
           "group of the other thread short of checkpoints");
     if (lost_other_ > 1) bad(std::to_string(lost_other_) + " output cycles lost in all with a group ready");
-  } else {
+  }
+  if (watched()) {
+    std::printf("COVER directed %s rn1_cycles %ld both_waiting %ld contests %ld covered %ld lost %ld lost_both %ld "
+                "lost_fresh %ld turn_waits %ld turn_waits_no_credit %ld\n",
+                name_.c_str(), rn1_cycles_, both_waiting_, contests_, covered_, lost_, lost_both_, lost_fresh_,
+                turn_waits_, turn_waits_no_credit_);
+    if (lost_ > 0)
+      bad(std::to_string(lost_) + " RN1 cycles in which the takeable checkpoints, credit and registers cover a waiting "
+          "group and no group entered RN2 (" + std::to_string(lost_both_) + " with a group of each thread waiting, " +
+          std::to_string(lost_fresh_) + " with a checkpoint freed for groups in that cycle)");
+    if (turn_waits_ - turn_waits_no_credit_ > 0)
+      bad(std::to_string(turn_waits_ - turn_waits_no_credit_) + " RN1 cycles in which both threads' groups were "
+          "covered by their own offers and contended, credit allowed, and no group entered RN2");
+  }
+  if (name_ == "ckpt-contest") {
+    std::printf("COVER directed %s groups %ld %ld resolutions %ld\n", name_.c_str(), contest_groups_[0],
+                contest_groups_[1], contest_resolves_);
+    if (contests_ < min_contests_)
+      bad("only " + std::to_string(contests_) + " RN1 cycles in which the takeable checkpoints cover either group "
+          "alone but not both, at least " + std::to_string(min_contests_) + " wanted");
+  }
+  if (!watched()) {
     std::printf("COVER directed %s groups_shown %ld failures %d other_groups %d other_ready_low %ld other_late %ld\n",
                 name_.c_str(), shown_, failures_, other_groups_, other_ready_low_, other_late_);
   }
@@ -436,8 +486,11 @@ bool AlpDirected::report() {
 int AlpDirected::held_at(long cycle, int tid) const {
   int n = 0;
   for (int id = 0; id < cfg_.num_ckpts; id++)
-    for (const Span& s : spans_[id])
-      if ((tid < 0 || s.tid == tid) && s.taken < cycle && (s.freed < 0 || s.freed + 2 > cycle)) n++;
+    for (auto s = spans_[id].rbegin(); s != spans_[id].rend(); ++s) {
+      if (s->taken >= cycle) continue;
+      if (s->freed >= 0 && s->freed + 2 <= cycle) break;  // older spans of the id were freed before this one
+      if (tid < 0 || s->tid == tid) n++;
+    }
   return n;
 }
 
@@ -472,6 +525,7 @@ bool AlpDirected::present_case(int tid, const std::vector<UopP>& slots) {
   for (std::size_t s = 0; s < slots.size(); s++) {
     if (!slots[s]) continue;
     g.slots |= 1u << s;
+    if (slots[s]->d.dst.valid) g.dests++;
     if (slots[s]->d.branch) {
       g.branches |= 1u << s;
       g.need++;
@@ -527,6 +581,7 @@ void AlpDirected::passed_watch(AlpEnv& e) {
   granted_[now] = e.credit_granted_;
   shown_upto_[now] = e.groups_since_reset_;
   reserved_by_[now] = -1;
+  choice_watch(e);
 
   if (e.top_->rn_out_valid) {
     const int tid = e.top_->rn_out_tid;
@@ -558,7 +613,7 @@ void AlpDirected::passed_watch(AlpEnv& e) {
         round_wait_ = std::max(round_wait_, wait);
         most_covered_ = std::max(most_covered_, g.covered - 1);
         round_covered_ = std::max(round_covered_, g.covered - 1);
-        if (g.covered - 1 > kCoverBound)
+        if (g.covered - 1 > kCoverBound && name_ == "ckpt-passed")
           bad("group of thread " + std::to_string(tid) + " accepted in cycle " + std::to_string(g.accept) +
               " left RN1 in cycle " + std::to_string(left) + " after " + std::to_string(g.covered - 1) +
               " other RN1 cycles with its checkpoints open to it, the first " + std::to_string(wait) +
@@ -596,21 +651,24 @@ void AlpDirected::passed_watch(AlpEnv& e) {
     }
     const bool held = (ready[0] && short_of[1]) || (ready[1] && short_of[0]);
     if (contested) {
+      // every such cycle is lost while credit and registers allow either group
       turn_waits_++;
-      if (last_turn_wait_ == x - 1)
-        bad("nothing left RN1 in cycles " + std::to_string(x - 1) + " and " + std::to_string(x) +
-            " with both threads' groups covered by their own offers");
+      if (!ready[0] && !ready[1]) turn_waits_no_credit_++;
+      if ((ready[0] || ready[1]) && turn_waits_ - turn_waits_no_credit_ <= kLostPrinted)
+        bad("nothing left RN1 in cycle " + std::to_string(x) + " with both threads' groups covered by their own "
+            "offers and contending (thread 0 accepted in cycle " + std::to_string(open_[0].front().accept) +
+            ", thread 1 in cycle " + std::to_string(open_[1].front().accept) + ")");
       last_turn_wait_ = x;
     } else if (held) {
       held_back_++;
       const int u = ready[0] && short_of[1] ? 0 : 1;
-      if (held_back_ == 1)
+      if (held_back_ == 1 && name_ == "ckpt-passed")
         bad("thread " + std::to_string(u) + "'s group accepted in cycle " + std::to_string(open_[u].front().accept) +
             " was ready in RN1 cycle " + std::to_string(x) + " and nothing left RN1, while thread " +
             std::to_string(1 - u) + "'s group waited for checkpoints");
     } else if (ready[0] || ready[1]) {
       lost_other_++;
-      if (lost_other_ == 1)
+      if (lost_other_ == 1 && name_ == "ckpt-passed")
         bad("nothing left RN1 in cycle " + std::to_string(x) + " with a group covered by its checkpoints and credit");
     }
 
@@ -963,4 +1021,361 @@ void AlpDirected::turn_case(AlpEnv& e) {
       e.credit_granted_ != granted_at_credit_ + now - credit_from_)
     bad("testbench: no credit returned in cycle " + std::to_string(now - 1));
   if (done_) e.hold_credit_ = false;
+}
+
+// LOST RENAME CYCLES
+// Judges RN1 cycle x = now - 2 before the group shown now is taken off open_, so each thread's oldest open group is
+// the one that was in RN1 in x. The RN2 entry is not on the ports: a group that enters RN2 in x is shown in x+2,
+// because the second rename stage and the output register take a cycle each and never stall. A group accepted in c is
+// in RN1 from c+1 once every older group of its thread has left.
+void AlpDirected::choice_watch(AlpEnv& e) {
+  const long now = e.cycle_;
+  const long x = now - 2;
+  if (x <= start_) return;
+  const int W = cfg_.rn_width;
+  const bool entered = e.top_->rn_out_valid;
+  const long credit = credit_at(x);
+  if (credit < 0) {
+    bad("testbench: no credit record for RN1 cycle " + std::to_string(x));
+    return;
+  }
+
+  bool waiting[2] = {false, false};
+  bool alone[2] = {false, false};   // covered by the thread's own takeable checkpoints
+  bool allowed[2] = {false, false};  // ... and by credit and registers
+  int need[2] = {0, 0};
+  for (int t = 0; t < 2; t++) {
+    if (open_[t].empty() || open_[t].front().accept > x - 1) continue;
+    const CaseGroup& g = open_[t].front();
+    waiting[t] = true;
+    need[t] = g.need;
+    alone[t] = g.need <= offer_at(x, t);
+    const bool regs = g.dests == 0 || (e.model_.free_regs(0) >= 2 * W && e.model_.free_regs(1) >= 2 * W);
+    allowed[t] = alone[t] && credit >= 1 && regs;
+  }
+  if (!waiting[0] && !waiting[1]) return;
+  rn1_cycles_++;
+
+  // contest: either group fits alone, within its thread's limit, but not both
+  const int limit = cfg_.num_ckpts - cfg_.ckpt_reserve;
+  const int free = cfg_.num_ckpts - held_at(x, -1);
+  const int held[2] = {held_at(x, 0), held_at(x, 1)};
+  if (waiting[0] && waiting[1]) {
+    both_waiting_++;
+    const bool fit = need[0] + need[1] <= free && held[0] + need[0] <= limit && held[1] + need[1] <= limit;
+    if (alone[0] && alone[1] && !fit) contests_++;
+  }
+  if (!allowed[0] && !allowed[1]) return;
+  covered_++;
+  if (entered) return;
+
+  lost_++;
+  if (waiting[0] && waiting[1]) lost_both_++;
+  int fresh = 0;
+  for (int id = 0; id < cfg_.num_ckpts; id++)
+    for (const Span& s : spans_[id])
+      if (s.freed == x - 2) fresh++;
+  if (fresh) lost_fresh_++;
+  if (lost_ <= kLostPrinted) {
+    std::string state;
+    for (int t = 0; t < 2; t++) {
+      state += " thread " + std::to_string(t) + ":";
+      if (!waiting[t]) {
+        state += " no group,";
+      } else {
+        state += " group accepted in cycle " + std::to_string(open_[t].front().accept) + " needs " +
+                 std::to_string(need[t]) + ", offered " + std::to_string(offer_at(x, t)) + ",";
+      }
+      state += " holds " + std::to_string(held[t]) + ";";
+    }
+    std::printf("LOST %s: RN1 cycle %ld, nothing entered RN2 (nothing shown in cycle %ld):%s free %d, credit %ld, "
+                "checkpoints freed for groups from this cycle %d\n",
+                name_.c_str(), x, now, state.c_str(), free, credit, fresh);
+    if (lost_ == 1)
+      bad("RN1 cycle " + std::to_string(x) + " lost: a waiting group was covered by the takeable checkpoints, credit "
+          "and registers, and no group entered RN2");
+  }
+}
+
+// a group of the given size without destinations, its branches on random slots
+std::vector<UopP> AlpDirected::plain(int tid, int slots, int branches) {
+  const int W = cfg_.rn_width;
+  std::vector<int> order(slots);
+  for (int s = 0; s < slots; s++) order[s] = s;
+  std::shuffle(order.begin(), order.end(), env_.rng_);
+  std::vector<UopP> g(W);
+  for (int s = 0; s < slots; s++) {
+    if (std::find(order.begin(), order.begin() + branches, s) != order.begin() + branches) {
+      g[s] = make_uop(tid, branch_desc());
+    } else {
+      UopDesc d;
+      d.src[0].valid = true;
+      d.src[0].num = 3;
+      g[s] = make_uop(tid, d);
+    }
+  }
+  return g;
+}
+
+// resolves live checkpoints of groups already shown, up to the resolutions of one cycle; true while any is live
+bool AlpDirected::resolve_all(AlpEnv& e) {
+  bool live = false;
+  for (int id = 0; id < cfg_.num_ckpts; id++)
+    if (!spans_[id].empty() && spans_[id].back().freed < 0) {
+      live = true;
+      resolve_now(e, id);
+    }
+  return live;
+}
+
+// CHECKPOINT FREED BEHIND A CONTEST
+// Thread 1 holds 3 checkpoints (the last one K) and thread 0, which reserved last, holds 11, so 2 are free and thread 1
+// holds the turn. With no credit held, thread 0's group of two branches is accepted in A and thread 1's in A+1, with
+// thread 1's group of one branch accepted in A+2 behind it. In R = A+3+d a credit is returned, and every cycle after,
+// and K is resolved, so it can be taken from R+2. Either group of two can enter RN2 in R+1. When it is thread 1's, K
+// covers thread 1's group of one branch in R+2 and not thread 0's group, so that group enters RN2 in R+2 and is shown
+// in R+4.
+void AlpDirected::resolve_watch(AlpEnv& e) {
+  const long now = e.cycle_;
+  if (resolve_r_ < 0 || !e.top_->rn_out_valid) return;
+  const int tid = e.top_->rn_out_tid;
+  if (open_[tid].empty()) return;
+  const long accept = open_[tid].front().accept;
+  if (shown_first_ < 0 && accept == pair_accept_[tid]) {
+    shown_first_ = now;
+    first_thread_ = tid;
+  }
+  if (tid == 1 && accept == accept_one_) shown_one_ = now;
+}
+
+void AlpDirected::resolve_case(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int fill = cfg_.num_ckpts - cfg_.ckpt_reserve - 3;  // thread 0's checkpoints, 2 left free
+  e.hold_resolve_[0] = e.hold_resolve_[1] = true;
+
+  switch (step_) {
+    case 0:
+      // thread 1 takes 3 checkpoints, and no credit goes back from here
+      e.hold_credit_ = true;
+      if (!e.rdy_[1]) break;
+      present_case(1, plain(1, 2, 2));
+      step_ = 1;
+      break;
+    case 1:
+      if (!e.rdy_[1]) break;
+      present_case(1, plain(1, 1, 1));
+      at_ = now;
+      step_ = 2;
+      break;
+    case 2:
+      // thread 0 reserves last, so thread 1 holds the turn
+      if (!open_[1].empty()) {
+        if (now > at_ + 40) {
+          bad("thread 1's first groups not shown by cycle " + std::to_string(now));
+          done_ = true;
+        }
+        break;
+      }
+      if (!e.rdy_[0]) break;
+      present_case(0, plain(0, setup_groups_ < 5 ? 2 : 1, setup_groups_ < 5 ? 2 : 1));
+      at_ = now;
+      if (++setup_groups_ == 6) step_ = 3;
+      break;
+    case 3:
+      if (open_[0].empty() && e.model_.live_ckpts(0) == fill && e.model_.live_ckpts(1) == 3) {
+        long last = -1;
+        for (int id = 0; id < cfg_.num_ckpts; id++)
+          if (!spans_[id].empty() && spans_[id].back().tid == 1 && spans_[id].back().taken > last) {
+            last = spans_[id].back().taken;
+            resolve_ckpt_ = id;
+          }
+        read_ckpt_free(2);
+        at_ = now;
+        step_ = 4;
+      } else if (now > at_ + 40) {
+        bad("thread 0 holds " + std::to_string(e.model_.live_ckpts(0)) + " checkpoints and thread 1 " +
+            std::to_string(e.model_.live_ckpts(1)) + ", expected " + std::to_string(fill) + " and 3");
+        done_ = true;
+      }
+      break;
+    case 4: {
+      // groups of thread 0 without branches take the credits still held
+      const long unclaimed = e.credit_granted_ - e.groups_since_reset_ -
+                             static_cast<long>(open_[0].size() + open_[1].size());
+      at_ = now;
+      if (unclaimed <= 0)
+        step_ = 5;
+      else if (e.rdy_[0])
+        present_case(0, plain(0, cfg_.rn_width, 0));
+      break;
+    }
+    case 5:
+      if (!open_[0].empty() || !open_[1].empty() || e.credit_granted_ != e.groups_since_reset_) {
+        if (now > at_ + 40) {
+          bad("credit or groups left in the block by cycle " + std::to_string(now));
+          done_ = true;
+        }
+        break;
+      }
+      if (!e.rdy_[0]) break;
+      present_case(0, plain(0, 2, 2));
+      pair_accept_[0] = now;
+      step_ = 6;
+      break;
+    case 6:
+      if (!e.rdy_[1]) {
+        bad("rn_in_ready[1] low in cycle " + std::to_string(now) + ", the cycle after thread 0's group of two branches");
+        done_ = true;
+        break;
+      }
+      present_case(1, plain(1, 2, 2));
+      pair_accept_[1] = now;
+      step_ = 7;
+      break;
+    case 7:
+      if (!e.rdy_[1]) {
+        bad("rn_in_ready[1] low in cycle " + std::to_string(now) + ", with one group of thread 1 in the block");
+        done_ = true;
+        break;
+      }
+      present_case(1, plain(1, 1, 1));
+      accept_one_ = now;
+      resolve_r_ = now + 1 + turn_delay_;  // d cycles after the last group of the case is accepted
+      std::printf("CASE %s: thread 1 holds 3 checkpoints (the last %d) and thread 0, which reserved last, holds %d; no "
+                  "credit held; groups of two branches accepted from thread 0 in cycle %ld and thread 1 in cycle %ld, "
+                  "thread 1's group of one branch in cycle %ld; in cycle %ld (d = %d) checkpoint %d resolved and a "
+                  "credit returned, and a credit in every cycle after\n",
+                  name_.c_str(), resolve_ckpt_, fill, pair_accept_[0], pair_accept_[1], accept_one_, resolve_r_,
+                  turn_delay_, resolve_ckpt_);
+      std::printf("CASE %s: expected a group of two branches shown in cycle %ld; if it is thread 1's, thread 1's group "
+                  "of one branch shown in cycle %ld; no RN1 cycle lost while a waiting group is covered\n",
+                  name_.c_str(), resolve_r_ + 3, resolve_r_ + 4);
+      step_ = 8;
+      [[fallthrough]];
+    case 8:
+      if (now < resolve_r_) break;
+      e.hold_credit_ = false;
+      granted_at_credit_ = e.credit_granted_;
+      if (!resolve_now(e, resolve_ckpt_)) {
+        bad("testbench: checkpoint " + std::to_string(resolve_ckpt_) + " could not be resolved in cycle " +
+            std::to_string(now));
+        done_ = true;
+        break;
+      }
+      step_ = 9;
+      break;
+    case 9:
+      if (now < resolve_r_ + kResolveDrain) break;
+      if (shown_first_ != resolve_r_ + 3)
+        bad("no group entered RN2 in cycle " + std::to_string(resolve_r_ + 1) + " (R+1): the first group of two "
+            "branches was shown in cycle " + std::to_string(shown_first_) + ", expected " +
+            std::to_string(resolve_r_ + 3) + ", with 2 checkpoints offered and credit from cycle " +
+            std::to_string(resolve_r_));
+      if (first_thread_ == 1 && shown_one_ != resolve_r_ + 4)
+        bad("thread 1's group of one branch shown in cycle " + std::to_string(shown_one_) + ", expected " +
+            std::to_string(resolve_r_ + 4) + ": in cycle " + std::to_string(resolve_r_ + 2) + " checkpoint " +
+            std::to_string(resolve_ckpt_) + ", resolved in cycle " + std::to_string(resolve_r_) +
+            ", covers it and not thread 0's group of two");
+      std::printf("CASE %s: offered in R+1 to thread 0 %d, thread 1 %d; in R+2 to thread 0 %d, thread 1 %d\n",
+                  name_.c_str(), offer_at(resolve_r_ + 1, 0), offer_at(resolve_r_ + 1, 1),
+                  offer_at(resolve_r_ + 2, 0), offer_at(resolve_r_ + 2, 1));
+      std::printf("CASE %s: seen thread %d's group of two branches shown in cycle %ld (R+%ld), thread 1's group of one "
+                  "branch %s%ld%s\n",
+                  name_.c_str(), first_thread_, shown_first_, shown_first_ - resolve_r_,
+                  shown_one_ < 0 ? "not shown by cycle " : "shown in cycle ", shown_one_ < 0 ? now : shown_one_,
+                  shown_one_ < 0 ? "" : (" (R+" + std::to_string(shown_one_ - resolve_r_) + ")").c_str());
+      at_ = now;
+      step_ = 10;
+      [[fallthrough]];
+    case 10:
+      // the rest goes back, two a cycle
+      if (!resolve_all(e) && open_[0].empty() && open_[1].empty()) {
+        e.hold_resolve_[0] = e.hold_resolve_[1] = false;
+        done_ = true;
+      } else if (now > at_ + 100) {
+        bad("groups of the case not shown by cycle " + std::to_string(now));
+        done_ = true;
+      }
+      break;
+  }
+
+  // credit from R on
+  if (step_ >= 9 && now > resolve_r_ && now <= resolve_r_ + 4 &&
+      e.credit_granted_ != granted_at_credit_ + now - resolve_r_)
+    bad("testbench: no credit returned in cycle " + std::to_string(now - 1));
+  if (done_) e.hold_credit_ = false;
+}
+
+// CONTEST TRAFFIC
+// Both threads present groups of 1 to 8 slots with up to two branches and no destinations whenever they are ready,
+// taking turns when both are. A credit goes back whenever fewer than 15 are outstanding, and one live checkpoint is
+// resolved in 45% of the cycles, so the checkpoints run short while credit and registers do not.
+void AlpDirected::contest_case(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int W = cfg_.rn_width;
+  e.hold_resolve_[0] = e.hold_resolve_[1] = true;
+  e.hold_credit_ = true;
+  if (e.credit_to_grant_ == 0 && e.credit_granted_ - e.groups_since_reset_ < kContestCredit) e.credit_to_grant_ = 1;
+
+  if (step_ == 0) {
+    std::printf("CASE %s: %ld cycles of groups of 1 to %d slots with up to %d branches and no destinations from both "
+                "threads whenever ready, in turn when both are; a credit returned whenever fewer than %ld are "
+                "outstanding; one live checkpoint resolved in %.0f%% of the cycles\n",
+                name_.c_str(), kContestCycles, W, cfg_.ckpt_per_group, kContestCredit, 100 * kContestResolve);
+    std::printf("CASE %s: expected a group entering RN2 in every RN1 cycle in which the checkpoints groups may take "
+                "(freed in C, takeable from C+2, within NUM_CKPTS - CKPT_RESERVE per thread), credit and registers "
+                "cover a waiting group; at least %ld cycles in which they cover either group alone but not both\n",
+                name_.c_str(), min_contests_);
+    contest_end_ = now + kContestCycles;
+    step_ = 1;
+  }
+
+  // one live checkpoint of a shown group
+  if (step_ == 1 && e.chance(kContestResolve)) {
+    std::vector<int> live;
+    for (int id = 0; id < cfg_.num_ckpts; id++)
+      if (!spans_[id].empty() && spans_[id].back().freed < 0) live.push_back(id);
+    std::shuffle(live.begin(), live.end(), e.rng_);
+    for (int id : live)
+      if (resolve_now(e, id)) {
+        contest_resolves_++;
+        break;
+      }
+  }
+
+  if (step_ == 1) {
+    if (now < contest_end_) {
+      int tid = -1;
+      if (e.rdy_[0] && e.rdy_[1]) {
+        tid = contest_next_;
+        contest_next_ = 1 - contest_next_;
+      } else if (e.rdy_[0] || e.rdy_[1]) {
+        tid = e.rdy_[0] ? 0 : 1;
+      }
+      if (tid >= 0) {
+        const int slots = e.rnd(1, W);
+        present_case(tid, plain(tid, slots, e.rnd(0, std::min(slots, cfg_.ckpt_per_group))));
+        contest_groups_[tid]++;
+      }
+      return;
+    }
+    at_ = now;
+    step_ = 2;
+  }
+
+  // the rest goes back, two a cycle
+  if (!resolve_all(e) && open_[0].empty() && open_[1].empty()) {
+    std::printf("CASE %s: seen %ld and %ld groups, %ld resolutions, %ld RN1 cycles with a group of each thread, %ld "
+                "contests, %ld covered cycles, %ld lost (%ld with both waiting, %ld with a checkpoint freed for groups "
+                "in that cycle)\n",
+                name_.c_str(), contest_groups_[0], contest_groups_[1], contest_resolves_, both_waiting_, contests_,
+                covered_, lost_, lost_both_, lost_fresh_);
+    e.hold_resolve_[0] = e.hold_resolve_[1] = false;
+    e.hold_credit_ = false;
+    done_ = true;
+  } else if (now > at_ + 200) {
+    bad("groups of the case not shown by cycle " + std::to_string(now));
+    e.hold_credit_ = false;
+    done_ = true;
+  }
 }

@@ -35,6 +35,7 @@ class AlpDirected {
     uint32_t slots = 0;                // slot valid bits as presented
     uint32_t branches = 0;             // branch slots
     int need = 0;                      // checkpoints it takes
+    int dests = 0;                     // slots with a destination
     long first_cover = -1;             // first RN1 cycle with its checkpoints open to it
     long covered = 0;                  // RN1 cycles with its checkpoints open to it, before the one it left in
   };
@@ -46,6 +47,13 @@ class AlpDirected {
   void passed_watch(AlpEnv& e);
   void turn_case(AlpEnv& e);
   void turn_watch(AlpEnv& e);
+  void resolve_case(AlpEnv& e);
+  void resolve_watch(AlpEnv& e);
+  void contest_case(AlpEnv& e);
+  void choice_watch(AlpEnv& e);
+  std::vector<UopP> plain(int tid, int slots, int branches);
+  bool resolve_all(AlpEnv& e);
+  bool watched() const;
   bool present_case(int tid, const std::vector<UopP>& slots);
   std::vector<UopP> follower(int tid);
   bool resolve_now(AlpEnv& e, int id);
@@ -129,6 +137,32 @@ class AlpDirected {
   long pair_shown_[2] = {-1, -1};
   int first_tid_ = -1;                 // thread of the contested group shown first
   long turn_resolve_at_ = -1;          // resolution that frees a checkpoint for the other group
+
+  // lost rename cycles, for every case watched through the passed-over bookkeeping
+  long rn1_cycles_ = 0;                // RN1 cycles judged
+  long both_waiting_ = 0;              // ... with a group of each thread in RN1
+  long contests_ = 0;                  // ... whose takeable checkpoints cover either group alone but not both
+  long covered_ = 0;                   // ... with a waiting group that checkpoints, credit and registers allow
+  long lost_ = 0;                      // covered cycles in which no group entered RN2
+  long lost_both_ = 0;                 // ... with a group of each thread in RN1
+  long lost_fresh_ = 0;                // ... with a checkpoint freed for groups in that cycle
+  long turn_waits_no_credit_ = 0;      // contested holes with no credit or registers for either group
+
+  // ckpt-turn-resolve
+  int resolve_ckpt_ = -1;              // K, thread 1's last checkpoint before the contest
+  long accept_two_ = -1;               // A, thread 0's group of two branches
+  long resolve_r_ = -1;                // R, the first credit and the resolution of K
+  long shown_first_ = -1;              // RN2 entries seen from the output, by the group
+  int first_thread_ = -1;
+  long accept_one_ = -1;               // thread 1's one-branch group
+  long shown_one_ = -1;
+
+  // ckpt-contest
+  long contest_end_ = -1;
+  int contest_next_ = 0;               // thread that presents when both are ready
+  long contest_groups_[2] = {0, 0};
+  long contest_resolves_ = 0;
+  long min_contests_ = 100;
 };
 
 #endif
