@@ -1314,7 +1314,9 @@ void AlpDirected::contest_case(AlpEnv& e) {
   const long now = e.cycle_;
   const int W = cfg_.rn_width;
   e.hold_resolve_[0] = e.hold_resolve_[1] = true;
+  // this rule replaces the harness's own returns, which are dropped so that none is left for the drain
   e.hold_credit_ = true;
+  e.credit_returns_.clear();
   if (e.credit_to_grant_ == 0 && e.credit_granted_ - e.groups_since_reset_ < kContestCredit) e.credit_to_grant_ = 1;
 
   if (step_ == 0) {
