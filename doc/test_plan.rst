@@ -713,7 +713,11 @@ can take, a credit is held at the start of the cycle, the model has 16 free
 registers of each class for a group with destinations, and no group is shown
 two cycles later. Covering one of two contending groups is enough, because
 rename sustains one group per cycle. Each test prints its first lost cycles on
-``LOST`` lines.
+``LOST`` lines. The turn is checked where the ports decide it: in a contest
+in which both groups have credit and registers, and a group of thread u
+reserved checkpoints in the cycle before, the group that enters must be the
+other thread's (``turn_checks`` and ``turn_wrong`` on the ``COVER directed``
+line).
 
 ``ckpt_turn_credit`` takes its cycles from the Rename bus and Renamed groups
 sections of the interface. A group accepted in cycle C is shown in C+3 at the

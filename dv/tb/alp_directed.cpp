@@ -451,9 +451,12 @@ bool AlpDirected::report() {
   }
   if (watched()) {
     std::printf("COVER directed %s rn1_cycles %ld both_waiting %ld contests %ld covered %ld lost %ld lost_both %ld "
-                "lost_fresh %ld turn_waits %ld turn_waits_no_credit %ld\n",
+                "lost_fresh %ld turn_waits %ld turn_waits_no_credit %ld turn_checks %ld turn_wrong %ld\n",
                 name_.c_str(), rn1_cycles_, both_waiting_, contests_, covered_, lost_, lost_both_, lost_fresh_,
-                turn_waits_, turn_waits_no_credit_);
+                turn_waits_, turn_waits_no_credit_, turn_checks_, turn_wrong_);
+    if (turn_wrong_ > 0)
+      bad(std::to_string(turn_wrong_) + " of " + std::to_string(turn_checks_) + " contests right after a "
+          "reservation went to the thread that had just reserved");
     if (lost_ > 0)
       bad(std::to_string(lost_) + " RN1 cycles in which the takeable checkpoints, credit and registers cover a waiting "
           "group and no group entered RN2 (" + std::to_string(lost_both_) + " with a group of each thread waiting, " +
@@ -1065,6 +1068,24 @@ void AlpDirected::choice_watch(AlpEnv& e) {
     const bool fit = need[0] + need[1] <= free && held[0] + need[0] <= limit && held[1] + need[1] <= limit;
     if (alone[0] && alone[1] && !fit) contests_++;
   }
+  // the turn: a reservation in x-1 by thread u hands it to the other thread for x, whatever else happened in x-1
+  auto r = reserved_by_.find(now - 1);
+  const int reserver = r == reserved_by_.end() ? -1 : r->second;
+  if (waiting[0] && waiting[1] && allowed[0] && allowed[1] && reserver >= 0 && entered) {
+    const bool fit = need[0] + need[1] <= free && held[0] + need[0] <= limit && held[1] + need[1] <= limit;
+    if (!fit) {
+      turn_checks_++;
+      const int tid = e.top_->rn_out_tid;
+      if (tid == reserver) {
+        turn_wrong_++;
+        if (turn_wrong_ <= kLostPrinted)
+          bad("RN1 cycle " + std::to_string(x) + ": thread " + std::to_string(tid) + "'s group entered RN2 in a "
+              "contest, but thread " + std::to_string(tid) + " reserved checkpoints in cycle " +
+              std::to_string(x - 1) + ", so thread " + std::to_string(1 - tid) + " holds the turn");
+      }
+    }
+  }
+
   if (!allowed[0] && !allowed[1]) return;
   covered_++;
   if (entered) return;

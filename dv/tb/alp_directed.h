@@ -147,6 +147,8 @@ class AlpDirected {
   long lost_both_ = 0;                 // ... with a group of each thread in RN1
   long lost_fresh_ = 0;                // ... with a checkpoint freed for groups in that cycle
   long turn_waits_no_credit_ = 0;      // contested holes with no credit or registers for either group
+  long turn_checks_ = 0;               // contests entered right after a reservation, whose turn is known
+  long turn_wrong_ = 0;                // ... entered by the thread that had just reserved
 
   // ckpt-turn-resolve
   int resolve_ckpt_ = -1;              // K, thread 1's last checkpoint before the contest
