@@ -1245,7 +1245,8 @@ void AlpDirected::resolve_case(AlpEnv& e) {
       break;
     case 6:
       if (!e.rdy_[1]) {
-        bad("rn_in_ready[1] low in cycle " + std::to_string(now) + ", the cycle after thread 0's group of two branches");
+        bad("rn_in_ready[1] low in cycle " + std::to_string(now) +
+            ", the cycle after thread 0's group of two branches");
         done_ = true;
         break;
       }
