@@ -397,8 +397,10 @@ module alp_alloc (
   // the next cycle from flops
   wire [NUM_BANKS-1:0] take_one;
   wire [NUM_BANKS-1:0] take_two;
-  reg  [NUM_BANKS-1:0] al_held_one_q;
-  reg  [NUM_BANKS-1:0] al_held_two_q;
+  wire [(RN_WIDTH+1)*NUM_BANKS-1:0] need_take_one;  // take of each need
+  wire [(RN_WIDTH+1)*NUM_BANKS-1:0] need_take_two;
+  reg [NUM_BANKS-1:0] al_held_one_q;
+  reg [NUM_BANKS-1:0] al_held_two_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,31 +487,33 @@ module alp_alloc (
   assign next_free_kill = reg_valid & eff_zero & ~alloc_new;
 
   alp_alloc_pick u_pick (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .al_free_kept  (next_free),
-      .al_free_killed(next_free_kill),
-      .rn_pick_valid (rn_pick_valid),
-      .rn_pick_tid   (rn_pick_tid),
-      .rn_pick_need  (rn_pick_need),
-      .al_held_valid (al_held_valid_q),
-      .al_held_tag   (al_held_tag_q),
-      .al_held_one   (al_held_one_q),
-      .al_held_two   (al_held_two_q),
-      .al_held_free  (held_free),
-      .al_search_kill(search_kill),
-      .pm_bank_on    (pm_bank_on),
-      .pm_bank_waking(pm_bank_waking),
-      .al_occ_owned  (al_occ_owned),
-      .al_occ_before (al_occ_before),
-      .al_cand_valid (cand_valid),
-      .al_cand_tag   (cand_tag),
-      .al_pick_bank  (pick_bank),
-      .al_take_one   (take_one),
-      .al_take_two   (take_two),
-      .al_pick_total (pick_total),
-      .al_cap_base   (cap_base),
-      .al_cap_reserve(cap_reserve)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .al_free_kept    (next_free),
+      .al_free_killed  (next_free_kill),
+      .rn_pick_valid   (rn_pick_valid),
+      .rn_pick_tid     (rn_pick_tid),
+      .rn_pick_need    (rn_pick_need),
+      .al_held_valid   (al_held_valid_q),
+      .al_held_tag     (al_held_tag_q),
+      .al_held_one     (al_held_one_q),
+      .al_held_two     (al_held_two_q),
+      .al_held_free    (held_free),
+      .al_search_kill  (search_kill),
+      .pm_bank_on      (pm_bank_on),
+      .pm_bank_waking  (pm_bank_waking),
+      .al_occ_owned    (al_occ_owned),
+      .al_occ_before   (al_occ_before),
+      .al_cand_valid   (cand_valid),
+      .al_cand_tag     (cand_tag),
+      .al_pick_bank    (pick_bank),
+      .al_take_one     (take_one),
+      .al_take_two     (take_two),
+      .al_need_take_one(need_take_one),
+      .al_need_take_two(need_take_two),
+      .al_pick_total   (pick_total),
+      .al_cap_base     (cap_base),
+      .al_cap_reserve  (cap_reserve)
   );
 
   assign al_cand_valid = cand_valid;
@@ -574,6 +578,7 @@ module alp_alloc (
   // binary.
   localparam FREE_W = OCC_W + 1;
   localparam SPARE_MAX = 2 * NUM_BANKS;
+  localparam NEEDS = RN_WIDTH + 1;
 
   wire [NUM_BANKS-1:0] bank_usable = pm_bank_on | pm_bank_waking;
   reg [FREE_W-1:0] bank_used;
@@ -582,10 +587,7 @@ module alp_alloc (
   reg [FREE_W-1:0] held_left;
   reg [3:0] free_above;  // the held group killed
   reg [3:0] held_above;  // the held group kept
-  reg [3:0] above;  // bit j set for more than j + 2 free registers
-  reg [1:0] spare_left;  // thermometer
-  reg [2*NUM_BANKS-1:0] spare_next;
-  reg [NUM_BANKS*SPARE_MAX-1:0] spare_leaves;
+  reg [4*NUM_BANKS-1:0] above;  // bit j set for more than j + 2 free registers
   integer sb;
   integer st;
   integer sj;
@@ -604,42 +606,100 @@ module alp_alloc (
         free_above[sj] = (bank_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
         held_above[sj] = (held_left > sj[FREE_W-1:0] + {{(FREE_W - 2) {1'b0}}, 2'd2});
       end
-      above = {4{bank_usable[sb]}} & (held_free[sb] ? free_above : held_above);
-      if (take_two[sb]) begin
-        spare_left = above[3:2];
-      end else if (take_one[sb]) begin
-        spare_left = above[2:1];
-      end else begin
-        spare_left = above[1:0];
-      end
-      spare_next[2*sb+:2] = {spare_left[1], spare_left[0] & ~spare_left[1]};
-      spare_leaves[sb*SPARE_MAX+:SPARE_MAX] = {{(SPARE_MAX - 2) {1'b0}}, spare_left};
+      above[4*sb+:4] = {4{bank_usable[sb]}} & (held_free[sb] ? free_above : held_above);
     end
   end
 
-  wire [SPARE_MAX-1:0] spare_code;  // thermometer
+  // Figures for each need
+  // With four banks the need is the last input to settle, so the spare
+  // figures are formed for every need and the need selects one after the
+  // sum. With eight banks the power states reach the take later, through
+  // the longer slot sums, so one figure is formed from the take of the need
+  // itself.
+  localparam NEED_SELECT = (NUM_BANKS <= 4);
+  localparam FIGURES = NEED_SELECT ? NEEDS : 1;
 
-  alp_alloc_therm #(
-      .WIDTH(SPARE_MAX),
-      .TERMS(NUM_BANKS)
-  ) u_spare (
-      .al_terms(spare_leaves),
-      .al_sum  (spare_code)
-  );
+  reg [1:0] spare_left;  // thermometer
+  reg [FIGURES*2*NUM_BANKS-1:0] figure_spare_next;
+  reg [FIGURES*NUM_BANKS*SPARE_MAX-1:0] spare_leaves;
+  reg figure_one;
+  reg figure_two;
+  integer su;
 
-  reg [CAP_W-1:0] spare_total;
+  always @* begin
+    for (su = 0; su < FIGURES; su = su + 1) begin
+      for (sb = 0; sb < NUM_BANKS; sb = sb + 1) begin
+        figure_one = NEED_SELECT ? need_take_one[su*NUM_BANKS+sb] : take_one[sb];
+        figure_two = NEED_SELECT ? need_take_two[su*NUM_BANKS+sb] : take_two[sb];
+        if (figure_two) begin
+          spare_left = above[4*sb+2+:2];
+        end else if (figure_one) begin
+          spare_left = above[4*sb+1+:2];
+        end else begin
+          spare_left = above[4*sb+:2];
+        end
+        figure_spare_next[(su*NUM_BANKS+sb)*2+:2] = {spare_left[1], spare_left[0] & ~spare_left[1]};
+        spare_leaves[(su*NUM_BANKS+sb)*SPARE_MAX+:SPARE_MAX] = {
+          {(SPARE_MAX - 2) {1'b0}}, spare_left
+        };
+      end
+    end
+  end
+
+  wire [FIGURES*SPARE_MAX-1:0] spare_code;  // thermometer
+
+  genvar sg;
+  generate
+    for (sg = 0; sg < FIGURES; sg = sg + 1) begin : g_spare
+      alp_alloc_therm #(
+          .WIDTH(SPARE_MAX),
+          .TERMS(NUM_BANKS)
+      ) u_spare (
+          .al_terms(spare_leaves[sg*NUM_BANKS*SPARE_MAX+:NUM_BANKS*SPARE_MAX]),
+          .al_sum  (spare_code[sg*SPARE_MAX+:SPARE_MAX])
+      );
+    end
+  endgenerate
+
+  reg [FIGURES*CAP_W-1:0] figure_total;
   integer sm;
 
   always @* begin
-    for (sj = 0; sj < CAP_W; sj = sj + 1) begin
-      spare_total[sj] = 1'b0;
-      for (sm = (1 << sj) - 1; sm < SPARE_MAX; sm = sm + (2 << sj)) begin
-        if (sm + (1 << sj) < SPARE_MAX) begin
-          spare_total[sj] = spare_total[sj] | (spare_code[sm] & ~spare_code[sm+(1<<sj)]);
-        end else begin
-          spare_total[sj] = spare_total[sj] | spare_code[sm];
+    for (su = 0; su < FIGURES; su = su + 1) begin
+      for (sj = 0; sj < CAP_W; sj = sj + 1) begin
+        figure_total[su*CAP_W+sj] = 1'b0;
+        for (sm = (1 << sj) - 1; sm < SPARE_MAX; sm = sm + (2 << sj)) begin
+          if (sm + (1 << sj) < SPARE_MAX) begin
+            figure_total[su*CAP_W+sj] = figure_total[su*CAP_W+sj] |
+                (spare_code[su*SPARE_MAX+sm] & ~spare_code[su*SPARE_MAX+sm+(1<<sj)]);
+          end else begin
+            figure_total[su*CAP_W+sj] = figure_total[su*CAP_W+sj] | spare_code[su*SPARE_MAX+sm];
+          end
         end
       end
+    end
+  end
+
+  // Need select
+  // A need past the slots takes as many as a need of every slot
+  reg [FIGURES-1:0] need_hit;
+  reg [2*NUM_BANKS-1:0] spare_next;
+  reg [CAP_W-1:0] spare_total;
+
+  always @* begin
+    spare_next  = {(2 * NUM_BANKS) {1'b0}};
+    spare_total = {CAP_W{1'b0}};
+    for (su = 0; su < FIGURES; su = su + 1) begin
+      if (!NEED_SELECT) begin
+        need_hit[su] = 1'b1;
+      end else if (su == RN_WIDTH) begin
+        need_hit[su] = (rn_pick_need >= su[RN_CNT_W-1:0]);
+      end else begin
+        need_hit[su] = (rn_pick_need == su[RN_CNT_W-1:0]);
+      end
+      spare_next = spare_next | ({(2 * NUM_BANKS) {need_hit[su]}} &
+                                 figure_spare_next[su*2*NUM_BANKS+:2*NUM_BANKS]);
+      spare_total = spare_total | ({CAP_W{need_hit[su]}} & figure_total[su*CAP_W+:CAP_W]);
     end
   end
 

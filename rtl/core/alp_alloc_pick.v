@@ -22,6 +22,8 @@ module alp_alloc_pick (
     al_pick_bank,
     al_take_one,
     al_take_two,
+    al_need_take_one,
+    al_need_take_two,
     al_pick_total,
     al_cap_base,
     al_cap_reserve
@@ -74,6 +76,8 @@ module alp_alloc_pick (
   output [NUM_BANKS-1:0] al_pick_bank;
   output [NUM_BANKS-1:0] al_take_one;  // one register taken by the need
   output [NUM_BANKS-1:0] al_take_two;  // two taken
+  output [(RN_WIDTH+1)*NUM_BANKS-1:0] al_need_take_one;  // the same for each need
+  output [(RN_WIDTH+1)*NUM_BANKS-1:0] al_need_take_two;
   output [START_W-1:0] al_pick_total;
   output [CAP_W-1:0] al_cap_base;  // capacity before the take
   output [2*NUM_BANKS-1:0] al_cap_reserve;  // reserve registers taken
@@ -526,35 +530,91 @@ module alp_alloc_pick (
   // A bank's first and second registers are taken when their slots lie
   // below the need. Each test compares the slot's start code with the need
   // directly, so the take skips the per-slot decode of the select above.
-  reg [RN_WIDTH-1:0] need_above;  // bit j set for a need above j + 1
-  reg first_below;
-  reg extra_below;
-  reg spare_below;
-  reg extra_next_below;
-  reg spare_next_below;
-  reg take_live;
+  function automatic [1:0] take_of;  // second and first register taken
+    input [RN_WIDTH-1:0] below;  // bit j set for a need above j
+    input [RN_WIDTH-1:0] extra_code;
+    input [RN_WIDTH-1:0] spare_code;
+    input [NUM_W-1:0] extra;
+    input [NUM_W-1:0] spare;
+    input [NUM_W-1:0] num;
+    input live;
+    reg [RN_WIDTH-1:0] next_below;  // bit j set for a need above j + 1
+    reg first_below;
+    reg extra_below;
+    reg spare_below;
+    reg extra_next_below;
+    reg spare_next_below;
+    begin
+      next_below = {1'b0, below[RN_WIDTH-1:1]};
+      extra_below = |(below & ~extra_code);
+      spare_below = |(below & ~spare_code);
+      extra_next_below = |(next_below & ~extra_code);
+      spare_next_below = |(next_below & ~spare_code);
+      first_below = (extra != 2'd0) ? extra_below : spare_below;
+      take_of[0] = live && (num != 2'd0) && first_below;
+      take_of[1] = live && (((extra == 2'd1) && spare_below) ||
+                            ((extra == 2'd2) && extra_next_below) ||
+                            ((spare == 2'd2) && spare_next_below));
+    end
+  endfunction
+
+  reg [1:0] take_pair;
 
   always @* begin
-    need_above = {1'b0, need_mask[RN_WIDTH-1:1]};
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      extra_below = |(need_mask & ~extra_start[b]);
-      spare_below = |(need_mask & ~spare_start[b]);
-      extra_next_below = |(need_above & ~extra_start[b]);
-      spare_next_below = |(need_above & ~spare_start[b]);
-      first_below = (bank_extra[b] != 2'd0) ? extra_below : spare_below;
-      take_live = rn_pick_valid && bank_ok[b];
-      take_one[b] = take_live && (bank_num[b] != 2'd0) && first_below;
-      take_two[b] = take_live && (((bank_extra[b] == 2'd1) && spare_below) ||
-                                  ((bank_extra[b] == 2'd2) && extra_next_below) ||
-                                  ((bank_spare[b] == 2'd2) && spare_next_below));
+      take_pair = take_of(
+        need_mask,
+        extra_start[b],
+        spare_start[b],
+        bank_extra[b],
+        bank_spare[b],
+        bank_num[b],
+        rn_pick_valid && bank_ok[b]
+      );
+      take_one[b] = take_pair[0];
+      take_two[b] = take_pair[1];
+    end
+  end
+
+  // Take for every need
+  // The need arrives late from rename, so the allocator can form the spare
+  // capacity for each need value from these takes and select by the need.
+  localparam NEEDS = RN_WIDTH + 1;
+
+  reg [NEEDS*NUM_BANKS-1:0] need_take_one;
+  reg [NEEDS*NUM_BANKS-1:0] need_take_two;
+  reg [RN_WIDTH-1:0] fixed_mask;
+  reg [1:0] fixed_pair;
+  integer u;
+
+  always @* begin
+    for (u = 0; u < NEEDS; u = u + 1) begin
+      for (k = 0; k < RN_WIDTH; k = k + 1) begin
+        fixed_mask[k] = (u > k);
+      end
+      for (b = 0; b < NUM_BANKS; b = b + 1) begin
+        fixed_pair = take_of(
+          fixed_mask,
+          extra_start[b],
+          spare_start[b],
+          bank_extra[b],
+          bank_spare[b],
+          bank_num[b],
+          rn_pick_valid && bank_ok[b]
+        );
+        need_take_one[u*NUM_BANKS+b] = fixed_pair[0];
+        need_take_two[u*NUM_BANKS+b] = fixed_pair[1];
+      end
     end
   end
 
   assign al_cand_valid = cand_valid;
-  assign al_cand_tag   = cand_tag;
-  assign al_pick_bank  = pick_bank;
-  assign al_take_one   = take_one;
-  assign al_take_two   = take_two;
+  assign al_cand_tag = cand_tag;
+  assign al_pick_bank = pick_bank;
+  assign al_take_one = take_one;
+  assign al_take_two = take_two;
+  assign al_need_take_one = need_take_one;
+  assign al_need_take_two = need_take_two;
 
   // GROUP CAPACITY
   // Each bank gives its free registers less the held ones and less what the
