@@ -81,26 +81,30 @@ value of a hit and is read only with ``rc_hit``.
 The lookup is built in three parts, so that the hit, which steers the
 arbiter's grant, has as few levels and loads as we can give it:
 
-- Each request tag is compared with every entry tag and fill tag, the entry
-  field and the bank field apart, and the two are joined per entry.
+- Each FP entry keeps its tag a second time as four one-hot lines per
+  two-bit field (20 lines in the large build, 16 in the small), written with
+  the tag. The request tags are decoded the same way, and an entry matches
+  when the request shares a line with it in every field. A request bit then
+  drives a few decode gates, where an equality compare loads it in both
+  polarities at every entry. The integer cache compares the tags, the entry
+  field and the bank field apart, and joins the two per entry. Fill entries
+  compare the tags.
 - The hit ORs the matches of the valid entries and ANDs the enable after the
-  tree. The free is checked on the stored tags in the integer cache (an
-  entry whose tag is freed now counts as invalid for the lookup, which is the
-  same rule, because a request only matches an entry of its own tag) and on
-  the request tags in the FP cache. The integer cache already compares the
-  free tags with every entry tag for the invalidation, so a compare per
-  request would add load to the free tags, while the FP cache has half as
-  many requests and takes the free off the entry tree that way.
+  tree. The free is checked on the stored tags in both caches. An entry
+  whose tag is freed now counts as invalid for the lookup, which is the same
+  rule, because a request only matches an entry of its own tag. The stored
+  tags come from flops, and the free compares add no load to the request
+  tags.
 - Each request picks the valid entry that holds its tag. At most one valid
   entry holds a tag, so the values of the picked entries are ORed. The FP
   cache picks with a compare of its own, so that the match bits of the hit
-  drive only the hit tree. Each FP entry keeps its tag a second time as
-  decoded lines, eight one-hot lines per three-bit field, written with the
-  tag. The request tags are decoded the same way, and an entry is picked when
-  the request shares a line with it in every field. The integer cache
-  encodes the matching valid entry as its index plus one (zero for none) and
-  picks by that code, so the match bits load the hit tree and a few code
-  gates. We chose each form by the synthesized hit path of its class.
+  drive only the hit tree. Each FP entry also keeps eight one-hot lines per
+  three-bit field, the request tags are decoded the same way, and an entry
+  is picked when the request shares a line with it in every field. The
+  integer cache encodes the matching valid entry as its index plus one (zero
+  for none) and picks by that code, so the match bits load the hit tree and
+  a few code gates. We chose each form by the synthesized hit path of its
+  class.
 - Two fills can hold one tag, so the fill value is chosen by a code, the
   index plus one of the first matching valid fill (zero for none). A fill
   entry and an entry of one tag hold the same value, so the two values are

@@ -50,6 +50,8 @@ module alp_rcache (
   localparam EVENT_SLOTS = 32;  // power of two, at least USES
   localparam TAG_GROUPS = (TAG_W + 2) / 3;  // three-bit fields of a tag
   localparam TAG_LINES = TAG_GROUPS * 8;  // one-hot code of the fields
+  localparam TAG_PAIRS = (TAG_W + 1) / 2;  // two-bit fields of a tag
+  localparam PAIR_LINES = TAG_PAIRS * 4;  // one-hot code of the pairs
 
   input clk;
   input rst_n;
@@ -119,6 +121,7 @@ module alp_rcache (
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_q;
   reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded, for the FP select
+  reg [RC_ENTRIES*PAIR_LINES-1:0] rc_tag_pairs_q;  // rc_tag_q decoded, for the FP compare
 
   // FILL ENTRIES
   wire [FP_FILLS-1:0] rc_fill_valid_q;
@@ -142,25 +145,28 @@ module alp_rcache (
 
   // LOOKUP R0
   reg [OPNDS*TAG_LINES-1:0] rc_req_lines;
+  reg [OPNDS*PAIR_LINES-1:0] rc_req_pairs;
 
   always @* begin
     for (o = 0; o < OPNDS; o = o + 1) begin
       rc_req_lines[o*TAG_LINES+:TAG_LINES] = tag_lines(ra_rc_tag[o*TAG_W+:TAG_W]);
+      rc_req_pairs[o*PAIR_LINES+:PAIR_LINES] = tag_pairs(ra_rc_tag[o*TAG_W+:TAG_W]);
     end
   end
 
   alp_rcache_lookup #(
-      .IS_FP    (IS_FP),
-      .TAG_LINES(TAG_LINES)
+      .IS_FP     (IS_FP),
+      .TAG_LINES (TAG_LINES),
+      .PAIR_LINES(PAIR_LINES)
   ) u_lookup (
       .cs_rc_en         (cs_rc_en),
       .ra_rc_tag        (ra_rc_tag),
       .rc_req_lines     (rc_req_lines),
-      .al_free_valid    (al_free_valid),
-      .al_free_tag      (al_free_tag),
+      .rc_req_pairs     (rc_req_pairs),
       .rc_valid_q       (rc_valid_q),
       .rc_tag_q         (rc_tag_q),
       .rc_tag_lines_q   (rc_tag_lines_q),
+      .rc_tag_pairs_q   (rc_tag_pairs_q),
       .rc_data_q        (rc_data_q),
       .rc_freed_now     (rc_freed_now),
       .rc_fill_valid_q  (rc_fill_valid_q),
@@ -411,8 +417,11 @@ module alp_rcache (
   reg [RC_ENTRIES*DATA_W-1:0] rc_data_d;
   reg [RC_ENTRIES*USE_W-1:0] rc_rem_d;
   reg [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_d;
+  reg [RC_ENTRIES*PAIR_LINES-1:0] rc_tag_pairs_d;
   reg [NUM_CANDS*TAG_LINES-1:0] rc_cand_lines;
+  reg [NUM_CANDS*PAIR_LINES-1:0] rc_cand_pairs;
   reg [TAG_LINES-1:0] rc_new_lines;
+  reg [PAIR_LINES-1:0] rc_new_pairs;
   reg [TAG_W-1:0] rc_new_tag;
   reg [DATA_W-1:0] rc_new_data;
   reg [USE_W-1:0] rc_new_rem;
@@ -420,11 +429,13 @@ module alp_rcache (
   always @* begin
     for (c = 0; c < NUM_CANDS; c = c + 1) begin
       rc_cand_lines[c*TAG_LINES+:TAG_LINES] = tag_lines(rc_cand_tag_wb1[c*TAG_W+:TAG_W]);
+      rc_cand_pairs[c*PAIR_LINES+:PAIR_LINES] = tag_pairs(rc_cand_tag_wb1[c*TAG_W+:TAG_W]);
     end
 
     for (i = 0; i < RC_ENTRIES; i = i + 1) begin
       rc_write[i] = 1'b0;
       rc_new_lines = {TAG_LINES{1'b0}};
+      rc_new_pairs = {PAIR_LINES{1'b0}};
       rc_new_tag  = {TAG_W{1'b0}};
       rc_new_data = {DATA_W{1'b0}};
       rc_new_rem  = {USE_W{1'b0}};
@@ -434,6 +445,7 @@ module alp_rcache (
           rc_write[i] = 1'b1;
           rc_new_tag  = rc_new_tag | rc_cand_tag_wb1[c*TAG_W+:TAG_W];
           rc_new_lines = rc_new_lines | rc_cand_lines[c*TAG_LINES+:TAG_LINES];
+          rc_new_pairs = rc_new_pairs | rc_cand_pairs[c*PAIR_LINES+:PAIR_LINES];
           rc_new_data = rc_new_data | rc_cand_data_wb1[c*DATA_W+:DATA_W];
           rc_new_rem  = rc_new_rem | rc_cand_count_wb1[c*USE_W+:USE_W];
         end
@@ -445,12 +457,14 @@ module alp_rcache (
         rc_valid_d[i] = 1'b1;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_new_tag;
         rc_tag_lines_d[i*TAG_LINES+:TAG_LINES] = rc_new_lines;
+        rc_tag_pairs_d[i*PAIR_LINES+:PAIR_LINES] = rc_new_pairs;
         rc_data_d[i*DATA_W+:DATA_W] = rc_new_data;
         rc_rem_d[i*USE_W+:USE_W] = rc_new_rem;
       end else begin
         rc_valid_d[i] = rc_valid_q[i] && !rc_kill[i] && cs_rc_en;
         rc_tag_d[i*TAG_W+:TAG_W] = rc_tag_q[i*TAG_W+:TAG_W];
         rc_tag_lines_d[i*TAG_LINES+:TAG_LINES] = rc_tag_lines_q[i*TAG_LINES+:TAG_LINES];
+        rc_tag_pairs_d[i*PAIR_LINES+:PAIR_LINES] = rc_tag_pairs_q[i*PAIR_LINES+:PAIR_LINES];
         rc_data_d[i*DATA_W+:DATA_W] = rc_data_q[i*DATA_W+:DATA_W];
         rc_rem_d[i*USE_W+:USE_W] = rc_rem_next[i*USE_W+:USE_W];
       end
@@ -471,6 +485,7 @@ module alp_rcache (
   always @(posedge clk) begin
     rc_tag_q <= rc_tag_d;
     rc_tag_lines_q <= rc_tag_lines_d;
+    rc_tag_pairs_q <= rc_tag_pairs_d;
     rc_data_q <= rc_data_d;
   end
 
@@ -515,6 +530,24 @@ module alp_rcache (
       for (g = 0; g < TAG_GROUPS; g = g + 1) begin
         for (k = 0; k < 8; k = k + 1) begin
           tag_lines[g*8+k] = padded[g*3+:3] == k[2:0];
+        end
+      end
+    end
+  endfunction
+
+  // TAG PAIRS
+  // Each two-bit field of a tag as four one-hot lines, the top field padded
+  // with zeros
+  function automatic [PAIR_LINES-1:0] tag_pairs;
+    input [TAG_W-1:0] tag;
+    reg [TAG_PAIRS*2-1:0] padded;
+    integer g;
+    integer k;
+    begin
+      padded = {{(TAG_PAIRS * 2 - TAG_W) {1'b0}}, tag};
+      for (g = 0; g < TAG_PAIRS; g = g + 1) begin
+        for (k = 0; k < 4; k = k + 1) begin
+          tag_pairs[g*4+k] = padded[g*2+:2] == k[1:0];
         end
       end
     end

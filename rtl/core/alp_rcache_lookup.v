@@ -3,11 +3,11 @@ module alp_rcache_lookup (
     cs_rc_en,
     ra_rc_tag,
     rc_req_lines,
-    al_free_valid,
-    al_free_tag,
+    rc_req_pairs,
     rc_valid_q,
     rc_tag_q,
     rc_tag_lines_q,
+    rc_tag_pairs_q,
     rc_data_q,
     rc_freed_now,
     rc_fill_valid_q,
@@ -25,28 +25,35 @@ module alp_rcache_lookup (
 
   parameter IS_FP = 0;
   parameter TAG_LINES = 24;
+  parameter PAIR_LINES = 20;
 
   localparam OPNDS = IS_FP ? FP_RD_SLOTS * FP_RD_OPS : INT_RD_SLOTS * INT_RD_OPS;
   localparam RC_ENTRIES = IS_FP ? FP_RC_ENTRIES : INT_RC_ENTRIES;
   localparam FP_FILLS = FP_RD_SLOTS * RC_FILL_SLOT;
   localparam FILL_CODE_W = $clog2(FP_FILLS + 1);
+  localparam TAG_PAIRS = PAIR_LINES / 4;
 
   input cs_rc_en;
 
   // REQUESTS
   input [OPNDS*TAG_W-1:0] ra_rc_tag;
-  // The decoded lines are read by the FP select only.
+  // The three-bit lines are read by the FP select only.
   /* verilator lint_off UNUSEDSIGNAL */
   input [OPNDS*TAG_LINES-1:0] rc_req_lines;  // ra_rc_tag decoded
   /* verilator lint_on UNUSEDSIGNAL */
-  input [RL_SLOTS-1:0] al_free_valid;
-  input [RL_SLOTS*TAG_W-1:0] al_free_tag;
+  // The pair lines are read by the FP compare only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [OPNDS*PAIR_LINES-1:0] rc_req_pairs;  // ra_rc_tag decoded by pairs
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ENTRIES
   input [RC_ENTRIES-1:0] rc_valid_q;
   input [RC_ENTRIES*TAG_W-1:0] rc_tag_q;
   /* verilator lint_off UNUSEDSIGNAL */
   input [RC_ENTRIES*TAG_LINES-1:0] rc_tag_lines_q;  // rc_tag_q decoded
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [RC_ENTRIES*PAIR_LINES-1:0] rc_tag_pairs_q;  // rc_tag_q decoded by pairs
   /* verilator lint_on UNUSEDSIGNAL */
   input [RC_ENTRIES*DATA_W-1:0] rc_data_q;
   input [RC_ENTRIES-1:0] rc_freed_now;  // stored tag freed in this cycle
@@ -63,62 +70,59 @@ module alp_rcache_lookup (
 
   integer i;
   integer o;
-  integer f;
+  integer g;
 
   // TAG COMPARE R0
-  // The low and high tag fields are compared apart and joined per entry.
+  // The FP cache compares on the one-hot lines of the two-bit tag fields,
+  // which each entry keeps beside its tag, and an entry matches when it
+  // shares a line with the request in every field. A request bit then drives
+  // a few decode gates, where an equality loads it in both polarities at
+  // every entry. The integer cache compares the tags, the entry field and
+  // the bank field apart, which gave it the better hit path in synthesis of
+  // the unit. The few fill entries compare the tags.
   reg [OPNDS*RC_ENTRIES-1:0] rc_match_r0;
   reg [OPNDS*FP_FILLS-1:0] rc_fill_match_r0;
 
   always @* begin
     for (o = 0; o < OPNDS; o = o + 1) begin
       for (i = 0; i < RC_ENTRIES; i = i + 1) begin
-        rc_match_r0[o*RC_ENTRIES+i] =
-            rc_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
-            rc_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+        if (IS_FP != 0) begin
+          rc_match_r0[o*RC_ENTRIES+i] = 1'b1;
+          for (g = 0; g < TAG_PAIRS; g = g + 1) begin
+            if ((rc_tag_pairs_q[i*PAIR_LINES+g*4+:4] &
+                 rc_req_pairs[o*PAIR_LINES+g*4+:4]) == 4'd0) begin
+              rc_match_r0[o*RC_ENTRIES+i] = 1'b0;
+            end
+          end
+        end else begin
+          rc_match_r0[o*RC_ENTRIES+i] =
+              rc_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
+              rc_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+        end
       end
       for (i = 0; i < FP_FILLS; i = i + 1) begin
-        rc_fill_match_r0[o*FP_FILLS+i] =
-            rc_fill_tag_q[i*TAG_W+:ENTRY_W] == ra_rc_tag[o*TAG_W+:ENTRY_W] &&
-            rc_fill_tag_q[i*TAG_W+ENTRY_W+:BANK_W] == ra_rc_tag[o*TAG_W+ENTRY_W+:BANK_W];
+        rc_fill_match_r0[o*FP_FILLS+i] = rc_fill_tag_q[i*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W];
       end
     end
   end
 
   // HIT R0
-  // A request whose tag is freed in this cycle misses. A request can only
-  // match an entry of its own tag, so the free can be compared with the
-  // stored tags or with the request tags. The integer cache compares the
-  // stored tags, because its free tags already drive the invalidation
-  // compares and a compare per request would load them further. The FP
-  // cache, with half as many requests, compares the request tags, which takes
-  // the free off the entry tree. The enable joins after the tree, and fill
-  // entries answer whether or not the cache is enabled.
+  // An entry whose stored tag is freed in this cycle counts as invalid, so a
+  // request of a tag freed now misses. The free compares sit on the stored
+  // tags, which come from flops, and they leave the request tags unloaded.
+  // The enable joins after the tree, and fill entries answer whether or not
+  // the cache is enabled.
   reg [OPNDS-1:0] rc_hit_r0;
-  reg [OPNDS-1:0] rc_req_freed;
   reg [RC_ENTRIES-1:0] rc_live;
   reg [FP_FILLS-1:0] rc_fill_live;
 
   always @* begin
-    if (IS_FP != 0) begin
-      rc_live = rc_valid_q;
-      rc_fill_live = rc_fill_valid_q;
-    end else begin
-      rc_live = rc_valid_q & ~rc_freed_now;
-      rc_fill_live = rc_fill_valid_q & ~rc_fill_freed_now;
-    end
+    rc_live = rc_valid_q & ~rc_freed_now;
+    rc_fill_live = rc_fill_valid_q & ~rc_fill_freed_now;
 
     for (o = 0; o < OPNDS; o = o + 1) begin
-      rc_req_freed[o] = 1'b0;
-      for (f = 0; f < RL_SLOTS; f = f + 1) begin
-        if ((IS_FP != 0) && al_free_valid[f] &&
-            al_free_tag[f*TAG_W+:TAG_W] == ra_rc_tag[o*TAG_W+:TAG_W]) begin
-          rc_req_freed[o] = 1'b1;
-        end
-      end
-      rc_hit_r0[o] = !rc_req_freed[o] &&
-          ((cs_rc_en && |(rc_match_r0[o*RC_ENTRIES+:RC_ENTRIES] & rc_live)) ||
-          |(rc_fill_match_r0[o*FP_FILLS+:FP_FILLS] & rc_fill_live));
+      rc_hit_r0[o] = (cs_rc_en && |(rc_match_r0[o*RC_ENTRIES+:RC_ENTRIES] & rc_live)) ||
+          |(rc_fill_match_r0[o*FP_FILLS+:FP_FILLS] & rc_fill_live);
     end
   end
 
@@ -137,13 +141,13 @@ module alp_rcache_lookup (
   reg [FILL_CODE_W-1:0] rc_fill_code_of;  // code of the fill in the loop
   reg [DATA_W-1:0] rc_lookup_data;
 
-  // The FP cache picks on the decoded tag lines that each entry keeps beside
-  // its tag, so the match bits of the hit tree drive nothing else. Lines of
-  // one three-bit field are ANDed with the request's lines and ORed, and the
-  // fields are ANDed. The integer cache encodes the matching entry as its
-  // index plus one and picks by that code, which loads the match bits with a
-  // few code gates only. Synthesis of the unit gave the better hit path to
-  // each of the two on its own class.
+  // The FP cache picks on the three-bit lines that each entry also keeps,
+  // so the match bits of the hit tree drive nothing else. Lines of one field
+  // are ANDed with the request's lines and ORed, and the fields are ANDed.
+  // The integer cache encodes the matching entry as its index plus one and
+  // picks by that code, which loads the match bits with a few code gates
+  // only. Synthesis of the unit gave the better hit path to each of the two
+  // on its own class.
   localparam TAG_GROUPS = TAG_LINES / 8;
   localparam RC_CODE_W = $clog2(RC_ENTRIES + 1);
 
