@@ -640,25 +640,50 @@ static bool case_insert_by_use(Bench& b) {
   return b.finish();
 }
 
+// Fills every entry: n + spare tags are allocated, the first with
+// first_uses renamed sources and the others with one, and the first n are
+// written back in order with values base + k. The spare tags are left for
+// later inserts.
+static std::vector<uint32_t> fill_entries(Bench& b, int spare, int first_uses, uint64_t base) {
+  const int n = b.cfg.entries;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + spare; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + spare; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], k == 0 ? first_uses : 1);
+  }
+  b.tick();
+  b.idle(2);
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], base + k);
+    b.tick();
+  }
+  b.idle(2);
+  return tags;
+}
+
+// Allocates a register with uses renamed sources, serves served of them
+// from outside the cache before its writeback, and checks the lookup in the
+// cycle after the insert.
+static void insert_after_served(Bench& b, uint32_t tag, int uses, int served, uint64_t data,
+                                const char* what) {
+  b.alloc(tag);
+  b.add_uses(tag, uses);
+  b.serve_many(tag, served, false);
+  b.idle(1);
+  b.wb(tag, data);
+  b.tick();
+  b.expect(0, tag, true, data, what);
+  b.tick();
+}
+
 // Victim order: invalid, then least recent with no uses left, then least
 // recent; a hit on the victim in the insert cycle is still delivered.
 static bool case_victim_order(Bench& b) {
   b.start("victim_order");
   const int n = b.cfg.entries;
-  std::vector<uint32_t> tags;
-  for (int k = 0; k < n + 4; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
-  for (int k = 0; k < n + 4; k++) {
-    if (k % RN_WIDTH == 0 && k) b.tick();
-    b.alloc(tags[k]);
-    b.use(tags[k], 1);
-  }
-  b.tick();
-  b.idle(2);
-  for (int k = 0; k < n; k++) {
-    b.wb(tags[k], 0x100 + k);
-    b.tick();
-  }
-  b.idle(2);
+  const std::vector<uint32_t> tags = fill_entries(b, 4, 1, 0x100);
   for (int k = 0; k < n; k++) {
     b.expect(0, tags[k], true, 0x100 + k, "filled");
     b.tick();
@@ -727,20 +752,7 @@ static bool case_victim_order(Bench& b) {
 static bool case_uses_after_insert(Bench& b) {
   b.start("uses_after_insert");
   const int n = b.cfg.entries;
-  std::vector<uint32_t> tags;
-  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
-  for (int k = 0; k < n + 2; k++) {
-    if (k % RN_WIDTH == 0 && k) b.tick();
-    b.alloc(tags[k]);
-    b.use(tags[k], 1);
-  }
-  b.tick();
-  b.idle(2);
-  for (int k = 0; k < n; k++) {
-    b.wb(tags[k], 0x600 + k);
-    b.tick();
-  }
-  b.idle(2);
+  const std::vector<uint32_t> tags = fill_entries(b, 2, 1, 0x600);
 
   // the only use of entry 0 is served from the cache as two more are renamed
   b.serve(tags[0], true);
@@ -772,20 +784,7 @@ static bool case_long_lived_reader(Bench& b) {
   b.start("long_lived_reader");
   const int n = b.cfg.entries;
   const int readers = 8;
-  std::vector<uint32_t> tags;
-  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
-  for (int k = 0; k < n + 2; k++) {
-    if (k % RN_WIDTH == 0 && k) b.tick();
-    b.alloc(tags[k]);
-    b.use(tags[k], k == 0 ? readers : 1);
-  }
-  b.tick();
-  b.idle(2);
-  for (int k = 0; k < n; k++) {
-    b.wb(tags[k], 0x800 + k);
-    b.tick();
-  }
-  b.idle(2);
+  const std::vector<uint32_t> tags = fill_entries(b, 2, readers, 0x800);
 
   // three readers served from the cache, five left
   b.serve_many(tags[0], 3, true);
@@ -817,34 +816,13 @@ static bool case_saturated_use(Bench& b) {
   const uint32_t p = b.tag_of(0, 12), q = b.tag_of(1, 12), r = b.tag_of(2, 12);
 
   // one reader short of the maximum, all but one served before writeback
-  b.alloc(p);
-  b.add_uses(p, max - 1);
-  b.serve_many(p, max - 2, false);
-  b.idle(1);
-  b.wb(p, 0xa1);
-  b.tick();
-  b.expect(0, p, true, 0xa1, "one reader left below the maximum");
-  b.tick();
+  insert_after_served(b, p, max - 1, max - 2, 0xa1, "one reader left below the maximum");
 
   // exactly the maximum, all served: the count is held
-  b.alloc(r);
-  b.add_uses(r, max);
-  b.serve_many(r, max, false);
-  b.idle(1);
-  b.wb(r, 0xa2);
-  b.tick();
-  b.expect(0, r, true, 0xa2, "count at the maximum held");
-  b.tick();
+  insert_after_served(b, r, max, max, 0xa2, "count at the maximum held");
 
   // past the maximum, more served than renamed
-  b.alloc(q);
-  b.add_uses(q, max + 5);
-  b.serve_many(q, max + 9, false);
-  b.idle(1);
-  b.wb(q, 0xb2);
-  b.tick();
-  b.expect(0, q, true, 0xb2, "saturated count held");
-  b.tick();
+  insert_after_served(b, q, max + 5, max + 9, 0xb2, "saturated count held");
 
   // a new allocation ends it
   b.free_tag(q);
@@ -866,20 +844,7 @@ static bool case_saturated_entry(Bench& b) {
   b.start("saturated_entry");
   const int n = b.cfg.entries;
   const int max = b.cfg.use_max;
-  std::vector<uint32_t> tags;
-  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
-  for (int k = 0; k < n + 2; k++) {
-    if (k % RN_WIDTH == 0 && k) b.tick();
-    b.alloc(tags[k]);
-    b.use(tags[k], 1);
-  }
-  b.tick();
-  b.idle(2);
-  for (int k = 0; k < n; k++) {
-    b.wb(tags[k], 0xc00 + k);
-    b.tick();
-  }
-  b.idle(2);
+  const std::vector<uint32_t> tags = fill_entries(b, 2, 1, 0xc00);
 
   // the entry saturates and is then read far more often than it counts
   b.add_uses(tags[0], max + 4);
