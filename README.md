@@ -316,7 +316,10 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   (small, one rewrite in 48) of operands are produced within three cycles,
   against the mix's 50%, because random order holds some first sources past
   three cycles. The small build's written-once test also misses the share,
-  57.3% against 60% (replays 1.45%), while x25 to x31 keep their entries.
+  57.3% against 60% (replays 1.45%). Nearly every first source is served by
+  bypass or the cache, but six of x25 to x31 lose their entries while their
+  counts are above zero, and they are never cached again because they are
+  written once.
   The large build's figures meet both targets on that traffic (78.2%,
   0.08%).
 - `ckpt_passed_meet_large` still has 32 cycles in which nothing leaves the
