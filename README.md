@@ -318,7 +318,7 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   three cycles. The small build's written-once test also misses the share,
   57.3% against 60% (replays 1.45%). Nearly every first source is served by
   bypass or the cache, but six of x25 to x31 lose their entries while their
-  counts are above zero, and they are never cached again because they are
+  sources still wait, and they are never cached again because they are
   written once.
   The large build's figures meet both targets on that traffic (78.2%,
   0.08%).
