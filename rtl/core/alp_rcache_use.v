@@ -150,7 +150,79 @@ module alp_rcache_use (
     end
   end
 
-  assign rc_rd_count = rc_rd_count_q;
+  // BUS CYCLE EVENTS
+  // The events of the bus cycle reach the table only in WB1, after the read,
+  // and the entry counts events from WB1 on. They are matched against the bus
+  // tags as they arrive and applied to the read in WB1, as the table applies
+  // them, so every event is counted once.
+  reg [NUM_READS*USE_W-1:0] rc_bus_inc;
+  reg [NUM_READS*USE_W-1:0] rc_bus_dec;
+  reg [NUM_READS-1:0] rc_bus_clear;
+  reg [EVENT_SLOTS-1:0] rc_bus_match;
+  integer b;
+  integer e;
+
+  always @* begin
+    for (b = 0; b < NUM_READS; b = b + 1) begin
+      rc_bus_match = {EVENT_SLOTS{1'b0}};
+      for (e = 0; e < USES; e = e + 1) begin
+        rc_bus_match[e] = rn_use_valid[e] &&
+            rn_use_tag[e*TAG_W+:TAG_W] == rc_rd_tag[b*TAG_W+:TAG_W];
+      end
+      rc_bus_inc[b*USE_W+:USE_W] = sat_count(rc_bus_match);
+
+      rc_bus_match = {EVENT_SLOTS{1'b0}};
+      for (e = 0; e < OPNDS; e = e + 1) begin
+        rc_bus_match[e] = ra_served_valid[e] &&
+            ra_served_tag[e*TAG_W+:TAG_W] == rc_rd_tag[b*TAG_W+:TAG_W];
+      end
+      rc_bus_dec[b*USE_W+:USE_W] = sat_count(rc_bus_match);
+
+      rc_bus_clear[b] = 1'b0;
+      for (e = 0; e < RN_WIDTH; e = e + 1) begin
+        if (rn_alloc_valid[e] && rn_alloc_tag[e*TAG_W+:TAG_W] == rc_rd_tag[b*TAG_W+:TAG_W]) begin
+          rc_bus_clear[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  reg [NUM_READS*USE_W-1:0] rc_bus_inc_q;
+  reg [NUM_READS*USE_W-1:0] rc_bus_dec_q;
+  reg [NUM_READS-1:0] rc_bus_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_bus_inc_q   <= {NUM_READS * USE_W{1'b0}};
+      rc_bus_dec_q   <= {NUM_READS * USE_W{1'b0}};
+      rc_bus_clear_q <= {NUM_READS{1'b0}};
+    end else begin
+      rc_bus_inc_q   <= rc_bus_inc;
+      rc_bus_dec_q   <= rc_bus_dec;
+      rc_bus_clear_q <= rc_bus_clear;
+    end
+  end
+
+  // READ COUNT WB1
+  reg [NUM_READS*USE_W-1:0] rc_rd_count_wb1;
+  integer w;
+
+  always @* begin
+    for (w = 0; w < NUM_READS; w = w + 1) begin
+      if (rc_bus_clear_q[w]) begin
+        rc_rd_count_wb1[w*USE_W+:USE_W] = rc_bus_inc_q[w*USE_W+:USE_W];
+      end else begin
+        rc_rd_count_wb1[w*USE_W+:USE_W] = sat_sub(
+          sat_add(
+            rc_rd_count_q[w*USE_W+:USE_W], rc_bus_inc_q[w*USE_W+:USE_W]
+          ),
+          rc_bus_dec_q[w*USE_W+:USE_W]
+        );
+      end
+    end
+  end
+
+  assign rc_rd_count = rc_rd_count_wb1;
 
   // SATURATING COUNT
   `include "alp_sat_count.vh"
