@@ -166,6 +166,18 @@ class RcModel {
     return std::max(0, sum - dec);
   }
 
+  // The count of a tag with the events of the previous cycle taken in, the
+  // count an insert of this cycle starts from.
+  int use_now(uint32_t tag) const {
+    int inc = 0, dec = 0;
+    bool clr = false;
+    for (uint32_t t : pend_use) inc += t == tag ? 1 : 0;
+    for (uint32_t t : pend_served) dec += t == tag ? 1 : 0;
+    for (uint32_t t : pend_alloc) clr = clr || t == tag;
+    if (clr) return std::min(cfg.use_max, inc);
+    return count_next(use[tag], inc, dec);
+  }
+
   // Clock edge with the inputs of the cycle that ends.
   void step(const RcInputs& in) {
     const int n = cfg.entries;
@@ -230,7 +242,7 @@ class RcModel {
       // every valid request reserves a victim
       int victim = -1;
       if (c.valid && next_victim < usable.size()) victim = usable[next_victim++];
-      bool take = ok && in.en && use[c.tag] != 0;
+      bool take = ok && in.en && use_now(c.tag) != 0;
       if (!take) continue;
       int target = find(c.tag);
       if (target < 0) {
@@ -242,7 +254,7 @@ class RcModel {
       e.valid = true;
       e.tag = c.tag;
       e.data = c.data;
-      e.rem = use[c.tag];
+      e.rem = use_now(c.tag);
       write[target] = true;
       touched[target] = true;
     }

@@ -766,6 +766,53 @@ static bool case_uses_after_insert(Bench& b) {
   return b.finish();
 }
 
+// Sources renamed in the cycle that a result's tag is on the bus count for
+// its entry, once, as do those renamed before it.
+static bool case_bus_cycle_uses(Bench& b) {
+  b.start("bus_cycle_uses");
+  const int n = b.cfg.entries;
+  const int early = 1, late = 2;
+  std::vector<uint32_t> tags;
+  for (int k = 0; k < n + 2; k++) tags.push_back(b.tag_of(k % 4, 1 + k / 4));
+  for (int k = 0; k < n + 2; k++) {
+    if (k % RN_WIDTH == 0 && k) b.tick();
+    b.alloc(tags[k]);
+    b.use(tags[k], k == 0 ? early : 1);
+  }
+  b.tick();
+  b.idle(2);
+
+  // the later sources are renamed as the tag of entry 0 is on the bus
+  b.use(tags[0], late);
+  b.tick();
+  for (int k = 0; k < n; k++) {
+    b.wb(tags[k], 0xa00 + k);
+    b.tick();
+  }
+  b.idle(2);
+
+  // one reader served from the cache, two left
+  b.serve(tags[0], true);
+  b.tick();
+  b.idle(2);
+  b.wb(tags[n], 0xb00);
+  b.tick();
+  b.expect(0, tags[0], true, 0xa00, "entry with bus cycle readers left kept");
+  b.expect(1, tags[1], false, 0, "least recent live replaced");
+  b.tick();
+
+  // the last two served, and the spent entry goes first
+  b.serve_many(tags[0], early + late - 1, true);
+  b.idle(2);
+  b.wb(tags[n + 1], 0xb01);
+  b.tick();
+  b.expect(0, tags[0], false, 0, "entry spent by its last reader replaced");
+  b.expect(1, tags[2], true, 0xa02, "older live entry kept");
+  b.tick();
+  b.idle(2);
+  return b.finish();
+}
+
 // A register with more unserved readers than the old count width held
 // keeps its entry until the last of them is served.
 static bool case_long_lived_reader(Bench& b) {
@@ -1485,6 +1532,7 @@ int main(int argc, char** argv) {
   failed += !case_insert_by_use(b);
   failed += !case_victim_order(b);
   failed += !case_uses_after_insert(b);
+  failed += !case_bus_cycle_uses(b);
   failed += !case_long_lived_reader(b);
   failed += !case_saturated_use(b);
   failed += !case_saturated_entry(b);
