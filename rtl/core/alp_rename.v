@@ -982,11 +982,20 @@ module alp_rename (
   end
 
   // OUTPUT CREDIT
-  // A killed RN2 group gives its credit back.
+  // A killed RN2 group gives its credit back. The next count is formed with
+  // and without a take, and the take selects at the end, because it arrives
+  // last, through the allocator handshake. A take needs a credit, so the
+  // count with a take never falls below zero.
   localparam [RN_CREDIT_W:0] CREDIT_LIMIT = RN_CREDIT_MAX;
-  wire [RN_CREDIT_W:0] credit_sum = {1'b0, credit_q} + {{RN_CREDIT_W{1'b0}}, rn_out_credit} +
-                                    {{RN_CREDIT_W{1'b0}}, rn2_valid_q & rn2_kill} -
-                                    {{RN_CREDIT_W{1'b0}}, take};
+  wire [RN_CREDIT_W:0] credit_stay = {1'b0, credit_q} + {{RN_CREDIT_W{1'b0}}, rn_out_credit} +
+                                     {{RN_CREDIT_W{1'b0}}, rn2_valid_q & rn2_kill};
+  wire [RN_CREDIT_W:0] credit_taken = credit_stay - 1'b1;
+  wire credit_over_stay = (credit_stay > CREDIT_LIMIT);
+  wire credit_over_taken = (credit_taken > CREDIT_LIMIT);
+  wire [RN_CREDIT_W-1:0] credit_next_stay = credit_over_stay ? CREDIT_LIMIT[RN_CREDIT_W-1:0] :
+                                                               credit_stay[RN_CREDIT_W-1:0];
+  wire [RN_CREDIT_W-1:0] credit_next_taken = credit_over_taken ? CREDIT_LIMIT[RN_CREDIT_W-1:0] :
+                                                                 credit_taken[RN_CREDIT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -994,9 +1003,8 @@ module alp_rename (
       rn_err_credit <= 1'b0;
       rn_err_proto  <= 1'b0;
     end else begin
-      rn_err_credit <= (credit_sum > CREDIT_LIMIT);
-      credit_q      <= (credit_sum > CREDIT_LIMIT) ? CREDIT_LIMIT[RN_CREDIT_W-1:0] :
-                                                     credit_sum[RN_CREDIT_W-1:0];
+      rn_err_credit <= take ? credit_over_taken : credit_over_stay;
+      credit_q      <= take ? credit_next_taken : credit_next_stay;
       rn_err_proto <= in_accept & in_proto_err;
     end
   end
