@@ -1362,8 +1362,12 @@ void AlpEnv::inject_stray_ckpt() {
   const bool res = k_.stray_resolve_at >= 0 && !stray_resolve_done_ && cycle_ >= k_.stray_resolve_at;
   const bool mis = k_.stray_mispredict_at >= 0 && !stray_mispredict_done_ && cycle_ >= k_.stray_mispredict_at;
   if (!res && !mis) return;
-  // no group in the rename stages, so no checkpoint is being taken
+  // no group in the rename stages, so no checkpoint is being taken, and no
+  // redirect in this cycle or the two before, whose freed checkpoints the
+  // model drops at once while the checkpoint unit holds them to the next cycle
   if (!block_empty() || presented_tid_ >= 0) return;
+  for (int t = 0; t < 2; t++)
+    if (redirect_[t] || cycle_ - last_redirect_[t] < 3) return;
   int id = -1;
   for (int i = 0; i < cfg_->num_ckpts && id < 0; i++)
     if (!model_.ckpt_live(i) && std::find(resolves_now_.begin(), resolves_now_.end(), i) == resolves_now_.end()) id = i;
