@@ -1711,7 +1711,9 @@ The harness takes its covers from the ports and the model only:
        from an integer bank's first isolated cycle (``--floor-phase-aim``),
        so the first short group falls in the later cycles of the handshake
      - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
-       X+5, X+6, X+7 and X+8)
+       X+5, X+6, X+7 and X+8). The small build runs two seeds
+       (``dr30_gating_takeback_small`` and ``dr30_gating_takeback_b_small``),
+       because whether every phase is met depends on the traffic
    * - ``dr32_spare_held``
      - Large: thread 1 stalls four times for 1,500 cycles holding at most 24
        micro-ops, while thread 0 renames full groups. Small: the one thread
