@@ -681,7 +681,9 @@ module alp_alloc (
   end
 
   // Need select
-  // A need past the slots takes as many as a need of every slot
+  // A need past the slots takes as many as a need of every slot. Without a
+  // group every figure is that of no take, and the figure of need zero is
+  // taken, so the need flops, which have no reset, never reach the select.
   reg [FIGURES-1:0] need_hit;
   reg [2*NUM_BANKS-1:0] spare_next;
   reg [CAP_W-1:0] spare_total;
@@ -692,10 +694,12 @@ module alp_alloc (
     for (su = 0; su < FIGURES; su = su + 1) begin
       if (!NEED_SELECT) begin
         need_hit[su] = 1'b1;
+      end else if (su == 0) begin
+        need_hit[su] = !rn_pick_valid || (rn_pick_need == su[RN_CNT_W-1:0]);
       end else if (su == RN_WIDTH) begin
-        need_hit[su] = (rn_pick_need >= su[RN_CNT_W-1:0]);
+        need_hit[su] = rn_pick_valid && (rn_pick_need >= su[RN_CNT_W-1:0]);
       end else begin
-        need_hit[su] = (rn_pick_need == su[RN_CNT_W-1:0]);
+        need_hit[su] = rn_pick_valid && (rn_pick_need == su[RN_CNT_W-1:0]);
       end
       spare_next = spare_next | ({(2 * NUM_BANKS) {need_hit[su]}} &
                                  figure_spare_next[su*2*NUM_BANKS+:2*NUM_BANKS]);
