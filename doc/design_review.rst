@@ -35,7 +35,10 @@ a deep issue window found remaining-use counts too narrow (DR-41), a credit
 stall found a rename cycle lost to the turn of DR-40 (DR-42), and the timing
 work that followed the repairs of DR-38 to DR-40 moved the power manager's
 use of RET_IDLE by a cycle (DR-43). A freed checkpoint at a credit stall
-found the choice a cycle ahead blind to the next offer (DR-44). The table keeps
+found the choice a cycle ahead blind to the next offer (DR-44), and a probe
+of the small build's cache found the events of a result's bus cycle left out
+of its count (DR-45). The gate-level reset run of the next layout found the
+allocator reading rename's need flops after reset (DR-46). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -743,8 +746,12 @@ waits for.
        reserve select at the end, and writes the ages of every offered
        checkpoint, whose old ages are never read. The FP cache compares and
        reads the use table a cycle before WB1 as the integer cache does, and
-       the allocator decodes the bank states in pairs. The other changes
-       keep every cycle
+       the allocator decodes the bank states in pairs. The FP cache then
+       compares on one-hot lines of each two-bit tag field and checks a free
+       of the same cycle on the stored tags, and the four-bank allocators
+       form the gate capacity for every need and let the need select at the
+       end. Rename forms its output credit count with and without a take and
+       lets the take select at the end. The other changes keep every cycle
      - Power manager unit testbench with the model of the new rule and
        ``alp_ret_idle_sva``, ``make synth-unit`` of every changed unit,
        ``make synth``, the unit testbenches and top-level tests of each
@@ -770,4 +777,37 @@ waits for.
        yield of DR-40 and the passed-over rule are removed
      - Rename unit case ``ckpt_cover_freed`` (eight stall lengths, fails on
        the choice of DR-42), checker assertions ``a_covered_considered`` and
-       ``a_contest_turn``, the rename unit testbenches of both builds
+       ``a_contest_turn``, the rename unit testbenches of both builds,
+       top-level tests ``ckpt_turn_resolve_d0_large`` to
+       ``ckpt_turn_resolve_d7_large``, ``ckpt_contest_traffic_large`` and
+       ``ckpt_contest_traffic_b_large`` (each fails on any lost first-stage
+       cycle), and ``ckpt_passed_meet_large``, which now fails on any
+       contended cycle in which nothing leaves the first stage
+   * - DR-45
+     - The small build's deep-window read mix of DR-41 still gave 57.3% of
+       operand reads from bypass, cache or queue. Six of x25 to x31 were
+       evicted as spent entries while their readers waited. The count read
+       for an insertion held the use-table events up to the cycle before the
+       bus cycle, and the entry counted events from WB1 on, so sources
+       renamed and requests served in the bus cycle were never counted.
+       The unit's reference model had the same gap.
+     - Medium
+     - The use table matches the events of the bus cycle against the bus
+       tags as they arrive, registers the sums, and applies them to the
+       count read in WB1 by the table's rules, so every event is counted
+       once. The lookup is unchanged
+     - Register cache unit case ``bus_cycle_uses`` on both classes and
+       builds (fails on the old count), ``measure_read_three_back_deep_small``
+       and the other read tests of both builds
+   * - DR-46
+     - Small build, gate-level run from unknown state with reset. With four
+       banks the allocator forms its spare figures for every need and the
+       need selects one. After reset no group was valid, but the select read
+       rename's need flops, which have no reset, so the spare capacity and
+       the power manager's decisions were unknown, and 5 of 675 checks (the
+       power counters) read unknown.
+     - Low
+     - Without a valid group the select takes the figure of need zero,
+       which every figure equals then, so the result is unchanged and
+       nothing after reset depends on the need flops
+     - ``make gatesim`` on the small netlist of the layout call

@@ -446,7 +446,7 @@ Border check of every net between units
 ---------------------------------------
 
 ``make pnr-borders`` passes both builds with no failing net, last in the
-call on 182eaa4. The operand chain and the offer and take handshake of the
+call on e39dea1. The operand chain and the offer and take handshake of the
 first rename stage are the only nets between units that run logic on both
 sides, each with its rows in ``syn/alp_unit.sdc``. The check now judges
 these nets, which it only had to find listed before:
@@ -527,6 +527,88 @@ The calls on 98663f2 and c2c0726 below are the first to time the reset in every 
 The call on e176f3c kept the false path through the whole layout and did
 not report recovery or removal, so its rows do not show that the reset
 meets them.
+
+Results of the calls on 41ebcae, 6094da4 and e39dea1
+-----------------------------------------------------
+
+The layouts of this RTL come from three calls. ``make pnr PNR_JOBS=3
+NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2`` on commit 41ebcae took 42 minutes
+of wall time, beside a ``make test`` run. The border check passed on both
+builds with no failing net, and 14 of the 15 runs passed. The large rename
+unit missed setup at WC by 1.8 ps, from the allocator's candidate valid
+bits (``al_fp_cand_valid``) through the take into the output credit adders
+(``credit_q``), with about 580 ps of the hold repair's buffers on the
+path. Slacks are in ps at the slow (WC)
+and fast (BC) corners, from the call's table (``syn/pnr_table.py``):
+
+=====================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Recovery / removal WC  DRC  Unrouted  Equivalence  Result
+=====================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+alp_top-small          318,222  41,828.9    55.4   +238.5    +46.8    +1,107.0  +11.2    +749.7 / +284.9        0    0         pass         pass
+alp_rcache-int-large   166,555  19,236.7    58.9   +40.8     +67.9    +299.6    +29.3    +252.7 / +144.5        0    0         pass         pass
+alp_regfile-int-large  104,202  14,909.8    57.6   +109.1    +49.2    +209.4    +21.9    +550.0 / +208.4        0    0         pass         pass
+alp_regfile-fp-large   92,925   13,273.0    57.7   +109.1    +43.9    +208.2    +22.2    +380.2 / +197.4        0    0         pass         pass
+alp_rename-large       152,338  17,089.1    62.8   -1.8      +57.5    +181.2    +15.2    +318.9 / +125.9        0    0         pass         fail
+alp_alloc-int-large    75,269   8,623.4     55.9   +37.8     +42.6    +251.4    +6.3     +266.0 / +134.6        0    0         pass         pass
+alp_rcache-fp-large    87,184   10,159.9    56.3   +48.1     +44.5    +202.8    +11.2    +511.2 / +128.6        0    0         pass         pass
+alp_alloc-fp-large     65,761   7,531.2     55.8   +53.3     +42.1    +250.8    +7.4     +360.3 / +179.4        0    0         pass         pass
+alp_ckpt-large         77,328   10,501.8    59.6   +105.2    +61.6    +215.9    +20.3    +468.8 / +86.5         0    0         pass         pass
+alp_rdarb-int-large    39,247   4,443.9     76.0   +49.1     +36.4    +131.1    +5.9     +565.0 / +54.0         0    0         pass         pass
+alp_wbuf-int-large     26,964   3,272.4     62.3   +92.6     +40.6    +282.2    +16.0    +1,034.6 / +81.7       0    0         pass         pass
+alp_wbuf-fp-large      18,189   2,172.0     60.9   +108.3    +37.8    +289.9    +13.8    +1,000.5 / +48.1       0    0         pass         pass
+alp_rdarb-fp-large     15,336   1,800.2     70.5   +57.0     +30.8    +132.3    +9.8     +988.1 / +72.3         0    0         pass         pass
+alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    +8.5     +698.5 / +37.4         0    0         pass         pass
+alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    +581.4 / +71.2         0    0         pass         pass
+=====================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+
+Commit 6094da4 forms the credit count with and without a take and lets the
+take select at the end. ``make pnr PNR_RUN="alp_rename-large alp_top-small"
+PNR_JOBS=2 NUM_CORES=3 EQ_BUDGET_S=1800 EQ_JOBS=2`` on it laid out again the
+two runs that hold the rename unit, and both pass with every proof:
+
+================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+Run               Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Recovery / removal WC  DRC  Unrouted  Equivalence  Result
+================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+alp_rename-large  149,347  16,731.0    61.6   +62.1     +56.9    +187.9    +14.7    +287.5 / +120.8        0    0         pass         pass
+alp_top-small     318,910  42,030.7    55.6   +287.3    +44.7    +1,067.4  +9.4     +761.0 / +196.6        0    0         pass         pass
+================  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+
+``make gatesim`` on that call's small netlist failed its reset run, with 5
+of 675 checks unknown, all reads of counters 14 to 18 (gated, retained and
+waking bank-cycles). With four banks the allocator forms its spare figures
+for every need and the need selects one, and after reset the select read
+rename's need flops, which have no reset, while no group was valid. Commit
+e39dea1 takes the figure of need zero when no group is valid, which every
+figure equals then, so the result is unchanged, and the change lies in the
+four-bank branch only. ``make pnr PNR_RUN="alp_top-small" NUM_CORES=6
+EQ_BUDGET_S=1800 EQ_JOBS=3`` on e39dea1 laid out the small top level again:
+
+=============  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+Run            Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  Recovery / removal WC  DRC  Unrouted  Equivalence  Result
+=============  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+alp_top-small  317,062  41,828.7    55.3   +138.3    +37.4    +1,083.1  +11.5    +698.6 / +239.3        0    0         pass         pass
+=============  =======  ==========  =====  ========  =======  ========  =======  =====================  ===  ========  ===========  ======
+
+All 23 proofs of this call pass.
+
+``make gatesim`` on the small netlist of the call on e39dea1 passes: the
+reset run from X with 675 of 675 checks known (640 output checks over 32
+cycles and 35 register reads), the run without reset with 481 of 675
+unknown, ``rand_init_small`` with its operands checked against the
+reference model, and the three planted faults of ``dv/gate/faults.tsv`` each
+caught. A full call on e39dea1 was started as well and failed when the
+disk filled with the results of earlier calls (the router could not write
+the netlist of the large integer register file), so no single call covers
+the whole tree.
+
+The RTL of the other 13 large units is the same in 41ebcae and e39dea1,
+except for the allocator's four-bank branch, which the large build does not
+elaborate (its large integer class synthesizes to the same 63,018 cells
+and area on both commits), so their rows of the first call stand for this
+RTL. The border check passed in all three calls. All 53 proofs of the first
+call pass, 37 from reset and the 16 bank arrays from every power-up, the
+longest being the large integer cache (202 s) and the largest in memory the
+large rename unit (3.9 GB).
 
 Results of the call on 182eaa4
 ------------------------------

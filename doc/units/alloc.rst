@@ -488,7 +488,10 @@ as follows:
 * The free registers of the spare figures come from flops (live counts and
   held counts per bank). The take selects one of three values per bank, and
   the bank figures are summed in thermometer code and then counted in
-  binary.
+  binary. With four banks the need settles last, so the figures are formed
+  for the take of every need and the need selects one after the sum. Without
+  a valid group the figure of need zero is selected, because the need flops
+  have no reset.
 * The take of a bank compares the thermometer start of its first and second
   slot with the need, one AND-OR each, instead of collecting the per-slot
   decode of the slot select.
@@ -507,20 +510,21 @@ Large      int    +62.8             +33.5             ``pm_bank_on`` to
                                                       ``al_cand_valid``
 Large      FP     +23.1             +31.3             ``pm_bank_on`` to
                                                       ``al_cand_valid``
-Small      int    +220.0            +107.7            ``wb_ready`` to
-                                                      ``al_bank_awaiting_q``
-Small      FP     +165.0            +123.0            ``rn_pick_need`` to
-                                                      ``al_gate_cap_q``
+Small      int    +240.0            +157.9            ``pm_bank_on`` to
+                                                      ``al_cand_valid``
+Small      FP     +203.2            +131.9            ``pm_bank_on`` to
+                                                      ``al_cand_valid``
 =========  =====  ================  ================  =========================
 
-These figures were taken on the tree of commit fd5249a (cells: 63,018,
-54,986, 21,502 and 17,856). Every class meets the period on ideal clocks and
-on the estimate. The small FP class has less ideal-clock slack than the
-+193.8 ps it measured before the redirect kill and the writeback ready came
-from other units' flops. Its worst path runs from the need through the take
-to the spare total, which our changes did not touch, and we have not traced
-the loss. With these changes the large integer class grew from 59,934 to
-63,018 cells.
+The large figures were taken on the tree of commit fd5249a (cells: 63,018
+and 54,986), and the large integer class gives the same cells and area on
+e39dea1. The small integer figure is of commit 2a94d81, which first formed
+the four-bank figures for every need, and the small FP figure of e39dea1
+(18,067 cells). Every class meets the period on ideal clocks and on the
+estimate. With the figures formed for every need, the small FP class no
+longer has its worst path from the need to the gate capacity flop, which
+gave +165.0 ps before. With these changes the large integer class grew from
+59,934 to 63,018 cells.
 
 With the earlier form of the spare total, a thermometer count of the taken
 registers that lower their bank's figure subtracted from a base sum, and

@@ -185,7 +185,12 @@ Insert requests come from the WB1 stage (``wb_wb1_valid``, up to
 
 A WB1 result is then inserted when the cache is enabled (``cs_rc_en``) and the
 use count of its tag is above zero. The entry's remaining uses start at that
-count.
+count. The count read by the bus tags holds the events up to the cycle
+before the bus cycle, and the entry counts events from WB1 on, so the
+events of the bus cycle itself are matched against the bus tags as they
+arrive, registered, and applied to the read in WB1 by the rules of the use
+table. Every event of the register is then counted once, in the table and
+in the entry.
 
 A request whose tag is already in a valid entry updates that entry in place,
 so one tag never has two entries. This compare is made a cycle early, in

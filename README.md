@@ -8,14 +8,17 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.8, not a release. The register map has no version field, and the ID
+Version 1.9, not a release. The register map has no version field, and the ID
 register reads the constant 0x414C5001 (`doc/registers.rst`). This version
-widens the register cache's remaining-use counts, takes contested
-checkpoints in turn without a lost rename cycle, and shortens the paths that
-the repairs of version 1.7 lengthened. The `make pnr` call of version 1.7 (on
-182eaa4) does not describe this RTL, and a `make pnr` call on commit ea6b3b5,
-whose RTL is that of this version, had not ended when this version was
-written, so no layout, equivalence or gate-level result is claimed for it.
+lets a group that its checkpoints cover enter the second rename stage in
+every cycle that registers and credit allow, counts the events of a result's
+bus cycle in the register cache's insert count, and shortens the paths that
+the repairs of version 1.7 lengthened. Every layout run of this RTL
+passes, with every net routed, no router DRC violation, no negative setup,
+hold, recovery or removal slack at either corner and every equivalence proof
+passing, but the runs come from three `make pnr` calls and no single call
+covers the whole tree (Layout below), so this version is not called a
+release.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -44,7 +47,9 @@ written, so no layout, equivalence or gate-level result is claimed for it.
 - Per-thread speculative map tables for 31 integer and 32 FP registers, with
   in-group dependencies and same-destination resolution over two stages (RN1,
   RN2), and a per-thread holding register so that one thread waiting for
-  checkpoints never blocks the other. Two threads that contend for the last
+  checkpoints never blocks the other. A group that the checkpoints its
+  thread may take cover enters the second stage in every cycle that
+  registers and credit allow, and two threads that contend for the last
   checkpoints take them in turn.
 - 16 branch checkpoints shared by both threads with a one-cycle restore, and a
   commit-map walk of 8 entries per cycle for exceptions and single-thread
@@ -183,26 +188,26 @@ Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of one `make test` run (`dv/run_top.sh`) on commit d017a81,
-whose RTL is that of this version. The instruction-set streams of that run
-could not be built, and its `spike_*` tests ran again apart with the same
-models once the cross compiler was installed (all 12 pass).
+top-level tests of one `make test` run (`dv/run_top.sh`) on commit 41ebcae,
+whose RTL differs from this version's only in the form of rename's output
+credit count, which keeps every cycle. The `.ci/run` of this version runs the
+same tests again.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
 | Rename micro-ops per counted cycle, gating and retention off | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename`) |
 | The same with the reset power policy | 8.00 | 4.00 | 8 / 4 | `make test` (`measure_rename_gating`) |
-| Operand reads served by bypass, cache or queue, one thread, three-groups-back mix, up to 160 micro-ops in flight issued in random order (older operands written once) | 78.2% | 57.3% | at least 60% | `make test` (`measure_read_three_back_deep`) |
-| The same, older operands rewritten by one micro-op in 16 | 97.3% | 81.1% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite16`) |
-| The same, older operands rewritten by one micro-op in 48 | 95.3% | 75.5% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite48`) |
-| The same three mixes issued oldest first, with no bound on the micro-ops in flight but the registers | 100.0%, 99.9%, 99.9% | 71.5%, 83.1%, 77.7% | at least 60% | `make test` (`measure_read_three_back`, `_rewrite16`, `_rewrite48`) |
-| The same, two threads (large) and the random one-thread mix (small) | 85.7% | 84.0% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
-| Bank-conflict replays per issued micro-op, one thread, the three deep rows above | 0.08%, 0.00%, 0.00% | 1.45%, 0.05%, 0.21% | under 2% | `make test` (`measure_read_three_back_deep*`) |
+| Operand reads served by bypass, cache or queue, one thread, three-groups-back mix, up to 160 micro-ops in flight issued in random order (older operands written once) | 77.9% | 64.1% | at least 60% | `make test` (`measure_read_three_back_deep`) |
+| The same, older operands rewritten by one micro-op in 16 | 97.2% | 81.3% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite16`) |
+| The same, older operands rewritten by one micro-op in 48 | 95.1% | 75.5% | at least 60% | `make test` (`measure_read_three_back_deep_rewrite48`) |
+| The same three mixes issued oldest first, with no bound on the micro-ops in flight but the registers | 100.0%, 99.9%, 100.0% | 64.4%, 83.1%, 77.7% | at least 60% | `make test` (`measure_read_three_back`, `_rewrite16`, `_rewrite48`) |
+| The same, two threads (large) and the random one-thread mix (small) | 87.1% | 85.1% | at least 60% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Bank-conflict replays per issued micro-op, one thread, the three deep rows above | 0.16%, 0.00%, 0.00% | 0.59%, 0.02%, 0.21% | under 2% | `make test` (`measure_read_three_back_deep*`) |
 | The same, issued oldest first | 0.00%, 0.00%, 0.00% | 0.00%, 0.03%, 0.24% | under 2% | `make test` (`measure_read_three_back`, `_rewrite16`, `_rewrite48`) |
-| The same, two threads (large) and the random one-thread mix (small) | 0.06% | 0.05% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
-| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 50.3% (occupancy 30%, at most 36%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
+| The same, two threads (large) and the random one-thread mix (small) | 0.06% | 0.01% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
+| Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 50.8% (occupancy 28%, at most 34%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.59 micro-ops per cycle, 6.79 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (100 tests, e.g. `corner_forced_gated_lowest_large`) | 3 cycles (90 tests, `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (115 tests, e.g. `measure_long_miss_large`) | 2 cycles (90 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
 The operand share counts operands read: one for each requested operand of
 a slot that was not replayed, with `ZERO_TAG` operands left out and
@@ -218,16 +223,16 @@ before it and one of x25 to x31. The deep rows hold up to 160 micro-ops
 between acceptance and commit (the small build's registers allow 137),
 issue six (three) a cycle from the ready ones in random order, and clear the
 counters after 300 traffic cycles and freeze them 3,000 cycles later (5.91
-to 5.99 and 2.96 to 3.00 issues per cycle). Random order holds some first
-sources past three cycles, so only 45.2% (large) and 44.1% (small) of the
+to 5.98 and 2.97 to 3.00 issues per cycle). Random order holds some first
+sources past three cycles, so only 45.4% (large) and 45.3% (small) of the
 operands of the written-once mix, and 47.5% of the small build's
 one-in-48 mix, are produced within three cycles, and those three tests fail
 their mix check (known issues). The oldest-first rows issue 6.00 and 3.00
 a cycle with 50% to 64% of operands produced within three cycles. The random one-thread mix of the
-large build (`measure_read_1t_mix_large`) reaches only 5.24 issues per
+large build (`measure_read_1t_mix_large`) reaches only 5.22 issues per
 cycle and fails its mix check (known issues). `measure_read_1t_large` runs
 the same random mix at about 3.9 issues per cycle and is a further figure
-(92.6%, 0.01%), not the required mix.
+(95.1%, 0.00%), not the required mix.
 
 The tests with switches slower than the interface's delay (`dr13_reset_slow_switch`,
 `reset_under_gating`, `late_ack`, `wake_latency_slow`) print their longest
@@ -247,37 +252,67 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, on the RTL of commit ea6b3b5 (`make synth-unit`, and the synthesis steps
-of the `make pnr` call on that commit where they had ended). The estimate is
-the synthesizer's own figure after an estimate of wires, clock tree and port
-buffers, and a run passes on it. The ideal-clock figure is its timing before
-layout buffering, printed beside it.
+ps, from the synthesis steps of the `make pnr` calls on commits 41ebcae
+and 6094da4 (the rename unit), whose large units are those of this version. The
+estimate is the synthesizer's own figure after an estimate of wires, clock
+tree and port buffers, and a run passes on it. The ideal-clock figure is its
+timing before layout buffering, printed beside it.
 
 | Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
 |---|---|---|---|
-| alp_rename | +70.8 / +3.9 | alp_rcache int | -22.9 / +17.0 |
-| alp_ckpt | +99.5 / +83.1 | alp_rcache fp | +15.2 / +13.1 |
+| alp_rename | +9.3 / +8.7 | alp_rcache int | +37.6 / +24.6 |
+| alp_ckpt | +99.5 / +83.1 | alp_rcache fp | +11.1 / +23.6 |
 | alp_alloc int | +62.8 / +33.5 | alp_rdarb int | +50.6 / +4.9 |
 | alp_alloc fp | +23.1 / +31.3 | alp_rdarb fp | +42.7 / +6.9 |
 | alp_regfile int | +188.4 / +3.3 | alp_wbuf int | +80.8 / +1.1 |
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
 | alp_pwrmgr | +66.0 / +95.0 | alp_csr | +213.5 / +163.5 |
 
-The rename unit of commit 089a96d, whose thread choice works out the next
-checkpoint offer, gives +27.9 / +13.9 ps (`make synth-unit UNIT=alp_rename
-BUILD=large`). The small top level's synthesis step gives +73.0 / +3.9 ps. Every run meets
-the period by the estimate. `make synth` of the whole top level on the same
-RTL gives -154.8 ps on ideal clocks and +9.5 ps on the estimate for the
-large build (691,742 cells), and +47.0 / +8.4 ps for the small build
-(255,889 cells). The ideal-clock misses are listed under known issues. The
-arbiter, register file, writeback buffer and control block RTL is that of
-version 1.7, and their figures are those of its call.
+The small top level's synthesis step gives +48.0 / +35.3 ps (e39dea1). The small FP
+allocator gives +203.2 / +131.9 ps (`make synth-unit UNIT=alp_alloc
+BUILD=small PARAMS=IS_FP=1`). Every run meets the period by the estimate.
+`make synth` of the whole top level gives -195.9 ps on ideal clocks and
++3.8 ps on the estimate for the large build (698,786 cells, on 6094da4,
+whose large build differs from this version's only in a branch it does
+not elaborate), and +10.2 / +2.5 ps (+49.9 / +10.7 ps on 6094da4, before the allocator's need select changed) for the
+small build (257,090 cells). The ideal-clock misses are listed under
+known issues.
 
-Layout (`make pnr PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2`) was
-called on commit ea6b3b5 and had not ended when this version was written.
-Its border check passed on both builds with no failing net. No layout,
-equivalence proof or gate-level result of this RTL is claimed here, and
-`doc/physical.rst` keeps the results of version 1.7's call on 182eaa4.
+Layout on ASAP7 at 400 MHz, slacks in ps at the slow (WC) and fast (BC)
+corners. The runs come from three calls (`doc/physical.rst`): `make pnr
+PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2` on 41ebcae, whose large
+rename unit missed setup at WC by 1.8 ps, `make pnr PNR_RUN="alp_rename-large
+alp_top-small"` on 6094da4, after the rename unit's credit select, and `make
+pnr PNR_RUN="alp_top-small"` on e39dea1, after the allocator's need select.
+The 13 other large units have the RTL of this version, but for a four-bank
+branch of the allocator that the large build does not elaborate. The border check
+passed on both builds in all three calls with no failing net.
+
+| Run | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| alp_top-small | e39dea1 | 317,062 | +138.3 | +37.4 | +1,083.1 | +11.5 | 0 | 0 | pass |
+| alp_rcache-int-large | 41ebcae | 166,555 | +40.8 | +67.9 | +299.6 | +29.3 | 0 | 0 | pass |
+| alp_regfile-int-large | 41ebcae | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 0 | 0 | pass |
+| alp_regfile-fp-large | 41ebcae | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 0 | 0 | pass |
+| alp_rename-large | 6094da4 | 149,347 | +62.1 | +56.9 | +187.9 | +14.7 | 0 | 0 | pass |
+| alp_alloc-int-large | 41ebcae | 75,269 | +37.8 | +42.6 | +251.4 | +6.3 | 0 | 0 | pass |
+| alp_rcache-fp-large | 41ebcae | 87,184 | +48.1 | +44.5 | +202.8 | +11.2 | 0 | 0 | pass |
+| alp_alloc-fp-large | 41ebcae | 65,761 | +53.3 | +42.1 | +250.8 | +7.4 | 0 | 0 | pass |
+| alp_ckpt-large | 41ebcae | 77,328 | +105.2 | +61.6 | +215.9 | +20.3 | 0 | 0 | pass |
+| alp_rdarb-int-large | 41ebcae | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 0 | 0 | pass |
+| alp_wbuf-int-large | 41ebcae | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 0 | 0 | pass |
+| alp_wbuf-fp-large | 41ebcae | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 0 | 0 | pass |
+| alp_rdarb-fp-large | 41ebcae | 15,336 | +57.0 | +30.8 | +132.3 | +9.8 | 0 | 0 | pass |
+| alp_pwrmgr-large | 41ebcae | 11,448 | +184.7 | +34.3 | +229.0 | +8.5 | 0 | 0 | pass |
+| alp_csr-large | 41ebcae | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 0 | 0 | pass |
+
+Every run routes every net with no router DRC violation and meets setup,
+hold, recovery and removal at both corners. All 53 proofs of the call on
+41ebcae, the proofs of the rename unit on 6094da4 and all 23 of the small
+top level on e39dea1 pass. `make gatesim` on the small netlist of e39dea1
+passes: 675 of 675 checks known after reset from X, unknown outputs
+reported without reset, `rand_init_small` passing, and the planted faults
+G1 to G3 caught.
 
 ### Verification
 
@@ -289,7 +324,7 @@ apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. `make formal` passed 14 of 14 (the 12 proofs and the two self-test runs) on commit 1b69d12, after the turn on contested checkpoints, and runs again in the `.ci/run` of this version. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. M40 left the table with its line and M47 replaces it (killed by the register cache testbench). The proofs of M05, M12 and M26 (rename) and their variants were run again on ea6b3b5 and pass. Those of M22 and M23 (checkpoint unit) were last run on 1b69d12 and not on this RTL (known issues) | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and their variants were run again on 6094da4, after the new thread choice and the credit select, and those of M22 and M23 (checkpoint unit) on ed785f7, whose checkpoint unit is that of this version, and all pass, with every variant found unequal | `make mutants`, `dv/mutants/eqy/run.sh` |
 | Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
@@ -298,45 +333,57 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
-- The layout of this RTL is not claimed: the `make pnr` call on ea6b3b5 had
-  not ended when this version was written, so this version is not a
-  release, and `make gatesim` was not run on its netlist.
+- No single `make pnr` call covers this RTL. A full call on e39dea1 failed
+  when the disk filled with the results of earlier calls, so the layouts
+  come from the call on 41ebcae (13 large units), the call on 6094da4 (the
+  large rename unit) and the call on e39dea1 (the small top level), and
+  this version is not a release.
 - Timing on ideal clocks is not closed, although every unit and both top
-  levels meet the period by the synthesizer's estimate, and several figures
-  are still worse than on e176f3c, before the repairs of version 1.7. The
-  large integer and FP register caches give -22.9 and +15.2 ps (+31.4 and
-  +62.6 ps on e176f3c), each worst path from a request or free tag to the
-  hit, where each tag bit drives about 40 loads. The large integer arbiter
-  gives +50.6 ps (+64.5), and the small FP allocator +165.0 ps (+193.8).
-  `make synth` gives -154.8 ps on the large build (-100.7 ps on e176f3c),
-  through the R0 operand chain from an integer cache tag to the arbiter's
-  R1 entry flops, and +47.0 ps on the small build (+93.3). The checkpoint
-  unit (+99.5 ps), the power manager (+66.0 ps) and the large integer
-  allocator (+62.8 ps) now meet their figures of e176f3c.
+  levels meet the period by the synthesizer's estimate, and some figures
+  are still worse than on e176f3c, before the repairs of version 1.7. This
+  is the second attempt at them. The large FP register cache gives
+  +11.1 ps (+62.6 ps on e176f3c) from a request tag to the hit, where each
+  tag bit drives about 40 loads. Its compare on one-hot lines of each
+  two-bit tag field gave +31.2 ps before the use-count change, which leaves
+  the lookup as it was. The large integer arbiter gives +50.6 ps (+64.5),
+  and a grant formed in one step that gave +54.2 ps lost 2 to 11 ps on the
+  other three arbiter classes and was not kept. The large rename unit gives
+  +9.3 ps (+22.6) on a path from the second stage's root tags to the
+  checkpoint write map that this version did not change, and +27.9 ps on
+  the same RTL before the credit select. `make synth` gives -195.9 ps on the large build (-100.7 ps on
+  e176f3c), from the integer cache's registered use events to its count
+  read flops (`rc_use_tag_q` to `rc_rd_count_q`), the 32-event count of
+  the use table and its select by the bus tag, a path this version did not
+  change, and +10.2 ps on the small build (+93.3), from the FP
+  allocator's count flops to the integer allocator's kept candidate flops,
+  where the same RTL but the allocator's need select gave +49.9 ps. The
+  large integer cache
+  (+37.6 ps), the small FP allocator (+203.2 ps), the checkpoint unit, the
+  power manager and the large integer allocator meet their figures of
+  e176f3c.
 - The deep-window read tests with random issue order fail their mix check:
-  45.2% (large, written once), 44.1% (small, written once) and 47.5%
+  45.4% (large, written once), 45.3% (small, written once) and 47.5%
   (small, one rewrite in 48) of operands are produced within three cycles,
   against the mix's 50%, because random order holds some first sources past
-  three cycles. The small build's written-once test also misses the share,
-  57.3% against 60% (replays 1.45%). Nearly every first source is served by
-  bypass or the cache, but six of x25 to x31 lose their entries while their
-  sources still wait, and they are never cached again because they are
-  written once.
-  The large build's figures meet both targets on that traffic (78.2%,
-  0.08%).
+  three cycles. Their shares (77.9%, 64.1% and 75.5%) and replays (at most
+  0.59%) meet the targets on that traffic.
+- The small build's oldest-first three-back row fell from 71.5% to 64.4%
+  when the insert count took the events of the bus cycle, and still meets
+  the target. Its cause was not traced.
 - A group that needs two checkpoints can wait as long as the other thread
   takes every checkpoint as it is freed one at a time, because a covered
   group always enters the second rename stage and no contest arises while
   only one checkpoint is free. Rounds 4 and 5 of `ckpt_passed_meet_large`
   show waits of 134 and 133 cycles. The interface gives no bound for such a
   wait.
-- The mutant proofs of M22 and M23 (checkpoint unit) were not run again on
-  this RTL, whose checkpoint unit writes the ages of every offered
-  checkpoint. Those of M05, M12 and M26 (rename) and their variants were run
-  again on ea6b3b5 and pass.
+- `dr30_gating_takeback_small` no longer meets a short group in two of the
+  closing cycles of a gating handshake on its seed, so two of its covers
+  fail, while every check passes. `dr30_gating_takeback_b_small` runs the
+  same test on a seed that meets every phase.
 - The random one-thread read mix of the large build
-  (`measure_read_1t_mix_large`) reaches 5.24 issues per cycle, under the
-  mix floor of 5.88. Its traffic fills the integer register file, and
+  (`measure_read_1t_mix_large`) reaches 5.22 issues per cycle, under the
+  mix floor of 5.88. The trace below was taken on an earlier RTL, at 5.24
+  issues per cycle. Its traffic fills the integer register file, and
   rename's ready is low in 1,236 of 4,785 cycles. A trace of rename's take
   conditions puts 903 of them on registers that are not free, 172 on the
   two-per-bank rule with the free registers in too few banks, and 161 on
