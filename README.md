@@ -161,11 +161,9 @@ and `KEEP_MODELS=1` keeps them.
 
 Where `ccache` is installed, the model builds of one `OUT` folder share a
 compiler cache in `OUT/ccache` (`NO_CCACHE=1` turns it off). The Verilator
-runtime is then compiled once per set of options, and a mutant's build takes
-the files that its fault leaves unchanged from the cache (a second copy of
-the tree at another path built the power manager unit with 18 of its 19
-compiles from the cache). Unit models compile the code that runs once
-without optimization, and the register cache unit unrolls loops up to eight
+runtime is then compiled once per set of options, and a mutant's build
+takes the files that its fault leaves unchanged from the cache. Unit models
+compile the code that runs once without optimization, and the register cache unit unrolls loops up to eight
 passes only.
 
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
@@ -207,7 +205,7 @@ same tests again.
 | The same, two threads (large) and the random one-thread mix (small) | 0.06% | 0.01% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 50.8% (occupancy 28%, at most 34%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.59 micro-ops per cycle, 6.79 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (115 tests, e.g. `measure_long_miss_large`) | 2 cycles (90 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (114 tests, e.g. `measure_long_miss_large`) | 2 cycles (90 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
 The operand share counts operands read: one for each requested operand of
 a slot that was not replayed, with `ZERO_TAG` operands left out and
@@ -227,17 +225,18 @@ to 5.98 and 2.97 to 3.00 issues per cycle). Random order holds some first
 sources past three cycles, so only 45.4% (large) and 45.3% (small) of the
 operands of the written-once mix, and 47.5% of the small build's
 one-in-48 mix, are produced within three cycles, and those three tests fail
-their mix check (known issues). The oldest-first rows issue 6.00 and 3.00
+their mix check (known issues). The oldest-first rows issue 6.00 (large) and 2.99 to 3.00 (small)
 a cycle with 50% to 64% of operands produced within three cycles. The random one-thread mix of the
 large build (`measure_read_1t_mix_large`) reaches only 5.22 issues per
 cycle and fails its mix check (known issues). `measure_read_1t_large` runs
 the same random mix at about 3.9 issues per cycle and is a further figure
 (95.1%, 0.00%), not the required mix.
 
-The tests with switches slower than the interface's delay (`dr13_reset_slow_switch`,
-`reset_under_gating`, `late_ack`, `wake_latency_slow`) print their longest
-wake stall without checking it; the longest is 7 cycles, in
-`dr13_reset_slow_switch_large`.
+The tests with switches slower than the interface's delay
+(`dr13_reset_slow_switch`, `reset_under_gating`, `late_ack`,
+`wake_latency_slow`, `stale_write_queue`) print their longest wake stall
+without checking it. The longest is 7 cycles, in
+`dr13_reset_slow_switch_large` (`make test`).
 
 A cycle counts for the rename figure when a group waits at the input, the
 output has credit, a checkpoint is free for each branch, and the free
@@ -333,11 +332,6 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
-- No single `make pnr` call covers this RTL. A full call on e39dea1 failed
-  when the disk filled with the results of earlier calls, so the layouts
-  come from the call on 41ebcae (13 large units), the call on 6094da4 (the
-  large rename unit) and the call on e39dea1 (the small top level), and
-  this version is not a release.
 - Timing on ideal clocks is not closed, although every unit and both top
   levels meet the period by the synthesizer's estimate, and some figures
   are still worse than on e176f3c, before the repairs of version 1.7. This
@@ -370,16 +364,19 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 - The small build's oldest-first three-back row fell from 71.5% to 64.4%
   when the insert count took the events of the bus cycle, and still meets
   the target. Its cause was not traced.
-- A group that needs two checkpoints can wait as long as the other thread
-  takes every checkpoint as it is freed one at a time, because a covered
-  group always enters the second rename stage and no contest arises while
-  only one checkpoint is free. Rounds 4 and 5 of `ckpt_passed_meet_large`
-  show waits of 134 and 133 cycles. The interface gives no bound for such a
-  wait.
-- `dr30_gating_takeback_small` no longer meets a short group in two of the
-  closing cycles of a gating handshake on its seed, so two of its covers
-  fail, while every check passes. `dr30_gating_takeback_b_small` runs the
-  same test on a seed that meets every phase.
+- A group that needs two checkpoints can wait while the other thread takes
+  every checkpoint as it is freed one at a time, because a covered group
+  always enters the second rename stage and no contest arises while only
+  one checkpoint is free. Rounds 4 and 5 of `ckpt_passed_meet_large` show
+  waits of 134 and 133 cycles (`make test`). By reasoning, not by a test,
+  the wait ends once the waiting thread's own live checkpoints have
+  resolved: the other thread can hold at most 14 (`NUM_CKPTS` less
+  `CKPT_RESERVE`), so two are then free, and in the contest that follows
+  the turn goes to the waiting group. The interface gives no shorter bound.
+- `dr30_gating_takeback_small` does not meet a short group in two of the
+  closing cycles of a gating handshake on its seed (144), so two of its
+  covers fail, while every check passes. `dr30_gating_takeback_b_small`
+  runs the same test on seed 145, which meets every phase.
 - The random one-thread read mix of the large build
   (`measure_read_1t_mix_large`) reaches 5.22 issues per cycle, under the
   mix floor of 5.88. The trace below was taken on an earlier RTL, at 5.24
@@ -393,18 +390,22 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   the window that the register file allows. Its share and replay figures
   meet the targets, and the one-thread target figures come from the
   three-groups-back mix.
-- The power manager's unit case `pwrmgr_small_retclose_s1` failed on
-  version 1.4 (a shortfall that only retained banks with fewer than two
-  free registers could cover waited 6 cycles). Those banks now share the
-  last wake rank and a full one takes none (design review DR-34), and the
-  case passes (`make test`). No top-level test reaches two such banks at
-  once (`dv/known_failures.txt`).
+- No top-level test reaches the shared last wake rank with two or more
+  retained or closing banks of one free register. `ret_chain_small` and
+  `ret_chain_large` reach it with one such bank only, because the
+  allocator fills the most occupied bank first while the drained thread's
+  commits are held. The power manager unit case `retchain` covers the
+  shared rank (design review DR-34, `make test`), and a top-level stimulus
+  that steers releases into chosen banks is not written.
 - A probe of `measure_rename_small` on seeds 100 to 199, outside the test
-  list, finds 14 counted cycles with ready low on 13 seeds. A traced one is
-  lost to rename's candidate need, an upper bound by design (DR-9), in the
-  group ahead of the waiting one, which stalls in the first stage although
-  the registers it really uses are offered. The fixed seed of the test
-  measures 4.00.
+  list (`dv/run_top.sh`), measures below 4.00 on 19 seeds (3.995 to
+  3.999). It finds 14 counted cycles with ready low on 13 seeds. A traced
+  one is lost to rename's candidate need, an upper bound by design (DR-9),
+  in the group ahead of the waiting one, which stalls in the first stage
+  although the registers it really uses are offered. The other six seeds
+  lose 1 to 3 micro-ops to counted cycles whose group the testbench ends
+  before a third branch, which is a limit of the figure's rule rather than
+  of the design. The fixed seed of the test measures 4.00 (`make test`).
 - The eliminated-move count is an upper bound. A move is checked against the
   stored counts of its first rename stage, which hold the releases presented
   up to four cycles before the group appears on the output, so a move can be
@@ -440,6 +441,12 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   next value in reset comes from reset state.
 - M26 is proved only at the small build with 2-bit tags. A try at the large
   build left the relation undecided at a limit of 1,200 s per engine.
+- A result for a free register, or a second result for one allocation, is
+  not counted in the writeback ready rule's worst overflow. When it names a
+  bank that is not on, it can take the queue place of another accepted
+  result, whose value is then lost. This follows only a protocol error of
+  the execution side (the first case sets `WFREE`, the second sets
+  nothing), is found by reasoning, and no test drives it.
 - The release of a register whose result waits in the delayed-write queue is
   reached by `stale_write_queue` three times on the small build and once on
   the large build on their seeds, and zero or one time on other seeds. Whether
