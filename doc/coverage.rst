@@ -51,45 +51,115 @@ counts blocks, not source lines. A branch point is one arm of an ``if``,
 ``else`` or ``?:``. Case items are line points. Toggle and expression
 coverage are not measured.
 
-The coverage model compiles the code that runs every cycle with ``-O1`` and
-the code that runs once (initial and settle) without optimization, in 64
-groups of C++. A model compiled wholly without optimization built faster but
-ran ``rand_mix_small`` in 40 s against 2.6 s, which lost far more than the
-build saved. With ``-O1`` on the hot code the coverage model took less
-compiler time than the plain model had in two large groups (8.6 against 9.8
-CPU minutes for the small build, both with two build jobs), so ``make test``
-uses it and no second top-level model is built.
+The coverage model compiles the code that runs every cycle with ``-O1``
+and the code that runs once (initial and settle) without optimization, in
+64 groups of C++. ``make test`` runs the top-level tests on it, so no second
+top-level model is built.
 
 Cover points
 ------------
 
-The cover points of the test plan are counted by the harness and printed on
-its ``STATS`` and ``COVER`` lines. The run sums them over the passing
-top-level tests of each build and fails on a point that no passing test
-hit. ``dv/coverage/cover_points.txt`` names the counter of each:
+The cover points are counted by the harness and printed on its ``STATS``
+and ``COVER`` lines. The run sums each counter of
+``dv/coverage/cover_points.txt`` over the passing top-level tests of each
+build and fails on a counter that no passing test of either build hit. The
+first seven are the cover points of the test plan's checks (Test plan,
+Checks and cover points), and the others count the meetings and floor cases
+of its later sections:
 
-================================  ==============================
-Counter                           Cover point
-================================  ==============================
-``replays``                       replay
-``saturated``                     move count saturation
-``mispredicts``                   mispredict
-``mispredict_with_saturation``    mispredict next to a saturated move
-``stale_tag_reads``               read of a freed and reallocated tag
-``walk_other_full_groups``        full group of one thread during the
-                                  other's walk
-``exceptions``                    exception or flush
-================================  ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Cover point
+   * - ``replays``
+     - replay
+   * - ``saturated``
+     - move count saturation
+   * - ``mispredicts``
+     - mispredict
+   * - ``mispredict_with_saturation``
+     - mispredict next to a saturated move
+   * - ``stale_tag_reads``
+     - read of a freed and reallocated tag
+   * - ``walk_other_full_groups``
+     - full group of one thread during the other's walk
+   * - ``exceptions``
+     - exception or flush
+   * - ``release_elim``
+     - release and elimination of one tag in one cycle
+   * - ``multi_release``
+     - releases of one tag on two or more slots of one cycle
+   * - ``multi_release_free``
+     - such releases taking the count to zero
+   * - ``rn2_kill_moves``
+     - mispredict killing a group with a move in the second rename stage
+   * - ``ckpt_reuse_earliest``
+     - checkpoint shown again four cycles after its free
+   * - ``last_credit_pairs``
+     - two groups back to back with one credit between them
+   * - ``last_ckpt_pairs``
+     - two groups back to back with checkpoints for the first only
+   * - ``resolve_mispredicted``
+     - resolution and mispredict of one checkpoint in one cycle
+   * - ``resolve_twice``
+     - two resolutions of one checkpoint in one cycle
+   * - ``exception_commits``
+     - exception or flush with commits of its thread
+   * - ``multi_commit_walked``
+     - commit map entry of two commits copied by a walk
+   * - ``wb_over_ports``
+     - three or more results accepted for one bank in one cycle
+   * - ``redirect_fills``
+     - redirect of a thread that owns held FP fill entries
+   * - ``port_checks``
+     - slots covered by the read ports of their banks
+   * - ``shared_tag_reads``
+     - such slots in a bank with more reads than ports
+   * - ``retry_priority``
+     - retried slots covered while their bank had more than two tags
+   * - ``free_in_wb``
+     - register released to zero in the cycle its result is accepted
+   * - ``toggle_fills``
+     - FP cache disabled while a slot holds fill entries
+   * - ``ckpt_other_thread``
+     - checkpoint of a mispredict taken by the other thread
+   * - ``both_redirects``
+     - redirects of both threads in one cycle
+   * - ``takeover_redirects``
+     - take-over of a slot as the old owner's thread is redirected
+   * - ``retained_reads``
+     - integer slots reading a value held in a retained bank
+   * - ``floor_write_gating``
+     - floor write while a bank of its file is in its gating handshake
+   * - ``floor_write_waking``
+     - floor write while a bank of its file is waking
+   * - ``pair_to_long_miss``
+     - switch to the long-miss floor pair in traffic
+   * - ``pair_to_normal``
+     - switch back to the normal floor pair in traffic
+   * - ``short_in_gating_isolated``
+     - group short of registers in the first isolated cycle of a gating
+   * - ``short_in_gating_off_ack_high``
+     - group short of registers with the enable low and the acknowledge high
+   * - ``short_in_gating_ack_low_1``
+     - group short of registers in the first cycle with the acknowledge low
+   * - ``shortfall_wake_banks_width_less_two``
+     - shortfall of the rename width less two covered in one decision
+   * - ``spare_held_by_stalled_thread``
+     - stalled thread holding the spare capacity of the integer file
 
 A test that names a cover point with a ``--need-`` option fails when the
-point is not hit, so every such option must also be hit by at least one
-passing test. The bank power points (``--need-gated``, ``--need-retained``
-and the rest) are only named by the power tests.
+point is not hit, so a passing test with such an option has hit it. The run
+fails on an option that no passing test names, and prints for each option
+how many of the tests that name it passed. The bank power points
+(``--need-gated``, ``--need-retained`` and the rest) are only named by the
+power tests.
 
 The run prints one ``PASS`` or ``FAIL`` line for line and branch coverage of
-each build and of both, one per cover point, and the figures of each file.
-The annotated sources are written to ``OUTDIR/annotate``, with ``%00`` on
-lines whose points were never reached.
+each build and of both, one per counter and ``--need-`` option, and the
+figures of each file. The annotated sources are written to
+``OUTDIR/annotate``, with ``%00`` on lines whose points were never reached.
 
 Exclusions
 ----------
@@ -122,10 +192,12 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured by ``make coverage`` in one ``.ci/run`` of commit adc32b3 on an
-8-core machine, on the counts of that run's ``make test`` (both builds, every
-unit testbench and every top-level test) with the exclusions above. It takes
-the counts that ``make test`` left and built nothing itself, in 17 s.
+Measured by ``make coverage`` in the ``.ci/run`` of commit d9e4513 on an
+8-core machine, on the counts of that run's ``make test`` with the
+exclusions above. It took the counts that ``make test`` left, from every
+unit testbench of both builds and from the top-level tests that passed (117
+of 119 on the large build and 92 of 95 on the small build, the five known
+failures left out), and built nothing itself.
 
 .. list-table::
    :header-rows: 1
@@ -134,43 +206,94 @@ the counts that ``make test`` left and built nothing itself, in 17 s.
      - Line points
      - Branch points
    * - Large build
-     - 100.0% (733/733)
-     - 99.5% (607/610)
+     - 99.5% (865/869)
+     - 99.3% (693/698)
    * - Small build
-     - 99.2% (727/733)
-     - 96.9% (591/610)
+     - 98.5% (856/869)
+     - 94.3% (658/698)
    * - Both builds
-     - 100.0% (733/733)
-     - 99.7% (608/610)
+     - 99.9% (868/869)
+     - 99.9% (697/698)
 
-Every cover point of the test plan and every ``--need-`` option of the
+Every one of the 38 counters and of the 87 ``--need-`` options of the
 top-level tests was hit by a passing test in the same run.
 
 Points not reached
 ------------------
 
-In the small build, with one thread, the points that choose between threads
-cannot be reached: the thread pick and retry count of ``alp_rename.v``, the
-per-thread map reads of ``alp_rename_map.v``, the reserve owed to another
-thread in ``alp_ckpt.v``, the banks owned by another thread in
-``alp_alloc_pick.v`` and the other thread's live registers in
-``alp_pwrmgr_file.v``. The large build reaches them all, the last one in the
-power manager unit testbench.
+Two points are reached in neither build. Both are constant in every build
+and are not excluded:
 
-The list above was drawn up before the allocator's last change (count read
-by effective count, occupancy a cycle ahead, slot sums per thread). On the
-final tree the small build misses one line point and two branch points more
-than before, and they have not been looked up one by one.
+- ``alp_pwrmgr_bank.v`` line 173, the ``default`` item of the case on
+  ``state_q`` (a line point). The four-bit state has 16 encodings and every
+  one of them has an item of its own.
+- ``alp_alloc_pick.v`` line 438, the ``if`` arm for a bank left over from
+  the pairs of a half (a branch point). ``HALF_BANKS`` is 4 on the large
+  build and 2 on the small build, so it is never odd.
+
+The large build misses the arms that only a file of four banks selects, in
+``alp_alloc.v`` and ``alp_alloc_pick.v`` (below). Those are its other three
+line points and four branch points.
+
+The small build misses 12 more line points and 39 more branch points. Each
+is constant or unreachable there, and the large build reaches every one of
+them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File and lines
+     - Points
+     - Why the small build does not reach them
+   * - ``alp_rename.v`` 334 to 348, 392, 428, 440 to 447, 465 to 466, 535 to
+       538, 554 to 555, 627 to 628, 648 to 649
+     - 8 line, 24 branch
+     - One thread. These are the thread choice of the first rename stage
+       (the contest of two groups for the checkpoints, the reserve owed to
+       the other thread, the turn and the alternation), the per-thread
+       selects of the picked group, its register need, its checkpoints and
+       the next pick, and the turn flop, which is written only when
+       ``NUM_THREADS`` is above one. Each is a loop from thread 1 or a test
+       of another thread
+   * - ``alp_rename_map.v`` 71 to 73
+     - 1 line, 4 branch
+     - One thread. The map read for a thread other than thread 0
+   * - ``alp_alloc_pick.v`` 355 to 358
+     - 1 line, 2 branch
+     - One thread. The extra and spare starts of a thread other than
+       thread 0
+   * - ``alp_ckpt.v`` 432
+     - 1 branch
+     - One thread. The checkpoint reserve owed to another thread
+   * - ``alp_pwrmgr_file.v`` 190
+     - 1 branch
+     - One thread. The live registers of another thread in a bank
+   * - ``alp_alloc.v`` 632, 633 and 695; ``alp_alloc_pick.v`` 432 and 500
+     - 1 line, 4 branch
+     - Four banks. ``NEED_SELECT`` is true for four banks, so the
+       allocator keeps a spare figure per group need, and
+       ``VALID_IN_DECODE`` is false, so the pick valid is applied at the
+       candidates instead of in the pattern decode. The arms of the other
+       setting are not reached. The large build misses the opposite arms
+       (``alp_alloc.v`` 632, 633 and 697 to 702, ``alp_alloc_pick.v`` 432
+       and 500)
+   * - ``alp_share.v`` 166, 168 and 169
+     - 3 branch
+     - Rename width four. The saturating arms of the move counts take a
+       count above seven, and one plus the four slots of a group reach
+       five at most
+   * - ``alp_rdarb.v`` 519
+     - 1 line
+     - One FP read slot. A split three-source slot takes ports in operand
+       order, and with no other FP slot ahead of it its first source
+       always gets a port, so the first fill never starts at the second
+       source
 
 The saturated arms of the empty-run and idle-run counters of
 ``alp_pwrmgr_bank.v`` (``empty_run_q`` and ``idle_run_q`` held at
 ``RUN_MAX``) need 65,535 cycles of an empty, powered bank with gating off, or
 of an idle one with retention off. The ``idle`` case of the power manager
 testbench runs 66,000 such cycles and then requires banks to be gated and
-retained on the saturated runs, which a counter that wrapped would miss. A
-coverage run of that case alone (``dv/coverage/unit.sh pwrmgr large``, seed
-1) reached both arms. Copies of the RTL with either counter wrapping instead
-of saturating fail the case. ``make test`` runs it on three seeds of each
-build. Timed alone, the testbench built by ``dv/unit/pwrmgr/run.sh`` ran the
-case in about 1.3 s per seed in the large build and 0.9 s in the small build.
-The figures above predate the case.
+retained on the saturated runs, which a counter that wrapped would miss.
+``make test`` runs it on three seeds of each build, and the run above
+reached both arms in both builds.

@@ -23,19 +23,24 @@ Unit testbenches
      - ``dv/unit/alloc/run.sh``
      - random, fullrate, collide (several releases and an elimination on one
        tag), saturate, underflow, wfree (result for a free register), held
-       (offer held by RN2), banks (bank states changing), reset, fill
+       (offer held by RN2), banks (bank states changing), reset, fill,
+       reserve, capacity, kill, short, spare, written
    * - Rename with checkpoints
      - ``dv/unit/rename/run.sh``
-     - dr1_back_to_back, dr2_ckpt_credit, dr5_move_saturate,
-       dr5_move_saturate_mispredict, walk_other_thread, long_miss_ckpt_hold,
-       credit_backpressure, reset_mid_traffic, throughput_one_thread,
-       throughput_two_threads, moves_both_classes, random seeds
+     - dr1_back_to_back (two seeds), dr2_ckpt_credit, dr5_move_saturate,
+       dr5_move_saturate_mispredict, dr15_move_chain,
+       dr15_move_chain_mispredict, dr15_move_chain_release,
+       walk_other_thread, long_miss_ckpt_hold, credit_backpressure,
+       reset_mid_traffic, throughput_one_thread, throughput_two_threads,
+       moves_both_classes, pick_alternate (large, two seeds),
+       ckpt_wait_other_thread (large, two seeds), ckpt_turn_credit (large),
+       ckpt_cover_freed (large), random (four seeds)
    * - Checkpoints
      - ``dv/unit/ckpt/run.sh``
      - dr2_race, reserve_rule, mispredict_other_reserves,
        resolve_mispredict_same, two_resolutions, errors, walk_commits,
-       flush_during_walk, reset_mid, reserved_kind, both_redirect (large),
-       random
+       flush_during_walk, reset_mid, reserved_kind, mispredict_not_live,
+       both_redirect (large), random
    * - Read-port arbiter, int and FP
      - ``dv/unit/rdarb/run.sh``
      - first_cycle_after_reset, reset_mid_traffic, source_order,
@@ -45,31 +50,46 @@ Unit testbenches
        (FP), split_squash (FP), slot_takeover (FP), redirect_retry (FP)
    * - Register cache, int and FP
      - ``dv/unit/rcache/run.sh``
-     - free_realloc, insert_by_use, victim_order, enable_toggle,
-       alloc_invalidate, free_registered, reset_mid, random (base, heavy,
-       churn), FP fills held and released by redirect, fill_takeover (FP),
+     - free_realloc, insert_by_use, uses_after_insert, bus_cycle_uses,
+       long_lived_reader, saturated_use, saturated_entry, victim_order,
+       enable_toggle, alloc_invalidate, free_registered, reset_mid, random
+       (base, heavy, churn), fill_hold (FP), fill_redirect_window (FP),
+       fill_slots_full (FP), fill_free_race (FP), fill_takeover (FP),
        random_slot_rule (FP)
    * - Writeback buffer with the arrays, int and FP
      - ``dv/unit/wbuf/run.sh``
      - random_mix, one_bank_flood, closed_bank_then_open, waking_bank,
-       free_queued, reset_mid_traffic, first_cycle_after_reset
+       free_queued, reset_mid_traffic, first_cycle_after_reset,
+       write_unpowered
+   * - Bank power manager, int and FP files
+     - ``dv/unit/pwrmgr/run.sh``
+     - random, gate, wake, retain, abandon (gating abandoned while closing),
+       policy, errors, reset, idle (empty and idle runs saturated with both
+       policies off), floors, shortfall, takeback (banks taken back in every
+       step of the gating handshake), retcap (retention refused by the
+       capacity), retclose (retention entries taken back while closing),
+       retchain (retained banks with fewer than two free registers)
    * - Control block
      - ``dv/unit/csr/run.sh``
      - reset_values, read_write, strobes, read_only, unmapped, status, errors,
-       fill_slot, counters, freeze, clear, reset_traffic, back_to_back,
-       random, wrap
+       fill_slot, floors, floor_strobes, counters, freeze, clear,
+       reset_traffic, back_to_back, random, wrap
 
 Top-level tests
 ---------------
 
 The list is ``dv/tests/top/tests.list``, one line per test with its build,
 seed and options, and ``dv/run_top.sh`` runs it on Verilator or the team
-simulator. The harness models decode, wrong paths after branches with
-mispredict redirects, exceptions and flushes, issue with wakeup, hints and
-retries, execution with random latencies, the reorder buffer, writeback
-backpressure, output credit, the power switches and an APB4 master.
-Micro-op streams come from the harness's own generator or from Spike commit
-logs of the programs in ``dv/tests/cases/programs``.
+simulator. ``make test`` runs it on Verilator, and also runs the three
+small-build tests of ``dv/tests/top/team_sim.list`` on the team simulator.
+Those keep the names of their Verilator counterparts (``rand_mix_small``,
+``dr1_boundary_small`` and ``reset_traffic_small``) with shorter runs and
+resets at other cycles. The harness models decode, wrong paths after
+branches with mispredict redirects, exceptions and flushes, issue with
+wakeup, hints and retries, execution with random latencies, the reorder
+buffer, writeback backpressure, output credit, the power switches and an
+APB4 master. Micro-op streams come from the harness's own generator or from
+Spike commit logs of the programs in ``dv/tests/cases/programs``.
 
 .. list-table::
    :header-rows: 1
@@ -106,12 +126,18 @@ logs of the programs in ``dv/tests/cases/programs``.
        ``dr6_fp3_cache_on``, ``dr6_fp3_cache_off``, ``dr11_fp3_fills``,
        ``dr11_fp3_fills_every_cycle``, ``dr11_fp3_fills_cache_off``,
        ``dr12_parked_redirect``
-   * - Timing change
+   * - Pipeline timing
      - ``dr15_move_chains``, ``dr16_rn2_kills``, ``dr17_empty_bank_gating``,
-       ``read_after_wb``, ``stale_write_realloc``, ``err_fill_slot``
+       ``read_after_wb``, ``stale_write_realloc``, ``stale_write_queue``,
+       ``err_fill_slot``
+   * - Requests that meet
+     - the ``collide_`` tests and ``dr4_bus_hints_held_large`` (see the
+       section of that name)
    * - Requirement corner cases
      - ``corner_mispredict_saturation``, ``corner_stale_cache``,
-       ``corner_walk_other`` (large), ``corner_walk`` (small)
+       ``corner_walk_other`` (large), ``corner_walk`` (small), and in the
+       power sections ``forced_alloc_gated_bank``,
+       ``corner_forced_gated_lowest`` and ``retention_last_writeback``
    * - Targets
      - ``measure_rename`` (gating and retention cleared over APB),
        ``measure_rename_gating`` (reset policy), ``measure_read_1t``,
@@ -125,7 +151,12 @@ logs of the programs in ``dv/tests/cases/programs``.
      - ``csr_traffic`` (every register over the top's APB4 port beside
        rename and writeback traffic, see the control block section)
    * - Bank power
-     - the tests of the bank power section below
+     - the tests of the bank power section below, with ``blame_cases``,
+       ``ret_close_shortfall`` and ``ret_chain``
+   * - Capacity floors
+     - ``floors_rewrite``, ``floors_lowest``, ``dr29_shortfall``,
+       ``dr30_gating_takeback``, ``dr32_spare_held`` and
+       ``corner_forced_gated_lowest`` (see the section of that name)
    * - Instruction streams
      - Spike streams of the test programs: ``spike_int_fp``,
        ``spike_chase_calls``, ``spike_moves_branches``, ``spike_zero_chase``
@@ -171,11 +202,15 @@ Every top-level test checks each delivered operand against the model, the
 three invariants of the requirements (every register free, mapped or awaiting
 release exactly once, no reallocation at a nonzero count, no live value in a
 gated bank), a cycle watchdog, the port timing of the interface
-specification, and the four-cycle limit on wake stalls (see the wake stall
-section). A directed test also fails when its cover points are not hit.
+specification, and, where the switches follow their enables within one
+cycle, the four-cycle limit on wake stalls (see the wake stall section). A
+directed test also fails when its cover points are not hit.
 The cover points are a replay, a move count saturation, a mispredict, a
 mispredict next to a saturated move, a read of a freed and reallocated tag, a
 full group of one thread during the other's walk, and an exception or flush.
+``make coverage`` sums them, with the counters of the meetings and floors
+below, over the passing tests of both builds and fails on any that no test
+hit (Coverage, Cover points).
 
 Requests that meet
 ------------------
@@ -517,10 +552,10 @@ follows the slot rule of the interface specification:
   thread squashes it. Micro-ops with fewer sources may use the slot meanwhile.
 
 The rule is on in every test but ``err_fill_slot`` (``--fp3-slot-rule 0``
-turns it off), because it binds the issue side. With it off, ``dr5_move_loop_large`` moved a
-replayed three-source micro-op to the other FP slot, the first slot's fill
-entries stayed held, and the next one-bank three-source micro-op there was
-replayed until the retry-bound assertion stopped the run.
+turns it off), because it binds the issue side. Without it, a replayed
+three-source micro-op that moves to the other FP slot leaves the first
+slot's fill entries held, and the next one-bank three-source micro-op there
+is replayed until the retry-bound assertion stops the run.
 
 ``dr11_fp3_fills`` retries each replayed micro-op in its slot two cycles after
 the issue, and checks the bound of the interface specification: a three-source
@@ -653,8 +688,8 @@ and the output credit is granted in full before the case starts.
        stage cycles and short in the second. Meetings, turn waits and
        contests (first-stage cycles in which the takeable checkpoints cover
        either oldest group alone but not both) together must be reached at
-       least once (74 contests on the seed of the list, on the RTL of
-       ed785f7)
+       least once (36 contests and no meeting or turn wait on the seed of
+       the list)
    * - ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7`` (large), one test
        per d
      - Credit returns held from the start. Thread 0 renames five groups of
@@ -1025,23 +1060,26 @@ covered the group. Covered cycles that this rule leaves out are printed
   requests. The share of array port reads plus deliveries, where reads of one
   tag share a port, is printed beside it
   (``bypass_cache_queue_share_of_port_reads``) and is not judged.
-- Read mix. The tests print the integer issues per cycle and the share of
-  operands whose producer was accepted three cycles or less before R0, over
-  the traffic cycles after the warm-up, without the drain. We take the
-  requirements' mix (6 issues per cycle) as met when those cycles average at
-  least 98% of the integer issue slots (5.88 large, 2.94 small) and at least
-  half of the operands are that near. A full-rate stream still loses slots to
-  the pipeline fill at the window edges and to the retries of replays, so a
-  full stream never averages every slot. A test with ``--need-read-mix``
-  fails when its traffic falls short. The random one-thread mix of the large
-  build does not fill six slots, so ``measure_read_1t_large`` is a further
-  figure, and ``measure_read_1t_mix`` runs it with full groups and short
-  latencies against the mix.
+- Read mix. The tests print the issues per cycle and the share of operands
+  produced within three cycles, over the traffic cycles after the warm-up
+  (50 cycles from reset by default), without the drain. Every issue attempt
+  counts as an issue, the retries of replayed micro-ops included, and a
+  micro-op with nothing to read takes no slot and is not counted. The tests
+  that judge the mix issue integer micro-ops only. An operand is near when
+  its producer's result was accepted three cycles or less before R0, and a
+  bus-hinted operand is always near. Execution-hinted and ``ZERO_TAG``
+  operands are left out of both counts. We take the requirements' mix (6
+  issues per cycle) as met when those cycles average at least 98% of the
+  integer issue slots (5.88 large, 2.94 small) and at least half of the
+  operands are near. A full-rate stream still loses slots to the pipeline
+  fill at the window edges, so it never averages every slot. A test with
+  ``--need-read-mix`` fails when its traffic falls short. The random
+  one-thread mix of the large build does not fill six slots, so
+  ``measure_read_1t_large`` is a further figure, and
+  ``measure_read_1t_mix`` runs it with full groups and short latencies
+  against the mix.
 - ``measure_read_1t_small`` runs with execution latencies of 0 to 3 cycles
-  (``--lat-min 0``). With the default floor of one cycle its traffic
-  averaged 2.92 issues per cycle over the traffic cycles, under the mix. It
-  had passed on a figure that also counted the issues of the drain after the
-  traffic against the traffic cycles.
+  (``--lat-min 0``), so that its traffic reaches the mix.
 - Three-groups-back reads (``--gen three-back``). One thread runs integer
   micro-ops only, with the reset policy, full groups, credit returned a cycle
   after each group (``--credit-delay 1``), no writeback hold, no commit stall
@@ -1164,13 +1202,9 @@ covered the group. Covered cycles that this rule leaves out are printed
        A wake decided in Y offers the bank from Y+1 and its first new tag
        shows in Y+3, so both builds need acknowledges at least three cycles
        late (``--ack-rise-min 3``) and full integer groups with ready sources
-       and short latency to reach the cover points. The large build took this
-       stimulus once a redirect's checkpoints were released a cycle later
-       (DR-24a), after which its earlier stimulus no longer met a result for
-       a bank that is not on. The small build runs at the lowest floors
-       (``--floors 2,0``), because under the normal pair most wakes come
-       ahead of demand and take few allocations, and its seed then met no
-       result for a bank that is not on
+       and short latency to reach the cover points. The small build runs at
+       the lowest floors (``--floors 2,0``), because under the normal pair
+       most wakes come ahead of demand and take few allocations
      - Allocation into a bank whose acknowledge is low, result for a waking
        bank, slow wake length
    * - ``policy_toggle``
@@ -1289,13 +1323,15 @@ top-level model per row and is not part of ``make test``.
 A run of more than four consecutive wake stall cycles fails the test. The
 limit holds in every top-level test whose acknowledges follow their enables
 within one cycle on both edges, which is the longest switch delay for the
-four-cycle wake. Tests with slower switches (``--ack-slow``,
-``--ack-transport``) print the figure and do not check it. The first wakes
-after each reset are not counted. The window is the number of cycles,
-counting the first cycle after reset as cycle 0, before ``switch_en`` of the
-first banks rises and rename can take a group (``--reset-window``, 18 by
-default, from the reset section of the interface specification). Stall cycles
-inside the window are printed apart.
+four-cycle wake, and the transport switch of one cycle
+(``--ack-transport 1``) is such a switch. Tests whose switches may take
+longer on either edge (``--ack-slow``, or ``--ack-transport`` above 1) print
+the figure and do not check it. The first wakes after each reset are not
+counted. The window is the number of cycles, counting the first cycle after
+reset as cycle 0, before ``switch_en`` of the first banks rises and rename
+can take a group (``--reset-window``, 18 by default, from the reset section
+of the interface specification). Stall cycles inside the window are printed
+apart.
 
 Shortfall on a bank closing for retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1342,10 +1378,8 @@ cycle later (two cycles later in one attempt of four), so that the group is
 first short in X+1. Decode stays held during the wait, so the rule of every
 test does not judge these cycles. An aimed run fails unless it has a hit and
 a group first short in X+1. This requirement comes with ``--ret-close-aim``
-and not with a ``--need-`` option, because the coverage target asks every
-such option to be hit by a passing test, and the case failed on the design
-before the take-back. For the same reason the covers are not in the cover
-point list of ``make coverage``. They are on the ``COVER ret_closing`` line,
+rather than a ``--need-`` option, and its covers are not in the cover point
+list of ``make coverage``. They are on the ``COVER ret_closing`` line,
 with the entries found each way and the hits whose bank was not retained
 (``short_on_closing_bank_taken_back``).
 
@@ -1392,12 +1426,12 @@ shared rank (``chain_checks_multi``) are not reached at the top level. The
 power manager unit case ``retchain`` is built to reach them, and fails when
 it does not.
 
-Timing change cases
--------------------
+Pipeline timing cases
+---------------------
 
-These directed tests follow the review of the timing change. Each runs on both
-builds, checks every operand and the rules above, and fails when a cover point
-it names is missed.
+These directed tests follow the design review rows on the pipeline timing.
+Each runs on both builds, checks every operand and the rules above, and
+fails when a cover point it names is missed.
 
 .. list-table::
    :header-rows: 1
@@ -1650,16 +1684,12 @@ The harness takes its covers from the ports and the model only:
   groups that the offer covered, because a short group brings banks back
   first. With full groups between the pauses of ``dr29_shortfall_large``, each
   group takes registers from four banks or more, at most two from each, and
-  the thread's registers spread over five banks or more. On seed 143, 21 of
-  the 22 pauses after the first began with at most three banks gated, and in
-  the other one a full group renamed as the pause began was short by a few
-  registers and brought back two banks. No decision brought back four. With
-  groups of two micro-ops between the pauses, 20 of the 22 pauses begin with
-  four or five banks gated, and five decisions bring back four banks. The bank
-  states at each pause come from the ``--floor-trace-from`` lines of the
-  test's own options and seed. On the small build full groups between the
-  pauses reached the two-bank decision on seed 143 only, of seeds 1 to 10 and
-  143, and groups of one micro-op reach it on every seed from 1 to 40.
+  the thread's registers spread over five banks or more. The test therefore
+  renames groups of at most two micro-ops between the pauses, and on the
+  seed of the list three decisions bring back four banks
+  (``shortfall_wake_banks_width`` on the ``COVER floors`` line). The small
+  build renames groups of one micro-op between the pauses, and eight
+  decisions bring back two banks on its seed.
 - A stalled thread holds the file's spare capacity when the integer banks on
   that it owns alone carry spare capacity, and the other banks on carry less
   than the gating floor of the long-miss pair without them and reach it with
@@ -1706,8 +1736,8 @@ The harness takes its covers from the ports and the model only:
        the interface's delay on both edges, commits paused for 60 of every
        200 cycles, both bank state registers read every five cycles, 30,000
        cycles, because a short group meets a given handshake cycle only a
-       few times in 9,000 (the runs behind this figure are not recorded).
-       In a pause, decode also stops for 0 to 4 cycles
+       few times in a run (1 to 9 times per phase in the passing runs of the
+       list). In a pause, decode also stops for 0 to 4 cycles
        from an integer bank's first isolated cycle (``--floor-phase-aim``),
        so the first short group falls in the later cycles of the handshake
      - ``--need-gating-phases`` (a short group in the closing cycles, X+4,
