@@ -139,9 +139,10 @@ The APB4 port runs on the core clock, so ``PCLK`` is ``clk`` and ``PRESETn`` is
      - Reset, asserted low asynchronously, released synchronously to ``clk``
        (the block has no reset synchronizer)
 
-While ``rst_n`` is low every ready, credit and ``PREADY`` output is low and no
-port accepts a transfer. Inputs are ignored. Release, redirect, resolution and
-operand request inputs presented during reset have no effect.
+While ``rst_n`` is low the ready outputs (``rn_in_ready``, ``wb_int_ready``,
+``wb_fp_ready`` and ``PREADY``) are low and no port accepts a transfer. Inputs
+are ignored. Release, redirect, resolution and operand request inputs
+presented during reset have no effect.
 
 After reset every logical register of every thread maps to the zero register of
 its class, every physical register is free with a count of zero, both commit
@@ -167,9 +168,11 @@ A physical tag is ``{bank, entry}``, with the bank in the upper ``BANK_W`` bits
 and the entry in the lower ``ENTRY_W`` bits. The entry is below the number of
 registers per bank. The all-ones tag (``ZERO_TAG``) is the hardwired zero
 register of each class. It reads as zero, has no reference count, lives in no
-bank, and is never allocated, released or written. Tags with an entry at or
-above the registers per bank, other than ``ZERO_TAG``, are never produced by the
-block and must never be presented to it.
+bank, and is never allocated, released or written. A result for ``ZERO_TAG``
+is taken off the writeback bus like any other, dropped, and sets no error.
+Tags with an entry at or above the registers per bank, other than
+``ZERO_TAG``, are never produced by the block and must never be presented to
+it.
 
 Integer ``x0`` reads as ``ZERO_TAG`` and is never a destination. FP ``f0`` is an
 ordinary register.
@@ -426,7 +429,8 @@ port. A request that cannot be served is replayed.
    * - ``op_F_hint``
      - in
      - slots x OPS x 2
-     - Bypass hint, 0 none, 1 bus, 2 execution (3 is reserved)
+     - Bypass hint, 0 none, 1 bus, 2 execution (3 is reserved and read as
+       none)
    * - ``op_F_replay``
      - out
      - slots
@@ -447,11 +451,16 @@ requested operand other than execution-hinted ones delivered in R2, with
 R2. The issue side presents a replayed micro-op again in a later cycle with
 ``op_F_retry`` high.
 
+A redirect cancels no operand request. A slot of a redirected thread is
+delivered or replayed as usual. ``op_int_tid`` is not used, and ``op_fp_tid``
+only decides which FP fill entries a redirect releases.
+
 The hints mean:
 
 - None. The producer's result was accepted on the writeback bus in the cycle
-  before R0 or earlier. The block finds the value in the writeback stage, the
-  register cache, the delayed-write queue or a bank.
+  before R0 or earlier. The block takes the value from the first of these that
+  holds it: the writeback stage, the register cache (fill entries included),
+  the delayed-write queue, and last a bank read in R1.
 - Bus. The producer's result is presented on the writeback bus in R0. If it is
   accepted in R0 the value is delivered in R2. If it is not accepted (writeback
   ready low, or not presented) the slot is replayed, so backpressure never
@@ -485,11 +494,22 @@ which finds it in the writeback stage. The data delivered for a request that
 sets the bit is undefined, and the slot is neither replayed on that account
 nor stalled.
 
+Which values the use-based entries of the register cache hold is not
+specified at the ports. A hit only takes an operand off the bank ports, so it
+can spare a replay but never cause one, and it shows in the event counters
+alone (Register map).
+
 A slot is replayed when an operand finds no read port in its bank, when an
 operand that needs a bank read names a bank closed to reads, or when a bus
-hint does not match. Reads of one tag in one cycle share a port. Retried slots
-have priority over first attempts, and the rest are ordered by a rotating
-priority.
+hint does not match. Only unhinted operands other than ``ZERO_TAG`` that
+find their value in none of the other sources request a port. Requests for
+one tag in one cycle share a port, and each bank gives its two ports to the
+first two tags in priority order. Retried slots come before first attempts.
+The order among retried slots, and among first attempts, is not specified
+beyond the retry bound below. A replayed slot still uses the ports it was
+given. So in a bank open to reads whose requests name at most two tags every
+request gets a port, and where the retried requests name at most two tags
+every retried request does.
 
 An FP slot whose three sources sit in one bank and need three ports gets two
 of them and is replayed. The values read are kept in the FP register cache,
@@ -566,18 +586,41 @@ Writeback bus
      - 1
      - Registered ready for every port of the file
 
+``F`` is ``int`` or ``fp``, and ports is ``INT_WB_PORTS`` or ``FP_WB_PORTS``
+(``WB_PORTS`` below).
+
 A result is accepted in a cycle in which its ``wb_F_valid`` bit and
 ``wb_F_ready`` are high. A result that is not accepted stays with the
-producer and must be presented again, on any port. Every accepted result is
-kept, and none is ever dropped, whatever banks the results of a cycle address.
+producer and must be presented again, on any port.
 
 Each allocated register is written exactly once per allocation. A result must
 not be presented earlier than three cycles after its group appears on the
-rename output, and not after the register has been released to a count of
-zero. A result for a free register sets the write-to-free error bit of the
-file and has no effect on any operand delivered for a later allocation of
-the register. The execution side drops the results of squashed micro-ops
-before the reorder buffer releases their registers.
+rename output, and not after the cycle in which the register's last reference
+is released. The execution side drops the results of squashed micro-ops
+before the reorder buffer releases their registers. For a register whose last
+reference is released in cycle X, a result accepted in X sets no error. A
+result accepted from X+1 on, until the register is allocated again, sets the
+write-to-free error bit of the file and has no effect on any operand delivered
+for a later allocation of the register. A second result for one allocation is
+not detected, and the operands read from that register are then undefined
+until it is freed.
+
+``wb_F_ready`` is decided at the end of each cycle t for t+1. It is high when
+Q + A + B is at most 8, the size of the file's delayed-write queue, where Q
+is the number of results in that queue after t, A the overflow of the results
+accepted in t, and B the largest overflow that a full set of results can have
+in t+1. A result
+overflows when its bank is not on (state code other than 0, Bank power) or
+when results on two lower-numbered ports of the same cycle name its bank.
+Results for ``ZERO_TAG`` are left out. B is ``WB_PORTS - 2``, or the number of
+registers that await a result in banks that are not on if that is larger, and
+at most ``WB_PORTS``.
+
+While the execution side keeps the rules above, every accepted result is kept
+and none is ever dropped, whatever banks the results of a cycle address. The
+ready rule does not budget a result for a free register or a second result
+for one allocation. When such a result names a bank that is not on, it can
+take the queue place of another accepted result, whose value is then lost.
 
 A result accepted in cycle W is in the writeback stage in W+1, where it is
 given a bank write port or placed in the delayed-write queue. The register
@@ -602,8 +645,8 @@ request served from the writeback stage, the queue or a bank read in R1:
    * - D+1 or later
      - Bank, read in R1 (D+2 or later)
 
-The register cache, where it holds the value, is taken ahead of the queue and
-the bank, as given under operand requests.
+The writeback stage and the register cache are taken ahead of the queue and
+the bank, as given under Operand requests.
 
 A free never cancels a write. When a register is freed while its result is
 in the writeback stage or in the queue, a write of that result in the cycle
@@ -705,6 +748,10 @@ Redirect and branch resolution
      - ``NUM_THREADS``
      - The thread is stalled on a long miss (level)
 
+A checkpoint is live for its thread from the first cycle in which the group
+that took it is in the second rename stage, up to and including the cycle in
+which a resolution, mispredict, exception or flush frees it.
+
 A mispredict of thread t in cycle C that names a live checkpoint of t kills
 t's groups inside the block and a group of t presented at the input in C. The
 block restores t's speculative map from the checkpoint, and every group of t
@@ -722,7 +769,9 @@ Commits of C are applied to the commit map before the copy. ``rn_in_ready[t]``
 is low from C+1 until the copy is complete. The other thread renames at full
 width meanwhile. A second exception or flush during the copy restarts it.
 The reorder buffer sends no commit of t while the copy runs, except in the
-cycle of such a second exception or flush.
+cycle of such a second exception or flush. Thread t holds no live checkpoint
+during the copy, so a mispredict of t then sets the checkpoint error bit and
+has no other effect.
 
 The reorder buffer sends squash releases for every micro-op of t that left the
 rename output and did not commit.
@@ -738,8 +787,8 @@ registered in the checkpoint unit first, so for a bad request in cycle C the
 enable set, ``irq`` is high from C+3.
 
 ``lm_stall`` marks a thread stalled on a long-latency miss. It steers bank
-retention, and while it is high for any thread the long-miss pair of
-capacity floors is in force (Bank power).
+retention and selects the pair of capacity floors in force (Headroom and group
+capacity).
 
 Bank power
 ----------
@@ -921,7 +970,7 @@ A read granted in X+1 is therefore read in X+2 from a bank that is powered and
 not isolated, and a result accepted up to X+1 is written into the bank, the
 last of them by the array write register in X+3. The state code is 1
 (gating) or 4 (retained) from X+1 on. From X+1 the writeback ready rule counts
-the bank as not powered, so results accepted from X+2 on, which reach the
+the bank as not on, so results accepted from X+2 on, which reach the
 writeback stage when the bank takes no new writes, fit in the queue.
 
 Gating started in X is abandoned when, in X+1, X+2 or X+3, the bank holds a live
@@ -1000,14 +1049,15 @@ order holds.
 In the last case registers may be allocated in the bank, and become live,
 before its switch is on again. Their results wait in the delayed-write queue,
 because the bank is not written until it is on, and the writeback ready rule
-counts it as not powered. The bank holds no value while its switch is off.
+counts it as not on. The bank holds no value while its switch is off.
 
 Headroom and group capacity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two figures of each file steer gating and wakes. Both count the banks that are
-offered (on) or waking, and both are taken from the cycle before, as are the
-value of GATE_HEADROOM and the floors that they are compared with:
+offered for allocation, which are those that are on, waking or exiting
+retention, and both are taken from the cycle before, as are the value of
+GATE_HEADROOM and the floors that they are compared with:
 
 - The free registers, the registers of those banks less their live registers.
   The registers allocated by the group on rename's output register count as
@@ -1059,7 +1109,7 @@ A bank is gated in cycle X when all of these hold:
   rename stage in X-1 (the allocator registers the offer's banks), and holds
   no held candidate in X. A bank first offered in X can therefore be decided
   in X. It returns to on from X+2 if the group takes one of its candidates
-  (see taking back below), and otherwise its gating runs on.
+  (Entry sequences), and otherwise its gating runs on.
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage or waits in the queue (as seen below).
 - Without the bank, the free registers stay at or above GATE_HEADROOM and the
@@ -1164,9 +1214,11 @@ it back in Y abandons the entry:
   that reached the queue meanwhile are written once the bank is on.
 
 Wakes ahead of demand still take only gating and gated banks. The entry is
-decided only while no group waits for registers and the bank gives no
-candidate to the group of X, so the first group that can miss the bank is the
-one in the first rename stage in X+1. For a group first short in cycle T:
+decided only while no group waits for registers and the bank holds no
+candidate offered in X-1 or held in X. A group that takes one of the bank's
+candidates in X abandons the entry, so the first group that can miss the bank
+is the one in the first rename stage in X+1. For a group first short in
+cycle T:
 
 .. list-table::
    :header-rows: 1
@@ -1193,7 +1245,10 @@ hold:
   read is a read port used in R1. An array write is the write of the bank
   from the register file's write register, in the cycle after a result was
   given a write port in the writeback stage or drained from the queue.
-- The bank is not among the banks of the offered or held candidates in X.
+- The bank was not among the banks of the candidates offered to the first
+  rename stage in X-1, and holds no held candidate in X, as for gating. A bank
+  first offered in X can enter in X, and the entry is abandoned if the group
+  takes one of its candidates (Entry sequences).
 - No result for the bank is accepted on the writeback bus in X, sits in the
   writeback stage, in the array write register or waits in the queue. Entry
   waits while they do.
@@ -1219,8 +1274,9 @@ A retained bank starts its exit in cycle Y when any of these holds:
 - A shortfall brings it back (see Wakes).
 
 A bank that exits for a replayed read can close for retention again before the
-read is retried, so a retry RET_IDLE+7 or more cycles after the previous
-attempt (8 with RET_IDLE 0) can be replayed until the stall ends.
+read is retried. A retry presented ``max(RET_IDLE, 1) + 5`` or more cycles
+after the attempt that was replayed can therefore be replayed again, and this
+can repeat until the stall ends.
 
 Events on one bank
 ~~~~~~~~~~~~~~~~~~
@@ -1230,9 +1286,11 @@ Events on one bank
 
    * - Events in one cycle
      - Outcome
-   * - Gate decision and a candidate pick in the bank
-     - No gating, since an offered bank is not gated. A bank that becomes
-       live while closing abandons the gating
+   * - Gate decision in X for a bank first offered in X
+     - The decision stands and the bank leaves the offer from X+1. If the
+       group of X takes one of its candidates, the gating is abandoned and the
+       bank is on and offered again from X+2. A bank that becomes live while
+       closing abandons the gating
    * - Read presented in X+1 of an entry decided in X
      - Granted and read in X+2, before ``iso`` rises in X+4
    * - Result accepted in X+1 for a bank whose entry was decided in X
@@ -1241,7 +1299,7 @@ Events on one bank
      - Replayed. For a retention entry, the bank exits once retained
    * - Result accepted for an idle bank whose retention is due
      - Entry waits until the result is written. The ready rule counts the bank
-       as not powered from X+1, so the queue never takes more than it allowed
+       as not on from X+1, so the queue never takes more than it allowed
    * - Result accepted for a retained bank
      - Queued, and the bank starts its exit
    * - Waiting group in a cycle after another decision
@@ -1292,9 +1350,12 @@ together.
   it is waking (code 3) after it was taken back. It then takes no write.
 - No operand is read from a bank in a cycle in which its ``iso`` is high, and
   no result is written into it then.
-- A wake or exit, once decided, completes. Its cause is never dropped: a
-  cause seen while the bank is entering gating or retention is served when the
-  entry ends, apart from a shortfall wake, which takes the bank back at once.
+- A wake or exit, once decided, completes. A wake ahead of demand or for a
+  shortfall takes a bank in its gating handshake back at once, and a shortfall
+  also takes back a bank closing for retention. Any other cause that arrives
+  while a bank enters gating or retention either abandons the entry in its
+  closing cycles (Entry sequences) or is served once the bank is gated or
+  retained.
 
 Counters
 ~~~~~~~~
@@ -1438,7 +1499,9 @@ Where requests meet
      - Commits are applied first, then the walk copies the commit map
    * - Two redirects of different threads
      - Each acts on its own thread
-   * - Resolution and mispredict free the same checkpoint
+   * - A resolution names a checkpoint that a mispredict, exception or flush
+       of the same cycle frees (the mispredict's own checkpoint or a younger
+       one)
      - The checkpoint is freed, with no error
    * - Two resolutions name the same checkpoint
      - It is freed once, with no error
@@ -1452,10 +1515,18 @@ Where requests meet
        queue
      - A write of the result in that cycle still takes place. The result is
        not queued, and its queue entry is dropped at the end of the cycle
+   * - The last reference of a register is released in X and a result for it
+       is accepted in X or later
+     - No error in X, the write-to-free bit from X+1 (Writeback bus)
+   * - Two results for one allocation of a register
+     - Not detected. Its operands are undefined until it is freed, and
+       another result can be lost (Writeback bus)
    * - Read requests for one tag in one cycle
      - They share one bank port
    * - More reads for one bank than its two ports
-     - Retried slots first, then a rotating priority. The rest are replayed
+     - The first two tags in priority order are read, retried slots first.
+       The order among retried slots, and among first attempts, is free. The
+       rest are replayed
    * - Bus hint and a result held back by writeback ready
      - No match, so the slot is replayed
    * - Cache insertion and a hit on the victim entry
@@ -1480,8 +1551,11 @@ Where requests meet
      - The use-based entries are invalidated, and the fills stay
    * - Queue drain and a read of the draining entry
      - The value read in R0 is delivered
-   * - A bank meets the gating rules and is offered for allocation
-     - The bank is not gated in that cycle
+   * - A gate decision in X for a bank whose candidates are offered to the
+       group of X
+     - The decision stands when the bank was not offered in X-1 and holds no
+       held candidate. If the group takes one of the candidates, the gating is
+       abandoned and the bank is offered again from X+2 (Gating)
    * - A bank meets the retention rules and a result for it is accepted, in
        the writeback stage or queued
      - Retention entry waits until the result is in the bank

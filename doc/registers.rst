@@ -3,8 +3,8 @@ Register map
 
 The block has one APB4 slave on the core clock (``PCLK`` is ``clk``,
 ``PRESETn`` is ``rst_n``). It takes 32-bit accesses with zero wait states.
-The C header ``include/alp_regs.h`` carries the offsets, fields and reset
-values below as macros.
+The C header ``include/alp_regs.h`` carries the offsets and fields below as
+macros, with the ID value and the reset values of the writable registers.
 
 Access rules
 ------------
@@ -108,7 +108,9 @@ Registers
      - CNT_CTRL
      - RW
      - 0
-     - 0 FREEZE, 1 CLEAR (write 1 to clear every counter, reads as 0)
+     - 0 FREEZE (the counters hold while it is set, and the counts due in
+       those cycles are dropped), 1 CLEAR (write 1 to clear every counter,
+       reads as 0)
    * - 0x030
      - FLOOR_INT
      - RW
@@ -158,13 +160,13 @@ Capacity floors
 
 The power manager gates and wakes the banks of a file against two floors on
 its spare capacity, the registers that would be left after one more full
-offer (Interface specification, section Bank power). Each file has two pairs of floors.
-The normal pair is in force while no thread's long-miss stall is high, and the
-long-miss pair while any thread's is. A bank may be gated only if the spare
-capacity left without it stays at or above GATE, and a bank enters retention
-only under the same test. When the spare capacity falls below WAKE, the
-manager brings back as many gating or gated banks as restore it to WAKE, and
-the free registers to GATE_HEADROOM, in one decision.
+offer (Interface specification, section Bank power). Each file has two pairs
+of floors. The long-miss pair is in force while the long-miss stall of any
+thread was high two cycles before, and the normal pair otherwise. A bank may
+be gated only if the spare capacity left without it stays at or above GATE,
+and a bank enters retention only under the same test. When the spare capacity
+falls below WAKE, the manager brings back as many gating or gated banks as
+restore it to WAKE, and the free registers to GATE_HEADROOM, in one decision.
 
 .. list-table::
    :header-rows: 1
@@ -212,9 +214,8 @@ accesses must order them so that each access leaves a legal pair, or it can
 write both lanes in one access.
 
 The outputs of the registers come from flops. A write steers the power
-manager's decisions from the cycle given under Access rules, and a switch
-between the pairs from the second cycle after the stall input changes. No
-bank changes state for the write or the switch alone.
+manager's decisions from the cycle given under Access rules. No bank changes
+state for a write or a pair switch alone.
 
 Error status
 ------------
@@ -275,6 +276,16 @@ holds a group and none enters the second rename stage. Counters 2 to 13 count
 the requests of R0 in R2. Counters 2 and 3 count every requested operand,
 hinted and replayed ones included, and counters 12 and 13 count replayed
 slots.
+
+Counters 6 to 11 count delivered operands, those of slots that are not
+replayed, by the source that served them (Interface specification, section
+Operand requests). Counters 6 and 7 count operands with an execution or bus
+hint and unhinted ones taken from the writeback stage. Counters 8 and 9 count
+operands taken from the register cache, fill entries included, and counters 10
+and 11 those taken from the delayed-write queue. Operands of ``ZERO_TAG``
+count only in counters 2 and 3. Counters 4 and 5 count the bank read ports
+used, those of replayed slots included, with a read shared by several
+requests of one tag counted once.
 
 .. list-table::
    :header-rows: 1
@@ -342,8 +353,8 @@ Collisions
      - The value of the setup phase is returned
    * - Write of CTRL or a threshold while a unit uses it
      - The unit sees the new value from the next cycle, and the power
-       manager's decisions see GATE_HEADROOM and the floors a cycle later
-       (Access rules)
+       manager's decisions see GATE_HEADROOM, RET_IDLE and the floors a cycle
+       later (Access rules)
    * - Floor write that leaves GATE below WAKE + 2
      - ``PSLVERR``, and every floor keeps its value
    * - Write of ERR_ENABLE while a status bit is set
