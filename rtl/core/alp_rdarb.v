@@ -415,7 +415,7 @@ module alp_rdarb (
     end
   end
 
-  // Payload only; the R1 selects above decide whether it is used.
+  // Payload only, used as the R1 and R2 selects below decide
   always @(posedge clk) begin
     ra_early_r1_q <= early_data;
   end

@@ -168,9 +168,10 @@ module alp_pwrmgr_sva (
       ret_kind & ~roomy_q & some_free_q
   ) & ~(pm_bank_offer | pm_bank_waking)) == '0);
 
-  // SHORTFALL WAKES
-  // Outside the settling cycle a shortfall wakes every gated bank it needs
-  // at once: k gated banks start when k restore both floors or no fewer do.
+  // CAPACITY WAKES
+  // Outside a settling cycle a capacity or headroom shortfall brings back at
+  // once at least the fewest gating and gated banks that restore both floors,
+  // or all of them.
   function automatic int wake_need(input logic [NUM_BANKS:0] ok, input int gated);
     int k;
     k = gated;

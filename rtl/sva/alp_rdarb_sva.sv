@@ -47,8 +47,8 @@ module alp_rdarb_sva (
   localparam ATTEMPT_BOUND = IS_FP ? 2 * ROT_STEPS + 1 : ROT_STEPS + 1;
   localparam CNT_W = 5;
 
-  // The checker sees no redirect, so a waiting three-source micro-op that is
-  // not retried within WAIT_LIMIT cycles is taken as squashed.
+  // A redirect does not name the micro-ops it squashes, so a waiting
+  // three-source micro-op not retried in WAIT_LIMIT cycles is taken as squashed.
   localparam WAIT_LIMIT = 32;
   localparam WAIT_W = 6;
 
