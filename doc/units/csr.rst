@@ -66,7 +66,8 @@ therefore added at the end of X+1. ``FREEZE`` stops the add in every cycle in
 which the bit is set. Writing 1 to ``CLEAR`` zeroes every counter at the edge
 of the write, and the count that would have been added at that edge is lost.
 The staged counts are kept, so the events of the clear cycle itself still
-count.
+count. In synthesis of the unit alone the worst path runs from the event
+inputs into these staging flops.
 
 Errors and interrupt
 --------------------
@@ -225,9 +226,3 @@ The wrap case loads the counters through the simulator because counting to
 2^32 at 31 per cycle takes about 1.4 x 10^8 cycles, over four minutes per
 build. All 51 runs pass in each build (``dv/unit/csr/run.sh large`` and
 ``small``).
-
-Synthesized alone with the unit constraints (``make synth-unit UNIT=alp_csr
-BUILD=large SYNTH_THREADS=2``, and ``BUILD=small``), the block with the floor
-registers has a setup slack of +213.5 ps on ideal clocks and +163.5 ps on
-the layout estimate in both builds, with 3,990 cells (large) and 3,976 cells
-(small). The worst path runs from the event inputs into their staging flops.

@@ -9,8 +9,10 @@ allocator, the read arbiter and the writeback buffer which banks they may
 offer, read and write. There is one instance. The unit is split into three
 files:
 
-- ``alp_pwrmgr.v`` registers ``lm_stall``, instantiates one policy block per
-  file and adds the wake events of both files.
+- ``alp_pwrmgr.v`` registers ``lm_stall`` and RET_IDLE, forms the accepted
+  writeback valid bits from the bus valid bits and ``wb_F_ready``,
+  instantiates one policy block per file and adds the wake events of both
+  files.
 - ``alp_pwrmgr_file.v`` holds the acknowledge synchronizers, the free count,
   the gating, retention, wake and exit decisions of one file, the clock
   enables and the event counts.
@@ -344,10 +346,11 @@ Retained banks are not counted here.
 
 A shortfall s brings back the banks of rank below ``ceil(s/2)``
 (``short_banks``), retained banks included, in the cycle it shows on
-``al_short``, one cycle after the pick, whether or not ``hold_q`` is set. The shortfall of the following cycle was
-measured before those banks were offered, so ``short_served_q`` keeps it from
-bringing back more. In a cycle that serves a shortfall the wakes ahead of
-demand are not held off by ``hold_q`` either, as before this change.
+``al_short``, one cycle after the pick, whether or not ``hold_q`` is set.
+The shortfall of the following cycle was measured before those banks were
+offered, so ``short_served_q`` keeps it from bringing back more. In a cycle
+that serves a shortfall the wakes ahead of demand are not held off by
+``hold_q`` either.
 
 A shortfall that picks a bank closing for retention raises ``ret_back``,
 which sends the bank to ``S_ON`` in the next cycle from any closing step,
@@ -356,18 +359,16 @@ wake. It is offered, read and written as any on bank from the next cycle, and
 ``pw_ret`` never rises. A group first short in the cycle after the entry
 decision therefore waits two cycles, as for any other bank. The pick counts
 as a served shortfall (``found_exit``) and as a decision for ``hold_q``. A
-held candidate still abandons the entry only in the closing states, as
-before. An abandoned entry adds no retained bank-cycle to ``pm_ev_ret_F`` and
+held candidate abandons a retention entry only in its closing states. An
+abandoned entry adds no retained bank-cycle to ``pm_ev_ret_F`` and
 no wake to ``pm_ev_wake``.
 
 A retained bank with fewer than two free registers is ranked after the
 others because it cannot give its two. These banks share one rank, so a
-shortfall that reaches them brings all of them back in one decision (DR-34
-of the design review). We first ranked them in bank order as well, and they
-came back one per decision. With integer banks 0 to 2 of the small build
-closing for retention with 1, 0 and 1 free registers, a group short by two
-got bank 0, then bank 1, then bank 2. Each decision that covered less than
-its share cost two more cycles, and the group waited six.
+shortfall that reaches them brings all of them back in one decision (Design
+review, row DR-34). Ranked in bank order, banks that each give one register
+would come back one per decision, and a group short by two would wait two
+cycles for each of them.
 
 A shortfall that reaches the last rank brings back every gating and gated
 bank of the file and every retained or closing one with a free register in
@@ -398,148 +399,22 @@ and the issue side is not bound to retry the read.
 Timing
 ------
 
-The unit is built for the 2,500 ps clock. The longest paths start at the
-allocator's live counts, which are population counts of registered state:
+The unit is built for the 2,500 ps clock. The shortfall, the stall input,
+the free sum, the spare capacity, the held banks and the headroom are flops,
+the shortfall and the allocator's figures on the allocator's side of the
+border, so the picker path of the allocator does not continue into this
+unit. GATE_DELAY and the enables are taken at the port. The write enables
+and the queue requests of the writeback buffer end in flops (``wr_en_q``,
+``queue_req_q``), so no path runs through the unit from the writeback buffer
+to the register file. The decisions use the results on the writeback bus and
+in WB1 of the current cycle, which are module inputs at the top.
 
-- live counts, zero test, gate candidate, lowest-bank select, next state,
-  output flops,
-- live counts, free registers per bank, adder tree, free-sum flop,
-- free-sum flop, ``room_ok`` comparators, rank select, next state, output
-  flops.
-
-The shortfall, the stall input, the free sum, the spare capacity, the held
-banks and the headroom are flops, the shortfall and the allocator's figures
-on the allocator's side of the border, so the picker path of the allocator does not
-continue
-into this unit. GATE_DELAY and the enables are still taken at the port. The decisions use the writeback
-bus tags of the current cycle, which are module inputs at the top. The write
-enables and the queue requests of the writeback buffer end in flops
-(``wr_en_q``, ``queue_req_q``), so no path runs through the unit from the
-writeback buffer to the register file or into the decisions.
-
-Synthesis of the unit alone (``make synth-unit UNIT=alp_pwrmgr BUILD=large``,
-slow corner, 2,500 ps, unit border budget) gives the figures below, one row
-per version of the unit. The last row is the present unit with 6,719 cells,
-and the small build gives +213.6 / +163.8 ps with 3,213 cells.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Version
-     - Worst setup slack, ideal clocks (ps)
-     - Estimate of the layout (ps)
-     - Worst path
-   * - Clock enable from flops, headroom taken at the port
-     - +0.6
-     - +0.4
-     - ``cs_gate_headroom`` to a bank state flop
-   * - Clock enable from flops, headroom registered
-     - +37.1
-     - +9.6
-     - ``cs_gate_delay`` to a bank state flop
-   * - Spare capacity and held banks from the allocator
-     - +37.9
-     - +5.2
-     - ``wb_fp_wr_en`` (port split 2,150 ps) to a bank's idle counter
-   * - Write enables and queue requests in flops at the input
-     - +43.3
-     - +13.3
-     - ``al_int_bank_live`` to a bank's on flop
-   * - The same, with the unit constraints of f5eaf85 (``make synth-units``)
-     - +213.5
-     - +163.5
-     - ``wb_int_bank_req`` to its input flop (``queue_req_q``)
-   * - Floor pairs, shortfall wakes, take-back, retention capacity test
-     - -7.2
-     - +8.2
-     - ``al_fp_bank_spare`` to a bank's offer flop
-   * - Wake order by thermometers of the banks ahead
-     - +0.6
-     - +26.5
-     - ``al_int_bank_spare`` to a bank's switch enable flop
-
-The last two rows were run before the unit constraints named the new ports,
-so ``al_F_bank_spare``, ``cs_F_floor``, ``cs_F_floor_lm`` and
-``rn_F_alloc_*`` took the default split of half the period. The last row
-has 8,583 cells, and the small build then gave +5.8 / +10.2 ps with 3,802
-cells. With the constraints that name these ports as flop outputs and
-``al_F_short`` as an exception of the offer and take handshake (``make
-synth-unit UNIT=alp_pwrmgr``), the thermometer wake order gives -35.1 / +5.5
-ps on the large build with 8,549 cells, from ``ra_int_rd_en`` through the
-retention decision to a bank's closing flop, and -5.1 / +2.8 ps on the small
-build with 3,752 cells, from ``cs_ret_idle`` to a bank's on flop. The unit
-meets the period on the estimate and misses it on ideal clocks.
-
-With banks closing for retention in the wake order, ``make synth-unit
-UNIT=alp_pwrmgr`` gives -35.5 / +14.3 ps on the large build with 8,770 cells
-and +62.2 / +60.8 ps on the small build with 3,874 cells, both from
-``cs_ret_idle`` through the retention decision to a bank's output flops.
-
-With the shortfall registered in the allocator (``al_F_short`` at 700 ps on
-the port in place of a flop here), ``make synth-unit UNIT=alp_pwrmgr
-BUILD=large`` gives -15.4 / +4.2 ps with 8,759 cells. The ideal-clock path
-runs from ``wb_fp_wb1_tag`` through the decision to a bank's
-``pm_bank_wr_ok`` flop, and the estimate's path from ``al_int_short`` to a
-bank's ``pm_bank_closing`` flop. The unit just before that change gave
--92.6 / +9.4 ps with 8,700 cells with the same command, from
-``al_int_bank_live`` to a bank's ``pm_bank_on`` flop. The unit meets the
-period on the estimate and misses it on ideal clocks.
-
-The wake order first summed the ranks of each group with a running count
-over the banks, which gave -138.7 ps on ideal clocks (bank state, counts,
-rank adders, next state). Each bank then compared the banks ahead of it
-within its group with what the earlier groups left of the need, which still
-put a group count, a subtraction and a second count before the comparison.
-The thermometers above replaced both, and the need of the wakes ahead of
-demand is no longer counted from ``room_ok``. The two-free-register test of retained banks is
-taken from a flop (``roomy_q``), because it starts at the adders of the live
-counts.
-
-Forming the accepted writeback valid inside the unit and the shared last
-rank of the wake order left -87.4 / +9.7 ps on the large build with 8,733
-cells, from ``cs_ret_idle`` through the idle compare and the retention
-capacity chain to a bank's ``pm_bank_wr_ok`` flop. Three changes followed:
-
-- RET_IDLE is registered in the unit, so the idle compare starts at flops.
-- The capacity chain of retention entries, a running sum over the banks,
-  became the thermometer prefix tree described above.
-- Each bank forms its next state without the entry decisions first
-  (``state_stay``). An entry changes only the state, offer, closing and
-  state-code flops, because the first closing cycle has the switch,
-  isolation, read and write outputs of S_ON.
-
-The last two keep the cycle behaviour. We proved the policy block (banks
-as black boxes) and the bank state machine equal to the unit before them
-with the Yosys passes ``equiv_make`` and ``equiv_simple``, on both builds and
-for both files. The registers are the same in both, so the proof is
-combinational. The first change moves a new RET_IDLE one cycle later, and the
-unit testbench model follows it. ``make synth-unit UNIT=alp_pwrmgr`` then gives the figures
-below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Ideal clocks (ps)
-     - Estimate (ps)
-     - Cells
-     - Worst path
-   * - large
-     - +66.0
-     - +95.0
-     - 9,238
-     - ``wb_int_ready`` to a bank's ``pm_bank_state`` flop
-   * - small
-     - +213.6
-     - +163.6
-     - 3,885
-     - ``wb_int_bank_req`` to its input flop (``queue_req_q``)
-
-With RET_IDLE registered alone, the large build gave -128.2 / +3.6 ps from
-``ra_int_bank_req`` through the capacity chain, and with a binary prefix
-tree in place of the chain, -52.6 / +26.0 ps.
-
-The unit layout has not been run again since these changes.
+In synthesis of the unit alone the worst path on ideal clocks runs from the
+writeback buffer's ready flop (``wb_int_ready``), which forms the accepted bus
+results, through the test of results in flight and the gating and retention
+decisions to a bank's state flops. On the layout estimate it runs from the
+spare capacity (``al_fp_gate_cap``) through the capacity test to a bank's
+state flops. The README and the Physical design document give the figures.
 
 Checks
 ------
@@ -607,12 +482,10 @@ the real array enables of each bank of both files: the read arbiter's read
 enables in R1 and the write register of the register file. When ``pw_ret``
 of a bank rises, the entry was decided five cycles earlier, and the checker
 asserts that the bank had no array access in that cycle and in the RET_IDLE
-cycles before it, RET_IDLE being the value of the cycle before the decision. Its count of access-free cycles starts at zero after reset
-and does not look at the bank state, so it is never stricter than the rule.
-It is bound in every top-level test. On a copy of the tree whose idle run
-and entry test ignore array reads, it failed in
-``retention_last_writeback_small`` and ``retention_read_race_small``
-(``dv/run_top.sh small verilator``).
+cycles before it, RET_IDLE being the value of the cycle before the
+decision. Its count of access-free cycles starts at zero after reset and
+does not look at the bank state, so it is never stricter than the rule. It
+is bound in every top-level test.
 
 Testbench
 ---------

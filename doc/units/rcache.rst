@@ -139,8 +139,8 @@ The use table and the entries count with the same functions (``sat_add``,
 The events of a cycle are registered and applied at the end of the next
 cycle, so a count read in cycle N holds the events of cycles up to N-2. The
 count only steers insertion, which allows the delay, and it gives the decode
-of up to 44 events into 512 counters a cycle of its own. Several events on one
-tag in one cycle combine as follows:
+of up to 44 events into 288 counters (large integer table) a cycle of its
+own. Several events on one tag in one cycle combine as follows:
 
 - Without an allocation the increments are added first, saturating at
   ``USE_MAX``, and the decrements are then taken off, stopping at 0.
@@ -271,9 +271,9 @@ write stage spends the entry as a hit does, so a result whose only reader
 took it from the bus does not sit among the live entries until it is the
 least recently used.
 
-A written entry takes the count read for its insert and drops the events of
-that cycle, so it misses at most one cycle of uses. This only steers
-replacement.
+A written entry starts from the count read for its insert, which holds every
+event of its tag up to and including the bus cycle. It takes the events of its
+write cycle, counted against its new tag, at the end of the next cycle.
 
 The events are compared and counted in the cycle they arrive, per entry
 against the entry tags and per request against the WB1 tags, and the counts
@@ -297,13 +297,18 @@ them, but use-based insertion never writes them, so no amount of insert
 traffic and no number of replayed micro-ops can take them away or fill the
 cache with them.
 
+A redirect acts unless its kind is reserved (3) or it is a mispredict that
+names a checkpoint its thread does not hold (``ck_thread_live``). A redirect
+that does not act drops and releases no fill, and in this note a redirect
+means one that acts.
+
 A fill lane is taken when all of these hold:
 
 - the slot keeps no fill entry at the start of the cycle, or its micro-op
   takes the slot over (below),
 - its tag is not freed in the same cycle and was not allocated in the cycle
   before,
-- its thread was not redirected in this cycle or one of the two before,
+- no redirect of its thread came in this cycle or one of the two before,
 - its tag is not ``ZERO_TAG``.
 
 Both lanes of one split come in the same cycle, so a slot keeps the fills of
@@ -327,7 +332,7 @@ A slot's fill entries are released at the end of a cycle in which:
 - all three operands of the slot are served (``ra_served_valid`` in R1) and
   every kept fill tag is among their tags, which under the issue rule is the
   retry of the micro-op that filled them,
-- the slot's thread is redirected (``redir_valid``, any kind),
+- a redirect of the slot's thread comes,
 - the slot is taken over, or
 - for one entry alone, its tag is freed, or was allocated in the cycle
   before.
@@ -461,7 +466,8 @@ in both classes, and the integer cache ignores them.
    * - ``wb_tag``
      - in
      - W
-     - Writeback bus tags, a cycle ahead of WB1 (read by the integer cache)
+     - Writeback bus tags, a cycle ahead of WB1, for the use-count read and
+       the in-place compare
    * - ``wb_wb1_valid``, ``wb_wb1_tag``, ``wb_wb1_data``
      - in
      - WB1
@@ -580,45 +586,11 @@ The fill entries add a tag compare per fill entry to every lookup, beside
 the entry compares, and a small R1 decision per slot (release, take) that
 reads only flops, the served report and the fill lanes.
 
-We synthesized each instance alone for ASAP7 at the slow corner with the
-unit constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make
-synth-unit UNIT=alp_rcache BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=1``, and
-the same for the FP instance and the small build, each with its own ``OUT``,
-because the run folder is named by unit and build only. The worst path of
-every instance, on ideal clocks and on the estimate, runs from a lookup tag
-or a free tag to ``rc_hit``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Cells
-     - Setup slack, ideal clock
-     - Setup slack, layout estimate
-   * - Cache, large integer
-     - 123,026
-     - -22.9 ps
-     - +17.0 ps
-   * - Cache, large FP
-     - 68,967
-     - +15.2 ps
-     - +13.1 ps
-   * - Cache, small integer
-     - 32,346
-     - +81.4 ps
-     - +12.9 ps
-   * - Cache, small FP
-     - 18,987
-     - +94.2 ps
-     - +25.5 ps
-
-Every instance meets the period on the estimate, which is the figure a run
-passes on. On ideal clocks the large integer cache misses by 22.9 ps and the
-large FP cache keeps +15.2 ps, both from ``ra_rc_tag`` to ``rc_hit``. On
-these paths each request tag bit drives about 40 loads, and its inverter and
-buffer take close to 200 ps before the first compare gate. The same lookup
-logic gave results more than 50 ps apart in runs whose other logic differed,
-so the figures hold for this RTL only.
+In synthesis of each instance alone, the worst path of the large integer
+cache runs from a lookup tag through the pick to ``rc_data``, on ideal
+clocks and on the layout estimate. In the large FP cache it runs from a
+lookup tag (ideal clocks) or a free tag (layout estimate) to ``rc_hit``. The
+README and the Physical design document give the figures.
 
 Verification
 ------------
@@ -654,6 +626,9 @@ serves the kept fills of a slot as a retry now and then.
      - An entry spent by its last hit and given uses renamed after the
        insert is kept over an older live entry, and an entry spent by a
        bypass read is replaced before an older live one
+   * - ``bus_cycle_uses``
+     - Sources renamed in the cycle a result's tag is on the bus, counted
+       once for its entry beside those renamed before
    * - ``long_lived_reader``
      - A register with eight readers keeps its entry over older live entries
        after three are served, and its entry goes first once the last is
@@ -712,8 +687,7 @@ serves the kept fills of a slot as a retry now and then.
 
 The model also predicts ``rc_err_fill`` in every cycle. ``make test`` runs
 the script for both builds, with line and branch coverage that ``make
-coverage`` takes. All 34 cases (14 integer and 20 FP) passed with no
-assertion failure on ``dv/unit/rcache/run.sh small OUT`` and on
-``dv/unit/rcache/run.sh large OUT``. The case ``uses_after_insert`` fails
-on the cache without the remaining-use update. The team simulator (see
-tools/) has not run this testbench.
+coverage`` takes. All 36 cases (15 integer and 21 FP) pass with no
+assertion failure in each build (``dv/unit/rcache/run.sh small OUT`` and
+``dv/unit/rcache/run.sh large OUT``). The team simulator (see tools/) has
+not run this testbench.

@@ -157,13 +157,19 @@ straight to the cache.
      - The cache drops the fill, and the slot is replayed without one
    * - The slot keeps the fills of another micro-op, on a first attempt
      - The cache takes the slot over for the new fill and flags the error
-   * - A redirect of the fill's thread, in R1 or the two cycles before
-     - The cache drops the fill. A redirect releases the slot's kept fills
+   * - A redirect that acts on the fill's thread, in R1 or the two cycles
+       before
+     - The cache drops the fill. Such a redirect releases the slot's kept
+       fills
 
 Beside the fills, ``ra_fill_first`` marks in R1 each FP slot that held the
 first attempt (``op_retry`` low) of a micro-op with all three operands
 requested. The cache checks it against the slot's fill entries to find a
 broken issue rule. It is registered with the fills, so the net leaves a flop.
+
+A redirect acts unless its kind is reserved (3) or it is a mispredict that
+names a checkpoint its thread does not hold. Only redirects that act drop or
+release fills, and only they are seen by the bound checker.
 
 The integer arbiter never fills, and its fill outputs and ``ra_fill_first``
 are tied low.
@@ -368,46 +374,12 @@ end of R0, and the R1 select sees only registered controls.
 The fill cancel compares every free with every FP operand tag beside the
 grant, and the grant only picks which of those results a fill lane takes.
 
-We synthesized the arbiter alone for ASAP7 at the slow corner with the unit
-constraints (``syn/alp_unit.sdc``, 2,500 ps clock), using ``make synth-unit
-UNIT=alp_rdarb BUILD=large PARAMS=IS_FP=0 SYNTH_THREADS=2`` and the same with
-``IS_FP=1`` and ``BUILD=small``, each with its own ``OUT``. The figures
-were first taken on the tree of commit 00698b7. The README's table of
-``make synth-units`` on commit f5eaf85, whose arbiter RTL is the present
-one, gives the same figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Cells
-     - Setup slack, ideal clock
-     - Setup slack, layout estimate
-   * - Large integer
-     - 20,365
-     - +59.5 ps
-     - +18.9 ps
-   * - Large FP
-     - 8,828
-     - +17.6 ps
-     - +2.0 ps
-   * - Small integer
-     - 6,783
-     - +39.9 ps
-     - +0.9 ps
-   * - Small FP
-     - 3,382
-     - +52.3 ps
-     - +19.1 ps
-
-The worst paths are the operand tags wired through to ``ra_rc_tag`` and, in
-the large FP arbiter, the grant from ``rc_hit`` into the fill valid
-registers.
-
-Most of the large integer cells are the R1
-select of the other sources (twelve 64-bit selects over the WB1 lanes and
-the R0 value), the R2 registers and the written-vector lookups of the
-no-value check.
+In synthesis of the arbiter alone, the worst paths of the large integer
+arbiter run from the queue hits (``wb_wq_hit``) through the grant into the
+R1 port selects and bypass flags. In the large FP arbiter they are the
+operand tags wired through to ``ra_rc_tag``, and next the grant from
+``rc_hit`` into the fill registers. The README and the Physical design
+document give the figures.
 
 Verification
 ------------
@@ -462,10 +434,10 @@ The bound checker ``alp_rdarb_sva`` holds these properties:
   than the bound, unless it broke the issue rule (a three-source micro-op
   presented in a slot while another three-source micro-op's replay waits
   there) or its slot was taken over between two of its attempts. An attempt
-  in the cycle of a redirect of its thread or the cycle after is not checked
-  and starts a new count, and so does the attempt after one whose R1 meets
-  such a redirect, because the cache keeps none of their fills. A wait with
-  no retry for 32 cycles is taken as squashed
+  in the cycle of a redirect that acts on its thread or the cycle after is
+  not checked and starts a new count, and so does the attempt after one
+  whose R1 meets such a redirect, because the cache keeps none of their
+  fills. A wait with no retry for 32 cycles is taken as squashed
 - a fill is never presented for a tag freed in R0, and always comes from a
   port read, and the integer arbiter never fills
 
@@ -485,8 +457,5 @@ We showed that the retry-bound assertion still fires when retried slots lose
 their priority. ``dv/sva/selftest.sh`` applies the deliberate test bugs of
 ``dv/sva/faults.tsv`` to copies of the tree (here retried slots ranked below
 first attempts) and passes a row only if ``a_retry_bounded`` fails in the
-``bounded_retry`` case of that copy. It runs in ``make formal``. Both rows,
-integer and FP, passed in the ``make formal`` of the CI run of commit
-473bbcc, whose arbiter RTL is the present one. We also ran
-``redirect_retry`` against the checker as it was before it saw redirects,
-and that checker fails it.
+``bounded_retry`` case of that copy. It runs in ``make formal``, and both
+rows, integer and FP, pass there.

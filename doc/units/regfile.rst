@@ -24,9 +24,10 @@ The writeback buffer drives ``wb_wr_en/entry/data`` during WB1. The arrays
 take them into a write register on the ungated clock at the end of WB1 and
 write the bank from that register at the end of the next cycle, so the write
 decode and the write data of the array start from flops. The enables of the
-write register are reset. Its entry and data flops load only with their
-enable and hold no control state. The two ports of a bank never name the
-same entry in one cycle.
+write register are reset. Its entry and data flops have no enable and load
+in every cycle, because the array ignores them while the enable flop is low,
+and they hold no control state. The two ports of a bank never name the same
+entry in one cycle.
 
 =====================  ==========================================
 Cycle                  Result accepted on the bus in W
@@ -112,56 +113,18 @@ Timing
 
 The write register ends the write ports of the writeback buffer in flops on
 the ungated clock, so the array write decode and data start from flops of
-the register file. The longest path left is the bank read, from the read
-arbiter's port flops through the read mux and the operand select to
-``rf_opnd_data``. Each port reads through a mux tree on its address bits,
-with the port enable and the isolation clamp after it, and each operand
-then takes one of the ``2*NUM_BANKS`` ports on its registered select. The
-read starts from flops of the arbiter and ends in its R2 operand
-registers, so both border nets keep the rule and the file has the time
-between the two split times of ``syn/alp_unit.sdc``.
+the register file. The bank read starts from the read arbiter's port flops
+and ends in its R2 operand registers. Each port reads through a mux tree on
+its address bits, with the port enable and the isolation clamp after it,
+and each operand then takes one of the ``2*NUM_BANKS`` ports on its
+registered select. Both border nets of the read keep the rule, and the file
+has the time between the two split times of ``syn/alp_unit.sdc``.
 
-Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
-(``make synth-unit UNIT=alp_regfile BUILD=<build> PARAMS=IS_FP=<0|1>``,
-first on the tree of commit 00698b7, whose register file RTL is the present
-one). The README's table of ``make synth-units`` on commit f5eaf85 gives the
-same figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build, class
-     - Worst setup slack, ideal clocks (ps)
-     - Estimate of the layout (ps)
-     - Cells
-   * - Large, integer
-     - +188.4
-     - +97.6
-     - 86,108
-   * - Large, FP
-     - +188.5
-     - +98.2
-     - 76,385
-   * - Small, integer
-     - +188.6
-     - +96.7
-     - 45,522
-   * - Small, FP
-     - +188.6
-     - +97.5
-     - 35,842
-
-The worst path of every run is the bank clock enable from
-``pm_bank_clk_en`` into the clock gate. The bank read through the operand
-and fill select has at least 113 ps on the layout estimate in every run.
-Before the select moved here, the bank read to ``rf_rd_data`` was the worst
-path, at +46.9 / +3.3 ps (large integer) and +62.7 / +0.8 ps (small
-integer), ideal / estimate, from ``make synth-unit`` on the register file
-before commit 00698b7. The commit and constraints of those runs are not
-recorded. The cells added are the twelve (large integer) operand selects
-over the bank ports, which left the arbiter. The layouts of the large
-units come from the ``make pnr`` call on commit 37fc9a8, whose register file
-RTL is the present one, and are given in the Physical design notes.
+In synthesis of the unit alone the worst path on ideal clocks is the bank
+clock enable from ``pm_bank_clk_en`` into the clock gate. On the layout
+estimate it is the isolation input ``pm_iso`` and the read addresses
+``ra_rd_entry`` into the bank wrappers, both unit inputs that leave flops of
+other units. The README and the Physical design document give the figures.
 
 Checks
 ------

@@ -29,13 +29,13 @@ In WB1 each result is handed to a write port of its bank. The results of one
 bank take its two ports in lane order. A result that gets no port, or whose
 bank has ``pm_bank_wr_ok`` low, is written into the queue at the end of WB1.
 
-The register arrays register the write ports (see ``doc/units/regfile.rst``),
-so a result written from WB1 is in the arrays' write register in W+2 and in
-the bank from W+3. The write register answers no lookup, and none is needed.
-A request in R0 of W+1 finds the result in WB1. A request in R0 of W+2 reads
-the bank in R1 of W+3, after the write. A queued result is found by the queue
-lookup up to the cycle D in which it drains, and a request in R0 of D+1 reads
-the bank in R1 of D+2, after the write of D+1.
+The register arrays register the write ports (Register arrays, section Writes
+and reads), so a result written from WB1 is in the arrays' write register in
+W+2 and in the bank from W+3. The write register answers no lookup, and none
+is needed. A request in R0 of W+1 finds the result in WB1. A request in R0 of
+W+2 reads the bank in R1 of W+3, after the write. A queued result is found by
+the queue lookup up to the cycle D in which it drains, and a request in R0 of
+D+1 reads the bank in R1 of D+2, after the write of D+1.
 
 We give new results priority over queue drains. A queued entry drains into
 its bank when ``pm_bank_wr_ok`` is high and a port is left over after the new
@@ -49,7 +49,10 @@ in the bank is free.
 The queue lookup is combinational. ``ra_wq_tag`` is compared with every valid
 entry in R0, and ``wb_wq_hit/wb_wq_data`` return in the same cycle. An entry
 that drains at the end of R0 is still seen by the lookup in R0, and the
-arbiter keeps the value it took there.
+arbiter keeps the value it took there. A free removes the entry of its tag
+only at the end of the cycle, so a lookup of a tag freed in that cycle still
+hits, and from the next cycle the lookup misses. The interface specification makes
+such a request a protocol error of the issue side.
 
 ``wb_bank_req[b]`` is high while at least one queue entry holds a result for
 bank ``b``. It comes from queue state only, so it is known early in the
@@ -111,8 +114,9 @@ Special cases
   free or later, is a protocol error (see the interface specification). It
   is written or queued like any other result, and no free drops it.
 * A result for a tag that the queue already holds replaces the queued entry.
-  This only follows a protocol error, but the queue then still holds one
-  entry per tag.
+  The old entry does not drain in the cycle the new result is in WB1, and it
+  is dropped at the end of that cycle. This only follows a protocol error,
+  but the queue then still holds one entry per tag.
 * A result for the zero register is taken off the bus and dropped.
 * During reset ``wb_ready`` is low. It is also low in the first cycle after
   reset, because the ready register is loaded at the first clock edge, and a
@@ -121,8 +125,8 @@ Special cases
 Timing
 ------
 
-The write ports, the queue valid bits and the ready flop end the longest
-paths. These choices keep them short:
+These choices keep the logic in front of the write ports, the queue valid
+bits and the ready flop short:
 
 - The write port of each result is decided on the bus, from the same ranks
   that the ready rule counts, and registered with WB1 as a one-hot port per
@@ -143,41 +147,11 @@ paths. These choices keep them short:
   result among the enqueued results and that of the entry among the empty
   entries, so no adder follows the valid flops.
 
-Synthesis of the unit alone, slow corner, 2,500 ps, unit border budget
-(``make synth-units`` on commit f5eaf85, or ``make synth-unit UNIT=alp_wbuf
-BUILD=<build> PARAMS=IS_FP=<0|1>`` for one instance):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build, class
-     - Worst setup slack, ideal clocks (ps)
-     - Estimate of the layout (ps)
-     - Cells
-   * - Large, integer
-     - +80.8
-     - +1.1
-     - 18,879
-   * - Large, FP
-     - +86.3
-     - +8.3
-     - 13,354
-   * - Small, integer
-     - +72.8
-     - +4.8
-     - 9,308
-   * - Small, FP
-     - +62.4
-     - +0.9
-     - 6,998
-
-The worst path of every run is the queue lookup of the R0 operand chain,
-from ``ra_wq_tag`` to ``wb_wq_hit``. The ready flop and the queue valid bits
-have more than 80 ps of slack on ideal clocks in every run.
-
-The layouts of the large units come from the ``make pnr`` call on commit
-37fc9a8, whose writeback buffer RTL is the present one, and are given in
-the Physical design notes.
+In synthesis of the unit alone the worst path, on ideal clocks and on the
+layout estimate, is the queue lookup of the R0 operand chain, from
+``ra_wq_tag`` to ``wb_wq_hit``. No path into the ready flop or the queue
+valid bits is among the worst. The README and the Physical design document
+give the figures.
 
 Ports
 -----
@@ -205,9 +179,14 @@ The bound checker ``alp_wbuf_sva`` asserts that the queue never overflows,
 that it never holds two entries for one tag, that no bank gets more than two
 writes and no port pair names one entry, that every accepted result reaches
 WB1 and then a write port or the queue unless its tag was freed, that a
-queued entry is kept until it is written or dropped, that a freed result is
-never queued and a freed entry leaves the queue in the next cycle, and that
-nothing is accepted while ready is low.
+result for the zero register never reaches WB1, and that a result written
+from WB1 is not also queued. It asserts that a queued entry is kept until it
+is written or dropped, that a drained entry leaves the queue, that a freed
+result is never queued and a freed entry leaves the queue in the next cycle,
+and that nothing is accepted while ready is low. It also checks that the
+occupancy the ready rule uses equals the entries held in the next cycle, and
+that a queue lookup hits exactly when the queue holds the tag, returns that
+entry's value and misses a tag freed in the cycle before.
 
 The proof in ``dv/formal/wbuf`` tracks one accepted result at the formal size
 (small build, four banks of three registers) and shows by induction that it
