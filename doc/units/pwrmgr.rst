@@ -59,7 +59,8 @@ The switch, isolation and retention ports and ``lm_stall`` are those of
      - Live registers per bank and thread, and registers awaiting a result
    * - ``al_F_offer_bank``
      - in
-     - Banks of the candidates offered to RN1 or held by RN2
+     - Banks of the candidates offered to RN1 in the cycle before, from a
+       flop of the allocator
    * - ``al_F_held_bank``
      - in
      - Banks holding a candidate of a group in RN2 or on rename's output

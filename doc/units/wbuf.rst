@@ -83,7 +83,11 @@ t+1 is high exactly when::
 
 New results are only written into entries that were empty at the start of
 the cycle, and the rule above leaves enough of them, so the queue never
-overflows and no accepted result is dropped.
+overflows and no accepted result is dropped while the execution side keeps
+the writeback rules. A result for a free register, or a second result for
+one allocation, is not counted in the worst overflow. When it names a bank
+that is not safe, it can take the queue place of another accepted result,
+whose value is then lost.
 
 The rule relies on the power manager keeping ``pm_bank_closing`` high for at
 least the two cycles before ``pm_bank_wr_ok`` falls, so that a bank counted
@@ -110,13 +114,14 @@ Special cases
   It is used only for the valid bits of the queue, and it works the same
   whether it comes in the cycle the count reaches zero or from a register a
   cycle later.
-* A result presented after its register was released, in the cycle of the
-  free or later, is a protocol error (see the interface specification). It
-  is written or queued like any other result, and no free drops it.
+* A result presented after its register was released is a protocol error
+  (see the interface specification, Writeback bus). It is written or queued
+  like any other result, and no free drops it.
 * A result for a tag that the queue already holds replaces the queued entry.
   The old entry does not drain in the cycle the new result is in WB1, and it
-  is dropped at the end of that cycle. This only follows a protocol error,
-  but the queue then still holds one entry per tag.
+  is dropped at the end of that cycle. This only follows a protocol error.
+  After two results for one tag in the same cycle, reads of that register
+  are undefined until it is freed.
 * A result for the zero register is taken off the bus and dropped.
 * During reset ``wb_ready`` is low. It is also low in the first cycle after
   reset, because the ready register is loaded at the first clock edge, and a
