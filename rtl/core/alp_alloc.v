@@ -196,7 +196,7 @@ module alp_alloc (
   // The writeback ready leaves its flop later than the results arrive, so
   // it joins each port's valid and then passes the bank and upper entry
   // fields before the per-register AND. That keeps its own load to a few
-  // gates where the full decode had it drive every register.
+  // gates instead of every register.
   reg [WB_PORTS*NUM_BANKS-1:0] result_bank;
   reg [WB_PORTS*NUM_BANKS*HI_NUM-1:0] result_row;
   reg [WB_PORTS*LO_NUM-1:0] result_lo;
@@ -433,7 +433,7 @@ module alp_alloc (
   // Kill per bank
   // The kill comes late from the redirect ports and reaches every flop
   // that it steers through these per-bank terms, because the kill net alone
-  // drove too many gates. A bank that holds nothing is the same either way,
+  // would drive too many gates. A bank that holds nothing is the same either way,
   // so each term also needs a held register of its bank. The hold counts
   // and the held tags each give one term.
   wire [NUM_BANKS-1:0] held_free = (al_held_one_q | al_held_two_q) & {NUM_BANKS{held_kill}};
@@ -537,8 +537,8 @@ module alp_alloc (
   // GROUP CAPACITY
   // The group capacity is registered as its base and the reserve registers
   // that the offer takes, and the count is taken out after the flops. The
-  // take comes late from the slot select, and counting it ahead of the flops
-  // missed the clock. The power manager does not read the group capacity.
+  // take comes late from the slot select, and its count does not fit ahead
+  // of the flops. The power manager does not read the group capacity.
   localparam RESERVE_BITS = 2 * NUM_BANKS;
   localparam TAKEN_NODES = 2 * RESERVE_BITS - 1;
 

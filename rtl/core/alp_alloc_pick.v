@@ -93,7 +93,7 @@ module alp_alloc_pick (
   // The kill of the RN2 group comes late from the redirect ports and frees
   // its held registers. The search runs on the free set both with and
   // without them, and the kill only selects the result for the flops,
-  // because a kill that entered the free set missed the clock.
+  // because a kill that entered the free set would not fit in the cycle.
   `include "alp_therm_add.vh"
 
   reg [FREE_LEVELS-1:0] node_num[0:NODES-1];

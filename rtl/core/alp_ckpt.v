@@ -396,8 +396,8 @@ module alp_ckpt (
 
   // Thread t may take a checkpoint only while the free count after taking it
   // covers the reserve still owed to every other thread. The further
-  // thermometer tells rename how many more than one group's worth the thread
-  // could take, so it can see whether a reservation leaves a group covered.
+  // thermometer gives how many more than one group's worth the thread could
+  // take, and only rename's bound checker reads it.
   always @* begin : b_offer_cases
     integer r;
     integer s;

@@ -308,8 +308,8 @@ module alp_rename (
   // CHECKPOINT COVER
   // True when a thread's offer covers a group's branches after the ones
   // reserved ahead of it. The depth is a thermometer of how many checkpoints
-  // the thread could take, the offer and the further bits of the
-  // checkpoint unit.
+  // the thread could take, worked out from the thread-live flops under NEXT
+  // OFFER.
   localparam DEPTH = 2 * CKPT_PER_GROUP;
   localparam [BR_CNT_W-1:0] NO_BRANCHES = {BR_CNT_W{1'b0}};
 
