@@ -52,8 +52,9 @@ increment. The result is clamped to 0 to 7.
   ``al_err_underflow`` in X+2. A release of a tag that is not a register is
   treated the same way.
 * A result accepted on the writeback bus for a tag whose count (stored plus
-  pending) is zero pulses ``al_err_wfree`` in the next cycle. Results for the
-  zero tag are ignored.
+  pending) is zero pulses ``al_err_wfree`` in the next cycle. A result for a
+  tag that is not a register pulses it as well. Results for the zero tag are
+  ignored.
 * A count above 7 is a protocol error of rename (its saturation check must
   prevent it). The count holds 7 and the bound checker fires.
 
@@ -81,9 +82,6 @@ bit reads high from the next cycle. The cases that meet on one register are:
   no allocations, so the bits of its candidates stay as they were (low, as
   the registers are free).
 
-These are the port values of the earlier design, in which the clear came
-from the pending allocations after the flops, cycle for cycle.
-
 Occupancy
 ---------
 
@@ -106,8 +104,8 @@ Candidate picker
 
 For a pick in cycle Y (``rn_pick_valid``, thread ``rn_pick_tid``) the picker
 offers up to eight candidates, at most two per bank, thermometer coded from
-bit 0 in preference order. Banks are taken in this order, most occupied first
-within each step:
+bit 0 in preference order. Without ``rn_pick_valid`` the offer is empty.
+Banks are taken in this order, most occupied first within each step:
 
 1. Banks with ``pm_bank_on`` that the thread owns, or that are mixed.
 2. Banks with ``pm_bank_on`` that are empty.
@@ -169,6 +167,7 @@ Y      In RN1, offer taken                 None, the offer is made again in
                                            every cycle
 Y+1    In RN2                              RN2 stage, ends in this cycle on a
                                            redirect of the group's thread
+                                           that acts
 Y+2    On rename's output register, its    Output stage
        events on the allocator's inputs
 Y+3    Events in the pending register      Ended, the counts cover the
@@ -184,12 +183,12 @@ idiom) is therefore offered again from Y+3, the first cycle in which it is
 not held, and the capacity figures of Y+3 count it as free as well. A
 candidate past the need is not held and stays on offer in Y+1.
 
-A redirect (``redir_valid``) of the thread that took the offer, in Y+1, kills
-the group in RN2, and rename never sends its events. The candidates of the
-RN2 stage return to the free set in the kill cycle, count as free in the
-capacity of that cycle, and are offered again from Y+2. They are still left
-out of the offer in the kill cycle itself, which keeps the redirect off the
-slot select.
+A redirect that acts (see ``ck_thread_live`` under Ports) of the thread that
+took the offer, in Y+1, kills the group in RN2, and rename never sends its
+events. The candidates of the RN2 stage return to the free set in the kill
+cycle, count as free in the capacity of that cycle, and are offered again
+from Y+2. They are still left out of the offer in the kill cycle itself,
+which keeps the redirect off the slot select.
 
 The kill arrives late, because whether a mispredict acts depends on the
 checkpoint unit's live flops. We therefore run the search for kept entries
@@ -254,7 +253,7 @@ the take, and one bit for each reserve register that the take removes from
 a bank. A register taken from beyond the reserve leaves ``min(f - t, 2)`` as
 it was, so only reserve registers lower the figure. The reserve bits are
 counted and subtracted after the flops, because the take comes late from the
-slot select and the count did not fit ahead of them. The power manager reads
+slot select and the count does not fit ahead of them. The power manager reads
 ``al_gate_cap``, ``al_bank_spare`` and ``al_held_bank``, and not the group
 capacity.
 
@@ -451,19 +450,16 @@ Timing
 
 The stored counts, the free, the written bits, the shortfall, both spare
 capacity outputs, both bank masks and the occupancy counts leave flops. The
-candidate tags (``al_cand_tag``) and the group capacity end in flops of
-rename. The offer valid bits
-(``al_cand_valid``) run into rename's stall check. They belong to the RN1
-offer and take handshake, with rename's pick valid, need and take, which the
-border rule names as its exception (``make pnr-borders``). The written bits
-no longer run logic after their flops, so rename's ready bits and the
-arbiter's no-value check are the only logic on that net. The group capacity
-leaves its register through a count of the reserve bits and one subtract.
-The paths that set the clock are the count update through the kept-entry
-search into the kept registers, and the pick from registered state and the
-bank signals through the slot numbers to the candidate outputs, the reserve
-bits of the group capacity and the spare total. We keep them inside the cycle
-as follows:
+candidate tags (``al_cand_tag``) end in flops of rename. The offer valid
+bits (``al_cand_valid``) run into rename's stall check. They belong to the
+RN1 offer and take handshake, with rename's pick valid, need and take, which
+the border rule names as its exception (``make pnr-borders``). The written
+bits run no logic after their flops, so rename's ready bits and the
+arbiter's no-value check are the only logic on that net. In the large build
+the paths that set the clock run from the bank signals (``pm_bank_on``) and
+the pick valid through the offer size to the offer valid bits, and from the
+bank signals to the spare total. We keep these and the count update inside
+the cycle as follows:
 
 * The pending event tags are also stored as three one-hot fields, so the
   per-register match of the count update is an AND of three flops. The owner
@@ -482,8 +478,8 @@ as follows:
 * The held registers of each bank are counted from the offer a cycle ahead,
   so the pick cycle starts from flops and the port inputs. The output stage
   of the hold is kept as one bit per register.
-* A kill in RN2 is the redirect bit of the held group's thread, selected by
-  a flop. It masks the held set ahead of the free set and selects each bank's
+* A kill in RN2 is the act bit of the held group's thread, selected by a
+  flop. It masks the held set ahead of the free set and selects each bank's
   capacity term, and it takes no part in the offer.
 * The free registers of the spare figures come from flops (live counts and
   held counts per bank). The take selects one of three values per bank, and
@@ -497,54 +493,5 @@ as follows:
   decode of the slot select.
 * The bank class is one-hot, so the class compare of two banks is an AND-OR.
 
-Figures are from ``make synth-unit UNIT=alp_alloc BUILD=<build>
-PARAMS=IS_FP=<0|1> SYNTH_THREADS=2``, 2,500 ps, ASAP7 slow corner, ideal
-clocks. The ideal-clock figure is the worst setup slack of the synthesizer's
-timing report, and the layout estimate is its estimate of the placed path.
-
-=========  =====  ================  ================  =========================
-Build      Class  Ideal clock (ps)  Layout estimate   Worst ideal-clock path
-                                    (ps)
-=========  =====  ================  ================  =========================
-Large      int    +62.8             +33.5             ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-Large      FP     +23.1             +31.3             ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-Small      int    +240.0            +157.9            ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-Small      FP     +203.2            +131.9            ``pm_bank_on`` to
-                                                      ``al_cand_valid``
-=========  =====  ================  ================  =========================
-
-The large figures were taken on the tree of commit fd5249a (cells: 63,018
-and 54,986), and the large integer class gives the same cells and area on
-e39dea1. The small integer figure is of commit 2a94d81, which first formed
-the four-bank figures for every need, and the small FP figure of e39dea1
-(18,067 cells). Every class meets the period on ideal clocks and on the
-estimate. With the figures formed for every need, the small FP class no
-longer has its worst path from the need to the gate capacity flop, which
-gave +165.0 ps before. With these changes the large integer class grew from
-59,934 to 63,018 cells.
-
-With the earlier form of the spare total, a thermometer count of the taken
-registers that lower their bank's figure subtracted from a base sum, and
-unused candidates already offered again in Y+3, the large integer class
-measured -7.4 / +53.9 ps (ideal / estimate). The thermometer
-sum of the bank figures alone gave +0.6 / +28.8 ps, and the direct take
-alone -17.7 / +51.6 ps. Both together give the figures above.
-
-These runs used the unit constraints of ``syn/alp_unit.sdc``, with 700 ps
-on the outputs that leave flops (``al_count``, ``al_free_valid``,
-``al_offer_bank``, ``al_gate_cap``, ``al_bank_spare``, ``al_written``,
-``al_held_bank``, ``al_bank_live`` and ``al_bank_awaiting``, and
-``al_short`` in the large integer run) and on rename's event inputs
-(``rn_alloc_*``, ``rn_share_*``), which leave rename's output register, and
-2,150 ps on the outputs that end in flops of the receiver (``al_cand_tag``
-and ``al_group_cap``, and ``al_short`` in the older runs). Other ports keep their
-rows or the default half period. A balanced tree of binary adders for the
-spare total missed the clock by about 27 ps (large FP class), where the
-thermometer form above meets.
-
-Counting the reserve bits of the group capacity ahead of its register
-missed the clock by 26.5 ps (large integer class, the same constraints),
-which is why the count sits after the register.
+Synthesis and layout figures of both large classes are given in the README
+(Measured results).

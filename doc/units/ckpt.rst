@@ -35,9 +35,13 @@ State
    * - Commit map per thread
      - 2 x 576
      - every entry ``ZERO_TAG``
-   * - Offer registers (lowest free ids, per-thread offer)
-     - 2 x 4, 2 x 2
-     - ids 0 and 1, full offer
+   * - Offer registers (lowest free ids, offer and further thermometer per
+       thread)
+     - 2 x 4, 2 x 2, 2 x 2
+     - ids 0 and 1, both thermometers full
+   * - Thread-live vector
+     - 2 x 16
+     - 0
    * - Free count
      - 5
      - ``NUM_CKPTS``
@@ -47,10 +51,16 @@ State
    * - Walk tag register per thread
      - 2 x 8 x 9
      - none (data only)
+   * - Write register (valid, id and map per slot)
+     - 2 x (1 + 4 + 576)
+     - invalid, id and map none (data only)
    * - Restore valid and restore map per thread
      - 2 x (1 + 576)
      - invalid, map none (data only)
    * - Error flop
+     - 1
+     - 0
+   * - First-cycle flag
      - 1
      - 0
 
@@ -82,15 +92,15 @@ The offer is computed from the next live vector at the end of each cycle and
 registered. The base figures (free count and the count each thread holds)
 are taken once from the owned vector, which comes from flops. Each of the
 four sets of reserved slots only takes its own ids out of them, and the
-lowest free ids are found by prefix ORs. ``ck_avail_id`` holds the lowest free ids in slot order and is
-shared by both threads. ``ck_avail_valid`` holds one thermometer per thread
-(bits ``t*CKPT_PER_GROUP`` up) and comes straight from flops, and rename picks
-the thread's word itself. ``ck_avail_more`` is a second thermometer per thread,
-also from flops, whose bit ``s`` is set when the thread could take
-``CKPT_PER_GROUP + s + 1`` checkpoints under the reserve rule below. Rename
-uses it to see whether a reservation by one thread leaves the other thread's
-waiting group covered. No path runs through the unit from ``rn_ck_tid`` to
-an output.
+lowest free ids are found by prefix ORs. ``ck_avail_id`` holds the lowest
+free ids in slot order and is shared by both threads. ``ck_avail_valid``
+holds one thermometer per thread (bits ``t*CKPT_PER_GROUP`` up) and comes
+straight from flops, and rename picks the thread's word itself.
+``ck_avail_more`` is a second thermometer per thread, also from flops, whose
+bit ``s`` is set when the thread could take ``CKPT_PER_GROUP + s + 1``
+checkpoints under the reserve rule below. Only rename's bound checker reads
+it, to judge the thread choice against the unit's own offer. No path runs
+through the unit from ``rn_ck_tid`` to an output.
 
 A thread may take checkpoints only while the free count after taking them
 still covers the reserve owed to every other thread. The reserve owed to
@@ -102,25 +112,27 @@ two branches. The small build has one thread and a reserve of 0.
 ``rn_ck_reserve[i]`` marks ``ck_avail_id[i]`` live for ``rn_ck_tid`` at the
 edge. The next offer is computed from the state after that edge, so an id is
 never offered twice and two groups back to back cannot take the same
-checkpoint. A reservation by a thread that is redirected in the same cycle is
-dropped, because its group in RN1 is killed. Ids freed in cycle C are
-offered from C+2.
+checkpoint. A reservation by a thread with a redirect that acts in the same
+cycle (see ``ck_thread_live`` under Ports) is dropped, because its group in
+RN1 is killed. Ids freed in cycle C are offered from C+2.
 
 Write, resolve and restore
 --------------------------
 
 ``rn_ck_write[i]`` stores ``rn_ck_write_map`` slot ``i`` into checkpoint
 ``rn_ck_write_id[i]``, but only when that checkpoint is owned by
-``rn_ck_write_tid`` in the cycle of the write and that thread has no redirect
-in the cycle. Rename sends the write from its flops, so the write of a group
-killed in RN2 reaches the unit and is dropped here. The check is made in that
-cycle and the map is held in a write register for one cycle before it enters
-the store, because the maps leave RN2 late in the cycle. A restore of the
-checkpoint in the cycle after the write takes its map from the write
-register, so the delay cannot be seen at the ports.
+``rn_ck_write_tid`` in the cycle of the write and that thread has no
+redirect that acts in the cycle. Rename sends the write from its flops, so
+the write of a group killed in RN2 reaches the unit and is dropped here. The
+check is made in that cycle and the map is held in a write register for one
+cycle before it enters the store, because the maps leave RN2 late in the
+cycle. A restore of the checkpoint in the cycle after the write takes its
+map from the write register, so the delay cannot be seen at the ports.
 
 A resolution (``br_valid[i]``) in cycle C releases its checkpoint, which is
-free from C+2. Up to ``BR_RESOLVE`` resolutions are taken per cycle.
+free from C+2. Up to ``BR_RESOLVE`` resolutions are taken per cycle. A
+resolution is not checked against a thread, and frees the checkpoint it
+names whichever thread owns it.
 
 A mispredict of thread ``t`` (``redir_kind`` 0) in cycle C on a checkpoint
 that ``t`` owns is registered. ``ck_restore_valid[t]`` is high in C+1, with
@@ -139,10 +151,11 @@ Every commit slot (``rl_valid`` and ``rl_commit``) writes entry
 applied in order, so the highest slot wins on one entry. Entry 0 (integer x0)
 is never written and stays ``ZERO_TAG``.
 
-An exception or flush of thread ``t`` (``redir_kind`` 1 or 2) frees every checkpoint of ``t`` and starts the walk.
-In the first cycle after reset it starts no walk, because no group has been
-renamed yet and the speculative maps still equal the commit maps. Rename is
-then ready from the second cycle after reset, as the interface requires.
+An exception or flush of thread ``t`` (``redir_kind`` 1 or 2) frees every
+checkpoint of ``t`` and starts the walk. In the first cycle after reset it
+starts no walk, because no group has been renamed yet and the speculative
+maps still equal the commit maps. Rename is then ready from the second cycle
+after reset, as the interface requires.
 
 .. list-table::
    :header-rows: 1
@@ -200,10 +213,15 @@ Events in one cycle
        freed by the mispredict are offered from the second cycle after
    * - Resolution or mispredict of a checkpoint released in the cycle before
      - An error, as for a free checkpoint
-   * - Write of a group whose thread is redirected in the cycle
+   * - Write of a group whose thread has a redirect that acts in the cycle
      - Dropped
-   * - Mispredict or flush of ``t`` and a reservation by ``t``
+   * - Mispredict that acts, exception or flush of ``t``, and a reservation
+       by ``t``
      - The reservation is dropped
+   * - Mispredict of ``t`` on a checkpoint that ``t`` does not hold, and a
+       reservation or write by ``t``
+     - The reservation or write is taken, and the mispredict only sets the
+       error
    * - Resolution of a checkpoint that a mispredict frees as younger
      - Both free it, no error
    * - Two resolution slots naming one checkpoint
@@ -297,21 +315,18 @@ together with rename in ``dv/unit/rename`` and at the top level.
 Timing
 ------
 
-The offer starts from the live, release and owner flops, and the
-reservation from rename selects one of the four prepared offers at the end.
-The redirect and resolution ports end in the release, restore, error and walk
-flops, so no top-level input runs through the offer logic. The restore map is
-a 16-to-1 multiplexer of 576 bits per thread with the write register ahead of
+The offer starts from the live, release and owner flops, and the reservation
+from rename selects one of the four prepared offers at the end. The redirect
+and resolution ports end in the release, restore, error and walk flops, so
+no top-level input runs through the offer logic. The restore map is a
+16-to-1 multiplexer of 576 bits per thread with the write register ahead of
 it, and it ends in the restore register. Every output of the unit leaves a
-flop. The store write starts from the write register, so the late maps of RN2 and the
-store select, which fans out to every checkpoint, sit in separate cycles.
-``rn_ck_reserve`` still runs logic on both sides of the border, because the
-offer of the next cycle must know which ids it takes
+flop. The store write starts from the write register, so the late maps of
+RN2 and the store select, which fans out to every checkpoint, sit in
+separate cycles. ``rn_ck_reserve`` runs logic on both sides of the border,
+because the offer of the next cycle must know which ids it takes
 (``make pnr-borders``).
 
-Synthesized alone with syn/alp_unit.sdc (``make synth-unit UNIT=alp_ckpt``
-for each build, on commit 53b468c), the unit has a setup slack of +99.5 ps on
-ideal clocks and +83.1 ps on the layout estimate in the large build (57,427
-cells), and +161.9 ps and +143.8 ps in the small build (21,998 cells). The
-worst large path on ideal clocks now runs from ``rn_ck_reserve`` through the
-offer select to the offer id flops.
+Synthesis and layout figures of the unit are given in the README (Measured
+results). The worst large path with ideal clocks runs from ``rn_ck_reserve``
+through the offer select to the offer id flops.

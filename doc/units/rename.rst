@@ -38,10 +38,10 @@ Pipeline
 
 A group is accepted in cycle C when ``rn_in_valid`` is high and the
 registered ``rn_in_ready`` of its thread is high, unless a redirect of that
-thread arrives in the same cycle. The group is decoded on the way in. Slots
-with an integer x0 destination lose their destination, moves are marked
-eligible when source 0 is of the destination's class, and branches past the
-second get no checkpoint.
+thread acts in the same cycle (see ``ck_thread_live`` under Ports). The
+group is decoded on the way in. Slots with an integer x0 destination lose
+their destination, moves are marked eligible when source 0 is of the
+destination's class, and branches past the second get no checkpoint.
 
 The policy enables (``cs_move_en``, ``cs_zero_en``) are applied in the cycle
 a group leaves RN1, and the candidate need is counted in that cycle from the
@@ -132,7 +132,7 @@ The considered group advances when all of these hold:
   (the offer of each thread comes from flops, and rename selects it by the
   picked thread)
 - a credit is free
-- its thread has no redirect in this cycle and is not walking
+- its thread has no redirect that acts in this cycle and is not walking
 
 The need is an upper bound, so the check needs no map or count read. The
 offer and the checkpoint ids on entry to RN2 already exclude what RN2 holds,
@@ -350,14 +350,15 @@ Port                                            Meaning
 Redirects and walks
 -------------------
 
-A redirect of thread t kills its groups in RN1, in the skid register and in
-RN2, and the group of t on the input is not accepted. A killed RN2 group never
-reaches the output register, so it sends no allocation, share or use event,
-and returns its credit. Its checkpoint write leaves rename's flops in the kill
-cycle anyway, and the checkpoint unit drops it. The checkpoint unit registers
-the restore, so a mispredict in cycle C loads ``ck_restore_map`` at the end of
-C+1, before any group of the thread can read the map. During
-a walk each ``ck_walk_valid`` cycle writes WALK_RATE entries of the thread's
+A redirect of thread t that acts kills its groups in RN1, in the skid
+register and in RN2, and the group of t on the input is not accepted. A
+redirect that does not act changes nothing in the unit. A killed RN2 group
+never reaches the output register, so it sends no allocation, share or use
+event, and returns its credit. Its checkpoint write leaves rename's flops in
+the kill cycle anyway, and the checkpoint unit drops it. The checkpoint unit
+registers the restore, so a mispredict in cycle C loads ``ck_restore_map``
+at the end of C+1, before any group of the thread can read the map. During a
+walk each ``ck_walk_valid`` cycle writes WALK_RATE entries of the thread's
 map through the same write ports. The ready of a walking thread is low from
 the cycle after the redirect through the cycle of the last walk step. An
 exception or flush in the first cycle after reset starts no walk, so it does
@@ -408,9 +409,10 @@ counts on ``al_int_count`` and ``al_fp_count``, and holds each offer from the
 cycle its group enters RN2 until the group's events are pending. The model's
 count rule is the one of the interface. When a group leaves RN1 the model
 takes the stored counts of that cycle plus every increment of its own that
-is not stored yet, the group ahead's included, for every root. The harness also models execution latency, the reorder buffer with
-commits, squashes and branch resolution, and the issue credits. The allocator
-model checks at every edge that no count passes COUNT_MAX.
+is not stored yet, the group ahead's included, for every root. The harness
+also models execution latency, the reorder buffer with commits, squashes and
+branch resolution, and the issue credits. The allocator model checks at every
+edge that no count passes COUNT_MAX.
 
 The cases dr15_move_chain and dr15_move_chain_mispredict run move chains
 across back-to-back groups onto one root, every length from 3 to 6 groups at
@@ -447,8 +449,7 @@ branches use up the output credits. Thread 0 then presents a group of two
 branches in cycle A and thread 1 one in A+1, and from cycle R = A+1+d a
 credit is returned in every cycle, for d from 0 to 7. Because rename
 sustains one group per cycle whenever credit, registers and checkpoints
-allow, the case fails unless a group enters RN2 in R+1 for every d. Before
-the turn prediction, the stalls with even d lost that cycle.
+allow, the case fails unless a group enters RN2 in R+1 for every d.
 
 ``ckpt_cover_freed`` (large) has a freed checkpoint meet a credit stall.
 Thread 1 holds three checkpoints, the youngest K, and thread 0 eleven,
@@ -470,21 +471,18 @@ unit's offer of the cycle, that the considered group is covered whenever a
 group in RN1 of a thread without a redirect is covered and the considered
 thread has none (``a_covered_considered``), that in a contest the thread
 that holds the turn is considered (``a_contest_turn``), that the considered
-thread holds a group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
-checks in every cycle that the base of every move in RN2 is at least the
-allocator's stored count of its root plus the allocator's pending increments
-and those of the output register, capped at COUNT_MAX.
+thread holds a group, and that no walking thread holds a group in RN1. At
+the top level, alp_rename_count_sva checks in every cycle that the base of
+every move in RN2 is at least the allocator's stored count of its root plus
+the allocator's pending increments and those of the output register, capped
+at COUNT_MAX.
 
-``make test`` runs this script for both builds. We ran it alone on the
-rename of commit 2ecb988 (``dv/unit/rename/run.sh large OUT`` and
-``dv/unit/rename/run.sh small OUT``, two compile threads), and every run
-passed: 24 of 24 on the large build and 19 of 19 on the small build, the
-random case on seeds 1 to 4, ckpt_wait_other_thread on seeds 1 and 2 and
-ckpt_turn_credit included. The throughput figures below come from the
-earlier runs on commit 2ab434d and were not measured again.
+``make test`` runs ``dv/unit/rename/run.sh`` for both builds: 25 runs on the
+large build and 19 on the small build, with the random case on seeds 1 to 4.
+Every run passes.
 
 Rename throughput with registers and credit available, from the cases
-``throughput_one_thread`` and ``throughput_two_threads``:
+``throughput_one_thread`` and ``throughput_two_threads`` (``make test``):
 
 ============== =================== ==================
 Build          One thread          Two threads
@@ -494,30 +492,12 @@ Small          4.000 per cycle     not applicable
 ============== =================== ==================
 
 With one thread holding its checkpoints through a long miss
-(``long_miss_ckpt_hold``), the other thread renamed 7.928 micro-ops per
-cycle in the large build. With the earlier thread choice, which retried a
-waiting thread every eighth cycle, the same case gave 6.965. During a walk (``walk_other_thread``,
-83 walk cycles on the large build) the other thread was taken in every
-cycle in which it held a group.
+(``long_miss_ckpt_hold``, ``make test``), the other thread renamed 7.899
+micro-ops per cycle in the large build. During a walk
+(``walk_other_thread``, 83 walk cycles on the large build) the other thread
+was taken in every cycle in which it held a group.
 
-Synthesis of alp_rename alone with syn/alp_unit.sdc (``make synth-unit
-UNIT=alp_rename`` for each build, on the rename of commit 2ecb988) gives
-these worst setup slacks:
-
-======= ================= ============== ========
-Build   Ideal clocks      Layout         Cells
-                          estimate
-======= ================= ============== ========
-Large   +70.8 ps          +3.9 ps        106,965
-Small   +92.9 ps          +5.0 ps        32,975
-======= ================= ============== ========
-
-The worst large path on ideal clocks runs from ``cs_zero_en`` into the RN2
-read-tag flops, and on the estimate from ``pick_tid`` into the RN2 count
-flops. In the small build the worst paths run from the allocators' offer
-valid bits through the stall check to ``rn_ck_reserve`` and
-``rn_pick_take``, nets of the offer and take handshake that keep their split
-rows in syn/alp_unit.sdc. The slack of the large RN2 count path moves by
-tens of picoseconds from one synthesis run to the next with changes
-elsewhere in the unit (we saw from -85 ps to +71 ps on variants of the
-turn prediction), so a change to RN1 should be checked with this run.
+Synthesis and layout figures of the unit are given in the README (Measured
+results). The worst large path with ideal clocks runs from the RN2 root tag
+flops (``rn2_root_tag``) to the checkpoint write maps (``rn_ck_write_map``),
+which end in the checkpoint unit's write register.
