@@ -22,27 +22,25 @@ the take-back of a gating bank and a capacity test for retention, and was
 reviewed the same way (DR-29 to DR-32). A shortfall on a bank closing for
 retention was found later against the stall limit of the requirements
 (DR-33), and so was a chain of shortfall wakes through retained banks with
-few free registers (DR-34). The fix of DR-34 was reviewed the same way, which
-found DR-35. A check of the unit borders against the architecture's timing
-rule found the allocators' shortfall crossing into the power manager before
-its flop (DR-36). A one-thread read mix missed the operand-share target
-because spent cache entries were evicted first (DR-37), a mispredict that
-named a checkpoint not live for its thread killed groups in every unit but
-the checkpoint unit (DR-38), and a thread waiting for checkpoints held the
-other back (DR-39). A test of the fix of DR-39 found a thread starved by the
-other's reservations and a covered group held back (DR-40). A read mix with
-a deep issue window found remaining-use counts too narrow (DR-41), a credit
-stall found a rename cycle lost to the turn of DR-40 (DR-42), and the timing
-work that followed the repairs of DR-38 to DR-40 moved the power manager's
-use of RET_IDLE by a cycle (DR-43). A freed checkpoint at a credit stall
-found the choice a cycle ahead blind to the next offer (DR-44), and a probe
-of the small build's cache found the events of a result's bus cycle left out
-of its count (DR-45). The gate-level reset run of the next layout found the
-allocator reading rename's need flops after reset (DR-46). The table keeps
-each fault, its severity, the fix taken and the test or run that covers it.
-A fix in a unit that is not built yet is a rule in the interface
-specification and an entry in the test plan, and its test names the unit it
-waits for.
+few free registers (DR-34). The fix of DR-34 was reviewed the same way,
+which found DR-35. A check of the unit borders against the border rule
+(Physical design, section Unit borders) found the allocators' shortfall
+crossing into the power manager before its flop (DR-36). A one-thread read
+mix missed the operand-share target because spent cache entries were evicted
+first (DR-37), a mispredict that named a checkpoint not live for its thread
+killed groups in every unit but the checkpoint unit (DR-38), and a thread
+waiting for checkpoints held the other back (DR-39). A test of the fix of
+DR-39 found a thread starved by the other's reservations and a covered group
+held back (DR-40). A read mix with a deep issue window found remaining-use
+counts too narrow (DR-41), a credit stall found a rename cycle lost to the
+turn of DR-40 (DR-42), and the timing work that followed the repairs of
+DR-38 to DR-40 moved the power manager's use of RET_IDLE by a cycle (DR-43).
+A freed checkpoint at a credit stall found the choice a cycle ahead blind to
+the next offer (DR-44), and a probe of the small build's cache found the
+events of a result's bus cycle left out of its count (DR-45). The gate-level
+reset run of the next layout found the allocator reading rename's need flops
+after reset (DR-46). The table keeps each fault, its severity, the fix taken
+and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -106,8 +104,9 @@ waits for.
      - An ``fmadd.d`` whose three sources sit in one FP bank needs three read
        ports where the bank has two, so it is replayed for ever.
      - High
-     - The slot gets two ports, the values read are filled into the FP cache
-       and held until the retry hits them, and the retry needs one port.
+     - The slot gets two ports and the retry needs one. The values read are
+       held for the retry in fill entries of the slot beside the FP cache
+       (DR-11).
      - Top level ``dr6_fp3_cache_on`` and ``dr6_fp3_cache_off``, arbiter unit ``split_fill`` and ``bounded_retry``, the bounded retry assertion of ``alp_rdarb_sva``, formal proofs ``rdarb_int`` and ``rdarb_fp``
    * - DR-7
      - Retention required that no register of the bank await a result, but
@@ -128,7 +127,13 @@ waits for.
      - Packing is kept, because the gating target needs it. Same-tag reads
        share a port, retries win, and the cache carries reads of recent
        values. The replay figure is measured single-thread and two-thread.
-     - Top level ``measure_read_1t`` and ``measure_read_2t``
+     - Top level ``measure_read_2t_large`` (two threads),
+       ``measure_read_1t_small`` and ``measure_read_three_back`` on both
+       builds (one thread), each checking the required mix.
+       ``measure_read_1t_mix_large``, the random one-thread mix of the large
+       build, is a known failure: it stays under the mix's issue rate because
+       its traffic fills the integer register file, while its share and
+       replays meet their targets
    * - DR-9
      - Deciding the first-stage stall from the exact allocate-or-share
        classification needs a map read, a count read over every register and
@@ -157,20 +162,26 @@ waits for.
      - Entry is deferred while a result for the bank is accepted on the bus,
        and the ready rule counts a bank about to enter retention as not
        powered (``pm_bank_closing``).
-     - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, the
-       deferral and closing assertions of ``alp_pwrmgr_sva``, the formal
-       proofs ``wbuf_int`` and ``wbuf_fp`` (no accepted result dropped), the
-       top-level tests ``retention_results_race`` and
-       ``retention_results_race_fp``
+     - Writeback unit ``closed_bank_then_open`` and ``waking_bank``, power
+       manager unit case ``retain`` (at least ten deferred entries, checked
+       against the model), the closing assertions
+       ``a_closing_before_write_stop`` and ``a_closing_before_iso`` of
+       ``alp_pwrmgr_sva``, formal proofs ``wbuf_int`` and ``wbuf_fp`` (no
+       accepted result dropped), top level ``retention_results_race`` on both
+       builds and ``retention_results_race_fp_large``. No assertion checks
+       the deferral
    * - RV-3
      - Squashed three-source FP micro-ops leave their fills held in the FP
        cache. Enough squashes hold every entry, a later three-source
        micro-op finds no victim for its fills, and it is replayed for ever.
      - High
-     - A redirect of a thread clears the hold on every fill of that thread,
-       those arriving in the same cycle included, and held entries are
-       bounded below the cache size.
-     - Register cache unit ``fill_hold`` and ``fill_redirect_window``, the held-entry bound in ``alp_rcache_sva``
+     - A redirect of a thread releases the fills that its slots keep, and
+       fills of that thread that arrive in the redirect cycle or the two
+       cycles after it are dropped. Fills are kept in entries of their own
+       beside the cache (DR-11), so they never take cache entries.
+     - Register cache unit ``fill_hold`` and ``fill_redirect_window``, the
+       fill entry assertions of ``alp_rcache_sva`` (``a_fill_slot_free``,
+       ``a_fill_takeover_clears``, ``a_takeover_when_held``)
    * - RV-4
      - A fill read from a bank in R1 can enter the FP cache after its
        register was freed in R0, and later hit as a stale value once the
@@ -262,9 +273,8 @@ waits for.
        group capacity does, and one shortfall wakes only as many gated banks
        as restore both.
      - Top level ``dr14_one_shortfall`` on both builds, which checks every
-       wake and gate decision against the model's figures (the small build
-       fails on three gate decisions taken one bank short of the headroom, a
-       known issue), ``measure_long_miss``
+       wake and gate decision against the model's figures, and
+       ``measure_long_miss``
    * - DR-15
      - A chain of moves across back-to-back groups (``mv x11,x10``, then
        ``mv x12,x11``, then ``mv x13,x12``) with the root at a count of 5.
@@ -301,7 +311,11 @@ waits for.
        and flushes with commits held, the free count checked against its value
        before each phase, a leak probe that every free register is offered),
        allocator unit cases for killed and unused held candidates, the
-       allocator proofs ``alloc_int``, ``alloc_fp`` and their four-bank runs
+       allocator proofs ``alloc_int`` and ``alloc_fp`` in ``make formal``.
+       The four-bank proofs ``alloc_int_banks4`` and ``alloc_fp_banks4`` run
+       only when named (``dv/formal/run.sh OUT alloc_int_banks4
+       alloc_fp_banks4``), not in ``make formal``, and were last proved on
+       this allocator RTL (commit e39dea1)
    * - DR-17
      - A bank picked for a group in the first stage and used in the second
        still looked empty when its empty delay ended, because the event now
@@ -325,8 +339,7 @@ waits for.
        and corrects them itself. The free is registered before the cache, the
        queue and the arbiter.
      - ``make pnr-borders`` on both builds, unit synthesis of rename and the
-       allocators on ideal clocks, ``make synth``. The check still lists nets
-       that break the rule outside these two paths (known issues).
+       allocators on ideal clocks, ``make synth``
    * - DR-19
      - The gating test checked the capacity of the group already offered, not
        of the first group that the gated bank would miss. With four free
@@ -360,9 +373,13 @@ waits for.
      - An entry closes for three cycles. Isolation rises in X+4 and the
        switch falls or retention rises in X+5, and writes stop in the third
        closing cycle, in which the array takes the write of the cycle before.
-     - Top level ``retention_results_race`` and ``retention_last_writeback``
-       on both builds, the retention idle checker ``alp_ret_idle_sva`` in
-       every top-level test, power manager unit cases
+     - Power manager unit cases, whose model checks every bank's write
+       enable in every cycle, and ``a_write_powered`` of ``alp_regfile_sva``
+       (an array write needs the bank on, acknowledged and not isolated) in
+       every top-level test. With writes let through the third closing cycle
+       on a copy of the design, every power manager unit case failed and the
+       top-level retention tests passed, so no top-level test is known to
+       reach this case (known issues)
    * - DR-22
      - Waking ahead of demand on the group capacity, a woken bank is offered
        a cycle after the decision, so four banks with two free registers each
@@ -374,8 +391,7 @@ waits for.
        it.
      - Top level ``measure_rename_gating`` on both builds,
        ``dr14_one_shortfall`` and ``long_miss_checks`` with the testbench's
-       wake check on the same rule, and ``measure_long_miss``, which misses
-       its target on the large build with this rule (known issues)
+       wake check on the same rule, and ``measure_long_miss`` on both builds
    * - DR-23
      - The power manager sees the banks of an offer a cycle late, so a bank
        offered in the cycle of its retention decision could still get a
@@ -384,8 +400,8 @@ waits for.
      - Medium
      - A retention entry is abandoned, as a gating entry is, when the bank
        holds a held candidate in the three closing cycles.
-     - Top level ``retention_results_race_fp`` and the other retention tests
-       on both builds, power manager unit cases with held banks
+     - Top level ``retention_results_race_fp_large`` and the other retention
+       tests of both builds, power manager unit cases with held banks
    * - DR-24
      - The checkpoint error was logic from the resolution and redirect ports,
        and the control block sets its sticky bit from it through logic of its
@@ -441,7 +457,8 @@ waits for.
        is redirected in the cycle.
      - Checkpoint unit ``walk_commits``, ``flush_during_walk`` and
        ``reset_mid``, rename unit ``walk_other_thread``, top level
-       ``corner_walk`` and ``rand_mix`` on both builds, ``make pnr-borders``
+       ``corner_walk_other_large``, ``corner_walk_small`` and ``rand_mix`` on
+       both builds, ``make pnr-borders``
    * - DR-25
      - The capacity figures took the candidates of a group as held for a
        cycle after its events reached the allocator, because the picker's
@@ -516,10 +533,14 @@ waits for.
        bank is offered from the decision and its switch enable rises only
        once its acknowledge reads low. The spare capacity takes out the
        candidates of the current offer as well.
-     - Top level ``dr30_gating_takeback`` on both builds (a short group in
-       each cycle of a gating handshake, slowest switch model, every operand
-       checked), the handshake-order assertions and the take-back assertion
-       of the power manager's checker, allocator and power manager unit cases
+     - Top level ``dr30_gating_takeback_large`` and
+       ``dr30_gating_takeback_b_small`` (a short group in each cycle of a
+       gating handshake, slowest switch model, every operand checked), the
+       handshake-order assertions and the take-back assertion of the power
+       manager's checker, allocator and power manager unit cases.
+       ``dr30_gating_takeback_small`` is a known failure: the traffic of its
+       seed meets no short group in two of the phases, while every check
+       passes
    * - DR-31
      - With the floors programmable only by software, a long miss of a few
        hundred cycles comes and goes before software can lower them. At the
@@ -595,15 +616,17 @@ waits for.
        banks 0 to 2 and is short by two. The wake of X+1 takes bank 2 back,
        which restores only what the shortfall counted on, and bank 2 is out
        of the offer in X+1, so the shortfall of X+2 (two, with bank 2
-       offered again) wakes bank 3 in X+3. The group waits four cycles where
-       the Wakes section gave two.
+       offered again) wakes bank 3 in X+3. The group waits four cycles, where
+       a shortfall wake otherwise costs two.
      - Low
      - No design change, because four cycles is within the limit of the
-       requirements. The Wakes section gives the four-cycle bound for a bank
-       whose gating was decided in the cycle that measured the shortfall. The
-       bound was worked for this case, not proved for every variant
-     - Wake stall limit of every top-level test and unit case (four
-       cycles). No test is known to reach this case
+       requirements. The interface specification (section Wakes) gives the
+       four-cycle bound for a bank whose gating was decided in the cycle that
+       measured the shortfall. The bound was worked for this case, not proved
+       for every variant
+     - None. No test or cover point is known to reach this case (known
+       issues). The four-cycle wake stall limit of the top-level tests and
+       the power manager unit cases would fail a longer wait
    * - DR-36
      - The allocator's shortfall, rename's need less the offer, left the
        allocator from logic and ended in the power manager's shortfall flop,
@@ -630,9 +653,8 @@ waits for.
      - A cached register's remaining uses follow the use table's events a
        cycle late. Sources renamed to its tag add, and every served request
        of its tag subtracts, whatever source served it. Insertion in
-       WB1, the victim order and the stale-tag rules are unchanged. The
-       Register cache section of the architecture said that only a hit
-       decrements the entry
+       WB1, the victim order and the stale-tag rules are unchanged (Register
+       cache, section Served reads and remaining uses)
      - Unit case ``uses_after_insert``, ``measure_read_three_back``,
        ``measure_read_three_back_rewrite16`` and
        ``measure_read_three_back_rewrite48`` on both builds
@@ -661,12 +683,9 @@ waits for.
        cycle, and held thread 1 back (ready low in 3 of 30 groups, 8 groups
        late).
      - Medium
-     - The every-eighth-cycle retry is gone. A group with branches is chosen
-       only when the checkpoint offer of its thread, from flops, covers its
-       branches whichever way the other thread's reservation goes. A group
-       passed over by that cycle's reservation is chosen on its offer alone
-       in the next cycle. This did not keep a thread that takes every freed
-       checkpoint from starving the other (DR-40)
+     - The every-eighth-cycle retry is gone, and a group with branches is
+       chosen on the checkpoint offer of its thread. The choice in force is
+       that of DR-44
      - Rename unit case ``ckpt_wait_other_thread``, checker assertion
        ``a_covered_considered``, top-level test ``ckpt_wait_other_large``
    * - DR-40
@@ -680,15 +699,10 @@ waits for.
        while the other thread's group was covered, and nothing left the first
        stage (19 cycles).
      - Medium
-     - The checkpoint unit also offers, from flops, how many checkpoints
-       beyond one group's worth each thread could take, so the choice knows
-       whether a reservation leaves the other thread's group covered. A
-       considered group whose reservation would take checkpoints offered to
-       the other thread's waiting group waits one cycle when that thread has
-       the turn, and the turn passes with every reservation and when the
-       group of the thread that has it is considered and does not advance. With no sure
-       group, a group covered by its own offer is chosen first, then one
-       that a single freed checkpoint would cover
+     - A turn settles a contest for the last checkpoints. It passes with
+       every reservation and when the considered group of the thread that
+       holds it does not advance. The choice that uses the turn is that of
+       DR-44
      - Top-level test ``ckpt_passed_meet_large``, checker assertions
        ``a_contest_turn``, rename unit testbench
    * - DR-41
@@ -711,9 +725,14 @@ waits for.
        lock the cache
      - Register cache unit cases ``long_lived_reader``, ``saturated_use``
        and ``saturated_entry`` on both classes and builds, checker assertion
-       ``a_rem_held``, top-level tests ``measure_read_three_back_deep``,
-       ``measure_read_three_back_deep_rewrite16`` and
-       ``measure_read_three_back_deep_rewrite48`` on both builds
+       ``a_rem_held``, top-level tests
+       ``measure_read_three_back_deep_rewrite16`` on both builds and
+       ``measure_read_three_back_deep_rewrite48_large``.
+       ``measure_read_three_back_deep`` on both builds and
+       ``measure_read_three_back_deep_rewrite48_small`` are known failures:
+       random issue order holds some first sources past three cycles, so
+       fewer than half of the operands are produced within three cycles,
+       while the share and replays meet their targets
    * - DR-42
      - Large build, thread 0 holding 11 checkpoints and thread 1 holding 2,
        three free, and a two-branch group of each thread waiting for credit
@@ -723,11 +742,9 @@ waits for.
        holder's and no group left the first stage in that cycle.
      - Medium
      - The thread choice, made a cycle ahead, works out from flops who will
-       hold the turn in the next cycle and whether the two groups will then
-       contend, for a take and for none, and picks the turn holder's group.
-       The take selects between the two cases at the end. The yield of DR-40
-       stays only for an offer that a checkpoint freed in the cycle before
-       turns into a contest
+       hold the turn in the next cycle, for a take and for none, and the take
+       selects between the two cases at the end. The choice in force is that
+       of DR-44
      - Rename unit case ``ckpt_turn_credit`` (eight stall lengths), top-level
        tests ``ckpt_turn_credit_d0_large`` to ``ckpt_turn_credit_d7_large``,
        ``ckpt_passed_meet_large``
@@ -739,8 +756,8 @@ waits for.
        slack on the same repairs.
      - Low
      - The power manager registers RET_IDLE once more, so a new value is used
-       from the second cycle after the write (the interface's Retention
-       section and the register notes say so), and sums the retention
+       from the second cycle after the write (Interface specification,
+       section Retention, and Register map), and sums the retention
        capacity as thermometer codes. The checkpoint unit forms each
        per-thread live bit from flops as kept and as taken and lets the
        reserve select at the end, and writes the ages of every offered
@@ -797,8 +814,11 @@ waits for.
        count read in WB1 by the table's rules, so every event is counted
        once. The lookup is unchanged
      - Register cache unit case ``bus_cycle_uses`` on both classes and
-       builds (fails on the old count), ``measure_read_three_back_deep_small``
-       and the other read tests of both builds
+       builds (with the bus cycle's events left out of the count on a copy of
+       the design, both classes of the small build fail it), and the read
+       tests of both builds that are not known failures.
+       ``measure_read_three_back_deep_small`` is a known failure on its mix,
+       for the reason given in DR-41
    * - DR-46
      - Small build, gate-level run from unknown state with reset. With four
        banks the allocator forms its spare figures for every need and the
