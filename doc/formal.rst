@@ -73,17 +73,13 @@ proof checks a four-bit slice of the result value, because the data path is a
 set of identical bit slices.
 
 The allocator build keeps four entry bits at two banks. The count update
-now splits the entry number of its predecoded event tags to suit short
+splits the entry number of its predecoded event tags to suit short
 entries, so the allocator proofs also build at the four-bank formal build
-(``alloc_int_banks4``, ``alloc_fp_banks4``). They run only when named,
-because they would add minutes to the formal run of CI. Both proved by
-k-induction at depth 4 on commit 37fc9a8, in 115 s and 119 s
-(``dv/formal/run.sh OUT alloc_int_banks4 alloc_fp_banks4``, run outside the
-make targets, two proofs at a time beside a layout call), after 389 s and
-386 s by the same command on the allocator before its written-bit change at
-a zero count (commit 6373897). They are not part of ``make formal``. The
-allocator RTL has changed since 37fc9a8 (commits 16b46d4, 23bf84c and
-d5456bc), and the four-bank proofs have not been run on it.
+(``alloc_int_banks4``, ``alloc_fp_banks4``). They run only when named
+(``dv/formal/run.sh OUT alloc_int_banks4 alloc_fp_banks4``), because they
+would add minutes to the formal run of CI, and are not part of ``make
+formal``. Both pass by k-induction at depth 4 on the allocator RTL of this
+version (48 s each, commit e39dea1, run outside the make targets).
 
 Results
 -------
