@@ -802,8 +802,9 @@ and the test or run that covers it.
        contended cycle in which nothing leaves the first stage
    * - DR-45
      - The small build's deep-window read mix of DR-41 still gave 57.3% of
-       operand reads from bypass, cache or queue. Six of x25 to x31 were
-       evicted as spent entries while their readers waited. The count read
+       operand reads from bypass, cache or queue. Three of x25 to x31 reached
+       a zero count in their first cycles while readers waited, and were
+       evicted as spent entries. The count read
        for an insertion held the use-table events up to the cycle before the
        bus cycle, and the entry counted events from WB1 on, so sources
        renamed and requests served in the bus cycle were never counted.

@@ -224,7 +224,9 @@ three classes, and by age, oldest first, within each class:
 
 When every entry has remaining uses, held counts included, the ranking is by
 age alone, and a new value with uses replaces the least recently used entry.
-A held count therefore never locks an entry into the cache.
+A held count therefore never locks an entry into the cache. Only WB1
+results are inserted, so a register written once whose entry is replaced is
+not inserted again, and its later reads go to the banks.
 
 Each cycle the first ``2 x WB_PORTS`` entries of this ranking
 are registered as the victim list, so the insert of cycle N uses the ranking

@@ -361,9 +361,19 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   against the mix's 50%, because random order holds some first sources past
   three cycles. Their shares (77.9%, 64.1% and 75.5%) and replays (at most
   0.59%) meet the targets on that traffic.
-- The small build's oldest-first three-back row fell from 71.5% to 64.4%
-  when the insert count took the events of the bus cycle, and still meets
-  the target. Its cause was not traced.
+- The small build's one-thread three-back rows depend on the seed, and the
+  deep row misses the 60% share on 16 of seeds 100 to 139 (56.9% to 71.4%,
+  mean 62.1%) although its listed seed gives 64.1%. In the first 35 or so
+  cycles nearly all 16 integer cache entries still have remaining uses, so
+  the least recently used of them are replaced, as the cache's replacement
+  rule specifies. A register written once is not inserted again, so each of
+  x25 to x31 that loses its entry sends its reads to the banks for the rest
+  of the test, at 7.1 points each. The oldest-first row gives 64.4% to
+  78.6% on those seeds. A victim order by remaining uses before age gave
+  92.1% (deep) and 100.0% (oldest first) on the small build and 99.1% on
+  the large build's deep row, on a copy of the RTL with the unit model
+  changed to match, and is not in the design. This is the second attempt at
+  this target. The probe ran `dv/run_top.sh` outside the test list.
 - A group that needs two checkpoints can wait while the other thread takes
   every checkpoint as it is freed one at a time, because a covered group
   always enters the second rename stage and no contest arises while only
