@@ -50,6 +50,7 @@ module alp_share (
   output reg [W*COUNT_W-1:0] sh_after;  // increments of the group on the slot's destination
 
   integer i;
+  integer j;
   integer m;
 
   // ROOT CLASSES
@@ -104,11 +105,35 @@ module alp_share (
     end
   end
 
+  // FULL CHAINS
+  // Every earlier descendant of a failed move is eliminated onto its new
+  // register, so the ancestor bits alone count that register, and the count
+  // check stays out of this term. Exact while RN_WIDTH <= COUNT_MAX + 1.
+  reg [POS_W-1:0] depth;
+  reg [  W*W-1:0] full_chain;  // the slot would be reference COUNT_MAX + 1
+
+  always @* begin
+    full_chain = {W * W{1'b0}};
+    for (i = 0; i < W; i = i + 1) begin
+      for (m = 0; m < W; m = m + 1) begin
+        depth = ONE;
+        for (j = 0; j < W; j = j + 1) begin
+          if (j < i) depth = depth + {{(POS_W - 1) {1'b0}}, sh_anc[j*W+m]};
+        end
+        full_chain[i*W+m] = sh_anc[i*W+m] & (depth >= LIMIT);
+      end
+    end
+  end
+
   // DECISION
   // A move past the limit whose own producer also went past it sits on the
-  // new register of the first failed move of its chain, which starts at one.
+  // new register of the first failed move of its chain, which starts at one,
+  // unless that register is full. The move then copies like any failed move.
   reg [W-1:0] ok;
+  reg [W-1:0] chained;
+  reg [W-1:0] over;
   reg [W-1:0] failed_anc;
+  reg [W-1:0] first_failed;
   reg found;
 
   always @* begin
@@ -118,20 +143,26 @@ module alp_share (
     sh_fail_sel = {W * W{1'b0}};
     sh_share = {W{1'b0}};
     ok = {W{1'b0}};
+    chained = {W{1'b0}};
+    over = {W{1'b0}};
     for (i = 0; i < W; i = i + 1) begin
-      ok[i] = ~beyond[i] | (|(sh_imm_move[i*W+:W] & beyond));
+      failed_anc = sh_anc[i*W+:W] & beyond;
+      first_failed = {W{1'b0}};
+      found = 1'b0;
+      for (m = 0; m < W; m = m + 1) begin
+        if (failed_anc[m] && !found) begin
+          first_failed[m] = 1'b1;
+          found = 1'b1;
+        end
+      end
+      chained[i] = beyond[i] & (|(sh_imm_move[i*W+:W] & beyond));
+      over[i] = |(first_failed & full_chain[i*W+:W]);
+      ok[i] = ~beyond[i] | (chained[i] & ~over[i]);
       sh_elim[i] = sh_move[i] & (zero_root[i] | ok[i]);
       sh_on_zero[i] = sh_move[i] & zero_root[i];
       sh_on_root[i] = counted[i] & ~beyond[i];
       sh_share[i] = counted[i] & ok[i];
-      failed_anc = sh_anc[i*W+:W] & beyond;
-      found = 1'b0;
-      for (m = 0; m < W; m = m + 1) begin
-        if (failed_anc[m] && !found && beyond[i] && ok[i]) begin
-          sh_fail_sel[i*W+m] = 1'b1;
-          found = 1'b1;
-        end
-      end
+      sh_fail_sel[i*W+:W] = first_failed & {W{beyond[i] & ok[i]}};
     end
   end
 
@@ -139,9 +170,8 @@ module alp_share (
   // These go out with the group, so a root that the next group takes from it
   // starts from a base that credits releases, plus these. An outside root
   // gets the group's eliminations onto it. A new register gets its
-  // allocation and the eliminations onto it, which is its whole count. Only
-  // the first COUNT_MAX - 1 moves onto a new register succeed, so its count
-  // is one plus all its moves, capped.
+  // allocation and the eliminations onto it, which is its whole count, and
+  // the checks above keep it within COUNT_MAX.
   reg [  AFTER_W-1:0] total;
   reg [  AFTER_W-1:0] onto;
   reg [  AFTER_W-1:0] shared;

@@ -250,4 +250,11 @@ module alp_rename_sva (
     assert property (@(posedge clk) disable iff (!rst_n) rn1_valid_q[t] |-> !ck_walk_busy[t]);
   end
 
+  // BUILD CONSTANTS
+  // The share unit counts a failed move's register from the ancestor bits,
+  // which holds only while a group cannot cut a chain twice.
+  initial begin
+    a_share_chain_width : assert (RN_WIDTH <= int'(COUNT_MAX) + 1);
+  end
+
 endmodule

@@ -49,6 +49,7 @@ for c in $cases; do
     run_one "$c" 1 "$c"
 done
 run_one moves_both_classes 1 moves_both_classes
+run_one dr47_chain_on_failed_move 1 dr47_chain_on_failed_move
 if [ "$build" = large ]; then
     run_one pick_alternate 1 pick_alternate
     run_one pick_alternate 2 pick_alternate_seed2

@@ -70,6 +70,8 @@ struct Expect {
     bool saturated = false;  // a move fell back to a copy on the count
     std::map<int, int> after;  // count after the group of each root and new register
     std::vector<int> move_roots;  // root of every counted move
+    int chain_elims = 0;  // moves eliminated onto the new register of a failed move
+    int chain_copies = 0;  // moves onto such a register that copy on the count
     Group g;
 };
 
@@ -285,6 +287,9 @@ struct Bench {
     std::map<int, Freed> freed_ck;
     uint64_t cover_cycles = 0, cover_lost = 0;
 
+    // moves onto the new register of a failed move, seen at the output
+    uint64_t chain_elims_out = 0, chain_copies_out = 0;
+
     // thread pick of the last cycle
     bool last_both_held = false, last_pick_valid = false;
     int last_pick_tid = 0;
@@ -370,7 +375,7 @@ struct Bench {
         int m[MAP_N];
         memcpy(m, map[g.tid], sizeof(m));
         std::map<int, int> inc;
-        std::set<int> fresh, roots;
+        std::set<int> fresh, roots, failed_new;
         base_new.clear();
         size_t next[2] = {0, 0};
         int nbr = 0;
@@ -417,8 +422,10 @@ struct Bench {
                     o.elim = true;
                     e.share_v[c][i] = true;
                     e.share_t[c][i] = tag;
+                    if (failed_new.count(tag | (c << 16))) e.chain_elims++;
                 } else {
                     if (move) e.saturated = true;
+                    if (move && failed_new.count(o.stag[0] | (c << 16))) e.chain_copies++;
                     if (next[c] >= offer[c].size()) {
                         CHECK(false, "group %llu needs more candidates than the offer held",
                               (unsigned long long)g.id);
@@ -428,6 +435,7 @@ struct Bench {
                     }
                     inc[tag | (c << 16)] = 1;
                     base_new[tag | (c << 16)] = true;
+                    if (move) failed_new.insert(tag | (c << 16));
                     fresh.insert(tag | (c << 16));
                     e.alloc_v[c][i] = true;
                     e.alloc_t[c][i] = tag;
@@ -818,6 +826,8 @@ struct Bench {
             if (exp_valid) {
                 compare_out();
                 compare_events();
+                chain_elims_out += exp.chain_elims;
+                chain_copies_out += exp.chain_copies;
                 push_rob();
                 for (int c = 0; c < 2; c++)
                     for (int i = 0; i < W; i++) {
@@ -1099,6 +1109,21 @@ struct Bench {
             if (exp.share_v[1][i])
                 CHECK((int)gb(d.rn_fp_share_tag, i * TAG_W, TAG_W) == exp.share_t[1][i], "fp share tag slot %d", i);
         }
+        // a register allocated in the group holds its allocation and the
+        // shares onto it, which must stay within COUNT_MAX
+        for (int c = 0; c < 2; c++)
+            for (int i = 0; i < W; i++) {
+                bool av = gb(c ? d.rn_fp_alloc_valid : d.rn_int_alloc_valid, i, 1);
+                if (!av) continue;
+                int tag = (int)gb(c ? d.rn_fp_alloc_tag : d.rn_int_alloc_tag, i * TAG_W, TAG_W);
+                int refs = 1;
+                for (int j = 0; j < W; j++)
+                    if (gb(c ? d.rn_fp_share_valid : d.rn_int_share_valid, j, 1) &&
+                        (int)gb(c ? d.rn_fp_share_tag : d.rn_int_share_tag, j * TAG_W, TAG_W) == tag)
+                        refs++;
+                CHECK(refs <= COUNT_MAX, "%s tag %d allocated with %d references in one group", c ? "fp" : "int",
+                      tag, refs);
+            }
         for (int s = 0; s < W * NSRC; s++) {
             CHECK(gb(d.rn_int_use_valid, s, 1) == exp.use_v[0][s], "int use valid source %d", s);
             CHECK(gb(d.rn_fp_use_valid, s, 1) == exp.use_v[1][s], "fp use valid source %d", s);
@@ -1427,6 +1452,8 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     bool want_sat = false, want_sat_kill = false, want_chain = false, want_credit = false;
     int max_free = -1;  // the case must bring the free checkpoints this low
     int seq_t0_mid = -1;  // thread 0 groups out when thread 1 is done
+    bool want_chain_elim = false, want_chain_copy = false;
+    int directed_out = -1;  // commits are let go once this many groups are out
 
     if (name == "dr1_back_to_back") {
         k.threads_mask = 1;
@@ -1500,6 +1527,45 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
             }
         }
         k.cycles = 2500;
+    } else if (name == "dr47_chain_on_failed_move") {
+        // Root x9 is brought to COUNT_MAX by its allocation and six moves,
+        // and root x17 to one below, with commits held. Then one group moves
+        // x9 into x1 and every later slot reads x1, a second does the same as
+        // a chain, and a third moves x17 into x23, which takes the last
+        // reference, and its copy x24 into every later slot. Moves onto a
+        // copy are eliminated while its count stays within COUNT_MAX.
+        k.threads_mask = 1;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_short_offer = 0.0;
+        k.hold_commit[0] = true;
+        k.cycles = 1500;
+        want_chain_elim = true;
+        want_chain_copy = W > COUNT_MAX;
+        auto &d = b.directed[0];
+        std::vector<Slot> setup;
+        setup.push_back(op(0, 9, {}));
+        for (int n = 0; n < COUNT_MAX - 1; n++) setup.push_back(mv(0, 10 + n, 9));
+        setup.push_back(op(0, 17, {}));
+        for (int n = 0; n < COUNT_MAX - 2; n++) setup.push_back(mv(0, 18 + n, 17));
+        for (size_t i = 0; i < setup.size(); i += W) {
+            std::vector<Slot> part(setup.begin() + i, setup.begin() + std::min(setup.size(), i + W));
+            d.push_back(group(part));
+        }
+        std::vector<Slot> side, chain, late;
+        side.push_back(mv(0, 1, 9));
+        chain.push_back(mv(0, 1, 9));
+        late.push_back(mv(0, 23, 17));
+        late.push_back(mv(0, 24, 23));
+        for (int i = 1; i < W; i++) {
+            side.push_back(mv(0, 1 + i, 1));
+            chain.push_back(mv(0, 1 + i, i));
+            if (i > 1) late.push_back(mv(0, 23 + i, 24));
+        }
+        d.push_back(group(side));
+        d.push_back(group(chain));
+        d.push_back(group(late));
+        directed_out = (int)d.size();
     } else if (name == "dr2_ckpt_credit") {
         k.cycles = 3000;
         k.credit_init = 1;
@@ -1635,6 +1701,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
             seq_t0_mid = (int)b.groups_out[0];
             k.hold_commit[0] = false;
         }
+        if (directed_out >= 0 && b.directed[0].empty() && (int)b.groups_out[0] >= directed_out) {
+            k.hold_commit[0] = false;
+            directed_out = -1;
+        }
         if (name == "dr2_ckpt_credit" && c == 600) {
             k.p_mispredict = 0.2;
         }
@@ -1714,6 +1784,19 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (want_credit && b.chained_credits == 0) {
         failures++;
         note += "; no release credited along a chain";
+    }
+    if (want_chain_elim || want_chain_copy) {
+        snprintf(buf, sizeof(buf), "; moves onto a failed move's register: %llu eliminated, %llu copied",
+                 (unsigned long long)b.chain_elims_out, (unsigned long long)b.chain_copies_out);
+        note += buf;
+    }
+    if (want_chain_elim && b.chain_elims_out == 0) {
+        failures++;
+        note += "; no move eliminated onto a failed move's register";
+    }
+    if (want_chain_copy && b.chain_copies_out == 0) {
+        failures++;
+        note += "; no move onto a failed move's register past the count";
     }
     if (want_sat_kill && b.sat_kills == 0) {
         failures++;
