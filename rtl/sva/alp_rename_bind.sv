@@ -7,7 +7,7 @@ bind alp_rename alp_rename_sva u_rename_sva (
     .rn_out_credit     (rn_out_credit),
     .rn_out_valid      (rn_out_valid),
     .rn_out_tid        (rn_out_tid),
-    .redir_valid       (redir_act),
+    .redir_act         (redir_act),
     .rn_in_ready       (rn_in_ready),
     .ck_walk_busy      (ck_walk_busy),
     .rn_pick_valid     (rn_pick_valid),

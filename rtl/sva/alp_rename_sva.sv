@@ -7,7 +7,7 @@ module alp_rename_sva (
     rn_out_credit,
     rn_out_valid,
     rn_out_tid,
-    redir_valid,
+    redir_act,
     rn_in_ready,
     ck_walk_busy,
     rn_pick_valid,
@@ -49,7 +49,7 @@ module alp_rename_sva (
   input rn_out_credit;
   input rn_out_valid;
   input [THREAD_W-1:0] rn_out_tid;
-  input [NUM_THREADS-1:0] redir_valid;
+  input [NUM_THREADS-1:0] redir_act;
   input [NUM_THREADS-1:0] rn_in_ready;
   input [NUM_THREADS-1:0] ck_walk_busy;
   input rn_pick_valid;
@@ -172,7 +172,7 @@ module alp_rename_sva (
       redir_1 <= '0;
       redir_2 <= '0;
     end else begin
-      redir_1 <= redir_valid;
+      redir_1 <= redir_act;
       redir_2 <= redir_1;
     end
   end
@@ -202,11 +202,11 @@ module alp_rename_sva (
         if (depth[c]) open = c + 1;
       end
       own = int'(rn1_branches_q[t*2+:2]);
-      covered[t] = rn1_valid_q[t] && !redir_valid[t] && (own <= open);
+      covered[t] = rn1_valid_q[t] && !redir_act[t] && (own <= open);
       for (int u = 0; u < NUM_THREADS; u++) begin
         other = int'(rn1_branches_q[u*2+:2]);
         if ((u != t) && (ck_turn_q == t[THREAD_W-1:0]) && rn1_valid_q[t] && rn1_valid_q[u] &&
-            !redir_valid[t] && !redir_valid[u] && (own > 0) && (other > 0) && (own <= open) &&
+            !redir_act[t] && !redir_act[u] && (own > 0) && (other > 0) && (own <= open) &&
             (own + other > open)) begin
           contest = 1'b1;
         end
@@ -245,7 +245,7 @@ module alp_rename_sva (
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_walk_not_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) ck_walk_busy[t] && !redir_valid[t] |-> !rn_in_ready[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) ck_walk_busy[t] && !redir_act[t] |-> !rn_in_ready[t]);
     a_walk_no_group :
     assert property (@(posedge clk) disable iff (!rst_n) rn1_valid_q[t] |-> !ck_walk_busy[t]);
   end

@@ -50,6 +50,7 @@ for c in $cases; do
 done
 run_one moves_both_classes 1 moves_both_classes
 run_one dr47_chain_on_failed_move 1 dr47_chain_on_failed_move
+run_one stray_redirect_rn2 1 stray_redirect_rn2
 if [ "$build" = large ]; then
     run_one pick_alternate 1 pick_alternate
     run_one pick_alternate 2 pick_alternate_seed2

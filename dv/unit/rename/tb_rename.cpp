@@ -213,6 +213,7 @@ struct Knobs {
     int turn_tail = 2;  // groups of the script presented one a cycle from cycle A
     bool turn_resolve = false;  // resolve thread 1's youngest checkpoint in cycle R
     bool cover_check = false;  // a covered waiting group must enter RN2
+    bool stray_rn2 = false;  // redirects that do not act while a group is in RN2
 };
 
 struct Bench {
@@ -289,6 +290,10 @@ struct Bench {
 
     // moves onto the new register of a failed move, seen at the output
     uint64_t chain_elims_out = 0, chain_copies_out = 0;
+
+    // redirects that do not act, driven while a group of the thread is in RN2
+    uint64_t stray_reserved = 0, stray_mispredict = 0;
+    std::set<uint64_t> stray_mis_cycles;
 
     // thread pick of the last cycle
     bool last_both_held = false, last_pick_valid = false;
@@ -633,6 +638,29 @@ struct Bench {
                 sb(d.redir_valid, t, 1, 1);
                 sb(d.redir_kind, t * 2, 2, redir_kind[t]);
                 sb(d.redir_ckpt, t * CKPT_W, CKPT_W, redir_ck[t]);
+            } else if (k.stray_rn2 && rn2_valid && rn2_group.tid == t && coin(0.5)) {
+                // Kind 3, or a mispredict naming a checkpoint that is neither
+                // live for the thread nor freed in the last two cycles. Neither
+                // acts, so the model keeps the group, and only the mispredict
+                // raises the checkpoint error, one cycle later.
+                std::vector<int> idle;
+                for (int id = 0; id < NCKPT; id++) {
+                    auto lv = live_ck.find(id);
+                    auto fr = freed_ck.find(id);
+                    bool live = lv != live_ck.end() && lv->second.tid == t;
+                    bool recent = fr != freed_ck.end() && fr->second.cyc + 2 >= cyc;
+                    if (!live && !recent) idle.push_back(id);
+                }
+                bool mis = coin(0.5) && !idle.empty();
+                sb(d.redir_valid, t, 1, 1);
+                sb(d.redir_kind, t * 2, 2, mis ? 0 : 3);
+                sb(d.redir_ckpt, t * CKPT_W, CKPT_W, mis ? idle[rnd((int)idle.size())] : rnd(NCKPT));
+                if (mis) {
+                    stray_mispredict++;
+                    stray_mis_cycles.insert(cyc);
+                } else {
+                    stray_reserved++;
+                }
             }
         }
 
@@ -1049,7 +1077,8 @@ struct Bench {
             }
         }
 
-        CHECK(!d.ck_err, "checkpoint unit error");
+        bool err_due = cyc > 0 && stray_mis_cycles.count(cyc - 1);
+        CHECK((bool)d.ck_err == err_due, "checkpoint unit error %d, expected %d", (int)d.ck_err, err_due);
         if ((int)d.ck_free_count < min_free) min_free = (int)d.ck_free_count;
         CHECK(!d.rn_err_credit, "credit error");
 
@@ -1566,6 +1595,18 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         d.push_back(group(chain));
         d.push_back(group(late));
         directed_out = (int)d.size();
+    } else if (name == "stray_redirect_rn2") {
+        // While a group of thread 0 is in RN2, a reserved redirect kind or a
+        // mispredict naming a checkpoint the thread does not hold is driven
+        // for thread 0. Neither acts, so the group must reach the output in
+        // the next cycle.
+        k.threads_mask = 1;
+        k.p_mispredict = 0.0;
+        k.p_flush = 0.0;
+        k.p_branch = 0.2;
+        k.credit_delay_max = 1;
+        k.stray_rn2 = true;
+        k.cycles = 2000;
     } else if (name == "dr2_ckpt_credit") {
         k.cycles = 3000;
         k.credit_init = 1;
@@ -1785,9 +1826,12 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         failures++;
         note += "; no release credited along a chain";
     }
-    if (want_chain_elim || want_chain_copy) {
-        snprintf(buf, sizeof(buf), "; moves onto a failed move's register: %llu eliminated, %llu copied",
-                 (unsigned long long)b.chain_elims_out, (unsigned long long)b.chain_copies_out);
+    if (want_chain_elim || want_chain_copy || k.stray_rn2) {
+        snprintf(buf, sizeof(buf),
+                 "; moves onto a failed move's register: %llu eliminated, %llu copied; redirects that do not act "
+                 "with a group in RN2: %llu reserved kind, %llu mispredict",
+                 (unsigned long long)b.chain_elims_out, (unsigned long long)b.chain_copies_out,
+                 (unsigned long long)b.stray_reserved, (unsigned long long)b.stray_mispredict);
         note += buf;
     }
     if (want_chain_elim && b.chain_elims_out == 0) {
@@ -1797,6 +1841,10 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
     if (want_chain_copy && b.chain_copies_out == 0) {
         failures++;
         note += "; no move onto a failed move's register past the count";
+    }
+    if (k.stray_rn2 && (b.stray_reserved < 20 || b.stray_mispredict < 20)) {
+        failures++;
+        note += "; too few redirects that do not act";
     }
     if (want_sat_kill && b.sat_kills == 0) {
         failures++;
