@@ -38,7 +38,9 @@ use of RET_IDLE by a cycle (DR-43). A freed checkpoint at a credit stall
 found the choice a cycle ahead blind to the next offer (DR-44), and a probe
 of the small build's cache found the events of a result's bus cycle left out
 of its count (DR-45). The gate-level reset run of the next layout found the
-allocator reading rename's need flops after reset (DR-46). The table keeps
+allocator reading rename's need flops after reset (DR-46). A check of the
+rename documents against the RTL found moves behind a failed move eliminated
+past the count (DR-47). The table keeps
 each fault, its severity, the fix taken and the test or run that covers it.
 A fix in a unit that is not built yet is a rule in the interface
 specification and an entry in the test plan, and its test names the unit it
@@ -811,3 +813,24 @@ waits for.
        which every figure equals then, so the result is unchanged and
        nothing after reset depends on the need flops
      - ``make gatesim`` on the small netlist of the layout call
+   * - DR-47
+     - Large build with move elimination on. A root holds 7 references (its
+       allocation and six eliminated moves, commits held). One group has
+       ``mv x1,<root>`` in slot 0, which fails the count check and takes a
+       new register R with a count of one, and ``mv xk,x1`` for k = 2 to 8
+       in slots 1 to 7, side by side or as a chain. Every move behind slot
+       0 was eliminated onto R with no count, so R got 8 references in a
+       3-bit count, the allocator held 7, and R was freed one release early
+       while a mapping still named it.
+     - High
+     - A move chained onto a failed move's new register is eliminated only
+       while that register's count (its allocation and the eliminations onto
+       it in slot order) stays at or below COUNT_MAX. Otherwise it is a
+       failed move of its own and takes its slot's new register. The share
+       unit counts the register from the ancestor bits, which is exact while
+       RN_WIDTH is at most COUNT_MAX + 1, and the rename checker asserts
+       that at time zero
+     - Rename unit case ``dr47_chain_on_failed_move`` on both builds (fails
+       on the old share logic in the large build) and its check that no
+       register allocated in a group takes more than COUNT_MAX references,
+       the rename unit testbenches of both builds

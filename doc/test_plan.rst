@@ -29,7 +29,8 @@ Unit testbenches
      - dr1_back_to_back, dr2_ckpt_credit, dr5_move_saturate,
        dr5_move_saturate_mispredict, walk_other_thread, long_miss_ckpt_hold,
        credit_backpressure, reset_mid_traffic, throughput_one_thread,
-       throughput_two_threads, moves_both_classes, random seeds
+       throughput_two_threads, moves_both_classes,
+       dr47_chain_on_failed_move, stray_redirect_rn2, random seeds
    * - Checkpoints
      - ``dv/unit/ckpt/run.sh``
      - dr2_race, reserve_rule, mispredict_other_reserves,

@@ -221,8 +221,21 @@ thread's group in RN1 as well, so a base taken from it is never used.
 Releases are never subtracted, so the base is never below the true count,
 and an error can only turn an elimination into a real copy. Because a failed
 move adds nothing, the first COUNT_MAX minus base eliminations onto a root
-succeed and every later one fails. A failed move takes a new register, and
-moves chained behind it are eliminated onto that register.
+succeed and every later one fails. A failed move takes a new register with
+a count of one, and moves chained behind it are eliminated onto that
+register while its count stays at COUNT_MAX or below. A later one is a
+failed move of its own and takes its slot's new register.
+
+The share unit counts the failed move's register from the ancestor bits
+alone: every earlier descendant of the failed move in the group is
+eliminated onto it, so the count is one plus those descendants, and the
+same-root count check stays off this term. That holds only while a group
+cannot cut a chain twice, that is while RN_WIDTH is at most COUNT_MAX + 1.
+In the large build only slot 7 can be cut, behind a failed move in slot 0,
+and nothing can chain behind it. The bound checker asserts the width
+condition at time zero (``a_share_chain_width``). The candidate need of
+RN1 counts every destination that is not a zero idiom, so the offer always
+covers such a slot.
 
 Source ready bits
 -----------------
@@ -429,6 +442,27 @@ root. The case fails unless some move is eliminated onto a root whose count
 after the group ahead was COUNT_MAX, which happens only when releases are
 credited along the chain.
 
+The case dr47_chain_on_failed_move holds commits while it brings root x9 to
+COUNT_MAX (its allocation and six moves) and root x17 to one below. One
+group then moves x9 into x1 and x1 into every later slot, a second does the
+same as a chain (``mv x2,x1``, ``mv x3,x2`` and so on), and a third moves
+x17 into x23, which takes the last reference, and the copy x24 into every
+later slot. In the large build slot 7 of the first two groups must be a
+copy with a new register, and in the third every move behind the copy is
+eliminated. The case fails unless some move is eliminated onto a failed
+move's register and, in the large build, some such move copies. The
+testbench also checks on every group at the output that no register
+allocated in the group gets more than COUNT_MAX references from the
+allocation and share events.
+
+The case stray_redirect_rn2 drives, in about half the cycles in which a
+group of thread 0 is in RN2, a redirect of thread 0 that does not act:
+kind 3, or a mispredict naming a checkpoint that thread 0 does not hold and
+that was not freed in the last two cycles. The group must reach the output
+in the next cycle, and the checkpoint error must follow each such
+mispredict one cycle later and at no other time. The case fails with fewer
+than 20 redirects of each kind.
+
 The case ckpt_wait_other_thread (large build) lets thread 0 take 14
 checkpoints in groups of two branches, none resolved, and then present a group
 with one branch, which waits. From two cycles after that group is accepted,
@@ -470,7 +504,9 @@ unit's offer of the cycle, that the considered group is covered whenever a
 group in RN1 of a thread without a redirect is covered and the considered
 thread has none (``a_covered_considered``), that in a contest the thread
 that holds the turn is considered (``a_contest_turn``), that the considered
-thread holds a group, and that no walking thread holds a group in RN1. At the top level, alp_rename_count_sva
+thread holds a group, and that no walking thread holds a group in RN1. The
+kill property (``a_killed_no_output``) and the cover helpers take the
+redirects that act. At the top level, alp_rename_count_sva
 checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.
