@@ -1562,7 +1562,9 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
         // x9 into x1 and every later slot reads x1, a second does the same as
         // a chain, and a third moves x17 into x23, which takes the last
         // reference, and its copy x24 into every later slot. Moves onto a
-        // copy are eliminated while its count stays within COUNT_MAX.
+        // copy are eliminated while its count stays within COUNT_MAX. Right
+        // behind the first group, x2 and the last slot's destination are
+        // moved again.
         k.threads_mask = 1;
         k.p_mispredict = 0.0;
         k.p_flush = 0.0;
@@ -1592,6 +1594,9 @@ static Outcome run_case(const std::string &name, uint64_t seed) {
             if (i > 1) late.push_back(mv(0, 23 + i, 24));
         }
         d.push_back(group(side));
+        // the group behind reads the copy and the last slot from the counts
+        // the side group leaves
+        d.push_back(group({mv(0, 20, 2), mv(0, 21, W)}));
         d.push_back(group(chain));
         d.push_back(group(late));
         directed_out = (int)d.size();
