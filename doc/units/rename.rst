@@ -447,8 +447,10 @@ COUNT_MAX (its allocation and six moves) and root x17 to one below. One
 group then moves x9 into x1 and x1 into every later slot, a second does the
 same as a chain (``mv x2,x1``, ``mv x3,x2`` and so on), and a third moves
 x17 into x23, which takes the last reference, and the copy x24 into every
-later slot. In the large build slot 7 of the first two groups must be a
-copy with a new register, and in the third every move behind the copy is
+later slot. A group right behind the first moves x2 and the first group's
+last destination again, so its bases come from the counts the first group
+leaves. In the large build slot 7 of the first two groups must be a copy
+with a new register, and in the third every move behind the copy is
 eliminated. The case fails unless some move is eliminated onto a failed
 move's register and, in the large build, some such move copies. The
 testbench also checks on every group at the output that no register
