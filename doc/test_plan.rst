@@ -34,7 +34,8 @@ Unit testbenches
        reset_mid_traffic, throughput_one_thread, throughput_two_threads,
        moves_both_classes, pick_alternate (large, two seeds),
        ckpt_wait_other_thread (large, two seeds), ckpt_turn_credit (large),
-       ckpt_cover_freed (large), random (four seeds)
+       ckpt_cover_freed (large), dr47_chain_on_failed_move,
+       stray_redirect_rn2, random (four seeds)
    * - Checkpoints
      - ``dv/unit/ckpt/run.sh``
      - dr2_race, reserve_rule, mispredict_other_reserves,
