@@ -94,6 +94,9 @@ logs of the programs in ``dv/tests/cases/programs``.
        ``ckpt_turn_credit_d0`` to ``ckpt_turn_credit_d7``,
        ``ckpt_turn_resolve_d0`` to ``ckpt_turn_resolve_d7``,
        ``ckpt_contest_traffic`` (see the section of that name)
+   * - Move count limit
+     - ``move_limit_fan``, ``move_limit_chain``, ``move_limit_fan_seven``
+       (large), see the section of that name
    * - Repeated resets and policy
      - ``reset_sweep`` (six resets in traffic), ``policy_off`` (move
        elimination, zero idioms and both caches disabled)
@@ -735,6 +738,51 @@ The random test needs, with ``--need-strays 10``, ten mispredicts of each
 kind on the ``COVER stray_mispredicts`` line: a free checkpoint, one held by
 the other thread (large), one beside a group of the thread accepted in the
 same cycle, and one with groups of the thread inside rename.
+
+Move count limit behind a copy
+------------------------------
+
+A move whose source 0 maps to a register allocated earlier in the same group
+checks the count of that register, which is its allocation plus the
+eliminations onto it so far in the group. The directed case
+``--directed move-limit`` fills a root register to the count limit and then
+presents one full group led by a move from the root, with the rest of the
+group moving that move's destination on. Thread 0 runs alone, gating and
+retention are cleared over APB, and there are no mispredicts or exceptions.
+The case judges each slot from the rule on its own, beside the model, and
+prints its stimulus, expectation and result on ``CASE`` lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``move_limit_fan`` (both)
+     - Commits held. ``add x9,x3,x4``, then ``mv x10,x9`` to ``mv x15,x9``
+       (one group on the large build, two on the small). Then one full
+       group: ``mv x1,x9`` in slot 0 and ``mv xk,x1`` in slot k-1 for k = 2
+       to ``RN_WIDTH``
+     - The root's moves eliminated onto its tag (count 7). Slot 0 a copy
+       with a new register. On the large build slots 1 to 6 are eliminated
+       onto that register (count 7) and slot 7 is a copy with a new
+       register. On the small build slots 1 to 3 are eliminated
+   * - ``move_limit_chain`` (both)
+     - As above, with slot k reading the destination of slot k-1
+       (``mv x2,x1``, ``mv x3,x2`` and so on)
+     - As above
+   * - ``move_limit_fan_seven`` (large)
+     - As ``move_limit_fan``, with a group of seven slots
+       (``--limit-slots 7``)
+     - Slot 0 a copy, slots 1 to 6 eliminated onto its register, which
+       reaches the limit with no slot past it
+   * - Both, after the group
+     - Commits let go. Three phases of 24 full groups of new writes to x16
+       to x23, with readers of every register of the case after every fourth
+       group. The second phase starts by overwriting half of the case's
+       registers and the third the rest, x9 last
+     - Every operand as the model gives it, no new tag with a nonzero
+       count, and the leak and count checks of the drain
 
 Bank power
 ----------

@@ -29,6 +29,15 @@ static const long kContestCycles = 4000;
 static const long kContestCredit = 15;
 static const double kContestResolve = 0.45;
 static const long kLostPrinted = 5;
+// move-limit: the root register, the first of the registers moved from it, the first of the registers written to
+// cycle the free registers, groups of such writes per phase, a reader group after every few of them, and the longest
+// wait of a phase
+static const int kRootReg = 9;
+static const int kRootMoves = 10;
+static const int kChurnRegs = 16;
+static const int kChurnGroups = 24;
+static const int kReadEvery = 4;
+static const long kPhaseBound = 400;
 
 AlpDirected::AlpDirected(AlpEnv& env, const AlpCfg& cfg, const Options& o)
     : env_(env), cfg_(cfg), name_(o.str("directed", "")) {
@@ -36,11 +45,14 @@ AlpDirected::AlpDirected(AlpEnv& env, const AlpCfg& cfg, const Options& o)
   rounds_ = static_cast<int>(o.num("passed-rounds", rounds_));
   turn_delay_ = static_cast<int>(o.num("turn-delay", turn_delay_));
   min_contests_ = static_cast<long>(o.num("min-contests", min_contests_));
+  chain_ = o.num("move-chain", 0) != 0;
+  limit_slots_ = static_cast<int>(o.num("limit-slots", cfg.rn_width));
 }
 
 bool AlpDirected::check(std::string& err) const {
   if (name_ != "stray-free" && name_ != "stray-held" && name_ != "ckpt-wait" && name_ != "ckpt-passed" &&
-      name_ != "ckpt-turn-credit" && name_ != "ckpt-turn-resolve" && name_ != "ckpt-contest") {
+      name_ != "ckpt-turn-credit" && name_ != "ckpt-turn-resolve" && name_ != "ckpt-contest" &&
+      name_ != "move-limit") {
     err = "unknown directed case " + name_;
     return false;
   }
@@ -67,7 +79,15 @@ bool AlpDirected::check(std::string& err) const {
     err = "--stray-delay must be 0, 1 or 2";
     return false;
   }
-  if (name_ != "stray-free" && (cfg_.num_threads < 2 || env_.k_.threads < 2)) {
+  if (name_ == "move-limit" && (cfg_.count_max < 2 || cfg_.count_max > 7 || cfg_.rn_width > 8)) {
+    err = "directed case move-limit needs a count limit of 2 to 7 and at most 8 slots";
+    return false;
+  }
+  if (name_ == "move-limit" && (limit_slots_ < 2 || limit_slots_ > cfg_.rn_width)) {
+    err = "--limit-slots must be 2 to " + std::to_string(cfg_.rn_width);
+    return false;
+  }
+  if (name_ != "stray-free" && name_ != "move-limit" && (cfg_.num_threads < 2 || env_.k_.threads < 2)) {
     err = "directed case " + name_ + " needs two threads";
     return false;
   }
@@ -121,6 +141,17 @@ UopDesc AlpDirected::write_desc(int dst, int src0, int src1, uint64_t value) con
     d.src[1].num = src1;
   }
   d.value = value;
+  return d;
+}
+
+UopDesc AlpDirected::move_desc(int tid, int dst, int src) const {
+  UopDesc d;
+  d.move = true;
+  d.dst.valid = true;
+  d.dst.num = dst;
+  d.src[0].valid = true;
+  d.src[0].num = src;
+  d.value = env_.threads_[tid].lval[src];
   return d;
 }
 
@@ -209,6 +240,8 @@ void AlpDirected::cycle(AlpEnv& e) {
     resolve_case(e);
   else if (name_ == "ckpt-contest")
     contest_case(e);
+  else if (name_ == "move-limit")
+    limit_case(e);
   else
     stray_case(e);
 }
@@ -471,6 +504,11 @@ bool AlpDirected::report() {
     if (contests_ < min_contests_)
       bad("only " + std::to_string(contests_) + " RN1 cycles in which the takeable checkpoints cover either group "
           "alone but not both, at least " + std::to_string(min_contests_) + " wanted");
+  }
+  if (name_ == "move-limit") {
+    std::printf("COVER directed %s chain %d limit_slots %zu limit_eliminated %d churn_groups %d reader_groups %d\n",
+                name_.c_str(), chain_ ? 1 : 0, limit_.size(), limit_eliminated_, churn_groups_, reader_groups_);
+    if (!limit_judged_) bad("the group led by the failing move was never judged");
   }
   if (!watched()) {
     std::printf("COVER directed %s groups_shown %ld failures %d other_groups %d other_ready_low %ld other_late %ld\n",
@@ -1401,5 +1439,219 @@ void AlpDirected::contest_case(AlpEnv& e) {
     bad("groups of the case not shown by cycle " + std::to_string(now));
     e.hold_credit_ = false;
     done_ = true;
+  }
+}
+
+// MOVE COUNT LIMIT BEHIND A FAILED MOVE
+// The root register is brought to the count limit. The next group (full unless --limit-slots says otherwise) leads
+// with a move from the root, which must be a copy, and moves the copy on in its other slots, as a fan or with
+// --move-chain 1 as a chain. The copy reaches the limit inside the group, so the moves past that are copies again.
+// Commits are held until the group is shown. The registers are then read between writes that cycle the free
+// registers, overwritten and read again.
+void AlpDirected::limit_queue(int tid, const std::vector<UopDesc>& descs) {
+  const int W = cfg_.rn_width;
+  std::vector<UopP> g;
+  for (const UopDesc& desc : descs) {
+    UopDesc d = desc;
+    if (d.move) d.value = env_.threads_[tid].lval[d.src[0].index()];
+    g.push_back(make_uop(tid, d));
+    if (static_cast<int>(g.size()) == W) {
+      queued_.push_back(g);
+      g.clear();
+    }
+  }
+  if (!g.empty()) queued_.push_back(g);
+}
+
+// readers of every register the case mapped, two a micro-op
+void AlpDirected::limit_readers(int tid) {
+  std::vector<int> regs;
+  for (int r = 1; r <= limit_slots_; r++) regs.push_back(r);
+  regs.push_back(kRootReg);
+  for (int r = kRootMoves; r < kRootMoves + cfg_.count_max - 1; r++) regs.push_back(r);
+  std::vector<UopDesc> descs;
+  for (std::size_t i = 0; i < regs.size(); i += 2) {
+    UopDesc d;
+    d.src[0].valid = true;
+    d.src[0].num = regs[i];
+    d.src[1].valid = true;
+    d.src[1].num = i + 1 < regs.size() ? regs[i + 1] : regs[0];
+    descs.push_back(d);
+  }
+  const std::size_t before = queued_.size();
+  limit_queue(tid, descs);
+  reader_groups_ += static_cast<int>(queued_.size() - before);
+}
+
+// full groups of new writes to x16 up, with the case's readers after every few
+void AlpDirected::limit_churn(int tid, int groups) {
+  const int W = cfg_.rn_width;
+  for (int n = 0; n < groups; n++) {
+    std::vector<UopDesc> descs;
+    for (int s = 0; s < W; s++) {
+      const uint64_t value = 0xC4A2000000000000ULL | (static_cast<uint64_t>(churn_groups_) << 8) |
+                             static_cast<uint64_t>(s);
+      descs.push_back(write_desc(kChurnRegs + (s + churn_groups_) % 8, 3, 4, value));
+    }
+    limit_queue(tid, descs);
+    churn_groups_++;
+    if ((n + 1) % kReadEvery == 0) limit_readers(tid);
+  }
+}
+
+bool AlpDirected::limit_shown(const std::vector<UopP>& slots) const {
+  for (auto& p : slots)
+    if (p->out_cycle < 0) return false;
+  return !slots.empty();
+}
+
+// Expected from the rule alone: a move is eliminated when the count of its source's tag, after the earlier
+// eliminations, stays at or below count_max; every other destination is a new register of count one. The seen new
+// tags only name the registers.
+void AlpDirected::limit_judge() {
+  std::map<int, int> count;  // case registers by tag
+  std::map<int, int> map;    // logical register to tag
+  std::vector<UopP> all = root_;
+  all.insert(all.end(), limit_.begin(), limit_.end());
+  const std::size_t first_limit = root_.size();
+  for (std::size_t i = 0; i < all.size(); i++) {
+    const Uop& u = *all[i];
+    const bool in_limit = i >= first_limit;
+    const int src = u.d.move ? map[u.d.src[0].num] : -1;
+    const bool want_elim = u.d.move && count[src] + 1 <= cfg_.count_max;
+    std::string expected;
+    bool ok = u.elim == want_elim;
+    if (want_elim) {
+      expected = "eliminated onto tag " + std::to_string(src) + ", count " + std::to_string(count[src] + 1);
+      ok = ok && u.dst_tag == src;
+      count[src]++;
+      map[u.d.dst.num] = src;
+    } else {
+      expected = "a new register";
+      if (u.d.move) expected += " (count of tag " + std::to_string(src) + " is " + std::to_string(count[src]) + ")";
+      ok = ok && cfg_.tag_in_range(0, u.dst_tag) && count[u.dst_tag] == 0;
+      count[u.dst_tag] = 1;
+      map[u.d.dst.num] = u.dst_tag;
+    }
+    std::string stim = u.d.move ? "mv x" + std::to_string(u.d.dst.num) + ",x" + std::to_string(u.d.src[0].num)
+                                : "add x" + std::to_string(u.d.dst.num) + ",x3,x4";
+    std::string seen = "elim " + std::to_string(u.elim ? 1 : 0) + " tag " + std::to_string(u.dst_tag);
+    std::printf("CASE %s: %s group slot %zu %s shown in cycle %ld: expected %s, seen %s%s\n", name_.c_str(),
+                in_limit ? "limit" : "root", in_limit ? i - first_limit : i, stim.c_str(), u.out_cycle,
+                expected.c_str(), seen.c_str(), ok ? "" : " MISMATCH");
+    if (in_limit && u.elim) limit_eliminated_++;
+    if (!ok)
+      bad(std::string(in_limit ? "limit" : "root") + " group " + stim + " shown in cycle " +
+          std::to_string(u.out_cycle) + ": expected " + expected + ", seen " + seen);
+  }
+  limit_judged_ = true;
+}
+
+void AlpDirected::limit_case(AlpEnv& e) {
+  const long now = e.cycle_;
+  const int tid = 0;
+
+  if (!queued_.empty() && e.rdy_[tid] && present(tid, queued_.front())) queued_.pop_front();
+  if (!limit_judged_ && limit_shown(limit_) && limit_shown(root_)) limit_judge();
+  if (step_ > 0 && now > at_ + kPhaseBound) {
+    bad("phase " + std::to_string(step_) + " not finished " + std::to_string(kPhaseBound) + " cycles after it began, " +
+        std::to_string(queued_.size()) + " groups not presented, " + std::to_string(expect_.size()) + " not shown, " +
+        std::to_string(e.threads_[tid].rob.size()) + " not committed");
+    if (!e.threads_[tid].rob.empty()) {
+      const Uop& u = *e.threads_[tid].rob.front();
+      std::printf("INFO %s: oldest not committed seq %lu shown in cycle %ld, executed %d, attempts %d, done %ld\n",
+                  name_.c_str(), static_cast<unsigned long>(u.seq), u.out_cycle, u.executed ? 1 : 0, u.attempts,
+                  u.done_cycle);
+      for (int k = 0; k < 3; k++)
+        if (u.d.src[k].valid)
+          std::printf("INFO %s: source %d %s tag %d written %ld count %d\n", name_.c_str(), k,
+                      lreg_name(u.d.src[k]).c_str(), u.src_tag[k], e.model_.reg(u.d.src[k].fp, u.src_tag[k]).written,
+                      e.model_.count_of(u.d.src[k].fp, u.src_tag[k]));
+    }
+    e.commit_on_ = true;
+    done_ = true;
+    return;
+  }
+  const bool idle = queued_.empty() && expect_.empty();
+
+  switch (step_) {
+    case 0: {
+      if (!e.model_.move_en) {
+        bad("move elimination is off");
+        done_ = true;
+        break;
+      }
+      e.commit_on_ = false;
+      std::vector<UopDesc> root;
+      root.push_back(write_desc(kRootReg, 3, 4, 0x9A00000000000009ULL));
+      for (int r = kRootMoves; r < kRootMoves + cfg_.count_max - 1; r++) root.push_back(move_desc(tid, r, kRootReg));
+      limit_queue(tid, root);
+      for (auto& g : queued_)
+        for (auto& p : g) root_.push_back(p);
+
+      std::vector<UopDesc> limit;
+      limit.push_back(move_desc(tid, 1, kRootReg));
+      for (int s = 1; s < limit_slots_; s++) limit.push_back(move_desc(tid, s + 1, chain_ ? s : 1));
+      limit_queue(tid, limit);
+      limit_ = queued_.back();
+      limit_readers(tid);
+
+      std::printf("CASE %s: cycle %ld thread 0, commits held: add x%d,x3,x4 then mv x%d..x%d,x%d in %zu group(s), "
+                  "then one group of %d slots: mv x1,x%d and %s\n",
+                  name_.c_str(), now, kRootReg, kRootMoves, kRootMoves + cfg_.count_max - 2, kRootReg,
+                  queued_.size() - 1 - static_cast<std::size_t>(reader_groups_), limit_slots_, kRootReg,
+                  chain_ ? "a chain mv x2,x1 .. mv xW,xW-1" : "a fan mv x2,x1 .. mv xW,x1");
+      std::printf("CASE %s: expected by the count limit %d: the root's moves eliminated, slot 0 of the group a new "
+                  "register, slots 1 to %d eliminated onto it, %s; every read of the case's registers gives the "
+                  "values of the reference model\n",
+                  name_.c_str(), cfg_.count_max, std::min(limit_slots_ - 1, cfg_.count_max - 1),
+                  limit_slots_ > cfg_.count_max ? "the slots past them new registers" : "no slot past the limit");
+      at_ = now;
+      step_ = 1;
+      break;
+    }
+    case 1:
+      if (!idle || !limit_judged_) break;
+      // release from here: commits of the case, then writes that cycle the free registers
+      e.commit_on_ = true;
+      limit_churn(tid, kChurnGroups);
+      at_ = now;
+      step_ = 2;
+      break;
+    case 2: {
+      if (!idle) break;
+      std::vector<UopDesc> over;
+      for (int r = 1; r <= limit_slots_ / 2; r++) over.push_back(write_desc(r, r, kRootReg, 0x0B00000000000000ULL | r));
+      for (int r = kRootMoves; r < kRootMoves + (cfg_.count_max - 1) / 2; r++)
+        over.push_back(write_desc(r, r, 1, 0x0B00000000000000ULL | r));
+      limit_queue(tid, over);
+      limit_readers(tid);
+      limit_churn(tid, kChurnGroups);
+      at_ = now;
+      step_ = 3;
+      break;
+    }
+    case 3: {
+      if (!idle) break;
+      std::vector<UopDesc> over;
+      for (int r = limit_slots_ / 2 + 1; r <= limit_slots_; r++)
+        over.push_back(write_desc(r, r, kRootReg, 0x0C00000000000000ULL | r));
+      for (int r = kRootMoves + (cfg_.count_max - 1) / 2; r < kRootMoves + cfg_.count_max - 1; r++)
+        over.push_back(write_desc(r, r, kRootReg, 0x0C00000000000000ULL | r));
+      over.push_back(write_desc(kRootReg, kRootReg, 1, 0x0C00000000000000ULL | kRootReg));
+      limit_queue(tid, over);
+      limit_readers(tid);
+      limit_churn(tid, kChurnGroups);
+      at_ = now;
+      step_ = 4;
+      break;
+    }
+    case 4:
+      if (!idle || !e.threads_[tid].rob.empty()) break;
+      std::printf("CASE %s: seen %d of %zu slots of the group eliminated; %d groups of writes and %d reader groups "
+                  "after it, every group shown and committed by cycle %ld\n",
+                  name_.c_str(), limit_eliminated_, limit_.size(), churn_groups_, reader_groups_, now);
+      done_ = true;
+      break;
   }
 }

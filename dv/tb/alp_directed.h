@@ -50,6 +50,12 @@ class AlpDirected {
   void resolve_case(AlpEnv& e);
   void resolve_watch(AlpEnv& e);
   void contest_case(AlpEnv& e);
+  void limit_case(AlpEnv& e);
+  void limit_queue(int tid, const std::vector<UopDesc>& descs);
+  void limit_readers(int tid);
+  void limit_churn(int tid, int groups);
+  void limit_judge();
+  bool limit_shown(const std::vector<UopP>& slots) const;
   void choice_watch(AlpEnv& e);
   std::vector<UopP> plain(int tid, int slots, int branches);
   bool resolve_all(AlpEnv& e);
@@ -66,6 +72,7 @@ class AlpDirected {
   bool present(int tid, const std::vector<UopP>& slots);
   UopDesc branch_desc() const;
   UopDesc write_desc(int dst, int src0, int src1, uint64_t value) const;
+  UopDesc move_desc(int tid, int dst, int src) const;
   void read_ckpt_free(long expected);
   void bad(const std::string& what);
 
@@ -165,6 +172,18 @@ class AlpDirected {
   long contest_groups_[2] = {0, 0};
   long contest_resolves_ = 0;
   long min_contests_ = 100;
+
+  // move-limit
+  bool chain_ = false;                 // the moves behind the failed one form a chain rather than a fan
+  int limit_slots_ = 0;                // slots of the group led by the failing move
+  std::deque<std::vector<UopP>> queued_;  // groups waiting to be presented, in program order
+  std::vector<UopP> root_;             // the root's producer and the moves onto it
+  std::vector<UopP> limit_;            // the group led by the move that fails
+  int churn_groups_ = 0;
+  int reader_groups_ = 0;
+  int churn_round_ = 0;
+  int limit_eliminated_ = 0;           // slots of the limit group seen eliminated
+  bool limit_judged_ = false;
 };
 
 #endif
