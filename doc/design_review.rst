@@ -854,4 +854,7 @@ covers it.
      - Rename unit case ``dr47_chain_on_failed_move`` on both builds (fails
        on the old share logic in the large build) and its check that no
        register allocated in a group takes more than COUNT_MAX references,
-       the rename unit testbenches of both builds
+       the rename unit testbenches of both builds, and the top-level tests
+       ``move_limit_fan_large`` and ``move_limit_chain_large`` (both fail on
+       the old share logic), ``move_limit_fan_seven_large`` and the small
+       build's ``move_limit_fan`` and ``move_limit_chain``

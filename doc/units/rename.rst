@@ -514,8 +514,8 @@ checks in every cycle that the base of every move in RN2 is at least the
 allocator's stored count of its root plus the allocator's pending increments
 and those of the output register, capped at COUNT_MAX.
 
-``make test`` runs ``dv/unit/rename/run.sh`` for both builds: 25 runs on the
-large build and 19 on the small build, with the random case on seeds 1 to 4.
+``make test`` runs ``dv/unit/rename/run.sh`` for both builds: 27 runs on the
+large build and 21 on the small build, with the random case on seeds 1 to 4.
 Every run passes.
 
 Rename throughput with registers and credit available, from the cases
