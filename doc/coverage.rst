@@ -192,12 +192,12 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured by ``make coverage`` in the ``.ci/run`` of commit d9e4513 on an
-8-core machine, on the counts of that run's ``make test`` with the
-exclusions above. It took the counts that ``make test`` left, from every
-unit testbench of both builds and from the top-level tests that passed (117
-of 119 on the large build and 92 of 95 on the small build, the five known
-failures left out), and built nothing itself.
+Measured by ``make coverage`` on commit abbae69, whose RTL and tests are
+those of this version, run as ``make lint elab test coverage formal mutants``
+in one ``OUT`` folder on an 8-core machine. It took the counts that ``make
+test`` left, from every unit testbench of both builds and from the top-level
+tests that passed (120 of 122 on the large build and 94 of 97 on the small
+build, the five known failures left out), and built nothing itself.
 
 .. list-table::
    :header-rows: 1
@@ -206,14 +206,14 @@ failures left out), and built nothing itself.
      - Line points
      - Branch points
    * - Large build
-     - 99.5% (865/869)
-     - 99.3% (693/698)
+     - 99.5% (869/873)
+     - 99.3% (695/700)
    * - Small build
-     - 98.5% (856/869)
-     - 94.3% (658/698)
+     - 98.5% (860/873)
+     - 94.3% (660/700)
    * - Both builds
-     - 99.9% (868/869)
-     - 99.9% (697/698)
+     - 99.9% (872/873)
+     - 99.9% (699/700)
 
 Every one of the 38 counters and of the 87 ``--need-`` options of the
 top-level tests was hit by a passing test in the same run.
@@ -277,7 +277,7 @@ them:
        setting are not reached. The large build misses the opposite arms
        (``alp_alloc.v`` 632, 633 and 697 to 702, ``alp_alloc_pick.v`` 432
        and 500)
-   * - ``alp_share.v`` 166, 168 and 169
+   * - ``alp_share.v`` 196, 198 and 199
      - 3 branch
      - Rename width four. The saturating arms of the move counts take a
        count above seven, and one plus the four slots of a group reach
