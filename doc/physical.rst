@@ -367,9 +367,9 @@ turns that check off. The test is built without the bound checkers, which
 name RTL signals.
 
 The figures below come from one call of ``make gatesim`` on the small
-netlist of the release call on commit e39dea1 (Results of the release
-call), the small top level with its units kept, 270,297 cells after
-synthesis. Every target passes.
+netlist of the layout call on commit 3c52c42 (Results of the layout call),
+the small top level with its units kept, 269,853 cells after synthesis.
+Every target passes.
 
 =====================================  ==================  =============================================
 Run                                    Result              Figures
@@ -408,38 +408,40 @@ Synthesis per unit and of the top level
 ``make synth`` and ``make synth-units`` pass a run when its slack by the
 synthesizer's estimate of the layout is not negative. The slack with ideal
 clocks is printed beside it, and the table lists every negative one again
-with its path. ``make synth SYNTH_THREADS=3`` on commit d9e4513, whose RTL
-is that of the release call, passes both builds:
+with its path. ``make synth SYNTH_THREADS=2`` on commit abbae69, whose RTL
+is that of the layout call, passes both builds:
 
 =====  =======  =============  =================  =====================================================
 Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
 =====  =======  =============  =================  =====================================================
-large  698,786  +3.8           -195.9             the integer cache's registered use events
+large  698,525  +4.9           -161.8             the cache use table's registered use events
                                                   (``rc_use_tag_q``) to its count read flops
                                                   (``rc_rd_count_q``)
-small  257,090  +2.5           +10.2              the FP allocator's count flops to the integer
-                                                  allocator's kept candidate flops
+small  257,934  +24.6          +89.0              the integer allocator's count flops to its kept
+                                                  candidate flops
 =====  =======  =============  =================  =====================================================
 
-The synthesis step of each run of the release call synthesizes the unit
-against ``syn/alp_unit.sdc`` (the small top level against
+Synthesis merges the equal use event registers of the two large caches, so
+the large path starts in the integer cache and ends in the FP cache's count
+flops. The synthesis step of each run of the layout call synthesizes the
+unit against ``syn/alp_unit.sdc`` (the small top level against
 ``syn/alp_top.sdc``), and the README's unit table gives its figures. Every
 unit meets the period by the estimate, the lowest being the large integer
 write buffer (+1.1 ps) and the large FP register file (+2.2 ps), and no
 unit is negative with ideal clocks. The misses of ideal-clock figures are
 listed under known issues in the README.
 
-Results of the release call
----------------------------
+Results of the layout call
+--------------------------
 
 The layout of this RTL comes from one call, ``make pnr PNR_JOBS=4
-NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2 SYNTH_THREADS=2`` on commit e39dea1,
-which passed in full. The border check passed on both builds with no
-failing net. The operand chain and the offer and take handshake of the
-first rename stage are the only nets between units that run logic on both
-sides, each with its rows in ``syn/alp_unit.sdc``. The check also judges
-the nets that leave a unit and reach a top-level output or a second unit,
-and every one of them leaves a flop:
+NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2 SYNTH_THREADS=2`` on commit 3c52c42.
+The border check passed on both builds with no failing net. The operand
+chain and the offer and take handshake of the first rename stage are the
+only nets between units that run logic on both sides, each with its rows in
+``syn/alp_unit.sdc``. The check also judges the nets that leave a unit and
+reach a top-level output or a second unit, and every one of them leaves a
+flop:
 
 - ``wb_ready`` of each writeback buffer into ``wb_ready`` of its allocator
   and read arbiter and into ``wb_int_ready`` or ``wb_fp_ready`` of rename
@@ -450,75 +452,88 @@ and every one of them leaves a flop:
   in the small) into rename, both allocators, both register caches and both
   read arbiters, and the further offer ``ck_avail_more`` into rename
 
-Every run passed. Cells are the placed standard cells without fill, and the
-area is theirs. Slacks are in ps at the slow (WC) and fast (BC) corners,
-from the call's table (``syn/pnr_table.py``):
+Fourteen of the 15 runs pass. The large rename unit misses setup at WC by
+2.9 ps, so the call fails. Cells are the placed standard cells without
+fill, and the area is theirs. Slacks are in ps at the slow (WC) and fast
+(BC) corners, from the call's table (``syn/pnr_table.py``):
 
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
-Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Proofs
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
-alp_top-small          317,062  41,828.7    55.3   +138.3    +37.4    +1,083.1  +11.5    0    0         23
-alp_rcache-int-large   166,555  19,236.7    58.9   +40.8     +67.9    +299.6    +29.3    0    0         1
-alp_regfile-int-large  104,202  14,909.8    57.6   +109.1    +49.2    +209.4    +21.9    0    0         9
-alp_regfile-fp-large   92,925   13,273.0    57.7   +109.1    +43.9    +208.2    +22.2    0    0         9
-alp_rename-large       149,347  16,731.0    61.6   +62.1     +56.9    +187.9    +14.7    0    0         1
-alp_alloc-int-large    75,269   8,623.4     55.9   +37.8     +42.6    +251.4    +6.3     0    0         1
-alp_rcache-fp-large    87,184   10,159.9    56.3   +48.1     +44.5    +202.8    +11.2    0    0         1
-alp_alloc-fp-large     65,761   7,531.2     55.8   +53.3     +42.1    +250.8    +7.4     0    0         1
-alp_ckpt-large         77,328   10,501.8    59.6   +105.2    +61.6    +215.9    +20.3    0    0         1
-alp_rdarb-int-large    39,247   4,443.9     76.0   +49.1     +36.4    +131.1    +5.9     0    0         1
-alp_wbuf-int-large     26,964   3,272.4     62.3   +92.6     +40.6    +282.2    +16.0    0    0         1
-alp_wbuf-fp-large      18,189   2,172.0     60.9   +108.3    +37.8    +289.9    +13.8    0    0         1
-alp_rdarb-fp-large     15,336   1,800.2     70.5   +57.0     +30.8    +132.3    +9.8     0    0         1
-alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    +8.5     0    0         1
-alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    0    0         1
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Proofs  Result
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
+alp_top-small          318,711  42,018.3    55.6   +209.6    +41.0    +1,127.7  +7.1     0    0         23      pass
+alp_rcache-int-large   166,555  19,236.7    58.9   +40.8     +67.9    +299.6    +29.3    0    0         1       pass
+alp_regfile-int-large  104,202  14,909.8    57.6   +109.1    +49.2    +209.4    +21.9    0    0         9       pass
+alp_regfile-fp-large   92,925   13,273.0    57.7   +109.1    +43.9    +208.2    +22.2    0    0         9       pass
+alp_rename-large       154,811  17,334.5    63.7   -2.9      +54.6    +172.3    +14.2    0    0         1       fail
+alp_alloc-int-large    75,269   8,623.4     55.9   +37.8     +42.6    +251.4    +6.3     0    0         1       pass
+alp_rcache-fp-large    87,184   10,159.9    56.3   +48.1     +44.5    +202.8    +11.2    0    0         1       pass
+alp_alloc-fp-large     65,761   7,531.2     55.8   +53.3     +42.1    +250.8    +7.4     0    0         1       pass
+alp_ckpt-large         77,328   10,501.8    59.6   +105.2    +61.6    +215.9    +20.3    0    0         1       pass
+alp_rdarb-int-large    39,247   4,443.9     76.0   +49.1     +36.4    +131.1    +5.9     0    0         1       pass
+alp_wbuf-int-large     26,964   3,272.4     62.3   +92.6     +40.6    +282.2    +16.0    0    0         1       pass
+alp_wbuf-fp-large      18,189   2,172.0     60.9   +108.3    +37.8    +289.9    +13.8    0    0         1       pass
+alp_rdarb-fp-large     15,336   1,800.2     70.5   +57.0     +30.8    +132.3    +9.8     0    0         1       pass
+alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    +8.5     0    0         1       pass
+alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    0    0         1       pass
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
 
-The tightest setup slack at WC is the large integer allocator (+37.8 ps),
-and the tightest hold slack the large integer read arbiter at BC (+5.9 ps).
-The reset meets recovery and removal in every run. The skews are setup and
-hold skew (setup / hold) of ``syn/pnr_corners.tcl`` on the final layout
-with its extracted parasitics:
+The large rename unit's worst path runs from a candidate tag input
+(``al_int_cand_tag``), which ends in the second stage's candidate flops
+(``rn2_int_cand_q``) with a split of 2,150 ps, through the hold buffers
+that the input's 50 ps minimum delay needs against the flop's clock. The
+repair of that run aims for 30 ps of setup slack in hand
+(``syn/pnr_unit.mk``), and detailed routing still took the path to
+-2.9 ps. The same run without that aim ended at -18.2 ps on the same path
+class (call on abbae69, the RTL of 3c52c42). The allocator holds the same
+candidate tags in flops of its own (``al_held_tag_q``, loaded in every
+cycle as rename's candidate flops are), so rename could take them from
+there, and the net would then leave a flop. That change is not made.
 
-=====================  =============  ============  =====================  =====================
-Run                    Skew WC        Skew BC       Recovery / removal WC  Recovery / removal BC
-=====================  =============  ============  =====================  =====================
-alp_top-small          200.4 / 182.0  107.7 / 97.7  +698.6 / +239.3        +1,331.4 / +104.6
-alp_rcache-int-large   30.8 / -30.4   23.6 / -23.7  +252.7 / +144.5        +732.4 / +67.8
-alp_regfile-int-large  22.8 / -32.1   7.2 / -25.8   +550.0 / +208.4        +864.8 / +105.2
-alp_regfile-fp-large   18.5 / -28.4   13.6 / -23.4  +380.2 / +197.4        +777.3 / +99.6
-alp_rename-large       28.0 / -28.1   17.8 / -16.9  +287.5 / +120.8        +744.5 / +60.7
-alp_alloc-int-large    22.6 / -21.3   15.5 / -15.4  +266.0 / +134.6        +748.2 / +57.8
-alp_rcache-fp-large    21.2 / -21.1   19.8 / -17.2  +511.2 / +128.6        +859.3 / +53.4
-alp_alloc-fp-large     25.6 / -24.8   18.0 / -19.2  +360.3 / +179.4        +798.4 / +77.8
-alp_ckpt-large         19.8 / -19.8   12.9 / -14.0  +468.8 / +86.5         +842.0 / +34.7
-alp_rdarb-int-large    14.2 / -14.4   8.2 / -13.7   +565.0 / +54.0         +879.7 / +27.2
-alp_wbuf-int-large     16.3 / -17.1   13.4 / -12.8  +1,034.6 / +81.7       +1,106.5 / +39.1
-alp_wbuf-fp-large      12.4 / -12.6   8.5 / -9.0    +1,000.5 / +48.1       +1,089.3 / +28.0
-alp_rdarb-fp-large     15.0 / -16.0   8.6 / -9.9    +988.1 / +72.3         +1,082.2 / +36.5
-alp_pwrmgr-large       13.4 / -13.4   9.3 / -9.3    +698.5 / +37.4         +946.1 / +24.7
-alp_csr-large          14.2 / -14.5   9.3 / -10.1   +581.4 / +71.2         +895.9 / +38.7
-=====================  =============  ============  =====================  =====================
+The tightest setup slack of the passing runs at WC is the large integer
+allocator (+37.8 ps), and the tightest hold slack the large integer read
+arbiter at BC (+5.9 ps). The reset meets recovery and removal in every run.
+The skews are setup and hold skew (setup / hold) of
+``syn/pnr_corners.tcl`` on the final layout with its extracted parasitics:
+
+=====================  =============  =============  =====================  =====================
+Run                    Skew WC        Skew BC        Recovery / removal WC  Recovery / removal BC
+=====================  =============  =============  =====================  =====================
+alp_top-small          224.0 / 202.1  122.9 / 111.6  +426.2 / +324.4        +1,214.2 / +148.4
+alp_rcache-int-large   30.8 / -30.4   23.6 / -23.7   +252.7 / +144.5        +732.4 / +67.8
+alp_regfile-int-large  22.8 / -32.1   7.2 / -25.8    +550.0 / +208.4        +864.8 / +105.2
+alp_regfile-fp-large   18.5 / -28.4   13.6 / -23.4   +380.2 / +197.4        +777.3 / +99.6
+alp_rename-large       25.1 / -22.9   21.0 / -17.4   +249.1 / +122.2        +750.7 / +51.0
+alp_alloc-int-large    22.6 / -21.3   15.5 / -15.4   +266.0 / +134.6        +748.2 / +57.8
+alp_rcache-fp-large    21.2 / -21.1   19.8 / -17.2   +511.2 / +128.6        +859.3 / +53.4
+alp_alloc-fp-large     25.6 / -24.8   18.0 / -19.2   +360.3 / +179.4        +798.4 / +77.8
+alp_ckpt-large         19.8 / -19.8   12.9 / -14.0   +468.8 / +86.5         +842.0 / +34.7
+alp_rdarb-int-large    14.2 / -14.4   8.2 / -13.7    +565.0 / +54.0         +879.7 / +27.2
+alp_wbuf-int-large     16.3 / -17.1   13.4 / -12.8   +1,034.6 / +81.7       +1,106.5 / +39.1
+alp_wbuf-fp-large      12.4 / -12.6   8.5 / -9.0     +1,000.5 / +48.1       +1,089.3 / +28.0
+alp_rdarb-fp-large     15.0 / -16.0   8.6 / -9.9     +988.1 / +72.3         +1,082.2 / +36.5
+alp_pwrmgr-large       13.4 / -13.4   9.3 / -9.3     +698.5 / +37.4         +946.1 / +24.7
+alp_csr-large          14.2 / -14.5   9.3 / -10.1    +581.4 / +71.2         +895.9 / +38.7
+=====================  =============  =============  =====================  =====================
 
 Setup skew is the late launch against the early capture latency, and hold
 skew the early launch against the late capture latency, of the worst pair
 joined by a path, less the clock reconvergence pessimism. The timer's skew
 report adds the clock uncertainty, which the script takes off. In the small
-top level the worst setup pair is a bank clock enable register of the power
-manager (``u_file_fp.wr_en_q``) and the FP register file's bank clock gate
-that it enables. The gates sit near the root of the tree, so the gate's
-clock pin is at 174.7 ps of latency at WC against 383.5 ps at the register.
-That check is the gate's enable setup, and it is met. A negative hold skew
-is a pair whose capture clock is later than its launch clock, which takes
-from the hold slack.
+top level the worst setup pair is a bank power flop of the power manager
+(``pm_bank_on``) and the FP register file's bank clock gate that it
+enables. The gates sit near the root of the tree, so the gate's clock pin
+is at 154.2 ps of latency at WC against 386.3 ps at the flop. That check is
+the gate's enable setup, and it is met. A negative hold skew is a pair
+whose capture clock is later than its launch clock, which takes from the
+hold slack.
 
 All 53 proofs pass: 29 from reset and the 24 bank arrays behind the RAM
-wrapper, which has no reset, from every power-up. The longest is the small
-top level's rename unit (206 s) and the largest in memory the large rename
-unit (3.9 GB). 16 proofs let the netlist take any value where the RTL
-leaves an x: the integer bank arrays of both builds (reads past the last of
-36 or 40 entries), the rename units and the FP read arbiters (an index past
-an array's last entry). Cut port bits:
+wrapper, which has no reset, from every power-up. The longest is the large
+integer cache (185 s) and the largest in memory the large rename unit
+(4.0 GB). 16 proofs let the netlist take any value where the RTL leaves an
+x: the integer bank arrays of both builds (reads past the last of 36 or 40
+entries), the rename units and the FP read arbiters (an index past an
+array's last entry). Cut port bits:
 
 - The small top level's proof with its units as boxes cuts 363 input bits
   that no unit's netlist reads (the integer cache's fill inputs, the low tag
@@ -526,9 +541,6 @@ an array's last entry). Cut port bits:
 - The register files' proofs cut 1 to 3 bank array inputs (a read address
   bit past a 32-entry bank's index, and ``pwr_ack``, which the arrays read
   only in simulation).
-- Both allocators of the small top level lose the driver of
-  ``al_group_cap[1]`` in layout, which the power manager does not read, so
-  their proofs cut that output bit.
 
 ``make gatesim`` on the call's small netlist passes (Gate-level
 simulation).

@@ -8,17 +8,11 @@ delayed-write queue. A bank power manager gates empty banks and holds the banks
 of a thread stalled on a long miss in retention. The RTL is Verilog-2005, with
 SystemVerilog only in the bound checkers under `rtl/sva/`.
 
-Version 1.9, not a release. The register map has no version field, and the ID
-register reads the constant 0x414C5001 (`doc/registers.rst`). This version
-lets a group that its checkpoints cover enter the second rename stage in
-every cycle that registers and credit allow, counts the events of a result's
-bus cycle in the register cache's insert count, and shortens the paths that
-the repairs of version 1.7 lengthened. Every layout run of this RTL
-passes, with every net routed, no router DRC violation, no negative setup,
-hold, recovery or removal slack at either corner and every equivalence proof
-passing, but the runs come from three `make pnr` calls and no single call
-covers the whole tree (Layout below), so this version is not called a
-release.
+Version 1.10, not a release: one run of `make pnr` misses setup by 2.9 ps
+(Layout below). The register map has no version field, and the ID register
+reads the constant 0x414C5001 (`doc/registers.rst`). In this version a
+move chained onto the new register of a move that failed its count check
+is eliminated only while that register's count stays within seven.
 
 ```
  rename bus --> RENAME (RN1, RN2) ----------------------------> renamed groups
@@ -169,27 +163,29 @@ passes only.
 A test that fails is listed in `dv/known_failures.txt` with its reason, and
 then prints `KNOWN-FAIL` and does not fail the run.
 
-Wall times of one `.ci/run` of commit 473bbcc on a clean clone, on an
-8-core machine (`build/ci/times.txt`). The run took about 25 minutes.
+Wall times of one `.ci/run` of commit d9e4513 on a clean clone with an
+empty `HOME`, on an 8-core machine (`build/ci/times.txt`), with the packages
+already installed. This version adds 5 top-level tests and 4 rename unit
+runs to it.
 
 | Target | Result | Wall time |
 |---|---|---|
-| `make lint` | 4 passed | 153 s |
-| `make elab` | 2 passed | 5 s |
-| `make test` | 805 passed, 3 known failures | 641 s |
-| `make coverage` | 143 passed | 15 s |
-| `make formal` | 14 passed | 174 s |
-| `make mutants` | 37 passed | 468 s |
-| Whole run, with the package installs | 1005 passed, 0 failed | |
+| `make lint` | 4 passed | 149 s |
+| `make elab` | 2 passed | 6 s |
+| `make test` | 892 passed, 5 known failures | 561 s |
+| `make coverage` | 147 passed | 14 s |
+| `make formal` | 14 passed | 100 s |
+| `make mutants` | 37 passed | 450 s |
+| Whole run | 1096 passed, 0 failed | 1,280 s |
 
 ## Measured results
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of one `make test` run (`dv/run_top.sh`) on commit 41ebcae,
-whose RTL differs from this version's only in the form of rename's output
-credit count, which keeps every cycle. The `.ci/run` of this version runs the
-same tests again.
+top-level tests of one `make test` run on commit abbae69, whose RTL and
+tests are those of this version (`make lint elab test coverage formal
+mutants` in one `OUT` folder). The `.ci/run` of this version runs the same
+tests again.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -205,7 +201,7 @@ same tests again.
 | The same, two threads (large) and the random one-thread mix (small) | 0.06% | 0.01% | under 2% | `make test` (`measure_read_2t_large`, `measure_read_1t_small`) |
 | Gated or retained integer bank-cycles, one thread in a long-miss stall, reset floors | 50.8% (occupancy 28%, at most 34%) | 48.9% (occupancy 37%) | at least 40% with occupancy under half | `make test` (`measure_long_miss`) |
 | Rename of the running thread over that stall | 1.59 micro-ops per cycle, 6.79 per counted cycle | one thread | reported | `make test` (`measure_long_miss`) |
-| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (114 tests, e.g. `measure_long_miss_large`) | 2 cycles (90 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
+| Longest rename stall on a waking bank, over the top-level tests with acknowledges within the interface's delay | 2 cycles (117 tests, e.g. `measure_long_miss_large`) | 2 cycles (92 tests, e.g. `dr30_gating_takeback_small`) | at most 4 | `make test` (every top-level test) |
 
 The operand share counts operands read: one for each requested operand of
 a slot that was not replayed, with `ZERO_TAG` operands left out and
@@ -251,15 +247,15 @@ which the banks power up (`doc/test_plan.rst`). Each top-level test fails on
 a longer stall.
 
 Synthesis per unit at the slow corner with `syn/alp_unit.sdc`, slacks in
-ps, from the synthesis steps of the `make pnr` calls on commits 41ebcae
-and 6094da4 (the rename unit), whose large units are those of this version. The
-estimate is the synthesizer's own figure after an estimate of wires, clock
-tree and port buffers, and a run passes on it. The ideal-clock figure is its
-timing before layout buffering, printed beside it.
+ps, from the synthesis step of the `make pnr` call on commit 3c52c42, whose
+RTL is that of this version. The estimate is the synthesizer's own figure
+after an estimate of wires, clock tree and port buffers, and a run passes on
+it. The ideal-clock figure is its timing before layout buffering, printed
+beside it.
 
 | Unit (large) | Ideal / estimate | Unit (large) | Ideal / estimate |
 |---|---|---|---|
-| alp_rename | +9.3 / +8.7 | alp_rcache int | +37.6 / +24.6 |
+| alp_rename | +22.5 / +7.0 | alp_rcache int | +37.6 / +24.6 |
 | alp_ckpt | +99.5 / +83.1 | alp_rcache fp | +11.1 / +23.6 |
 | alp_alloc int | +62.8 / +33.5 | alp_rdarb int | +50.6 / +4.9 |
 | alp_alloc fp | +23.1 / +31.3 | alp_rdarb fp | +42.7 / +6.9 |
@@ -267,64 +263,61 @@ timing before layout buffering, printed beside it.
 | alp_regfile fp | +188.5 / +2.2 | alp_wbuf fp | +86.3 / +7.9 |
 | alp_pwrmgr | +66.0 / +95.0 | alp_csr | +213.5 / +163.5 |
 
-The small top level's synthesis step gives +48.0 / +35.3 ps (e39dea1). The small FP
-allocator gives +203.2 / +131.9 ps (`make synth-unit UNIT=alp_alloc
-BUILD=small PARAMS=IS_FP=1`). Every run meets the period by the estimate.
-`make synth` of the whole top level gives -195.9 ps on ideal clocks and
-+3.8 ps on the estimate for the large build (698,786 cells, on 6094da4,
-whose large build differs from this version's only in a branch it does
-not elaborate), and +10.2 / +2.5 ps (+49.9 / +10.7 ps on 6094da4, before the allocator's need select changed) for the
-small build (257,090 cells). The ideal-clock misses are listed under
-known issues.
+The synthesis step of the same call gives +58.5 / +25.6 ps for the small
+top level. The small FP allocator gives +203.2 / +131.9 ps (`make
+synth-unit UNIT=alp_alloc BUILD=small PARAMS=IS_FP=1` on abbae69). Every run
+meets the period by the estimate. `make synth` of the whole top level on
+abbae69, whose RTL is that of this version, gives -161.8 ps on ideal clocks
+and +4.9 ps on the estimate for the large build (698,525 cells), and
++89.0 / +24.6 ps for the small build (257,934 cells). The ideal-clock misses
+are listed under known issues.
 
 Layout on ASAP7 at 400 MHz, slacks in ps at the slow (WC) and fast (BC)
-corners. The runs come from three calls (`doc/physical.rst`): `make pnr
-PNR_JOBS=3 NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2` on 41ebcae, whose large
-rename unit missed setup at WC by 1.8 ps, `make pnr PNR_RUN="alp_rename-large
-alp_top-small"` on 6094da4, after the rename unit's credit select, and `make
-pnr PNR_RUN="alp_top-small"` on e39dea1, after the allocator's need select.
-The 13 other large units have the RTL of this version, but for a four-bank
-branch of the allocator that the large build does not elaborate. The border check
-passed on both builds in all three calls with no failing net.
+corners, from one call, `make pnr PNR_JOBS=4 NUM_CORES=2 EQ_BUDGET_S=1800
+EQ_JOBS=2 SYNTH_THREADS=2` on commit 3c52c42 (`doc/physical.rst`). The small
+build is laid out whole and the large build unit by unit. The border check
+passed on both builds with no failing net. The layout uses no ECO or metal
+change.
 
-| Run | Commit | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+| Run | Cells | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| alp_top-small | e39dea1 | 317,062 | +138.3 | +37.4 | +1,083.1 | +11.5 | 0 | 0 | pass |
-| alp_rcache-int-large | 41ebcae | 166,555 | +40.8 | +67.9 | +299.6 | +29.3 | 0 | 0 | pass |
-| alp_regfile-int-large | 41ebcae | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 0 | 0 | pass |
-| alp_regfile-fp-large | 41ebcae | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 0 | 0 | pass |
-| alp_rename-large | 6094da4 | 149,347 | +62.1 | +56.9 | +187.9 | +14.7 | 0 | 0 | pass |
-| alp_alloc-int-large | 41ebcae | 75,269 | +37.8 | +42.6 | +251.4 | +6.3 | 0 | 0 | pass |
-| alp_rcache-fp-large | 41ebcae | 87,184 | +48.1 | +44.5 | +202.8 | +11.2 | 0 | 0 | pass |
-| alp_alloc-fp-large | 41ebcae | 65,761 | +53.3 | +42.1 | +250.8 | +7.4 | 0 | 0 | pass |
-| alp_ckpt-large | 41ebcae | 77,328 | +105.2 | +61.6 | +215.9 | +20.3 | 0 | 0 | pass |
-| alp_rdarb-int-large | 41ebcae | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 0 | 0 | pass |
-| alp_wbuf-int-large | 41ebcae | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 0 | 0 | pass |
-| alp_wbuf-fp-large | 41ebcae | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 0 | 0 | pass |
-| alp_rdarb-fp-large | 41ebcae | 15,336 | +57.0 | +30.8 | +132.3 | +9.8 | 0 | 0 | pass |
-| alp_pwrmgr-large | 41ebcae | 11,448 | +184.7 | +34.3 | +229.0 | +8.5 | 0 | 0 | pass |
-| alp_csr-large | 41ebcae | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 0 | 0 | pass |
+| alp_top-small | 318,711 | +209.6 | +41.0 | +1,127.7 | +7.1 | 0 | 0 | pass | pass |
+| alp_rcache-int-large | 166,555 | +40.8 | +67.9 | +299.6 | +29.3 | 0 | 0 | pass | pass |
+| alp_regfile-int-large | 104,202 | +109.1 | +49.2 | +209.4 | +21.9 | 0 | 0 | pass | pass |
+| alp_regfile-fp-large | 92,925 | +109.1 | +43.9 | +208.2 | +22.2 | 0 | 0 | pass | pass |
+| alp_rename-large | 154,811 | -2.9 | +54.6 | +172.3 | +14.2 | 0 | 0 | pass | fail |
+| alp_alloc-int-large | 75,269 | +37.8 | +42.6 | +251.4 | +6.3 | 0 | 0 | pass | pass |
+| alp_rcache-fp-large | 87,184 | +48.1 | +44.5 | +202.8 | +11.2 | 0 | 0 | pass | pass |
+| alp_alloc-fp-large | 65,761 | +53.3 | +42.1 | +250.8 | +7.4 | 0 | 0 | pass | pass |
+| alp_ckpt-large | 77,328 | +105.2 | +61.6 | +215.9 | +20.3 | 0 | 0 | pass | pass |
+| alp_rdarb-int-large | 39,247 | +49.1 | +36.4 | +131.1 | +5.9 | 0 | 0 | pass | pass |
+| alp_wbuf-int-large | 26,964 | +92.6 | +40.6 | +282.2 | +16.0 | 0 | 0 | pass | pass |
+| alp_wbuf-fp-large | 18,189 | +108.3 | +37.8 | +289.9 | +13.8 | 0 | 0 | pass | pass |
+| alp_rdarb-fp-large | 15,336 | +57.0 | +30.8 | +132.3 | +9.8 | 0 | 0 | pass | pass |
+| alp_pwrmgr-large | 11,448 | +184.7 | +34.3 | +229.0 | +8.5 | 0 | 0 | pass | pass |
+| alp_csr-large | 5,253 | +191.0 | +25.3 | +228.6 | +14.3 | 0 | 0 | pass | pass |
 
-Every run routes every net with no router DRC violation and meets setup,
-hold, recovery and removal at both corners. All 53 proofs of the call on
-41ebcae, the proofs of the rename unit on 6094da4 and all 23 of the small
-top level on e39dea1 pass. `make gatesim` on the small netlist of e39dea1
-passes: 675 of 675 checks known after reset from X, unknown outputs
-reported without reset, `rand_init_small` passing, and the planted faults
-G1 to G3 caught.
+Every run routes every net with no router DRC violation and meets hold,
+recovery and removal at both corners. Every run but the large rename unit
+meets setup at both corners. That unit misses setup at WC by 2.9 ps on a
+candidate tag input behind its hold buffers, so the call fails (known
+issues). All 53 equivalence proofs of the call pass. `make gatesim` on its
+small netlist passes: 675 of 675 checks known after reset from X, unknown
+outputs reported without reset, `rand_init_small` passing, and the planted
+faults G1 to G3 caught.
 
 ### Verification
 
-The results below come from the `.ci/run` of commit 2a0622b unless a row
-says otherwise. `make formal`, `make coverage` and `make mutants` run again
-in the `.ci/run` of this version. The mutant proofs named below were run
-apart from it, with `dv/mutants/eqy/run.sh` (outside the make targets).
+The results below come from the `make formal`, `make coverage` and `make
+mutants` of the run on commit abbae69 named above. The mutant proofs named
+below were run apart from it, with `dv/mutants/eqy/run.sh` (outside the
+make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Formal proofs | 12 of 12 pass, every proof unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). The two runs of the assertion self-test fire on their deliberate faults. `make formal` passed 14 of 14 (the 12 proofs and the two self-test runs) on commit 1b69d12, after the turn on contested checkpoints, and runs again in the `.ci/run` of this version. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 to be killed by their tests. The proofs of M05, M12 and M26 (rename) and their variants were run again on 6094da4, after the new thread choice and the credit select, and those of M22 and M23 (checkpoint unit) on ed785f7, whose checkpoint unit is that of this version, and all pass, with every variant found unequal | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core`, both builds merged | 99.9% of line points and 99.7% of branch points (large 99.9% / 99.5%, small 99.1% / 97.2%) on 2a0622b. Every cover point of the test plan was hit | `make coverage` |
+| Formal proofs | 12 of 12 pass. Nine proofs are unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). Three cover runs reach their covers within 16, 16 and 12 cycles. The two runs of the assertion self-test fire on their deliberate faults, so `make formal` passes 14 of 14. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 killed by their tests. The proofs of M05, M12, M16 and M26 (rename) and their variants were run again on 2586ce6, whose rename unit is that of this version, and those of M22 and M23 (checkpoint unit) on ed785f7, whose checkpoint unit is that of this version. All pass, and every variant was found unequal | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core` and `rtl/include`, both builds merged | 99.9% of line points (872 of 873) and 99.9% of branch points (699 of 700), large 99.5% / 99.3%, small 98.5% / 94.3%, with every exclusion given its reason (`doc/coverage.rst`). Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
@@ -332,29 +325,33 @@ The mutants are deliberate test bugs, applied only to copies of the tree
 
 ## Known issues
 
-- Timing on ideal clocks is not closed, although every unit and both top
-  levels meet the period by the synthesizer's estimate, and some figures
-  are still worse than on e176f3c, before the repairs of version 1.7. This
-  is the second attempt at them. The large FP register cache gives
-  +11.1 ps (+62.6 ps on e176f3c) from a request tag to the hit, where each
-  tag bit drives about 40 loads. Its compare on one-hot lines of each
-  two-bit tag field gave +31.2 ps before the use-count change, which leaves
-  the lookup as it was. The large integer arbiter gives +50.6 ps (+64.5),
-  and a grant formed in one step that gave +54.2 ps lost 2 to 11 ps on the
-  other three arbiter classes and was not kept. The large rename unit gives
-  +9.3 ps (+22.6) on a path from the second stage's root tags to the
-  checkpoint write map that this version did not change, and +27.9 ps on
-  the same RTL before the credit select. `make synth` gives -195.9 ps on the large build (-100.7 ps on
-  e176f3c), from the integer cache's registered use events to its count
-  read flops (`rc_use_tag_q` to `rc_rd_count_q`), the 32-event count of
-  the use table and its select by the bus tag, a path this version did not
-  change, and +10.2 ps on the small build (+93.3), from the FP
-  allocator's count flops to the integer allocator's kept candidate flops,
-  where the same RTL but the allocator's need select gave +49.9 ps. The
-  large integer cache
-  (+37.6 ps), the small FP allocator (+203.2 ps), the checkpoint unit, the
-  power manager and the large integer allocator meet their figures of
-  e176f3c.
+- The large rename unit misses setup at WC by 2.9 ps in the layout call on
+  3c52c42 (`make pnr`), so `make pnr` does not pass in full and this
+  version is not a release. Every other run passes, and every proof of the
+  call passes. The path runs from a candidate tag input
+  (`al_int_cand_tag`), which ends in the second stage's candidate flops,
+  through the hold buffers that its 50 ps minimum delay needs against the
+  flop's clock. This is the second attempt at this layout: the same RTL
+  gave -18.2 ps on the same path class before its repair aimed for 30 ps
+  in hand (`syn/pnr_unit.mk`). The allocator holds the same candidate tags
+  in flops of its own (`al_held_tag_q`), and taking them from there would
+  make the net leave a flop. That change is not made.
+- `make synth` of the large top level misses the period on ideal clocks by
+  161.8 ps (+4.9 ps on the estimate), from the cache use table's registered
+  use events to its count read flops (`rc_use_tag_q` to `rc_rd_count_q`),
+  through the event count and its select by the bus tag. Every unit and the
+  small top level meet the period on ideal clocks and by the estimate,
+  which is what a run passes on. Some ideal-clock figures are below those
+  of e176f3c (in parentheses), after the second attempt at them: the large
+  FP register cache gives +11.1 ps (+62.6 ps) from a request tag to the
+  hit, where each tag bit drives about 40 loads, the large integer arbiter
+  +50.6 ps (+64.5 ps), the large rename unit +22.5 ps (+22.6 ps), from the
+  allocator's candidate valid bits to the checkpoint reserve, and the small
+  top level in `make synth` +89.0 ps (+93.3 ps). The large top level gives
+  -161.8 ps (-100.7 ps). These come from the synthesis step of the `make
+  pnr` call on 3c52c42 and from `make synth` on abbae69. A grant formed in
+  one step gave +54.2 ps on the large integer arbiter but lost 2 to 11 ps
+  on the other three arbiter classes, and was not kept.
 - The deep-window read tests with random issue order fail their mix check:
   45.4% (large, written once), 45.3% (small, written once) and 47.5%
   (small, one rewrite in 48) of operands are produced within three cycles,
