@@ -370,7 +370,8 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   92.1% (deep) and 100.0% (oldest first) on the small build and 99.1% on
   the large build's deep row, on a copy of the RTL with the unit model
   changed to match, and is not in the design. This is the second attempt at
-  this target. The probe ran `dv/run_top.sh` outside the test list.
+  this target. The probe ran `dv/run_top.sh` outside the test list on
+  d9e4513, whose cache is that of this version.
 - A group that needs two checkpoints can wait while the other thread takes
   every checkpoint as it is freed one at a time, because a covered group
   always enters the second rename stage and no contest arises while only
@@ -405,7 +406,8 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   shared rank (design review DR-34, `make test`), and a top-level stimulus
   that steers releases into chosen banks is not written.
 - A probe of `measure_rename_small` on seeds 100 to 199, outside the test
-  list (`dv/run_top.sh`), measures below 4.00 on 19 seeds (3.995 to
+  list (`dv/run_top.sh`, on d9e4513, before the share change, which the
+  small build's groups of four cannot reach), measures below 4.00 on 19 seeds (3.995 to
   3.999). It finds 14 counted cycles with ready low on 13 seeds. A traced
   one is lost to rename's candidate need, an upper bound by design (DR-9),
   in the group ahead of the waiting one, which stalls in the first stage
