@@ -35,8 +35,8 @@ set to_flop_split 2150
 
 # Ports of nets that leave a flop of the driving unit, per unit
 set from_flop {
-    alp_alloc {wb_ready ck_thread_live rn_pick_tid al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_short al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
-    alp_rename {wb_int_ready wb_fp_ready ck_thread_live rn_pick_tid al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_more ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
+    alp_alloc {wb_ready ck_thread_live rn_pick_tid al_held_tag al_count al_free_valid al_free_tag al_offer_bank al_gate_cap al_bank_spare al_written al_held_bank al_short al_err_underflow al_err_wfree rn_alloc_valid rn_alloc_tag rn_alloc_tid rn_share_valid rn_share_tag pm_bank_on pm_bank_waking al_bank_live al_bank_awaiting}
+    alp_rename {wb_int_ready wb_fp_ready ck_thread_live rn_pick_tid al_int_held_tag al_fp_held_tag al_int_written al_fp_written rn_alloc_tid rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag rn_int_share_valid rn_int_share_tag rn_fp_share_valid rn_fp_share_tag rn_int_use_valid rn_int_use_tag rn_fp_use_valid rn_fp_use_tag rn_ck_write rn_ck_write_id rn_ck_write_tid rn_err_credit rn_err_proto al_int_count al_fp_count ck_avail_valid ck_avail_more ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag cs_move_en cs_zero_en}
     alp_ckpt {ck_thread_live rn_ck_tid ck_avail_valid ck_avail_more ck_avail_id ck_restore_valid ck_restore_map ck_walk_busy ck_walk_valid ck_walk_step ck_walk_tag ck_free_count ck_err rn_ck_write rn_ck_write_id rn_ck_write_tid}
     alp_csr {cs_move_en cs_zero_en cs_rc_int_en cs_rc_fp_en cs_gate_en cs_gate_delay cs_gate_headroom cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm cs_ret_en cs_ret_idle cs_err_set rc_int_err_fill rc_fp_err_fill ck_free_count pm_int_bank_state pm_fp_bank_state}
     alp_pwrmgr {wb_int_ready wb_fp_ready pm_int_bank_offer pm_fp_bank_offer pm_int_bank_waking pm_fp_bank_waking pm_int_bank_wr_ok pm_fp_bank_wr_ok pm_int_bank_closing pm_fp_bank_closing pm_int_bank_rd_ok pm_fp_bank_rd_ok pm_int_bank_on pm_fp_bank_on pm_int_bank_state pm_fp_bank_state al_int_offer_bank al_fp_offer_bank al_int_gate_cap al_fp_gate_cap al_int_held_bank al_fp_held_bank al_int_short al_fp_short al_int_bank_live al_fp_bank_live al_int_bank_awaiting al_fp_bank_awaiting wb_int_wb1_valid wb_int_wb1_tag wb_fp_wb1_valid wb_fp_wb1_tag ra_int_rd_en ra_fp_rd_en ra_int_bank_req ra_fp_bank_req cs_gate_en cs_gate_delay cs_gate_headroom cs_ret_en cs_ret_idle al_int_bank_spare al_fp_bank_spare cs_int_floor cs_fp_floor cs_int_floor_lm cs_fp_floor_lm rn_int_alloc_valid rn_int_alloc_tag rn_fp_alloc_valid rn_fp_alloc_tag pw_int_iso pw_fp_iso}
@@ -53,7 +53,7 @@ set from_flop {
 # arbiter's R2 registers and the cache's fill registers.
 set to_flop {
     alp_alloc {al_cand_tag al_group_cap}
-    alp_rename {al_int_cand_tag al_fp_cand_tag rn_ck_write_map rn_ev_uops rn_ev_stall}
+    alp_rename {rn_ck_write_map rn_ev_uops rn_ev_stall}
     alp_ckpt {rn_ck_write_map}
     alp_csr {cs_ev_count}
     alp_pwrmgr {pm_int_bank_clk_en pm_fp_bank_clk_en pm_ev_gated_int pm_ev_gated_fp pm_ev_ret_int pm_ev_ret_fp pm_ev_wake al_int_group_cap al_fp_group_cap wb_int_wr_en wb_fp_wr_en wb_int_bank_req wb_fp_bank_req}

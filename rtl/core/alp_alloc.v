@@ -8,6 +8,7 @@ module alp_alloc (
     rn_pick_take,
     al_cand_valid,
     al_cand_tag,
+    al_held_tag,
     rn_alloc_tid,
     rn_alloc_valid,
     rn_alloc_tag,
@@ -65,6 +66,7 @@ module alp_alloc (
   input rn_pick_take;
   output [RN_WIDTH-1:0] al_cand_valid;
   output [RN_WIDTH*TAG_W-1:0] al_cand_tag;
+  output [RN_WIDTH*TAG_W-1:0] al_held_tag;  // the offer's tags, a cycle late
 
   // RENAME OUTPUT EVENTS
   input [THREAD_W-1:0] rn_alloc_tid;
@@ -518,6 +520,7 @@ module alp_alloc (
 
   assign al_cand_valid = cand_valid;
   assign al_cand_tag   = cand_tag;
+  assign al_held_tag   = al_held_tag_q;
 
   // Banks of the offer, registered for the power manager. A bank it gates
   // on this figure may still be taken by the current offer, and the held

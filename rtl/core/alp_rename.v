@@ -35,9 +35,9 @@ module alp_rename (
     rn_pick_int_need,
     rn_pick_fp_need,
     al_int_cand_valid,
-    al_int_cand_tag,
+    al_int_held_tag,
     al_fp_cand_valid,
-    al_fp_cand_tag,
+    al_fp_held_tag,
     rn_alloc_tid,
     rn_int_alloc_valid,
     rn_int_alloc_tag,
@@ -156,9 +156,9 @@ module alp_rename (
   output [RN_CNT_W-1:0] rn_pick_int_need;
   output [RN_CNT_W-1:0] rn_pick_fp_need;
   input [W-1:0] al_int_cand_valid;
-  input [W*TAG_W-1:0] al_int_cand_tag;
+  input [W*TAG_W-1:0] al_int_held_tag;
   input [W-1:0] al_fp_cand_valid;
-  input [W*TAG_W-1:0] al_fp_cand_tag;
+  input [W*TAG_W-1:0] al_fp_held_tag;
 
   // ALLOCATION AND SHARING
   output [THREAD_W-1:0] rn_alloc_tid;
@@ -906,8 +906,8 @@ module alp_rename (
       .rn1_prior_count   (rn1_prior_count),
       .rn1_branch_mask   (rn1_branch_mask),
       .rn1_slot_ckpt     (rn1_slot_ckpt),
-      .al_int_cand_tag   (al_int_cand_tag),
-      .al_fp_cand_tag    (al_fp_cand_tag),
+      .al_int_held_tag   (al_int_held_tag),
+      .al_fp_held_tag    (al_fp_held_tag),
       .ck_avail_id       (ck_avail_id),
       .al_int_written    (al_int_written),
       .al_fp_written     (al_fp_written),

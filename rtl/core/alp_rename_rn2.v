@@ -34,8 +34,8 @@ module alp_rename_rn2 (
     rn1_prior_count,
     rn1_branch_mask,
     rn1_slot_ckpt,
-    al_int_cand_tag,
-    al_fp_cand_tag,
+    al_int_held_tag,
+    al_fp_held_tag,
     ck_avail_id,
     al_int_written,
     al_fp_written,
@@ -125,8 +125,8 @@ module alp_rename_rn2 (
   input [W*COUNT_W-1:0] rn1_prior_count;
   input [CKPT_PER_GROUP*W-1:0] rn1_branch_mask;
   input [W*CKPT_W-1:0] rn1_slot_ckpt;
-  input [W*TAG_W-1:0] al_int_cand_tag;
-  input [W*TAG_W-1:0] al_fp_cand_tag;
+  input [W*TAG_W-1:0] al_int_held_tag;
+  input [W*TAG_W-1:0] al_fp_held_tag;
   input [CKPT_PER_GROUP*CKPT_W-1:0] ck_avail_id;
 
   // RESULT STATE
@@ -200,8 +200,6 @@ module alp_rename_rn2 (
   reg [W*W-1:0] rn2_anc_q;
   reg [W*W-1:0] rn2_imm_move_q;
   reg [READS*TAG_W-1:0] rn2_map_tag_q;
-  reg [W*TAG_W-1:0] rn2_int_cand_q;
-  reg [W*TAG_W-1:0] rn2_fp_cand_q;
   reg [CKPT_PER_GROUP*W-1:0] rn2_branch_mask_q;
   reg [W*TAG_W-1:0] rn2_root_tag;
 
@@ -233,16 +231,6 @@ module alp_rename_rn2 (
       rn2_ckpt_id       <= ck_avail_id;
       rn2_slot_ckpt     <= rn1_slot_ckpt;
     end
-  end
-
-  // CANDIDATE TAGS
-  // The offered tags are loaded in every cycle with no select ahead of the
-  // flops, because their border split leaves 350 ps and the fast corner's
-  // hold buffers take most of it. The group in RN2 reads them only in the
-  // cycle after its take.
-  always @(posedge clk) begin
-    rn2_int_cand_q <= al_int_cand_tag;
-    rn2_fp_cand_q  <= al_fp_cand_tag;
   end
 
   // ROOT TAGS FOR RN1
@@ -447,8 +435,8 @@ module alp_rename_rn2 (
       .sh_on_zero        (sh_on_zero),
       .sh_fail_sel       (sh_fail_sel),
       .sh_share          (sh_share),
-      .as_int_cand_tag   (rn2_int_cand_q),
-      .as_fp_cand_tag    (rn2_fp_cand_q),
+      .as_int_cand_tag   (al_int_held_tag),
+      .as_fp_cand_tag    (al_fp_held_tag),
       .as_dst_tag        (rn2_dst_tag),
       .as_src_tag        (rn2_src_tag),
       .as_src_ready      (rn2_src_ready),

@@ -224,9 +224,9 @@ module alp_top (
   wire [RN_CNT_W-1:0] rn_pick_int_need;
   wire [RN_CNT_W-1:0] rn_pick_fp_need;
   wire [RN_WIDTH-1:0] al_int_cand_valid;
-  wire [RN_WIDTH*TAG_W-1:0] al_int_cand_tag;
+  wire [RN_WIDTH*TAG_W-1:0] al_int_held_tag;
   wire [RN_WIDTH-1:0] al_fp_cand_valid;
-  wire [RN_WIDTH*TAG_W-1:0] al_fp_cand_tag;
+  wire [RN_WIDTH*TAG_W-1:0] al_fp_held_tag;
   wire [THREAD_W-1:0] rn_alloc_tid;
   wire [RN_WIDTH-1:0] rn_int_alloc_valid;
   wire [RN_WIDTH*TAG_W-1:0] rn_int_alloc_tag;
@@ -433,9 +433,9 @@ module alp_top (
       .rn_pick_int_need  (rn_pick_int_need),
       .rn_pick_fp_need   (rn_pick_fp_need),
       .al_int_cand_valid (al_int_cand_valid),
-      .al_int_cand_tag   (al_int_cand_tag),
+      .al_int_held_tag   (al_int_held_tag),
       .al_fp_cand_valid  (al_fp_cand_valid),
-      .al_fp_cand_tag    (al_fp_cand_tag),
+      .al_fp_held_tag    (al_fp_held_tag),
       .rn_alloc_tid      (rn_alloc_tid),
       .rn_int_alloc_valid(rn_int_alloc_valid),
       .rn_int_alloc_tag  (rn_int_alloc_tag),
@@ -529,7 +529,8 @@ module alp_top (
       .rn_pick_need    (rn_pick_int_need),
       .rn_pick_take    (rn_pick_take),
       .al_cand_valid   (al_int_cand_valid),
-      .al_cand_tag     (al_int_cand_tag),
+      .al_cand_tag     (),
+      .al_held_tag     (al_int_held_tag),
       .rn_alloc_tid    (rn_alloc_tid),
       .rn_alloc_valid  (rn_int_alloc_valid),
       .rn_alloc_tag    (rn_int_alloc_tag),
@@ -575,7 +576,8 @@ module alp_top (
       .rn_pick_need    (rn_pick_fp_need),
       .rn_pick_take    (rn_pick_take),
       .al_cand_valid   (al_fp_cand_valid),
-      .al_cand_tag     (al_fp_cand_tag),
+      .al_cand_tag     (),
+      .al_held_tag     (al_fp_held_tag),
       .rn_alloc_tid    (rn_alloc_tid),
       .rn_alloc_valid  (rn_fp_alloc_valid),
       .rn_alloc_tag    (rn_fp_alloc_tag),

@@ -21,9 +21,9 @@ module alp_rename_sva (
     ck_ok,
     pick_killed,
     al_int_cand_valid,
-    al_int_cand_tag,
+    al_int_held_tag,
     al_fp_cand_valid,
-    al_fp_cand_tag,
+    al_fp_held_tag,
     rn_int_alloc_valid,
     rn_int_alloc_tag,
     rn_fp_alloc_valid,
@@ -63,9 +63,9 @@ module alp_rename_sva (
   input ck_ok;
   input pick_killed;
   input [W-1:0] al_int_cand_valid;
-  input [W*TAG_W-1:0] al_int_cand_tag;
+  input [W*TAG_W-1:0] al_int_held_tag;
   input [W-1:0] al_fp_cand_valid;
-  input [W*TAG_W-1:0] al_fp_cand_tag;
+  input [W*TAG_W-1:0] al_fp_held_tag;
   input [W-1:0] rn_int_alloc_valid;
   input [W*TAG_W-1:0] rn_int_alloc_tag;
   input [W-1:0] rn_fp_alloc_valid;
@@ -88,24 +88,37 @@ module alp_rename_sva (
   logic [W-1:0] held_fp_valid;
   logic [W*TAG_W-1:0] held_fp_tag;
 
+  // The allocator shows the offer's tags a cycle late, in the RN2 cycle
+  logic take_q;
+  logic [W*TAG_W-1:0] rn2_int_tag_q;
+  logic [W*TAG_W-1:0] rn2_fp_tag_q;
+
+  assign rn2_int_tag = take_q ? al_int_held_tag : rn2_int_tag_q;
+  assign rn2_fp_tag  = take_q ? al_fp_held_tag : rn2_fp_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q         <= 1'b0;
       rn2_int_valid  <= '0;
       rn2_fp_valid   <= '0;
       held_int_valid <= '0;
       held_fp_valid  <= '0;
     end else begin
+      take_q <= take;
       if (take) begin
         rn2_int_valid <= al_int_cand_valid;
-        rn2_int_tag   <= al_int_cand_tag;
         rn2_fp_valid  <= al_fp_cand_valid;
-        rn2_fp_tag    <= al_fp_cand_tag;
       end
       held_int_valid <= rn2_int_valid;
-      held_int_tag   <= rn2_int_tag;
       held_fp_valid  <= rn2_fp_valid;
-      held_fp_tag    <= rn2_fp_tag;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    rn2_int_tag_q <= rn2_int_tag;
+    rn2_fp_tag_q  <= rn2_fp_tag;
+    held_int_tag  <= rn2_int_tag;
+    held_fp_tag   <= rn2_fp_tag;
   end
 
   // ALLOCATION CHECKS
