@@ -125,7 +125,9 @@ pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(f
 # PNR_JOBS=n, n runs go at once in the order of PNR_RUN, each writing its
 # output to $(OUT)/pnr/log/<run>.log, which is printed when the run ends. A
 # failing border check or run does not stop the others, and the table fails
-# on any of them. The commit is taken when the call starts.
+# on any of them. A call that lays out the small top level then runs the
+# gate-level checks on its netlist (gatesim), and fails when they fail. The
+# commit is taken when the call starts.
 pnr:
 	@mkdir -p $(OUT)/pnr && rm -f $(OUT)/borders/borders.txt
 	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
@@ -134,8 +136,10 @@ pnr:
 	@rm -rf $(OUT)/pnr/log && mkdir -p $(OUT)/pnr/log
 	@printf '%s\n' $(PNR_RUN) | xargs -P $(PNR_JOBS) -I{} sh -c \
 	    '$(MAKE) --no-print-directory pnr-{} > $(OUT)/pnr/log/{}.log 2>&1 || echo "FAIL pnr-{}" >> $(OUT)/pnr/log/{}.log; cat $(OUT)/pnr/log/{}.log'
-	@syn/pnr_table.py $(OUT)/pnr/table.txt "$$(cat $(OUT)/pnr/commit.txt)" \
-	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run)))
+	@status=0; syn/pnr_table.py $(OUT)/pnr/table.txt "$$(cat $(OUT)/pnr/commit.txt)" \
+	    $(OUT)/borders/borders.txt $(BUILDS) -- $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run))) || status=1; \
+	    $(if $(filter alp_top-small,$(PNR_RUN)),$(MAKE) --no-print-directory gatesim || { echo "FAIL gatesim"; status=1; };) \
+	    exit $$status
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@$(MAKE) --no-print-directory pnr-synth-$*
