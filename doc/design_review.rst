@@ -40,7 +40,9 @@ the next offer (DR-44), and a probe of the small build's cache found the
 events of a result's bus cycle left out of its count (DR-45). The gate-level
 reset run of the next layout found the allocator reading rename's need flops
 after reset (DR-46). A check of the rename documents against the RTL found
-moves behind a failed move eliminated past the count (DR-47). The table
+moves behind a failed move eliminated past the count (DR-47), and the layout
+of the large rename unit found the candidate tags crossing into rename with
+too little of the cycle left for its hold buffers (DR-48). The table
 keeps each fault, its severity, the fix taken and the test or run that
 covers it.
 
@@ -858,3 +860,23 @@ covers it.
        ``move_limit_fan_large`` and ``move_limit_chain_large`` (both fail on
        the old share logic), ``move_limit_fan_seven_large`` and the small
        build's ``move_limit_fan`` and ``move_limit_chain``
+   * - DR-48
+     - Large rename unit in layout at 400 MHz. The candidate tags crossed
+       from the allocator's pick logic into rename's RN2 candidate flops,
+       so the border rule gave rename 350 ps of the cycle for them. The
+       50 ps minimum delay of every border input needs hold buffers in
+       front of those flops at the fast corner, and at the slow corner the
+       same buffers took the rest of the 350 ps. Two layout calls of the
+       same RTL missed setup at WC on these inputs, by 18.2 ps and then by
+       2.9 ps with the repair aiming for 30 ps in hand.
+     - Medium
+     - The allocator already loads every offer into its hold register,
+       with no enable, so it held the same tags as rename's candidate
+       flops. Rename now reads the tags from that register
+       (``al_held_tag``) in RN2 and has no copy of its own, so the net
+       leaves a flop and takes the split of 700 ps. The offer valid bits
+       keep their place in the RN1 handshake, and what rename shows on its
+       outputs is unchanged
+     - The rename and allocator unit testbenches and the top-level tests
+       of both builds, the formal rename count proof, ``make pnr-borders``,
+       and the large rename unit's layout in ``make pnr``

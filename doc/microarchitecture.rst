@@ -129,7 +129,8 @@ Pipeline
    * - Candidate hold
      - A taken offer is held while its group is in RN2 and while the group is
        on the output register, so its events are pending before the hold
-       ends. A kill in RN2 ends the hold in the kill cycle
+       ends. A kill in RN2 ends the hold in the kill cycle. RN2 reads the
+       tags from the allocator's hold register
    * - Recovery
      - A mispredict, exception, flush or resolution in C is registered in the
        checkpoint unit. The freed checkpoints are released in C+1 and offered

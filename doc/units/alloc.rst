@@ -295,7 +295,13 @@ the pick, the release bus and the redirects are shared by both instances.
      - The group moves into RN2 and takes the offer
    * - ``al_cand_valid``, ``al_cand_tag``
      - out
-     - Offer of the cycle, thermometer coded from slot 0, combinational
+     - Offer of the cycle, thermometer coded from slot 0, combinational.
+       The top level takes only the valid bits, and ``al_cand_tag`` is
+       left open there
+   * - ``al_held_tag``
+     - out
+     - Tags of the offer of the cycle before, from the hold register, which
+       loads every offer. Rename's RN2 reads them
    * - ``rn_alloc_tid``, ``rn_alloc_valid``, ``rn_alloc_tag``
      - in
      - Allocations of the group on rename's output register
@@ -450,7 +456,8 @@ Timing
 
 The stored counts, the free, the written bits, the shortfall, both spare
 capacity outputs, both bank masks and the occupancy counts leave flops. The
-candidate tags (``al_cand_tag``) end in flops of rename. The offer valid
+offer's tags reach rename from the hold register (``al_held_tag``) in the
+cycle after the offer, so that net leaves a flop. The offer valid
 bits (``al_cand_valid``) run into rename's stall check. They belong to the
 RN1 offer and take handshake, with rename's pick valid, need and take, which
 the border rule names as its exception (``make pnr-borders``). The written

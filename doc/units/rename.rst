@@ -59,8 +59,10 @@ chains to their root (a register from outside the group, an allocating slot
 or the zero register) as if every move were eliminated, and selects the
 stored count of each slot's source 0 from ``al_int_count`` or
 ``al_fp_count`` (see Count path below). When the group advances, the
-candidates on offer, the reserved checkpoint ids and one credit are captured
-with it.
+offer valid bits, the reserved checkpoint ids and one credit are captured
+with it. The offered tags are not copied. The allocators load every offer
+into their hold registers, and RN2 reads the tags from there
+(``al_int_held_tag``, ``al_fp_held_tag``) in the cycle after the take.
 
 In RN2 the base count of each move's root is selected, the sharing logic
 decides each move, allocating slots take the held candidates in slot order,
@@ -282,9 +284,13 @@ inputs are the ports of ``alp_top``. ``F`` is ``int`` or ``fp``.
    * - ``rn_pick_take``
      - out
      - The group moves into RN2 and takes the offers
-   * - ``al_F_cand_valid``, ``al_F_cand_tag``
+   * - ``al_F_cand_valid``
      - in
-     - Candidates offered by the allocators
+     - Valid bits of the allocators' offer, in the RN1 cycle
+   * - ``al_F_held_tag``
+     - in
+     - Tags of the offer of the cycle before, from the allocators' hold
+       registers, for the group in RN2
    * - ``al_F_count``
      - in
      - Stored counts, for the count check
