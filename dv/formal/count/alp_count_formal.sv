@@ -101,6 +101,17 @@ module alp_count_formal (
 
   wire rst_n = !init;
 
+  // ALLOCATOR HOLD REGISTERS
+  // Each allocator loads its offer's tags in every cycle, with no enable and
+  // no reset, and rename reads this copy in the cycle after the offer.
+  logic [W*TAG_W-1:0] int_held_tag;
+  logic [W*TAG_W-1:0] fp_held_tag;
+
+  always_ff @(posedge clk) begin
+    int_held_tag <= al_int_cand_tag;
+    fp_held_tag  <= al_fp_cand_tag;
+  end
+
   // UNIT
   wire [NUM_THREADS-1:0] rn_in_ready;
   wire rn_out_valid;
@@ -178,9 +189,9 @@ module alp_count_formal (
       .rn_pick_int_need  (rn_pick_int_need),
       .rn_pick_fp_need   (rn_pick_fp_need),
       .al_int_cand_valid (al_int_cand_valid),
-      .al_int_cand_tag   (al_int_cand_tag),
+      .al_int_held_tag   (int_held_tag),
       .al_fp_cand_valid  (al_fp_cand_valid),
-      .al_fp_cand_tag    (al_fp_cand_tag),
+      .al_fp_held_tag    (fp_held_tag),
       .rn_alloc_tid      (rn_alloc_tid),
       .rn_int_alloc_valid(rn_int_alloc_valid),
       .rn_int_alloc_tag  (rn_int_alloc_tag),
@@ -323,7 +334,7 @@ module alp_count_formal (
   // unless a redirect kills the group in RN2.
   logic [EVENT_W:0] stored_up_q;
   logic [W-1:0] held_valid;
-  logic [W*TAG_W-1:0] held_tag;
+  wire [W*TAG_W-1:0] held_tag = track_fp ? fp_held_tag : int_held_tag;
   logic [W-1:0] out_valid;
   logic [W*TAG_W-1:0] out_tag;
   logic [W-1:0] need_mask;
@@ -343,8 +354,7 @@ module alp_count_formal (
     else took <= rn_pick_valid && rn_pick_take;
     if (!rst_n) out_valid <= '0;
     else out_valid <= held_kill ? '0 : held_valid;
-    held_tag <= cand_tag;
-    out_tag  <= held_tag;
+    out_tag <= held_tag;
     if (rn_pick_valid && rn_pick_take) held_tid <= rn_pick_tid;
   end
 

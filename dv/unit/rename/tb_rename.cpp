@@ -258,6 +258,14 @@ struct Bench {
     bool move_en = true, zero_en = true;
     bool proto_expect = false;
 
+    // allocator hold register
+    // The allocator loads the offer's tags into its own register in every
+    // cycle, with no enable and no reset, and rename reads that copy in the
+    // cycle after. Slots left out of the offer hold zero, as the offer port
+    // was driven. The flops start from the zero tag pattern.
+    int offer_tag[2][W];
+    int held_tag[2][W];
+
     // measurements
     uint64_t uops_out = 0, groups_out[2] = {0, 0}, measure_cycles = 0, out_in_window[2] = {0, 0};
     uint64_t chained_checks = 0, chained_sats = 0;
@@ -299,7 +307,13 @@ struct Bench {
     bool last_both_held = false, last_pick_valid = false;
     int last_pick_tid = 0;
 
-    explicit Bench(uint64_t seed) : top(new Vtb_rename), rng(seed) {}
+    explicit Bench(uint64_t seed) : top(new Vtb_rename), rng(seed) {
+        for (int c = 0; c < 2; c++)
+            for (int i = 0; i < W; i++) {
+                offer_tag[c][i] = 0;
+                held_tag[c][i] = ZERO;
+            }
+    }
 
     bool coin(double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; }
     int rnd(int n) { return (int)(rng() % (uint64_t)n); }
@@ -495,6 +509,9 @@ struct Bench {
     void tick() {
         top->clk = 1;
         top->eval();
+        for (int c = 0; c < 2; c++)
+            for (int i = 0; i < W; i++) held_tag[c][i] = offer_tag[c][i];
+        drive_held();
         top->clk = 0;
         top->eval();
     }
@@ -533,8 +550,9 @@ struct Bench {
         clr(d.wb_fp_acc_tag);
         clr(d.al_int_cand_valid);
         clr(d.al_fp_cand_valid);
-        clr(d.al_int_cand_tag);
-        clr(d.al_fp_cand_tag);
+        for (int c = 0; c < 2; c++)
+            for (int i = 0; i < W; i++) offer_tag[c][i] = 0;
+        drive_held();
         clr(d.al_int_count);
         clr(d.al_fp_count);
         for (int t = 0; t < TAGS; t++) {
@@ -545,6 +563,13 @@ struct Bench {
         clr(d.al_fp_written);
         d.cs_move_en = move_en;
         d.cs_zero_en = zero_en;
+    }
+
+    void drive_held() {
+        for (int i = 0; i < W; i++) {
+            sb(top->al_int_held_tag, i * TAG_W, TAG_W, held_tag[0][i]);
+            sb(top->al_fp_held_tag, i * TAG_W, TAG_W, held_tag[1][i]);
+        }
     }
 
     // ONE CYCLE
@@ -829,13 +854,11 @@ struct Bench {
         }
         for (int c = 0; c < 2; c++) {
             for (size_t i = 0; i < al[c].offer.size(); i++) {
-                if (c == 0) {
+                if (c == 0)
                     sb(d.al_int_cand_valid, i, 1, 1);
-                    sb(d.al_int_cand_tag, i * TAG_W, TAG_W, al[c].offer[i]);
-                } else {
+                else
                     sb(d.al_fp_cand_valid, i, 1, 1);
-                    sb(d.al_fp_cand_tag, i * TAG_W, TAG_W, al[c].offer[i]);
-                }
+                offer_tag[c][i] = al[c].offer[i];
             }
         }
         d.eval();

@@ -35,9 +35,9 @@ module tb_rename (
     rn_pick_int_need,
     rn_pick_fp_need,
     al_int_cand_valid,
-    al_int_cand_tag,
+    al_int_held_tag,
     al_fp_cand_valid,
-    al_fp_cand_tag,
+    al_fp_held_tag,
     rn_alloc_tid,
     rn_int_alloc_valid,
     rn_int_alloc_tag,
@@ -125,9 +125,9 @@ module tb_rename (
   output [RN_CNT_W-1:0] rn_pick_int_need;
   output [RN_CNT_W-1:0] rn_pick_fp_need;
   input [W-1:0] al_int_cand_valid;
-  input [W*TAG_W-1:0] al_int_cand_tag;
+  input [W*TAG_W-1:0] al_int_held_tag;
   input [W-1:0] al_fp_cand_valid;
-  input [W*TAG_W-1:0] al_fp_cand_tag;
+  input [W*TAG_W-1:0] al_fp_held_tag;
   output [THREAD_W-1:0] rn_alloc_tid;
   output [W-1:0] rn_int_alloc_valid;
   output [W*TAG_W-1:0] rn_int_alloc_tag;
@@ -220,9 +220,9 @@ module tb_rename (
       .rn_pick_int_need  (rn_pick_int_need),
       .rn_pick_fp_need   (rn_pick_fp_need),
       .al_int_cand_valid (al_int_cand_valid),
-      .al_int_cand_tag   (al_int_cand_tag),
+      .al_int_held_tag   (al_int_held_tag),
       .al_fp_cand_valid  (al_fp_cand_valid),
-      .al_fp_cand_tag    (al_fp_cand_tag),
+      .al_fp_held_tag    (al_fp_held_tag),
       .rn_alloc_tid      (rn_alloc_tid),
       .rn_int_alloc_valid(rn_int_alloc_valid),
       .rn_int_alloc_tag  (rn_int_alloc_tag),
