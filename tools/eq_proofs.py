@@ -363,7 +363,7 @@ def main():
 
     # One proof per module: the run's top, then each kept module that it or
     # another kept module holds, with the kept modules below it as boxes
-    proofs, pending, planned = [], [(args.top, args.top, args.params)], set()
+    proofs, pending, planned = [], [(args.top, args.top, args.params)], {}
     while pending:
         name, rtl_module, parameters = pending.pop(0)
         plain = re.sub(r"[^\w]", "_", name.lstrip("\\"))
@@ -389,10 +389,16 @@ def main():
         proofs.append({"name": plain, "variant": name, "dir": proof_dir, "rtl": rtl_module,
                        "lines": lines, "netlist_boxes": netlist_boxes,
                        "reference_boxes": reference_boxes, "cut": [], "wrapped": False})
+        # A netlist module that serves instances of different settings would
+        # be proved for the first of them only
         for instance, variant in sorted(netlist_boxes.items()):
+            settings = boxes[reference_boxes[instance]]
+            if variant in planned and planned[variant] != settings:
+                raise SystemExit(f"eq_proofs: netlist module {variant} serves instances of different "
+                                 f"settings, {planned[variant]} and {settings}")
             if variant not in planned:
-                planned.add(variant)
-                pending.append((variant, *boxes[reference_boxes[instance]]))
+                planned[variant] = settings
+                pending.append((variant, *settings))
 
     # Open ports of the kept modules
     by_variant = {proof["variant"]: proof for proof in proofs}
@@ -438,7 +444,10 @@ def main():
                         other_table = by_variant[other_variant]["table"]
                         allowed += sum(pin_net(other_pins, other_table, cut_pin, cut_bit) == net
                                        for cut_pin, cut_bit in parent["box_cuts"].get(box, ()))
-                    if net == "?" or net_uses(body, net) != allowed:
+                    # A bit that reaches a port of the parent stays, because
+                    # the parent's proof compares it only between the boxes
+                    port = re.sub(r"\[\d+\]$", "", net)
+                    if net == "?" or port in parent["table"] or net_uses(body, net) != allowed:
                         cuttable.discard((pin, bit))
         if cuttable:
             child["wrapped"] = True

@@ -95,7 +95,8 @@ PNR_UNITS := alp_csr alp_pwrmgr alp_rdarb-fp alp_wbuf-fp alp_wbuf-int alp_rdarb-
     alp_ckpt alp_alloc-fp alp_rcache-fp alp_alloc-int alp_rename alp_regfile-fp \
     alp_regfile-int alp_rcache-int
 PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
-PNR_RUN ?= alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
+PNR_RUN_ALL := alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
+PNR_RUN ?= $(PNR_RUN_ALL)
 PNR_JOBS ?= 1
 
 # A top-level run keeps the units as modules with their own ports through
@@ -127,11 +128,13 @@ pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(f
 # failing border check or run does not stop the others, and the table fails
 # on any of them. A call that lays out the small top level then runs the
 # gate-level checks on its netlist (gatesim), and fails when they fail. The
-# commit is taken when the call starts.
+# commit is taken when the call starts, and a call that leaves out runs of
+# the full list says so beside it. The border reports and the folders of the
+# listed runs are removed first, so that nothing is read from an earlier call.
 pnr:
-	@mkdir -p $(OUT)/pnr && rm -f $(OUT)/borders/borders.txt
-	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')" \
-	    > $(OUT)/pnr/commit.txt
+	@rm -rf $(OUT)/borders $(foreach run,$(PNR_RUN),$(call pnr_dir,$(run))) && mkdir -p $(OUT)/pnr
+	@echo "$$(git rev-parse --short HEAD)$$(git status --porcelain -uno | grep -q . && echo ' with local changes')$(if \
+	    $(filter-out $(PNR_RUN),$(PNR_RUN_ALL)), partial call of $(words $(PNR_RUN)) of $(words $(PNR_RUN_ALL)) runs)" > $(OUT)/pnr/commit.txt
 	@$(MAKE) --no-print-directory pnr-borders || echo "FAIL pnr-borders"
 	@rm -rf $(OUT)/pnr/log && mkdir -p $(OUT)/pnr/log
 	@printf '%s\n' $(PNR_RUN) | xargs -P $(PNR_JOBS) -I{} sh -c \
