@@ -7,7 +7,9 @@ import sys
 
 COLUMNS = ["run", "cells", "area_um2", "util_%", "setup_WC", "hold_WC",
            "setup_BC", "hold_BC", "skewS_WC", "skewH_WC", "skewS_BC", "skewH_BC",
-           "recov_WC", "remov_WC", "recov_BC", "remov_BC", "drc", "unrouted", "equiv", "result"]
+           "recov_WC", "remov_WC", "recov_BC", "remov_BC", "drc", "antenna", "unrouted",
+           "slew", "cap", "fanout", "equiv", "result"]
+SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "recov_WC", "remov_WC", "recov_BC", "remov_BC"]
 
 
 class ReportError(Exception):
@@ -31,10 +33,14 @@ def read_corners(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     values = {}
+    negative = set()
     for line in path.read_text().splitlines():
         match = re.fullmatch(r"(setup_ws|hold_ws|skew_setup|skew_hold|recovery_ws|removal_ws) (WC|BC) (-?[0-9.]+)", line)
         if match:
             values[f"{match[1]} {match[2]}"] = float(match[3])
+            # A slack rounded to -0.0 is still negative
+            if match[3].startswith("-"):
+                negative.add(f"{match[1]} {match[2]}")
             continue
         match = re.fullmatch(r"unrouted_nets (\d+)", line)
         if match:
@@ -47,18 +53,19 @@ def read_corners(path):
     missing = [key for key in wanted if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
+    values["negative"] = negative
     return values
 
 
 def read_equivalence(path):
-    """One result per proof folder below eq/: name, result, wall time, peak memory, port bits cut and start."""
+    """One result per proof folder below eq/: name, result, wall time, peak memory, port bits cut, start and claim."""
     if not path.is_dir():
         raise ReportError(f"{path}: missing")
     proofs = []
     for proof in sorted(item for item in path.iterdir() if item.is_dir()):
         result = proof / "result.txt"
         if not result.is_file():
-            proofs.append((proof.name, "not run", "-", "-", "-", "-"))
+            proofs.append((proof.name, "not run", "-", "-", "-", "-", "-"))
             continue
         match = re.fullmatch(r"exit (\d+)", result.read_text().strip())
         measure = re.fullmatch(r"wall_s (\d+)\npeak_rss_gb ([0-9.]+)",
@@ -72,9 +79,14 @@ def read_equivalence(path):
         job = proof / "job.yaml"
         if not job.is_file():
             raise ReportError(f"{proof}: no job file")
-        start = "reset" if re.search(r"^reset:", job.read_text(), re.M) else "power-up"
+        job_text = job.read_text()
+        start = "reset" if re.search(r"^reset:", job_text, re.M) else "power-up"
+        settings = [re.search(rf"^{key}: (\S+)$", job_text, re.M) for key in ("mode", "golden_x")]
+        if not all(settings):
+            raise ReportError(f"{job}: no mode or golden_x line")
+        claim = f"mode {settings[0][1]} golden_x {settings[1][1]}"
         proofs.append((proof.name, "PASS" if match[1] == "0" else f"exit{match[1]}",
-                       measure[1], measure[2], cut, start))
+                       measure[1], measure[2], cut, start, claim))
     if not proofs:
         raise ReportError(f"{path}: no proof")
     return proofs
@@ -92,8 +104,15 @@ def read_run(run_dir):
     finish = read_json(logs[0] / "6_report.json", [
         "finish__design__instance__count__stdcell",
         "finish__design__instance__area__stdcell",
-        "finish__design__instance__utilization"])
-    route = read_json(logs[0] / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        "finish__design__instance__utilization",
+        "finish__timing__drv__max_slew",
+        "finish__timing__drv__max_cap",
+        "finish__timing__drv__max_fanout"])
+    route = read_json(logs[0] / "5_2_route.json", [
+        "detailedroute__route__drc_errors",
+        "detailedroute__route__drc_errors_not_counted",
+        "detailedroute__antenna__violating__nets",
+        "detailedroute__antenna__violating__pins"])
     corners = read_corners(reports[0] / "pnr_corners.rpt")
     row = {
         "cells": int(finish["finish__design__instance__count__stdcell"]),
@@ -111,14 +130,22 @@ def read_run(run_dir):
         "remov_WC": corners["removal_ws WC"],
         "recov_BC": corners["recovery_ws BC"],
         "remov_BC": corners["removal_ws BC"],
-        "drc": int(route["detailedroute__route__drc_errors"]),
+        "drc": int(route["detailedroute__route__drc_errors"])
+               + int(route["detailedroute__route__drc_errors_not_counted"]),
+        "antenna": int(route["detailedroute__antenna__violating__nets"])
+                   + int(route["detailedroute__antenna__violating__pins"]),
         "unrouted": corners["unrouted"],
+        "slew": int(finish["finish__timing__drv__max_slew"]),
+        "cap": int(finish["finish__timing__drv__max_cap"]),
+        "fanout": int(finish["finish__timing__drv__max_fanout"]),
         "equiv": equivalence,
         "proofs": proofs,
     }
-    slacks = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "recov_WC", "remov_WC", "recov_BC", "remov_BC"]
-    passed = (min(row[column] for column in slacks) >= 0
-              and row["drc"] == 0 and row["unrouted"] == 0 and equivalence == "PASS")
+    names = dict(zip(SLACKS, ["setup_ws WC", "hold_ws WC", "setup_ws BC", "hold_ws BC",
+                              "recovery_ws WC", "removal_ws WC", "recovery_ws BC", "removal_ws BC"]))
+    passed = (all(row[column] >= 0 and names[column] not in corners["negative"] for column in SLACKS)
+              and all(row[column] == 0 for column in ["drc", "antenna", "unrouted", "slew", "cap", "fanout"])
+              and equivalence == "PASS")
     row["result"] = "PASS" if passed else "FAIL"
     return row
 
@@ -128,10 +155,16 @@ def read_borders(path, builds):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     results = {}
+    errors = 0
     for line in path.read_text().splitlines():
         match = re.match(r"(PASS|FAIL) borders (\w+)", line)
         if match:
             results[match[2]] = match[1]
+        elif line.startswith("ERROR"):
+            errors += 1
+    # An error of the check outside a build's lines fails every build
+    if errors:
+        results = {build: "FAIL" for build in results}
     missing = [build for build in builds if build not in results]
     if missing:
         raise ReportError(f"{path}: no result for {', '.join(missing)}")
@@ -175,8 +208,8 @@ def main():
             value = row.get(column, "-")
             cells.append(f"{value:>{width}.1f}" if isinstance(value, float) else f"{value:>{width}}")
         lines.append(" ".join(cells))
-        proof_lines += [f"proof {run_dir.name} {name} {result} from {start} {wall} s {peak} GB {cut} bits cut"
-                        for name, result, wall, peak, cut, start in row.get("proofs", [])]
+        proof_lines += [f"proof {run_dir.name} {name} {result} from {start} {wall} s {peak} GB {cut} bits cut {claim}"
+                        for name, result, wall, peak, cut, start, claim in row.get("proofs", [])]
     lines += proof_lines
     table = "\n".join(lines) + "\n"
     pathlib.Path(table_path).write_text(table)
