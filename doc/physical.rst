@@ -41,16 +41,22 @@ steps, which can also be called alone as ``pnr-synth-<run>``,
 
 A failing border check or run does not stop the call. ``syn/pnr_table.py``
 then writes ``$(OUT)/pnr/table.txt``: the commit of the tree (marked when it
-has local changes), the border check result of each build, and one row per
-run, followed by one line per equivalence proof with its result, wall time
-and peak memory. A run passes with no negative setup, hold, recovery or
-removal slack at either corner, no router DRC violation, no unrouted net and
-every one of its equivalence proofs passing. The script fails when the
-border report, a run's report, or a figure in one of them is missing or
+has local changes, and when ``PNR_RUN`` leaves out runs of the full list),
+the border check result of each build, and one row per run, followed by one
+line per equivalence proof with its result, wall time, peak memory and
+claim. A run passes with no negative setup, hold, recovery or removal slack
+at either corner (a slack printed as -0.0 is negative), no router DRC
+violation, counted or not, no antenna violation, no unrouted net, no slew,
+capacitance or fanout violation of the final layout, and every one of its
+equivalence proofs passing. A border check fails a build on its own failing
+nets and every build on an error of the check itself. The script fails when
+the border report, a run's report, or a figure in one of them is missing or
 cannot be read, so a run that stopped early shows as ``NOREPORT``, and
-``make pnr`` fails when any row fails. Each run's folder is removed when its
-synthesis starts, so no row can come from an earlier call. Which tool runs
-each step is listed in ``tools/README.rst``.
+``make pnr`` fails when any row fails. A call that lays out the small top
+level then runs ``make gatesim`` on that run's netlist (Gate-level checks),
+and fails when it fails. The border reports and the listed runs' folders
+are removed when the call starts, so nothing can come from an earlier call.
+Which tool runs each step is listed in ``tools/README.rst``.
 
 Configuration
 -------------
@@ -86,6 +92,19 @@ the 2,500 ps period.
 Top-level ports have a fifth of the period outside the subsystem (500 ps
 maximum input and output delay). The earliest input change is 50 ps after
 the edge, and outputs must hold for 30 ps after it.
+
+Port delays count from the clock edge at the block's clock pin. Synthesis
+takes every flop at that edge (an ideal latency of zero). From clock tree
+synthesis on, the layout times every flop at its latency in the built tree
+while the port delays keep the edge at the pin. An input path therefore
+gains the latency of its capture flop and an output path loses that of its
+launch flop, and the block's insertion delay is for the integration to
+balance. On a border between two units the driver loses its launch latency
+and the receiver gains its capture latency, so the two sides still add up
+to the period when both units see the clock at their pins at the same
+time. If the neighbouring blocks' flops were clocked with this block's own
+flops instead, its input paths would lose that gain (known issues in the
+README).
 
 Unit borders
 ~~~~~~~~~~~~

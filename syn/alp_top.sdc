@@ -9,9 +9,10 @@ create_clock -name clk -period 2500 [get_ports clk]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# The flops across every port sit on the core's clock tree, so port paths
-# start and end at the same latency as the flops inside. An ideal latency
-# keeps synthesis from crediting port paths with the delay of the tree.
+# Port delays count from the clock edge at the clock pin, and synthesis
+# takes every flop at that edge. From clock tree synthesis on, the layout
+# times each flop at its latency in the built tree, so an input path gains
+# its capture flop's latency and an output path loses its launch flop's.
 set_clock_latency 0 [get_clocks clk]
 
 # Port groups

@@ -336,6 +336,19 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   in hand (`syn/pnr_unit.mk`). The allocator holds the same candidate tags
   in flops of its own (`al_held_tag_q`), and taking them from there would
   make the net leave a flop. That change is not made.
+- Port delays count from the clock edge at the block's clock pin, and from
+  clock tree synthesis on the layout times every flop at its tree latency,
+  so an input path gains its capture flop's latency (`doc/physical.rst`,
+  Constraints). A probe outside the make targets re-timed four layouts of
+  this RTL with every port delay moved by the median register latency, as
+  if the neighbouring blocks' flops were clocked with this block's own. The
+  small top level then misses setup at WC by 170.0 ps on inputs through the
+  R0 operand chain (72 endpoints) and hold at BC by 0.1 ps on one output.
+  The large rename and allocator units then fail only on ports between two
+  units (down to -115.8 ps), where the two sides still add up to the period
+  when both units' trees have the same latency, but the rename unit's median
+  WC latency is 206.5 ps against about 169 ps in the allocators. No other
+  run was probed.
 - `make synth` of the large top level misses the period on ideal clocks by
   161.8 ps (+4.9 ps on the estimate), from the cache use table's registered
   use events to its count read flops (`rc_use_tag_q` to `rc_rd_count_q`),
@@ -456,6 +469,14 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   result, whose value is then lost. This follows only a protocol error of
   the execution side (the first case sets `WFREE`, the second sets
   nothing), is found by reasoning, and no test drives it.
+- No top-level test is known to give a result a write port in the third
+  closing cycle of a gating or retention entry. With writes let through
+  that cycle on a copy of the design, every power manager unit case failed
+  and the top-level retention tests passed (design review DR-21).
+- A shortfall measured in the cycle in which gating of an offered bank is
+  decided can leave a group waiting four cycles, which is within the limit.
+  The bound was worked for that case and not proved for every variant, and
+  no test reaches it (design review DR-35).
 - The release of a register whose result waits in the delayed-write queue is
   reached by `stale_write_queue` three times on the small build and once on
   the large build on their seeds, and zero or one time on other seeds. Whether
