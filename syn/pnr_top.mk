@@ -16,6 +16,12 @@ export OPENROAD_HIERARCHICAL = $(if $(filter 1,$(PNR_HIER)),1,0)
 ifeq ($(PNR_HIER),1)
 export GPL_TIMING_DRIVEN = 0
 endif
+
+# A kept module's output port that is also a top-level output, driven straight
+# from a register, gets a buffer after the register that the repairs can size.
+ifeq ($(PNR_HIER),1)
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(LAYOUT_CONFIG_DIR)pnr_port_drivers.tcl
+endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
 # The reset is timed from clock tree synthesis on, so that the repairs after
