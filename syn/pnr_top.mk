@@ -18,9 +18,9 @@ export GPL_TIMING_DRIVEN = 0
 endif
 
 # A kept module's output port that is also a top-level output, driven straight
-# from a register, gets a buffer after the register that the repairs can size.
+# from a register, gets a buffer after the register before the first repair.
 ifeq ($(PNR_HIER),1)
-export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(LAYOUT_CONFIG_DIR)pnr_port_drivers.tcl
+export PRE_RESIZE_TCL = $(LAYOUT_CONFIG_DIR)pnr_port_drivers.tcl
 endif
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)alp_top.sdc
 
