@@ -192,9 +192,9 @@ about an exclusion that matches no point.
 Figures
 -------
 
-Measured by ``make coverage`` on commit abbae69, whose RTL and tests are
-those of this version, run as ``make lint elab test coverage formal mutants``
-in one ``OUT`` folder on an 8-core machine. It took the counts that ``make
+Measured by ``make coverage`` in one ``.ci/run`` of commit 6793046, whose
+RTL and tests are those of this version, on a clean clone on an 8-core
+machine. It took the counts that ``make
 test`` left, from every unit testbench of both builds and from the top-level
 tests that passed (120 of 122 on the large build and 94 of 97 on the small
 build, the five known failures left out), and built nothing itself.
@@ -206,13 +206,13 @@ build, the five known failures left out), and built nothing itself.
      - Line points
      - Branch points
    * - Large build
-     - 99.5% (869/873)
+     - 99.5% (868/872)
      - 99.3% (695/700)
    * - Small build
-     - 98.5% (860/873)
+     - 98.5% (859/872)
      - 94.3% (660/700)
    * - Both builds
-     - 99.9% (872/873)
+     - 99.9% (871/872)
      - 99.9% (699/700)
 
 Every one of the 38 counters and of the 87 ``--need-`` options of the
@@ -268,14 +268,14 @@ them:
    * - ``alp_pwrmgr_file.v`` 190
      - 1 branch
      - One thread. The live registers of another thread in a bank
-   * - ``alp_alloc.v`` 632, 633 and 695; ``alp_alloc_pick.v`` 432 and 500
+   * - ``alp_alloc.v`` 635, 636 and 698; ``alp_alloc_pick.v`` 432 and 500
      - 1 line, 4 branch
      - Four banks. ``NEED_SELECT`` is true for four banks, so the
        allocator keeps a spare figure per group need, and
        ``VALID_IN_DECODE`` is false, so the pick valid is applied at the
        candidates instead of in the pattern decode. The arms of the other
        setting are not reached. The large build misses the opposite arms
-       (``alp_alloc.v`` 632, 633 and 697 to 702, ``alp_alloc_pick.v`` 432
+       (``alp_alloc.v`` 635, 636 and 700 to 705, ``alp_alloc_pick.v`` 432
        and 500)
    * - ``alp_share.v`` 196, 198 and 199
      - 3 branch

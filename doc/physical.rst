@@ -88,43 +88,23 @@ A top-level output whose net is also a unit's own output port can be neither
 buffered nor split by the layout, because buffers keep to one side of every
 kept port. Only the driver of such a net can be resized. The bank isolation
 outputs (``pw_int_iso``, ``pw_fp_iso``) are such nets, and each also reaches
-the register file's ``pm_iso``, which the bank array reads. A bank's
-``pm_iso`` and ``pm_bank_on`` are complements from reset on, so synthesis
-builds them as one flop, and the port is the flop's inverted output with no
-gate in between. That flop has an asynchronous reset and set, and the
-platform has it in one size only. In the small top level global placement
-put the flops near the banks, 100 to 230 um from their ports on the die
-edge, and the layout finished with 24 pins over the library's 320 ps slew limit
-(694 ps at worst), all on these eight nets.
+the register file's ``pm_iso``. A bank's ``pm_iso`` and ``pm_bank_on`` are
+complements from reset on, so synthesis builds them as one flop, whose
+inverted output drives the port. That flop has an asynchronous reset and
+set, which the platform has in one size only. In the small top level the
+flops sit near the banks, 100 to 230 um from their ports on the die edge,
+and without a buffer the layout finished with 24 pins over the library's
+320 ps slew limit (694 ps at worst), all on these eight nets.
 
-``syn/pnr_port_drivers.tcl`` runs after global placement of a top level. It
-puts a buffer after every register pin that drives an output port straight,
-inside the register's module, in the middle of the port and the other pins
-of the net. The repairs size the buffer, and the wire from the register to
-the buffer lies inside the module, where they can buffer it. In the small top
-level this buffers the eight isolation outputs and nothing else. We first
-put the buffers in before global placement. The placer then left one of them
-beside its flop, 250 um from its port, and the first repair could not bring
-it under the limit even at the largest size (402 ps), although a later repair
-did.
-
-With this step, ``make pnr-layout-alp_top-small`` and ``make
-pnr-eq-alp_top-small`` on commit 7749895, after the synthesis of ``make pnr-alp_top-small`` on the
-same RTL, finished with no pin over the slew, capacitance
-or fanout limits. The eight buffers ended as ``BUFx2`` to ``BUFx4``, and the
-repairs buffered the wires from the FP flops to them. The run passes, with
-the figures below. Its worst setup path at WC is the
-operand chain from ``op_int_tag`` into the integer read arbiter's bypass
-flops, which does not pass the power manager.
-
-=============  ========  =======  ========  =======  =====================  ===  ========  ======
-Run            Setup WC  Hold WC  Setup BC  Hold BC  Recovery / removal WC  DRC  Unrouted  Proofs
-=============  ========  =======  ========  =======  =====================  ===  ========  ======
-alp_top-small  +87.3     +47.3    +1,076.1  +11.1    +413.1 / +297.0        0    0         23
-=============  ========  =======  ========  =======  =====================  ===  ========  ======
-
-Recovery and removal at BC are +1,211.8 and +128.6 ps. The call in Results of
-the layout call was run before this step and is not repeated here.
+``syn/pnr_port_drivers.tcl`` therefore runs after global placement of a top
+level. It puts a buffer after every register pin that drives an output port
+straight, inside the register's module, in the middle of the port and the
+other pins of the net. The repairs then size the buffer and buffer the wire
+from the register to it, which lies inside the module. In the small top
+level this buffers the eight isolation outputs and nothing else. Buffers put
+in before global placement were left beside their flops by the placer, one
+of them 250 um from its port and still over the limit after the first
+repair, so the step runs after placement.
 
 Constraints
 -----------

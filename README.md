@@ -129,6 +129,12 @@ make lint elab test coverage formal mutants
 | `make formal` | the formal proofs (`doc/formal.rst`) |
 | `make mutants` | the mutants of `dv/mutants/table.tsv`, each against its test |
 
+A release also passes `make synth`, which synthesizes and times the whole
+top level of both builds, and `make pnr`, which lays out the small build
+whole and the large build unit by unit, proves every routed netlist equal to
+its RTL and runs the gate-level checks on the small netlist (`make
+gatesim`). Neither runs in continuous integration (`doc/physical.rst`).
+
 `.ci/run` first installs what the tests need: the RISC-V cross compiler,
 the device-tree compiler and ccache from Debian's packages, and the instruction-set
 simulator Spike from the Python package `spike` (its binary is under
@@ -182,10 +188,9 @@ runs to it.
 
 Figures are as measured against the targets of the requirements, each with
 the make target that measured it. The top-level figures come from the
-top-level tests of one `make test` run on commit abbae69, whose RTL and
-tests are those of this version (`make lint elab test coverage formal
-mutants` in one `OUT` folder). The `.ci/run` of this version runs the same
-tests again.
+top-level tests of the `make test` of one `.ci/run` of commit 6793046,
+whose RTL and tests are those of this version. The `.ci/run` of this
+version runs the same tests again.
 
 | Figure | Large | Small | Target | Measured by |
 |---|---|---|---|---|
@@ -309,15 +314,16 @@ faults G1 to G3 caught.
 ### Verification
 
 The results below come from the `make formal`, `make coverage` and `make
-mutants` of the run on commit abbae69 named above. The mutant proofs named
+mutants` of one `.ci/run` of commit 6793046, whose RTL and tests are those
+of this version. The mutant proofs named
 below were run apart from it, with `dv/mutants/eqy/run.sh` (outside the
 make targets).
 
 | Check | Result | Measured by |
 |---|---|---|
 | Formal proofs | 12 of 12 pass. Nine proofs are unbounded: writeback (nothing lost or duplicated), allocator (no count wraps, reads see the pending update, no live register offered, no held candidate offered, with the unused candidates of the output group offered again), checkpoints (a live checkpoint never offered), arbiter (retry bound), rename count (the second stage's checked count is never below the allocator's count and pending increments, on rename alone with the allocator's count rules and the interface's release rules assumed). Three cover runs reach their covers within 16, 16 and 12 cycles. The two runs of the assertion self-test fire on their deliberate faults, so `make formal` passes 14 of 14. The redirects of the proofs always act, so a mispredict that does not act is covered by simulation only. The further checkpoint offer and the turn are not proved | `make formal`, `dv/formal/run.sh` |
-| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 killed by their tests. The proofs of M05, M12, M16 and M26 (rename) and their variants were run again on 2586ce6, whose rename unit is that of this version, and those of M22 and M23 (checkpoint unit) on ed785f7, whose checkpoint unit is that of this version. All pass, and every variant was found unequal | `make mutants`, `dv/mutants/eqy/run.sh` |
-| Line and branch coverage of `rtl/core` and `rtl/include`, both builds merged | 99.9% of line points (872 of 873) and 99.9% of branch points (699 of 700), large 99.5% / 99.3%, small 98.5% / 94.3%, with every exclusion given its reason (`doc/coverage.rst`). Every cover point of the test plan was hit | `make coverage` |
+| Mutants | 37 live rows: 7 proved equivalent (M05, M12, M16, M22, M23, M26, M36) and 1 waived (M28) in `settled.tsv`, the other 29 killed by their tests. The proofs of M05, M12, M16 and M26 (rename) and their variants were run again on 5c7d925, whose rename unit is that of this version, and those of M22 and M23 (checkpoint unit) on ed785f7, whose checkpoint unit is that of this version. All pass, and every variant was found unequal | `make mutants`, `dv/mutants/eqy/run.sh` |
+| Line and branch coverage of `rtl/core` and `rtl/include`, both builds merged | 99.9% of line points (871 of 872) and 99.9% of branch points (699 of 700), large 99.5% / 99.3%, small 98.5% / 94.3%, with every exclusion given its reason (`doc/coverage.rst`). Every cover point of the test plan was hit | `make coverage` |
 
 The mutants are deliberate test bugs, applied only to copies of the tree
 (`dv/mutants/README.rst`), and so are the faults of the assertion self-test
