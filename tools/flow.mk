@@ -95,7 +95,7 @@ PNR_UNITS := alp_csr alp_pwrmgr alp_rdarb-fp alp_wbuf-fp alp_wbuf-int alp_rdarb-
     alp_ckpt alp_alloc-fp alp_rcache-fp alp_alloc-int alp_rename alp_regfile-fp \
     alp_regfile-int alp_rcache-int
 PNR_RUNS := $(foreach build,$(BUILDS),alp_top-$(build) $(addsuffix -$(build),$(PNR_UNITS)))
-PNR_RUN_ALL := alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
+PNR_RUN_ALL = alp_top-small $(addsuffix -large,$(call pnr_reverse,$(PNR_UNITS)))
 PNR_RUN ?= $(PNR_RUN_ALL)
 PNR_JOBS ?= 1
 
