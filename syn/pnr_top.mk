@@ -17,8 +17,9 @@ ifeq ($(PNR_HIER),1)
 export GPL_TIMING_DRIVEN = 0
 endif
 
-# A kept module's output port that is also a top-level output, driven straight
-# from a register, gets a buffer after the register before the first repair.
+# In every run with kept modules (the top levels and the register files), an
+# output of the run whose net a register drives straight gets a buffer after
+# the register, after global placement and before the first repair.
 ifeq ($(PNR_HIER),1)
 export PRE_RESIZE_TCL = $(LAYOUT_CONFIG_DIR)pnr_port_drivers.tcl
 endif
