@@ -863,20 +863,28 @@ covers it.
    * - DR-48
      - Large rename unit in layout at 400 MHz. The candidate tags crossed
        from the allocator's pick logic into rename's RN2 candidate flops,
-       so the border rule gave rename 350 ps of the cycle for them. The
-       50 ps minimum delay of every border input needs hold buffers in
-       front of those flops at the fast corner, and at the slow corner the
-       same buffers took the rest of the 350 ps. Two layout calls of the
-       same RTL missed setup at WC on these inputs, by 18.2 ps and then by
-       2.9 ps with the repair aiming for 30 ps in hand.
+       so the border rule gave them a 2,150 ps input delay, which left
+       rename 350 ps of the 2,500 ps cycle, 250 ps after the setup
+       uncertainty. The 50 ps minimum delay of every border input needs
+       hold buffers in front of those flops at the fast corner, and at the
+       slow corner the same buffers took the rest of the 250 ps. Two
+       layout calls of the same RTL missed setup at WC on these inputs,
+       by 18.2 ps (the ``make pnr`` call on abbae69) and then by 2.9 ps with the
+       repair aiming for 30 ps in hand (on 3c52c42).
      - Medium
      - The allocator already loads every offer into its hold register,
        with no enable, so it held the same tags as rename's candidate
        flops. Rename now reads the tags from that register
        (``al_held_tag``) in RN2 and has no copy of its own, so the net
-       leaves a flop and takes the split of 700 ps. The offer valid bits
+       leaves a flop and takes the 700 ps input delay of that class,
+       which leaves 1,700 ps after the setup uncertainty. The offer valid bits
        keep their place in the RN1 handshake, and what rename shows on its
        outputs is unchanged
-     - The rename and allocator unit testbenches and the top-level tests
-       of both builds, the formal rename count proof, ``make pnr-borders``,
-       and the large rename unit's layout in ``make pnr``
+     - The rename unit testbenches of both builds, whose harness drives
+       the held tags from its own register of each cycle's offer; the
+       allocator proofs (``a_held_copy`` on the hold register); the
+       top-level tests of both builds, in which rename reads the
+       allocators' output; the formal rename count proof, whose wrapper
+       holds the offer in registers of its own; ``make pnr-borders`` (the
+       tag nets leave a flop); and the large rename unit's layout in
+       ``make pnr`` (RESULT_PLACEHOLDER)

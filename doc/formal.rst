@@ -126,9 +126,12 @@ count_small_cover  The contract leaves checks of the         Rename     cover, d
 
 The two count rows are not from that run. They come from a run of
 ``dv/formal/run.sh``, run outside the make targets with one proof at a time,
-on the tree that added the proof (commit 308881f, whose rename RTL is the
-present one), beside other jobs (load average from 7 to 13 on 8 cores), in
-which all twelve proofs passed in 378 s.
+on the tree that added the proof (commit 308881f), beside other jobs (load
+average from 7 to 13 on 8 cores), in which all twelve proofs passed in
+378 s. Rename has changed since: in a813ffa it takes the candidate tags from
+the allocators' hold registers, and 5c7d925 gave the wrapper those registers.
+The ``make formal`` of the ``.ci/run`` of commit 3cfd596 passed both count
+rows on that RTL; their times in that run are not recorded.
 
 The retry bounds are tight for the small integer arbiter (the proof fails
 with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
@@ -353,6 +356,10 @@ count and no pending increment.                      (``a_offer_not_live``)
 It is not offered while the offer taken by the       ``alloc_int``, ``alloc_fp``
 group in RN2 or on the output register holds it.     (``a_offer_not_held``)
 It is offered in one slot at most.                   Checker ``a_cand_once`` in simulation only
+The tags that RN2 reads (``al_int_held_tag``,        ``alloc_int``, ``alloc_fp`` (``a_held_copy``,
+``al_fp_held_tag``) are those offered in the cycle   on the hold register, for the valid slots).
+before. The wrapper keeps them in its own            The output is a plain connection of that
+registers, loaded from the free candidate inputs.    register, read in alp_alloc.v, not proved
 It is not offered while the output register has      Follows from the two rows above and the
 an increment on it.                                  share rule below, not proved on its own
 A map read used by a group that leaves RN1 returns   Release rules of the interface, not proved
@@ -473,7 +480,11 @@ M05, M12, M22, M23 and M26 were run again with the same script on commit
 passed on a group that does not advance (the checkpoint unit is the same on
 both). Every run passed and every variant was found unequal or failed its
 start check as before (M05 in 21 s, M12 in 61 s, M22 in 383 s). The table
-keeps the times of 3e617b6.
+keeps the times of 3e617b6. M05, M12, M16 and M26 were run again on
+2586ce6 (share logic) and on 5c7d925 (rename reads the allocators' hold
+registers), and every run passed with every variant found unequal
+(``dv/mutants/settled.tsv``). M22 and M23 were not run on those trees, whose
+checkpoint unit differs from that of ed785f7 only in a comment.
 
 M38 (``found_exit`` of the power manager starting at one) was proved
 equivalent at both builds on the RTL before a full retained or closing bank

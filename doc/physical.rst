@@ -53,7 +53,8 @@ nets and every build on an error of the check itself. The script fails when
 the border report, a run's report, or a figure in one of them is missing or
 cannot be read, so a run that stopped early shows as ``NOREPORT``, and
 ``make pnr`` fails when any row fails. A call that lays out the small top
-level then runs ``make gatesim`` on that run's netlist (Gate-level checks),
+level then runs ``make gatesim`` on that run's synthesized netlist
+(Gate-level simulation),
 and fails when it fails. The border reports and the listed runs' folders
 are removed when the call starts, so nothing can come from an earlier call.
 Which tool runs each step is listed in ``tools/README.rst``.
@@ -70,8 +71,8 @@ File                          Contents
 ``syn/alp_unit.sdc``          Unit constraints, port classes and split rows of the borders
 ``syn/pnr_borders.tcl``       Timing report of every unit port of a top level with the units kept
 ``syn/pnr_borders.py``        Border rule, split and hold times of every net between units
-``syn/pnr_port_drivers.tcl``  Layout step after global placement of a top level that buffers the
-                              outputs that a register drives straight
+``syn/pnr_port_drivers.tcl``  Layout step after global placement of a run with kept modules that
+                              buffers the outputs that a register drives straight
 ``syn/pnr_reset.tcl``         Layout step before clock tree synthesis that times the reset
 ``syn/pnr_corners.tcl``       Slack, clock skew, and the reset's recovery and removal slack per
                               corner, and unrouted nets of the final layout
@@ -84,9 +85,11 @@ and repair timing on every failing endpoint.
 Outputs driven by a register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A top-level output whose net is also a unit's own output port can be neither
-buffered nor split by the layout, because buffers keep to one side of every
-kept port. Only the driver of such a net can be resized. The bank isolation
+laypnr's port buffering (``buffer_ports``) leaves a top-level output
+without a buffer when its net is also a kept unit's output port: 136 outputs
+of the small top level, the eight bank isolation outputs and rename's source
+and destination tags (``tools/README.rst``). The repairs did not buffer the
+isolation nets either, and resized only their drivers. The bank isolation
 outputs (``pw_int_iso``, ``pw_fp_iso``) are such nets, and each also reaches
 the register file's ``pm_iso``. A bank's ``pm_iso`` and ``pm_bank_on`` are
 complements from reset on, so synthesis builds them as one flop, whose
@@ -94,17 +97,17 @@ inverted output drives the port. That flop has an asynchronous reset and
 set, which the platform has in one size only. In the small top level the
 flops sit near the banks, 100 to 230 um from their ports on the die edge,
 and without a buffer the layout finished with 24 pins over the library's
-320 ps slew limit (694 ps at worst), all on these eight nets.
+320 ps slew limit (694 ps at worst), all on these eight nets (the small top
+level of the layout call on a813ffa, which had no such step).
 
-``syn/pnr_port_drivers.tcl`` therefore runs after global placement of a top
-level. It puts a buffer after every register pin that drives an output port
+``syn/pnr_port_drivers.tcl`` therefore runs after global placement of every
+run with kept modules, the top level and the register files. It puts a buffer after every register pin that drives an output port
 straight, inside the register's module, in the middle of the port and the
 other pins of the net. The repairs then size the buffer and buffer the wire
 from the register to it, which lies inside the module. In the small top
-level this buffers the eight isolation outputs and nothing else. Buffers put
-in before global placement were left beside their flops by the placer, one
-of them 250 um from its port and still over the limit after the first
-repair, so the step runs after placement.
+level this buffers the eight isolation outputs and nothing else. It runs
+after global placement because the placer leaves a buffer put in before it
+beside its flop, far from the port.
 
 Constraints
 -----------
@@ -364,8 +367,14 @@ the other proofs make the cut sound:
   on it either.
 - An output bit that the module's netlist never drives is taken off the
   module's proof only where the parent's netlist reads its net nowhere but
-  at cut input bits. The parent's proof then shows that no compared point of
-  either design depends on the bit.
+  at cut input bits, and never where the net reaches a port of the parent,
+  since the parent's proof compares such a bit only between its boxes. The
+  parent's proof then shows that no compared point of either design depends
+  on the bit.
+
+The proofs stop with an error when one netlist module serves kept instances
+of different settings (parameters), since it would be proved for the first
+of them only.
 
 Each proof folder lists its cut bits with their reason in ``cut.txt``, and
 the table of ``make pnr`` gives their number per proof. A cut holds only

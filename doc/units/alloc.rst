@@ -408,6 +408,9 @@ output in every cycle. Its allocation
 events come from the group on the output register, two cycles after the
 take, and use all, some or none of the candidates of the output stage. The offer is checked for legality and for the exact bank sequence that
 the rules give, reserve order included. The data flops start from random values.
+The harness does not read the hold register's output (``al_held_tag``). The
+allocator proofs check the register behind it (``a_held_copy``, doc/formal.rst),
+the output is a plain connection of it, and the top-level tests rename with it.
 
 ============  ============================================================
 Case          Stimulus

@@ -59,10 +59,12 @@ chains to their root (a register from outside the group, an allocating slot
 or the zero register) as if every move were eliminated, and selects the
 stored count of each slot's source 0 from ``al_int_count`` or
 ``al_fp_count`` (see Count path below). When the group advances, the
-offer valid bits, the reserved checkpoint ids and one credit are captured
-with it. The offered tags are not copied. The allocators load every offer
-into their hold registers, and RN2 reads the tags from there
-(``al_int_held_tag``, ``al_fp_held_tag``) in the cycle after the take.
+reserved checkpoint ids and one credit are captured with it. The offer's
+valid bits serve only the RN1 stall test (a group waits while it needs more
+registers than the offer holds), and neither they nor the offered tags are
+copied. The allocators load every offer into their hold registers, and RN2
+reads the tags from there (``al_int_held_tag``, ``al_fp_held_tag``) in the
+cycle after the take.
 
 In RN2 the base count of each move's root is selected, the sharing logic
 decides each move, allocating slots take the held candidates in slot order,
@@ -425,7 +427,10 @@ its own thread maps, stores its own checkpoint maps and commit maps, and is
 checked against every output field and every event. Its allocator model
 stores each cycle's events a cycle after they are pending, drives the stored
 counts on ``al_int_count`` and ``al_fp_count``, and holds each offer from the
-cycle its group enters RN2 until the group's events are pending. The model's
+cycle its group enters RN2 until the group's events are pending. In place of
+the allocators' hold registers the harness keeps its own copy, loaded from
+each cycle's offered tags at the rising edge, and drives it on
+``al_int_held_tag`` and ``al_fp_held_tag``. The model's
 count rule is the one of the interface. When a group leaves RN1 the model
 takes the stored counts of that cycle plus every increment of its own that
 is not stored yet, the group ahead's included, for every root. The harness

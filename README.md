@@ -132,8 +132,8 @@ make lint elab test coverage formal mutants
 A release also passes `make synth`, which synthesizes and times the whole
 top level of both builds, and `make pnr`, which lays out the small build
 whole and the large build unit by unit, proves every routed netlist equal to
-its RTL and runs the gate-level checks on the small netlist (`make
-gatesim`). Neither runs in continuous integration (`doc/physical.rst`).
+its RTL and runs the gate-level checks on the small build's synthesized
+netlist from its layout run (`make gatesim`). Neither runs in continuous integration (`doc/physical.rst`).
 
 `.ci/run` first installs what the tests need: the RISC-V cross compiler,
 the device-tree compiler and ccache from Debian's packages, and the instruction-set
@@ -346,7 +346,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   clock tree synthesis on the layout times every flop at its tree latency,
   so an input path gains its capture flop's latency (`doc/physical.rst`,
   Constraints). A probe outside the make targets re-timed four layouts of
-  this RTL with every port delay moved by the median register latency, as
+  the layout call on a813ffa (the RTL of this version, laid out before the
+  output buffering step of `syn/pnr_port_drivers.tcl` was added) with every
+  port delay moved by the median register latency, as
   if the neighbouring blocks' flops were clocked with this block's own. The
   small top level then misses setup at WC by 170.0 ps on inputs through the
   R0 operand chain (72 endpoints) and hold at BC by 0.1 ps on one output.
