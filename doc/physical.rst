@@ -85,12 +85,12 @@ and repair timing on every failing endpoint.
 Outputs driven by a register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-laypnr's port buffering (``buffer_ports``) leaves a top-level output
-without a buffer when its net is also a kept unit's output port: 136 outputs
-of the small top level, the eight bank isolation outputs and rename's source
-and destination tags (``tools/README.rst``). The repairs did not buffer the
-isolation nets either, and resized only their drivers. The bank isolation
-outputs (``pw_int_iso``, ``pw_fp_iso``) are such nets, and each also reaches
+The layout's port buffering (``buffer_ports``) leaves a top-level output
+without a buffer when its net is also a kept unit's output port. In the
+small top level these are 136 outputs, the eight bank isolation outputs
+(``pw_int_iso``, ``pw_fp_iso``) and rename's source and destination tags
+(``tools/README.rst``). The repairs did not buffer the isolation nets
+either, and resized only their drivers. Each isolation output also reaches
 the register file's ``pm_iso``. A bank's ``pm_iso`` and ``pm_bank_on`` are
 complements from reset on, so synthesis builds them as one flop, whose
 inverted output drives the port. That flop has an asynchronous reset and
@@ -101,13 +101,15 @@ and without a buffer the layout finished with 24 pins over the library's
 level of the layout call on a813ffa, which had no such step).
 
 ``syn/pnr_port_drivers.tcl`` therefore runs after global placement of every
-run with kept modules, the top level and the register files. It puts a buffer after every register pin that drives an output port
-straight, inside the register's module, in the middle of the port and the
-other pins of the net. The repairs then size the buffer and buffer the wire
-from the register to it, which lies inside the module. In the small top
-level this buffers the eight isolation outputs and nothing else. It runs
-after global placement because the placer leaves a buffer put in before it
-beside its flop, far from the port.
+run with kept modules, the top level and the register files. It puts a
+buffer after every register pin that drives an output port straight, inside
+the register's module, in the middle of the port and the other pins of the
+net. The repairs then size the buffer and buffer the wire from the register
+to it, which lies inside the module. In the small top level this buffers
+the eight isolation outputs and nothing else. Rename's tag outputs are
+driven by inverters after their flops, which the repairs can size. The step
+runs after global placement because the placer leaves a buffer put in before
+it beside its flop, far from the port.
 
 Constraints
 -----------
