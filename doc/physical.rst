@@ -106,7 +106,8 @@ buffer after every register pin that drives an output port straight, inside
 the register's module, in the middle of the port and the other pins of the
 net. The repairs then size the buffer and buffer the wire from the register
 to it, which lies inside the module. In the small top level this buffers
-the eight isolation outputs and nothing else. Rename's tag outputs are
+the eight isolation outputs and nothing else, and in the register file
+runs it finds none (``Buffered`` line of the placement log). Rename's tag outputs are
 driven by inverters after their flops, which the repairs can size. The step
 runs after global placement because the placer leaves a buffer put in before
 it beside its flop, far from the port.
