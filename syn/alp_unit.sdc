@@ -53,9 +53,9 @@ set from_flop {
 # register file selects for the operands and the FP fills end in the read
 # arbiter's R2 registers and the cache's fill registers. The allocator's
 # offer tags (al_cand_tag) are left open at the top level, since rename reads
-# the allocator's hold register, and the same net ends in that register
-# inside the allocator; the class keeps the allocator's own run from giving
-# them the default of half the period.
+# the allocator's hold register. Inside the allocator the same net ends in
+# that register, and the class keeps the allocator's own run from giving
+# the tags the default of half the period.
 set to_flop {
     alp_alloc {al_cand_tag al_group_cap}
     alp_rename {rn_ck_write_map rn_ev_uops rn_ev_stall}

@@ -19,7 +19,8 @@ endif
 
 # In every run with kept modules (the top levels and the register files), an
 # output of the run whose net a register drives straight gets a buffer after
-# the register, after global placement and before the first repair.
+# the register, after global placement and before the repairs of the resize
+# step.
 ifeq ($(PNR_HIER),1)
 export PRE_RESIZE_TCL = $(LAYOUT_CONFIG_DIR)pnr_port_drivers.tcl
 endif
