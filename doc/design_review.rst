@@ -887,4 +887,5 @@ covers it.
        allocators' output; the formal rename count proof, whose wrapper
        holds the offer in registers of its own; ``make pnr-borders`` (the
        tag nets leave a flop); and the large rename unit's layout in
-       ``make pnr`` (RESULT_PLACEHOLDER)
+       ``make pnr``, which passes at +61.3 ps WC setup in the call on
+       cfdcded

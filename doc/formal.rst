@@ -130,8 +130,8 @@ on the tree that added the proof (commit 308881f), beside other jobs (load
 average from 7 to 13 on 8 cores), in which all twelve proofs passed in
 378 s. Rename has changed since: in a813ffa it takes the candidate tags from
 the allocators' hold registers, and 5c7d925 gave the wrapper those registers.
-The ``make formal`` of the ``.ci/run`` of commit 3cfd596 passed both count
-rows on that RTL; their times in that run are not recorded.
+The ``make formal`` of the ``.ci/run`` of commits 6793046 and 3cfd596 passed
+both count rows on that RTL; their times in that run are not recorded.
 
 The retry bounds are tight for the small integer arbiter (the proof fails
 with a bound of 3). The small FP arbiter, with one slot, meets a bound of 2,
@@ -484,7 +484,8 @@ keeps the times of 3e617b6. M05, M12, M16 and M26 were run again on
 2586ce6 (share logic) and on 5c7d925 (rename reads the allocators' hold
 registers), and every run passed with every variant found unequal
 (``dv/mutants/settled.tsv``). M22 and M23 were not run on those trees, whose
-checkpoint unit differs from that of ed785f7 only in a comment.
+checkpoint unit is that of ed785f7 (2586ce6) or differs from it only in a
+comment (5c7d925).
 
 M38 (``found_exit`` of the power manager starting at one) was proved
 equivalent at both builds on the RTL before a full retained or closing bank

@@ -85,9 +85,9 @@ and repair timing on every failing endpoint.
 Outputs driven by a register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout's port buffering (``buffer_ports``) leaves a top-level output
-without a buffer when its net is also a kept unit's output port. In the
-small top level these are 136 outputs, the eight bank isolation outputs
+In the small top level every output is driven by a kept unit's output
+port. The layout's port buffering (``buffer_ports``) puts a buffer on 716
+of them and leaves 136 without one, the eight bank isolation outputs
 (``pw_int_iso``, ``pw_fp_iso``) and rename's source and destination tags
 (``tools/README.rst``). The repairs did not buffer the isolation nets
 either, and resized only their drivers. Each isolation output also reaches
@@ -108,7 +108,9 @@ net. The repairs then size the buffer and buffer the wire from the register
 to it, which lies inside the module. In the small top level this buffers
 the eight isolation outputs and nothing else, and in the register file
 runs it finds none (``Buffered`` line of the placement log). Rename's tag outputs are
-driven by inverters after their flops, which the repairs can size. The step
+driven by inverters after their flops, which the repairs can size, and the
+final report of the small top level lists no slew, load or fanout
+violation. The step
 runs after global placement because the placer leaves a buffer put in before
 it beside its flop, far from the port.
 
@@ -424,10 +426,10 @@ every operand it is delivered against the reference model, and no option
 turns that check off. The test is built without the bound checkers, which
 name RTL signals.
 
-The figures below come from one call of ``make gatesim`` on the small
-netlist of the layout call on commit 3c52c42 (Results of the layout call),
-the small top level with its units kept, 269,853 cells after synthesis.
-Every target passes.
+The figures below come from the ``make gatesim`` that the layout call on
+commit cfdcded ran on its small netlist (Results of the layout call), the
+small top level with its units kept, 270,522 cells after synthesis. Every
+target passes.
 
 =====================================  ==================  =============================================
 Run                                    Result              Figures
@@ -466,8 +468,8 @@ Synthesis per unit and of the top level
 ``make synth`` and ``make synth-units`` pass a run when its slack by the
 synthesizer's estimate of the layout is not negative. The slack with ideal
 clocks is printed beside it, and the table lists every negative one again
-with its path. ``make synth SYNTH_THREADS=2`` on commit abbae69, whose RTL
-is that of the layout call, passes both builds:
+with its path. ``make synth`` on commit cfdcded, the commit of the layout
+call, passes both builds in about 2.5 minutes:
 
 =====  =======  =============  =================  =====================================================
 Build  Cells    Estimate (ps)  Ideal clocks (ps)  Worst path with ideal clocks
@@ -492,14 +494,18 @@ listed under known issues in the README.
 Results of the layout call
 --------------------------
 
-The layout of this RTL comes from one call, ``make pnr PNR_JOBS=4
-NUM_CORES=2 EQ_BUDGET_S=1800 EQ_JOBS=2 SYNTH_THREADS=2`` on commit 3c52c42.
-The border check passed on both builds with no failing net. The operand
-chain and the offer and take handshake of the first rename stage are the
-only nets between units that run logic on both sides, each with its rows in
-``syn/alp_unit.sdc``. The check also judges the nets that leave a unit and
-reach a top-level output or a second unit, and every one of them leaves a
-flop:
+The layout of this RTL comes from one call, ``make pnr PNR_JOBS=3`` on
+commit cfdcded, whose RTL and layout settings are those of this version
+(later commits change comments and documents only). It exited 0 in about 55
+minutes. The plain ``make synth`` and then ``make pnr``, with the defaults
+of one run at a time, on a clean clone of the same commit also exited 0,
+the layout in about 1 hour 45 minutes on 8 cores, and its table gave the
+same figures in every row. The border check passed on both builds with
+no failing net. The operand chain and the offer and take handshake of the
+first rename stage are the only nets between units that run logic on both
+sides, each with its rows in ``syn/alp_unit.sdc``. The check also judges the
+nets that leave a unit and reach a top-level output or a second unit, and
+every one of them leaves a flop:
 
 - ``wb_ready`` of each writeback buffer into ``wb_ready`` of its allocator
   and read arbiter and into ``wb_int_ready`` or ``wb_fp_ready`` of rename
@@ -510,85 +516,79 @@ flop:
   in the small) into rename, both allocators, both register caches and both
   read arbiters, and the further offer ``ck_avail_more`` into rename
 
-Fourteen of the 15 runs pass. The large rename unit misses setup at WC by
-2.9 ps, so the call fails. Cells are the placed standard cells without
-fill, and the area is theirs. Slacks are in ps at the slow (WC) and fast
-(BC) corners, from the call's table (``syn/pnr_table.py``):
+All 15 runs pass. Cells are the placed standard cells without fill, and
+the area is theirs. Slacks are in ps at the slow (WC) and fast (BC)
+corners, from the call's table (``syn/pnr_table.py``). The slew, load and
+fanout column counts the violations of the final layout:
 
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
-Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Proofs  Result
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
-alp_top-small          318,711  42,018.3    55.6   +209.6    +41.0    +1,127.7  +7.1     0    0         23      pass
-alp_rcache-int-large   166,555  19,236.7    58.9   +40.8     +67.9    +299.6    +29.3    0    0         1       pass
-alp_regfile-int-large  104,202  14,909.8    57.6   +109.1    +49.2    +209.4    +21.9    0    0         9       pass
-alp_regfile-fp-large   92,925   13,273.0    57.7   +109.1    +43.9    +208.2    +22.2    0    0         9       pass
-alp_rename-large       154,811  17,334.5    63.7   -2.9      +54.6    +172.3    +14.2    0    0         1       fail
-alp_alloc-int-large    75,269   8,623.4     55.9   +37.8     +42.6    +251.4    +6.3     0    0         1       pass
-alp_rcache-fp-large    87,184   10,159.9    56.3   +48.1     +44.5    +202.8    +11.2    0    0         1       pass
-alp_alloc-fp-large     65,761   7,531.2     55.8   +53.3     +42.1    +250.8    +7.4     0    0         1       pass
-alp_ckpt-large         77,328   10,501.8    59.6   +105.2    +61.6    +215.9    +20.3    0    0         1       pass
-alp_rdarb-int-large    39,247   4,443.9     76.0   +49.1     +36.4    +131.1    +5.9     0    0         1       pass
-alp_wbuf-int-large     26,964   3,272.4     62.3   +92.6     +40.6    +282.2    +16.0    0    0         1       pass
-alp_wbuf-fp-large      18,189   2,172.0     60.9   +108.3    +37.8    +289.9    +13.8    0    0         1       pass
-alp_rdarb-fp-large     15,336   1,800.2     70.5   +57.0     +30.8    +132.3    +9.8     0    0         1       pass
-alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    +8.5     0    0         1       pass
-alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    0    0         1       pass
-=====================  =======  ==========  =====  ========  =======  ========  =======  ===  ========  ======  ======
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  =======  ========  ===============  ======  ======
+Run                    Cells    Area (um2)  Util.  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Antenna  Unrouted  Slew/cap/fanout  Proofs  Result
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  =======  ========  ===============  ======  ======
+alp_top-small          321,751  41,896.3    55.5   +87.3     +47.3    +1,076.1  +11.1    0    0        0         0 / 0 / 0        23      pass
+alp_rcache-int-large   166,555  19,236.7    58.9   +40.8     +67.9    +299.6    +29.3    0    0        0         0 / 0 / 0        1       pass
+alp_regfile-int-large  104,202  14,909.8    57.6   +109.1    +49.2    +209.4    +21.9    0    0        0         0 / 0 / 0        9       pass
+alp_regfile-fp-large   92,925   13,273.0    57.7   +109.1    +43.9    +208.2    +22.2    0    0        0         0 / 0 / 0        9       pass
+alp_rename-large       153,930  16,881.9    61.6   +61.3     +34.4    +185.2    +15.3    0    0        0         0 / 0 / 0        1       pass
+alp_alloc-int-large    74,798   8,587.7     55.8   +52.9     +60.5    +254.7    +17.1    0    0        0         0 / 0 / 0        1       pass
+alp_rcache-fp-large    87,184   10,159.9    56.3   +48.1     +44.5    +202.8    +11.2    0    0        0         0 / 0 / 0        1       pass
+alp_alloc-fp-large     65,138   7,502.4     55.6   +50.6     +44.3    +252.2    +7.5     0    0        0         0 / 0 / 0        1       pass
+alp_ckpt-large         77,328   10,501.8    59.6   +105.2    +61.6    +215.9    +20.3    0    0        0         0 / 0 / 0        1       pass
+alp_rdarb-int-large    39,247   4,443.9     76.0   +49.1     +36.4    +131.1    +5.9     0    0        0         0 / 0 / 0        1       pass
+alp_wbuf-int-large     26,964   3,272.4     62.3   +92.6     +40.6    +282.2    +16.0    0    0        0         0 / 0 / 0        1       pass
+alp_wbuf-fp-large      18,189   2,172.0     60.9   +108.3    +37.8    +289.9    +13.8    0    0        0         0 / 0 / 0        1       pass
+alp_rdarb-fp-large     15,336   1,800.2     70.5   +57.0     +30.8    +132.3    +9.8     0    0        0         0 / 0 / 0        1       pass
+alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    +8.5     0    0        0         0 / 0 / 0        1       pass
+alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    0    0        0         0 / 0 / 0        1       pass
+=====================  =======  ==========  =====  ========  =======  ========  =======  ===  =======  ========  ===============  ======  ======
 
-The large rename unit's worst path runs from a candidate tag input
-(``al_int_cand_tag``), which ends in the second stage's candidate flops
-(``rn2_int_cand_q``) with a split of 2,150 ps, through the hold buffers
-that the input's 50 ps minimum delay needs against the flop's clock. The
-repair of that run aims for 30 ps of setup slack in hand
-(``syn/pnr_unit.mk``), and detailed routing still took the path to
--2.9 ps. The same run without that aim ended at -18.2 ps on the same path
-class (call on abbae69, the RTL of 3c52c42). The allocator holds the same
-candidate tags in flops of its own (``al_held_tag_q``, loaded in every
-cycle as rename's candidate flops are), so rename could take them from
-there, and the net would then leave a flop. That change is not made.
+The large units whose RTL and constraints are those of the earlier calls
+(every one but rename and the two allocators) gave the same figures as in
+those calls. The large rename unit, which now reads the candidate tags from
+the allocators' hold registers (DR-48), passes at +61.3 ps WC, its worst
+path running from an offer valid input (``al_int_cand_valid``) to the
+checkpoint reserve (``rn_ck_reserve``) of the RN1 handshake. The tightest
+setup slack at WC is the large integer cache (+40.8 ps), and the tightest
+hold slack the large integer read arbiter at BC (+5.9 ps). The reset meets
+recovery and removal in every run. The skews are setup and hold skew
+(setup / hold) of ``syn/pnr_corners.tcl`` on the final layout with its
+extracted parasitics:
 
-The tightest setup slack of the passing runs at WC is the large integer
-allocator (+37.8 ps), and the tightest hold slack the large integer read
-arbiter at BC (+5.9 ps). The reset meets recovery and removal in every run.
-The skews are setup and hold skew (setup / hold) of
-``syn/pnr_corners.tcl`` on the final layout with its extracted parasitics:
-
-=====================  =============  =============  =====================  =====================
-Run                    Skew WC        Skew BC        Recovery / removal WC  Recovery / removal BC
-=====================  =============  =============  =====================  =====================
-alp_top-small          224.0 / 202.1  122.9 / 111.6  +426.2 / +324.4        +1,214.2 / +148.4
-alp_rcache-int-large   30.8 / -30.4   23.6 / -23.7   +252.7 / +144.5        +732.4 / +67.8
-alp_regfile-int-large  22.8 / -32.1   7.2 / -25.8    +550.0 / +208.4        +864.8 / +105.2
-alp_regfile-fp-large   18.5 / -28.4   13.6 / -23.4   +380.2 / +197.4        +777.3 / +99.6
-alp_rename-large       25.1 / -22.9   21.0 / -17.4   +249.1 / +122.2        +750.7 / +51.0
-alp_alloc-int-large    22.6 / -21.3   15.5 / -15.4   +266.0 / +134.6        +748.2 / +57.8
-alp_rcache-fp-large    21.2 / -21.1   19.8 / -17.2   +511.2 / +128.6        +859.3 / +53.4
-alp_alloc-fp-large     25.6 / -24.8   18.0 / -19.2   +360.3 / +179.4        +798.4 / +77.8
-alp_ckpt-large         19.8 / -19.8   12.9 / -14.0   +468.8 / +86.5         +842.0 / +34.7
-alp_rdarb-int-large    14.2 / -14.4   8.2 / -13.7    +565.0 / +54.0         +879.7 / +27.2
-alp_wbuf-int-large     16.3 / -17.1   13.4 / -12.8   +1,034.6 / +81.7       +1,106.5 / +39.1
-alp_wbuf-fp-large      12.4 / -12.6   8.5 / -9.0     +1,000.5 / +48.1       +1,089.3 / +28.0
-alp_rdarb-fp-large     15.0 / -16.0   8.6 / -9.9     +988.1 / +72.3         +1,082.2 / +36.5
-alp_pwrmgr-large       13.4 / -13.4   9.3 / -9.3     +698.5 / +37.4         +946.1 / +24.7
-alp_csr-large          14.2 / -14.5   9.3 / -10.1    +581.4 / +71.2         +895.9 / +38.7
-=====================  =============  =============  =====================  =====================
+=====================  =============  ============  =====================  =====================
+Run                    Skew WC        Skew BC       Recovery / removal WC  Recovery / removal BC
+=====================  =============  ============  =====================  =====================
+alp_top-small          202.6 / 182.2  107.1 / 96.5  +413.1 / +297.0        +1,211.8 / +128.6
+alp_rcache-int-large   30.8 / -30.4   23.6 / -23.7  +252.7 / +144.5        +732.4 / +67.8
+alp_regfile-int-large  22.8 / -32.1   7.2 / -25.8   +550.0 / +208.4        +864.8 / +105.2
+alp_regfile-fp-large   18.5 / -28.4   13.6 / -23.4  +380.2 / +197.4        +777.3 / +99.6
+alp_rename-large       23.5 / -23.0   20.2 / -20.2  +255.4 / +111.9        +741.8 / +50.1
+alp_alloc-int-large    24.7 / -22.8   16.8 / -15.8  +451.4 / +114.7        +821.4 / +50.4
+alp_rcache-fp-large    21.2 / -21.1   19.8 / -17.2  +511.2 / +128.6        +859.3 / +53.4
+alp_alloc-fp-large     24.1 / -20.6   21.1 / -19.7  +423.5 / +110.4        +811.8 / +49.6
+alp_ckpt-large         19.8 / -19.8   12.9 / -14.0  +468.8 / +86.5         +842.0 / +34.7
+alp_rdarb-int-large    14.2 / -14.4   8.2 / -13.7   +565.0 / +54.0         +879.7 / +27.2
+alp_wbuf-int-large     16.3 / -17.1   13.4 / -12.8  +1,034.6 / +81.7       +1,106.5 / +39.1
+alp_wbuf-fp-large      12.4 / -12.6   8.5 / -9.0    +1,000.5 / +48.1       +1,089.3 / +28.0
+alp_rdarb-fp-large     15.0 / -16.0   8.6 / -9.9    +988.1 / +72.3         +1,082.2 / +36.5
+alp_pwrmgr-large       13.4 / -13.4   9.3 / -9.3    +698.5 / +37.4         +946.1 / +24.7
+alp_csr-large          14.2 / -14.5   9.3 / -10.1   +581.4 / +71.2         +895.9 / +38.7
+=====================  =============  ============  =====================  =====================
 
 Setup skew is the late launch against the early capture latency, and hold
 skew the early launch against the late capture latency, of the worst pair
 joined by a path, less the clock reconvergence pessimism. The timer's skew
 report adds the clock uncertainty, which the script takes off. In the small
-top level the worst setup pair is a bank power flop of the power manager
-(``pm_bank_on``) and the FP register file's bank clock gate that it
-enables. The gates sit near the root of the tree, so the gate's clock pin
-is at 154.2 ps of latency at WC against 386.3 ps at the flop. That check is
-the gate's enable setup, and it is met. A negative hold skew is a pair
-whose capture clock is later than its launch clock, which takes from the
-hold slack.
+top level the worst setup pair is a write enable flop of the power
+manager's FP bank file (``wr_en_q``) and the FP register file's bank clock
+gate whose enable it drives. The gates sit near the root of the tree, so
+the gate's clock pin is at 192.8 ps of latency at WC against 409.0 ps at
+the flop. That check is the gate's enable setup, and it is met. A negative
+hold skew is a pair whose capture clock is later than its launch clock,
+which takes from the hold slack.
 
 All 53 proofs pass: 29 from reset and the 24 bank arrays behind the RAM
 wrapper, which has no reset, from every power-up. The longest is the large
-integer cache (185 s) and the largest in memory the large rename unit
-(4.0 GB). 16 proofs let the netlist take any value where the RTL leaves an
+integer cache (244 s) and the largest in memory the large rename unit
+(3.9 GB). 16 proofs let the netlist take any value where the RTL leaves an
 x: the integer bank arrays of both builds (reads past the last of 36 or 40
 entries), the rename units and the FP read arbiters (an index past an
 array's last entry). Cut port bits:
