@@ -541,11 +541,8 @@ alp_pwrmgr-large       11,448   1,354.4     56.6   +184.7    +34.3    +229.0    
 alp_csr-large          5,253    687.9       57.2   +191.0    +25.3    +228.6    +14.3    0    0        0         0 / 0 / 0        1       pass
 =====================  =======  ==========  =====  ========  =======  ========  =======  ===  =======  ========  ===============  ======  ======
 
-The large units whose RTL and constraints are those of the earlier calls
-(every one but rename and the two allocators) gave the same figures as in
-those calls. The large rename unit, which now reads the candidate tags from
-the allocators' hold registers (DR-48), passes at +61.3 ps WC, its worst
-path running from an offer valid input (``al_int_cand_valid``) to the
+The large rename unit, which reads the candidate tags from the allocators'
+hold registers (DR-48), passes at +61.3 ps WC, its worst path running from an offer valid input (``al_int_cand_valid``) to the
 checkpoint reserve (``rn_ck_reserve``) of the RN1 handshake. The tightest
 setup slack at WC is the large integer cache (+40.8 ps), and the tightest
 hold slack the large integer read arbiter at BC (+5.9 ps). The reset meets

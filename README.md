@@ -352,9 +352,7 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   hold. Between two units the two sides add up to the period when both
   trees have the same latency, but the rename unit's median WC latency is
   206.5 ps against about 169 ps in the allocators. No other run was probed,
-  and the constraints and design are unchanged for it. On the layouts of
-  a813ffa, before the output buffering step, the small top level's figures
-  were -170.0 ps and -0.1 ps.
+  and the constraints and design are unchanged for it.
 - `make synth` of the large top level misses the period on ideal clocks by
   161.8 ps (+4.9 ps on the estimate), from the cache use table's registered
   use events to its count read flops (`rc_use_tag_q` to `rc_rd_count_q`),
@@ -365,10 +363,9 @@ The mutants are deliberate test bugs, applied only to copies of the tree
   (+62.6 ps) from a request tag to the hit, where each tag bit drives about
   40 loads, the large integer arbiter +50.6 ps (+64.5 ps), both after the
   second attempt at them, and the small top level in `make synth` +89.0 ps
-  (+93.3 ps). The large integer allocator gives +9.5 ps (+21.8 ps, and
-  +62.8 ps in the call on 3c52c42), from the bank power inputs to the
-  gating capacity flops, a path whose logic the hold register's new output
-  leaves as it was, and no attempt was made at it. The large top level
+  (+93.3 ps). The large integer allocator gives +9.5 ps (+21.8 ps), from
+  the bank power inputs to the gating capacity flops, and no attempt was
+  made at it (`dv/known_failures.txt`). The large top level
   gives -161.8 ps (-100.7 ps). These come from the synthesis step of the
   `make pnr` call on cfdcded and from `make synth` on cfdcded. A grant
   formed in one step gave +54.2 ps on the large integer arbiter but lost 2
